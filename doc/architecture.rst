@@ -1,0 +1,182 @@
+Lagos-EGR architecture
+======================
+
+Unit interfaces
+---------------
+
+Every unit has the clock ``clk`` and the synchronous active-low reset
+``rst_n``. Signal widths and field positions are named in
+``rtl/lg_defines.vh`` and every connection is made by name in ``lg_top``. A
+pair ``x_valid``/``x_ready`` moves one transfer in each cycle in which both
+are high, and the payload is held stable while ``x_valid`` is high and
+``x_ready`` is low. A bus without a ready signal must be taken by its receiver
+in every cycle in which its valid is high.
+
+Job slots are numbered ``queue * 2 + k`` with ``k`` in 0 and 1, so the queue
+of a job slot is its number shifted right by one. A waiter is a window slot of
+a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
+
+.. list-table:: Interfaces between units
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Signals
+     - From, to
+     - Meaning
+   * - ``q_cfg``, ``q_sq_reset``, ``q_cq_reset``
+     - regs, queue
+     - Ring bases, sizes, the submission tail (doorbell), the completion head
+       and the weight of every queue. A reset pulse clears the ring's head
+       and tail after a write of its size register.
+   * - ``q_cmd_*``
+     - regs, queue
+     - A queue command (resume, pause, drain, abort) that is legal in the
+       queue's present state. Illegal commands are answered by lg_regs and
+       never reach lg_queue.
+   * - ``q_state``, ``q_sq_head``, ``q_cq_tail``, ``q_err_cause``,
+       ``q_quiet``, ``q_job_busy``, ``q_comp_pulse``, ``q_err_pulse``
+     - queue, regs
+     - Queue status for the registers and the interrupt sources.
+   * - ``adm_valid``, ``adm_table``, ``adm_slot``, ``adm_defined``,
+       ``adm_desc``
+     - queue, regs
+     - Admission. In the cycle of ``adm_valid`` lg_regs returns the table's
+       live slot and whether it is defined, and raises that slot's reference
+       count in the same cycle when it is. The table descriptor of that slot
+       follows on ``adm_desc`` one cycle later.
+   * - ``rel_*``
+     - queue, regs
+     - Lowers the reference count of a (table, slot) once the job's
+       completion record has its write response.
+   * - ``tbl_*``, ``retire_*``
+     - regs, reconf
+     - Table commands from the staging registers and their results, the
+       descriptor-store write, the live flip and the retirement event.
+   * - ``job_info``
+     - queue, all
+     - One ``LG_JI_W``-bit record per job slot with the job descriptor and the
+       captured table descriptor. It is valid from admission until the slot is
+       freed and never changes in between.
+   * - ``bag_*``
+     - queue, index
+     - Bag grants in weighted round robin. A grant is taken when lg_index has
+       room to stage the bag. The bags of one job are granted in order.
+   * - ``q_frame_en``
+     - queue, index
+     - Per queue, staged bags may be framed into lanes (cleared by pause).
+   * - ``frm_*``
+     - index, assemble, reduce, output
+     - A lane starts a bag (lane, job slot, bag number). It is sent once, ahead
+       of every window message of that bag.
+   * - ``sq_req_*``, ``si_req_*``, ``su_req_*``, ``sr_*``
+     - queue, index, update, fetch
+     - Stream reads. A request names a 64-byte aligned address, 1 to 8 beats
+       that do not cross a 4 KB boundary, and a client tag. The beats of one
+       request return in order with ``sr_last`` on the last, but requests may
+       complete in any order and beats of different requests may interleave.
+       ``sr_client`` names the requester, and responses are not
+       back-pressured, so a client reserves its buffer before it asks.
+   * - ``lk_*``
+     - index, track
+     - One row lookup per transfer: job slot, lane, window slot, table,
+       generation slot, row and the row's span in beats.
+   * - ``win_*``
+     - index, assemble
+     - Opens a window slot. A row slot is opened in the cycle its lookup is
+       taken, with its weight and the row's byte offset in its first beat. An
+       end slot (``win_end``) follows the bag's last row and carries the row
+       count, or the error cause, AXI response and position.
+   * - ``win_retire``, ``lane_stop``, ``lane_idle``
+     - assemble, index
+     - Per lane: one window slot emptied this cycle; the bag ended early at a
+       row error, so the lane must issue nothing more for it; every window
+       slot is empty.
+   * - ``lane_free_*``
+     - output, index
+     - The lane's result or error record has been taken, so lg_index may frame
+       it again once it is idle and has no stream read outstanding.
+   * - ``ul_*``
+     - update, track
+     - The update's single lookup that takes the write hazard.
+   * - ``rq_*``
+     - track, cache
+     - Fetch request of a new entry: entry, job slot, key, first landing chunk,
+       beats, and whether it may fill the cache. Beat ``k`` of the entry lands
+       at landing address ``(chunk * 2 + k) mod 1024``.
+   * - ``fq_*``
+     - cache, fetch
+     - Fetch request after a cache miss. In a build without the cache
+       ``rq_*`` connects here directly.
+   * - ``entry_orphan``, ``entry_nofill``
+     - track, fetch, assemble, cache
+     - Per tracker entry flags. Data of an orphan is counted and not written.
+   * - ``l0_*``, ``l1_*``, ``lc_*``
+     - fetch, cache, assemble
+     - One landing beat per cycle from each read port and from the cache:
+       entry, landing address, data, response and the entry's total beats.
+   * - ``ld_*``
+     - assemble, track
+     - An entry's last beat has been counted. ``ld_error`` is set when any of
+       its beats had an error response, and ``ld_resp`` holds the first one.
+   * - ``wk_*``
+     - track, assemble
+     - The waiter walk: one waiter of a landed or failed entry per transfer,
+       with the entry's first chunk.
+   * - ``dd_*``
+     - assemble, track
+     - Each walked waiter ends in exactly one ``dd`` for its entry, when its
+       row has been read out of the landing buffer or when it is dropped. At
+       most one per cycle.
+   * - ``dl_*``
+     - assemble, convert
+     - Delivery of one chunk of at most 64 elements of a row: lane, job slot,
+       group (elements ``64 * group`` up), half (FP32 only, elements 32 to 63
+       of the group in lanes 32 to 63), lane mask, first row of the bag, last
+       chunk of the row, format, raw element bytes packed from bit 0, weight,
+       scale and bias. ``dl_end`` closes the bag with its row count or error.
+   * - ``cv_*``
+     - convert, reduce, update
+     - The same chunk as 64 FP32 lanes at lane positions, with the lane mask.
+       ``cv_ready`` comes from lg_reduce or lg_update as ``cv_update``
+       selects.
+   * - ``acc_busy``
+     - reduce, assemble
+     - Per (lane, group, half) at bit ``(lane * 16 + group) * 2 + half``: a
+       chunk for it is inside the accumulate loop. Delivery passes over such a
+       chunk. lg_reduce still stalls on a hazard it is given.
+   * - ``lane_done``, ``lane_cause``, ``lane_resp``, ``lane_pos``
+     - reduce, output
+     - Per lane, the bag is finished, with its error cause if any.
+   * - ``ro_req_*``, ``ro_*``
+     - output, reduce
+     - Readout of a finished lane. A request with ``ro_req_discard`` frees the
+       lane with no data, otherwise the groups follow in order with
+       ``ro_last`` on the last, MEAN already scaled.
+   * - ``bag_done_*``
+     - output, queue
+     - A bag's result or error record has its write response (or its stream
+       packet has left). ``bag_done_err`` marks an error record.
+   * - ``cmp_*``
+     - queue, output
+     - A 32-byte completion record write. ``cmp_done_*`` returns the write
+       responses in request order.
+   * - ``ujob_*``, ``uw_*``, ``uinv_*``, ``upd_present``
+     - queue, update, output, cache
+     - UPDATE jobs, their row and state writes, and the cache invalidation of
+       an updated row. ``upd_present`` is low in a build without lg_update.
+   * - ``abort_req_*``, ``abort_done_*``, ``abort_valid``, ``abort_queue``,
+       ``*_q_busy``
+     - queue, reconf, all
+     - Abort request and completion, the one-cycle abort broadcast, and per
+       unit the queues that still hold resources in it.
+   * - ``inv_*``, ``cinv_*``
+     - reconf, track, cache
+     - Invalidation: every tracker entry of a table's slots becomes no-merge
+       and no-fill in one cycle, and the cache sweeps a row range.
+   * - ``haz_*``
+     - reconf, track, update
+     - The write-hazard table, its take in the tracker, the allocation-order
+       watermark per update slot and its release.
+   * - ``trk_init_done``, ``fetch_init_done``
+     - track, fetch
+     - Free lists rebuilt after reset. Admission waits for both.

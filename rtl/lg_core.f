@@ -1,0 +1,12 @@
+-f rtl/lg_common.f
+rtl/lg_regs.v
+rtl/lg_reconf.v
+rtl/lg_queue.v
+rtl/lg_index.v
+rtl/lg_track.v
+rtl/lg_fetch.v
+rtl/lg_assemble.v
+rtl/lg_convert.v
+rtl/lg_reduce.v
+rtl/lg_output.v
+rtl/lg_top.v

@@ -1,0 +1,3 @@
+-f rtl/lg_core.f
+rtl/lg_cache.v
+rtl/lg_update.v

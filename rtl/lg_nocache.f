@@ -1,0 +1,3 @@
++define+LG_HAS_CACHE=0
+-f rtl/lg_core.f
+rtl/lg_update.v
