@@ -1,0 +1,54 @@
+# Lagos-EGR build and test entry points
+SHELL     := /bin/bash
+BUILD     := build
+BUILDS    := default nocache noupdate minimal
+JOBS      ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+.PHONY: all lint elab test test-long model mutants mutants-draw synth pnr clean
+
+all: lint elab test
+
+# Verilator -Wall and slang on each shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall syn/lint_waivers.vlt -f rtl/lg_$*.f --top-module lg_top
+	$(SLANG) -q -Werror --top lg_top -f rtl/lg_$*.f
+
+# Yosys elaboration: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top lg_top -f rtl/lg_$*.f; tcl syn/elab_check.tcl" 
+
+# Unit and top-level tests for CI
+test:
+	python3 dv/run_suite.py --set ci --jobs $(JOBS)
+
+test-long:
+	python3 dv/run_suite.py --set long --jobs $(JOBS)
+
+# Murphi models of the tracker protocol, outside CI
+model:
+	bash dv/model/run.sh
+
+# Deliberate one-line faults, each run against the test that should catch it
+mutants:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+mutants-draw:
+	python3 dv/mutants/draw_mutants.py
+
+# Synthesis and layout on ASAP7, outside CI
+synth:
+	bash syn/run_synth.sh
+
+pnr:
+	bash syn/run_pnr.sh
+
+clean:
+	rm -rf $(BUILD)
