@@ -1,0 +1,217 @@
+Design review
+=============
+
+The plan of record was reviewed before design work by reviewers who had only
+the requirements and the plan. Each finding below was shown with a concrete
+failing case and the plan was changed. A second review of the plan added
+findings R2-1 to R2-6. The last column names the test or run that covers the
+finding and says where that check has not been built yet.
+
+Severity is *serious* when the case corrupts data, hangs or misses a stated
+target, and *minor* otherwise.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 7 33 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A lookup reads an entry's state in T1 while a landed event for that
+       entry is written in T3, then merges into it in T2. Its waiter is
+       linked after the walk has passed and is never delivered. Two
+       allocations two cycles apart can also take the same free way.
+     - serious
+     - Entry state lives in flops that T2 reads directly. Key RAM writes
+       keep a two-deep history compared in T2 and held across stalls.
+       Events write flops, not T3.
+     - Tracker cycle model (``make model``). lg_track unit test: landing in
+       the same and adjacent cycles as a merge, back-to-back allocations in
+       one bucket.
+   * - DR-2
+     - An update takes the hazard on row R, a gather of R creates a
+       WAIT_WRITE entry, and the update's own lookup merges into it, so the
+       update waits for itself. Without the merge the WAIT_WRITE entry holds
+       chunks ahead of the update's allocation.
+     - serious
+     - The hazard take and the update's lookup are one tracker operation
+       that stalls before the hazard is visible when it lacks an entry or
+       chunks. Update lookups never merge into WAIT_WRITE entries.
+     - Tracker message model. lg_track unit test of the hazard-take lookup.
+       The top-level UPDATE test is not built (lg_update is not built).
+   * - DR-3
+     - A gather of a row that crosses 4 KB has one burst on each port. An
+       update of the row writes between the two bursts, so the gather
+       returns half old and half new data. Entries in T1 and T2 or unhashed
+       ones escape the no-fill marking and refill the cache with the old row.
+     - serious
+     - The update's row write waits for an allocation-order watermark.
+       Unhashed entries never fill. The marking covers T1 and T2. The cache
+       line is invalidated after the write and before the release.
+     - lg_track unit test of the watermark. The top-level case with the
+       cache on is not built (lg_update and lg_cache are not built).
+   * - DR-4
+     - OOB ERROR ends a bag at position 10 while positions 0 to 9 are in
+       flight. The lane is framed again and its new waiters overwrite links
+       that are still in old lists.
+     - serious
+     - A lane that ends early is not framed again until every window slot
+       is empty, its record is taken and its stream reads are back.
+     - lg_index unit test (OOB ERROR in mid-bag with later bags on the same
+       lane). Top-level OOB and row-error tests.
+   * - DR-5
+     - A bag of one row followed by 99 pads fills the window with skips and
+       never closes. An empty or all-pad bag sends nothing and gets no
+       result.
+     - serious
+     - Skips take no window slot. An end-of-bag marker with the row count
+       follows the last row, and the bag closes on it with zeros when no row
+       came.
+     - lg_index unit test (empty, all-pad, one row and 99 pads). Top-level
+       empty and pad-tailed bags in every pool mode.
+   * - DR-6
+     - An abort frees an entry whose cache copy or queued fetch still runs,
+       and its late beats land in the entry's next owner.
+     - serious
+     - Abort marks such entries orphans, which keep their source, discard
+       their data as it lands and are freed then.
+     - lg_track unit test of orphan marking. The top-level abort test is not
+       built (abort sequencing is not built).
+   * - DR-7
+     - An FP32 row of dimension 124 starting at byte 48 spans nine beats and
+       overflows a 512-byte cache line. Two misses in one set choose the same
+       victim and interleave their fills.
+     - serious
+     - A row qualifies for the cache by span (at most eight beats). The
+       victim is chosen at the miss and marked fill-pending.
+     - Not built (lg_cache is not built).
+   * - DR-8
+     - Landed and freed events routed through T3 cost three T3 cycles per
+       row, capping the tracker at a third of a row per cycle against 0.425
+       needed.
+     - serious
+     - Events write flops and T3 carries lookups only. Window slot states
+       are flops.
+     - BF16 dimension-128 throughput measurement.
+   * - DR-9
+     - One staged bag per job and a six-cycle accumulate loop hold a lane
+       about 558 cycles per 32-index bag, so the BF16 target needs all eight
+       lanes.
+     - serious
+     - A shared pool of 16 staged index blocks, a four-cycle accumulate loop
+       with the adder result forwarded, and delivery that passes over a lane
+       whose group is in the adder.
+     - BF16 throughput measurement with lane occupancy. lg_index unit test
+       of staging depth.
+   * - DR-10
+     - Four tag reads, a write and an LRU update per lookup on one
+       single-port tag RAM allow 0.17 to 0.2 lookups per cycle against 0.225
+       needed.
+     - serious
+     - Tags in four way-banks read in parallel, with valid, pending and LRU
+       bits in flops.
+     - Not built (lg_cache is not built).
+   * - DR-11
+     - Bounds check, chunk allocation and address each read the descriptor
+       store, 1.275 reads per cycle on one port.
+     - serious
+     - The table descriptor is copied into the job slot at admission. The
+       span comes from low address bits. The store serves admission alone.
+     - BF16 throughput measurement.
+   * - DR-12
+     - A one-row SUM or MAX bag passes an FP16 NaN through unchanged, giving
+       0x7F802000 in FP32 and infinity in BF16.
+     - minor
+     - Conversion makes every NaN 0x7FC00000, and BF16 output NaN is 0x7FC0.
+     - FP unit tests of the converters. Top-level NaN tests.
+   * - DR-13
+     - Indices 6, 7 and 8 of one UPDATE name one row, and a lowest-slot
+       grant runs 8 before 7.
+     - minor
+     - A released hazard goes to the waiting slot with the oldest index.
+     - Not built (lg_update is not built).
+   * - DR-14
+     - An eight-per-cycle abort sweep of a one-port RAM cannot be built, and
+       an uncapped port could hold all 1,024 landing beats.
+     - minor
+     - Orphan marking from flops in one cycle. At most 512 outstanding row
+       beats per port.
+     - lg_fetch unit test of the beat cap. Abort timing is not built.
+   * - DR-15
+     - With 256 chunks of four beats at most 256 of the 512 entries can be
+       live.
+     - minor
+     - 512 chunks of two beats.
+     - lg_track unit test with 512 small rows in flight.
+   * - DR-16
+     - FP32 rows arrive as half groups, and a hazard kept per group makes
+       the second half wait for the first.
+     - minor
+     - Hazards per 32-lane half.
+     - lg_reduce rate test with FP32 rows.
+   * - DR-17
+     - The product add and a 64-bit base add in one stage take about 2.6 ns.
+     - minor
+     - The base add has its own stage.
+     - ``make synth`` timing report.
+   * - DR-18
+     - A stalled stream sink holds finished bags in their lanes, and an
+       abort of that queue never finishes.
+     - minor
+     - Abort drops the queue's finished bags that have not started. A
+       started packet completes.
+     - Not built (abort sequencing is not built).
+   * - R2-1
+     - The hazard is checked in T0 and taken in T3. A gather that passed T0
+       before the take allocates a FETCHING entry younger than the
+       watermark and can return a torn row. A gather that saw the hazard in
+       T0 can allocate a WAIT_WRITE entry after the release and never wake.
+     - serious
+     - The hazard check is repeated in T3, including takes and releases of
+       that cycle, and only that result chooses WAIT_WRITE or FETCHING.
+     - lg_track unit test and tracker cycle model.
+   * - R2-2
+     - An aborted UPDATE keeps its hazard, so gathers of the row in other
+       queues wait for ever, and the abort reports done without counting
+       update slots.
+     - serious
+     - On abort or read error a slot that has issued no write is cancelled
+       and releases its hazard. A slot that has started writing finishes.
+       Abort completion waits for the queue's update slots. Specified in the
+       interface specification, Abort.
+     - Not built (lg_update and abort are not built). In the test plan.
+   * - R2-3
+     - An abort finishes while staged index reads are in flight, and their
+       late data lands in a block given to another queue.
+     - serious
+     - Reads are counted per staged block and per lane. A block returns to
+       the pool only when its count is zero, and the counts hold the abort.
+     - lg_index unit test of staged-block return with reads outstanding.
+   * - R2-4
+     - A queued cache copy reads a way that a later miss took as its victim,
+       and delivers the new row as the old.
+     - serious
+     - A pending-copy count per way excludes the way from victim choice.
+       With no way free the row is fetched without a fill.
+     - Not built (lg_cache is not built). In the test plan.
+   * - R2-5
+     - After an abort, a landed and walked entry is orphaned and never
+       freed, and the waiters of an unlanded orphan are neither delivered
+       nor dropped, so the abort never completes.
+     - serious
+     - Only unlanded entries become orphans, and their lists are walked at
+       landing to count the drops. A draining lane drops its ready slots.
+     - lg_track unit test of orphans. lg_assemble drops ready slots of a
+       lane that ends early. The top-level abort test is not built.
+   * - R2-6
+     - Chained hazards over eight updates keep an aborted queue's waiter in
+       a WAIT_WRITE entry for over 1,600 cycles.
+     - serious
+     - At abort the queue's waiters in WAIT_WRITE entries are dropped at
+       once and entries left with none are freed. The watermark waits only
+       for older entries of the same row.
+     - lg_track unit test of the abort walk. The 1,000-cycle measurement is
+       not built.
