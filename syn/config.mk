@@ -1,0 +1,23 @@
+# OpenROAD flow configuration shared by every unit; UNIT selects the top module
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = $(UNIT)
+export LG_ROOT            ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES       = $(shell cat $(LG_ROOT)/build/pnr/$(UNIT)/files.txt)
+export VERILOG_INCLUDE_DIRS = $(LG_ROOT)/rtl
+export VERILOG_DEFINES     = -DLG_USE_MACROS
+export SDC_FILE            = $(LG_ROOT)/syn/lg.sdc
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.55
+export SKIP_INCREMENTAL_REPAIR = 1

@@ -1,0 +1,17 @@
+#!/usr/bin/env bash
+# Runs the OpenROAD flow on each unit named (default: the arithmetic units)
+set -euo pipefail
+root="$(cd "$(dirname "$0")/.." && pwd)"
+: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+units=("${@:-lg_fp_add lg_fp_mul}")
+for unit in ${units[@]}; do
+    dir="$root/build/pnr/$unit"
+    mkdir -p "$dir"
+    # Every file of the default build; the flow keeps what the top needs
+    grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$dir/files.txt"
+    grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | grep -v lg_top | sed "s|^|$root/|" >> "$dir/files.txt"
+    (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+        UNIT="$unit" LG_ROOT="$root" NUM_CORES="$(nproc)" WORK_HOME="$dir" \
+        > "$dir/flow.log" 2>&1) || { echo "flow failed for $unit, see $dir/flow.log"; exit 1; }
+    echo "flow finished for $unit"
+done
