@@ -3,4 +3,4 @@
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
-bash "$root/syn/run_pnr.sh" lg_top
+FLOW_TARGET=synth bash "$root/syn/run_pnr.sh" lg_top

@@ -78,6 +78,7 @@ type
     st: sstate_t;
     row: row_t;
     reqver: ver_t;
+    awaits: boolean;
     entry: entry_t;
   end;
 
@@ -345,10 +346,22 @@ begin
   end;
 end;
 
+-- A lookup made while the hazard was held must see the write, if the
+-- update makes it.
 procedure release_hazard();
 var r: row_t;
 begin
   r := hz_row;
+  for l: lane_t do
+    for p: slot_t do
+      if lanes[l].slots[p].st != S_EMPTY then
+        if lanes[l].slots[p].row = r & lanes[l].slots[p].awaits then
+          lanes[l].slots[p].reqver := mem_ver[r];
+          lanes[l].slots[p].awaits := false;
+        end;
+      end;
+    end;
+  end;
   for e: entry_t do
     if entries[e].st = E_WAIT & !entries[e].orphan then
       if entries[e].key != r then
@@ -471,11 +484,8 @@ ruleset l: lane_t; r: row_t do
     lanes[l].slots[p].st := S_OPEN;
     lanes[l].slots[p].row := r;
     lanes[l].slots[p].entry := e;
-    if hazard_on(r) then
-      lanes[l].slots[p].reqver := mem_ver[r] + 1;
-    else
-      lanes[l].slots[p].reqver := mem_ver[r];
-    end;
+    lanes[l].slots[p].reqver := mem_ver[r];
+    lanes[l].slots[p].awaits := hazard_on(r);
     lanes[l].linked := lanes[l].linked + 1;
     lanes[l].issue := (p + 1) % NSLOT;
   end;

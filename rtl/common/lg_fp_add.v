@@ -18,7 +18,7 @@ module lg_fp_add (
     localparam EXT_W = 27;
     localparam SUM_W = 28;
     localparam SHIFT_W = 5;
-    localparam ALIGN_MAX = 26;
+    localparam [7:0] ALIGN_MAX = 8'd26;
     localparam [31:0] QNAN = 32'h7FC00000;
     localparam [EXP_W-1:0] EXP_MAX = 8'hFF;
 
