@@ -1,5 +1,8 @@
 `include "lg_defines.vh"
 
+/* verilator lint_off UNUSEDSIGNAL */
+// Inputs are unused until the unit is built
+
 module lg_cache (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -60,4 +63,26 @@ module lg_cache (
     input  wire [            `LG_ROW_W-1:0] uinv_row
 );
 
+    // The row cache is not built yet. Every request goes to the fetch unit,
+    // nothing hits or fills, and invalidations finish at once.
+    assign fq_valid   = rq_valid;
+    assign rq_ready   = fq_ready;
+    assign fq_entry   = rq_entry;
+    assign fq_job     = rq_job;
+    assign fq_row     = rq_row;
+    assign fq_chunk   = rq_chunk;
+    assign fq_beats   = rq_beats;
+
+    assign lc_valid   = 1'b0;
+    assign lc_entry   = {`LG_ENTRY_W{1'b0}};
+    assign lc_addr    = {`LG_LAND_ADDR_W{1'b0}};
+    assign lc_data    = {`LG_DATA_W{1'b0}};
+    assign lc_resp    = 2'b00;
+    assign lc_beats   = {`LG_BEATS_W{1'b0}};
+
+    assign cinv_ready = 1'b1;
+    assign cinv_done  = cinv_valid;
+    assign uinv_ready = 1'b1;
+
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */

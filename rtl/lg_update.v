@@ -1,5 +1,8 @@
 `include "lg_defines.vh"
 
+/* verilator lint_off UNUSEDSIGNAL */
+// Inputs are unused until the unit is built
+
 module lg_update (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -74,4 +77,38 @@ module lg_update (
     output wire [               `LG_ROW_W-1:0] uinv_row
 );
 
+    // The update unit is not built yet. It reports itself absent, so UPDATE
+    // jobs are rejected at admission, and it drives no request.
+    assign upd_present       = 1'b0;
+    assign update_q_busy     = {`LG_NUM_QUEUES{1'b0}};
+    assign haz_release_valid = 1'b0;
+    assign haz_release_slot  = {`LG_USLOT_W{1'b0}};
+    assign ujob_ready        = 1'b0;
+    assign ujob_done_valid   = 1'b0;
+    assign ujob_done_job     = {`LG_JOB_W{1'b0}};
+    assign ujob_done_status  = 8'd0;
+    assign su_req_valid      = 1'b0;
+    assign su_req_addr       = {`LG_ADDR_W{1'b0}};
+    assign su_req_beats      = {`LG_BEATS_W{1'b0}};
+    assign su_req_tag        = {`LG_SR_TAG_W{1'b0}};
+    assign ul_valid          = 1'b0;
+    assign ul_slot           = {`LG_USLOT_W{1'b0}};
+    assign ul_job            = {`LG_JOB_W{1'b0}};
+    assign ul_table          = {`LG_TABLE_W{1'b0}};
+    assign ul_gen_slot       = 1'b0;
+    assign ul_row            = {`LG_ROW_W{1'b0}};
+    assign ul_beats          = {`LG_BEATS_W{1'b0}};
+    assign cv_ready_update   = 1'b1;
+    assign uw_valid          = 1'b0;
+    assign uw_addr           = {`LG_ADDR_W{1'b0}};
+    assign uw_beats          = {`LG_BEATS_W{1'b0}};
+    assign uw_data           = {`LG_DATA_W{1'b0}};
+    assign uw_strb           = {`LG_STRB_W{1'b0}};
+    assign uw_last           = 1'b0;
+    assign uinv_valid        = 1'b0;
+    assign uinv_table        = {`LG_TABLE_W{1'b0}};
+    assign uinv_slot         = 1'b0;
+    assign uinv_row          = {`LG_ROW_W{1'b0}};
+
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
