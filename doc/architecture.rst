@@ -1,6 +1,57 @@
 Lagos-EGR architecture
 ======================
 
+Lagos-EGR is built as twelve units around one clock. Firmware jobs enter
+through lg_queue, which admits them into 32 job slots (two per queue) and
+shares out their bags among queues in weighted round robin. lg_index stages
+each bag's offsets and first indices, frames the bag into one of eight bag
+lanes, applies the pad and bounds rules and issues one row lookup per cycle.
+lg_track merges a lookup into a fetch of the same row that is already in
+flight, or allocates an entry with landing space and sends it to lg_fetch
+(through lg_cache when the cache is built). lg_fetch computes the row's
+address, splits it at 4 KB and reads it over one of the two read ports.
+lg_assemble lands the beats in a 64 KB landing buffer, and after the tracker
+has walked the entry's waiters it delivers each row to its lanes in the order
+the job asks for. lg_convert turns row elements into 64 FP32 lanes, lg_reduce
+pools them into one accumulator per lane, and lg_output writes the result to
+memory or the stream port, followed by error and completion records.
+
+.. code-block:: text
+
+    s_axil --> lg_regs <--> lg_reconf (generations, invalidation, abort, hazards)
+                  |
+    rings --> lg_queue --bags--> lg_index --lookups--> lg_track --> lg_cache --> lg_fetch --> rd0, rd1
+                 ^                  | windows              | walk                        |
+                 |                  v                      v                             v
+                 +--- records <-- lg_output <-- lg_reduce <-- lg_convert <-- lg_assemble <-- R beats
+                                  | wr, axis
+
+A row travels as follows. Lookup ``(table, slot, row)`` enters the tracker's
+four-stage pipeline. T0 hashes the key and checks the write hazards, T1 reads
+the bucket's four keys, T2 compares them (and the two key writes before it)
+and reads the entry flops, and T3 writes the key, the entry and the waiter
+link. A new entry takes a free entry and a run of landing chunks from a ring
+in lookup order. Its fetch goes out, its beats land at fixed places in the
+landing buffer, and lg_assemble counts them. The last beat closes the entry,
+the tracker walks its waiter list at one waiter per cycle, and each walked
+waiter marks its lane window slot ready. Delivery reads two beats per cycle,
+realigns the row to its first byte and sends chunks of up to 64 elements down
+the arithmetic path. Each delivery or drop is reported back, and the entry and
+its chunks are freed when the last one has been.
+
+Landing chunks
+--------------
+
+The landing buffer holds 1,024 beats in 512 chunks of two beats. An entry
+takes a contiguous run of chunks, modulo 512, from a ring in lookup order, so
+beat ``k`` of an entry sits at ``(2 * first_chunk + k) mod 1024`` and neither
+the landing nor the delivery side follows a chain. Entries free in any order,
+and the ring's tail moves over each run as it is freed. A run that is still
+held stops the tail, and the space behind it waits. This cannot deadlock,
+because runs are taken in lookup order and every earlier window slot of a
+lane belongs to an entry allocated no later, so the oldest held run always
+has its waiters at the front of their lanes.
+
 Unit interfaces
 ---------------
 
