@@ -47,10 +47,11 @@ takes a contiguous run of chunks, modulo 512, from a ring in lookup order, so
 beat ``k`` of an entry sits at ``(2 * first_chunk + k) mod 1024`` and neither
 the landing nor the delivery side follows a chain. Entries free in any order,
 and the ring's tail moves over each run as it is freed. A run that is still
-held stops the tail, and the space behind it waits. This cannot deadlock,
-because runs are taken in lookup order and every earlier window slot of a
-lane belongs to an entry allocated no later, so the oldest held run always
-has its waiters at the front of their lanes.
+held stops the tail, and the space behind it waits. This cannot deadlock.
+Every entry that holds chunks already has its read under way, and a window
+slot waits only for the slots before it in its lane, whose lookups were all
+issued before it and so have their entries. Every held run is therefore
+delivered and freed in time, and a stalled lookup waits only for that.
 
 Unit interfaces
 ---------------
