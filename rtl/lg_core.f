@@ -4,9 +4,18 @@ rtl/lg_reconf.v
 rtl/lg_queue.v
 rtl/lg_index.v
 rtl/lg_track.v
+rtl/lg_fetch_port.v
 rtl/lg_fetch.v
+rtl/lg_assemble_land.v
+rtl/lg_assemble_window.v
+rtl/lg_assemble_deliver.v
 rtl/lg_assemble.v
 rtl/lg_convert.v
+rtl/lg_reduce_lane.v
+rtl/lg_reduce_readout.v
 rtl/lg_reduce.v
+rtl/lg_output_addr.v
+rtl/lg_output_pack.v
+rtl/lg_output_rec.v
 rtl/lg_output.v
 rtl/lg_top.v

@@ -79,7 +79,343 @@ module lg_fetch (
     output wire [      `LG_LAND_ADDR_W-1:0] l1_addr,
     output wire [           `LG_DATA_W-1:0] l1_data,
     output wire [                      1:0] l1_resp,
-    output wire [          `LG_BEATS_W-1:0] l1_beats
+    output wire [          `LG_BEATS_W-1:0] l1_beats,
+    input  wire                             l0_hold,
+    input  wire                             l1_hold
 );
+
+    localparam PAGE_ADDR_W = `LG_ADDR_W - 6;
+
+    // Row address
+    //
+    // row x stride is split into four 16 x 16 products in A2 and summed in
+    // A3. The 64-bit base add has a stage of its own (A4) because it does
+    // not fit behind the product sum in one cycle.
+    reg a1_valid_reg;
+    reg [`LG_ENTRY_W-1:0] a1_entry_reg;
+    reg [`LG_CHUNK_W-1:0] a1_chunk_reg;
+    reg [`LG_BEATS_W-1:0] a1_beats_reg;
+    reg [`LG_ROW_W-1:0] a1_row_reg;
+    reg [31:0] a1_stride_reg;
+    reg [`LG_ADDR_W-1:0] a1_base_reg;
+
+    reg a2_valid_reg;
+    reg [`LG_ENTRY_W-1:0] a2_entry_reg;
+    reg [`LG_CHUNK_W-1:0] a2_chunk_reg;
+    reg [`LG_BEATS_W-1:0] a2_beats_reg;
+    reg [`LG_ADDR_W-1:0] a2_base_reg;
+    reg [31:0] a2_low_low_reg;
+    reg [31:0] a2_low_high_reg;
+    reg [31:0] a2_high_low_reg;
+    reg [31:0] a2_high_high_reg;
+
+    reg a3_valid_reg;
+    reg [`LG_ENTRY_W-1:0] a3_entry_reg;
+    reg [`LG_CHUNK_W-1:0] a3_chunk_reg;
+    reg [`LG_BEATS_W-1:0] a3_beats_reg;
+    reg [`LG_ADDR_W-1:0] a3_base_reg;
+    reg [`LG_ADDR_W-1:0] a3_offset_reg;
+
+    reg a4_valid_reg;
+    reg [`LG_ENTRY_W-1:0] a4_entry_reg;
+    reg [`LG_CHUNK_W-1:0] a4_chunk_reg;
+    reg [`LG_BEATS_W-1:0] a4_beats_reg;
+    reg [PAGE_ADDR_W-1:0] a4_addr_reg;
+
+    // Burst split
+    reg split_valid_reg;
+    reg [PAGE_ADDR_W-1:0] split_addr_reg;
+    reg [`LG_BEATS_W-1:0] split_left_reg;
+    reg [`LG_LAND_ADDR_W-1:0] split_land_reg;
+    reg [`LG_ENTRY_W-1:0] split_entry_reg;
+    reg [`LG_BEATS_W-1:0] split_total_reg;
+
+    wire [1:0] burst_ready;
+    wire split_port = ^split_addr_reg[PAGE_ADDR_W-1:6];
+    wire [`LG_BEATS_W-1:0] page_left = 7'd64 - {1'b0, split_addr_reg[5:0]};
+    wire [`LG_BEATS_W-1:0] burst_beats = (split_left_reg < page_left) ? split_left_reg : page_left;
+    wire burst_push = split_valid_reg && burst_ready[split_port];
+    wire split_done = burst_push && (split_left_reg == burst_beats);
+    wire split_load_ok = !split_valid_reg || split_done;
+
+    wire a4_ready = !a4_valid_reg || split_load_ok;
+    wire a3_ready = !a3_valid_reg || a4_ready;
+    wire a2_ready = !a2_valid_reg || a3_ready;
+    wire a1_ready = !a1_valid_reg || a2_ready;
+
+    assign fq_ready = a1_ready;
+
+    // Table fields of the requesting job
+    wire [`LG_ADDR_W-1:0] job_base = job_info[fq_job*`LG_JI_W+`LG_JI_TBL_BASE+:`LG_ADDR_W];
+    wire [          31:0] job_stride = job_info[fq_job*`LG_JI_W+`LG_JI_TBL_STRIDE+:32];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            a1_valid_reg    <= 1'b0;
+            a2_valid_reg    <= 1'b0;
+            a3_valid_reg    <= 1'b0;
+            a4_valid_reg    <= 1'b0;
+            split_valid_reg <= 1'b0;
+        end else begin
+            if (a1_ready) begin
+                a1_valid_reg <= fq_valid;
+            end
+            if (a2_ready) begin
+                a2_valid_reg <= a1_valid_reg;
+            end
+            if (a3_ready) begin
+                a3_valid_reg <= a2_valid_reg;
+            end
+            if (a4_ready) begin
+                a4_valid_reg <= a3_valid_reg;
+            end
+            if (split_load_ok) begin
+                split_valid_reg <= a4_valid_reg;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (a1_ready) begin
+            a1_entry_reg  <= fq_entry;
+            a1_chunk_reg  <= fq_chunk;
+            a1_beats_reg  <= fq_beats;
+            a1_row_reg    <= fq_row;
+            a1_stride_reg <= job_stride;
+            a1_base_reg   <= job_base;
+        end
+        if (a2_ready) begin
+            a2_entry_reg     <= a1_entry_reg;
+            a2_chunk_reg     <= a1_chunk_reg;
+            a2_beats_reg     <= a1_beats_reg;
+            a2_base_reg      <= a1_base_reg;
+            a2_low_low_reg   <= a1_row_reg[15:0] * a1_stride_reg[15:0];
+            a2_low_high_reg  <= a1_row_reg[15:0] * a1_stride_reg[31:16];
+            a2_high_low_reg  <= a1_row_reg[31:16] * a1_stride_reg[15:0];
+            a2_high_high_reg <= a1_row_reg[31:16] * a1_stride_reg[31:16];
+        end
+        if (a3_ready) begin
+            a3_entry_reg <= a2_entry_reg;
+            a3_chunk_reg <= a2_chunk_reg;
+            a3_beats_reg <= a2_beats_reg;
+            a3_base_reg <= a2_base_reg;
+            a3_offset_reg <= {32'd0, a2_low_low_reg} + {16'd0, a2_low_high_reg, 16'd0}
+                             + {16'd0, a2_high_low_reg, 16'd0} + {a2_high_high_reg, 32'd0};
+        end
+        if (a4_ready) begin
+            a4_entry_reg <= a3_entry_reg;
+            a4_chunk_reg <= a3_chunk_reg;
+            a4_beats_reg <= a3_beats_reg;
+            a4_addr_reg  <= a3_base_reg[`LG_ADDR_W-1:6] + a3_offset_reg[`LG_ADDR_W-1:6]
+                            + {{(PAGE_ADDR_W - 1) {1'b0}}, (a3_base_reg[5:0] + a3_offset_reg[5:0]) >= 7'd64};
+        end
+    end
+
+    // Split at 4 KB
+    always @(posedge clk) begin
+        if (split_load_ok) begin
+            split_addr_reg  <= a4_addr_reg;
+            split_left_reg  <= a4_beats_reg;
+            split_land_reg  <= {a4_chunk_reg, 1'b0};
+            split_entry_reg <= a4_entry_reg;
+            split_total_reg <= a4_beats_reg;
+        end else if (burst_push) begin
+            split_addr_reg <= {split_addr_reg[PAGE_ADDR_W-1:6] + 1'b1, 6'd0};
+            split_left_reg <= split_left_reg - burst_beats;
+            split_land_reg <= split_land_reg + {{(`LG_LAND_ADDR_W - `LG_BEATS_W) {1'b0}}, burst_beats};
+        end
+    end
+
+    // Stream read steering by the same address hash
+    wire [3*PAGE_ADDR_W-1:0] stream_addr = {
+        su_req_addr[`LG_ADDR_W-1:6], si_req_addr[`LG_ADDR_W-1:6], sq_req_addr[`LG_ADDR_W-1:6]
+    };
+    wire [3*`LG_BEATS_W-1:0] stream_beats = {su_req_beats, si_req_beats, sq_req_beats};
+    wire [3*`LG_SR_TAG_W-1:0] stream_tag = {su_req_tag, si_req_tag, sq_req_tag};
+    wire [2:0] stream_valid = {su_req_valid, si_req_valid, sq_req_valid};
+    wire [2:0] stream_port = {
+        ^su_req_addr[`LG_ADDR_W-1:12], ^si_req_addr[`LG_ADDR_W-1:12], ^sq_req_addr[`LG_ADDR_W-1:12]
+    };
+    wire [2:0] stream_ready_0;
+    wire [2:0] stream_ready_1;
+
+    assign sq_req_ready = stream_ready_0[0] || stream_ready_1[0];
+    assign si_req_ready = stream_ready_0[1] || stream_ready_1[1];
+    assign su_req_ready = stream_ready_0[2] || stream_ready_1[2];
+
+    // Ports
+    wire                       sbeat_valid_0;
+    wire                       sbeat_ready_0;
+    wire [`LG_SR_CLIENT_W-1:0] sbeat_client_0;
+    wire [   `LG_SR_TAG_W-1:0] sbeat_tag_0;
+    wire [     `LG_DATA_W-1:0] sbeat_data_0;
+    wire [                1:0] sbeat_resp_0;
+    wire                       sbeat_last_0;
+    wire                       sbeat_valid_1;
+    wire                       sbeat_ready_1;
+    wire [`LG_SR_CLIENT_W-1:0] sbeat_client_1;
+    wire [   `LG_SR_TAG_W-1:0] sbeat_tag_1;
+    wire [     `LG_DATA_W-1:0] sbeat_data_1;
+    wire [                1:0] sbeat_resp_1;
+    wire                       sbeat_last_1;
+
+    lg_fetch_port u_port0 (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .burst_valid  (split_valid_reg && !split_port),
+        .burst_ready  (burst_ready[0]),
+        .burst_addr   (split_addr_reg),
+        .burst_beats  (burst_beats),
+        .burst_entry  (split_entry_reg),
+        .burst_land   (split_land_reg),
+        .burst_total  (split_total_reg),
+        .stream_valid (stream_valid & ~stream_port),
+        .stream_ready (stream_ready_0),
+        .stream_addr  (stream_addr),
+        .stream_beats (stream_beats),
+        .stream_tag   (stream_tag),
+        .m_axi_arvalid(m_axi_rd0_arvalid),
+        .m_axi_arready(m_axi_rd0_arready),
+        .m_axi_arid   (m_axi_rd0_arid),
+        .m_axi_araddr (m_axi_rd0_araddr),
+        .m_axi_arlen  (m_axi_rd0_arlen),
+        .m_axi_arsize (m_axi_rd0_arsize),
+        .m_axi_arburst(m_axi_rd0_arburst),
+        .m_axi_arcache(m_axi_rd0_arcache),
+        .m_axi_arprot (m_axi_rd0_arprot),
+        .m_axi_rvalid (m_axi_rd0_rvalid),
+        .m_axi_rready (m_axi_rd0_rready),
+        .m_axi_rid    (m_axi_rd0_rid),
+        .m_axi_rdata  (m_axi_rd0_rdata),
+        .m_axi_rresp  (m_axi_rd0_rresp),
+        .m_axi_rlast  (m_axi_rd0_rlast),
+        .land_hold    (l0_hold),
+        .land_valid   (l0_valid),
+        .land_entry   (l0_entry),
+        .land_addr    (l0_addr),
+        .land_data    (l0_data),
+        .land_resp    (l0_resp),
+        .land_beats   (l0_beats),
+        .sbeat_valid  (sbeat_valid_0),
+        .sbeat_ready  (sbeat_ready_0),
+        .sbeat_client (sbeat_client_0),
+        .sbeat_tag    (sbeat_tag_0),
+        .sbeat_data   (sbeat_data_0),
+        .sbeat_resp   (sbeat_resp_0),
+        .sbeat_last   (sbeat_last_0)
+    );
+
+    lg_fetch_port u_port1 (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .burst_valid  (split_valid_reg && split_port),
+        .burst_ready  (burst_ready[1]),
+        .burst_addr   (split_addr_reg),
+        .burst_beats  (burst_beats),
+        .burst_entry  (split_entry_reg),
+        .burst_land   (split_land_reg),
+        .burst_total  (split_total_reg),
+        .stream_valid (stream_valid & stream_port),
+        .stream_ready (stream_ready_1),
+        .stream_addr  (stream_addr),
+        .stream_beats (stream_beats),
+        .stream_tag   (stream_tag),
+        .m_axi_arvalid(m_axi_rd1_arvalid),
+        .m_axi_arready(m_axi_rd1_arready),
+        .m_axi_arid   (m_axi_rd1_arid),
+        .m_axi_araddr (m_axi_rd1_araddr),
+        .m_axi_arlen  (m_axi_rd1_arlen),
+        .m_axi_arsize (m_axi_rd1_arsize),
+        .m_axi_arburst(m_axi_rd1_arburst),
+        .m_axi_arcache(m_axi_rd1_arcache),
+        .m_axi_arprot (m_axi_rd1_arprot),
+        .m_axi_rvalid (m_axi_rd1_rvalid),
+        .m_axi_rready (m_axi_rd1_rready),
+        .m_axi_rid    (m_axi_rd1_rid),
+        .m_axi_rdata  (m_axi_rd1_rdata),
+        .m_axi_rresp  (m_axi_rd1_rresp),
+        .m_axi_rlast  (m_axi_rd1_rlast),
+        .land_hold    (l1_hold),
+        .land_valid   (l1_valid),
+        .land_entry   (l1_entry),
+        .land_addr    (l1_addr),
+        .land_data    (l1_data),
+        .land_resp    (l1_resp),
+        .land_beats   (l1_beats),
+        .sbeat_valid  (sbeat_valid_1),
+        .sbeat_ready  (sbeat_ready_1),
+        .sbeat_client (sbeat_client_1),
+        .sbeat_tag    (sbeat_tag_1),
+        .sbeat_data   (sbeat_data_1),
+        .sbeat_resp   (sbeat_resp_1),
+        .sbeat_last   (sbeat_last_1)
+    );
+
+    // Stream response merge
+    //
+    // The ports take turns when both hold a beat. A port whose FIFO fills
+    // lowers its own RREADY, so a response is never lost.
+    reg                        sr_valid_reg;
+    reg  [`LG_SR_CLIENT_W-1:0] sr_client_reg;
+    reg  [   `LG_SR_TAG_W-1:0] sr_tag_reg;
+    reg  [     `LG_DATA_W-1:0] sr_data_reg;
+    reg  [                1:0] sr_resp_reg;
+    reg                        sr_last_reg;
+    reg                        sr_turn_reg;
+
+    wire                       sr_pick_1 = sbeat_valid_1 && (!sbeat_valid_0 || sr_turn_reg);
+
+    assign sbeat_ready_0 = sbeat_valid_0 && !sr_pick_1;
+    assign sbeat_ready_1 = sr_pick_1;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sr_valid_reg <= 1'b0;
+            sr_turn_reg  <= 1'b0;
+        end else begin
+            sr_valid_reg <= sbeat_valid_0 || sbeat_valid_1;
+            if (sbeat_valid_0 && sbeat_valid_1) begin
+                sr_turn_reg <= !sr_turn_reg;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        sr_client_reg <= sr_pick_1 ? sbeat_client_1 : sbeat_client_0;
+        sr_tag_reg    <= sr_pick_1 ? sbeat_tag_1 : sbeat_tag_0;
+        sr_data_reg   <= sr_pick_1 ? sbeat_data_1 : sbeat_data_0;
+        sr_resp_reg   <= sr_pick_1 ? sbeat_resp_1 : sbeat_resp_0;
+        sr_last_reg   <= sr_pick_1 ? sbeat_last_1 : sbeat_last_0;
+    end
+
+    assign sr_valid  = sr_valid_reg;
+    assign sr_client = sr_client_reg;
+    assign sr_tag    = sr_tag_reg;
+    assign sr_data   = sr_data_reg;
+    assign sr_resp   = sr_resp_reg;
+    assign sr_last   = sr_last_reg;
+
+    // Pools are flops with a reset value, so they are ready one cycle after reset
+    reg init_done_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            init_done_reg <= 1'b0;
+        end else begin
+            init_done_reg <= 1'b1;
+        end
+    end
+
+    assign fetch_init_done = init_done_reg;
+
+    // Stream reads carry no queue, so they are not attributed
+    assign fetch_q_busy = {`LG_NUM_QUEUES{1'b0}};
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Orphan rows are fetched in full and discarded at landing, abort needs
+    // nothing here, and stream addresses are beat aligned.
+    wire unused_fetch = abort_valid ^ (^abort_queue) ^ (^entry_orphan) ^ (^entry_nofill) ^ (^job_info)
+                        ^ (^sq_req_addr[5:0]) ^ (^si_req_addr[5:0]) ^ (^su_req_addr[5:0]);
+    /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -358,6 +358,8 @@ module lg_top (
     wire uinv_slot;
     wire [`LG_ROW_W-1:0] uinv_row;
     wire cv_ready;
+    wire l0_hold;
+    wire l1_hold;
     wire m_axi_rd0_arvalid_unit;
     wire m_axi_rd0_rready_unit;
     wire m_axi_rd1_arvalid_unit;
@@ -454,8 +456,6 @@ module lg_top (
         .tbl_flip_table (tbl_flip_table),
         .retire_valid   (retire_valid),
         .retire_table   (retire_table),
-        .abort_valid    (abort_valid),
-        .abort_queue    (abort_queue),
         .trk_init_done  (trk_init_done),
         .fetch_init_done(fetch_init_done)
     );
@@ -778,7 +778,9 @@ module lg_top (
         .l1_addr          (l1_addr),
         .l1_data          (l1_data),
         .l1_resp          (l1_resp),
-        .l1_beats         (l1_beats)
+        .l1_beats         (l1_beats),
+        .l0_hold          (l0_hold),
+        .l1_hold          (l1_hold)
     );
 
     lg_assemble u_assemble (
@@ -861,7 +863,9 @@ module lg_top (
         .dl_cause       (dl_cause),
         .dl_resp        (dl_resp),
         .dl_pos         (dl_pos),
-        .acc_busy       (acc_busy)
+        .acc_busy       (acc_busy),
+        .l0_hold        (l0_hold),
+        .l1_hold        (l1_hold)
     );
 
     lg_convert u_convert (

@@ -1,0 +1,1136 @@
+`include "lg_defines.vh"
+
+// lg_assemble unit testbench with behavioural models of lg_index, lg_track,
+// the read ports, the cache and lg_convert. Row bytes come from a memory
+// model, so every chunk is checked against the row as the specification
+// lays it out.
+module tb_assemble;
+
+    // Test knobs
+    string  test_name;
+    int     seed;
+    int     num_bags;
+    int     rows_min;
+    int     rows_max;
+    int     issue_pct;
+    int     ready_pct;
+    int     ld_ready_pct;
+    int     lat_max;
+    int     cache_pct;
+    int     merge_pct;
+    int     bad_pct;
+    int     update_pct;
+    int     orphan_pct;
+    int     busy_pct;
+    bit     do_abort;
+    int     max_cycles;
+
+    bit clk = 1'b0;
+    bit rst_n = 1'b0;
+    longint cycle = 0;
+    int errors = 0;
+    longint checks = 0;
+
+    always #5 clk = ~clk;
+
+    // DUT ports
+    logic                                      abort_valid;
+    logic [                   `LG_QUEUE_W-1:0] abort_queue;
+    wire  [                `LG_NUM_QUEUES-1:0] assemble_q_busy;
+    logic [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
+    logic [               `LG_NUM_ENTRIES-1:0] entry_orphan;
+    logic [               `LG_NUM_ENTRIES-1:0] entry_nofill;
+    logic                                      l0_valid;
+    logic [                   `LG_ENTRY_W-1:0] l0_entry;
+    logic [               `LG_LAND_ADDR_W-1:0] l0_addr;
+    logic [                    `LG_DATA_W-1:0] l0_data;
+    logic [                               1:0] l0_resp;
+    logic [                   `LG_BEATS_W-1:0] l0_beats;
+    logic                                      l1_valid;
+    logic [                   `LG_ENTRY_W-1:0] l1_entry;
+    logic [               `LG_LAND_ADDR_W-1:0] l1_addr;
+    logic [                    `LG_DATA_W-1:0] l1_data;
+    logic [                               1:0] l1_resp;
+    logic [                   `LG_BEATS_W-1:0] l1_beats;
+    logic                                      lc_valid;
+    wire                                       lc_ready;
+    logic [                   `LG_ENTRY_W-1:0] lc_entry;
+    logic [               `LG_LAND_ADDR_W-1:0] lc_addr;
+    logic [                    `LG_DATA_W-1:0] lc_data;
+    logic [                               1:0] lc_resp;
+    logic [                   `LG_BEATS_W-1:0] lc_beats;
+    wire                                       ld_valid;
+    wire  [                   `LG_ENTRY_W-1:0] ld_entry;
+    wire                                       ld_error;
+    wire  [                               1:0] ld_resp;
+    logic                                      ld_ready;
+    logic                                      wk_valid;
+    wire                                       wk_ready;
+    logic [                  `LG_WAITER_W-1:0] wk_waiter;
+    logic [                   `LG_ENTRY_W-1:0] wk_entry;
+    logic [                   `LG_CHUNK_W-1:0] wk_chunk;
+    logic                                      wk_error;
+    logic [                               1:0] wk_resp;
+    wire                                       dd_valid;
+    wire  [                   `LG_ENTRY_W-1:0] dd_entry;
+    logic                                      win_valid;
+    logic [                    `LG_LANE_W-1:0] win_lane;
+    logic [                     `LG_WIN_W-1:0] win_slot;
+    logic                                      win_end;
+    logic [                              31:0] win_weight;
+    logic [                               5:0] win_offset;
+    logic [                  `LG_BAGLEN_W-1:0] win_count;
+    logic [                      `LG_EC_W-1:0] win_cause;
+    logic [                               1:0] win_resp;
+    logic [                     `LG_POS_W-1:0] win_pos;
+    logic                                      frm_valid;
+    logic [                    `LG_LANE_W-1:0] frm_lane;
+    logic [                     `LG_JOB_W-1:0] frm_job;
+    logic [                     `LG_BAG_W-1:0] frm_bag;
+    wire  [                 `LG_NUM_LANES-1:0] win_retire;
+    wire  [                 `LG_NUM_LANES-1:0] lane_stop;
+    wire  [                 `LG_NUM_LANES-1:0] lane_idle;
+    wire                                       dl_valid;
+    logic                                      dl_ready;
+    wire  [                    `LG_LANE_W-1:0] dl_lane;
+    wire  [                     `LG_JOB_W-1:0] dl_job;
+    wire                                       dl_update;
+    wire  [                   `LG_USLOT_W-1:0] dl_uslot;
+    wire  [                   `LG_GROUP_W-1:0] dl_group;
+    wire                                       dl_half;
+    wire  [                     `LG_LANES-1:0] dl_mask;
+    wire                                       dl_first;
+    wire                                       dl_last;
+    wire  [                     `LG_FMT_W-1:0] dl_fmt;
+    wire  [              `LG_CHUNK_DATA_W-1:0] dl_data;
+    wire  [                              31:0] dl_weight;
+    wire  [                              31:0] dl_scale;
+    wire  [                              31:0] dl_bias;
+    wire                                       dl_end;
+    wire  [                  `LG_BAGLEN_W-1:0] dl_count;
+    wire  [                      `LG_EC_W-1:0] dl_cause;
+    wire  [                               1:0] dl_resp;
+    wire  [                     `LG_POS_W-1:0] dl_pos;
+    logic [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy;
+    wire                                       l0_hold;
+    wire                                       l1_hold;
+
+    lg_assemble u_dut (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .abort_valid    (abort_valid),
+        .abort_queue    (abort_queue),
+        .assemble_q_busy(assemble_q_busy),
+        .job_info       (job_info),
+        .entry_orphan   (entry_orphan),
+        .entry_nofill   (entry_nofill),
+        .l0_valid       (l0_valid),
+        .l0_entry       (l0_entry),
+        .l0_addr        (l0_addr),
+        .l0_data        (l0_data),
+        .l0_resp        (l0_resp),
+        .l0_beats       (l0_beats),
+        .l1_valid       (l1_valid),
+        .l1_entry       (l1_entry),
+        .l1_addr        (l1_addr),
+        .l1_data        (l1_data),
+        .l1_resp        (l1_resp),
+        .l1_beats       (l1_beats),
+        .lc_valid       (lc_valid),
+        .lc_ready       (lc_ready),
+        .lc_entry       (lc_entry),
+        .lc_addr        (lc_addr),
+        .lc_data        (lc_data),
+        .lc_resp        (lc_resp),
+        .lc_beats       (lc_beats),
+        .ld_valid       (ld_valid),
+        .ld_entry       (ld_entry),
+        .ld_error       (ld_error),
+        .ld_resp        (ld_resp),
+        .ld_ready       (ld_ready),
+        .wk_valid       (wk_valid),
+        .wk_ready       (wk_ready),
+        .wk_waiter      (wk_waiter),
+        .wk_entry       (wk_entry),
+        .wk_chunk       (wk_chunk),
+        .wk_error       (wk_error),
+        .wk_resp        (wk_resp),
+        .dd_valid       (dd_valid),
+        .dd_entry       (dd_entry),
+        .win_valid      (win_valid),
+        .win_lane       (win_lane),
+        .win_slot       (win_slot),
+        .win_end        (win_end),
+        .win_weight     (win_weight),
+        .win_offset     (win_offset),
+        .win_count      (win_count),
+        .win_cause      (win_cause),
+        .win_resp       (win_resp),
+        .win_pos        (win_pos),
+        .frm_valid      (frm_valid),
+        .frm_lane       (frm_lane),
+        .frm_job        (frm_job),
+        .frm_bag        (frm_bag),
+        .win_retire     (win_retire),
+        .lane_stop      (lane_stop),
+        .lane_idle      (lane_idle),
+        .dl_valid       (dl_valid),
+        .dl_ready       (dl_ready),
+        .dl_lane        (dl_lane),
+        .dl_job         (dl_job),
+        .dl_update      (dl_update),
+        .dl_uslot       (dl_uslot),
+        .dl_group       (dl_group),
+        .dl_half        (dl_half),
+        .dl_mask        (dl_mask),
+        .dl_first       (dl_first),
+        .dl_last        (dl_last),
+        .dl_fmt         (dl_fmt),
+        .dl_data        (dl_data),
+        .dl_weight      (dl_weight),
+        .dl_scale       (dl_scale),
+        .dl_bias        (dl_bias),
+        .dl_end         (dl_end),
+        .dl_count       (dl_count),
+        .dl_cause       (dl_cause),
+        .dl_resp        (dl_resp),
+        .dl_pos         (dl_pos),
+        .acc_busy       (acc_busy),
+        .l0_hold        (l0_hold),
+        .l1_hold        (l1_hold)
+    );
+
+    // Memory and row layout, from the specification
+    function automatic longint unsigned mix64(longint unsigned x);
+        x = x + 64'h9E3779B97F4A7C15;
+        x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
+        x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
+        return x ^ (x >> 31);
+    endfunction
+
+    function automatic byte unsigned mem_byte(longint unsigned addr);
+        longint unsigned word = mix64(addr >> 3);
+        return word[8*addr[2:0]+:8];
+    endfunction
+
+    function automatic logic [511:0] mem_beat(longint unsigned beat_addr);
+        logic [511:0] beat;
+        for (int k = 0; k < 64; k++) beat[8*k+:8] = mem_byte(beat_addr + k);
+        return beat;
+    endfunction
+
+    function automatic int elem_bits(int fmt);
+        case (fmt)
+            `LG_FMT_FP32: return 32;
+            `LG_FMT_BF16, `LG_FMT_FP16: return 16;
+            `LG_FMT_INT4: return 4;
+            default: return 8;
+        endcase
+    endfunction
+
+    function automatic int header_bytes(int fmt);
+        return (fmt == `LG_FMT_INT8 || fmt == `LG_FMT_INT4) ? 8 : 0;
+    endfunction
+
+    function automatic int row_bytes(int fmt, int dim);
+        return header_bytes(fmt) + dim * elem_bits(fmt) / 8;
+    endfunction
+
+    function automatic int chunk_elems(int fmt);
+        return (fmt == `LG_FMT_FP32) ? 32 : 64;
+    endfunction
+
+    // Jobs
+    typedef struct {
+        int              fmt;
+        int              dim;
+        bit              relaxed;
+        longint unsigned base;
+        longint unsigned stride;
+        int              rows;
+    } job_t;
+
+    job_t jobs[`LG_NUM_JOBS];
+
+    function automatic longint unsigned row_addr(int job, int row);
+        return jobs[job].base + longint'(row) * jobs[job].stride;
+    endfunction
+
+    function automatic int row_beats(int job, int row);
+        longint unsigned a = row_addr(job, row);
+        return (int'(a[5:0]) + row_bytes(jobs[job].fmt, jobs[job].dim) + 63) / 64;
+    endfunction
+
+    // Bags
+    typedef struct {
+        int job;
+        int lane;
+        int rows[$];
+        int weights[$];
+        int issued;
+        bit end_sent;
+        bit stopped;
+        bit aborted;
+        bit ended;
+        int delivered[$];
+        bit done_rows[int];
+        longint framed_cycle;
+    } bag_t;
+
+    bag_t bags[$];
+    int   next_bag = 0;
+    int   bags_ended = 0;
+
+    // Rows whose fetch fails, keyed by job and row
+    int   bad_resp[longint];
+
+    function automatic longint bad_key(int job, int row);
+        return (longint'(job) << 40) | longint'(row);
+    endfunction
+
+    function automatic bit is_bad(int job, int row);
+        return bad_resp.exists(bad_key(job, row));
+    endfunction
+
+    // Tracker model
+    typedef struct {
+        bit busy;
+        int job;
+        int row;
+        int beats;
+        int chunk;
+        int chunks;
+        int waiters[$];
+        int walked;
+        int dds;
+        int sent;
+        bit landed;
+        bit bad;
+        int resp;
+        bit orphan;
+        int shadow;
+    } entry_t;
+
+    entry_t entries[`LG_NUM_ENTRIES];
+    int     free_entries[$];
+    bit     chunk_used[`LG_NUM_CHUNKS];
+    int     ring_head = 0;
+    int     open_key[string];
+    int     entries_live = 0;
+
+    typedef struct {
+        int entry;
+        int beat;
+        longint ready_at;
+    } beat_t;
+
+    beat_t  port_q[3][$];
+
+    typedef struct {
+        int waiter;
+        int entry;
+    } walk_t;
+
+    walk_t  walk_q[$];
+
+    // Slot records
+    typedef struct {
+        int bag;
+        int ordinal;
+        int entry;
+        bit walked;
+    } slot_t;
+
+    slot_t  slots[`LG_NUM_LANES][`LG_WIN_SLOTS];
+
+    function automatic string key_of(int job, int row);
+        return $sformatf("%0d:%0d", job, row);
+    endfunction
+
+    function automatic bit chunks_free(int start, int n);
+        for (int k = 0; k < n; k++) if (chunk_used[(start + k) % `LG_NUM_CHUNKS]) return 0;
+        return 1;
+    endfunction
+
+    function automatic int random_latency();
+        return (lat_max == 0) ? 0 : $urandom_range(lat_max, 1);
+    endfunction
+
+    // Queue every beat of a new entry on a source
+    function automatic void schedule_beats(int e);
+        int src = ($urandom_range(99) < cache_pct) ? 2 : $urandom_range(1);
+        int split = $urandom_range(entries[e].beats);
+        longint at = cycle + random_latency();
+        for (int k = 0; k < entries[e].beats; k++) begin
+            beat_t b;
+            int s = src;
+            // Rows may cross 4 KB, so one entry can arrive on both ports
+            if (src != 2 && k >= split) s = 1 - src;
+            b.entry    = e;
+            b.beat     = k;
+            b.ready_at = at + (lat_max == 0 ? 0 : $urandom_range(3));
+            port_q[s].push_back(b);
+        end
+    endfunction
+
+    function automatic void init_entry(int e, int job, int row, int beats, int chunk, int chunks);
+        entries[e].busy   = 1;
+        entries[e].job    = job;
+        entries[e].row    = row;
+        entries[e].beats  = beats;
+        entries[e].chunk  = chunk;
+        entries[e].chunks = chunks;
+        entries[e].waiters.delete();
+        entries[e].walked = 0;
+        entries[e].dds    = 0;
+        entries[e].sent   = 0;
+        entries[e].landed = 0;
+        entries[e].bad    = 0;
+        entries[e].resp   = 0;
+        entries[e].orphan = 0;
+        entries[e].shadow = -1;
+    endfunction
+
+    // Returns the entry for a lookup, or -1 when the tracker must stall
+    function automatic int lookup(int job, int row);
+        string key = key_of(job, row);
+        int    beats;
+        int    n;
+        int    e;
+        if (open_key.exists(key) && $urandom_range(99) < merge_pct) return open_key[key];
+        beats = row_beats(job, row);
+        n = (beats + 1) / 2;
+        if (free_entries.size() == 0) return -1;
+        if (!chunks_free(ring_head, n)) return -1;
+        e = free_entries.pop_front();
+        init_entry(e, job, row, beats, ring_head, n);
+        entries[e].bad = is_bad(job, row);
+        if (entries[e].bad) entries[e].resp = bad_resp[bad_key(job, row)];
+        for (int k = 0; k < n; k++) chunk_used[(ring_head + k) % `LG_NUM_CHUNKS] = 1;
+        ring_head = (ring_head + n) % `LG_NUM_CHUNKS;
+        open_key[key] = e;
+        entries_live++;
+        schedule_beats(e);
+        return e;
+    endfunction
+
+    // An orphan shares the landing chunks of a live entry, so a written
+    // orphan beat would corrupt that entry's row.
+    function automatic void add_orphan(int victim);
+        int e;
+        if (free_entries.size() == 0) return;
+        e = free_entries.pop_front();
+        init_entry(e, entries[victim].job, entries[victim].row, entries[victim].beats, entries[victim].chunk, 0);
+        entries[e].orphan = 1;
+        entries[e].shadow = victim;
+        entry_orphan[e] = 1'b1;
+        entries_live++;
+        schedule_beats(e);
+    endfunction
+
+    function automatic void free_entry(int e);
+        for (int k = 0; k < entries[e].chunks; k++) chunk_used[(entries[e].chunk + k) % `LG_NUM_CHUNKS] = 0;
+        if (entries[e].orphan) entry_orphan[e] = 1'b0;
+        entries[e].busy = 0;
+        entries_live--;
+        free_entries.push_back(e);
+    endfunction
+
+    // Sampling at the clock edge
+    bit s_l0;
+    bit s_l1;
+    bit s_lc;
+    bit s_ld;
+    bit s_wk;
+    bit s_dd;
+    bit s_dl;
+    bit s_hold0 [0:2];
+    bit s_hold1 [0:2];
+    logic [`LG_NUM_LANES-1:0] s_retire;
+    logic [`LG_NUM_LANES-1:0] s_stop;
+    logic [`LG_NUM_LANES-1:0] s_idle;
+    logic [`LG_ENTRY_W-1:0] s_ld_entry;
+    bit s_ld_error;
+    logic [1:0] s_ld_resp;
+    logic [`LG_ENTRY_W-1:0] s_dd_entry;
+    longint landed_beats = 0;
+
+    always @(posedge clk) begin
+        s_l0       = rst_n && l0_valid;
+        s_l1       = rst_n && l1_valid;
+        s_lc       = rst_n && lc_valid && lc_ready;
+        s_ld       = rst_n && ld_valid && ld_ready;
+        s_wk       = rst_n && wk_valid && wk_ready;
+        s_dd       = rst_n && dd_valid;
+        s_dl       = rst_n && dl_valid && dl_ready;
+        s_retire   = win_retire;
+        s_stop     = lane_stop;
+        s_idle     = lane_idle;
+        s_ld_entry = ld_entry;
+        s_ld_error = ld_error;
+        s_ld_resp  = ld_resp;
+        s_dd_entry = dd_entry;
+        s_hold0[2] = s_hold0[1];
+        s_hold0[1] = s_hold0[0];
+        s_hold0[0] = l0_hold;
+        s_hold1[2] = s_hold1[1];
+        s_hold1[1] = s_hold1[0];
+        s_hold1[0] = l1_hold;
+        if (rst_n && dl_valid && dl_ready) check_chunk();
+        if (rst_n) landed_beats += s_l0 + s_l1 + s_lc;
+        if (rst_n && u_dut.u_land.u_fifo0.s_valid && !u_dut.u_land.u_fifo0.s_ready) fail("port 0 landing FIFO overflow");
+        if (rst_n && u_dut.u_land.u_fifo1.s_valid && !u_dut.u_land.u_fifo1.s_ready) fail("port 1 landing FIFO overflow");
+    end
+
+    function automatic void fail(string msg);
+        errors++;
+        if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    endfunction
+
+    // Convert model: checks every chunk and end
+    int     cur_bag = -1;
+    int     cur_ord = -1;
+    int     cur_chunk = 0;
+    longint last_use[int];
+    longint chunks_seen = 0;
+    longint bytes_seen = 0;
+    longint first_dl = -1;
+    longint last_dl = 0;
+    longint busy_since[`LG_NUM_LANES];
+    longint stalls_since[`LG_NUM_LANES];
+
+    function automatic bit chunk_matches(int b, int ord, int c, bit verbose);
+        int job = bags[b].job;
+        int fmt = jobs[job].fmt;
+        int dim = jobs[job].dim;
+        int epc = chunk_elems(fmt);
+        int elems = (dim - c * epc < epc) ? dim - c * epc : epc;
+        int nbytes = elems * elem_bits(fmt) / 8;
+        int nchunks = (dim + epc - 1) / epc;
+        longint unsigned start = row_addr(job, bags[b].rows[ord]);
+        longint unsigned data_at = start + header_bytes(fmt) + c * epc * elem_bits(fmt) / 8;
+        logic [`LG_CHUNK_DATA_W-1:0] want;
+        logic [`LG_LANES-1:0] mask;
+        int group = (fmt == `LG_FMT_FP32) ? c / 2 : c;
+        int half = (fmt == `LG_FMT_FP32) ? c % 2 : 0;
+        bit ok = 1;
+        want = '0;
+        for (int k = 0; k < nbytes; k++) want[8*k+:8] = mem_byte(data_at + k);
+        mask = '0;
+        for (int k = 0; k < elems; k++) mask[k+32*half] = 1'b1;
+        if (dl_data !== want) ok = 0;
+        if (dl_mask !== mask) ok = 0;
+        if (dl_group !== group[`LG_GROUP_W-1:0] || dl_half !== half[0]) ok = 0;
+        if (dl_last !== (c == nchunks - 1)) ok = 0;
+        if (dl_fmt !== fmt[`LG_FMT_W-1:0] || dl_job !== job[`LG_JOB_W-1:0]) ok = 0;
+        if (dl_weight !== bags[b].weights[ord]) ok = 0;
+        if (header_bytes(fmt) != 0) begin
+            logic [31:0] scale;
+            logic [31:0] bias;
+            for (int k = 0; k < 4; k++) begin
+                scale[8*k+:8] = mem_byte(start + k);
+                bias[8*k+:8]  = mem_byte(start + 4 + k);
+            end
+            if (dl_scale !== scale || dl_bias !== bias) ok = 0;
+        end
+        if (!ok && verbose) begin
+            fail($sformatf("chunk mismatch bag %0d row %0d chunk %0d: data %0b mask %0b group %0d/%0d half %0d/%0d last %0d fmt %0d weight %0b",
+                           b, ord, c, dl_data === want, dl_mask === mask, dl_group, group, dl_half, half,
+                           dl_last, dl_fmt, dl_weight === bags[b].weights[ord]));
+        end
+        return ok;
+    endfunction
+
+    function automatic int lane_bag(int lane);
+        for (int b = bags.size() - 1; b >= 0; b--) begin
+            if (bags[b].lane == lane && bags[b].framed_cycle >= 0) return b;
+        end
+        return -1;
+    endfunction
+
+    function automatic void check_chunk();
+        int b;
+        int key;
+        checks++;
+        if (first_dl < 0) first_dl = cycle;
+        last_dl = cycle;
+        b = lane_bag(dl_lane);
+        if (b < 0) begin
+            fail($sformatf("delivery on lane %0d with no bag", dl_lane));
+            return;
+        end
+        if (bags[b].ended) begin
+            fail($sformatf("delivery for bag %0d after its end", b));
+            return;
+        end
+        if (dl_end) begin
+            check_end(b);
+            return;
+        end
+        chunks_seen++;
+        bytes_seen += 128;
+        key = dl_lane * 64 + dl_group * 2 + dl_half;
+        if (last_use.exists(key) && cycle - last_use[key] < 4) begin
+            fail($sformatf("lane %0d group %0d half %0d delivered %0d cycles after its last chunk",
+                           dl_lane, dl_group, dl_half, cycle - last_use[key]));
+        end
+        last_use[key] = cycle;
+        // A row already selected may wait behind a 32-chunk row and stalls
+        if (dl_group == 0 && dl_half == 0 && busy_since[dl_lane] >= 0
+            && cycle - busy_since[dl_lane] > 40 + stalls_since[dl_lane]) begin
+            fail($sformatf("lane %0d row started while acc_busy was set", dl_lane));
+        end
+        if (cur_bag < 0) begin
+            // A new row: STRICT takes the oldest undelivered row, RELAXED any
+            int job = bags[b].job;
+            int found = -1;
+            for (int ord = 0; ord < bags[b].issued; ord++) begin
+                if (bags[b].done_rows.exists(ord)) continue;
+                if (is_bad(job, bags[b].rows[ord])) begin
+                    if (!jobs[job].relaxed) break;
+                    continue;
+                end
+                if (chunk_matches(b, ord, 0, 0)) begin
+                    found = ord;
+                    break;
+                end
+                if (!jobs[job].relaxed) break;
+            end
+            if (found < 0) begin
+                fail($sformatf("lane %0d bag %0d: chunk matches no expected row (first undelivered in order)", dl_lane, b));
+                void'(chunk_matches(b, bags[b].done_rows.size(), 0, 1));
+                return;
+            end
+            if (dl_first !== (bags[b].delivered.size() == 0)) fail($sformatf("bag %0d first flag wrong", b));
+            cur_bag   = b;
+            cur_ord   = found;
+            cur_chunk = 0;
+        end else begin
+            if (b != cur_bag) begin
+                fail($sformatf("rows interleaved: lane %0d while bag %0d row is open", dl_lane, cur_bag));
+                return;
+            end
+            if (dl_first !== (bags[b].delivered.size() == 0)) fail($sformatf("bag %0d first flag wrong", b));
+            void'(chunk_matches(b, cur_ord, cur_chunk, 1));
+        end
+        if (dl_last) begin
+            bags[b].done_rows[cur_ord] = 1;
+            bags[b].delivered.push_back(cur_ord);
+            cur_bag = -1;
+        end else begin
+            cur_chunk++;
+        end
+    endfunction
+
+    function automatic void check_end(int b);
+        int job = bags[b].job;
+        int first_bad = -1;
+        bit any_bad = 0;
+        if (cur_bag >= 0) fail("end in the middle of a row");
+        for (int ord = 0; ord < bags[b].issued; ord++) begin
+            if (is_bad(job, bags[b].rows[ord])) begin
+                any_bad = 1;
+                if (first_bad < 0) first_bad = ord;
+            end
+        end
+        bags[b].ended = 1;
+        bags_ended++;
+        if (bags[b].aborted) begin
+            return;
+        end
+        if (!any_bad) begin
+            if (dl_cause !== `LG_EC_NONE || dl_count !== bags[b].rows.size())
+                fail($sformatf("bag %0d end: cause %0d count %0d, expected 0 and %0d", b, dl_cause, dl_count, bags[b].rows.size()));
+            if (bags[b].delivered.size() != bags[b].rows.size())
+                fail($sformatf("bag %0d ended after %0d of %0d rows", b, bags[b].delivered.size(), bags[b].rows.size()));
+        end else if (!jobs[job].relaxed) begin
+            if (dl_cause !== `LG_EC_ROW_READ || dl_pos !== first_bad || dl_resp !== bad_resp[bad_key(job, bags[b].rows[first_bad])])
+                fail($sformatf("bag %0d error end: cause %0d pos %0d resp %0d, expected ROW_READ pos %0d", b, dl_cause, dl_pos, dl_resp, first_bad));
+            if (bags[b].delivered.size() != first_bad)
+                fail($sformatf("bag %0d: %0d rows before the error, expected %0d", b, bags[b].delivered.size(), first_bad));
+        end else begin
+            int ord = int'(dl_pos);
+            if (dl_cause !== `LG_EC_ROW_READ || ord >= bags[b].issued || !is_bad(job, bags[b].rows[ord])
+                || dl_resp !== bad_resp[bad_key(job, bags[b].rows[ord])])
+                fail($sformatf("bag %0d relaxed error end: cause %0d pos %0d", b, dl_cause, dl_pos));
+        end
+    endfunction
+
+    // Index model
+    int  lane_bag_id [`LG_NUM_LANES];
+    int  lane_open   [`LG_NUM_LANES];
+    int  lane_slot   [`LG_NUM_LANES];
+    int  issue_turn = 0;
+
+    function automatic bit bag_finished_issuing(int b);
+        return bags[b].end_sent || bags[b].stopped || bags[b].aborted;
+    endfunction
+
+    // Drive at the falling edge
+    int abort_at = -1;
+    int abort_job = -1;
+    int updates_walked = 0;
+    int updates_released = 0;
+    int dds_total = 0;
+    int walked_total = 0;
+
+    task automatic drive();
+        // Landing beats taken at the last edge
+        if (s_l0) port_q[0].pop_front();
+        if (s_l1) port_q[1].pop_front();
+        if (s_lc) port_q[2].pop_front();
+
+        // Landed events
+        if (s_ld) begin
+            int e = s_ld_entry;
+            if (!entries[e].busy || entries[e].landed) fail($sformatf("landed for idle entry %0d", e));
+            else if (entries[e].sent != entries[e].beats)
+                fail($sformatf("entry %0d landed after %0d of %0d beats", e, entries[e].sent, entries[e].beats));
+            else if (s_ld_error !== entries[e].bad || (entries[e].bad && s_ld_resp !== entries[e].resp[1:0]))
+                fail($sformatf("entry %0d landed with error %0d resp %0d, expected %0d", e, s_ld_error, s_ld_resp, entries[e].bad));
+            entries[e].landed = 1;
+            if (!entries[e].orphan) begin
+                string key = key_of(entries[e].job, entries[e].row);
+                if (open_key.exists(key) && open_key[key] == e) open_key.delete(key);
+                foreach (entries[e].waiters[w]) walk_q.push_back('{waiter: entries[e].waiters[w], entry: e});
+            end else begin
+                free_entry(e);
+            end
+        end
+
+        // Walk taken
+        if (s_wk) begin
+            walk_t w = walk_q.pop_front();
+            entries[w.entry].walked++;
+            walked_total++;
+            if (w.waiter < 512) slots[w.waiter / 64][w.waiter % 64].walked = 1;
+            else updates_walked++;
+        end
+
+        // Releases
+        if (s_dd) begin
+            int e = s_dd_entry;
+            dds_total++;
+            if (!entries[e].busy) fail($sformatf("release of idle entry %0d", e));
+            else begin
+                entries[e].dds++;
+                if (entries[e].dds > entries[e].walked) fail($sformatf("entry %0d released more often than walked", e));
+                if (entries[e].dds == entries[e].waiters.size() && entries[e].walked == entries[e].waiters.size())
+                    free_entry(e);
+            end
+        end
+
+        // Window retire and stop
+        for (int l = 0; l < `LG_NUM_LANES; l++) begin
+            if (s_retire[l]) lane_open[l]--;
+            if (lane_open[l] < 0) fail($sformatf("lane %0d retired more slots than were opened", l));
+            if (lane_bag_id[l] >= 0) begin
+                int b = lane_bag_id[l];
+                if (s_stop[l] && cycle > bags[b].framed_cycle + 1 && !bags[b].stopped) bags[b].stopped = 1;
+                if (bag_finished_issuing(b) && s_idle[l] && lane_open[l] == 0 && cycle > bags[b].framed_cycle + 1) begin
+                    // Lane done: every slot back
+                    if (!bags[b].ended && !bags[b].stopped && !bags[b].aborted)
+                        fail($sformatf("lane %0d idle before bag %0d ended", l, b));
+                    if (bags[b].stopped && !bags[b].ended && !bags[b].aborted)
+                        fail($sformatf("bag %0d stopped without an error end", b));
+                    lane_bag_id[l] = -1;
+                end
+            end
+        end
+
+        // Defaults
+        frm_valid   = 1'b0;
+        win_valid   = 1'b0;
+        abort_valid = 1'b0;
+
+        // Abort
+        if (do_abort && cycle == abort_at) begin
+            abort_valid = 1'b1;
+            abort_queue = abort_job >> 1;
+            for (int l = 0; l < `LG_NUM_LANES; l++) begin
+                if (lane_bag_id[l] >= 0 && (bags[lane_bag_id[l]].job >> 1) == (abort_job >> 1))
+                    bags[lane_bag_id[l]].aborted = 1;
+            end
+        end
+
+        // Frame one lane or issue one slot
+        if (!abort_valid) begin
+            bit done = 0;
+            for (int k = 0; k < `LG_NUM_LANES && !done; k++) begin
+                int l = (issue_turn + k) % `LG_NUM_LANES;
+                if (lane_bag_id[l] < 0) begin
+                    if (next_bag < bags.size() && s_idle[l] && lane_open[l] == 0) begin
+                        int b = next_bag++;
+                        bags[b].lane         = l;
+                        bags[b].framed_cycle = cycle;
+                        lane_bag_id[l]       = b;
+                        frm_valid = 1'b1;
+                        frm_lane  = l[`LG_LANE_W-1:0];
+                        frm_job   = bags[b].job[`LG_JOB_W-1:0];
+                        frm_bag   = b;
+                        done      = 1;
+                    end
+                end else begin
+                    int b = lane_bag_id[l];
+                    if (bag_finished_issuing(b) || cycle <= bags[b].framed_cycle) continue;
+                    if (lane_open[l] >= `LG_WIN_SLOTS) continue;
+                    if ($urandom_range(99) >= issue_pct) continue;
+                    if (bags[b].issued < bags[b].rows.size()) begin
+                        int ord = bags[b].issued;
+                        int e = lookup(bags[b].job, bags[b].rows[ord]);
+                        int s = lane_slot[l];
+                        if (e < 0) continue;
+                        entries[e].waiters.push_back(l * 64 + s);
+                        slots[l][s] = '{bag: b, ordinal: ord, entry: e, walked: 0};
+                        win_valid  = 1'b1;
+                        win_lane   = l[`LG_LANE_W-1:0];
+                        win_slot   = s[`LG_WIN_W-1:0];
+                        win_end    = 1'b0;
+                        win_weight = bags[b].weights[ord];
+                        win_offset = row_addr(bags[b].job, bags[b].rows[ord]) & 63;
+                        bags[b].issued++;
+                        // Sometimes an update slot waits on the same entry
+                        if ($urandom_range(99) < update_pct && !entries[e].landed)
+                            entries[e].waiters.push_back(512 + $urandom_range(7));
+                        if ($urandom_range(99) < orphan_pct && !entries[e].landed) add_orphan(e);
+                    end else begin
+                        win_valid = 1'b1;
+                        win_lane  = l[`LG_LANE_W-1:0];
+                        win_slot  = lane_slot[l][`LG_WIN_W-1:0];
+                        win_end   = 1'b1;
+                        win_count = bags[b].rows.size();
+                        win_cause = `LG_EC_NONE;
+                        win_resp  = 2'd0;
+                        win_pos   = 0;
+                        bags[b].end_sent = 1;
+                    end
+                    lane_open[l]++;
+                    lane_slot[l] = (lane_slot[l] + 1) % `LG_WIN_SLOTS;
+                    done = 1;
+                end
+            end
+            issue_turn = (issue_turn + 1) % `LG_NUM_LANES;
+        end
+
+        // Landing sources
+        l0_valid = 1'b0;
+        l1_valid = 1'b0;
+        lc_valid = 1'b0;
+        if (port_q[0].size() > 0 && port_q[0][0].ready_at <= cycle && !s_hold0[1]) begin
+            drive_beat(0);
+        end
+        if (port_q[1].size() > 0 && port_q[1][0].ready_at <= cycle && !s_hold1[1]) begin
+            drive_beat(1);
+        end
+        if (port_q[2].size() > 0 && port_q[2][0].ready_at <= cycle) begin
+            drive_beat(2);
+        end
+
+        // Walk
+        wk_valid = walk_q.size() > 0;
+        if (wk_valid) begin
+            int e = walk_q[0].entry;
+            wk_waiter = walk_q[0].waiter;
+            wk_entry  = e;
+            wk_chunk  = entries[e].chunk;
+            wk_error  = entries[e].bad;
+            wk_resp   = entries[e].resp;
+        end
+
+        // Back-pressure and accumulator busy
+        dl_ready = ($urandom_range(99) < ready_pct);
+        ld_ready = ($urandom_range(99) < ld_ready_pct);
+        for (int l = 0; l < `LG_NUM_LANES; l++) begin
+            bit busy = acc_busy[l*32];
+            if ($urandom_range(999) < busy_pct) busy = !busy;
+            if (busy && !acc_busy[l*32]) begin
+                busy_since[l]   = cycle;
+                stalls_since[l] = 0;
+            end
+            if (dl_valid && !dl_ready) stalls_since[l]++;
+            if (!busy) busy_since[l] = -1;
+            acc_busy[l*32] = busy;
+        end
+    endtask
+
+    // A beat counts as sent once the DUT takes it
+    task automatic drive_beat(int s);
+        beat_t b = port_q[s][0];
+        int e = b.entry;
+        longint unsigned start = row_addr(entries[e].job, entries[e].row) & ~64'd63;
+        logic [511:0] data = mem_beat(start + 64 * b.beat);
+        logic [1:0] resp = 2'd0;
+        logic [`LG_LAND_ADDR_W-1:0] addr = (entries[e].chunk * 2 + b.beat) % `LG_LAND_BEATS;
+        if (entries[e].orphan) data = ~data;
+        if (entries[e].bad && b.beat == entries[e].beats - 1) resp = entries[e].resp[1:0];
+        case (s)
+            0: begin
+                l0_valid = 1'b1;
+                l0_entry = e;
+                l0_addr  = addr;
+                l0_data  = data;
+                l0_resp  = resp;
+                l0_beats = entries[e].beats;
+            end
+            1: begin
+                l1_valid = 1'b1;
+                l1_entry = e;
+                l1_addr  = addr;
+                l1_data  = data;
+                l1_resp  = resp;
+                l1_beats = entries[e].beats;
+            end
+            default: begin
+                lc_valid = 1'b1;
+                lc_entry = e;
+                lc_addr  = addr;
+                lc_data  = data;
+                lc_resp  = resp;
+                lc_beats = entries[e].beats;
+            end
+        endcase
+    endtask
+
+    // Beats are counted when the edge takes them
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (l0_valid) entries[l0_entry].sent++;
+            if (l1_valid) entries[l1_entry].sent++;
+            if (lc_valid && lc_ready) entries[lc_entry].sent++;
+        end
+    end
+
+    // Scenarios
+    function automatic void set_job(int j, int fmt, int dim, bit relaxed, longint unsigned base, longint unsigned stride);
+        jobs[j] = '{fmt: fmt, dim: dim, relaxed: relaxed, base: base, stride: stride, rows: 1 << 20};
+        job_info[j*`LG_JI_W+`LG_JI_VALID] = 1'b1;
+        job_info[j*`LG_JI_W+`LG_JI_RELAXED] = relaxed;
+        job_info[j*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] = fmt;
+        job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = dim;
+        job_info[j*`LG_JI_W+`LG_JI_TBL_BASE+:64] = base;
+        job_info[j*`LG_JI_W+`LG_JI_TBL_STRIDE+:32] = stride;
+    endfunction
+
+    function automatic int pick_dim(int fmt);
+        int choices[] = '{4, 8, 28, 32, 60, 64, 100, 128, 132, 256, 500, 1024};
+        int dim = choices[$urandom_range(choices.size() - 1)];
+        return dim;
+    endfunction
+
+    function automatic void add_bag(int job, int n);
+        bag_t b;
+        b.job = job;
+        b.lane = -1;
+        b.issued = 0;
+        b.end_sent = 0;
+        b.stopped = 0;
+        b.aborted = 0;
+        b.ended = 0;
+        b.framed_cycle = -1;
+        for (int k = 0; k < n; k++) begin
+            int row = $urandom_range(jobs[job].rows / 64);
+            // Rows in one bag are distinct, so a chunk names its row
+            while (1) begin
+                bit dup = 0;
+                foreach (b.rows[m]) if (b.rows[m] == row) dup = 1;
+                if (!dup) break;
+                row = $urandom_range(jobs[job].rows / 64);
+            end
+            b.rows.push_back(row);
+            b.weights.push_back($urandom);
+            if ($urandom_range(999) < bad_pct && !is_bad(job, row)) begin
+                bad_resp[bad_key(job, row)] = $urandom_range(1) ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_DECERR;
+            end
+        end
+        bags.push_back(b);
+    endfunction
+
+    function automatic void setup();
+        int njobs;
+        // Defaults
+        num_bags     = 60;
+        rows_min     = 0;
+        rows_max     = 40;
+        issue_pct    = 70;
+        ready_pct    = 80;
+        ld_ready_pct = 80;
+        lat_max      = 40;
+        cache_pct    = 20;
+        merge_pct    = 30;
+        bad_pct      = 0;
+        update_pct   = 3;
+        orphan_pct   = 2;
+        busy_pct     = 20;
+        do_abort     = 0;
+        max_cycles   = 400000;
+        job_info     = '0;
+        bad_resp.delete();
+
+        case (test_name)
+            "strict", "relaxed", "errors", "abort": begin
+                bit relaxed = (test_name == "relaxed");
+                njobs = 12;
+                if (test_name == "errors") bad_pct = 40;
+                for (int j = 0; j < njobs; j++) begin
+                    int fmt = j % 6;
+                    bit rel = relaxed || (test_name != "strict" && j % 2 == 1);
+                    // Strides with every start offset, some crossing 4 KB
+                    longint unsigned stride = row_bytes(fmt, pick_dim(fmt)) + 4 * $urandom_range(40);
+                    set_job(j, fmt, 4, rel, 64'h1_0000_0000 * (j + 1) + 4 * $urandom_range(1000), 0);
+                    jobs[j].dim = pick_dim(fmt);
+                    if (fmt == `LG_FMT_INT4 && jobs[j].dim % 8 != 0) jobs[j].dim += 4;
+                    stride = row_bytes(fmt, jobs[j].dim) + 4 * $urandom_range(40);
+                    set_job(j, fmt, jobs[j].dim, rel, jobs[j].base, stride);
+                end
+                if (test_name == "abort") begin
+                    do_abort  = 1;
+                    abort_at  = 3000;
+                    abort_job = 3;
+                    bad_pct   = 10;
+                    lat_max   = 200;
+                end
+                for (int k = 0; k < num_bags; k++) add_bag($urandom_range(njobs - 1), $urandom_range(rows_max, rows_min));
+                // Empty and single-row bags
+                add_bag(0, 0);
+                add_bag(1, 1);
+                add_bag(2, 64);
+                add_bag(3, 100);
+            end
+            "corners": begin
+                // Dimension 4 and 1,024 in every format, every start offset
+                int j = 0;
+                for (int fmt = 0; fmt < 6; fmt++) begin
+                    for (int d = 0; d < 2; d++) begin
+                        int dim = (d == 0) ? 4 : 1024;
+                        if (fmt == `LG_FMT_INT4 && dim == 4) dim = 8;
+                        set_job(j, fmt, dim, j % 2, 64'h7_0000_0000 * (j + 1) + 64 * 63 + 4, row_bytes(fmt, dim) + 4);
+                        for (int k = 0; k < 4; k++) add_bag(j, 20);
+                        j++;
+                    end
+                end
+                njobs = j;
+            end
+            "rate": begin
+                // BF16 dimension 128, aligned rows, no stalls
+                set_job(0, `LG_FMT_BF16, 128, 0, 64'h2_0000_0000, 256);
+                set_job(2, `LG_FMT_BF16, 128, 0, 64'h3_0000_0000, 256);
+                for (int k = 0; k < 200; k++) add_bag(k % 2 ? 2 : 0, 32);
+                issue_pct    = 100;
+                ready_pct    = 100;
+                ld_ready_pct = 100;
+                lat_max      = 0;
+                cache_pct    = 34;
+                merge_pct    = 0;
+                update_pct   = 0;
+                orphan_pct   = 0;
+                busy_pct     = 0;
+            end
+            "landrate": begin
+                // FP32 dimension 1,024: 64-beat rows keep all three sources busy
+                set_job(0, `LG_FMT_FP32, 1024, 0, 64'h4_0000_0000, 4096);
+                for (int k = 0; k < 8; k++) add_bag(0, 6);
+                issue_pct    = 100;
+                ready_pct    = 100;
+                ld_ready_pct = 100;
+                lat_max      = 0;
+                cache_pct    = 34;
+                merge_pct    = 0;
+                update_pct   = 0;
+                orphan_pct   = 0;
+                busy_pct     = 0;
+            end
+            default: begin
+                $display("unknown test %s", test_name);
+                $finish;
+            end
+        endcase
+    endfunction
+
+    // Main
+    initial begin
+        if (!$value$plusargs("test=%s", test_name)) test_name = "strict";
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        void'($urandom(seed));
+        abort_valid  = 1'b0;
+        abort_queue  = '0;
+        entry_orphan = '0;
+        entry_nofill = '0;
+        l0_valid     = 1'b0;
+        l1_valid     = 1'b0;
+        lc_valid     = 1'b0;
+        wk_valid     = 1'b0;
+        win_valid    = 1'b0;
+        frm_valid    = 1'b0;
+        dl_ready     = 1'b0;
+        ld_ready     = 1'b0;
+        acc_busy     = '0;
+        for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
+            free_entries.push_back(e);
+            entries[e].busy = 0;
+        end
+        for (int l = 0; l < `LG_NUM_LANES; l++) begin
+            lane_bag_id[l] = -1;
+            lane_open[l]   = 0;
+            lane_slot[l]   = $urandom_range(63);
+            busy_since[l]  = -1;
+        end
+        setup();
+        repeat (5) @(negedge clk);
+        rst_n = 1'b1;
+        while (cycle < max_cycles) begin
+            @(negedge clk);
+            cycle++;
+            drive();
+            if (next_bag == bags.size() && bags_done() && entries_live == 0 && walk_q.size() == 0) break;
+        end
+        repeat (10) @(negedge clk);
+        finish_checks();
+    end
+
+    function automatic bit bags_done();
+        for (int l = 0; l < `LG_NUM_LANES; l++) if (lane_bag_id[l] >= 0) return 0;
+        return 1;
+    endfunction
+
+    task automatic finish_checks();
+        int passed = 0;
+        int failed;
+        if (cycle >= max_cycles) fail("timeout");
+        foreach (bags[b]) begin
+            if (!bags[b].ended && !bags[b].aborted) fail($sformatf("bag %0d never ended", b));
+        end
+        if (entries_live != 0) fail($sformatf("%0d entries still live", entries_live));
+        if (lane_idle !== {`LG_NUM_LANES{1'b1}}) fail("lanes not idle at the end");
+        if (assemble_q_busy !== '0) fail("queues still busy at the end");
+        for (int l = 0; l < `LG_NUM_LANES; l++) if (lane_open[l] != 0) fail($sformatf("lane %0d holds %0d slots", l, lane_open[l]));
+        if (dds_total != walked_total) fail($sformatf("%0d releases for %0d walked waiters", dds_total, walked_total));
+        $display("%s: %0d bags, %0d chunks checked, %0d cycles, %0d waiters walked (%0d update)",
+                 test_name, bags.size(), chunks_seen, cycle, walked_total, updates_walked);
+        if (test_name == "rate") begin
+            real rate = real'(chunks_seen * 2) / real'(last_dl - first_dl + 1);
+            $display("rate: %0.3f beats per cycle delivered (BF16 dim 128, 8 lanes)", rate);
+            if (rate < 1.9) fail("delivery below two beats per cycle");
+        end
+        if (test_name == "landrate") begin
+            real rate = real'(land_window_beats) / real'(LAND_WINDOW);
+            $display("rate: %0.3f beats per cycle landed over %0d cycles (two ports and the cache)", rate, LAND_WINDOW);
+            if (rate < 2.8) fail("landing below three beats per cycle");
+        end
+        failed = (errors != 0) ? 1 : 0;
+        passed = 1 - failed;
+        $display("%0d passed, %0d failed", passed, failed);
+        if (errors != 0) $fatal(1, "%0d errors", errors);
+        $finish;
+    endtask
+
+    // Landing rate while all three sources are loaded
+    localparam LAND_WINDOW = 200;
+    longint land_window_beats = 0;
+
+    always @(posedge clk) begin
+        if (rst_n && cycle >= 40 && cycle < 40 + LAND_WINDOW) begin
+            land_window_beats += (l0_valid ? 1 : 0) + (l1_valid ? 1 : 0) + ((lc_valid && lc_ready) ? 1 : 0);
+        end
+    end
+
+endmodule

@@ -1,0 +1,34 @@
+# lg_fetch unit tests in Verilator
+ROOT  := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/fetchasm/fetch
+RTL   := $(ROOT)/rtl
+SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
+         $(RTL)/lg_fetch_port.v $(RTL)/lg_fetch.v
+TESTS := random corners huge cap errors
+SEEDS ?= 1 2
+
+VFLAGS := --binary --timing -O2 -Wno-fatal -j 8 -I$(RTL)
+
+.PHONY: test lint clean
+
+test: $(BUILD)/tb_fetch
+	@pass=0; fail=0; \
+	for t in $(TESTS); do for s in $(SEEDS); do \
+	    if $(BUILD)/tb_fetch +test=$$t +seed=$$s > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "1 passed" $(BUILD)/$$t.$$s.log; then \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rows (' $(BUILD)/$$t.$$s.log)"; \
+	    else \
+	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 ERROR $(BUILD)/$$t.$$s.log; \
+	    fi; \
+	done; done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+$(BUILD)/tb_fetch: tb_fetch.sv $(SRC)
+	@mkdir -p $(BUILD)
+	verilator $(VFLAGS) --top-module tb_fetch -Mdir $(BUILD)/obj -o $@ $(SRC) tb_fetch.sv
+
+lint:
+	verilator --lint-only -Wall -I$(RTL) --top-module lg_fetch $(SRC)
+	slang -q -I$(RTL) --top lg_fetch $(SRC)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,631 @@
+`include "lg_defines.vh"
+
+// lg_fetch unit testbench. A two-port AXI memory model reorders bursts
+// across IDs, interleaves their beats, stalls AR and R and returns SLVERR or
+// DECERR on chosen beats. Every landing beat and stream beat is checked
+// against the memory contents and the address rules of the specification.
+module tb_fetch;
+
+    string  test_name;
+    int     seed;
+    int     num_rows;
+    int     num_streams;
+    int     lat_min;
+    int     lat_max;
+    int     arready_pct;
+    int     rvalid_pct;
+    int     hold_pct;
+    int     fq_pct;
+    int     stream_pct;
+    int     max_cycles;
+
+    bit clk = 1'b0;
+    bit rst_n = 1'b0;
+    longint cycle = 0;
+    int errors = 0;
+    longint checks = 0;
+
+    always #5 clk = ~clk;
+
+    // DUT ports
+    logic                             arvalid  [0:1];
+    logic                             arready  [0:1];
+    logic [          `LG_RD_ID_W-1:0] arid     [0:1];
+    logic [           `LG_ADDR_W-1:0] araddr   [0:1];
+    logic [                      7:0] arlen    [0:1];
+    logic [                      2:0] arsize   [0:1];
+    logic [                      1:0] arburst  [0:1];
+    logic [                      3:0] arcache  [0:1];
+    logic [                      2:0] arprot   [0:1];
+    logic                             rvalid   [0:1];
+    logic                             rready   [0:1];
+    logic [          `LG_RD_ID_W-1:0] rid      [0:1];
+    logic [           `LG_DATA_W-1:0] rdata    [0:1];
+    logic [                      1:0] rresp    [0:1];
+    logic                             rlast    [0:1];
+    logic                             abort_valid;
+    logic [          `LG_QUEUE_W-1:0] abort_queue;
+    wire  [       `LG_NUM_QUEUES-1:0] fetch_q_busy;
+    logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
+    wire                              fetch_init_done;
+    logic                             sreq_valid [0:2];
+    wire                              sreq_ready [0:2];
+    logic [           `LG_ADDR_W-1:0] sreq_addr  [0:2];
+    logic [          `LG_BEATS_W-1:0] sreq_beats [0:2];
+    logic [         `LG_SR_TAG_W-1:0] sreq_tag   [0:2];
+    wire                              sr_valid;
+    wire  [      `LG_SR_CLIENT_W-1:0] sr_client;
+    wire  [         `LG_SR_TAG_W-1:0] sr_tag;
+    wire  [           `LG_DATA_W-1:0] sr_data;
+    wire  [                      1:0] sr_resp;
+    wire                              sr_last;
+    logic                             fq_valid;
+    wire                              fq_ready;
+    logic [          `LG_ENTRY_W-1:0] fq_entry;
+    logic [            `LG_JOB_W-1:0] fq_job;
+    logic [            `LG_ROW_W-1:0] fq_row;
+    logic [          `LG_CHUNK_W-1:0] fq_chunk;
+    logic [          `LG_BEATS_W-1:0] fq_beats;
+    logic [      `LG_NUM_ENTRIES-1:0] entry_orphan;
+    logic [      `LG_NUM_ENTRIES-1:0] entry_nofill;
+    wire                              l_valid  [0:1];
+    wire  [          `LG_ENTRY_W-1:0] l_entry  [0:1];
+    wire  [      `LG_LAND_ADDR_W-1:0] l_addr   [0:1];
+    wire  [           `LG_DATA_W-1:0] l_data   [0:1];
+    wire  [                      1:0] l_resp   [0:1];
+    wire  [          `LG_BEATS_W-1:0] l_beats  [0:1];
+    logic                             l_hold   [0:1];
+
+    lg_fetch u_dut (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .m_axi_rd0_arvalid(arvalid[0]),
+        .m_axi_rd0_arready(arready[0]),
+        .m_axi_rd0_arid   (arid[0]),
+        .m_axi_rd0_araddr (araddr[0]),
+        .m_axi_rd0_arlen  (arlen[0]),
+        .m_axi_rd0_arsize (arsize[0]),
+        .m_axi_rd0_arburst(arburst[0]),
+        .m_axi_rd0_arcache(arcache[0]),
+        .m_axi_rd0_arprot (arprot[0]),
+        .m_axi_rd0_rvalid (rvalid[0]),
+        .m_axi_rd0_rready (rready[0]),
+        .m_axi_rd0_rid    (rid[0]),
+        .m_axi_rd0_rdata  (rdata[0]),
+        .m_axi_rd0_rresp  (rresp[0]),
+        .m_axi_rd0_rlast  (rlast[0]),
+        .m_axi_rd1_arvalid(arvalid[1]),
+        .m_axi_rd1_arready(arready[1]),
+        .m_axi_rd1_arid   (arid[1]),
+        .m_axi_rd1_araddr (araddr[1]),
+        .m_axi_rd1_arlen  (arlen[1]),
+        .m_axi_rd1_arsize (arsize[1]),
+        .m_axi_rd1_arburst(arburst[1]),
+        .m_axi_rd1_arcache(arcache[1]),
+        .m_axi_rd1_arprot (arprot[1]),
+        .m_axi_rd1_rvalid (rvalid[1]),
+        .m_axi_rd1_rready (rready[1]),
+        .m_axi_rd1_rid    (rid[1]),
+        .m_axi_rd1_rdata  (rdata[1]),
+        .m_axi_rd1_rresp  (rresp[1]),
+        .m_axi_rd1_rlast  (rlast[1]),
+        .abort_valid      (abort_valid),
+        .abort_queue      (abort_queue),
+        .fetch_q_busy     (fetch_q_busy),
+        .job_info         (job_info),
+        .fetch_init_done  (fetch_init_done),
+        .sq_req_valid     (sreq_valid[0]),
+        .sq_req_ready     (sreq_ready[0]),
+        .sq_req_addr      (sreq_addr[0]),
+        .sq_req_beats     (sreq_beats[0]),
+        .sq_req_tag       (sreq_tag[0]),
+        .si_req_valid     (sreq_valid[1]),
+        .si_req_ready     (sreq_ready[1]),
+        .si_req_addr      (sreq_addr[1]),
+        .si_req_beats     (sreq_beats[1]),
+        .si_req_tag       (sreq_tag[1]),
+        .su_req_valid     (sreq_valid[2]),
+        .su_req_ready     (sreq_ready[2]),
+        .su_req_addr      (sreq_addr[2]),
+        .su_req_beats     (sreq_beats[2]),
+        .su_req_tag       (sreq_tag[2]),
+        .sr_valid         (sr_valid),
+        .sr_client        (sr_client),
+        .sr_tag           (sr_tag),
+        .sr_data          (sr_data),
+        .sr_resp          (sr_resp),
+        .sr_last          (sr_last),
+        .fq_valid         (fq_valid),
+        .fq_ready         (fq_ready),
+        .fq_entry         (fq_entry),
+        .fq_job           (fq_job),
+        .fq_row           (fq_row),
+        .fq_chunk         (fq_chunk),
+        .fq_beats         (fq_beats),
+        .entry_orphan     (entry_orphan),
+        .entry_nofill     (entry_nofill),
+        .l0_valid         (l_valid[0]),
+        .l0_entry         (l_entry[0]),
+        .l0_addr          (l_addr[0]),
+        .l0_data          (l_data[0]),
+        .l0_resp          (l_resp[0]),
+        .l0_beats         (l_beats[0]),
+        .l1_valid         (l_valid[1]),
+        .l1_entry         (l_entry[1]),
+        .l1_addr          (l_addr[1]),
+        .l1_data          (l_data[1]),
+        .l1_resp          (l_resp[1]),
+        .l1_beats         (l_beats[1]),
+        .l0_hold          (l_hold[0]),
+        .l1_hold          (l_hold[1])
+    );
+
+    // Memory contents and error beats
+    function automatic longint unsigned mix64(longint unsigned x);
+        x = x + 64'h9E3779B97F4A7C15;
+        x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
+        x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
+        return x ^ (x >> 31);
+    endfunction
+
+    function automatic logic [511:0] mem_beat(longint unsigned beat_addr);
+        logic [511:0] beat;
+        for (int k = 0; k < 8; k++) beat[64*k+:64] = mix64(beat_addr + 8 * k);
+        return beat;
+    endfunction
+
+    int err_period = 0;
+
+    function automatic logic [1:0] mem_resp(longint unsigned beat_addr);
+        longint unsigned h;
+        if (err_period == 0) return `LG_AXI_RESP_OKAY;
+        h = mix64(beat_addr ^ 64'h5555) % err_period;
+        if (h == 0) return `LG_AXI_RESP_SLVERR;
+        if (h == 1) return `LG_AXI_RESP_DECERR;
+        return `LG_AXI_RESP_OKAY;
+    endfunction
+
+    function automatic bit port_of(longint unsigned addr);
+        return ^addr[63:12];
+    endfunction
+
+    // Jobs and rows, from the specification
+    typedef struct {
+        int              fmt;
+        int              dim;
+        longint unsigned base;
+        longint unsigned stride;
+        longint unsigned rows;
+    } job_t;
+
+    job_t jobs[`LG_NUM_JOBS];
+    int   num_jobs;
+
+    function automatic int row_bytes(int fmt, int dim);
+        case (fmt)
+            `LG_FMT_FP32: return 4 * dim;
+            `LG_FMT_BF16, `LG_FMT_FP16: return 2 * dim;
+            `LG_FMT_FP8: return dim;
+            `LG_FMT_INT8: return 8 + dim;
+            default: return 8 + dim / 2;
+        endcase
+    endfunction
+
+    function automatic void set_job(int j, int fmt, int dim, longint unsigned base, longint unsigned stride,
+                                    longint unsigned rows);
+        jobs[j] = '{fmt: fmt, dim: dim, base: base, stride: stride, rows: rows};
+        job_info[j*`LG_JI_W+`LG_JI_VALID] = 1'b1;
+        job_info[j*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] = fmt[`LG_FMT_W-1:0];
+        job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = dim[`LG_DIM_W-1:0];
+        job_info[j*`LG_JI_W+`LG_JI_TBL_BASE+:64] = base;
+        job_info[j*`LG_JI_W+`LG_JI_TBL_STRIDE+:32] = stride[31:0];
+        job_info[j*`LG_JI_W+`LG_JI_TBL_ROWS+:33] = rows[32:0];
+    endfunction
+
+    // Expected landing beats, keyed by entry and landing address
+    typedef struct {
+        longint unsigned addr;
+        int              beats;
+        int              port;
+    } land_t;
+
+    land_t  expect_land[longint];
+    int     entry_left[`LG_NUM_ENTRIES];
+    int     free_entries[$];
+    longint beats_expected = 0;
+    longint beats_landed = 0;
+    int     rows_sent = 0;
+    int     rows_done = 0;
+    longint crossing_rows = 0;
+
+    function automatic longint land_key(int e, int a);
+        return (longint'(e) << 16) | longint'(a);
+    endfunction
+
+    // Stream clients
+    typedef struct {
+        longint unsigned addr;
+        int              beats;
+        int              got;
+    } sreq_t;
+
+    sreq_t  stream_out[3][int];
+    int     streams_sent = 0;
+    int     streams_done = 0;
+    bit     stream_pending [0:2];
+
+    // Memory model, one per port
+    typedef struct {
+        int              id;
+        longint unsigned addr;
+        int              len;
+        int              sent;
+        longint          ready_at;
+        bit              row;
+    } burst_t;
+
+    burst_t bursts[2][$];
+    bit     r_hold [0:1];
+    int     r_pick [0:1];
+    int     row_beats_out [0:1];
+    int     max_row_beats [0:1];
+    int     bursts_out [0:1];
+    int     max_bursts [0:1];
+    longint ar_count [0:1];
+
+    localparam longint unsigned STREAM_REGION = 64'hF000_0000_0000_0000;
+
+    // Oldest burst of each ID is eligible once its latency has passed
+    function automatic int pick_burst(int p);
+        int cand[$];
+        bit seen[int];
+        foreach (bursts[p][k]) begin
+            if (seen.exists(bursts[p][k].id)) continue;
+            seen[bursts[p][k].id] = 1;
+            if (bursts[p][k].ready_at <= cycle) cand.push_back(k);
+        end
+        if (cand.size() == 0) return -1;
+        return cand[$urandom_range(cand.size() - 1)];
+    endfunction
+
+    // Sampling at the clock edge
+    bit s_ar [0:1];
+    bit s_r  [0:1];
+    bit s_fq;
+    bit s_sq [0:2];
+    int hold_run [0:1];
+
+    function automatic void fail(string msg);
+        errors++;
+        if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    endfunction
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            for (int p = 0; p < 2; p++) begin
+                s_ar[p] = arvalid[p] && arready[p];
+                s_r[p]  = rvalid[p] && rready[p];
+                if (s_ar[p]) check_ar(p);
+                if (l_valid[p]) check_land(p);
+                // Hold must stop the beats within three cycles
+                if (l_valid[p] && hold_run[p] > 3) fail($sformatf("port %0d landed a beat %0d cycles into hold", p, hold_run[p]));
+                hold_run[p] = l_hold[p] ? hold_run[p] + 1 : 0;
+            end
+            s_fq = fq_valid && fq_ready;
+            for (int c = 0; c < 3; c++) s_sq[c] = sreq_valid[c] && sreq_ready[c];
+            if (sr_valid) check_stream();
+            if (!fetch_init_done && cycle > 2) fail("fetch_init_done low after reset");
+        end else begin
+            for (int p = 0; p < 2; p++) begin
+                s_ar[p] = 0;
+                s_r[p]  = 0;
+                if (arvalid[p] === 1'b1 || rready[p] === 1'b1) fail("AXI valid or ready high in reset");
+            end
+            s_fq = 0;
+            for (int c = 0; c < 3; c++) s_sq[c] = 0;
+        end
+    end
+
+    function automatic void check_ar(int p);
+        longint unsigned a = araddr[p];
+        int n = arlen[p] + 1;
+        burst_t b;
+        checks++;
+        if (a[5:0] != 0) fail($sformatf("port %0d AR address %h not beat aligned", p, a));
+        if ((a & 64'hFFF) + 64 * n > 4096) fail($sformatf("port %0d AR %h len %0d crosses 4 KB", p, a, n));
+        if (n > 64) fail("burst longer than 64 beats");
+        if (arsize[p] != `LG_AXI_SIZE_64B || arburst[p] != `LG_AXI_BURST_INCR || arcache[p] != 4'b0011 || arprot[p] != 3'b000)
+            fail("AR attributes wrong");
+        if (port_of(a) != p) fail($sformatf("address %h on port %0d, hash says %0d", a, p, port_of(a)));
+        b.id       = arid[p];
+        b.addr     = a;
+        b.len      = n;
+        b.sent     = 0;
+        b.ready_at = cycle + $urandom_range(lat_max, lat_min);
+        b.row      = (a < STREAM_REGION);
+        bursts[p].push_back(b);
+        ar_count[p]++;
+        bursts_out[p]++;
+        if (bursts_out[p] > max_bursts[p]) max_bursts[p] = bursts_out[p];
+        if (bursts_out[p] > 256) fail($sformatf("port %0d has %0d bursts outstanding", p, bursts_out[p]));
+        if (b.row) begin
+            row_beats_out[p] += n;
+            if (row_beats_out[p] > max_row_beats[p]) max_row_beats[p] = row_beats_out[p];
+            if (row_beats_out[p] > 512) fail($sformatf("port %0d has %0d row beats outstanding", p, row_beats_out[p]));
+        end
+    endfunction
+
+    function automatic void check_land(int p);
+        longint k = land_key(l_entry[p], l_addr[p]);
+        checks++;
+        if (!expect_land.exists(k)) begin
+            fail($sformatf("unexpected landing beat entry %0d address %0d on port %0d", l_entry[p], l_addr[p], p));
+            return;
+        end
+        if (l_data[p] !== mem_beat(expect_land[k].addr)) fail($sformatf("entry %0d address %0d: wrong data", l_entry[p], l_addr[p]));
+        if (l_resp[p] !== mem_resp(expect_land[k].addr)) fail($sformatf("entry %0d address %0d: wrong response", l_entry[p], l_addr[p]));
+        if (l_beats[p] !== expect_land[k].beats) fail($sformatf("entry %0d: total %0d, expected %0d", l_entry[p], l_beats[p], expect_land[k].beats));
+        if (expect_land[k].port != p) fail($sformatf("entry %0d address %0d landed on port %0d", l_entry[p], l_addr[p], p));
+        expect_land.delete(k);
+        beats_landed++;
+        entry_left[l_entry[p]]--;
+        if (entry_left[l_entry[p]] == 0) begin
+            free_entries.push_back(l_entry[p]);
+            rows_done++;
+        end
+    endfunction
+
+    function automatic void check_stream();
+        int c = sr_client;
+        int t = sr_tag;
+        checks++;
+        if (c > 2 || !stream_out[c].exists(t)) begin
+            fail($sformatf("stream beat for client %0d tag %0d not outstanding", c, t));
+            return;
+        end
+        begin
+            longint unsigned a = stream_out[c][t].addr + 64 * stream_out[c][t].got;
+            if (sr_data !== mem_beat(a)) fail($sformatf("stream client %0d tag %0d beat %0d: wrong data", c, t, stream_out[c][t].got));
+            if (sr_resp !== mem_resp(a)) fail("stream beat with wrong response");
+            stream_out[c][t].got++;
+            if (sr_last !== (stream_out[c][t].got == stream_out[c][t].beats)) fail("stream last flag wrong");
+            if (stream_out[c][t].got == stream_out[c][t].beats) begin
+                stream_out[c].delete(t);
+                streams_done++;
+            end
+        end
+    endfunction
+
+    // Drive at the falling edge
+    task automatic drive();
+        // Memory side
+        for (int p = 0; p < 2; p++) begin
+            if (s_r[p]) begin
+                int k = r_pick[p];
+                bursts[p][k].sent++;
+                if (bursts[p][k].row) row_beats_out[p]--;
+                if (bursts[p][k].sent == bursts[p][k].len) begin
+                    bursts[p].delete(k);
+                    bursts_out[p]--;
+                end
+                r_hold[p] = 0;
+            end
+            arready[p] = ($urandom_range(99) < arready_pct);
+            if (!r_hold[p]) begin
+                rvalid[p] = 1'b0;
+                if ($urandom_range(99) < rvalid_pct) begin
+                    int k = pick_burst(p);
+                    if (k >= 0) begin
+                        longint unsigned a = bursts[p][k].addr + 64 * bursts[p][k].sent;
+                        r_pick[p] = k;
+                        r_hold[p] = 1;
+                        rvalid[p] = 1'b1;
+                        rid[p]    = bursts[p][k].id;
+                        rdata[p]  = mem_beat(a);
+                        rresp[p]  = mem_resp(a);
+                        rlast[p]  = (bursts[p][k].sent + 1 == bursts[p][k].len);
+                    end
+                end
+            end
+            l_hold[p] = ($urandom_range(99) < hold_pct);
+        end
+
+        // Row requests
+        if (s_fq) begin
+            fq_valid = 1'b0;
+            rows_sent++;
+        end
+        if (!fq_valid && rows_sent < num_rows && free_entries.size() > 0 && $urandom_range(99) < fq_pct) begin
+            int j = $urandom_range(num_jobs - 1);
+            int e = free_entries.pop_front();
+            longint unsigned row = pick_row(j);
+            longint unsigned addr = jobs[j].base + row * jobs[j].stride;
+            int beats = (int'(addr[5:0]) + row_bytes(jobs[j].fmt, jobs[j].dim) + 63) / 64;
+            int chunk = $urandom_range(`LG_NUM_CHUNKS - 1);
+            longint unsigned first = addr & ~64'd63;
+            if ((first >> 12) != ((first + 64 * (beats - 1)) >> 12)) crossing_rows++;
+            fq_valid = 1'b1;
+            fq_entry = e;
+            fq_job   = j;
+            fq_row   = row[31:0];
+            fq_chunk = chunk;
+            fq_beats = beats;
+            entry_left[e] = beats;
+            for (int k = 0; k < beats; k++) begin
+                longint unsigned beat_addr = first + 64 * k;
+                land_t l;
+                l.addr  = beat_addr;
+                l.beats = beats;
+                l.port  = port_of(beat_addr);
+                expect_land[land_key(e, (chunk * 2 + k) % `LG_LAND_BEATS)] = l;
+            end
+            beats_expected += beats;
+        end
+
+        // Stream requests
+        for (int c = 0; c < 3; c++) begin
+            if (s_sq[c]) sreq_valid[c] = 1'b0;
+            if (!sreq_valid[c] && streams_sent < num_streams && stream_out[c].size() < 64 && $urandom_range(99) < stream_pct) begin
+                int t;
+                int beats = $urandom_range(8, 1);
+                longint unsigned page = STREAM_REGION | ({$urandom, $urandom} & 64'h0000_00FF_FFFF_F000);
+                int first = $urandom_range(64 - beats);
+                do t = $urandom_range(255); while (stream_out[c].exists(t));
+                sreq_valid[c] = 1'b1;
+                sreq_addr[c]  = page + 64 * first;
+                sreq_beats[c] = beats;
+                sreq_tag[c]   = t;
+                stream_out[c][t] = '{addr: page + 64 * first, beats: beats, got: 0};
+                streams_sent++;
+            end
+        end
+    endtask
+
+    function automatic longint unsigned pick_row(int j);
+        longint unsigned r = {$urandom, $urandom} % jobs[j].rows;
+        // Ends of the table are worth a visit
+        case ($urandom_range(9))
+            0: r = 0;
+            1: r = jobs[j].rows - 1;
+            default: ;
+        endcase
+        return r;
+    endfunction
+
+    // Scenarios
+    function automatic void setup();
+        num_rows    = 3000;
+        num_streams = 1500;
+        lat_min     = 5;
+        lat_max     = 200;
+        arready_pct = 80;
+        rvalid_pct  = 85;
+        hold_pct    = 5;
+        fq_pct      = 60;
+        stream_pct  = 20;
+        err_period  = 0;
+        max_cycles  = 400000;
+        job_info    = '0;
+        num_jobs    = 0;
+        case (test_name)
+            "corners": begin
+                // Dimension 4 and 1,024 in every format, offsets that put rows
+                // across beats and 4 KB pages
+                for (int fmt = 0; fmt < 6; fmt++) begin
+                    for (int d = 0; d < 2; d++) begin
+                        int dim = d ? 1024 : 4;
+                        int bytes = row_bytes(fmt, dim);
+                        set_job(num_jobs, fmt, dim, 64'h10_0000_0000 * (num_jobs + 1) + 4096 - 12,
+                                bytes + 4 * (num_jobs % 5), 64'd1 << 20);
+                        num_jobs++;
+                    end
+                end
+            end
+            "huge": begin
+                // 2^32-row tables with large strides
+                set_job(0, `LG_FMT_FP32, 1024, 64'h0000_1000_0000_0040, 64'hFFFF_FFFC, 64'h1_0000_0000);
+                set_job(1, `LG_FMT_BF16, 128, 64'h0000_0000_0000_0FF0, 64'h8000_0004, 64'h1_0000_0000);
+                set_job(2, `LG_FMT_INT4, 1020, 64'h7FFF_0000_0000_0ff8, 64'h1234_5674, 64'h1_0000_0000);
+                set_job(3, `LG_FMT_INT8, 256, 64'h0000_0000_0000_0004, 64'h0001_0004, 64'h1_0000_0000);
+                num_jobs = 4;
+            end
+            "cap": begin
+                // Slow memory and long rows fill the 512-beat and node budgets
+                set_job(0, `LG_FMT_FP32, 1024, 64'h20_0000_0000, 4100, 64'd1 << 24);
+                set_job(1, `LG_FMT_FP32, 1024, 64'h30_0000_0000, 4096, 64'd1 << 24);
+                set_job(2, `LG_FMT_FP8, 4, 64'h40_0000_0000, 8, 64'd1 << 24);
+                num_jobs    = 3;
+                lat_min     = 300;
+                lat_max     = 600;
+                fq_pct      = 100;
+                stream_pct  = 30;
+                num_rows    = 1500;
+                num_streams = 800;
+            end
+            "errors": begin
+                set_job(0, `LG_FMT_BF16, 128, 64'h50_0000_0000 + 36, 260, 64'd1 << 20);
+                set_job(1, `LG_FMT_INT8, 100, 64'h60_0000_0000 + 8, 108, 64'd1 << 20);
+                num_jobs   = 2;
+                err_period = 13;
+            end
+            default: begin
+                // Random mix
+                for (int j = 0; j < 8; j++) begin
+                    int fmt = $urandom_range(5);
+                    int dim = 4 * $urandom_range(256, 1);
+                    if (fmt == `LG_FMT_INT4 && dim % 8 != 0) dim += 4;
+                    set_job(j, fmt, dim, 64'h1_0000_0000 * (j + 1) + 4 * $urandom_range(2000),
+                            row_bytes(fmt, dim) + 4 * $urandom_range(100), 64'd1 << $urandom_range(32, 4));
+                end
+                num_jobs   = 8;
+                hold_pct   = 15;
+                err_period = 50;
+            end
+        endcase
+    endfunction
+
+    // Main
+    initial begin
+        if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        void'($urandom(seed));
+        abort_valid  = 1'b0;
+        abort_queue  = '0;
+        entry_orphan = '0;
+        entry_nofill = '0;
+        fq_valid     = 1'b0;
+        for (int p = 0; p < 2; p++) begin
+            arready[p]       = 1'b0;
+            rvalid[p]        = 1'b0;
+            l_hold[p]        = 1'b0;
+            r_hold[p]        = 0;
+            row_beats_out[p] = 0;
+            max_row_beats[p] = 0;
+            bursts_out[p]    = 0;
+            max_bursts[p]    = 0;
+            ar_count[p]      = 0;
+            hold_run[p]      = 0;
+        end
+        for (int c = 0; c < 3; c++) sreq_valid[c] = 1'b0;
+        for (int e = 0; e < `LG_NUM_ENTRIES; e++) free_entries.push_back(e);
+        setup();
+        repeat (5) @(negedge clk);
+        rst_n = 1'b1;
+        while (cycle < max_cycles) begin
+            @(negedge clk);
+            cycle++;
+            drive();
+            if (rows_sent == num_rows && streams_sent == num_streams && expect_land.size() == 0
+                && streams_done == num_streams && !fq_valid) break;
+        end
+        repeat (20) @(negedge clk);
+        finish_checks();
+    end
+
+    task automatic finish_checks();
+        if (cycle >= max_cycles) fail($sformatf("timeout: %0d beats and %0d streams missing", expect_land.size(), num_streams - streams_done));
+        for (int p = 0; p < 2; p++) begin
+            if (bursts[p].size() != 0) fail($sformatf("port %0d: %0d bursts never returned", p, bursts[p].size()));
+        end
+        // Every node and ID back in its pool
+        if (u_dut.u_port0.node_free_reg !== {256{1'b1}} || u_dut.u_port1.node_free_reg !== {256{1'b1}})
+            fail("read nodes not all free at the end");
+        for (int i = 0; i < 64; i++) begin
+            if (u_dut.u_port0.id_count_reg[i] != 0 || u_dut.u_port1.id_count_reg[i] != 0)
+                fail($sformatf("ID %0d still holds bursts", i));
+        end
+        if (u_dut.u_port0.row_nodes_reg != 0 || u_dut.u_port1.row_nodes_reg != 0
+            || u_dut.u_port0.row_beats_reg != 0 || u_dut.u_port1.row_beats_reg != 0)
+            fail("row budgets not back to zero");
+        $display("%s: %0d rows (%0d across 4 KB), %0d landing beats, %0d stream reads, %0d bursts, %0d cycles",
+                 test_name, rows_done, crossing_rows, beats_landed, streams_done, ar_count[0] + ar_count[1], cycle);
+        $display("peak per port: %0d/%0d row beats, %0d/%0d bursts outstanding",
+                 max_row_beats[0], max_row_beats[1], max_bursts[0], max_bursts[1]);
+        if (test_name == "cap" && (max_row_beats[0] < 448 || max_row_beats[1] < 448))
+            fail("the cap test did not reach the 512-beat limit");
+        $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
+        if (errors != 0) $fatal(1, "%0d errors", errors);
+        $finish;
+    endtask
+
+endmodule

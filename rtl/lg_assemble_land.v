@@ -1,0 +1,302 @@
+`include "lg_defines.vh"
+
+// Landing buffer of 1,024 beats in eight banks by the low address bits, each
+// with one write and one read port. The two read ports queue their beats in
+// short FIFOs and take a bank each cycle, the cache beat takes a bank that
+// neither port uses, and every beat is counted against its entry as it is
+// written. An entry whose count reaches its total waits in a pending set
+// until its landed event is taken.
+module lg_assemble_land (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [`LG_NUM_ENTRIES-1:0] entry_orphan,
+    input  wire                       l0_valid,
+    input  wire [    `LG_ENTRY_W-1:0] l0_entry,
+    input  wire [`LG_LAND_ADDR_W-1:0] l0_addr,
+    input  wire [     `LG_DATA_W-1:0] l0_data,
+    input  wire [                1:0] l0_resp,
+    input  wire [    `LG_BEATS_W-1:0] l0_beats,
+    output wire                       l0_hold,
+    input  wire                       l1_valid,
+    input  wire [    `LG_ENTRY_W-1:0] l1_entry,
+    input  wire [`LG_LAND_ADDR_W-1:0] l1_addr,
+    input  wire [     `LG_DATA_W-1:0] l1_data,
+    input  wire [                1:0] l1_resp,
+    input  wire [    `LG_BEATS_W-1:0] l1_beats,
+    output wire                       l1_hold,
+    input  wire                       lc_valid,
+    output wire                       lc_ready,
+    input  wire [    `LG_ENTRY_W-1:0] lc_entry,
+    input  wire [`LG_LAND_ADDR_W-1:0] lc_addr,
+    input  wire [     `LG_DATA_W-1:0] lc_data,
+    input  wire [                1:0] lc_resp,
+    input  wire [    `LG_BEATS_W-1:0] lc_beats,
+    output wire                       ld_valid,
+    output wire [    `LG_ENTRY_W-1:0] ld_entry,
+    output wire                       ld_error,
+    output wire [                1:0] ld_resp,
+    input  wire                       ld_ready,
+    input  wire [                7:0] bank_rd_en,
+    input  wire [            8*7-1:0] bank_rd_row,
+    output wire [   8*`LG_DATA_W-1:0] bank_rd_data
+);
+
+    localparam NUM_BANKS = 8;
+    localparam BANK_ROW_W = `LG_LAND_ADDR_W - 3;
+    localparam BEAT_W = `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_DATA_W + 2 + `LG_BEATS_W;
+    localparam FIFO_DEPTH = 8;
+    localparam FIFO_ADDR_W = 3;
+
+    // A port keeps sending for up to three cycles after its hold rises
+    // (accept, R stage and landing register), so hold at half full.
+    localparam HOLD_LEVEL = 4;
+
+    integer                 i;
+
+    // Port FIFOs
+    wire                    port_valid   [0:1];
+    wire                    port_take    [0:1];
+    wire    [   BEAT_W-1:0] port_word    [0:1];
+    wire    [FIFO_ADDR_W:0] port_count   [0:1];
+    wire                    port_in_ready[0:1];
+
+    lg_fifo #(
+        .WIDTH (BEAT_W),
+        .DEPTH (FIFO_DEPTH),
+        .ADDR_W(FIFO_ADDR_W)
+    ) u_fifo0 (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(l0_valid),
+        .s_ready(port_in_ready[0]),
+        .s_data ({l0_entry, l0_addr, l0_data, l0_resp, l0_beats}),
+        .m_valid(port_valid[0]),
+        .m_ready(port_take[0]),
+        .m_data (port_word[0]),
+        .count  (port_count[0])
+    );
+
+    lg_fifo #(
+        .WIDTH (BEAT_W),
+        .DEPTH (FIFO_DEPTH),
+        .ADDR_W(FIFO_ADDR_W)
+    ) u_fifo1 (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(l1_valid),
+        .s_ready(port_in_ready[1]),
+        .s_data ({l1_entry, l1_addr, l1_data, l1_resp, l1_beats}),
+        .m_valid(port_valid[1]),
+        .m_ready(port_take[1]),
+        .m_data (port_word[1]),
+        .count  (port_count[1])
+    );
+
+    assign l0_hold = (port_count[0] >= HOLD_LEVEL[FIFO_ADDR_W:0]);
+    assign l1_hold = (port_count[1] >= HOLD_LEVEL[FIFO_ADDR_W:0]);
+
+    // Beat fields
+    wire [    `LG_ENTRY_W-1:0] src_entry [0:2];
+    wire [`LG_LAND_ADDR_W-1:0] src_addr  [0:2];
+    wire [     `LG_DATA_W-1:0] src_data  [0:2];
+    wire [                1:0] src_resp  [0:2];
+    wire [    `LG_BEATS_W-1:0] src_beats [0:2];
+    wire                       src_valid [0:2];
+    wire                       src_orphan[0:2];
+    wire [                2:0] src_bank  [0:2];
+    wire                       src_take  [0:2];
+
+    genvar p;
+    generate
+        for (p = 0; p < 2; p = p + 1) begin : g_port_fields
+            assign src_entry[p] = port_word[p][BEAT_W-1-:`LG_ENTRY_W];
+            assign src_addr[p]  = port_word[p][BEAT_W-1-`LG_ENTRY_W-:`LG_LAND_ADDR_W];
+            assign src_data[p]  = port_word[p][`LG_DATA_W+2+`LG_BEATS_W-1-:`LG_DATA_W];
+            assign src_resp[p]  = port_word[p][2+`LG_BEATS_W-1-:2];
+            assign src_beats[p] = port_word[p][`LG_BEATS_W-1:0];
+            assign src_valid[p] = port_valid[p];
+        end
+    endgenerate
+
+    assign src_entry[2] = lc_entry;
+    assign src_addr[2]  = lc_addr;
+    assign src_data[2]  = lc_data;
+    assign src_resp[2]  = lc_resp;
+    assign src_beats[2] = lc_beats;
+    assign src_valid[2] = lc_valid;
+
+    generate
+        for (p = 0; p < 3; p = p + 1) begin : g_src
+            assign src_orphan[p] = entry_orphan[src_entry[p]];
+            assign src_bank[p]   = src_addr[p][2:0];
+        end
+    endgenerate
+
+    // Bank grant
+    //
+    // Orphan beats are counted and never written, so they need no bank. Two
+    // port beats for one bank take turns, and the cache beat yields to both.
+    reg  turn_reg;
+
+    wire port_write_0 = src_valid[0] && !src_orphan[0];
+    wire port_write_1 = src_valid[1] && !src_orphan[1];
+    wire port_clash = port_write_0 && port_write_1 && (src_bank[0] == src_bank[1]);
+
+    assign src_take[0] = src_valid[0] && !(port_clash && turn_reg);
+    assign src_take[1] = src_valid[1] && !(port_clash && !turn_reg);
+
+    wire cache_clash = (src_take[0] && port_write_0 && src_bank[0] == src_bank[2])
+                       || (src_take[1] && port_write_1 && src_bank[1] == src_bank[2]);
+
+    assign src_take[2]  = src_valid[2] && (src_orphan[2] || !cache_clash);
+    assign port_take[0] = src_take[0];
+    assign port_take[1] = src_take[1];
+    assign lc_ready     = src_take[2];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            turn_reg <= 1'b0;
+        end else if (port_clash) begin
+            turn_reg <= !turn_reg;
+        end
+    end
+
+    // Banks
+    genvar b;
+    generate
+        for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+            wire write_0 = src_take[0] && port_write_0 && src_bank[0] == b;
+            wire write_1 = src_take[1] && port_write_1 && src_bank[1] == b;
+            wire write_c = src_take[2] && !src_orphan[2] && src_bank[2] == b;
+            wire [BANK_ROW_W-1:0] write_row = write_0 ? src_addr[0][`LG_LAND_ADDR_W-1:3] :
+                                              write_1 ? src_addr[1][`LG_LAND_ADDR_W-1:3] :
+                                                        src_addr[2][`LG_LAND_ADDR_W-1:3];
+            wire [`LG_DATA_W-1:0] write_data = write_0 ? src_data[0] : write_1 ? src_data[1] : src_data[2];
+
+            lg_ram_1r1w #(
+                .WIDTH (`LG_DATA_W),
+                .DEPTH (1 << BANK_ROW_W),
+                .ADDR_W(BANK_ROW_W),
+                .GROUPS(1)
+            ) u_bank (
+                .clk    (clk),
+                .wr_en  (write_0 || write_1 || write_c),
+                .wr_mask(1'b1),
+                .wr_addr(write_row),
+                .wr_data(write_data),
+                .rd_en  (bank_rd_en[b]),
+                .rd_addr(bank_rd_row[b*BANK_ROW_W+:BANK_ROW_W]),
+                .rd_data(bank_rd_data[b*`LG_DATA_W+:`LG_DATA_W])
+            );
+        end
+    endgenerate
+
+    // Beat counts per entry
+    reg [    `LG_BEATS_W-1:0] count_reg     [0:`LG_NUM_ENTRIES-1];
+    reg [`LG_NUM_ENTRIES-1:0] error_reg;
+    reg [                1:0] error_resp_reg[0:`LG_NUM_ENTRIES-1];
+    reg [`LG_NUM_ENTRIES-1:0] pending_reg;
+
+    reg                       ld_valid_reg;
+    reg [    `LG_ENTRY_W-1:0] ld_entry_reg;
+    reg                       ld_error_reg;
+    reg [                1:0] ld_resp_reg;
+
+    reg [    `LG_ENTRY_W-1:0] pick_entry;
+    reg                       pick_found;
+
+    always @(*) begin
+        pick_entry = {`LG_ENTRY_W{1'b0}};
+        pick_found = 1'b0;
+        for (i = `LG_NUM_ENTRIES - 1; i >= 0; i = i - 1) begin
+            if (pending_reg[i]) begin
+                pick_entry = i[`LG_ENTRY_W-1:0];
+                pick_found = 1'b1;
+            end
+        end
+    end
+
+    wire ld_load = pick_found && (!ld_valid_reg || ld_ready);
+
+    wire src_fail_0 = src_take[0] && src_resp[0][1];
+    wire src_fail_1 = src_take[1] && src_resp[1][1];
+    wire src_fail_2 = src_take[2] && src_resp[2][1];
+
+    genvar e;
+    generate
+        for (e = 0; e < `LG_NUM_ENTRIES; e = e + 1) begin : g_entry
+            wire hit_0 = src_take[0] && src_entry[0] == e;
+            wire hit_1 = src_take[1] && src_entry[1] == e;
+            wire hit_2 = src_take[2] && src_entry[2] == e;
+            wire [`LG_BEATS_W-1:0] total = hit_0 ? src_beats[0] : hit_1 ? src_beats[1] : src_beats[2];
+            wire [`LG_BEATS_W-1:0] count_next = count_reg[e] + {{(`LG_BEATS_W - 1) {1'b0}}, hit_0}
+                                                + {{(`LG_BEATS_W - 1) {1'b0}}, hit_1}
+                                                + {{(`LG_BEATS_W - 1) {1'b0}}, hit_2};
+            wire complete = (hit_0 || hit_1 || hit_2) && (count_next == total);
+            wire report = ld_load && pick_entry == e;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    count_reg[e]   <= {`LG_BEATS_W{1'b0}};
+                    pending_reg[e] <= 1'b0;
+                    error_reg[e]   <= 1'b0;
+                end else begin
+                    count_reg[e] <= complete ? {`LG_BEATS_W{1'b0}} : count_next;
+                    if (complete) begin
+                        pending_reg[e] <= 1'b1;
+                    end else if (report) begin
+                        pending_reg[e] <= 1'b0;
+                    end
+                    if (report) begin
+                        error_reg[e] <= 1'b0;
+                    end else if ((src_fail_0 && hit_0) || (src_fail_1 && hit_1) || (src_fail_2 && hit_2)) begin
+                        error_reg[e] <= 1'b1;
+                    end
+                end
+            end
+
+            // First failing response of the entry
+            always @(posedge clk) begin
+                if (!error_reg[e]) begin
+                    if (src_fail_0 && hit_0) begin
+                        error_resp_reg[e] <= src_resp[0];
+                    end else if (src_fail_1 && hit_1) begin
+                        error_resp_reg[e] <= src_resp[1];
+                    end else if (src_fail_2 && hit_2) begin
+                        error_resp_reg[e] <= src_resp[2];
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    // Landed events
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ld_valid_reg <= 1'b0;
+        end else if (ld_load) begin
+            ld_valid_reg <= 1'b1;
+        end else if (ld_ready) begin
+            ld_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (ld_load) begin
+            ld_entry_reg <= pick_entry;
+            ld_error_reg <= error_reg[pick_entry];
+            ld_resp_reg  <= error_resp_reg[pick_entry];
+        end
+    end
+
+    assign ld_valid = ld_valid_reg;
+    assign ld_entry = ld_entry_reg;
+    assign ld_error = ld_error_reg;
+    assign ld_resp  = ld_resp_reg;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The port FIFOs never fill, because their hold is raised at half depth
+    wire unused_land = port_in_ready[0] ^ port_in_ready[1];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

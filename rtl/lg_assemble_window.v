@@ -1,0 +1,502 @@
+`include "lg_defines.vh"
+
+// Reorder windows of the eight bag lanes, 64 slots each, with the slot
+// states in flops so every lane offers a candidate each cycle. STRICT takes
+// the lane's next slot in issue order, RELAXED the oldest ready one, and a
+// lane whose bag has ended early drops whatever it holds. Slots leave the
+// window in issue order, so the lane's open-slot count in lg_index stays a
+// correct bound even when RELAXED delivers out of order.
+module lg_assemble_window (
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      abort_valid,
+    input  wire [                   `LG_QUEUE_W-1:0] abort_queue,
+    output wire [                `LG_NUM_QUEUES-1:0] assemble_q_busy,
+    input  wire [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                                      frm_valid,
+    input  wire [                    `LG_LANE_W-1:0] frm_lane,
+    input  wire [                     `LG_JOB_W-1:0] frm_job,
+    input  wire                                      win_valid,
+    input  wire [                    `LG_LANE_W-1:0] win_lane,
+    input  wire [                     `LG_WIN_W-1:0] win_slot,
+    input  wire                                      win_end,
+    input  wire [                              31:0] win_weight,
+    input  wire [                               5:0] win_offset,
+    input  wire [                  `LG_BAGLEN_W-1:0] win_count,
+    input  wire [                      `LG_EC_W-1:0] win_cause,
+    input  wire [                               1:0] win_resp,
+    input  wire [                     `LG_POS_W-1:0] win_pos,
+    input  wire                                      wk_valid,
+    output wire                                      wk_ready,
+    input  wire [                  `LG_WAITER_W-1:0] wk_waiter,
+    input  wire [                   `LG_ENTRY_W-1:0] wk_entry,
+    input  wire [                   `LG_CHUNK_W-1:0] wk_chunk,
+    input  wire                                      wk_error,
+    input  wire [                               1:0] wk_resp,
+    input  wire [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy,
+    output wire [                 `LG_NUM_LANES-1:0] win_retire,
+    output wire [                 `LG_NUM_LANES-1:0] lane_stop,
+    output wire [                 `LG_NUM_LANES-1:0] lane_idle,
+    input  wire                                      pipe_advance,
+    input  wire                                      out_valid,
+    input  wire [                    `LG_LANE_W-1:0] out_lane,
+    input  wire                                      sel_take,
+    output wire                                      sel_valid,
+    output wire [                               1:0] sel_kind,
+    output wire [                    `LG_LANE_W-1:0] sel_lane,
+    output wire [                     `LG_WIN_W-1:0] sel_slot,
+    output wire [                     `LG_JOB_W-1:0] sel_job,
+    output wire [                     `LG_FMT_W-1:0] sel_fmt,
+    output wire [                     `LG_DIM_W-1:0] sel_dim,
+    output wire                                      sel_first,
+    output wire                                      sel_has_entry,
+    output wire [                  `LG_BAGLEN_W-1:0] sel_count,
+    output wire [                      `LG_EC_W-1:0] sel_cause,
+    output wire [                               1:0] sel_resp,
+    output wire [                     `LG_POS_W-1:0] sel_pos,
+    output wire [                   `LG_ENTRY_W-1:0] slot_entry,
+    output wire [                   `LG_CHUNK_W-1:0] slot_chunk,
+    output wire [                               1:0] slot_resp,
+    output wire [                              31:0] slot_weight,
+    output wire [                               5:0] slot_offset,
+    input  wire                                      row_start,
+    input  wire [                    `LG_LANE_W-1:0] row_start_lane,
+    input  wire                                      done_valid,
+    input  wire [                    `LG_LANE_W-1:0] done_lane,
+    input  wire [                     `LG_WIN_W-1:0] done_slot,
+    output wire                                      upd_valid,
+    input  wire                                      upd_take,
+    output wire [                   `LG_ENTRY_W-1:0] upd_entry
+);
+
+    // Slot states
+    localparam ST_EMPTY = 3'd0;
+    localparam ST_OPEN = 3'd1;
+    localparam ST_READY = 3'd2;
+    localparam ST_ERROR = 3'd3;
+    localparam ST_END = 3'd4;
+    localparam ST_BUSY = 3'd5;
+    localparam ST_DONE = 3'd6;
+
+    // Delivery item kinds
+    localparam KIND_ROW = 2'd0;
+    localparam KIND_END = 2'd1;
+    localparam KIND_ERROR = 2'd2;
+    localparam KIND_DROP = 2'd3;
+
+    localparam NUM_SLOTS = `LG_NUM_LANES * `LG_WIN_SLOTS;
+    localparam SLOT_ID_W = `LG_LANE_W + `LG_WIN_W;
+    localparam COUNT_W = `LG_WIN_W + 1;
+    localparam SINCE_W = 3;
+
+    // A lane's next row must reach the adder at least four cycles after its
+    // last one; a row selected now starts two cycles later at the earliest.
+    localparam SINCE_MIN = 2;
+
+    integer                     i;
+
+    reg     [              2:0] slot_state_reg                  [    0:NUM_SLOTS-1];
+
+    // Lane registers
+    reg     [    `LG_JOB_W-1:0] lane_job_reg                    [0:`LG_NUM_LANES-1];
+    reg     [    `LG_FMT_W-1:0] lane_fmt_reg                    [0:`LG_NUM_LANES-1];
+    reg     [    `LG_DIM_W-1:0] lane_dim_reg                    [0:`LG_NUM_LANES-1];
+    reg     [`LG_NUM_LANES-1:0] lane_relaxed_reg;
+    reg     [`LG_NUM_LANES-1:0] lane_fresh_reg;
+    reg     [`LG_NUM_LANES-1:0] lane_drop_reg;
+    reg     [`LG_NUM_LANES-1:0] lane_stop_reg;
+    reg     [`LG_NUM_LANES-1:0] lane_first_reg;
+    reg     [`LG_NUM_LANES-1:0] lane_waiting_reg;
+    reg     [`LG_NUM_LANES-1:0] lane_end_valid_reg;
+    reg     [    `LG_WIN_W-1:0] lane_head_reg                   [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_next_reg                   [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_pending_reg                [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_count_reg                  [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg                [0:`LG_NUM_LANES-1];
+    reg     [      SINCE_W-1:0] lane_since_reg                  [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_end_slot_reg               [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg              [0:`LG_NUM_LANES-1];
+    reg     [     `LG_EC_W-1:0] lane_end_cause_reg              [0:`LG_NUM_LANES-1];
+    reg     [              1:0] lane_end_resp_reg               [0:`LG_NUM_LANES-1];
+    reg     [    `LG_POS_W-1:0] lane_end_pos_reg                [0:`LG_NUM_LANES-1];
+
+    // Per-lane candidates
+    wire    [`LG_NUM_LANES-1:0] cand_valid;
+    wire    [              1:0] cand_kind                       [0:`LG_NUM_LANES-1];
+    wire    [    `LG_WIN_W-1:0] cand_slot                       [0:`LG_NUM_LANES-1];
+    wire    [`LG_NUM_LANES-1:0] cand_has_entry;
+    wire    [`LG_NUM_LANES-1:0] cand_pending;
+    wire    [`LG_NUM_LANES-1:0] lane_retire;
+
+    // Lane choice
+    wire    [`LG_NUM_LANES-1:0] lane_grant;
+    wire    [   `LG_LANE_W-1:0] lane_pick;
+    wire                        lane_any;
+    wire                        sel_fire = sel_take && lane_any;
+
+    lg_rr_arb #(
+        .N    (`LG_NUM_LANES),
+        .IDX_W(`LG_LANE_W)
+    ) u_lane_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (cand_valid),
+        .advance    (sel_fire),
+        .grant      (lane_grant),
+        .grant_index(lane_pick),
+        .grant_valid(lane_any)
+    );
+
+    // Walk
+    wire upd_in_ready;
+    wire wk_update = wk_waiter[`LG_WAITER_W-1];
+    wire wk_take = wk_valid && upd_in_ready;
+    wire wk_slot_take = wk_take && !wk_update;
+
+    assign wk_ready = upd_in_ready;
+
+    // Update waiters are not delivered through the windows. Their entries
+    // are released at once so that the tracker can free them.
+    wire [3:0] upd_count;
+
+    lg_fifo #(
+        .WIDTH (`LG_ENTRY_W),
+        .DEPTH (8),
+        .ADDR_W(3)
+    ) u_update_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(wk_valid && wk_update),
+        .s_ready(upd_in_ready),
+        .s_data (wk_entry),
+        .m_valid(upd_valid),
+        .m_ready(upd_take),
+        .m_data (upd_entry),
+        .count  (upd_count)
+    );
+
+    // Slot records
+    lg_ram_1r1w #(
+        .WIDTH (32 + 6),
+        .DEPTH (NUM_SLOTS),
+        .ADDR_W(SLOT_ID_W),
+        .GROUPS(1)
+    ) u_info_ram (
+        .clk    (clk),
+        .wr_en  (win_valid && !win_end),
+        .wr_mask(1'b1),
+        .wr_addr({win_lane, win_slot}),
+        .wr_data({win_weight, win_offset}),
+        .rd_en  (sel_fire),
+        .rd_addr({lane_pick, cand_slot[lane_pick]}),
+        .rd_data({slot_weight, slot_offset})
+    );
+
+    lg_ram_1r1w #(
+        .WIDTH (`LG_ENTRY_W + `LG_CHUNK_W + 2),
+        .DEPTH (NUM_SLOTS),
+        .ADDR_W(SLOT_ID_W),
+        .GROUPS(1)
+    ) u_link_ram (
+        .clk    (clk),
+        .wr_en  (wk_slot_take),
+        .wr_mask(1'b1),
+        .wr_addr(wk_waiter[SLOT_ID_W-1:0]),
+        .wr_data({wk_entry, wk_chunk, wk_resp}),
+        .rd_en  (sel_fire),
+        .rd_addr({lane_pick, cand_slot[lane_pick]}),
+        .rd_data({slot_entry, slot_chunk, slot_resp})
+    );
+
+    // Slot state updates
+    wire [SLOT_ID_W-1:0] win_id = {win_lane, win_slot};
+    wire [SLOT_ID_W-1:0] wk_id = wk_waiter[SLOT_ID_W-1:0];
+    wire [SLOT_ID_W-1:0] sel_id = {lane_pick, cand_slot[lane_pick]};
+    wire [SLOT_ID_W-1:0] done_id = {done_lane, done_slot};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+                slot_state_reg[i] <= ST_EMPTY;
+            end
+        end else begin
+            for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+                if (win_valid && win_id == i[SLOT_ID_W-1:0]) begin
+                    slot_state_reg[i] <= win_end ? ST_END : ST_OPEN;
+                end else if (wk_slot_take && wk_id == i[SLOT_ID_W-1:0]) begin
+                    slot_state_reg[i] <= wk_error ? ST_ERROR : ST_READY;
+                end else if (sel_fire && sel_id == i[SLOT_ID_W-1:0]) begin
+                    slot_state_reg[i] <= ST_BUSY;
+                end else if (done_valid && done_id == i[SLOT_ID_W-1:0]) begin
+                    slot_state_reg[i] <= ST_DONE;
+                end else if (lane_retire[i/`LG_WIN_SLOTS]
+                             && lane_head_reg[i/`LG_WIN_SLOTS] == i[`LG_WIN_W-1:0]) begin
+                    slot_state_reg[i] <= ST_EMPTY;
+                end
+            end
+        end
+    end
+
+    // Lanes
+    wire [`LG_NUM_QUEUES-1:0] lane_queue_busy[0:`LG_NUM_LANES-1];
+    wire [`LG_QUEUE_W-1:0] frm_queue = frm_job[`LG_JOB_W-1:1];
+    wire frm_aborted = abort_valid && frm_queue == abort_queue;
+
+    genvar l;
+    generate
+        for (l = 0; l < `LG_NUM_LANES; l = l + 1) begin : g_lane
+            wire [`LG_WIN_SLOTS-1:0] ready_vec;
+            wire [`LG_WIN_SLOTS-1:0] error_vec;
+            wire [`LG_WIN_SLOTS-1:0] end_vec;
+
+            genvar s;
+            for (s = 0; s < `LG_WIN_SLOTS; s = s + 1) begin : g_slot
+                assign ready_vec[s] = slot_state_reg[l*`LG_WIN_SLOTS+s] == ST_READY;
+                assign error_vec[s] = slot_state_reg[l*`LG_WIN_SLOTS+s] == ST_ERROR;
+                assign end_vec[s]   = slot_state_reg[l*`LG_WIN_SLOTS+s] == ST_END;
+            end
+
+            // Oldest candidate from the head
+            wire [`LG_WIN_SLOTS-1:0] search_vec = lane_drop_reg[l] ? (ready_vec | error_vec | end_vec)
+                                                                    : (ready_vec | error_vec);
+            wire [2*`LG_WIN_SLOTS-1:0] search_twice = {search_vec, search_vec} >> lane_head_reg[l];
+            wire [2*`LG_WIN_SLOTS-1:0] error_twice = {error_vec, error_vec} >> lane_head_reg[l];
+            wire [2*`LG_WIN_SLOTS-1:0] end_twice = {end_vec, end_vec} >> lane_head_reg[l];
+            reg [`LG_WIN_W-1:0] search_offset;
+            reg search_found;
+
+            always @(*) begin
+                search_offset = {`LG_WIN_W{1'b0}};
+                search_found  = 1'b0;
+                for (i = `LG_WIN_SLOTS - 1; i >= 0; i = i - 1) begin
+                    if (search_twice[i]) begin
+                        search_offset = i[`LG_WIN_W-1:0];
+                        search_found  = 1'b1;
+                    end
+                end
+            end
+
+            wire [`LG_WIN_W-1:0] oldest_slot = lane_head_reg[l] + search_offset;
+            wire oldest_error = error_twice[{1'b0, search_offset}];
+            wire oldest_end = end_twice[{1'b0, search_offset}];
+            wire [2:0] next_state = slot_state_reg[l*`LG_WIN_SLOTS+lane_next_reg[l]];
+            wire no_pending = (lane_pending_reg[l] == {COUNT_W{1'b0}});
+            wire row_ok = !lane_waiting_reg[l] && (lane_since_reg[l] >= SINCE_MIN[SINCE_W-1:0])
+                          && !acc_busy[l*`LG_NUM_GROUPS*2];
+
+            reg valid_c;
+            reg [1:0] kind_c;
+            reg [`LG_WIN_W-1:0] slot_c;
+            reg pending_c;
+
+            always @(*) begin
+                valid_c   = 1'b0;
+                kind_c    = KIND_ROW;
+                slot_c    = oldest_slot;
+                pending_c = 1'b0;
+                if (lane_drop_reg[l]) begin
+                    valid_c   = search_found;
+                    kind_c    = KIND_DROP;
+                    pending_c = !oldest_end;
+                end else if (!lane_relaxed_reg[l]) begin
+                    slot_c = lane_next_reg[l];
+                    if (next_state == ST_READY) begin
+                        valid_c   = row_ok;
+                        kind_c    = KIND_ROW;
+                        pending_c = 1'b1;
+                    end else if (next_state == ST_ERROR) begin
+                        valid_c   = 1'b1;
+                        kind_c    = KIND_ERROR;
+                        pending_c = 1'b1;
+                    end else if (next_state == ST_END) begin
+                        valid_c = no_pending;
+                        kind_c  = KIND_END;
+                    end
+                end else begin
+                    if (search_found && oldest_error) begin
+                        valid_c   = 1'b1;
+                        kind_c    = KIND_ERROR;
+                        pending_c = 1'b1;
+                    end else if (search_found) begin
+                        valid_c   = row_ok;
+                        kind_c    = KIND_ROW;
+                        pending_c = 1'b1;
+                    end else if (lane_end_valid_reg[l] && no_pending) begin
+                        valid_c = 1'b1;
+                        kind_c  = KIND_END;
+                        slot_c  = lane_end_slot_reg[l];
+                    end
+                end
+            end
+
+            assign cand_valid[l]     = valid_c;
+            assign cand_kind[l]      = kind_c;
+            assign cand_slot[l]      = slot_c;
+            assign cand_pending[l]   = pending_c;
+            assign cand_has_entry[l] = pending_c;
+
+            // Lane state
+            wire frm_hit = frm_valid && frm_lane == l;
+            wire win_hit = win_valid && win_lane == l;
+            wire sel_hit = sel_fire && lane_pick == l;
+            wire start_hit = row_start && row_start_lane == l;
+            wire abort_hit = abort_valid && lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue;
+            wire retire = slot_state_reg[l*`LG_WIN_SLOTS+lane_head_reg[l]] == ST_DONE;
+
+            assign lane_retire[l] = retire;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    lane_fresh_reg[l]     <= 1'b0;
+                    lane_drop_reg[l]      <= 1'b0;
+                    lane_stop_reg[l]      <= 1'b0;
+                    lane_first_reg[l]     <= 1'b0;
+                    lane_waiting_reg[l]   <= 1'b0;
+                    lane_end_valid_reg[l] <= 1'b0;
+                    lane_relaxed_reg[l]   <= 1'b0;
+                    lane_job_reg[l]       <= {`LG_JOB_W{1'b0}};
+                    lane_head_reg[l]      <= {`LG_WIN_W{1'b0}};
+                    lane_next_reg[l]      <= {`LG_WIN_W{1'b0}};
+                    lane_pending_reg[l]   <= {COUNT_W{1'b0}};
+                    lane_count_reg[l]     <= {COUNT_W{1'b0}};
+                    lane_ordinal_reg[l]   <= {`LG_BAGLEN_W{1'b0}};
+                    lane_since_reg[l]     <= {SINCE_W{1'b1}};
+                end else begin
+                    // Frame
+                    if (frm_hit) begin
+                        lane_job_reg[l]     <= frm_job;
+                        lane_relaxed_reg[l] <= job_info[frm_job*`LG_JI_W+`LG_JI_RELAXED];
+                    end
+                    if (win_hit) begin
+                        lane_fresh_reg[l] <= 1'b0;
+                    end else if (frm_hit) begin
+                        lane_fresh_reg[l] <= 1'b1;
+                    end
+                    if (frm_hit) begin
+                        lane_first_reg[l] <= 1'b1;
+                    end else if (sel_hit && cand_kind[l] == KIND_ROW) begin
+                        lane_first_reg[l] <= 1'b0;
+                    end
+
+                    // Early end and abort
+                    if (frm_hit) begin
+                        lane_drop_reg[l] <= frm_aborted;
+                        lane_stop_reg[l] <= 1'b0;
+                    end else if (sel_hit && cand_kind[l] == KIND_ERROR) begin
+                        lane_drop_reg[l] <= 1'b1;
+                        lane_stop_reg[l] <= 1'b1;
+                    end else if (abort_hit) begin
+                        lane_drop_reg[l] <= 1'b1;
+                    end
+
+                    // Pointers
+                    if (win_hit && (lane_fresh_reg[l] || frm_hit)) begin
+                        lane_head_reg[l]    <= win_slot;
+                        lane_next_reg[l]    <= win_slot;
+                        lane_ordinal_reg[l] <= {`LG_BAGLEN_W{1'b0}};
+                    end else begin
+                        if (retire) begin
+                            lane_head_reg[l]    <= lane_head_reg[l] + 1'b1;
+                            lane_ordinal_reg[l] <= lane_ordinal_reg[l] + 1'b1;
+                        end
+                        if (sel_hit && !lane_relaxed_reg[l] && !lane_drop_reg[l]) begin
+                            lane_next_reg[l] <= lane_next_reg[l] + 1'b1;
+                        end
+                    end
+
+                    // Counts
+                    lane_pending_reg[l] <= lane_pending_reg[l]
+                                           + {{(COUNT_W - 1) {1'b0}}, win_hit && !win_end}
+                                           - {{(COUNT_W - 1) {1'b0}}, sel_hit && cand_pending[l]};
+                    lane_count_reg[l] <= lane_count_reg[l] + {{(COUNT_W - 1) {1'b0}}, win_hit}
+                                         - {{(COUNT_W - 1) {1'b0}}, retire};
+
+                    // End marker
+                    if (frm_hit) begin
+                        lane_end_valid_reg[l] <= 1'b0;
+                    end else if (win_hit && win_end) begin
+                        lane_end_valid_reg[l] <= 1'b1;
+                    end else if (sel_hit && !cand_pending[l]) begin
+                        lane_end_valid_reg[l] <= 1'b0;
+                    end
+
+                    // Accumulator spacing
+                    if (sel_hit && cand_kind[l] == KIND_ROW) begin
+                        lane_waiting_reg[l] <= 1'b1;
+                    end else if (start_hit) begin
+                        lane_waiting_reg[l] <= 1'b0;
+                    end
+                    if (start_hit) begin
+                        lane_since_reg[l] <= {SINCE_W{1'b0}};
+                    end else if (pipe_advance && lane_since_reg[l] != {SINCE_W{1'b1}}) begin
+                        lane_since_reg[l] <= lane_since_reg[l] + 1'b1;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (frm_hit) begin
+                    lane_fmt_reg[l] <= job_info[frm_job*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W];
+                    lane_dim_reg[l] <= job_info[frm_job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
+                end
+                if (win_hit && win_end) begin
+                    lane_end_slot_reg[l]  <= win_slot;
+                    lane_end_count_reg[l] <= win_count;
+                    lane_end_cause_reg[l] <= win_cause;
+                    lane_end_resp_reg[l]  <= win_resp;
+                    lane_end_pos_reg[l]   <= win_pos;
+                end
+            end
+
+            assign win_retire[l] = retire;
+            assign lane_stop[l] = lane_stop_reg[l];
+            // The last item of a bag may still wait in the output register
+            assign lane_idle[l]  = (lane_count_reg[l] == {COUNT_W{1'b0}}) && !(out_valid && out_lane == l);
+
+            genvar q;
+            for (q = 0; q < `LG_NUM_QUEUES; q = q + 1) begin : g_queue
+                assign lane_queue_busy[l][q] = !lane_idle[l] && lane_job_reg[l][`LG_JOB_W-1:1] == q;
+            end
+        end
+    endgenerate
+
+    // Queue occupancy
+    reg [`LG_NUM_QUEUES-1:0] queue_busy;
+
+    always @(*) begin
+        queue_busy = {`LG_NUM_QUEUES{1'b0}};
+        for (i = 0; i < `LG_NUM_LANES; i = i + 1) begin
+            queue_busy = queue_busy | lane_queue_busy[i];
+        end
+    end
+
+    assign assemble_q_busy = queue_busy;
+
+    // Selected item
+    wire [`LG_WIN_W-1:0] pick_slot = cand_slot[lane_pick];
+    wire [`LG_WIN_W-1:0] pick_distance = pick_slot - lane_head_reg[lane_pick];
+
+    assign sel_valid = lane_any;
+    assign sel_kind = cand_kind[lane_pick];
+    assign sel_lane = lane_pick;
+    assign sel_slot = pick_slot;
+    assign sel_job = lane_job_reg[lane_pick];
+    assign sel_fmt = lane_fmt_reg[lane_pick];
+    assign sel_dim = lane_dim_reg[lane_pick];
+    assign sel_first = lane_first_reg[lane_pick];
+    assign sel_has_entry = cand_has_entry[lane_pick];
+    assign sel_count = lane_end_count_reg[lane_pick];
+    assign sel_cause     = (cand_kind[lane_pick] == KIND_ERROR) ? `LG_EC_ROW_READ : lane_end_cause_reg[lane_pick];
+    assign sel_resp = lane_end_resp_reg[lane_pick];
+    assign sel_pos       = (cand_kind[lane_pick] == KIND_ERROR)
+                           ? {{(`LG_POS_W - `LG_BAGLEN_W) {1'b0}},
+                              lane_ordinal_reg[lane_pick] + {{(`LG_BAGLEN_W - `LG_WIN_W) {1'b0}}, pick_distance}}
+                           : lane_end_pos_reg[lane_pick];
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the first group of each lane is checked before a row starts, the
+    // FIFO level is for checkers, and the lane grant is used by its index.
+    wire unused_window = (^acc_busy) ^ (^upd_count) ^ (^lane_grant) ^ (^job_info);
+    /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
