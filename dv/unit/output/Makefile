@@ -1,0 +1,36 @@
+# lg_output unit test: bag streams with expected memory and stream images, run in Verilator
+SHELL   := /bin/bash
+ROOT    := $(abspath ../../..)
+BUILD   ?= $(ROOT)/build/output
+PYTHON  ?= python3
+VFLAGS  := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(ROOT)/rtl -y $(ROOT)/rtl/common
+RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v $(ROOT)/rtl/lg_output.v
+COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
+
+.PHONY: test vectors clean
+
+test: $(BUILD)/tb_output $(BUILD)/scenarios.txt
+	@pass=0; fail=0; \
+	for s in $$(cat $(BUILD)/scenarios.txt); do \
+	    if $(BUILD)/tb_output +verilator+seed+1 +verilator+rand+reset+2 +name=$$s \
+	        +scn=$(BUILD)/$$s.scn +exp=$(BUILD)/$$s.exp > $(BUILD)/$$s.log 2>&1; then \
+	        pass=$$((pass + 1)); grep -E "^PASS" $(BUILD)/$$s.log; \
+	    else \
+	        fail=$$((fail + 1)); grep -E "^(ERROR|FAIL)" $(BUILD)/$$s.log | head -n 12; echo "FAIL $$s"; \
+	    fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+vectors: $(BUILD)/scenarios.txt
+
+$(BUILD)/scenarios.txt: gen_output.py
+	@mkdir -p $(BUILD)
+	$(PYTHON) gen_output.py $(BUILD)
+
+$(BUILD)/tb_output: tb_output.sv lg_output_checker.sv $(RTL) $(COMMON)
+	@mkdir -p $(BUILD)
+	verilator $(VFLAGS) --top-module tb_output -Mdir $(BUILD)/obj -o $@ $(RTL) lg_output_checker.sv tb_output.sv
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+"""Bag streams and expected memory and stream images for the lg_output testbench.
+
+Expected bytes follow the result, error record and completion record layouts
+of the interface specification. BF16 results are rounded with softfloatpy and
+cross-checked against ml_dtypes.
+"""
+
+import argparse
+import os
+import random
+
+import ml_dtypes
+import numpy as np
+import softfloatpy as sf
+
+QNAN32 = 0x7FC00000
+QNAN16 = 0x7FC0
+LANES = 8
+EC_WRITE = 5
+EC_ABORTED = 6
+
+
+def is_nan(bits):
+    return (bits & 0x7F800000) == 0x7F800000 and (bits & 0x007FFFFF) != 0
+
+
+def to_bf16(bits):
+    if is_nan(bits):
+        return QNAN16
+    soft = int.from_bytes(sf.f32_to_bf16(sf.Float32.from_bytes(bits.to_bytes(4, "big"))).to_bytes(), "big")
+    lib = int(np.array([bits], dtype=np.uint32).view(np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)[0])
+    assert soft == lib, f"bf16 references disagree on {bits:08x}"
+    return soft
+
+
+def random_value(rng):
+    pick = rng.random()
+    if pick < 0.05:
+        return rng.choice([0, 0x80000000, 0x7F800000, 0xFF800000, QNAN32, 0x7F7FFFFF,
+                           0x7F7FFFF0, 0x00000001, 0x3F808000, 0x3F818000, 0x3F80C000])
+    return (rng.getrandbits(1) << 31) | (rng.randint(100, 150) << 23) | rng.getrandbits(23)
+
+
+class Scenario:
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.lines = []
+        self.memory = {}
+        self.packets = []
+        self.done = {}
+        self.cmp = []
+        self.discard = {}
+        self.updates = 0
+        self.jobs = {}
+        self.bad = []
+        self.next_bag = {}
+        self.cmp_next = 0x4000_0000
+
+    def put(self, addr, data):
+        for i, byte in enumerate(data):
+            assert addr + i not in self.memory, f"overlap at {addr + i:x}"
+            self.memory[addr + i] = byte
+
+    def job(self, job, dim, bf16, stream, stride=None, base=None, err_base=None):
+        rng = self.rng
+        esize = 2 if bf16 else 4
+        if stride is None:
+            stride = dim * esize + 4 * rng.randint(0, 40)
+        if base is None:
+            base = 0x1_0000_0000 * (job + 1) + 4 * rng.randint(0, 2000)
+        if err_base is None:
+            err_base = 0x8000_0000 + 0x100_0000 * job + 16 * rng.randint(0, 100)
+        tag = rng.getrandbits(32)
+        self.jobs[job] = {"dim": dim, "bf16": bf16, "stream": stream, "stride": stride,
+                          "base": base, "err": err_base, "tag": tag}
+        self.next_bag[job] = 0
+        self.done.setdefault(job, [0, 0])
+        self.lines.append(f"J {job} {tag:08x} {dim} {int(bf16)} {int(stream)} {base:x} {stride} {err_base:x}")
+
+    def record(self, job, bag, cause, resp, pos):
+        info = self.jobs[job]
+        data = (info["tag"].to_bytes(4, "little") + bag.to_bytes(4, "little") +
+                bytes([cause, resp, job >> 1, 0]) + pos.to_bytes(4, "little"))
+        self.put(info["err"] + 16 * bag, data)
+        self.done[job][1] += 1
+        self.discard[bag_key(job, bag)] = 1 if cause != EC_WRITE else 0
+
+    def bag(self, lane, job, cause=0, resp=0, pos=0, delay=None, write_error=0):
+        rng = self.rng
+        info = self.jobs[job]
+        bag = self.next_bag[job]
+        self.next_bag[job] += 1
+        if delay is None:
+            delay = rng.randint(0, 60)
+        words = []
+        if cause == 0:
+            words = [random_value(rng) for _ in range(info["dim"])]
+        self.lines.append(f"B {lane} {job} {bag} {cause} {resp} {pos} {delay} {len(words)} " +
+                          " ".join(f"{w:08x}" for w in words))
+        if cause != 0:
+            self.record(job, bag, cause, resp, pos)
+            return bag
+        if info["bf16"]:
+            data = b"".join(to_bf16(w).to_bytes(2, "little") for w in words)
+        else:
+            data = b"".join(w.to_bytes(4, "little") for w in words)
+        if info["stream"]:
+            user = (bag << 40) | (info["tag"] << 8) | (job >> 1)
+            self.packets.append((job, bag, user, data))
+            self.done[job][0] += 1
+            self.discard[bag_key(job, bag)] = 0
+            return bag
+        addr = info["base"] + bag * info["stride"]
+        if write_error:
+            self.bad.append((addr, len(data), write_error))
+            self.lines.append(f"X {addr:x} {len(data)} {write_error}")
+            self.record(job, bag, EC_WRITE, write_error, 0)
+        else:
+            self.put(addr, data)
+            self.done[job][0] += 1
+            self.discard[bag_key(job, bag)] = 0
+        return bag
+
+    def completion(self, queue, error=0):
+        addr = self.cmp_next
+        self.cmp_next += 32 * self.rng.randint(1, 3)
+        data = bytes(self.rng.getrandbits(8) for _ in range(32))
+        self.lines.append(f"C {queue} {addr:x} {data[::-1].hex()}")
+        if error:
+            self.lines.append(f"X {addr:x} 32 {error}")
+        else:
+            self.put(addr, data)
+        self.cmp.append((queue, error))
+
+    def update(self, beats):
+        addr = 0x6000_0000 + 64 * self.rng.randint(0, 1000) * 8
+        self.lines.append(f"U {addr:x} {beats}")
+        for beat in range(beats):
+            data = bytes(self.rng.getrandbits(8) for _ in range(64))
+            strb = self.rng.getrandbits(64)
+            self.lines.append(f"{data[::-1].hex()} {strb:016x}")
+            for i in range(64):
+                if (strb >> i) & 1:
+                    self.put(addr + 64 * beat + i, bytes([data[i]]))
+        self.updates += 1
+
+    def reset(self, cycles):
+        # Work before a reset is not checked, only what follows it
+        self.lines.append(f"R {cycles}")
+        self.memory = {}
+        self.packets = []
+        self.done = {}
+        self.cmp = []
+        self.discard = {}
+        self.updates = 0
+        self.bad = []
+
+    def write(self, folder):
+        with open(os.path.join(folder, self.name + ".scn"), "w") as handle:
+            handle.write("\n".join(self.lines + ["Q"]) + "\n")
+        out = []
+        addresses = sorted(self.memory)
+        start = 0
+        while start < len(addresses):
+            end = start
+            while end + 1 < len(addresses) and addresses[end + 1] == addresses[end] + 1 and \
+                    end - start < 255:
+                end += 1
+            chunk = bytes(self.memory[a] for a in addresses[start:end + 1])
+            out.append(f"M {addresses[start]:x} {len(chunk)} {chunk.hex()}")
+            start = end + 1
+        for job, bag, user, data in self.packets:
+            out.append(f"S {job} {bag} {user:018x} {len(data)} {data.hex()}")
+        for job, (ok, err) in sorted(self.done.items()):
+            out.append(f"D {job} {ok} {err}")
+        for queue, error in self.cmp:
+            out.append(f"K {queue} {error}")
+        for key, value in sorted(self.discard.items()):
+            out.append(f"Z {key[0]} {key[1]} {value}")
+        out.append(f"V {self.updates}")
+        with open(os.path.join(folder, self.name + ".exp"), "w") as handle:
+            handle.write("\n".join(out + ["Q"]) + "\n")
+
+
+def bag_key(job, bag):
+    return (job, bag)
+
+
+def lane_cycle():
+    lane = 0
+    while True:
+        yield lane
+        lane = (lane + 1) % LANES
+
+
+def build(folder):
+    os.makedirs(folder, exist_ok=True)
+    scenarios = []
+
+    # FP32 and BF16 results at unaligned strides, some crossing 4 KB
+    scn = Scenario("memory", 1)
+    lanes = lane_cycle()
+    scn.job(0, 64, False, False, stride=260, base=0x1_0000_0F00)
+    scn.job(1, 100, True, False, stride=204, base=0x2_0000_0FF4)
+    scn.job(2, 1024, False, False, stride=4100, base=0x3_0000_0004)
+    scn.job(3, 1024, True, False, stride=2052, base=0x4_0000_07C4)
+    scn.job(4, 4, False, False, stride=16, base=0x5_0000_0FF8)
+    scn.job(5, 68, True, False)
+    for _ in range(30):
+        job = scn.rng.randrange(6)
+        scn.bag(next(lanes), job)
+    scenarios.append(scn)
+
+    # Stream packets with a stalling sink, bags finishing out of order
+    scn = Scenario("stream", 2)
+    lanes = lane_cycle()
+    scn.job(0, 64, False, True)
+    scn.job(1, 128, True, True)
+    scn.job(6, 36, False, True)
+    scn.job(9, 1024, True, True)
+    for _ in range(60):
+        job = scn.rng.choice([0, 1, 6, 9])
+        scn.bag(next(lanes), job, delay=scn.rng.randint(0, 200))
+    scenarios.append(scn)
+
+    # Lane errors and failed result writes
+    scn = Scenario("errors", 3)
+    lanes = lane_cycle()
+    scn.job(0, 64, False, False)
+    scn.job(1, 200, True, False, stride=404, base=0x2_0000_0F00)
+    scn.job(2, 64, False, True)
+    for _ in range(50):
+        job = scn.rng.randrange(3)
+        kind = scn.rng.random()
+        if kind < 0.3:
+            cause = scn.rng.choice([1, 2, 3, 4])
+            resp = scn.rng.choice([2, 3]) if cause in (3, 4) else 0
+            pos = scn.rng.getrandbits(32) if cause in (1, 3) else 0
+            scn.bag(next(lanes), job, cause, resp, pos)
+        elif kind < 0.5 and job != 2:
+            scn.bag(next(lanes), job, write_error=scn.rng.choice([2, 3]))
+        else:
+            scn.bag(next(lanes), job)
+    scenarios.append(scn)
+
+    # Completion records and update writes between results
+    scn = Scenario("records", 4)
+    lanes = lane_cycle()
+    scn.job(0, 64, True, False)
+    scn.job(1, 32, False, True)
+    for step in range(40):
+        pick = scn.rng.random()
+        if pick < 0.4:
+            scn.bag(next(lanes), scn.rng.randrange(2))
+        elif pick < 0.75:
+            scn.completion(scn.rng.randrange(16), error=2 if scn.rng.random() < 0.15 else 0)
+        else:
+            scn.update(scn.rng.randint(1, 8))
+    scenarios.append(scn)
+
+    # Everything at once over many jobs
+    scn = Scenario("mixed", 5)
+    lanes = lane_cycle()
+    for job in range(12):
+        dim = scn.rng.choice([4, 8, 60, 64, 68, 128, 252, 256, 512, 1020, 1024])
+        scn.job(job, dim, scn.rng.random() < 0.5, scn.rng.random() < 0.4)
+    for step in range(200):
+        pick = scn.rng.random()
+        if pick < 0.75:
+            job = scn.rng.randrange(12)
+            kind = scn.rng.random()
+            if kind < 0.1:
+                scn.bag(next(lanes), job, scn.rng.choice([1, 2, 3, 4, 6]), 0, 0)
+            elif kind < 0.15 and not scn.jobs[job]["stream"]:
+                scn.bag(next(lanes), job, write_error=2)
+            else:
+                scn.bag(next(lanes), job)
+        elif pick < 0.9:
+            scn.completion(scn.rng.randrange(16))
+        else:
+            scn.update(scn.rng.randint(1, 4))
+    scenarios.append(scn)
+
+    # Resets in mid-traffic, with new work in the first cycle after each
+    scn = Scenario("reset", 6)
+    lanes = lane_cycle()
+    scn.lines.append("P")
+    for phase in range(3):
+        jobs = list(range(phase * 8, phase * 8 + 8))
+        for job in jobs:
+            dim = scn.rng.choice([4, 64, 100, 256, 1024])
+            scn.job(job, dim, scn.rng.random() < 0.5, scn.rng.random() < 0.4)
+        for step in range(40):
+            pick = scn.rng.random()
+            if pick < 0.7:
+                job = scn.rng.choice(jobs)
+                if scn.rng.random() < 0.1:
+                    scn.bag(next(lanes), job, 3, 2, 5, delay=scn.rng.randint(0, 20))
+                else:
+                    scn.bag(next(lanes), job, delay=scn.rng.randint(0, 20))
+            elif pick < 0.85:
+                scn.completion(scn.rng.randrange(16))
+            else:
+                scn.update(scn.rng.randint(1, 4))
+        if phase < 2:
+            scn.reset(scn.rng.randint(1, 4))
+        if phase < 1:
+            scn.lines.append("P")
+    scenarios.append(scn)
+
+    for scn in scenarios:
+        scn.write(folder)
+    with open(os.path.join(folder, "scenarios.txt"), "w") as handle:
+        handle.write("\n".join(s.name for s in scenarios) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    args = parser.parse_args()
+    build(args.folder)
+
+
+if __name__ == "__main__":
+    main()
