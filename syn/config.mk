@@ -21,3 +21,4 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(P
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
+export HOLD_SLACK_MARGIN  ?= 20
