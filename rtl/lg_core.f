@@ -1,5 +1,6 @@
 -f rtl/lg_common.f
 rtl/lg_regs.v
+rtl/lg_regs_tables.v
 rtl/lg_reconf.v
 rtl/lg_queue.v
 rtl/lg_index.v
