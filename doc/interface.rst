@@ -65,8 +65,9 @@ bursts of one ID in order and may interleave or reorder bursts of different
 IDs. RREADY may drop for short periods. An RRESP of SLVERR or DECERR on any
 beat marks the whole burst as failed.
 
-A row is read by the port chosen from a hash of its address bits 12 and up, so
-the two halves of a row that crosses a 4 KB boundary may use different ports.
+Every burst goes to the port given by the XOR of its address bits 63 to 12,
+so the two halves of a row that crosses a 4 KB boundary may use different
+ports.
 
 Write port
 ~~~~~~~~~~
@@ -314,14 +315,19 @@ The AXI4-Lite write address and write data channels are independent, and
 either may arrive first. Every channel may be back-pressured. The response is
 OKAY except in these cases, which answer SLVERR and change nothing:
 
-* an unmapped address (a read returns zero);
+* an unmapped address, or an address with bits 1:0 not zero (a read returns
+  zero);
 * a write with WSTRB other than 4'hF;
 * a write to a read-only register;
 * a write of TBL_CMD while a table command is pending;
 * a write of a queue's ring registers (SQ_BASE, SQ_SIZE, CQ_BASE, CQ_SIZE)
-  while the queue is not IDLE, ERROR or ABORTED;
-* a Q_CMD that is not allowed in the queue's state (see Queue states);
-* a write of zero to Q_WEIGHT.
+  while the queue is not IDLE, ERROR or ABORTED, or while one of its job
+  slots is busy;
+* a Q_CMD whose command is not 1 to 4, or is not allowed in the queue's state
+  (see Queue states);
+* a write to Q_WEIGHT whose bits 3:0 are zero.
+
+A write of TBL_CMD with command 0 answers OKAY and starts nothing.
 
 A read of a write-only register returns zero with OKAY. AWPROT and ARPROT are
 ignored. The irq output is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero,
@@ -429,6 +435,13 @@ After reset no slot is defined and slot 0 is live, so a table needs a DEFINE
 (which writes slot 1) and an ACTIVATE before its first job. Each later DEFINE
 writes the slot that is not live.
 
+A slot stays defined after it retires. An ACTIVATE whose TBL_GEN matches the
+retired slot's generation therefore makes it live again, and the slot it
+leaves retires by the usual rule. When an activation retires the old slot at
+once, RETIRED and IRQ_STATUS bit 18 are set before PENDING clears. A DEFINE of
+a slot that has reached a count of zero but whose retirement has not yet been
+reported reports the retirement first.
+
 Rings and jobs
 --------------
 
@@ -515,7 +528,9 @@ descriptor, every earlier job of the queue has completed. SQ_HEAD then moves
 by one. A job is admitted only after STATUS.INIT_DONE is set.
 
 A descriptor is checked at admission. A failed check gives a REJECTED
-completion record with the cause below, and the job frames no bag.
+completion record with the cause below, and the job frames no bag. When
+several checks fail, the cause is the first of FIELD, ALIGN, NO_UPDATE, TABLE
+and FORMAT that applies.
 
 .. list-table:: Reject causes
    :header-rows: 1
@@ -525,7 +540,7 @@ completion record with the cause below, and the job frames no bag.
    * - 1 TABLE
      - the table's live slot is not defined
    * - 2 FIELD
-     - op above 1 or oob equal to 3
+     - op above 1, table above 63, or oob equal to 3
    * - 3 ALIGN
      - index or offsets base not aligned to the index size, weights,
        result or state base not aligned to 4, stride not a multiple of 4, or
@@ -823,7 +838,8 @@ Errors
        SQ_HEAD stays at the descriptor. Jobs already admitted complete.
    * - Error on a completion record write
      - The queue enters ERROR with cause 2 and IRQ_STATUS bit 16 is set.
-       CQ_TAIL still moves past the record.
+       CQ_TAIL still moves past the record, but the queue's completion bit
+       is not set for it.
    * - Error on a result write
      - The bag gets a WRITE error record instead of its result.
    * - Out-of-bounds index
@@ -845,13 +861,15 @@ Queue states
    * - 1 RUNNING
      - Descriptors are admitted and bags are framed.
    * - 2 PAUSED
-     - No admission and no new bag is started. Bags already started
-       finish, after which Q_STATUS.quiet is set.
+     - No admission and no new bag is started in a lane. Bags already
+       started finish, after which Q_STATUS.quiet is set. Bags that were
+       staged but not started wait for RESUME.
    * - 3 DRAINING
      - No admission. Admitted jobs run to completion, then the queue is
        IDLE.
    * - 4 ERROR
-     - No admission. Admitted jobs run to completion.
+     - No admission. Admitted jobs run to completion, and their bags are
+       still started.
    * - 5 ABORTING
      - *Not built.* The queue's admitted jobs are being stopped.
    * - 6 ABORTED
@@ -924,6 +942,10 @@ register ``a`` and ``R(a)`` reads it.
      - W(Q_CMD, 4), then R(Q_STATUS) until the state is ABORTED.
    * - ``lg_set_weight(q, w)``
      - W(Q_WEIGHT, w) with ``w`` from 1 to 15.
+
+In IDLE, ERROR and ABORTED a queue holds no prefetched descriptor, so the
+ring may be rewritten there, and RESUME reads the descriptor at SQ_HEAD
+again.
 
 A completion is consumed by reading the record at
 ``CQ_BASE + (CQ_HEAD mod size) * 32`` while ``CQ_HEAD != CQ_TAIL`` and then
