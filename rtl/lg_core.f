@@ -2,6 +2,10 @@
 rtl/lg_regs.v
 rtl/lg_regs_tables.v
 rtl/lg_reconf.v
+rtl/lg_queue_fetch.v
+rtl/lg_queue_admit.v
+rtl/lg_queue_jobs.v
+rtl/lg_queue_cmpl.v
 rtl/lg_queue.v
 rtl/lg_index.v
 rtl/lg_track.v

@@ -230,8 +230,11 @@ module lg_regs (
     wire [`LG_QUEUE_W-1:0] write_queue = aw_addr_reg[6+:`LG_QUEUE_W];
     wire [5:0] write_offset = aw_addr_reg[5:0];
     wire [`LG_QS_W-1:0] write_queue_state = q_state[write_queue*`LG_QS_W+:`LG_QS_W];
-    wire write_ring_open = (write_queue_state == `LG_QS_IDLE) ||
-        (write_queue_state == `LG_QS_ERROR) || (write_queue_state == `LG_QS_ABORTED);
+    // Jobs of a queue in ERROR may still write records, so its rings stay
+    // closed until both job slots are free
+    wire write_ring_open = ((write_queue_state == `LG_QS_IDLE) ||
+        (write_queue_state == `LG_QS_ERROR) || (write_queue_state == `LG_QS_ABORTED)) &&
+        (q_job_busy[write_queue*2+:2] == 2'b00);
     wire [`LG_QC_W-1:0] write_qc = w_data_reg[`LG_QC_W-1:0];
     wire [`LG_TC_W-1:0] write_tc = w_data_reg[8+:`LG_TC_W];
 

@@ -586,7 +586,9 @@ module lg_top (
         .sr_tag          (sr_tag),
         .sr_data         (sr_data),
         .sr_resp         (sr_resp),
-        .sr_last         (sr_last)
+        .sr_last         (sr_last),
+        .frm_valid       (frm_valid),
+        .frm_job         (frm_job)
     );
 
     lg_index u_index (

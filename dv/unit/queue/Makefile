@@ -1,0 +1,34 @@
+# lg_queue unit testbench in Verilator
+ROOT   := $(abspath ../../..)
+BUILD  ?= $(ROOT)/build/queue
+SEED   ?= 1
+
+RTL    := $(ROOT)/rtl/common/lg_rr_arb.v $(ROOT)/rtl/common/lg_wrr_arb.v \
+          $(ROOT)/rtl/common/lg_fifo.v $(ROOT)/rtl/common/lg_ram_1r1w.v \
+          $(ROOT)/rtl/lg_queue_fetch.v $(ROOT)/rtl/lg_queue_admit.v \
+          $(ROOT)/rtl/lg_queue_jobs.v $(ROOT)/rtl/lg_queue_cmpl.v $(ROOT)/rtl/lg_queue.v
+TB     := lg_queue_chk.sv tb_queue.sv
+
+VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -j 8 \
+          -I$(ROOT)/rtl --top-module tb_queue -Mdir $(BUILD)/obj
+
+.PHONY: test lint clean
+
+# An assertion stops the run before the summary, so print one for it
+test: $(BUILD)/obj/Vtb_queue
+	@$(BUILD)/obj/Vtb_queue +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/test.log 2>&1; \
+	    status=$$?; grep -v '^- ' $(BUILD)/test.log; \
+	    if [ $$status -ne 0 ] && ! grep -q ' passed, ' $(BUILD)/test.log; then \
+	        echo "$$(grep -c '^PASS' $(BUILD)/test.log) passed, 1 failed"; fi; \
+	    exit $$status
+
+$(BUILD)/obj/Vtb_queue: $(RTL) $(TB)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) $(RTL) $(TB) > $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; exit 1)
+
+lint:
+	verilator --lint-only -Wall -I$(ROOT)/rtl --top-module lg_queue $(RTL)
+	slang -q -I$(ROOT)/rtl --top lg_queue $(RTL)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1764 @@
+// Unit testbench for lg_queue with behavioral peers
+`include "lg_defines.vh"
+
+module tb_queue;
+
+    localparam int NQ = `LG_NUM_QUEUES;
+    localparam int NJ = `LG_NUM_JOBS;
+    localparam int NT = `LG_NUM_TABLES;
+    localparam int JI_W = `LG_JI_W;
+
+    logic clk = 1'b0;
+    logic rst_n = 1'b0;
+    always #5 clk = !clk;
+
+    // DUT ports
+    logic [NQ*`LG_QCFG_W-1:0]   q_cfg;
+    logic [NQ-1:0]              q_sq_reset;
+    logic [NQ-1:0]              q_cq_reset;
+    logic                       q_cmd_valid;
+    logic [`LG_QUEUE_W-1:0]     q_cmd_queue;
+    logic [`LG_QC_W-1:0]        q_cmd_op;
+    logic [NQ*`LG_QS_W-1:0]     q_state;
+    logic [NQ*16-1:0]           q_sq_head;
+    logic [NQ*16-1:0]           q_cq_tail;
+    logic [NQ*8-1:0]            q_err_cause;
+    logic [NQ-1:0]              q_quiet;
+    logic [NJ-1:0]              q_job_busy;
+    logic [NQ-1:0]              q_comp_pulse;
+    logic                       q_err_pulse;
+    logic                       adm_valid;
+    logic [`LG_TABLE_W-1:0]     adm_table;
+    logic                       adm_slot;
+    logic                       adm_defined;
+    logic [`LG_TD_W-1:0]        adm_desc;
+    logic                       rel_valid;
+    logic [`LG_TABLE_W-1:0]     rel_table;
+    logic                       rel_slot;
+    logic                       abort_req_valid;
+    logic [`LG_QUEUE_W-1:0]     abort_req_queue;
+    logic                       abort_done_valid;
+    logic [`LG_QUEUE_W-1:0]     abort_done_queue;
+    logic [NJ*JI_W-1:0]         job_info;
+    logic                       trk_init_done;
+    logic                       fetch_init_done;
+    logic                       upd_present;
+    logic                       bag_valid;
+    logic                       frm_valid;
+    logic [`LG_JOB_W-1:0]       frm_job;
+    logic                       bag_ready;
+    logic [`LG_JOB_W-1:0]       bag_job;
+    logic [`LG_BAG_W-1:0]       bag_num;
+    logic [NQ-1:0]              q_frame_en;
+    logic                       bag_done_valid;
+    logic [`LG_JOB_W-1:0]       bag_done_job;
+    logic                       bag_done_err;
+    logic                       cmp_valid;
+    logic                       cmp_ready;
+    logic [`LG_QUEUE_W-1:0]     cmp_queue;
+    logic [`LG_ADDR_W-1:0]      cmp_addr;
+    logic [`LG_CR_W-1:0]        cmp_data;
+    logic                       cmp_done_valid;
+    logic [`LG_QUEUE_W-1:0]     cmp_done_queue;
+    logic [1:0]                 cmp_done_resp;
+    logic                       ujob_valid;
+    logic                       ujob_ready;
+    logic [`LG_JOB_W-1:0]       ujob_job;
+    logic                       ujob_done_valid;
+    logic [`LG_JOB_W-1:0]       ujob_done_job;
+    logic [7:0]                 ujob_done_status;
+    logic                       sq_req_valid;
+    logic                       sq_req_ready;
+    logic [`LG_ADDR_W-1:0]      sq_req_addr;
+    logic [`LG_BEATS_W-1:0]     sq_req_beats;
+    logic [`LG_SR_TAG_W-1:0]    sq_req_tag;
+    logic                       sr_valid;
+    logic [`LG_SR_CLIENT_W-1:0] sr_client;
+    logic [`LG_SR_TAG_W-1:0]    sr_tag;
+    logic [`LG_DATA_W-1:0]      sr_data;
+    logic [1:0]                 sr_resp;
+    logic                       sr_last;
+
+    lg_queue dut (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .q_cfg           (q_cfg),
+        .q_sq_reset      (q_sq_reset),
+        .q_cq_reset      (q_cq_reset),
+        .q_cmd_valid     (q_cmd_valid),
+        .q_cmd_queue     (q_cmd_queue),
+        .q_cmd_op        (q_cmd_op),
+        .q_state         (q_state),
+        .q_sq_head       (q_sq_head),
+        .q_cq_tail       (q_cq_tail),
+        .q_err_cause     (q_err_cause),
+        .q_quiet         (q_quiet),
+        .q_job_busy      (q_job_busy),
+        .q_comp_pulse    (q_comp_pulse),
+        .q_err_pulse     (q_err_pulse),
+        .adm_valid       (adm_valid),
+        .adm_table       (adm_table),
+        .adm_slot        (adm_slot),
+        .adm_defined     (adm_defined),
+        .adm_desc        (adm_desc),
+        .rel_valid       (rel_valid),
+        .rel_table       (rel_table),
+        .rel_slot        (rel_slot),
+        .abort_req_valid (abort_req_valid),
+        .abort_req_queue (abort_req_queue),
+        .abort_done_valid(abort_done_valid),
+        .abort_done_queue(abort_done_queue),
+        .job_info        (job_info),
+        .trk_init_done   (trk_init_done),
+        .fetch_init_done (fetch_init_done),
+        .upd_present     (upd_present),
+        .frm_valid       (frm_valid),
+        .frm_job         (frm_job),
+        .bag_valid       (bag_valid),
+        .bag_ready       (bag_ready),
+        .bag_job         (bag_job),
+        .bag_num         (bag_num),
+        .q_frame_en      (q_frame_en),
+        .bag_done_valid  (bag_done_valid),
+        .bag_done_job    (bag_done_job),
+        .bag_done_err    (bag_done_err),
+        .cmp_valid       (cmp_valid),
+        .cmp_ready       (cmp_ready),
+        .cmp_queue       (cmp_queue),
+        .cmp_addr        (cmp_addr),
+        .cmp_data        (cmp_data),
+        .cmp_done_valid  (cmp_done_valid),
+        .cmp_done_queue  (cmp_done_queue),
+        .cmp_done_resp   (cmp_done_resp),
+        .ujob_valid      (ujob_valid),
+        .ujob_ready      (ujob_ready),
+        .ujob_job        (ujob_job),
+        .ujob_done_valid (ujob_done_valid),
+        .ujob_done_job   (ujob_done_job),
+        .ujob_done_status(ujob_done_status),
+        .sq_req_valid    (sq_req_valid),
+        .sq_req_ready    (sq_req_ready),
+        .sq_req_addr     (sq_req_addr),
+        .sq_req_beats    (sq_req_beats),
+        .sq_req_tag      (sq_req_tag),
+        .sr_valid        (sr_valid),
+        .sr_client       (sr_client),
+        .sr_tag          (sr_tag),
+        .sr_data         (sr_data),
+        .sr_resp         (sr_resp),
+        .sr_last         (sr_last)
+    );
+
+    bind lg_queue lg_queue_chk u_chk (.*);
+
+    // ------------------------------------------------------------------
+    // Test bookkeeping
+
+    int errors;
+    int test_errors;
+    int passed;
+    int failed;
+    longint unsigned cycle;
+    string test_name;
+
+    task automatic fail(string msg);
+        if (test_errors < 20) begin
+            $display("  ERROR [%s] cycle %0d: %s", test_name, cycle, msg);
+        end
+        test_errors++;
+    endtask
+
+    always @(posedge clk) cycle <= cycle + 1;
+
+    // ------------------------------------------------------------------
+    // Knobs (percent)
+
+    int p_sq_ready;
+    int p_bag_ready;
+    int p_cmp_ready;
+    int p_ujob_ready;
+    int p_bag_err;
+    int p_ustatus_err;
+    int sr_lat_max;
+    int bag_lat_max;
+    int cmp_lat_max;
+    int lanes;
+    bit hold_index;
+
+    // ------------------------------------------------------------------
+    // Memory with error addresses (64-byte beats)
+
+    byte unsigned mem[longint unsigned];
+    bit rd_err_beat[longint unsigned];
+    bit wr_err_addr[longint unsigned];
+
+    function automatic byte unsigned mem_rd(longint unsigned address);
+        if (mem.exists(address)) return mem[address];
+        return 8'h00;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Host view of the rings
+
+    longint unsigned sq_base[NQ];
+    int sq_log2[NQ];
+    int sq_tail[NQ];
+    longint unsigned cq_base[NQ];
+    int cq_log2[NQ];
+    int cq_head[NQ];
+    int weight[NQ];
+    bit auto_consume[NQ];
+
+    always_comb begin
+        q_cfg = '0;
+        for (int q = 0; q < NQ; q++) begin
+            q_cfg[q*`LG_QCFG_W+`LG_QCFG_SQ_BASE+:64] = sq_base[q];
+            q_cfg[q*`LG_QCFG_W+`LG_QCFG_SQ_LOG2+:5] = 5'(sq_log2[q]);
+            q_cfg[q*`LG_QCFG_W+`LG_QCFG_SQ_TAIL+:16] = 16'(sq_tail[q]);
+            q_cfg[q*`LG_QCFG_W+`LG_QCFG_CQ_BASE+:64] = cq_base[q];
+            q_cfg[q*`LG_QCFG_W+`LG_QCFG_CQ_LOG2+:5] = 5'(cq_log2[q]);
+            q_cfg[q*`LG_QCFG_W+`LG_QCFG_CQ_HEAD+:16] = 16'(cq_head[q]);
+            q_cfg[q*`LG_QCFG_W+`LG_QCFG_WEIGHT+:4] = 4'(weight[q]);
+        end
+    end
+
+    function automatic int state_of(int q);
+        return int'(q_state[q*`LG_QS_W+:`LG_QS_W]);
+    endfunction
+
+    function automatic int sq_head_of(int q);
+        return int'(q_sq_head[q*16+:16]);
+    endfunction
+
+    function automatic int cq_tail_of(int q);
+        return int'(q_cq_tail[q*16+:16]);
+    endfunction
+
+    function automatic int cause_of(int q);
+        return int'(q_err_cause[q*8+:8]);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Descriptors and the expected outcome of every submitted job
+
+    typedef struct {
+        int unsigned op;
+        int unsigned tbl;
+        int unsigned flags;
+        int unsigned pool;
+        int unsigned oob;
+        int unsigned opt;
+        int unsigned tag;
+        longint unsigned pad;
+        int unsigned bags;
+        int unsigned num_idx;
+        longint unsigned idx_base;
+        longint unsigned off_base;
+        longint unsigned wgt_base;
+        longint unsigned out_base;
+        int unsigned out_stride;
+        longint unsigned err_base;
+        longint unsigned state_base;
+        int unsigned lr;
+        int unsigned eps;
+    } desc_t;
+
+    typedef struct {
+        desc_t d;
+        int queue;
+        int seq;
+        int cause;
+        bit admitted;
+        int job;
+        int gen;
+        int slot;
+        int done;
+        int errs;
+        bit aborted;
+        bit udone;
+        int ustatus;
+        bit rec_seen;
+        bit cmp_done_seen;
+    } tjob_t;
+
+    tjob_t tj[int unsigned];
+    int unsigned submitted[NQ][$];
+    int unsigned next_tag;
+    int rec_count[NQ];
+    int issue_model[NQ];
+    int last_admit_seq[NQ];
+
+    function automatic logic [1023:0] pack_desc(desc_t d);
+        logic [1023:0] v;
+        v = '0;
+        v[`LG_JD_OP+:8] = 8'(d.op);
+        v[`LG_JD_TABLE+:8] = 8'(d.tbl);
+        v[`LG_JD_FLAGS+:8] = 8'(d.flags);
+        v[`LG_JD_POOL+:2] = 2'(d.pool);
+        v[`LG_JD_OOB+:2] = 2'(d.oob);
+        v[`LG_JD_OPT] = d.opt[0];
+        v[`LG_JD_TAG+:32] = d.tag;
+        v[`LG_JD_PAD+:64] = d.pad;
+        v[`LG_JD_BAGS+:32] = d.bags;
+        v[`LG_JD_NUM_IDX+:32] = d.num_idx;
+        v[`LG_JD_IDX_BASE+:64] = d.idx_base;
+        v[`LG_JD_OFF_BASE+:64] = d.off_base;
+        v[`LG_JD_WGT_BASE+:64] = d.wgt_base;
+        v[`LG_JD_OUT_BASE+:64] = d.out_base;
+        v[`LG_JD_OUT_STRIDE+:32] = d.out_stride;
+        // Reserved bytes 60 to 63 and 88 to 127 carry junk, which must be ignored
+        v[`LG_JD_OUT_STRIDE+32+:32] = 32'hA5A5_0000 | d.tag[15:0];
+        v[`LG_JD_ERR_BASE+:64] = d.err_base;
+        v[`LG_JD_STATE_BASE+:64] = d.state_base;
+        v[`LG_JD_LR+:32] = d.lr;
+        v[`LG_JD_EPS+:32] = d.eps;
+        v[1023:704] = {10{32'h5A5A_C3C3}};
+        return v;
+    endfunction
+
+    function automatic desc_t gather_desc(int unsigned tbl, int unsigned bags);
+        desc_t d;
+        d.op = 0;
+        d.tbl = tbl;
+        d.flags = $urandom_range(1, 0) << 1 | $urandom_range(1, 0) << 2 | $urandom_range(1, 0) << 3
+                  | $urandom_range(1, 0) << 4;
+        d.pool = $urandom_range(3, 0);
+        d.oob = $urandom_range(2, 0);
+        d.opt = 0;
+        d.tag = 0;
+        d.pad = {$urandom, $urandom};
+        d.bags = bags;
+        d.num_idx = $urandom;
+        d.idx_base = {$urandom, $urandom} & ~64'h3F;
+        d.off_base = {$urandom, $urandom} & ~64'h3F;
+        d.wgt_base = {$urandom, $urandom} & ~64'h3;
+        d.out_base = {$urandom, $urandom} & ~64'h3;
+        d.out_stride = $urandom & ~32'h3;
+        d.err_base = {$urandom, $urandom} & ~64'hF;
+        d.state_base = {$urandom, $urandom} & ~64'h3;
+        d.lr = $urandom;
+        d.eps = $urandom;
+        return d;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Table store as lg_regs keeps it
+
+    bit live[NT];
+    bit defined[NT][2];
+    logic [`LG_TD_W-1:0] tdesc[NT][2];
+    int refcnt[NT][2];
+    int last_adm_table;
+    int last_adm_slot;
+    logic [`LG_TD_W-1:0] last_adm_desc;
+    int adm_count;
+
+    assign adm_slot = live[adm_table];
+    assign adm_defined = defined[adm_table][live[adm_table]];
+
+    function automatic logic [`LG_TD_W-1:0] make_table(int fmt, int gen);
+        logic [`LG_TD_W-1:0] t;
+        t = '0;
+        t[`LG_TD_BASE+:64] = {$urandom, $urandom} & ~64'h3;
+        t[`LG_TD_ROWS+:`LG_ROWS_W] = 33'($urandom_range(100000, 1));
+        t[`LG_TD_DIM+:`LG_DIM_W] = 11'(4 * $urandom_range(256, 1));
+        t[`LG_TD_FMT+:`LG_FMT_W] = 3'(fmt);
+        t[`LG_TD_STRIDE+:32] = $urandom & ~32'h3;
+        t[`LG_TD_CACHE] = 1'($urandom_range(1, 0));
+        t[`LG_TD_GEN+:`LG_GEN_W] = 16'(gen);
+        return t;
+    endfunction
+
+    task automatic define_table(int t, int slot, int fmt, int gen);
+        tdesc[t][slot] = make_table(fmt, gen);
+        defined[t][slot] = 1'b1;
+    endtask
+
+    always @(posedge clk) begin
+        if (rst_n && adm_valid) begin
+            adm_count++;
+            last_adm_table = int'(adm_table);
+            last_adm_slot = int'(adm_slot);
+            last_adm_desc = tdesc[adm_table][adm_slot];
+            if (adm_defined) begin
+                refcnt[adm_table][adm_slot]++;
+            end
+        end
+        adm_desc <= tdesc[adm_table][adm_slot];
+        if (rst_n && rel_valid) begin
+            if (refcnt[rel_table][rel_slot] == 0) begin
+                fail($sformatf("release of table %0d slot %0d with a zero count", rel_table, rel_slot));
+            end else begin
+                refcnt[rel_table][rel_slot]--;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Expected reject cause, from the descriptor rules
+
+    function automatic int expected_cause(desc_t d);
+        int size;
+        size = d.flags[1] ? 8 : 4;
+        if (d.op > 1 || d.tbl > 63 || d.oob == 3) return `LG_RJ_FIELD;
+        if ((d.idx_base % size) != 0 || (d.off_base % size) != 0 || (d.wgt_base % 4) != 0
+            || (d.out_base % 4) != 0 || (d.state_base % 4) != 0 || (d.out_stride % 4) != 0
+            || (d.err_base % 16) != 0) return `LG_RJ_ALIGN;
+        if (d.op == 1 && !upd_present) return `LG_RJ_NO_UPDATE;
+        if (!defined[d.tbl][live[d.tbl]]) return `LG_RJ_TABLE;
+        if (d.op == 1 && tdesc[d.tbl][live[d.tbl]][`LG_TD_FMT+:3] >= 3) return `LG_RJ_FORMAT;
+        return `LG_RJ_NONE;
+    endfunction
+
+    // Submit one descriptor; waits at a negative edge for a free ring entry
+    task automatic submit(int q, desc_t d, output int unsigned tag);
+        logic [1023:0] v;
+        longint unsigned address;
+        int size;
+        tjob_t t;
+        size = 1 << sq_log2[q];
+        while (((sq_tail[q] - sq_head_of(q)) & 16'hFFFF) >= size) @(negedge clk);
+        tag = next_tag++;
+        d.tag = tag;
+        v = pack_desc(d);
+        address = sq_base[q] + longint'((sq_tail[q] % size) * 128);
+        for (int b = 0; b < 128; b++) begin
+            mem[address + longint'(b)] = v[b*8+:8];
+        end
+        t = '{default: 0};
+        t.d = d;
+        t.queue = q;
+        t.seq = submitted[q].size();
+        t.cause = expected_cause(d);
+        t.job = -1;
+        tj[tag] = t;
+        submitted[q].push_back(tag);
+        sq_tail[q] = (sq_tail[q] + 1) & 16'hFFFF;
+    endtask
+
+    // ------------------------------------------------------------------
+    // Stream-read memory
+
+    typedef struct {
+        longint unsigned addr;
+        int beats;
+        int tag;
+        longint unsigned due;
+    } sreq_t;
+
+    sreq_t sreqs[$];
+    sreq_t sr_cur;
+    int sr_beat;
+    bit sr_busy;
+    int sq_requests;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            sq_req_ready <= 1'b0;
+            sr_valid <= 1'b0;
+            sr_busy = 0;
+            sreqs.delete();
+        end else begin
+            sq_req_ready <= ($urandom_range(99, 0) < p_sq_ready);
+            if (sq_req_valid && sq_req_ready) begin
+                sreq_t r;
+                int q;
+                longint unsigned expect_addr;
+                q = int'(sq_req_tag[3:0]);
+                expect_addr = sq_base[q] + longint'((sq_head_of(q) % (1 << sq_log2[q])) * 128);
+                sq_requests++;
+                if (sq_req_addr != expect_addr) begin
+                    fail($sformatf("descriptor read of queue %0d at %h, expected %h", q, sq_req_addr, expect_addr));
+                end
+                if (sq_req_beats != 2) fail("descriptor read is not two beats");
+                if (sq_req_tag[7:4] != 0) fail("descriptor read tag has high bits");
+                if (!(trk_init_done && fetch_init_done)) fail("descriptor read before init done");
+                r.addr = sq_req_addr;
+                r.beats = int'(sq_req_beats);
+                r.tag = int'(sq_req_tag);
+                r.due = cycle + longint'($urandom_range(sr_lat_max, 2));
+                sreqs.push_back(r);
+            end
+
+            sr_valid <= 1'b0;
+            if (!sr_busy && sreqs.size() > 0) begin
+                int pick;
+                pick = $urandom_range(sreqs.size() - 1, 0);
+                if (sreqs[pick].due <= cycle) begin
+                    sr_cur = sreqs[pick];
+                    sreqs.delete(pick);
+                    sr_busy = 1;
+                    sr_beat = 0;
+                end
+            end
+            if (sr_busy && $urandom_range(3, 0) != 0) begin
+                longint unsigned a;
+                logic [511:0] data;
+                a = sr_cur.addr + longint'(64 * sr_beat);
+                for (int b = 0; b < 64; b++) data[b*8+:8] = mem_rd(a + longint'(b));
+                sr_valid <= 1'b1;
+                sr_client <= `LG_SR_QUEUE;
+                sr_tag <= 8'(sr_cur.tag);
+                sr_data <= data;
+                sr_resp <= rd_err_beat.exists(a) ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_OKAY;
+                sr_last <= (sr_beat == sr_cur.beats - 1);
+                sr_beat++;
+                if (sr_beat == sr_cur.beats) sr_busy = 0;
+            end else if ($urandom_range(9, 0) == 0) begin
+                // Another client's beat with a tag that names a queue
+                sr_valid <= 1'b1;
+                sr_client <= `LG_SR_INDEX;
+                sr_tag <= 8'($urandom_range(15, 0));
+                sr_data <= {16{$urandom}};
+                sr_resp <= `LG_AXI_RESP_SLVERR;
+                sr_last <= 1'($urandom_range(1, 0));
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Job admission monitor
+
+    logic [NJ-1:0] valid_prev;
+    int job_tag[NJ];
+    int next_bag[NJ];
+    longint unsigned admit_cycle[NJ];
+
+    function automatic logic [JI_W-1:0] info_of(int j);
+        return job_info[j*JI_W+:JI_W];
+    endfunction
+
+    task automatic check_admission(int j);
+        logic [JI_W-1:0] ji;
+        int unsigned tag;
+        desc_t d;
+        int q;
+        ji = info_of(j);
+        tag = ji[`LG_JI_TAG+:32];
+        q = j / 2;
+        if (!tj.exists(tag)) begin
+            fail($sformatf("job slot %0d admitted unknown tag %0d", j, tag));
+            return;
+        end
+        d = tj[tag].d;
+        if (tj[tag].queue != q) fail($sformatf("tag %0d of queue %0d admitted into slot %0d", tag, tj[tag].queue, j));
+        if (tj[tag].admitted) fail($sformatf("tag %0d admitted twice", tag));
+        if (tj[tag].cause != 0) fail($sformatf("tag %0d admitted, expected reject cause %0d", tag, tj[tag].cause));
+        if (tj[tag].seq <= last_admit_seq[q]) fail($sformatf("tag %0d admitted out of ring order", tag));
+        last_admit_seq[q] = tj[tag].seq;
+        if (ji[`LG_JI_OP] != d.op[0]) fail("job_info op");
+        if (ji[`LG_JI_TABLE+:6] != d.tbl[5:0]) fail("job_info table");
+        if (ji[`LG_JI_IDX64] != d.flags[1]) fail("job_info idx64");
+        if (ji[`LG_JI_RELAXED] != d.flags[2]) fail("job_info relaxed");
+        if (ji[`LG_JI_OUT_BF16] != d.flags[3]) fail("job_info out_bf16");
+        if (ji[`LG_JI_OUT_STREAM] != d.flags[4]) fail("job_info out_stream");
+        if (ji[`LG_JI_POOL+:2] != d.pool[1:0]) fail("job_info pool");
+        if (ji[`LG_JI_OOB+:2] != d.oob[1:0]) fail("job_info oob");
+        if (ji[`LG_JI_OPT] != d.opt[0]) fail("job_info opt");
+        if (ji[`LG_JI_PAD+:64] != d.pad) fail("job_info pad");
+        if (ji[`LG_JI_BAGS+:32] != d.bags) fail("job_info bags");
+        if (ji[`LG_JI_NUM_IDX+:32] != d.num_idx) fail("job_info num_idx");
+        if (ji[`LG_JI_IDX_BASE+:64] != d.idx_base) fail("job_info idx_base");
+        if (ji[`LG_JI_OFF_BASE+:64] != d.off_base) fail("job_info off_base");
+        if (ji[`LG_JI_WGT_BASE+:64] != d.wgt_base) fail("job_info wgt_base");
+        if (ji[`LG_JI_OUT_BASE+:64] != d.out_base) fail("job_info out_base");
+        if (ji[`LG_JI_OUT_STRIDE+:32] != d.out_stride) fail("job_info out_stride");
+        if (ji[`LG_JI_ERR_BASE+:64] != d.err_base) fail("job_info err_base");
+        if (ji[`LG_JI_STATE_BASE+:64] != d.state_base) fail("job_info state_base");
+        if (ji[`LG_JI_LR+:32] != d.lr) fail("job_info lr");
+        if (ji[`LG_JI_EPS+:32] != d.eps) fail("job_info eps");
+        if (last_adm_table != int'(d.tbl)) fail("admission asked for another table");
+        if (ji[`LG_JI_GEN_SLOT] != 1'(last_adm_slot)) fail("job_info generation slot");
+        if (ji[`LG_JI_GEN+:16] != last_adm_desc[`LG_TD_GEN+:16]) fail("job_info generation");
+        if (ji[`LG_JI_TBL_BASE+:64] != last_adm_desc[`LG_TD_BASE+:64]) fail("job_info table base");
+        if (ji[`LG_JI_TBL_ROWS+:33] != last_adm_desc[`LG_TD_ROWS+:33]) fail("job_info table rows");
+        if (ji[`LG_JI_TBL_DIM+:11] != last_adm_desc[`LG_TD_DIM+:11]) fail("job_info table dim");
+        if (ji[`LG_JI_TBL_FMT+:3] != last_adm_desc[`LG_TD_FMT+:3]) fail("job_info table format");
+        if (ji[`LG_JI_TBL_STRIDE+:32] != last_adm_desc[`LG_TD_STRIDE+:32]) fail("job_info table stride");
+        if (ji[`LG_JI_TBL_CACHE] != last_adm_desc[`LG_TD_CACHE]) fail("job_info table cache");
+
+        // FENCE: every earlier job of the queue has its record written
+        if (d.flags[0]) begin
+            for (int s = 0; s < tj[tag].seq; s++) begin
+                if (!tj[submitted[q][s]].cmp_done_seen) begin
+                    fail($sformatf("FENCE tag %0d admitted before tag %0d completed", tag, submitted[q][s]));
+                end
+            end
+        end
+        if (!(trk_init_done && fetch_init_done)) fail("admission before init done");
+
+        tj[tag].admitted = 1;
+        tj[tag].job = j;
+        tj[tag].gen = int'(ji[`LG_JI_GEN+:16]);
+        tj[tag].slot = int'(ji[`LG_JI_GEN_SLOT]);
+        job_tag[j] = int'(tag);
+        next_bag[j] = 0;
+        admit_cycle[j] = cycle;
+    endtask
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            valid_prev <= '0;
+        end else begin
+            for (int j = 0; j < NJ; j++) begin
+                if (info_of(j)[`LG_JI_VALID] && !valid_prev[j]) check_admission(j);
+                if (info_of(j)[`LG_JI_VALID] != q_job_busy[j]) fail("q_job_busy differs from job_info valid");
+            end
+            valid_prev <= q_job_busy;
+        end
+    end
+
+    // A job slot record never changes while valid
+    logic [NJ*JI_W-1:0] info_prev;
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            for (int j = 0; j < NJ; j++) begin
+                if (valid_prev[j] && info_of(j)[`LG_JI_VALID] && info_of(j) != info_prev[j*JI_W+:JI_W]) begin
+                    fail($sformatf("job slot %0d record changed while valid", j));
+                end
+            end
+        end
+        info_prev <= job_info;
+    end
+
+    // ------------------------------------------------------------------
+    // lg_index, lg_output, lg_update and lg_reconf abort models. One block,
+    // so that the abort request sees the bag and update ends the unit has
+    // taken before it, and counts only those.
+
+    typedef struct {
+        int job;
+        int bag;
+        int unsigned tag;
+        longint unsigned due;
+    } bag_t;
+
+    typedef struct {
+        int job;
+        int unsigned tag;
+        longint unsigned due;
+    } ujob_t;
+
+    bag_t staged[$];
+    bag_t framed[$];
+    ujob_t ujobs[$];
+    int grants[NQ];
+    int grant_log[$];
+    bit aborting[NQ];
+    int unsigned done_tag;
+    int unsigned udone_tag;
+    int abort_wait_queue;
+    bit abort_active;
+    longint unsigned abort_min_cycle;
+    int aborts_done;
+
+    function automatic int framed_of(int q);
+        int n;
+        n = 0;
+        foreach (framed[i]) if (framed[i].job / 2 == q) n++;
+        return n;
+    endfunction
+
+    function automatic int staged_of(int q);
+        int n;
+        n = 0;
+        foreach (staged[i]) if (staged[i].job / 2 == q) n++;
+        return n;
+    endfunction
+
+    task automatic take_abort(int q);
+        if (abort_active) fail("second abort request while one runs");
+        if (state_of(q) != `LG_QS_ABORTING) fail("abort request for a queue not ABORTING");
+        abort_active = 1;
+        abort_wait_queue = q;
+        abort_min_cycle = cycle + 20;
+        aborting[q] = 1;
+        // Jobs still open at the request end ABORTED
+        for (int k = 0; k < 2; k++) begin
+            int j;
+            j = 2 * q + k;
+            if (info_of(j)[`LG_JI_VALID]) begin
+                int unsigned tag;
+                tag = job_tag[j];
+                if (info_of(j)[`LG_JI_OP] == `LG_OP_GATHER) begin
+                    if (tj[tag].done < int'(tj[tag].d.bags)) tj[tag].aborted = 1;
+                end else if (!tj[tag].udone) begin
+                    tj[tag].aborted = 1;
+                end
+            end
+        end
+        for (int i = staged.size() - 1; i >= 0; i--) begin
+            if (staged[i].job / 2 == q) staged.delete(i);
+        end
+        for (int i = ujobs.size() - 1; i >= 0; i--) begin
+            if (ujobs[i].job / 2 == q) ujobs.delete(i);
+        end
+    endtask
+
+    task automatic take_grant();
+        int j;
+        int unsigned tag;
+        bag_t b;
+        j = int'(bag_job);
+        tag = info_of(j)[`LG_JI_TAG+:32];
+        if (!info_of(j)[`LG_JI_VALID]) fail($sformatf("bag grant for empty job slot %0d", j));
+        else if (info_of(j)[`LG_JI_OP] != `LG_OP_GATHER) fail("bag grant for an UPDATE job");
+        if (int'(bag_num) != next_bag[j]) begin
+            fail($sformatf("job slot %0d granted bag %0d, expected %0d", j, bag_num, next_bag[j]));
+        end
+        if (bag_num >= info_of(j)[`LG_JI_BAGS+:32]) fail("bag grant past the job's bag count");
+        if (aborting[j/2]) fail("bag grant after the queue's abort request");
+        // The older job of the queue goes first
+        begin
+            int other;
+            other = j ^ 1;
+            if (info_of(other)[`LG_JI_VALID] && admit_cycle[other] < admit_cycle[j]
+                && info_of(other)[`LG_JI_OP] == `LG_OP_GATHER
+                && next_bag[other] < int'(info_of(other)[`LG_JI_BAGS+:32])
+                && !tj[job_tag[other]].aborted) begin
+                fail($sformatf("job slot %0d granted ahead of the older slot %0d", j, other));
+            end
+        end
+        next_bag[j]++;
+        grants[j/2]++;
+        grant_log.push_back(j / 2);
+        b.job = j;
+        b.bag = int'(bag_num);
+        b.tag = tag;
+        b.due = 0;
+        staged.push_back(b);
+    endtask
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bag_ready <= 1'b0;
+            frm_valid <= 1'b0;
+            bag_done_valid <= 1'b0;
+            ujob_ready <= 1'b0;
+            ujob_done_valid <= 1'b0;
+            abort_done_valid <= 1'b0;
+            abort_active = 0;
+            staged.delete();
+            framed.delete();
+            ujobs.delete();
+        end else begin
+            // Abort request, ahead of the ends taken in this cycle
+            if (abort_req_valid) take_abort(int'(abort_req_queue));
+
+            // Ends taken by the unit in this cycle
+            if (bag_done_valid) begin
+                tj[done_tag].done++;
+                if (bag_done_err) tj[done_tag].errs++;
+            end
+            if (ujob_done_valid) begin
+                tj[udone_tag].udone = 1;
+                tj[udone_tag].ustatus = int'(ujob_done_status);
+            end
+
+            // Bag grants
+            bag_ready <= ($urandom_range(99, 0) < p_bag_ready);
+            if (bag_valid && bag_ready) take_grant();
+
+            // Framing, one bag per cycle into a free lane
+            frm_valid <= 1'b0;
+            if (!hold_index) begin
+                for (int i = 0; i < staged.size(); i++) begin
+                    if (q_frame_en[staged[i].job/2] && framed.size() < lanes) begin
+                        bag_t b;
+                        b = staged[i];
+                        b.due = cycle + longint'($urandom_range(bag_lat_max, 1));
+                        staged.delete(i);
+                        framed.push_back(b);
+                        frm_valid <= 1'b1;
+                        frm_job <= 5'(b.job);
+                        break;
+                    end
+                end
+            end
+
+            // Bag ends; an aborting queue's bags end with abort records
+            bag_done_valid <= 1'b0;
+            for (int i = 0; i < framed.size(); i++) begin
+                if (framed[i].due <= cycle || aborting[framed[i].job/2]) begin
+                    bag_done_valid <= 1'b1;
+                    bag_done_job <= 5'(framed[i].job);
+                    bag_done_err <= aborting[framed[i].job/2] || ($urandom_range(99, 0) < p_bag_err);
+                    done_tag = framed[i].tag;
+                    framed.delete(i);
+                    break;
+                end
+            end
+
+            // Update jobs
+            ujob_ready <= ($urandom_range(99, 0) < p_ujob_ready);
+            if (ujob_valid && ujob_ready) begin
+                ujob_t u;
+                int j;
+                j = int'(ujob_job);
+                if (!info_of(j)[`LG_JI_VALID] || info_of(j)[`LG_JI_OP] != `LG_OP_UPDATE) begin
+                    fail($sformatf("update hand-off of job slot %0d that is not an UPDATE job", j));
+                end
+                if (aborting[j/2]) fail("update hand-off after the queue's abort request");
+                u.job = j;
+                u.tag = info_of(j)[`LG_JI_TAG+:32];
+                u.due = cycle + longint'($urandom_range(40, 2));
+                ujobs.push_back(u);
+            end
+            ujob_done_valid <= 1'b0;
+            for (int i = 0; i < ujobs.size(); i++) begin
+                if (ujobs[i].due <= cycle) begin
+                    ujob_done_valid <= 1'b1;
+                    ujob_done_job <= 5'(ujobs[i].job);
+                    ujob_done_status <= ($urandom_range(99, 0) < p_ustatus_err) ? `LG_CS_ERRORS : `LG_CS_OK;
+                    udone_tag = ujobs[i].tag;
+                    ujobs.delete(i);
+                    break;
+                end
+            end
+
+            // Abort done once the queue's framed bags have ended
+            abort_done_valid <= 1'b0;
+            if (abort_active && !abort_req_valid && cycle >= abort_min_cycle
+                && framed_of(abort_wait_queue) == 0 && !bag_done_valid) begin
+                abort_done_valid <= 1'b1;
+                abort_done_queue <= 4'(abort_wait_queue);
+                aborting[abort_wait_queue] = 0;
+                abort_active = 0;
+                aborts_done++;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Completion record writes as lg_output does them
+
+    typedef struct {
+        int queue;
+        int resp;
+        int unsigned tag;
+        longint unsigned due;
+    } cdone_t;
+
+    cdone_t cdones[$];
+    int comp_pulses[NQ];
+    int err_pulses;
+
+    task automatic check_record(int q, longint unsigned address, logic [255:0] r);
+        int unsigned tag;
+        tjob_t t;
+        int size;
+        longint unsigned expect_addr;
+        int exp_status;
+        int exp_bags;
+        int exp_errs;
+        tag = r[`LG_CR_TAG+:32];
+        size = 1 << cq_log2[q];
+        expect_addr = cq_base[q] + longint'((issue_model[q] % size) * 32);
+        if (address != expect_addr) fail($sformatf("record of queue %0d at %h, expected %h", q, address, expect_addr));
+        if (((issue_model[q] - cq_head[q]) & 16'hFFFF) >= size) fail($sformatf("record of queue %0d overruns the ring", q));
+        issue_model[q] = (issue_model[q] + 1) & 16'hFFFF;
+        if (!tj.exists(tag)) begin
+            fail($sformatf("record with unknown tag %0d", tag));
+            return;
+        end
+        t = tj[tag];
+        if (t.rec_seen) fail($sformatf("second record for tag %0d", tag));
+        tj[tag].rec_seen = 1;
+        if (t.queue != q) fail($sformatf("record of tag %0d on queue %0d", tag, q));
+        if (r[`LG_CR_QUEUE+:8] != 8'(q)) fail("record queue field");
+        if (r[`LG_CR_TABLE+:8] != 8'(t.d.tbl)) fail("record table field");
+        if (r[95:81] != 0 || r[255:160] != 0) fail("record reserved bytes not zero");
+        if (t.cause != 0) begin
+            exp_status = `LG_CS_REJECTED;
+            exp_bags = 0;
+            exp_errs = 0;
+            if (t.admitted) fail($sformatf("tag %0d rejected after admission", tag));
+            if (r[`LG_CR_REJECT+:8] != 8'(t.cause)) begin
+                fail($sformatf("tag %0d reject cause %0d, expected %0d", tag, r[`LG_CR_REJECT+:8], t.cause));
+            end
+            if (r[`LG_CR_GEN+:16] != 0 || r[`LG_CR_GEN_SLOT] != 0) fail("rejected record names a generation");
+        end else begin
+            if (!t.admitted) fail($sformatf("record for tag %0d that was never admitted", tag));
+            if (r[`LG_CR_REJECT+:8] != 0) fail("reject cause on an admitted job");
+            if (r[`LG_CR_GEN+:16] != 16'(t.gen)) fail("record generation");
+            if (r[`LG_CR_GEN_SLOT] != 1'(t.slot)) fail("record generation slot");
+            if (t.aborted) begin
+                exp_status = `LG_CS_ABORTED;
+                exp_bags = (t.d.op == 0) ? t.done : 0;
+                exp_errs = t.errs;
+            end else if (t.d.op == 1) begin
+                exp_status = t.ustatus;
+                exp_bags = int'(t.d.num_idx);
+                exp_errs = 0;
+                if (!t.udone) fail($sformatf("UPDATE tag %0d completed before its update", tag));
+            end else begin
+                exp_status = (t.errs != 0) ? `LG_CS_ERRORS : `LG_CS_OK;
+                exp_bags = int'(t.d.bags);
+                exp_errs = t.errs;
+                if (t.done != int'(t.d.bags)) fail($sformatf("tag %0d completed with %0d of %0d bags done", tag, t.done, t.d.bags));
+            end
+        end
+        if (r[`LG_CR_STATUS+:8] != 8'(exp_status)) begin
+            fail($sformatf("tag %0d status %0d, expected %0d", tag, r[`LG_CR_STATUS+:8], exp_status));
+        end
+        if (r[`LG_CR_BAGS+:32] != 32'(exp_bags)) fail($sformatf("tag %0d bags %0d, expected %0d", tag, r[`LG_CR_BAGS+:32], exp_bags));
+        if (r[`LG_CR_ERR_BAGS+:32] != 32'(exp_errs)) fail($sformatf("tag %0d errored bags %0d, expected %0d", tag, r[`LG_CR_ERR_BAGS+:32], exp_errs));
+    endtask
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cmp_ready <= 1'b0;
+            cmp_done_valid <= 1'b0;
+            cdones.delete();
+        end else begin
+            cmp_ready <= ($urandom_range(99, 0) < p_cmp_ready);
+            if (cmp_valid && cmp_ready) begin
+                cdone_t c;
+                int q;
+                q = int'(cmp_queue);
+                check_record(q, cmp_addr, cmp_data);
+                for (int b = 0; b < 32; b++) mem[cmp_addr + longint'(b)] = cmp_data[b*8+:8];
+                c.queue = q;
+                c.resp = wr_err_addr.exists(cmp_addr) ? 2 : 0;
+                c.tag = cmp_data[31:0];
+                c.due = cycle + longint'($urandom_range(cmp_lat_max, 1));
+                if (cdones.size() > 0 && c.due < cdones[$].due) c.due = cdones[$].due;
+                cdones.push_back(c);
+                rec_count[q]++;
+            end
+            cmp_done_valid <= 1'b0;
+            if (cdones.size() > 0 && cdones[0].due <= cycle) begin
+                cmp_done_valid <= 1'b1;
+                cmp_done_queue <= 4'(cdones[0].queue);
+                cmp_done_resp <= 2'(cdones[0].resp);
+                if (tj.exists(cdones[0].tag)) tj[cdones[0].tag].cmp_done_seen = 1;
+                void'(cdones.pop_front());
+            end
+        end
+    end
+
+    // Pulses and ring tails
+    int tail_model[NQ];
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (q_err_pulse) err_pulses++;
+            for (int q = 0; q < NQ; q++) begin
+                if (q_comp_pulse[q]) comp_pulses[q]++;
+                if (cq_tail_of(q) != tail_model[q]) begin
+                    fail($sformatf("CQ_TAIL of queue %0d is %0d, expected %0d", q, cq_tail_of(q), tail_model[q]));
+                end
+            end
+            // The tail moves one cycle after the write response
+            if (cmp_done_valid) tail_model[cmp_done_queue] = (tail_model[cmp_done_queue] + 1) & 16'hFFFF;
+        end
+    end
+
+    // Host consumer
+    always @(posedge clk) begin
+        if (rst_n) begin
+            for (int q = 0; q < NQ; q++) begin
+                if (auto_consume[q] && cq_head[q] != cq_tail_of(q) && $urandom_range(3, 0) == 0) begin
+                    cq_head[q] <= (cq_head[q] + 1) & 16'hFFFF;
+                end
+            end
+        end
+    end
+
+    // Outputs in reset
+    logic rst_prev = 1'b1;
+
+    always @(posedge clk) begin
+        rst_prev <= rst_n;
+        if (!rst_n && !rst_prev) begin
+            if (sq_req_valid || adm_valid || rel_valid || abort_req_valid || bag_valid || cmp_valid || ujob_valid) begin
+                fail("a valid output is high in reset");
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Sequences
+
+    task automatic tick(int n = 1);
+        repeat (n) @(negedge clk);
+    endtask
+
+    task automatic command(int q, int op);
+        q_cmd_valid = 1'b1;
+        q_cmd_queue = 4'(q);
+        q_cmd_op = 3'(op);
+        tick();
+        q_cmd_valid = 1'b0;
+    endtask
+
+    task automatic setup_queue(int q, int sq_l2, int cq_l2, int w);
+        sq_base[q] = 64'h0000_0010_0000_0000 + longint'(q) * 64'h0100_0000;
+        cq_base[q] = 64'h0000_0020_0000_0000 + longint'(q) * 64'h0100_0000 + 64'h20;
+        sq_log2[q] = sq_l2;
+        cq_log2[q] = cq_l2;
+        weight[q] = w;
+        q_sq_reset[q] = 1'b1;
+        q_cq_reset[q] = 1'b1;
+        tick();
+        q_sq_reset[q] = 1'b0;
+        q_cq_reset[q] = 1'b0;
+        sq_tail[q] = 0;
+        cq_head[q] = 0;
+        issue_model[q] = 0;
+        tail_model[q] = 0;
+    endtask
+
+    task automatic defaults();
+        p_sq_ready = 70;
+        p_bag_ready = 70;
+        p_cmp_ready = 70;
+        p_ujob_ready = 70;
+        p_bag_err = 0;
+        p_ustatus_err = 0;
+        sr_lat_max = 20;
+        bag_lat_max = 30;
+        cmp_lat_max = 20;
+        lanes = 8;
+        hold_index = 0;
+    endtask
+
+    task automatic reset_all(bit upd = 1, bit init = 1);
+        rst_n = 1'b0;
+        q_cmd_valid = 1'b0;
+        q_sq_reset = '0;
+        q_cq_reset = '0;
+        trk_init_done = init;
+        fetch_init_done = 1'b1;
+        upd_present = upd;
+        for (int q = 0; q < NQ; q++) begin
+            sq_base[q] = 0;
+            sq_log2[q] = 4;
+            sq_tail[q] = 0;
+            cq_base[q] = 0;
+            cq_log2[q] = 4;
+            cq_head[q] = 0;
+            weight[q] = 1;
+            auto_consume[q] = 1;
+            grants[q] = 0;
+            rec_count[q] = 0;
+            issue_model[q] = 0;
+            tail_model[q] = 0;
+            comp_pulses[q] = 0;
+            aborting[q] = 0;
+            last_admit_seq[q] = -1;
+            submitted[q].delete();
+        end
+        for (int t = 0; t < NT; t++) begin
+            live[t] = 0;
+            defined[t][0] = 0;
+            defined[t][1] = 0;
+            refcnt[t][0] = 0;
+            refcnt[t][1] = 0;
+            tdesc[t][0] = '0;
+            tdesc[t][1] = '0;
+        end
+        tj.delete();
+        mem.delete();
+        rd_err_beat.delete();
+        wr_err_addr.delete();
+        grant_log.delete();
+        err_pulses = 0;
+        adm_count = 0;
+        sq_requests = 0;
+        aborts_done = 0;
+        defaults();
+        tick(4);
+        rst_n = 1'b1;
+        tick();
+    endtask
+
+    task automatic begin_test(string name, bit upd = 1);
+        test_name = name;
+        test_errors = 0;
+        reset_all(upd);
+    endtask
+
+    task automatic end_test();
+        if (test_errors == 0) begin
+            passed++;
+            $display("PASS %s", test_name);
+        end else begin
+            failed++;
+            $display("FAIL %s (%0d errors)", test_name, test_errors);
+        end
+    endtask
+
+    // Wait until every submitted job of the listed queues has its record acknowledged
+    task automatic wait_records(int limit);
+        int waited;
+        bit pending;
+        waited = 0;
+        do begin
+            pending = 0;
+            foreach (tj[tag]) if (!tj[tag].cmp_done_seen) pending = 1;
+            if (pending) tick();
+            waited++;
+        end while (pending && waited < limit);
+        if (pending) begin
+            foreach (tj[tag]) begin
+                if (!tj[tag].cmp_done_seen) begin
+                    fail($sformatf("tag %0d of queue %0d has no record (state %0d)", tag, tj[tag].queue, state_of(tj[tag].queue)));
+                    break;
+                end
+            end
+        end
+        tick(4);
+    endtask
+
+    // Common closing checks
+    task automatic final_checks();
+        for (int q = 0; q < NQ; q++) begin
+            if (sq_head_of(q) != sq_tail[q]) fail($sformatf("SQ_HEAD of queue %0d is %0d, tail %0d", q, sq_head_of(q), sq_tail[q]));
+            if (cq_tail_of(q) != (rec_count[q] & 16'hFFFF)) fail($sformatf("CQ_TAIL of queue %0d is %0d after %0d records", q, cq_tail_of(q), rec_count[q]));
+            if (!q_quiet[q]) fail($sformatf("queue %0d not quiet at the end", q));
+        end
+        for (int t = 0; t < NT; t++) begin
+            if (refcnt[t][0] != 0 || refcnt[t][1] != 0) fail($sformatf("table %0d counts %0d/%0d at the end", t, refcnt[t][0], refcnt[t][1]));
+        end
+        if (q_job_busy != 0) fail("job slots still busy at the end");
+        if (cmp_valid || bag_valid || ujob_valid) fail("an offer is still pending at the end");
+    endtask
+
+    // ------------------------------------------------------------------
+    // Tests
+
+    task automatic test_basic();
+        int unsigned tag;
+        begin_test("basic");
+        define_table(3, 0, `LG_FMT_FP32, 7);
+        setup_queue(0, 4, 4, 1);
+        command(0, `LG_QC_RESUME);
+        for (int i = 0; i < 12; i++) submit(0, gather_desc(3, $urandom_range(6, 1)), tag);
+        submit(0, gather_desc(3, 0), tag);
+        wait_records(20000);
+        final_checks();
+        if (comp_pulses[0] != 13) fail($sformatf("%0d completion pulses, expected 13", comp_pulses[0]));
+        end_test();
+    endtask
+
+    task automatic test_wrr();
+        int unsigned tag;
+        int expect_share[4];
+        int window;
+        int counts[4];
+        begin_test("wrr_shares");
+        define_table(1, 0, `LG_FMT_BF16, 1);
+        p_bag_ready = 100;
+        bag_lat_max = 4;
+        lanes = 64;
+        for (int q = 0; q < 4; q++) begin
+            setup_queue(q, 4, 4, 1 << q);
+            command(q, `LG_QC_RESUME);
+        end
+        // Hold grants until every queue has two jobs admitted
+        p_bag_ready = 0;
+        for (int q = 0; q < 4; q++) begin
+            submit(q, gather_desc(1, 800), tag);
+            submit(q, gather_desc(1, 800), tag);
+        end
+        tick(300);
+        grant_log.delete();
+        p_bag_ready = 100;
+        window = 1500;
+        while (grant_log.size() < window) tick();
+        counts = '{0, 0, 0, 0};
+        for (int i = 0; i < window; i++) counts[grant_log[i]]++;
+        // Weights 1, 2, 4 and 8 give shares of 1/15 to 8/15 while all are backlogged
+        for (int q = 0; q < 4; q++) begin
+            expect_share[q] = window * (1 << q) / 15;
+            $display("  queue %0d weight %0d: %0d grants of %0d, expected %0d", q, 1 << q, counts[q], window, expect_share[q]);
+            if (counts[q] < expect_share[q] - window / 100 || counts[q] > expect_share[q] + window / 100) begin
+                fail($sformatf("queue %0d got %0d grants, expected %0d within 1%%", q, counts[q], expect_share[q]));
+            end
+        end
+        wait_records(100000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_wrr_backpressure();
+        int unsigned tag;
+        int counts[4];
+        int window;
+        begin_test("wrr_backpressure");
+        define_table(1, 0, `LG_FMT_BF16, 1);
+        p_bag_ready = 0;
+        lanes = 64;
+        bag_lat_max = 4;
+        for (int q = 0; q < 4; q++) begin
+            setup_queue(q, 4, 4, (q == 0) ? 3 : (q == 1) ? 5 : (q == 2) ? 1 : 6);
+            command(q, `LG_QC_RESUME);
+            submit(q, gather_desc(1, 600), tag);
+            submit(q, gather_desc(1, 600), tag);
+        end
+        tick(300);
+        grant_log.delete();
+        p_bag_ready = 40;
+        window = 1500;
+        while (grant_log.size() < window) tick();
+        counts = '{0, 0, 0, 0};
+        for (int i = 0; i < window; i++) counts[grant_log[i]]++;
+        for (int q = 0; q < 4; q++) begin
+            int w;
+            int e;
+            w = (q == 0) ? 3 : (q == 1) ? 5 : (q == 2) ? 1 : 6;
+            e = window * w / 15;
+            $display("  queue %0d weight %0d: %0d grants of %0d, expected %0d", q, w, counts[q], window, e);
+            if (counts[q] < e - window / 100 || counts[q] > e + window / 100) fail($sformatf("queue %0d share %0d, expected %0d", q, counts[q], e));
+        end
+        wait_records(100000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_ring_wrap();
+        int unsigned tag;
+        begin_test("ring_wrap");
+        define_table(9, 0, `LG_FMT_FP16, 3);
+        setup_queue(5, 2, 2, 2);
+        setup_queue(6, 0, 1, 3);
+        command(5, `LG_QC_RESUME);
+        command(6, `LG_QC_RESUME);
+        p_cmp_ready = 40;
+        for (int i = 0; i < 25; i++) begin
+            submit(5, gather_desc(9, $urandom_range(4, 0)), tag);
+            submit(6, gather_desc(9, $urandom_range(3, 1)), tag);
+        end
+        wait_records(50000);
+        final_checks();
+        if (sq_tail[5] != 25 || rec_count[5] != 25) fail("queue 5 did not take 25 jobs");
+        end_test();
+    endtask
+
+    task automatic test_fence();
+        int unsigned tag;
+        desc_t d;
+        begin_test("fence");
+        define_table(2, 0, `LG_FMT_FP32, 5);
+        setup_queue(1, 4, 4, 1);
+        setup_queue(2, 4, 4, 1);
+        command(1, `LG_QC_RESUME);
+        command(2, `LG_QC_RESUME);
+        bag_lat_max = 200;
+        // A long job, a rejected descriptor, a short job, then a FENCE job
+        submit(1, gather_desc(2, 30), tag);
+        d = gather_desc(2, 3);
+        d.oob = 3;
+        submit(1, d, tag);
+        submit(1, gather_desc(2, 2), tag);
+        d = gather_desc(2, 2);
+        d.flags = d.flags | 1;
+        submit(1, d, tag);
+        submit(1, gather_desc(2, 2), tag);
+        // Another queue is not held by the fence
+        for (int i = 0; i < 6; i++) submit(2, gather_desc(2, 2), tag);
+        wait_records(100000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_rejects(bit upd);
+        int unsigned tag;
+        desc_t d;
+        begin_test(upd ? "reject_causes" : "reject_no_update", upd);
+        define_table(4, 0, `LG_FMT_FP32, 11);
+        define_table(5, 0, `LG_FMT_INT8, 12);
+        define_table(6, 0, `LG_FMT_FP8, 13);
+        define_table(7, 0, `LG_FMT_INT4, 14);
+        define_table(8, 0, `LG_FMT_BF16, 15);
+        setup_queue(3, 4, 3, 1);
+        command(3, `LG_QC_RESUME);
+        // FIELD
+        d = gather_desc(4, 2); d.op = 2; submit(3, d, tag);
+        d = gather_desc(4, 2); d.op = 255; submit(3, d, tag);
+        d = gather_desc(4, 2); d.oob = 3; submit(3, d, tag);
+        // TABLE
+        d = gather_desc(20, 2); submit(3, d, tag);
+        d = gather_desc(63, 0); submit(3, d, tag);
+        // ALIGN, one field at a time
+        d = gather_desc(4, 2); d.flags = 0; d.idx_base = 64'h1002; submit(3, d, tag);
+        d = gather_desc(4, 2); d.flags = 2; d.idx_base = 64'h1004; submit(3, d, tag);
+        d = gather_desc(4, 2); d.flags = 2; d.off_base = 64'h2004; submit(3, d, tag);
+        d = gather_desc(4, 2); d.flags = 0; d.off_base = 64'h2001; submit(3, d, tag);
+        d = gather_desc(4, 2); d.wgt_base = 64'h3002; submit(3, d, tag);
+        d = gather_desc(4, 2); d.out_base = 64'h4001; submit(3, d, tag);
+        d = gather_desc(4, 2); d.state_base = 64'h5003; submit(3, d, tag);
+        d = gather_desc(4, 2); d.out_stride = 130; submit(3, d, tag);
+        d = gather_desc(4, 2); d.err_base = 64'h6008; submit(3, d, tag);
+        // Aligned cases that must pass
+        d = gather_desc(4, 1); d.flags = 0; d.idx_base = 64'h1004; d.off_base = 64'h2004; submit(3, d, tag);
+        // UPDATE on formats without write support, and on ones with it
+        d = gather_desc(5, 0); d.op = 1; submit(3, d, tag);
+        d = gather_desc(6, 0); d.op = 1; submit(3, d, tag);
+        d = gather_desc(7, 0); d.op = 1; submit(3, d, tag);
+        d = gather_desc(8, 0); d.op = 1; submit(3, d, tag);
+        d = gather_desc(4, 0); d.op = 1; submit(3, d, tag);
+        // Good jobs in between
+        submit(3, gather_desc(4, 3), tag);
+        submit(3, gather_desc(5, 2), tag);
+        wait_records(50000);
+        final_checks();
+        foreach (tj[t]) begin
+            if (tj[t].cause != 0 && tj[t].admitted) fail("a rejected job was admitted");
+        end
+        end_test();
+    endtask
+
+    task automatic test_pause_drain();
+        int unsigned tag;
+        int head;
+        int taken;
+        begin_test("pause_resume_drain");
+        define_table(10, 0, `LG_FMT_FP32, 2);
+        setup_queue(4, 4, 4, 1);
+        setup_queue(7, 4, 4, 1);
+        command(4, `LG_QC_RESUME);
+        command(7, `LG_QC_RESUME);
+        bag_lat_max = 60;
+        lanes = 2;
+        submit(4, gather_desc(10, 40), tag);
+        submit(4, gather_desc(10, 40), tag);
+        submit(4, gather_desc(10, 5), tag);
+        submit(4, gather_desc(10, 5), tag);
+        for (int i = 0; i < 10; i++) submit(7, gather_desc(10, 8), tag);
+        tick(100);
+
+        // Pause: no admission and no new grant once the offer in hand is taken
+        command(4, `LG_QC_PAUSE);
+        if (state_of(4) != `LG_QS_PAUSED) fail("PAUSE did not give PAUSED");
+        if (q_frame_en[4]) fail("frame enable set while PAUSED");
+        while (bag_valid && bag_job / 2 == 4) tick();
+        tick();
+        head = sq_head_of(4);
+        taken = grants[4];
+        tick(600);
+        if (grants[4] > taken) fail($sformatf("%0d bags granted while PAUSED", grants[4] - taken));
+        if (sq_head_of(4) != head) fail("a job was admitted while PAUSED");
+        if (framed_of(4) != 0) fail("framed bags did not finish while PAUSED");
+
+        // Resume
+        command(4, `LG_QC_RESUME);
+        if (state_of(4) != `LG_QS_RUNNING) fail("RESUME did not give RUNNING");
+        tick(200);
+
+        // Drain: admitted jobs finish, nothing new is admitted, then IDLE
+        command(4, `LG_QC_DRAIN);
+        if (state_of(4) != `LG_QS_DRAINING) fail("DRAIN did not give DRAINING");
+        head = sq_head_of(4);
+        for (int i = 0; i < 3; i++) submit(4, gather_desc(10, 2), tag);
+        begin
+            int waited;
+            waited = 0;
+            while (state_of(4) == `LG_QS_DRAINING && waited < 20000) begin
+                tick();
+                waited++;
+            end
+        end
+        if (state_of(4) != `LG_QS_IDLE) fail("DRAINING did not reach IDLE");
+        if (q_job_busy[9:8] != 0) fail("IDLE with a busy job slot");
+        if (sq_head_of(4) != head) fail("a job was admitted while DRAINING");
+        tick(100);
+        if (sq_head_of(4) != head) fail("a job was admitted while IDLE");
+
+        // Pause of a paused queue's drain, then resume to finish
+        command(4, `LG_QC_RESUME);
+        tick(50);
+        command(4, `LG_QC_PAUSE);
+        command(4, `LG_QC_DRAIN);
+        if (state_of(4) != `LG_QS_DRAINING) fail("DRAIN from PAUSED did not give DRAINING");
+        command(4, `LG_QC_RESUME);
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_pause_quiet();
+        int unsigned tag;
+        begin_test("pause_quiet_staged");
+        define_table(10, 0, `LG_FMT_FP32, 2);
+        setup_queue(4, 4, 4, 1);
+        command(4, `LG_QC_RESUME);
+        // Two lanes, so that granted bags wait staged in the index unit
+        lanes = 2;
+        bag_lat_max = 60;
+        submit(4, gather_desc(10, 40), tag);
+        tick(200);
+        command(4, `LG_QC_PAUSE);
+        tick(600);
+        if (framed_of(4) != 0) fail("framed bags did not finish while PAUSED");
+        if (staged_of(4) == 0) fail("test set-up left no staged bag");
+        // Started bags have finished, so quiet must be set even with bags staged
+        if (!q_quiet[4]) fail($sformatf("Q_STATUS.quiet clear while PAUSED with no framed bag (%0d staged)", staged_of(4)));
+        command(4, `LG_QC_RESUME);
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_job_order();
+        int unsigned tag;
+        begin_test("job_order");
+        define_table(11, 0, `LG_FMT_FP32, 2);
+        setup_queue(6, 4, 4, 1);
+        command(6, `LG_QC_RESUME);
+        p_bag_ready = 0;
+        // Slot 0 gets a short job and slot 1 a long one; the third job takes
+        // slot 0 again and must wait behind the older job in slot 1
+        submit(6, gather_desc(11, 1), tag);
+        submit(6, gather_desc(11, 30), tag);
+        submit(6, gather_desc(11, 30), tag);
+        tick(100);
+        p_bag_ready = 100;
+        while (grants[6] == 0) tick();
+        p_bag_ready = 0;
+        tick(400);
+        if (!q_job_busy[12] || !q_job_busy[13]) fail("test set-up did not refill slot 0");
+        p_bag_ready = 30;
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_abort_framed();
+        int unsigned tag;
+        begin_test("abort_framed_job");
+        define_table(15, 0, `LG_FMT_FP32, 6);
+        setup_queue(11, 4, 4, 1);
+        command(11, `LG_QC_RESUME);
+        // Every bag is framed when the abort comes, and ends with its
+        // abort record before the abort is done; the job is still ABORTED
+        bag_lat_max = 3000;
+        submit(11, gather_desc(15, 4), tag);
+        while (framed_of(11) < 4) tick();
+        command(11, `LG_QC_ABORT);
+        begin
+            int waited;
+            waited = 0;
+            while (state_of(11) != `LG_QS_ABORTED && waited < 5000) begin
+                tick();
+                waited++;
+            end
+        end
+        if (state_of(11) != `LG_QS_ABORTED) fail("abort did not reach ABORTED");
+        if (!tj[submitted[11][0]].aborted) fail("test did not abort the job");
+        command(11, `LG_QC_RESUME);
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_cq_full();
+        int unsigned tag;
+        begin_test("cq_full");
+        define_table(12, 0, `LG_FMT_FP32, 4);
+        setup_queue(8, 4, 1, 1);
+        auto_consume[8] = 0;
+        command(8, `LG_QC_RESUME);
+        for (int i = 0; i < 6; i++) submit(8, gather_desc(12, 1), tag);
+        tick(2000);
+        // Two ring entries: two jobs admitted and completed, the rest wait
+        if (rec_count[8] != 2) fail($sformatf("%0d records with a two-entry ring and no consumer", rec_count[8]));
+        if (sq_head_of(8) != 2) fail($sformatf("SQ_HEAD %0d with a full completion ring", sq_head_of(8)));
+        cq_head[8] = 1;
+        tick(2000);
+        if (rec_count[8] != 3) fail($sformatf("%0d records after one entry was consumed", rec_count[8]));
+        auto_consume[8] = 1;
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_desc_error();
+        int unsigned tag;
+        int q;
+        longint unsigned a;
+        begin_test("descriptor_read_error");
+        define_table(13, 0, `LG_FMT_FP32, 4);
+        q = 9;
+        setup_queue(q, 3, 4, 1);
+        command(q, `LG_QC_RESUME);
+        submit(q, gather_desc(13, 30), tag);
+        bag_lat_max = 100;
+        tick(50);
+        // The second descriptor fails on its second beat
+        a = sq_base[q] + 128 + 64;
+        rd_err_beat[a] = 1;
+        submit(q, gather_desc(13, 2), tag);
+        submit(q, gather_desc(13, 2), tag);
+        begin
+            int waited;
+            waited = 0;
+            while (state_of(q) != `LG_QS_ERROR && waited < 5000) begin
+                tick();
+                waited++;
+            end
+        end
+        tick(2);
+        if (state_of(q) != `LG_QS_ERROR) fail("descriptor read error did not give ERROR");
+        if (cause_of(q) != `LG_QE_DESC_READ) fail($sformatf("error cause %0d", cause_of(q)));
+        if (err_pulses != 1) fail($sformatf("%0d error pulses", err_pulses));
+        if (sq_head_of(q) != 1) fail($sformatf("SQ_HEAD %0d after a failed read of descriptor 1", sq_head_of(q)));
+        // The admitted job runs to completion in ERROR
+        tick(3000);
+        if (!tj[submitted[q][0]].cmp_done_seen) fail("the admitted job did not complete in ERROR");
+        if (sq_head_of(q) != 1) fail("a job was admitted in ERROR");
+        rd_err_beat.delete();
+        command(q, `LG_QC_RESUME);
+        if (cause_of(q) != 0) fail("RESUME did not clear the error cause");
+        wait_records(50000);
+
+        // An error on the first beat of descriptor 3
+        rd_err_beat[sq_base[q] + 3 * 128] = 1;
+        submit(q, gather_desc(13, 2), tag);
+        begin
+            int waited;
+            waited = 0;
+            while (state_of(q) != `LG_QS_ERROR && waited < 5000) begin
+                tick();
+                waited++;
+            end
+        end
+        tick(2);
+        if (state_of(q) != `LG_QS_ERROR) fail("first-beat read error did not give ERROR");
+        if (err_pulses != 2) fail($sformatf("%0d error pulses after the second error", err_pulses));
+        if (sq_head_of(q) != 3) fail($sformatf("SQ_HEAD %0d after a failed read of descriptor 3", sq_head_of(q)));
+        rd_err_beat.delete();
+        command(q, `LG_QC_RESUME);
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_cmp_error();
+        int unsigned tag;
+        int q;
+        begin_test("completion_write_error");
+        define_table(14, 0, `LG_FMT_FP32, 4);
+        q = 10;
+        setup_queue(q, 4, 4, 1);
+        command(q, `LG_QC_RESUME);
+        wr_err_addr[cq_base[q] + 32] = 1;
+        for (int i = 0; i < 4; i++) submit(q, gather_desc(14, 2), tag);
+        begin
+            int waited;
+            waited = 0;
+            while (state_of(q) != `LG_QS_ERROR && waited < 5000) begin
+                tick();
+                waited++;
+            end
+        end
+        tick(500);
+        if (state_of(q) != `LG_QS_ERROR) fail("record write error did not give ERROR");
+        if (cause_of(q) != `LG_QE_CMPL_WRITE) fail($sformatf("error cause %0d", cause_of(q)));
+        if (err_pulses != 1) fail($sformatf("%0d error pulses", err_pulses));
+        if (comp_pulses[q] != rec_count[q] - 1) fail("completion pulse for a failed record write");
+        command(q, `LG_QC_RESUME);
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_abort();
+        int unsigned tag;
+        desc_t d;
+        begin_test("abort");
+        define_table(15, 0, `LG_FMT_FP32, 6);
+        setup_queue(11, 4, 4, 1);
+        setup_queue(12, 4, 4, 1);
+        command(11, `LG_QC_RESUME);
+        command(12, `LG_QC_RESUME);
+        bag_lat_max = 80;
+        submit(11, gather_desc(15, 60), tag);
+        submit(11, gather_desc(15, 60), tag);
+        submit(11, gather_desc(15, 3), tag);
+        for (int i = 0; i < 8; i++) submit(12, gather_desc(15, 6), tag);
+        tick(300);
+        command(11, `LG_QC_ABORT);
+        if (state_of(11) != `LG_QS_ABORTING) fail("ABORT did not give ABORTING");
+        begin
+            int waited;
+            waited = 0;
+            while (state_of(11) != `LG_QS_ABORTED && waited < 5000) begin
+                tick();
+                waited++;
+            end
+        end
+        if (state_of(11) != `LG_QS_ABORTED) fail("abort did not reach ABORTED");
+        tick(200);
+        if (q_job_busy[23:22] != 0) fail("job slots of the aborted queue still busy");
+        if (!tj[submitted[11][0]].aborted || !tj[submitted[11][1]].aborted) fail("test did not abort both jobs");
+        // Abort of an ERROR queue and resume after ABORTED continue from SQ_HEAD
+        command(11, `LG_QC_RESUME);
+        // An UPDATE job aborted before its update finishes
+        d = gather_desc(15, 0);
+        d.op = 1;
+        p_ujob_ready = 0;
+        submit(11, d, tag);
+        tick(200);
+        command(11, `LG_QC_ABORT);
+        p_ujob_ready = 70;
+        tick(300);
+        command(11, `LG_QC_RESUME);
+        wait_records(50000);
+        final_checks();
+        if (aborts_done != 2) fail($sformatf("%0d aborts completed", aborts_done));
+        end_test();
+    endtask
+
+    task automatic test_update();
+        int unsigned tag;
+        desc_t d;
+        begin_test("update_jobs");
+        define_table(16, 0, `LG_FMT_FP32, 1);
+        define_table(17, 0, `LG_FMT_FP16, 2);
+        setup_queue(13, 4, 4, 1);
+        command(13, `LG_QC_RESUME);
+        p_ustatus_err = 30;
+        for (int i = 0; i < 10; i++) begin
+            d = gather_desc((i % 2) ? 16 : 17, 0);
+            d.op = ($urandom_range(2, 0) != 0) ? 1 : 0;
+            d.bags = d.op ? $urandom : $urandom_range(4, 0);
+            submit(13, d, tag);
+        end
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_generations();
+        int unsigned tag;
+        begin_test("generation_capture");
+        define_table(20, 0, `LG_FMT_FP32, 100);
+        define_table(20, 1, `LG_FMT_FP32, 101);
+        setup_queue(14, 4, 4, 1);
+        setup_queue(15, 4, 4, 1);
+        command(14, `LG_QC_RESUME);
+        command(15, `LG_QC_RESUME);
+        fork
+            begin
+                for (int i = 0; i < 30; i++) begin
+                    submit(14, gather_desc(20, $urandom_range(3, 0)), tag);
+                    submit(15, gather_desc(20, $urandom_range(3, 0)), tag);
+                end
+            end
+            begin
+                // Flip the live slot between admissions, in adjacent cycles too
+                for (int i = 0; i < 200; i++) begin
+                    tick($urandom_range(8, 1));
+                    live[20] = !live[20];
+                end
+            end
+        join
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_random();
+        int unsigned tag;
+        desc_t d;
+        begin_test("random_mix");
+        for (int t = 0; t < 8; t++) define_table(t, 0, t % 6, t);
+        p_bag_err = 10;
+        p_ustatus_err = 20;
+        p_sq_ready = 50;
+        p_bag_ready = 50;
+        p_cmp_ready = 50;
+        for (int q = 0; q < NQ; q++) begin
+            setup_queue(q, $urandom_range(3, 0), $urandom_range(3, 0), $urandom_range(15, 1));
+            command(q, `LG_QC_RESUME);
+        end
+        for (int i = 0; i < 300; i++) begin
+            int q;
+            q = $urandom_range(NQ - 1, 0);
+            d = gather_desc($urandom_range(9, 0), $urandom_range(5, 0));
+            if ($urandom_range(9, 0) == 0) d.op = 1;
+            if ($urandom_range(19, 0) == 0) d.oob = 3;
+            if ($urandom_range(19, 0) == 0) d.err_base = d.err_base | 8;
+            if ($urandom_range(9, 0) == 0) d.flags = d.flags | 1;
+            submit(q, d, tag);
+            if ($urandom_range(3, 0) == 0) tick();
+        end
+        wait_records(200000);
+        final_checks();
+        end_test();
+    endtask
+
+    task automatic test_reset();
+        int unsigned tag;
+        begin_test("reset_mid_traffic");
+        define_table(30, 0, `LG_FMT_FP32, 9);
+        setup_queue(0, 4, 4, 1);
+        command(0, `LG_QC_RESUME);
+        for (int i = 0; i < 6; i++) submit(0, gather_desc(30, 20), tag);
+        tick(400);
+        // Reset in mid-traffic; the peers are reset with the unit
+        rst_n = 1'b0;
+        tick(3);
+        for (int q = 0; q < NQ; q++) begin
+            if (state_of(q) != `LG_QS_IDLE) fail("queue not IDLE in reset");
+            if (sq_head_of(q) != 0 || cq_tail_of(q) != 0) fail("ring indices not zero in reset");
+        end
+        if (q_job_busy != 0) fail("job slots busy in reset");
+
+        // Restart with the doorbell rung in the first cycles after reset,
+        // before init done: nothing is read or admitted until then
+        reset_all(1, 0);
+        define_table(30, 0, `LG_FMT_FP32, 9);
+        setup_queue(0, 4, 4, 1);
+        command(0, `LG_QC_RESUME);
+        submit(0, gather_desc(30, 2), tag);
+        tick(100);
+        if (sq_requests != 0) fail("descriptor read before init done");
+        if (adm_count != 0) fail("admission before init done");
+        trk_init_done = 1'b1;
+        wait_records(20000);
+        final_checks();
+        end_test();
+    endtask
+
+    string only;
+
+    function automatic bit selected(string name);
+        return only == "" || only == name;
+    endfunction
+
+    initial begin
+        if (!$value$plusargs("test=%s", only)) only = "";
+        errors = 0;
+        passed = 0;
+        failed = 0;
+        cycle = 0;
+        next_tag = 1000;
+        if (selected("basic")) test_basic();
+        if (selected("wrr_shares")) test_wrr();
+        if (selected("wrr_backpressure")) test_wrr_backpressure();
+        if (selected("ring_wrap")) test_ring_wrap();
+        if (selected("fence")) test_fence();
+        if (selected("reject_causes")) test_rejects(1);
+        if (selected("reject_no_update")) test_rejects(0);
+        if (selected("pause_resume_drain")) test_pause_drain();
+        if (selected("pause_quiet_staged")) test_pause_quiet();
+        if (selected("job_order")) test_job_order();
+        if (selected("abort_framed_job")) test_abort_framed();
+        if (selected("cq_full")) test_cq_full();
+        if (selected("descriptor_read_error")) test_desc_error();
+        if (selected("completion_write_error")) test_cmp_error();
+        if (selected("abort")) test_abort();
+        if (selected("update_jobs")) test_update();
+        if (selected("generation_capture")) test_generations();
+        if (selected("random_mix")) test_random();
+        if (selected("reset_mid_traffic")) test_reset();
+        $display("%0d passed, %0d failed", passed, failed);
+        if (failed != 0) $fatal(1, "lg_queue unit tests failed");
+        $finish;
+    end
+
+endmodule

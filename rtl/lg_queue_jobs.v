@@ -1,0 +1,334 @@
+`include "lg_defines.vh"
+
+// The 32 job slots and their bag accounting. A GATHER job offers its bags in
+// order through a weighted round robin over the queues, the older job of a
+// queue first, and counts them back as they finish. An UPDATE job is handed
+// to the update unit instead. A job asks for its completion record once all
+// of its bags are done, its update has finished or its queue's abort is done.
+module lg_queue_jobs (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             wr_valid,
+    input  wire [            `LG_JOB_W-1:0] wr_job,
+    input  wire [             `LG_JI_W-1:0] wr_info,
+    input  wire [       `LG_NUM_QUEUES-1:0] frame_en,
+    input  wire [     `LG_NUM_QUEUES*4-1:0] weight,
+    input  wire                             abort_mark_valid,
+    input  wire [          `LG_QUEUE_W-1:0] abort_mark_queue,
+    input  wire                             abort_done_valid,
+    input  wire [          `LG_QUEUE_W-1:0] abort_done_queue,
+    input  wire                             rec_take_valid,
+    input  wire [            `LG_JOB_W-1:0] rec_take_job,
+    input  wire                             free_valid,
+    input  wire [            `LG_JOB_W-1:0] free_job,
+    output wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    output wire [         `LG_NUM_JOBS-1:0] job_valid,
+    output wire [         `LG_NUM_JOBS-1:0] rec_want,
+    output wire [       `LG_NUM_JOBS*8-1:0] rec_status,
+    output wire [      `LG_NUM_JOBS*32-1:0] rec_bags,
+    output wire [      `LG_NUM_JOBS*32-1:0] rec_err_bags,
+    output wire [       `LG_NUM_QUEUES-1:0] offer_busy,
+    output wire [       `LG_NUM_QUEUES-1:0] queue_quiet,
+    output wire                             bag_valid,
+    input  wire                             bag_ready,
+    output wire [            `LG_JOB_W-1:0] bag_job,
+    output wire [            `LG_BAG_W-1:0] bag_num,
+    input  wire                             frm_valid,
+    input  wire [            `LG_JOB_W-1:0] frm_job,
+    input  wire                             bag_done_valid,
+    input  wire [            `LG_JOB_W-1:0] bag_done_job,
+    input  wire                             bag_done_err,
+    output wire                             ujob_valid,
+    input  wire                             ujob_ready,
+    output wire [            `LG_JOB_W-1:0] ujob_job,
+    input  wire                             ujob_done_valid,
+    input  wire [            `LG_JOB_W-1:0] ujob_done_job,
+    input  wire [                      7:0] ujob_done_status
+);
+
+    localparam NQ = `LG_NUM_QUEUES;
+    localparam NJ = `LG_NUM_JOBS;
+    localparam INFLIGHT_W = 16;
+
+    // Slot records and counters
+    reg  [  `LG_JI_W-1:1] info_reg         [0:NJ-1];
+    reg  [        NJ-1:0] valid_reg;
+    reg  [        NJ-1:0] more_reg;
+    reg  [        NJ-1:0] want_reg;
+    reg  [        NJ-1:0] closed_reg;
+    reg  [        NJ-1:0] aborted_reg;
+    reg  [        NJ-1:0] update_wait_reg;
+    reg  [        NJ-1:0] update_run_reg;
+    reg  [           7:0] update_status_reg[0:NJ-1];
+    reg  [ `LG_BAG_W-1:0] next_bag_reg     [0:NJ-1];
+    reg  [ `LG_BAG_W-1:0] last_bag_reg     [0:NJ-1];
+    reg  [ `LG_BAG_W-1:0] done_bags_reg    [0:NJ-1];
+    reg  [ `LG_BAG_W-1:0] err_bags_reg     [0:NJ-1];
+    reg  [INFLIGHT_W-1:0] inflight_reg     [0:NJ-1];
+    reg  [        NQ-1:0] older_reg;
+
+    // Offer registers
+    reg                   bag_valid_reg;
+    reg  [ `LG_JOB_W-1:0] bag_job_reg;
+    reg  [ `LG_BAG_W-1:0] bag_num_reg;
+    reg                   ujob_valid_reg;
+    reg  [ `LG_JOB_W-1:0] ujob_job_reg;
+
+    wire [        NJ-1:0] candidate;
+    wire [        NJ-1:0] update_candidate;
+    wire [        NQ-1:0] queue_request;
+
+    genvar j;
+    genvar q;
+
+    generate
+        for (j = 0; j < NJ; j = j + 1) begin : g_view
+            assign candidate[j]        = valid_reg[j] && (info_reg[j][`LG_JI_OP] == `LG_OP_GATHER)
+                                         && more_reg[j] && !closed_reg[j];
+            assign update_candidate[j] = update_wait_reg[j] && frame_en[j/2];
+            assign job_info[j*`LG_JI_W+:`LG_JI_W] = {info_reg[j], valid_reg[j]};
+            assign rec_err_bags[j*32+:32] = err_bags_reg[j];
+            assign rec_bags[j*32+:32] = (info_reg[j][`LG_JI_OP] == `LG_OP_GATHER) ? done_bags_reg[j]
+                                      : aborted_reg[j] ? 32'd0 : info_reg[j][`LG_JI_NUM_IDX+:32];
+            assign rec_status[j*8+:8] = aborted_reg[j] ?
+                `LG_CS_ABORTED
+                : (info_reg[j][`LG_JI_OP] == `LG_OP_UPDATE) ?
+                    update_status_reg[j] : (err_bags_reg[j] != {`LG_BAG_W{1'b0}}) ?
+                `LG_CS_ERRORS
+                : `LG_CS_OK;
+        end
+
+        for (q = 0; q < NQ; q = q + 1) begin : g_queue
+            assign queue_request[q] = frame_en[q] && (candidate[2*q] || candidate[2*q+1]);
+            assign queue_quiet[q]   = (inflight_reg[2*q] == {INFLIGHT_W{1'b0}})
+                                      && (inflight_reg[2*q+1] == {INFLIGHT_W{1'b0}});
+            assign offer_busy[q]    = (bag_valid_reg && (bag_job_reg[`LG_JOB_W-1:1] == q))
+                                      || (ujob_valid_reg && (ujob_job_reg[`LG_JOB_W-1:1] == q));
+        end
+    endgenerate
+
+    assign job_valid = valid_reg;
+    assign rec_want  = want_reg;
+
+    // Bag grant
+    wire [         NQ-1:0] wrr_grant;
+    wire [`LG_QUEUE_W-1:0] wrr_index;
+    wire                   wrr_valid;
+    wire                   offer_load = wrr_valid && (!bag_valid_reg || bag_ready);
+
+    lg_wrr_arb #(
+        .N       (NQ),
+        .IDX_W   (`LG_QUEUE_W),
+        .WEIGHT_W(4)
+    ) u_wrr (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (queue_request),
+        .weight     (weight),
+        .advance    (offer_load),
+        .grant      (wrr_grant),
+        .grant_index(wrr_index),
+        .grant_valid(wrr_valid)
+    );
+
+    wire                 older_bit = older_reg[wrr_index];
+    wire                 grant_bit = candidate[{wrr_index, older_bit}] ? older_bit : !older_bit;
+    wire [`LG_JOB_W-1:0] grant_job = {wrr_index, grant_bit};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bag_valid_reg <= 1'b0;
+        end else if (offer_load) begin
+            bag_valid_reg <= 1'b1;
+        end else if (bag_ready) begin
+            bag_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (offer_load) begin
+            bag_job_reg <= grant_job;
+            bag_num_reg <= next_bag_reg[grant_job];
+        end
+    end
+
+    assign bag_valid = bag_valid_reg;
+    assign bag_job   = bag_job_reg;
+    assign bag_num   = bag_num_reg;
+
+    // Update hand-off
+    wire [       NJ-1:0] update_grant;
+    wire [`LG_JOB_W-1:0] update_index;
+    wire                 update_any;
+    wire                 update_load = update_any && (!ujob_valid_reg || ujob_ready);
+
+    lg_rr_arb #(
+        .N    (NJ),
+        .IDX_W(`LG_JOB_W)
+    ) u_update_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (update_candidate),
+        .advance    (update_load),
+        .grant      (update_grant),
+        .grant_index(update_index),
+        .grant_valid(update_any)
+    );
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ujob_valid_reg <= 1'b0;
+        end else if (update_load) begin
+            ujob_valid_reg <= 1'b1;
+        end else if (ujob_ready) begin
+            ujob_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (update_load) begin
+            ujob_job_reg <= update_index;
+        end
+    end
+
+    assign ujob_valid = ujob_valid_reg;
+    assign ujob_job   = ujob_job_reg;
+
+    // Age order within a queue
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            older_reg <= {NQ{1'b0}};
+        end else if (wr_valid) begin
+            older_reg[wr_job[`LG_JOB_W-1:1]] <= valid_reg[{wr_job[`LG_JOB_W-1:1], !wr_job[0]}]
+                                                ? !wr_job[0] : wr_job[0];
+        end
+    end
+
+    // Per-slot state
+    wire [`LG_BAG_W-1:0] wr_bags = wr_info[`LG_JI_BAGS+:`LG_BAG_W];
+    wire                 wr_update = (wr_info[`LG_JI_OP] == `LG_OP_UPDATE);
+
+    generate
+        for (j = 0; j < NJ; j = j + 1) begin : g_slot
+            localparam [`LG_JOB_W-1:0] JOB_ID = j;
+            localparam [`LG_QUEUE_W-1:0] QUEUE_ID = JOB_ID[`LG_JOB_W-1:1];
+
+            wire wr_hit = wr_valid && (wr_job == JOB_ID);
+            wire free_hit = free_valid && (free_job == JOB_ID);
+            wire grant_hit = offer_load && (grant_job == JOB_ID);
+            wire frame_hit = frm_valid && (frm_job == JOB_ID);
+            wire done_hit = bag_done_valid && (bag_done_job == JOB_ID);
+            wire update_load_hit = update_load && (update_index == JOB_ID);
+            wire update_done_hit = ujob_done_valid && (ujob_done_job == JOB_ID) && update_run_reg[j];
+            wire mark_hit = abort_mark_valid && (abort_mark_queue == QUEUE_ID) && valid_reg[j];
+            wire abort_hit = abort_done_valid && (abort_done_queue == QUEUE_ID) && valid_reg[j];
+            wire take_hit = rec_take_valid && (rec_take_job == JOB_ID);
+
+            // A job still open when its queue's abort is requested stops
+            // there and reports ABORTED once the abort is done, even if its
+            // last bags end with their abort records in between.
+            wire last_grant = (next_bag_reg[j] == last_bag_reg[j]);
+            wire last_done = (done_bags_reg[j] == last_bag_reg[j]);
+            wire stopping = aborted_reg[j] || (mark_hit && !closed_reg[j]);
+            wire finish_bags = done_hit && last_done && !closed_reg[j] && !stopping;
+            wire finish_update = update_done_hit && !closed_reg[j] && !stopping;
+            wire finish_abort = abort_hit && !closed_reg[j];
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    valid_reg[j]       <= 1'b0;
+                    more_reg[j]        <= 1'b0;
+                    want_reg[j]        <= 1'b0;
+                    closed_reg[j]      <= 1'b0;
+                    aborted_reg[j]     <= 1'b0;
+                    update_wait_reg[j] <= 1'b0;
+                    update_run_reg[j]  <= 1'b0;
+                    inflight_reg[j]    <= {INFLIGHT_W{1'b0}};
+                end else if (wr_hit) begin
+                    valid_reg[j]       <= 1'b1;
+                    more_reg[j]        <= !wr_update && (wr_bags != {`LG_BAG_W{1'b0}});
+                    want_reg[j]        <= !wr_update && (wr_bags == {`LG_BAG_W{1'b0}});
+                    closed_reg[j]      <= !wr_update && (wr_bags == {`LG_BAG_W{1'b0}});
+                    aborted_reg[j]     <= 1'b0;
+                    update_wait_reg[j] <= wr_update;
+                    update_run_reg[j]  <= 1'b0;
+                    inflight_reg[j]    <= {INFLIGHT_W{1'b0}};
+                end else if (free_hit) begin
+                    valid_reg[j]       <= 1'b0;
+                    more_reg[j]        <= 1'b0;
+                    want_reg[j]        <= 1'b0;
+                    closed_reg[j]      <= 1'b0;
+                    aborted_reg[j]     <= 1'b0;
+                    update_wait_reg[j] <= 1'b0;
+                    update_run_reg[j]  <= 1'b0;
+                end else begin
+                    // Bags
+                    if (grant_hit && last_grant) begin
+                        more_reg[j] <= 1'b0;
+                    end
+                    // Bags started in a lane and not yet ended; staged bags
+                    // do not count, so a paused queue turns quiet
+                    if (frame_hit && !done_hit) begin
+                        inflight_reg[j] <= inflight_reg[j] + 1'b1;
+                    end else if (done_hit && !frame_hit) begin
+                        inflight_reg[j] <= inflight_reg[j] - 1'b1;
+                    end
+
+                    // Update job
+                    if (update_load_hit) begin
+                        update_wait_reg[j] <= 1'b0;
+                        update_run_reg[j]  <= 1'b1;
+                    end
+                    if (update_done_hit) begin
+                        update_run_reg[j] <= 1'b0;
+                    end
+
+                    // Record request
+                    if (finish_bags || finish_update || finish_abort) begin
+                        want_reg[j]   <= 1'b1;
+                        closed_reg[j] <= 1'b1;
+                    end else if (take_hit) begin
+                        want_reg[j] <= 1'b0;
+                    end
+
+                    // Abort
+                    if ((mark_hit || abort_hit) && !closed_reg[j]) begin
+                        aborted_reg[j]     <= 1'b1;
+                        more_reg[j]        <= 1'b0;
+                        update_wait_reg[j] <= 1'b0;
+                    end
+                    if (finish_abort) begin
+                        update_run_reg[j] <= 1'b0;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (wr_hit) begin
+                    info_reg[j]          <= wr_info[`LG_JI_W-1:1];
+                    next_bag_reg[j]      <= {`LG_BAG_W{1'b0}};
+                    last_bag_reg[j]      <= wr_bags - 1'b1;
+                    done_bags_reg[j]     <= {`LG_BAG_W{1'b0}};
+                    err_bags_reg[j]      <= {`LG_BAG_W{1'b0}};
+                    update_status_reg[j] <= `LG_CS_OK;
+                end else begin
+                    if (grant_hit) begin
+                        next_bag_reg[j] <= next_bag_reg[j] + 1'b1;
+                    end
+                    if (done_hit) begin
+                        done_bags_reg[j] <= done_bags_reg[j] + 1'b1;
+                        if (bag_done_err) begin
+                            err_bags_reg[j] <= err_bags_reg[j] + 1'b1;
+                        end
+                    end
+                    if (update_done_hit) begin
+                        update_status_reg[j] <= ujob_done_status;
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    wire unused_bits = |{wrr_grant, update_grant, wr_info[`LG_JI_VALID]};
+
+endmodule
