@@ -7,6 +7,9 @@ rtl/lg_queue_admit.v
 rtl/lg_queue_jobs.v
 rtl/lg_queue_cmpl.v
 rtl/lg_queue.v
+rtl/lg_index_stage.v
+rtl/lg_index_lane.v
+rtl/lg_index_issue.v
 rtl/lg_index.v
 rtl/lg_track.v
 rtl/lg_fetch_port.v

@@ -1,0 +1,630 @@
+// Directed and random cases for the lg_index testbench
+
+function automatic int pick_value(int low, int high);
+    return $urandom_range(low, high);
+endfunction
+
+task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+endtask
+
+// A job of count bags with lengths lo..hi and indices uniform over the table
+task automatic simple_job(int j, bit idx64, int pool, int oob, int count, int lo, int hi, longint unsigned rows);
+    int     lens[$];
+    longint vals[$];
+    new_job(j, idx64, pool, oob, 64'h8000_0000_0000_0000, rows);
+    for (int b = 0; b < count; b++) begin
+        lens.push_back($urandom_range(lo, hi));
+        random_valid(vals, lens[b], rows);
+    end
+    build_bags(j, lens, vals);
+endtask
+
+task automatic test_basic();
+    simple_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 40, 0, 40, 100000);
+    grant_bags(0, 0, 40);
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 40) begin
+        fail($sformatf("%0d of 40 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// Empty, all-pad and one-row-then-pads bags, each pool mode
+task automatic test_edge_bags();
+    for (int pool = 0; pool < 4; pool++) begin
+        int              j = 2 * pool;
+        int              lens                                                    [$];
+        longint          vals                                                    [$];
+        longint unsigned pad = (pool % 2 == 0) ? 64'hFFFF_FFFF_FFFF_FFFF : 64'd7;
+        new_job(j, pool[0], pool, `LG_OOB_ERROR, pad, 1000);
+        // empty
+        lens.push_back(0);
+        // all pad
+        lens.push_back(50);
+        for (int i = 0; i < 50; i++) begin
+            vals.push_back(longint'(pad));
+        end
+        // one row then 99 pads
+        lens.push_back(100);
+        vals.push_back(123);
+        for (int i = 0; i < 99; i++) begin
+            vals.push_back(longint'(pad));
+        end
+        // 99 pads then one row
+        lens.push_back(100);
+        for (int i = 0; i < 99; i++) begin
+            vals.push_back(longint'(pad));
+        end
+        vals.push_back(999);
+        // empty again at the end
+        lens.push_back(0);
+        build_bags(j, lens, vals);
+        grant_bags(j, 0, 5);
+    end
+    wait_settled(100000);
+    if (count_state(BAG_ENDED) != 20) begin
+        fail($sformatf("%0d of 20 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// Longest legal bag, one index too many, and an out-of-bounds last index
+task automatic test_long_bags();
+    int              lens           [$];
+    longint          vals           [$];
+    longint unsigned rows = 1 << 20;
+    p_lk_ready = 95;
+    p_retire   = 90;
+    new_job(0, 1'b1, `LG_POOL_SUM, `LG_OOB_ERROR, 64'h8000_0000_0000_0000, rows);
+    lens.push_back(65535);
+    random_valid(vals, 65535, rows);
+    lens.push_back(65536);
+    random_valid(vals, 65536, rows);
+    lens.push_back(65535);
+    random_valid(vals, 65534, rows);
+    vals.push_back(longint'(rows));
+    lens.push_back(3);
+    random_valid(vals, 3, rows);
+    build_bags(0, lens, vals);
+    grant_bags(0, 0, 4);
+    wait_settled(1000000);
+    if (count_state(BAG_ENDED) != 4) begin
+        fail($sformatf("%0d of 4 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// 32- and 64-bit indices with negative values and a pad that only matches sign extended
+task automatic test_idx_width();
+    for (int k = 0; k < 4; k++) begin
+        int              lens                                                           [$];
+        longint          vals                                                           [$];
+        bit              idx64 = k[0];
+        longint unsigned pad = k[1] ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0000_0000_FFFF_FFFF;
+        new_job(2 * k, idx64, `LG_POOL_WSUM, `LG_OOB_CLAMP, pad, 5000);
+        for (int b = 0; b < 12; b++) begin
+            lens.push_back($urandom_range(0, 60));
+            for (int i = 0; i < lens[b]; i++) begin
+                case (pick_value(
+                    0, 5
+                ))
+                    0: vals.push_back(-1);
+                    1: vals.push_back(-longint'($urandom_range(2, 100000)));
+                    2: vals.push_back(longint'(64'h0000_0000_FFFF_FFFF));
+                    3: vals.push_back(longint'($urandom_range(5000, 9000)));
+                    default: vals.push_back(longint'($urandom_range(0, 4999)));
+                endcase
+            end
+        end
+        build_bags(2 * k, lens, vals);
+        grant_bags(2 * k, 0, 12);
+    end
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 48) begin
+        fail($sformatf("%0d of 48 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+task automatic test_oob_modes(int oob);
+    for (int k = 0; k < 2; k++) begin
+        int              lens                                         [$];
+        longint          vals                                         [$];
+        longint unsigned rows = (k == 0) ? 64'd1000 : 64'h1_0000_0000;
+        new_job(4 * k, k[0], `LG_POOL_SUM, oob, 64'h8000_0000_0000_0000, rows);
+        for (int b = 0; b < 10; b++) begin
+            lens.push_back($urandom_range(1, 40));
+            for (int i = 0; i < lens[b]; i++) begin
+                case (pick_value(
+                    0, 7
+                ))
+                    0: vals.push_back(-longint'($urandom_range(1, 3)));
+                    1: vals.push_back(longint'(rows));
+                    2: vals.push_back(longint'(rows) + $urandom_range(1, 1000));
+                    3: vals.push_back(longint'(rows - 1));
+                    4: vals.push_back(0);
+                    default: vals.push_back(longint'({$urandom(), $urandom()} % rows));
+                endcase
+            end
+        end
+        build_bags(4 * k, lens, vals);
+        grant_bags(4 * k, 0, 10);
+    end
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 20) begin
+        fail($sformatf("%0d of 20 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// OOB ERROR in mid-bag while seven lanes are held, so every later bag reuses the eighth
+task automatic test_oob_error_lane();
+    int     lens           [$];
+    longint vals           [$];
+    int     lane_used = -1;
+    longint frames_before;
+    simple_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 7, 300, 300, 5000);
+    hold_job[0] = 1'b1;
+    grant_bags(0, 0, 7);
+    while (frames < 7) begin
+        @(posedge clk);
+    end
+    new_job(2, 1'b1, `LG_POOL_SUM, `LG_OOB_ERROR, 64'hFFFF_FFFF_FFFF_FFFF, 5000);
+    for (int b = 0; b < 8; b++) begin
+        lens.push_back(30);
+        for (int i = 0; i < 30; i++) begin
+            if ((b == 0 && i == 10) || (b == 3 && i == 0) || (b == 5 && i == 29)) begin
+                vals.push_back(5000 + b);
+            end else if (b == 6 && i == 4) begin
+                vals.push_back(-5);
+            end else begin
+                vals.push_back($urandom_range(0, 4999));
+            end
+        end
+    end
+    build_bags(2, lens, vals);
+    frames_before = frames;
+    grant_bags(2, 0, 8);
+    while (frames - frames_before < 8) begin
+        @(posedge clk);
+        if (frm_valid && frm_job == 2) begin
+            if (lane_used >= 0 && lane_used != frm_lane) begin
+                fail("later bag framed on another lane");
+            end
+            lane_used = frm_lane;
+        end
+        if (cycle > 400000) begin
+            fail("timeout");
+            break;
+        end
+    end
+    repeat (3000) @(posedge clk);
+    hold_job[0] = 1'b0;
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 15) begin
+        fail($sformatf("%0d of 15 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// Error responses on offsets, indices and weights
+task automatic test_read_errors();
+    int     lens[$];
+    longint vals[$];
+    job_t   J;
+    simple_job(0, 1'b0, `LG_POOL_WSUM, `LG_OOB_ERROR, 20, 20, 150, 100000);
+    J                                                             = jobs[0];
+    // offsets of bag 3 and bag 9
+    beat_err[(J.off_base+4*3)>>6]                                 = `LG_AXI_RESP_SLVERR;
+    beat_err[(J.off_base+4*10)>>6]                                = `LG_AXI_RESP_DECERR;
+    // an index beat inside bag 5 and a weight beat inside bag 12
+    beat_err[(J.idx_base+4*(mem_read(J.off_base+4*5, 4)+17))>>6]  = `LG_AXI_RESP_SLVERR;
+    beat_err[(J.wgt_base+4*(mem_read(J.off_base+4*12, 4)+40))>>6] = `LG_AXI_RESP_DECERR;
+    grant_bags(0, 0, 20);
+
+    // 64-bit offsets split across two beats with the second one failing
+    new_job(2, 1'b1, `LG_POOL_SUM, `LG_OOB_ERROR, 64'h8000_0000_0000_0000, 1000);
+    jobs[2].off_base = (jobs[2].off_base & ~64'h3F) + 64'h38;
+    for (int b = 0; b < 4; b++) begin
+        lens.push_back(10);
+        random_valid(vals, 10, 1000);
+    end
+    build_bags(2, lens, vals);
+    beat_err[(jobs[2].off_base+8)>>6] = `LG_AXI_RESP_SLVERR;
+    grant_bags(2, 0, 4);
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 24) begin
+        fail($sformatf("%0d of 24 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+task automatic test_malformed();
+    int     lens[$];
+    longint vals[$];
+    for (int k = 0; k < 2; k++) begin
+        lens.delete();
+        vals.delete();
+        new_job(2 * k, k[0], `LG_POOL_MEAN, `LG_OOB_ERROR, 64'h8000_0000_0000_0000, 1000);
+        for (int b = 0; b < 8; b++) begin
+            lens.push_back(10);
+            random_valid(vals, 10, 1000);
+        end
+        build_bags(2 * k, lens, vals);
+        // backwards, negative start, past the index count
+        set_offset(2 * k, 2, 25);
+        set_offset(2 * k, 5, -3);
+        set_offset(2 * k, 8, 81);
+        grant_bags(2 * k, 0, 8);
+    end
+    wait_settled(100000);
+    if (count_state(BAG_ENDED) != 16) begin
+        fail($sformatf("%0d of 16 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// A lone job keeps at least four bags staged while every lane is busy
+task automatic test_staging_one();
+    simple_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 60, 32, 32, 100000);
+    hold_free = 1'b1;
+    grant_bags(0, 0, 60);
+    repeat (3000) @(posedge clk);
+    if (count_state(BAG_GRANTED) != 16) begin
+        fail($sformatf("%0d bags staged with every lane held, expected 16", count_state(BAG_GRANTED)));
+    end
+    if (max_staged_ready < 4) begin
+        fail($sformatf("only %0d staged bags had their first index block read", max_staged_ready));
+    end
+    $display("staged with first block read: %0d", max_staged_ready);
+    hold_free = 1'b0;
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 60) begin
+        fail($sformatf("%0d of 60 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+task automatic test_staging_many();
+    for (int k = 0; k < 6; k++) begin
+        simple_job(2 * k + (k % 2), k[0], k % 4, `LG_OOB_SKIP, 25, 0, 50, 50000);
+    end
+    hold_free = 1'b1;
+    for (int b = 0; b < 25; b++) begin
+        for (int k = 0; k < 6; k++) begin
+            grant_bags(2 * k + (k % 2), b, 1);
+        end
+    end
+    repeat (3000) @(posedge clk);
+    if (max_staged_ready < 4) begin
+        fail($sformatf("only %0d staged bags had their first index block read", max_staged_ready));
+    end
+    hold_free = 1'b0;
+    wait_settled(300000);
+    if (count_state(BAG_ENDED) != 150) begin
+        fail($sformatf("%0d of 150 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// A lane whose oldest slot never retires opens exactly 64 slots
+task automatic test_window_limit();
+    int     lens[$];
+    longint vals[$];
+    new_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 64'h8000_0000_0000_0000, 1000);
+    lens.push_back(200);
+    random_valid(vals, 200, 1000);
+    build_bags(0, lens, vals);
+    hold_job[0] = 1'b1;
+    grant_bags(0, 0, 1);
+    repeat (3000) @(posedge clk);
+    if (lookups != 64) begin
+        fail($sformatf("%0d lookups with the window held, expected 64", lookups));
+    end
+    if (max_open[0] != 64) begin
+        fail($sformatf("lane 0 opened %0d slots, expected 64", max_open[0]));
+    end
+    hold_job[0] = 1'b0;
+    wait_settled(100000);
+endtask
+
+// One lookup per cycle with all eight lanes busy
+task automatic test_rate();
+    real rate;
+    p_lk_ready  = 100;
+    p_retire    = 100;
+    p_req_ready = 100;
+    p_beat      = 100;
+    p_foreign   = 0;
+    lat_min     = 20;
+    lat_max     = 80;
+    simple_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 8, 4000, 4000, 1 << 24);
+    grant_bags(0, 0, 8);
+    wait_settled(200000);
+    rate = (rate_cycles == 0) ? 0.0 : real'(rate_lookups) / real'(rate_cycles);
+    $display("lookup rate with all lanes busy: %0d in %0d cycles (%f per cycle)", rate_lookups, rate_cycles, rate);
+    if (rate_cycles < 1000 || rate < 0.95) begin
+        fail("lookup rate below one per cycle");
+    end
+endtask
+
+// Span and first-beat offset over every format with offsets sweeping the beat
+task automatic test_span();
+    longint unsigned strides[7] = '{4, 8, 12, 60, 64, 68, 4100};
+    for (int k = 0; k < 12; k++) begin
+        int     lens[$];
+        longint vals[$];
+        new_job(2 * k, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 64'h8000_0000_0000_0000, 1 << 20);
+        jobs[2*k].fmt    = k % 6;
+        jobs[2*k].dim    = (k < 6) ? 4 * $urandom_range(1, 40) : 4 * $urandom_range(200, 256);
+        jobs[2*k].stride = strides[$urandom_range(0, 6)];
+        for (int b = 0; b < 4; b++) begin
+            lens.push_back(64);
+            for (int i = 0; i < 64; i++) begin
+                vals.push_back(64 * b + i);
+            end
+        end
+        build_bags(2 * k, lens, vals);
+        grant_bags(2 * k, 0, 4);
+    end
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 48) begin
+        fail($sformatf("%0d of 48 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// Row errors in delivery stop lanes mid-bag
+task automatic test_lane_stop(bit slow);
+    if (slow) begin
+        lat_min        = 100;
+        lat_max        = 300;
+        free_delay_max = 3;
+    end
+    simple_job(0, 1'b0, `LG_POOL_WSUM, `LG_OOB_ERROR, 40, 10, slow ? 400 : 120, 100000);
+    grant_bags(0, 0, 40);
+    for (int t = 0; t < 20000 && !all_settled(); t++) begin
+        @(posedge clk);
+        if ($urandom_range(1, 100) <= (slow ? 1 : 2)) begin
+            int l = $urandom_range(0, LANES - 1);
+            if (lane_active[l] && !lane_done[l] && !lane_stopped[l] && lane_next_slot[l] != 0) begin
+                stop_request[l] = 1'b1;
+            end
+        end
+    end
+    wait_settled(200000);
+    $display("stopped bags: %0d", count_state(BAG_STOPPED));
+    if (count_state(BAG_STOPPED) == 0) begin
+        fail("no bag was stopped");
+    end
+    if (count_state(BAG_ENDED) + count_state(BAG_STOPPED) != 40) begin
+        fail("not every bag ended or stopped");
+    end
+endtask
+
+// Abort of a queue whose staged reads are still in flight while another queue holds every lane
+task automatic test_abort();
+    bit seen;
+    lat_min = 150;
+    lat_max = 300;
+    simple_job(10, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 60, 20, 80, 100000);
+    simple_job(6, 1'b1, `LG_POOL_WSUM, `LG_OOB_ERROR, 30, 20, 80, 100000);
+    hold_job[10] = 1'b1;
+    grant_bags(10, 0, 8);
+    while (frames < 8) begin
+        @(posedge clk);
+    end
+    grant_bags(6, 0, 12);
+    seen = 1'b0;
+    while (!seen) begin
+        @(posedge clk);
+        foreach (sreqs[i]) begin
+            if (owner_queue(sreqs[i].addr) == 3 && sreqs[i].addr >= jobs[6].idx_base) begin
+                seen = 1'b1;
+            end
+        end
+    end
+    abort_request_queue = 3;
+    abort_request       = 1'b1;
+    foreach (grant_q[i]) begin
+        if (grant_q[i].job == 6) begin
+            grant_q.delete(i);
+        end
+    end
+    @(posedge clk);
+    grant_bags(10, 8, 52);
+    repeat (100) @(posedge clk);
+    hold_job[10] = 1'b0;
+    wait_settled(400000);
+    if (count_state(BAG_ENDED) != 60) begin
+        fail($sformatf("%0d of queue 5's 60 bags ended", count_state(BAG_ENDED)));
+    end
+
+    // Every block came back to the pool
+    lat_min = 4;
+    lat_max = 60;
+    simple_job(12, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 40, 5, 20, 1000);
+    hold_free = 1'b1;
+    grant_bags(12, 0, 40);
+    repeat (3000) @(posedge clk);
+    if (count_state(BAG_GRANTED) != 16) begin
+        fail($sformatf("%0d bags staged after the abort, expected 16", count_state(BAG_GRANTED)));
+    end
+    hold_free = 1'b0;
+    wait_settled(200000);
+endtask
+
+// Abort with lanes of the queue running and bags staged
+task automatic test_abort_busy();
+    simple_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 40, 30, 200, 100000);
+    simple_job(8, 1'b1, `LG_POOL_WSUM, `LG_OOB_SKIP, 40, 0, 100, 100000);
+    for (int b = 0; b < 40; b++) begin
+        grant_bags(6, b, 1);
+        grant_bags(8, b, 1);
+    end
+    repeat (1500) @(posedge clk);
+    abort_request_queue = 3;
+    abort_request       = 1'b1;
+    foreach (grant_q[i]) begin
+        if (grant_q[i].job == 6) begin
+            grant_q.delete(i);
+        end
+    end
+    wait_settled(400000);
+    $display("queue 3 bags: %0d ended, %0d stopped, %0d dropped", count_state(BAG_ENDED) - 40, count_state(BAG_STOPPED
+             ), count_state(BAG_DROPPED));
+endtask
+
+// Reset in mid-traffic, then a grant in the first cycle after reset
+task automatic test_reset();
+    longint release_cycle;
+    simple_job(0, 1'b0, `LG_POOL_WSUM, `LG_OOB_CLAMP, 60, 0, 100, 100000);
+    grant_bags(0, 0, 60);
+    repeat (2500) @(posedge clk);
+    grant_q.delete();
+    foreach (bag_state[key]) begin
+        if (bag_state[key] == BAG_GRANTED || bag_state[key] == BAG_FRAMED) begin
+            bag_state[key] = BAG_DROPPED;
+        end
+    end
+    do_reset(3);
+    wait_settled(1000);
+    bag_state.delete();
+    simple_job(2, 1'b1, `LG_POOL_SUM, `LG_OOB_SKIP, 20, 0, 60, 100000);
+    grant_bags(2, 0, 20);
+    grant_at_release = 1'b1;
+    do_reset(4);
+    release_cycle = cycle;
+    @(posedge clk);
+    grant_at_release = 1'b0;
+    @(posedge clk);
+    if (bag_state_of(2, 0) == 0 || grant_cycle[bag_key(2, 0)] != release_cycle + 1) begin
+        fail("grant in the first cycle after reset was not taken");
+    end
+    wait_settled(200000);
+    if (count_state(BAG_ENDED) != 20) begin
+        fail($sformatf("%0d of 20 bags ended after reset", count_state(BAG_ENDED)));
+    end
+endtask
+
+// A later job of a queue waits for the earlier job's last bag even when its own bags are ready first
+task automatic test_queue_order();
+    simple_job(2, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 3, 5, 10, 1000);
+    simple_job(3, 1'b1, `LG_POOL_SUM, `LG_OOB_ERROR, 3, 5, 10, 1000);
+    beat_delay[(jobs[2].off_base+4*2)>>6] = 400;
+    beat_delay[(jobs[2].off_base+4*3)>>6] = 400;
+    grant_bags(2, 0, 3);
+    grant_bags(3, 0, 3);
+    wait_settled(100000);
+    if (count_state(BAG_ENDED) != 6) begin
+        fail($sformatf("%0d of 6 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// Everything at once
+task automatic test_random();
+    int     jobs_used [$];
+    int     first_slot[8];
+    grant_t order     [8] [$];
+    int     total = 0;
+    for (int n = 0; n < 12; n++) begin
+        int j;
+        int lens[$];
+        longint vals[$];
+        longint unsigned rows = $urandom_range(0, 3) == 0 ? 64'h1_0000_0000 : longint'($urandom_range(1, 200000));
+        bit idx64 = $urandom_range(0, 1);
+        longint unsigned pad = ($urandom_range(0, 1) == 0) ? 64'hFFFF_FFFF_FFFF_FFFF : longint'($urandom_range(0, 10));
+        int nbags = $urandom_range(10, 40);
+        int choice = $urandom_range(0, 19);
+        // The last four jobs share a queue with one of the first four
+        if (n < 8) begin
+            first_slot[n] = $urandom_range(0, 1);
+            j             = 4 * n + first_slot[n];
+        end else begin
+            j = 4 * (n - 8) + 1 - first_slot[n-8];
+        end
+        new_job(j, idx64, $urandom_range(0, 3), $urandom_range(0, 2), pad, rows);
+        for (int b = 0; b < nbags; b++) begin
+            lens.push_back(($urandom_range(0, 9) == 0) ? $urandom_range(100, 400) : $urandom_range(0, 40));
+            for (int i = 0; i < lens[b]; i++) begin
+                choice = $urandom_range(0, 19);
+                case (choice)
+                    0: vals.push_back(longint'(pad));
+                    1: vals.push_back(-longint'($urandom_range(1, 9)));
+                    2: vals.push_back(longint'(rows) + $urandom_range(0, 5));
+                    default: vals.push_back(longint'({$urandom(), $urandom()} % rows));
+                endcase
+            end
+        end
+        build_bags(j, lens, vals);
+        if ($urandom_range(0, 3) == 0) begin
+            set_offset(j, $urandom_range(1, nbags - 1), -1);
+        end
+        for (int e = 0; e < 3; e++) begin
+            if ($urandom_range(0, 2) == 0) begin
+                beat_err[(jobs[j].idx_base+$urandom_range(0, vals.size())*(idx64?8 : 4))>>6] = $urandom_range(2, 3);
+            end
+        end
+        if ($urandom_range(0, 4) == 0) begin
+            beat_err[(jobs[j].off_base+$urandom_range(0, nbags)*(idx64?8 : 4))>>6] = 2'd2;
+        end
+        for (int b = 0; b < nbags; b++) begin
+            grant_t g;
+            g.job = j;
+            g.bag = b;
+            order[n%8].push_back(g);
+        end
+        total += nbags;
+    end
+
+    // Queues take turns, and a queue grants its jobs in order
+    for (int b = 0; b < 1000; b++) begin
+        for (int q = 0; q < 8; q++) begin
+            if (order[q].size() != 0) begin
+                grant_q.push_back(order[q].pop_front());
+            end
+        end
+    end
+    for (int t = 0; t < 30000 && !all_settled(); t++) begin
+        @(posedge clk);
+        if ($urandom_range(1, 1000) <= 3) begin
+            int l = $urandom_range(0, LANES - 1);
+            if (lane_active[l] && !lane_done[l] && !lane_stopped[l] && lane_next_slot[l] != 0) begin
+                stop_request[l] = 1'b1;
+            end
+        end
+        if ($urandom_range(1, 1000) <= 5) begin
+            q_frame_en[$urandom_range(0, 15)] <= $urandom_range(0, 1);
+        end
+        if (t % 5000 == 4999) begin
+            q_frame_en <= '1;
+        end
+        if ($urandom_range(1, 100) <= 1) begin
+            p_lk_ready = $urandom_range(20, 100);
+            p_retire   = $urandom_range(20, 100);
+        end
+    end
+    q_frame_en <= '1;
+    wait_settled(500000);
+    if (count_state(BAG_ENDED) + count_state(BAG_STOPPED) != total) begin
+        fail($sformatf("%0d of %0d bags ended or stopped", count_state(BAG_ENDED) + count_state(BAG_STOPPED), total));
+    end
+endtask
+
+task automatic run_test(string name);
+    case (name)
+        "basic": test_basic();
+        "edge_bags": test_edge_bags();
+        "long_bags": test_long_bags();
+        "idx_width": test_idx_width();
+        "oob_clamp": test_oob_modes(`LG_OOB_CLAMP);
+        "oob_skip": test_oob_modes(`LG_OOB_SKIP);
+        "oob_error": test_oob_modes(`LG_OOB_ERROR);
+        "oob_error_lane": test_oob_error_lane();
+        "read_errors": test_read_errors();
+        "malformed": test_malformed();
+        "staging_one": test_staging_one();
+        "staging_many": test_staging_many();
+        "window_limit": test_window_limit();
+        "rate": test_rate();
+        "lane_stop": test_lane_stop(1'b0);
+        "lane_stop_slow": test_lane_stop(1'b1);
+        "span": test_span();
+        "queue_order": test_queue_order();
+        "abort": test_abort();
+        "abort_busy": test_abort_busy();
+        "reset": test_reset();
+        "random": test_random();
+        default: fail({"unknown test ", name});
+    endcase
+endtask
