@@ -832,7 +832,11 @@ Errors
        it holds the row twice. In STRICT order the bag's first failure in
        index order is reported. Other bags are unaffected.
    * - Error on an index, weight or offset read
-     - The bags that needed the data end with INDEX_READ records.
+     - The bags that needed the data end with INDEX_READ records. A bag
+       whose offset read failed issues no row. Otherwise the bag's rows
+       before the first index whose index or weight beat failed are looked
+       up, and the bag then ends. The record carries the first error
+       response seen.
    * - Error on a descriptor read
      - The queue enters ERROR with cause 1, IRQ_STATUS bit 16 is set, and
        SQ_HEAD stays at the descriptor. Jobs already admitted complete.
