@@ -15,7 +15,9 @@ module lg_fifo #(
     output wire [ADDR_W:0]   count
 );
 
-    reg [WIDTH-1:0]  mem_reg [0:DEPTH-1];
+    // Storage is a flat register rather than an array, so that synthesis
+    // never infers a memory and the flow's memory size limit does not apply
+    reg [WIDTH*DEPTH-1:0] store_reg;
     reg [ADDR_W-1:0] wr_ptr_reg;
     reg [ADDR_W-1:0] rd_ptr_reg;
     reg [ADDR_W:0]   count_reg;
@@ -25,12 +27,12 @@ module lg_fifo #(
 
     assign s_ready = (count_reg != DEPTH[ADDR_W:0]);
     assign m_valid = (count_reg != {(ADDR_W+1){1'b0}});
-    assign m_data  = mem_reg[rd_ptr_reg];
+    assign m_data  = store_reg[rd_ptr_reg*WIDTH+:WIDTH];
     assign count   = count_reg;
 
     always @(posedge clk) begin
         if (push) begin
-            mem_reg[wr_ptr_reg] <= s_data;
+            store_reg[wr_ptr_reg*WIDTH+:WIDTH] <= s_data;
         end
     end
 

@@ -36,6 +36,11 @@ module lg_ram_1r1w #(
             localparam ROWS      = (DEPTH + TILE_D - 1) / TILE_D;
             localparam PAD_W     = COLS * TILE_W;
             localparam BANK_W    = (ROWS > 1) ? $clog2(ROWS) : 1;
+            localparam FULL_W    = (ADDR_W > 7) ? ADDR_W : 8;
+
+            // Widened addresses keep the bank selects in range at 128 words
+            wire [FULL_W-1:0] wr_full = {{(FULL_W-ADDR_W){1'b0}}, wr_addr};
+            wire [FULL_W-1:0] rd_full = {{(FULL_W-ADDR_W){1'b0}}, rd_addr};
 
             wire [PAD_W-1:0] bit_mask;
             wire [PAD_W-1:0] wr_data_pad;
@@ -55,15 +60,15 @@ module lg_ram_1r1w #(
             // Bank select for the read mux
             always @(posedge clk) begin
                 if (rd_en) begin
-                    rd_bank_reg <= (ROWS > 1) ? rd_addr[ADDR_W-1:7] : {BANK_W{1'b0}};
+                    rd_bank_reg <= (ROWS > 1) ? rd_full[FULL_W-1:7] : {BANK_W{1'b0}};
                 end
             end
 
             genvar r;
             genvar c;
             for (r = 0; r < ROWS; r = r + 1) begin : g_row
-                wire row_wr = wr_en && ((ROWS == 1) || (wr_addr[ADDR_W-1:7] == r));
-                wire row_rd = rd_en && ((ROWS == 1) || (rd_addr[ADDR_W-1:7] == r));
+                wire row_wr = wr_en && ((ROWS == 1) || (wr_full[FULL_W-1:7] == r));
+                wire row_rd = rd_en && ((ROWS == 1) || (rd_full[FULL_W-1:7] == r));
                 for (c = 0; c < COLS; c = c + 1) begin : g_col
                     fakeregfile_128x64 u_tile (
                         .rclk      (clk),

@@ -28,6 +28,10 @@ module lg_ram_sp #(
             localparam ROWS   = (DEPTH + TILE_D - 1) / TILE_D;
             localparam PAD_W  = COLS * TILE_W;
             localparam BANK_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+            localparam FULL_W = (ADDR_W > 8) ? ADDR_W : 9;
+
+            // A widened address keeps the bank select in range at 256 words
+            wire [FULL_W-1:0] full_addr = {{(FULL_W-ADDR_W){1'b0}}, addr};
 
             wire [PAD_W-1:0] wr_data_pad = {{(PAD_W-WIDTH){1'b0}}, wr_data};
             wire [PAD_W-1:0] rd_tile [0:ROWS-1];
@@ -42,14 +46,14 @@ module lg_ram_sp #(
 
             always @(posedge clk) begin
                 if (en && !wr_en) begin
-                    bank_reg <= (ROWS > 1) ? addr[ADDR_W-1:8] : {BANK_W{1'b0}};
+                    bank_reg <= (ROWS > 1) ? full_addr[FULL_W-1:8] : {BANK_W{1'b0}};
                 end
             end
 
             genvar r;
             genvar c;
             for (r = 0; r < ROWS; r = r + 1) begin : g_row
-                wire row_en = en && ((ROWS == 1) || (addr[ADDR_W-1:8] == r));
+                wire row_en = en && ((ROWS == 1) || (full_addr[FULL_W-1:8] == r));
                 for (c = 0; c < COLS; c = c + 1) begin : g_col
                     fakeram7_256x256 u_tile (
                         .clk     (clk),
