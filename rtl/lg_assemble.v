@@ -85,38 +85,35 @@ module lg_assemble (
     output wire                                      l1_hold
 );
 
-    wire [             7:0] bank_rd_en;
-    wire [         8*7-1:0] bank_rd_row;
-    wire [8*`LG_DATA_W-1:0] bank_rd_data;
+    wire [              7:0] bank_rd_en;
+    wire [          8*7-1:0] bank_rd_row;
+    wire [ 8*`LG_DATA_W-1:0] bank_rd_data;
 
-    wire                    pipe_advance;
-    wire                    sel_take;
-    wire                    sel_valid;
-    wire [             1:0] sel_kind;
-    wire [  `LG_LANE_W-1:0] sel_lane;
-    wire [   `LG_WIN_W-1:0] sel_slot;
-    wire [   `LG_JOB_W-1:0] sel_job;
-    wire [   `LG_FMT_W-1:0] sel_fmt;
-    wire [   `LG_DIM_W-1:0] sel_dim;
-    wire                    sel_first;
-    wire                    sel_has_entry;
-    wire [`LG_BAGLEN_W-1:0] sel_count;
-    wire [    `LG_EC_W-1:0] sel_cause;
-    wire [             1:0] sel_resp;
-    wire [   `LG_POS_W-1:0] sel_pos;
-    wire [ `LG_ENTRY_W-1:0] slot_entry;
-    wire [ `LG_CHUNK_W-1:0] slot_chunk;
-    wire [             1:0] slot_resp;
-    wire [            31:0] slot_weight;
-    wire [             5:0] slot_offset;
-    wire                    row_start;
-    wire [  `LG_LANE_W-1:0] row_start_lane;
-    wire                    done_valid;
-    wire [  `LG_LANE_W-1:0] done_lane;
-    wire [   `LG_WIN_W-1:0] done_slot;
-    wire                    upd_valid;
-    wire                    upd_take;
-    wire [ `LG_ENTRY_W-1:0] upd_entry;
+    wire [`LG_NUM_LANES-1:0] lane_ready;
+    wire                     sel_valid;
+    wire [              1:0] sel_kind;
+    wire [   `LG_LANE_W-1:0] sel_lane;
+    wire [    `LG_WIN_W-1:0] sel_slot;
+    wire [    `LG_JOB_W-1:0] sel_job;
+    wire [    `LG_FMT_W-1:0] sel_fmt;
+    wire [    `LG_DIM_W-1:0] sel_dim;
+    wire                     sel_first;
+    wire                     sel_has_entry;
+    wire [ `LG_BAGLEN_W-1:0] sel_count;
+    wire [     `LG_EC_W-1:0] sel_cause;
+    wire [              1:0] sel_resp;
+    wire [    `LG_POS_W-1:0] sel_pos;
+    wire [  `LG_ENTRY_W-1:0] slot_entry;
+    wire [  `LG_CHUNK_W-1:0] slot_chunk;
+    wire [              1:0] slot_resp;
+    wire [             31:0] slot_weight;
+    wire [              5:0] slot_offset;
+    wire                     done_valid;
+    wire [   `LG_LANE_W-1:0] done_lane;
+    wire [    `LG_WIN_W-1:0] done_slot;
+    wire                     upd_valid;
+    wire                     upd_take;
+    wire [  `LG_ENTRY_W-1:0] upd_entry;
 
     lg_assemble_land u_land (
         .clk         (clk),
@@ -180,14 +177,12 @@ module lg_assemble (
         .wk_chunk       (wk_chunk),
         .wk_error       (wk_error),
         .wk_resp        (wk_resp),
-        .acc_busy       (acc_busy),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
         .lane_idle      (lane_idle),
-        .pipe_advance   (pipe_advance),
         .out_valid      (dl_valid),
         .out_lane       (dl_lane),
-        .sel_take       (sel_take),
+        .lane_ready     (lane_ready),
         .sel_valid      (sel_valid),
         .sel_kind       (sel_kind),
         .sel_lane       (sel_lane),
@@ -206,8 +201,6 @@ module lg_assemble (
         .slot_resp      (slot_resp),
         .slot_weight    (slot_weight),
         .slot_offset    (slot_offset),
-        .row_start      (row_start),
-        .row_start_lane (row_start_lane),
         .done_valid     (done_valid),
         .done_lane      (done_lane),
         .done_slot      (done_slot),
@@ -217,60 +210,58 @@ module lg_assemble (
     );
 
     lg_assemble_deliver u_deliver (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .sel_valid     (sel_valid),
-        .sel_kind      (sel_kind),
-        .sel_lane      (sel_lane),
-        .sel_slot      (sel_slot),
-        .sel_job       (sel_job),
-        .sel_fmt       (sel_fmt),
-        .sel_dim       (sel_dim),
-        .sel_first     (sel_first),
-        .sel_has_entry (sel_has_entry),
-        .sel_count     (sel_count),
-        .sel_cause     (sel_cause),
-        .sel_resp      (sel_resp),
-        .sel_pos       (sel_pos),
-        .sel_take      (sel_take),
-        .slot_entry    (slot_entry),
-        .slot_chunk    (slot_chunk),
-        .slot_resp     (slot_resp),
-        .slot_weight   (slot_weight),
-        .slot_offset   (slot_offset),
-        .pipe_advance  (pipe_advance),
-        .row_start     (row_start),
-        .row_start_lane(row_start_lane),
-        .done_valid    (done_valid),
-        .done_lane     (done_lane),
-        .done_slot     (done_slot),
-        .upd_valid     (upd_valid),
-        .upd_take      (upd_take),
-        .upd_entry     (upd_entry),
-        .bank_rd_en    (bank_rd_en),
-        .bank_rd_row   (bank_rd_row),
-        .bank_rd_data  (bank_rd_data),
-        .dl_valid      (dl_valid),
-        .dl_ready      (dl_ready),
-        .dl_lane       (dl_lane),
-        .dl_job        (dl_job),
-        .dl_group      (dl_group),
-        .dl_half       (dl_half),
-        .dl_mask       (dl_mask),
-        .dl_first      (dl_first),
-        .dl_last       (dl_last),
-        .dl_fmt        (dl_fmt),
-        .dl_data       (dl_data),
-        .dl_weight     (dl_weight),
-        .dl_scale      (dl_scale),
-        .dl_bias       (dl_bias),
-        .dl_end        (dl_end),
-        .dl_count      (dl_count),
-        .dl_cause      (dl_cause),
-        .dl_resp       (dl_resp),
-        .dl_pos        (dl_pos),
-        .dd_valid      (dd_valid),
-        .dd_entry      (dd_entry)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .sel_valid    (sel_valid),
+        .sel_kind     (sel_kind),
+        .sel_lane     (sel_lane),
+        .sel_slot     (sel_slot),
+        .sel_job      (sel_job),
+        .sel_fmt      (sel_fmt),
+        .sel_dim      (sel_dim),
+        .sel_first    (sel_first),
+        .sel_has_entry(sel_has_entry),
+        .sel_count    (sel_count),
+        .sel_cause    (sel_cause),
+        .sel_resp     (sel_resp),
+        .sel_pos      (sel_pos),
+        .lane_ready   (lane_ready),
+        .slot_entry   (slot_entry),
+        .slot_chunk   (slot_chunk),
+        .slot_resp    (slot_resp),
+        .slot_weight  (slot_weight),
+        .slot_offset  (slot_offset),
+        .acc_busy     (acc_busy),
+        .done_valid   (done_valid),
+        .done_lane    (done_lane),
+        .done_slot    (done_slot),
+        .upd_valid    (upd_valid),
+        .upd_take     (upd_take),
+        .upd_entry    (upd_entry),
+        .bank_rd_en   (bank_rd_en),
+        .bank_rd_row  (bank_rd_row),
+        .bank_rd_data (bank_rd_data),
+        .dl_valid     (dl_valid),
+        .dl_ready     (dl_ready),
+        .dl_lane      (dl_lane),
+        .dl_job       (dl_job),
+        .dl_group     (dl_group),
+        .dl_half      (dl_half),
+        .dl_mask      (dl_mask),
+        .dl_first     (dl_first),
+        .dl_last      (dl_last),
+        .dl_fmt       (dl_fmt),
+        .dl_data      (dl_data),
+        .dl_weight    (dl_weight),
+        .dl_scale     (dl_scale),
+        .dl_bias      (dl_bias),
+        .dl_end       (dl_end),
+        .dl_count     (dl_count),
+        .dl_cause     (dl_cause),
+        .dl_resp      (dl_resp),
+        .dl_pos       (dl_pos),
+        .dd_valid     (dd_valid),
+        .dd_entry     (dd_entry)
     );
 
     // Update rows are not delivered yet, so these stay low

@@ -1,65 +1,64 @@
 `include "lg_defines.vh"
 
-// Delivery pipeline from the windows to lg_convert. S1 holds the selected
-// slot while its records are read, S2 walks a row chunk by chunk and reads
-// the three landing beats that can hold a chunk, and S3 realigns them to the
-// chunk's first byte. One chunk leaves per cycle, and the whole pipeline
-// stops while lg_convert holds dl_ready low.
+// Delivery pipeline from the windows to lg_convert. A selected slot waits one
+// cycle in S1 for its records and then takes its lane's row context, so up to
+// eight rows, one per lane, are in delivery at once. Each cycle the issue
+// stage picks a lane whose next chunk is clear of acc_busy and of the spacing
+// rule and reads the three landing beats that can hold that chunk, and S3
+// realigns them. A chunk leaves on dl_* two pipeline advances after issue.
 module lg_assemble_deliver (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        sel_valid,
-    input  wire [                 1:0] sel_kind,
-    input  wire [      `LG_LANE_W-1:0] sel_lane,
-    input  wire [       `LG_WIN_W-1:0] sel_slot,
-    input  wire [       `LG_JOB_W-1:0] sel_job,
-    input  wire [       `LG_FMT_W-1:0] sel_fmt,
-    input  wire [       `LG_DIM_W-1:0] sel_dim,
-    input  wire                        sel_first,
-    input  wire                        sel_has_entry,
-    input  wire [    `LG_BAGLEN_W-1:0] sel_count,
-    input  wire [        `LG_EC_W-1:0] sel_cause,
-    input  wire [                 1:0] sel_resp,
-    input  wire [       `LG_POS_W-1:0] sel_pos,
-    output wire                        sel_take,
-    input  wire [     `LG_ENTRY_W-1:0] slot_entry,
-    input  wire [     `LG_CHUNK_W-1:0] slot_chunk,
-    input  wire [                 1:0] slot_resp,
-    input  wire [                31:0] slot_weight,
-    input  wire [                 5:0] slot_offset,
-    output wire                        pipe_advance,
-    output wire                        row_start,
-    output wire [      `LG_LANE_W-1:0] row_start_lane,
-    output wire                        done_valid,
-    output wire [      `LG_LANE_W-1:0] done_lane,
-    output wire [       `LG_WIN_W-1:0] done_slot,
-    input  wire                        upd_valid,
-    output wire                        upd_take,
-    input  wire [     `LG_ENTRY_W-1:0] upd_entry,
-    output wire [                 7:0] bank_rd_en,
-    output wire [             8*7-1:0] bank_rd_row,
-    input  wire [    8*`LG_DATA_W-1:0] bank_rd_data,
-    output wire                        dl_valid,
-    input  wire                        dl_ready,
-    output wire [      `LG_LANE_W-1:0] dl_lane,
-    output wire [       `LG_JOB_W-1:0] dl_job,
-    output wire [     `LG_GROUP_W-1:0] dl_group,
-    output wire                        dl_half,
-    output wire [       `LG_LANES-1:0] dl_mask,
-    output wire                        dl_first,
-    output wire                        dl_last,
-    output wire [       `LG_FMT_W-1:0] dl_fmt,
-    output wire [`LG_CHUNK_DATA_W-1:0] dl_data,
-    output wire [                31:0] dl_weight,
-    output wire [                31:0] dl_scale,
-    output wire [                31:0] dl_bias,
-    output wire                        dl_end,
-    output wire [    `LG_BAGLEN_W-1:0] dl_count,
-    output wire [        `LG_EC_W-1:0] dl_cause,
-    output wire [                 1:0] dl_resp,
-    output wire [       `LG_POS_W-1:0] dl_pos,
-    output wire                        dd_valid,
-    output wire [     `LG_ENTRY_W-1:0] dd_entry
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      sel_valid,
+    input  wire [                               1:0] sel_kind,
+    input  wire [                    `LG_LANE_W-1:0] sel_lane,
+    input  wire [                     `LG_WIN_W-1:0] sel_slot,
+    input  wire [                     `LG_JOB_W-1:0] sel_job,
+    input  wire [                     `LG_FMT_W-1:0] sel_fmt,
+    input  wire [                     `LG_DIM_W-1:0] sel_dim,
+    input  wire                                      sel_first,
+    input  wire                                      sel_has_entry,
+    input  wire [                  `LG_BAGLEN_W-1:0] sel_count,
+    input  wire [                      `LG_EC_W-1:0] sel_cause,
+    input  wire [                               1:0] sel_resp,
+    input  wire [                     `LG_POS_W-1:0] sel_pos,
+    output wire [                 `LG_NUM_LANES-1:0] lane_ready,
+    input  wire [                   `LG_ENTRY_W-1:0] slot_entry,
+    input  wire [                   `LG_CHUNK_W-1:0] slot_chunk,
+    input  wire [                               1:0] slot_resp,
+    input  wire [                              31:0] slot_weight,
+    input  wire [                               5:0] slot_offset,
+    input  wire [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy,
+    output wire                                      done_valid,
+    output wire [                    `LG_LANE_W-1:0] done_lane,
+    output wire [                     `LG_WIN_W-1:0] done_slot,
+    input  wire                                      upd_valid,
+    output wire                                      upd_take,
+    input  wire [                   `LG_ENTRY_W-1:0] upd_entry,
+    output wire [                               7:0] bank_rd_en,
+    output wire [                           8*7-1:0] bank_rd_row,
+    input  wire [                  8*`LG_DATA_W-1:0] bank_rd_data,
+    output wire                                      dl_valid,
+    input  wire                                      dl_ready,
+    output wire [                    `LG_LANE_W-1:0] dl_lane,
+    output wire [                     `LG_JOB_W-1:0] dl_job,
+    output wire [                   `LG_GROUP_W-1:0] dl_group,
+    output wire                                      dl_half,
+    output wire [                     `LG_LANES-1:0] dl_mask,
+    output wire                                      dl_first,
+    output wire                                      dl_last,
+    output wire [                     `LG_FMT_W-1:0] dl_fmt,
+    output wire [              `LG_CHUNK_DATA_W-1:0] dl_data,
+    output wire [                              31:0] dl_weight,
+    output wire [                              31:0] dl_scale,
+    output wire [                              31:0] dl_bias,
+    output wire                                      dl_end,
+    output wire [                  `LG_BAGLEN_W-1:0] dl_count,
+    output wire [                      `LG_EC_W-1:0] dl_cause,
+    output wire [                               1:0] dl_resp,
+    output wire [                     `LG_POS_W-1:0] dl_pos,
+    output wire                                      dd_valid,
+    output wire [                   `LG_ENTRY_W-1:0] dd_entry
 );
 
     localparam KIND_ROW = 2'd0;
@@ -67,16 +66,24 @@ module lg_assemble_deliver (
     localparam KIND_ERROR = 2'd2;
     localparam KIND_DROP = 2'd3;
 
+    localparam NUM_LANES = `LG_NUM_LANES;
     localparam NUM_BANKS = 8;
     localparam BANK_ROW_W = `LG_LAND_ADDR_W - 3;
     localparam X_W = 12;
-    localparam CHUNK_IDX_W = 5;
+    localparam KEY_W = `LG_GROUP_W + 1;
+    localparam CHUNKS_W = `LG_DIM_W - 5;
     localparam LEN_W = 8;
+    localparam GAP_W = 3;
     localparam CHUNK_BYTES = `LG_CHUNK_DATA_W / 8;
     localparam WINDOW_W = 3 * `LG_DATA_W;
 
     // Header of a quantized row, FP32 scale then FP32 bias
     localparam HEADER_BYTES = 8;
+
+    // The accumulate loop of one (lane, group, half) is four cycles, so the
+    // same chunk of two rows of a lane must issue at least four advances
+    // apart.
+    localparam LOOP_CYCLES = 4;
 
     integer i;
 
@@ -98,27 +105,216 @@ module lg_assemble_deliver (
     reg [1:0] s1_resp_reg;
     reg [`LG_POS_W-1:0] s1_pos_reg;
 
-    // S2: chunk sequencer
-    reg s2_valid_reg;
-    reg [1:0] s2_kind_reg;
-    reg [`LG_LANE_W-1:0] s2_lane_reg;
-    reg [`LG_WIN_W-1:0] s2_slot_reg;
-    reg [`LG_JOB_W-1:0] s2_job_reg;
-    reg [`LG_FMT_W-1:0] s2_fmt_reg;
-    reg s2_first_reg;
-    reg s2_has_entry_reg;
-    reg [`LG_ENTRY_W-1:0] s2_entry_reg;
-    reg [31:0] s2_weight_reg;
-    reg [`LG_BAGLEN_W-1:0] s2_count_reg;
-    reg [`LG_EC_W-1:0] s2_cause_reg;
-    reg [1:0] s2_resp_reg;
-    reg [`LG_POS_W-1:0] s2_pos_reg;
-    reg [`LG_LAND_ADDR_W-1:0] s2_base_reg;
-    reg [X_W-1:0] s2_x_reg;
-    reg [5:0] s2_offset_reg;
-    reg [CHUNK_IDX_W-1:0] s2_index_reg;
-    reg [CHUNK_IDX_W:0] s2_chunks_reg;
-    reg [`LG_DIM_W-1:0] s2_left_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            s1_valid_reg <= 1'b0;
+        end else begin
+            s1_valid_reg <= sel_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (sel_valid) begin
+            s1_kind_reg      <= sel_kind;
+            s1_lane_reg      <= sel_lane;
+            s1_slot_reg      <= sel_slot;
+            s1_job_reg       <= sel_job;
+            s1_fmt_reg       <= sel_fmt;
+            s1_dim_reg       <= sel_dim;
+            s1_first_reg     <= sel_first;
+            s1_has_entry_reg <= sel_has_entry;
+            s1_count_reg     <= sel_count;
+            s1_cause_reg     <= sel_cause;
+            s1_resp_reg      <= sel_resp;
+            s1_pos_reg       <= sel_pos;
+        end
+    end
+
+    // Row geometry of the arriving item
+    wire s1_fp32 = s1_fmt_reg == `LG_FMT_FP32;
+    wire s1_wide = (s1_fmt_reg == `LG_FMT_BF16) || (s1_fmt_reg == `LG_FMT_FP16);
+    wire s1_int4 = s1_fmt_reg == `LG_FMT_INT4;
+    wire s1_quant = (s1_fmt_reg == `LG_FMT_INT8) || s1_int4;
+    wire s1_row = s1_kind_reg == KIND_ROW;
+    wire [X_W-1:0] s1_stride = (s1_fp32 || s1_wide) ? 12'd128 : s1_int4 ? 12'd32 : 12'd64;
+    wire [CHUNKS_W-1:0] s1_chunks = s1_fp32 ? s1_dim_reg[`LG_DIM_W-1:5] + {{(CHUNKS_W - 1) {1'b0}}, |s1_dim_reg[4:0]}
+                                            : {1'b0, s1_dim_reg[`LG_DIM_W-1:6]} + {{(CHUNKS_W - 1) {1'b0}}, |s1_dim_reg[5:0]};
+    wire [GAP_W-1:0] s1_need = (s1_chunks >= LOOP_CYCLES) ? 3'd1 : LOOP_CYCLES[GAP_W-1:0] + 3'd1 - s1_chunks[GAP_W-1:0];
+    wire [X_W-1:0] s1_next_x = {{(X_W - 6) {1'b0}}, slot_offset} + (s1_quant ? HEADER_BYTES[X_W-1:0] : {X_W{1'b0}})
+                               + s1_stride;
+    wire [`LG_LAND_ADDR_W-1:0] s1_base = {slot_chunk, 1'b0};
+
+    // Row contexts, one per lane
+    reg [NUM_LANES-1:0] ctx_valid_reg;
+    reg [NUM_LANES-1:0] ctx_row_reg;
+    reg [NUM_LANES-1:0] ctx_fresh_reg;
+    reg [NUM_LANES-1:0] ctx_last_reg;
+    reg [NUM_LANES-1:0] ctx_header_reg;
+    reg [NUM_LANES-1:0] ctx_first_reg;
+    reg [NUM_LANES-1:0] ctx_has_entry_reg;
+    reg [NUM_LANES-1:0] ctx_fp32_reg;
+    reg [1:0] ctx_kind_reg[0:NUM_LANES-1];
+    reg [`LG_WIN_W-1:0] ctx_slot_reg[0:NUM_LANES-1];
+    reg [`LG_JOB_W-1:0] ctx_job_reg[0:NUM_LANES-1];
+    reg [`LG_FMT_W-1:0] ctx_fmt_reg[0:NUM_LANES-1];
+    reg [`LG_ENTRY_W-1:0] ctx_entry_reg[0:NUM_LANES-1];
+    reg [31:0] ctx_weight_reg[0:NUM_LANES-1];
+    reg [`LG_BAGLEN_W-1:0] ctx_count_reg[0:NUM_LANES-1];
+    reg [`LG_EC_W-1:0] ctx_cause_reg[0:NUM_LANES-1];
+    reg [1:0] ctx_resp_reg[0:NUM_LANES-1];
+    reg [`LG_POS_W-1:0] ctx_pos_reg[0:NUM_LANES-1];
+    reg [`LG_LAND_ADDR_W-1:0] ctx_base_reg[0:NUM_LANES-1];
+    reg [`LG_LAND_ADDR_W-1:0] ctx_addr_reg[0:NUM_LANES-1];
+    reg [BANK_ROW_W-1:0] ctx_row_up_reg[0:NUM_LANES-1];
+    reg [5:0] ctx_shift_reg[0:NUM_LANES-1];
+    reg [X_W-1:0] ctx_next_x_reg[0:NUM_LANES-1];
+    reg [X_W-1:0] ctx_stride_reg[0:NUM_LANES-1];
+    reg [KEY_W-1:0] ctx_key_reg[0:NUM_LANES-1];
+    reg [`LG_DIM_W-1:0] ctx_left_reg[0:NUM_LANES-1];
+    reg [GAP_W-1:0] ctx_need_reg[0:NUM_LANES-1];
+    reg [GAP_W-1:0] lane_gap_reg[0:NUM_LANES-1];
+
+    // Issue choice
+    wire [NUM_LANES-1:0] issue_request;
+    wire [NUM_LANES-1:0] issue_grant;
+    wire [`LG_LANE_W-1:0] issue_lane;
+    wire issue_any;
+    wire issue_fire = advance && issue_any;
+
+    lg_rr_arb #(
+        .N    (NUM_LANES),
+        .IDX_W(`LG_LANE_W)
+    ) u_issue_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (issue_request),
+        .advance    (issue_fire),
+        .grant      (issue_grant),
+        .grant_index(issue_lane),
+        .grant_valid(issue_any)
+    );
+
+    genvar l;
+    generate
+        for (l = 0; l < NUM_LANES; l = l + 1) begin : g_ctx
+            wire load = s1_valid_reg && s1_lane_reg == l;
+            wire fire = issue_fire && issue_lane == l;
+            wire [`LG_DIM_W-1:0] elements = ctx_fp32_reg[l] ? 11'd32 : 11'd64;
+            wire [`LG_DIM_W-1:0] left_next = ctx_left_reg[l] - elements;
+            wire [`LG_LAND_ADDR_W-1:0] addr_next = ctx_base_reg[l]
+                                                   + {{(`LG_LAND_ADDR_W - 6) {1'b0}}, ctx_next_x_reg[l][X_W-1:6]};
+            wire busy = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
+            wire spaced = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
+
+            assign issue_request[l] = ctx_valid_reg[l] && (!ctx_row_reg[l] || (!busy && spaced));
+            assign lane_ready[l] = !ctx_valid_reg[l] && !load;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    ctx_valid_reg[l] <= 1'b0;
+                    lane_gap_reg[l]  <= {GAP_W{1'b1}};
+                end else begin
+                    if (load) begin
+                        ctx_valid_reg[l] <= 1'b1;
+                    end else if (fire && ctx_last_reg[l]) begin
+                        ctx_valid_reg[l] <= 1'b0;
+                    end
+                    if (fire && ctx_row_reg[l]) begin
+                        lane_gap_reg[l] <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+                    end else if (advance && lane_gap_reg[l] != {GAP_W{1'b1}}) begin
+                        lane_gap_reg[l] <= lane_gap_reg[l] + 1'b1;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (load) begin
+                    ctx_row_reg[l] <= s1_row;
+                    ctx_fresh_reg[l] <= 1'b1;
+                    ctx_last_reg[l] <= !s1_row || s1_chunks == {{(CHUNKS_W - 1) {1'b0}}, 1'b1};
+                    ctx_header_reg[l] <= s1_quant;
+                    ctx_first_reg[l] <= s1_first_reg;
+                    ctx_has_entry_reg[l] <= s1_has_entry_reg;
+                    ctx_fp32_reg[l] <= s1_fp32;
+                    ctx_kind_reg[l] <= s1_kind_reg;
+                    ctx_slot_reg[l] <= s1_slot_reg;
+                    ctx_job_reg[l] <= s1_job_reg;
+                    ctx_fmt_reg[l] <= s1_fmt_reg;
+                    ctx_entry_reg[l] <= slot_entry;
+                    ctx_weight_reg[l] <= slot_weight;
+                    ctx_count_reg[l]     <= (s1_kind_reg == KIND_ERROR) ? {`LG_BAGLEN_W{1'b0}} : s1_count_reg;
+                    ctx_cause_reg[l] <= s1_cause_reg;
+                    ctx_resp_reg[l] <= (s1_kind_reg == KIND_ERROR) ? slot_resp : s1_resp_reg;
+                    ctx_pos_reg[l] <= s1_pos_reg;
+                    ctx_base_reg[l] <= s1_base;
+                    ctx_addr_reg[l] <= s1_base;
+                    ctx_row_up_reg[l] <= s1_base[`LG_LAND_ADDR_W-1:3] + 1'b1;
+                    ctx_shift_reg[l] <= slot_offset;
+                    ctx_next_x_reg[l] <= s1_next_x;
+                    ctx_stride_reg[l] <= s1_stride;
+                    ctx_key_reg[l] <= {KEY_W{1'b0}};
+                    ctx_left_reg[l] <= s1_dim_reg;
+                    ctx_need_reg[l] <= s1_need;
+                end else if (fire) begin
+                    ctx_fresh_reg[l]  <= 1'b0;
+                    ctx_last_reg[l]   <= left_next <= elements;
+                    ctx_header_reg[l] <= 1'b0;
+                    ctx_addr_reg[l]   <= addr_next;
+                    ctx_row_up_reg[l] <= addr_next[`LG_LAND_ADDR_W-1:3] + 1'b1;
+                    ctx_shift_reg[l]  <= ctx_next_x_reg[l][5:0];
+                    ctx_next_x_reg[l] <= ctx_next_x_reg[l] + ctx_stride_reg[l];
+                    ctx_key_reg[l]    <= ctx_key_reg[l] + (ctx_fp32_reg[l] ? 5'd1 : 5'd2);
+                    ctx_left_reg[l]   <= left_next;
+                end
+            end
+        end
+    endgenerate
+
+    // Issued chunk
+    wire [1:0] pick_kind = ctx_kind_reg[issue_lane];
+    wire pick_row = ctx_row_reg[issue_lane];
+    wire pick_fp32 = ctx_fp32_reg[issue_lane];
+    wire [`LG_FMT_W-1:0] pick_fmt = ctx_fmt_reg[issue_lane];
+    wire pick_wide = (pick_fmt == `LG_FMT_BF16) || (pick_fmt == `LG_FMT_FP16);
+    wire pick_int4 = pick_fmt == `LG_FMT_INT4;
+    wire [KEY_W-1:0] pick_key = ctx_key_reg[issue_lane];
+    wire [`LG_DIM_W-1:0] pick_left = ctx_left_reg[issue_lane];
+    wire [`LG_LAND_ADDR_W-1:0] pick_addr = ctx_addr_reg[issue_lane];
+    wire [BANK_ROW_W-1:0] pick_row_up = ctx_row_up_reg[issue_lane];
+
+    wire [`LG_DIM_W-1:0] pick_elements = pick_fp32 ? 11'd32 : 11'd64;
+    wire [`LG_DIM_W-1:0] take_elements = (pick_left < pick_elements) ? pick_left : pick_elements;
+    wire [6:0] take = take_elements[6:0];
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A chunk takes at most 64 elements
+    wire unused_take = ^take_elements[`LG_DIM_W-1:7];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    wire [LEN_W-1:0] take_bytes = pick_fp32 ? {take[5:0], 2'b00} :
+                                  pick_wide ? {take, 1'b0} :
+                                  pick_int4 ? {2'b00, take[6:1]} : {1'b0, take};
+
+    reg [`LG_LANES-1:0] take_mask;
+
+    always @(*) begin
+        for (i = 0; i < `LG_LANES; i = i + 1) begin
+            take_mask[i] = (i < take);
+        end
+    end
+
+    // Three consecutive beats are in three different banks
+    wire read_chunk = issue_fire && pick_row;
+
+    genvar b;
+    generate
+        for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_read
+            // A borrow means the beat lies in the next bank row
+            wire [3:0] step = {1'b0, b[2:0]} - {1'b0, pick_addr[2:0]};
+            assign bank_rd_en[b] = read_chunk && (step[2:0] < 3'd3);
+            assign bank_rd_row[b*BANK_ROW_W+:BANK_ROW_W] = step[3] ? pick_row_up : pick_addr[`LG_LAND_ADDR_W-1:3];
+        end
+    endgenerate
 
     // S3: beats read, realign next
     reg s3_valid_reg;
@@ -144,160 +340,36 @@ module lg_assemble_deliver (
     reg s3_header_reg;
     reg [LEN_W-1:0] s3_len_reg;
 
-    // Handshakes between stages
-    wire s2_row = s2_kind_reg == KIND_ROW;
-    wire s2_final = !s2_row || ({1'b0, s2_index_reg} == s2_chunks_reg - 1'b1);
-    wire s2_free = !s2_valid_reg || s2_final;
-    wire s1_move = advance && s1_valid_reg && s2_free;
-
-    assign sel_take       = advance && (!s1_valid_reg || s1_move);
-    assign pipe_advance   = advance;
-    assign row_start      = s1_move && s1_kind_reg == KIND_ROW;
-    assign row_start_lane = s1_lane_reg;
-
-    wire sel_fire = sel_take && sel_valid;
-
     always @(posedge clk) begin
         if (!rst_n) begin
-            s1_valid_reg <= 1'b0;
-            s2_valid_reg <= 1'b0;
             s3_valid_reg <= 1'b0;
         end else if (advance) begin
-            if (sel_take) begin
-                s1_valid_reg <= sel_valid;
-            end
-            if (s2_free) begin
-                s2_valid_reg <= s1_valid_reg;
-            end
-            s3_valid_reg <= s2_valid_reg;
+            s3_valid_reg <= issue_any;
         end
     end
-
-    always @(posedge clk) begin
-        if (sel_fire) begin
-            s1_kind_reg      <= sel_kind;
-            s1_lane_reg      <= sel_lane;
-            s1_slot_reg      <= sel_slot;
-            s1_job_reg       <= sel_job;
-            s1_fmt_reg       <= sel_fmt;
-            s1_dim_reg       <= sel_dim;
-            s1_first_reg     <= sel_first;
-            s1_has_entry_reg <= sel_has_entry;
-            s1_count_reg     <= sel_count;
-            s1_cause_reg     <= sel_cause;
-            s1_resp_reg      <= sel_resp;
-            s1_pos_reg       <= sel_pos;
-        end
-    end
-
-    // Chunk geometry
-    wire s2_fp32 = s2_fmt_reg == `LG_FMT_FP32;
-    wire s2_wide = (s2_fmt_reg == `LG_FMT_BF16) || (s2_fmt_reg == `LG_FMT_FP16);
-    wire s2_int4 = s2_fmt_reg == `LG_FMT_INT4;
-    wire s2_quant = (s2_fmt_reg == `LG_FMT_INT8) || s2_int4;
-    wire [X_W-1:0] chunk_stride = (s2_fp32 || s2_wide) ? 12'd128 : s2_int4 ? 12'd32 : 12'd64;
-    wire [`LG_DIM_W-1:0] chunk_elements = s2_fp32 ? 11'd32 : 11'd64;
-
-    // Row geometry
-    wire s1_fp32 = s1_fmt_reg == `LG_FMT_FP32;
-    wire s1_int4 = s1_fmt_reg == `LG_FMT_INT4;
-    wire s1_quant = (s1_fmt_reg == `LG_FMT_INT8) || s1_int4;
-    wire [CHUNK_IDX_W:0] s1_chunks = s1_fp32 ? s1_dim_reg[CHUNK_IDX_W+5:5] + {{CHUNK_IDX_W{1'b0}}, |s1_dim_reg[4:0]}
-                                             : {1'b0, s1_dim_reg[`LG_DIM_W-1:6]} + {{CHUNK_IDX_W{1'b0}}, |s1_dim_reg[5:0]};
-    wire [X_W-1:0] s1_x = {{(X_W - 6) {1'b0}}, slot_offset} + (s1_quant ? HEADER_BYTES[X_W-1:0] : {X_W{1'b0}});
-
-    always @(posedge clk) begin
-        if (s1_move) begin
-            s2_kind_reg      <= s1_kind_reg;
-            s2_lane_reg      <= s1_lane_reg;
-            s2_slot_reg      <= s1_slot_reg;
-            s2_job_reg       <= s1_job_reg;
-            s2_fmt_reg       <= s1_fmt_reg;
-            s2_first_reg     <= s1_first_reg;
-            s2_has_entry_reg <= s1_has_entry_reg;
-            s2_entry_reg     <= slot_entry;
-            s2_weight_reg    <= slot_weight;
-            s2_count_reg     <= (s1_kind_reg == KIND_ERROR) ? {`LG_BAGLEN_W{1'b0}} : s1_count_reg;
-            s2_cause_reg     <= s1_cause_reg;
-            s2_resp_reg      <= (s1_kind_reg == KIND_ERROR) ? slot_resp : s1_resp_reg;
-            s2_pos_reg       <= s1_pos_reg;
-            s2_base_reg      <= {slot_chunk, 1'b0};
-            s2_x_reg         <= s1_x;
-            s2_offset_reg    <= slot_offset;
-            s2_index_reg     <= {CHUNK_IDX_W{1'b0}};
-            s2_chunks_reg    <= s1_chunks;
-            s2_left_reg      <= s1_dim_reg;
-        end else if (advance && s2_valid_reg) begin
-            s2_index_reg <= s2_index_reg + 1'b1;
-            s2_x_reg     <= s2_x_reg + chunk_stride;
-            s2_left_reg  <= s2_left_reg - chunk_elements;
-        end
-    end
-
-    // Chunk of the row
-    wire [`LG_DIM_W-1:0] take_elements = (s2_left_reg < chunk_elements) ? s2_left_reg : chunk_elements;
-    wire [6:0] take = take_elements[6:0];
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A chunk takes at most 64 elements, and bank rows drop the bank bits
-    wire unused_take = ^take_elements[`LG_DIM_W-1:7];
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [LEN_W-1:0] take_bytes = s2_fp32 ? {take[5:0], 2'b00} :
-                                  s2_wide ? {take, 1'b0} :
-                                  s2_int4 ? {2'b00, take[6:1]} : {1'b0, take};
-    wire header_chunk = s2_quant && s2_index_reg == {CHUNK_IDX_W{1'b0}};
-    wire [5:0] first_beat = header_chunk ? 6'd0 : s2_x_reg[X_W-1:6];
-    wire [5:0] chunk_shift = header_chunk ? s2_offset_reg : s2_x_reg[5:0];
-    wire [`LG_LAND_ADDR_W-1:0] chunk_addr = s2_base_reg + {{(`LG_LAND_ADDR_W - 6) {1'b0}}, first_beat};
-
-    reg [`LG_LANES-1:0] take_mask;
-
-    always @(*) begin
-        for (i = 0; i < `LG_LANES; i = i + 1) begin
-            take_mask[i] = (i < take);
-        end
-    end
-
-    // Three consecutive beats are in three different banks
-    wire read_chunk = advance && s2_valid_reg && s2_row;
-
-    genvar b;
-    generate
-        for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_read
-            wire [2:0] step = b[2:0] - chunk_addr[2:0];
-            wire [`LG_LAND_ADDR_W-1:0] beat_addr = chunk_addr + {{(`LG_LAND_ADDR_W - 3) {1'b0}}, step};
-            assign bank_rd_en[b] = read_chunk && (step < 3'd3);
-            assign bank_rd_row[b*BANK_ROW_W+:BANK_ROW_W] = beat_addr[`LG_LAND_ADDR_W-1:3];
-
-            /* verilator lint_off UNUSEDSIGNAL */
-            wire unused_bank = ^beat_addr[2:0];
-            /* verilator lint_on UNUSEDSIGNAL */
-        end
-    endgenerate
 
     always @(posedge clk) begin
         if (advance) begin
-            s3_kind_reg <= s2_kind_reg;
-            s3_lane_reg <= s2_lane_reg;
-            s3_slot_reg <= s2_slot_reg;
-            s3_job_reg <= s2_job_reg;
-            s3_fmt_reg <= s2_fmt_reg;
-            s3_first_reg <= s2_first_reg;
-            s3_last_reg <= s2_final;
-            s3_has_entry_reg <= s2_has_entry_reg;
-            s3_entry_reg <= s2_entry_reg;
-            s3_weight_reg <= s2_weight_reg;
-            s3_count_reg <= s2_count_reg;
-            s3_cause_reg <= s2_cause_reg;
-            s3_resp_reg <= s2_resp_reg;
-            s3_pos_reg <= s2_pos_reg;
-            s3_group_reg <= s2_fp32 ? s2_index_reg[`LG_GROUP_W:1] : s2_index_reg[`LG_GROUP_W-1:0];
-            s3_half_reg <= s2_fp32 && s2_index_reg[0];
-            s3_mask_reg      <= (s2_fp32 && s2_index_reg[0]) ? {take_mask[`LG_LANES/2-1:0], {(`LG_LANES / 2) {1'b0}}}
-                                                             : take_mask;
-            s3_bank_reg <= chunk_addr[2:0];
-            s3_shift_reg <= chunk_shift;
-            s3_header_reg <= header_chunk;
+            s3_kind_reg <= pick_kind;
+            s3_lane_reg <= issue_lane;
+            s3_slot_reg <= ctx_slot_reg[issue_lane];
+            s3_job_reg <= ctx_job_reg[issue_lane];
+            s3_fmt_reg <= pick_fmt;
+            s3_first_reg <= ctx_first_reg[issue_lane];
+            s3_last_reg <= ctx_last_reg[issue_lane];
+            s3_has_entry_reg <= ctx_has_entry_reg[issue_lane];
+            s3_entry_reg <= ctx_entry_reg[issue_lane];
+            s3_weight_reg <= ctx_weight_reg[issue_lane];
+            s3_count_reg <= ctx_count_reg[issue_lane];
+            s3_cause_reg <= ctx_cause_reg[issue_lane];
+            s3_resp_reg <= ctx_resp_reg[issue_lane];
+            s3_pos_reg <= ctx_pos_reg[issue_lane];
+            s3_group_reg <= pick_key[KEY_W-1:1];
+            s3_half_reg <= pick_key[0];
+            s3_mask_reg      <= pick_key[0] ? {take_mask[`LG_LANES/2-1:0], {(`LG_LANES / 2) {1'b0}}} : take_mask;
+            s3_bank_reg <= pick_addr[2:0];
+            s3_shift_reg <= ctx_shift_reg[issue_lane];
+            s3_header_reg <= ctx_header_reg[issue_lane];
             s3_len_reg <= take_bytes;
         end
     end
@@ -343,8 +415,8 @@ module lg_assemble_deliver (
     reg [`LG_EC_W-1:0] dl_cause_reg;
     reg [1:0] dl_resp_reg;
     reg [`LG_POS_W-1:0] dl_pos_reg;
-    reg [31:0] row_scale_reg;
-    reg [31:0] row_bias_reg;
+    reg [31:0] lane_scale_reg[0:NUM_LANES-1];
+    reg [31:0] lane_bias_reg[0:NUM_LANES-1];
     reg dd_valid_reg;
     reg [`LG_ENTRY_W-1:0] dd_entry_reg;
 
@@ -380,6 +452,15 @@ module lg_assemble_deliver (
         end
     end
 
+    // The scale and bias come with a row's first chunk and are kept per lane
+    // for the rest of the row, because rows of other lanes come in between.
+    always @(posedge clk) begin
+        if (advance && s3_valid_reg && s3_header_reg) begin
+            lane_scale_reg[s3_lane_reg] <= header_scale;
+            lane_bias_reg[s3_lane_reg]  <= header_bias;
+        end
+    end
+
     always @(posedge clk) begin
         if (advance) begin
             dl_lane_reg   <= s3_lane_reg;
@@ -392,17 +473,13 @@ module lg_assemble_deliver (
             dl_fmt_reg    <= s3_fmt_reg;
             dl_data_reg   <= s3_row ? chunk_data : {`LG_CHUNK_DATA_W{1'b0}};
             dl_weight_reg <= s3_weight_reg;
-            dl_scale_reg  <= s3_header_reg ? header_scale : row_scale_reg;
-            dl_bias_reg   <= s3_header_reg ? header_bias : row_bias_reg;
+            dl_scale_reg  <= s3_header_reg ? header_scale : lane_scale_reg[s3_lane_reg];
+            dl_bias_reg   <= s3_header_reg ? header_bias : lane_bias_reg[s3_lane_reg];
             dl_end_reg    <= !s3_row;
             dl_count_reg  <= s3_count_reg;
             dl_cause_reg  <= s3_cause_reg;
             dl_resp_reg   <= s3_resp_reg;
             dl_pos_reg    <= s3_pos_reg;
-            if (s3_valid_reg && s3_header_reg) begin
-                row_scale_reg <= header_scale;
-                row_bias_reg  <= header_bias;
-            end
         end
     end
 
@@ -428,9 +505,9 @@ module lg_assemble_deliver (
     assign dd_entry  = dd_entry_reg;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The top of the window only carries bytes past a 128-byte chunk, and
-    // the end kind needs no decoding of its own.
-    wire unused_deliver = (^shifted[WINDOW_W-1:`LG_CHUNK_DATA_W]) ^ (s3_kind_reg == KIND_END);
+    // The top of the window only carries bytes past a 128-byte chunk, the
+    // end kind needs no decoding of its own, and the grant is used by index.
+    wire unused_deliver = (^shifted[WINDOW_W-1:`LG_CHUNK_DATA_W]) ^ (s3_kind_reg == KIND_END) ^ (^issue_grant);
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

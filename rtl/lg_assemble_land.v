@@ -1,11 +1,12 @@
 `include "lg_defines.vh"
 
 // Landing buffer of 1,024 beats in eight banks by the low address bits, each
-// with one write and one read port. The two read ports queue their beats in
-// short FIFOs and take a bank each cycle, the cache beat takes a bank that
-// neither port uses, and every beat is counted against its entry as it is
-// written. An entry whose count reaches its total waits in a pending set
-// until its landed event is taken.
+// with one write and one read port. The read ports queue their beats in short
+// FIFOs and take a bank each cycle, the cache beat takes a bank that neither
+// port uses, and every beat is counted against its entry. A complete entry
+// waits in a pending set until its group of 64 entries moves it into a
+// staging register, and the landed events are taken from the eight staging
+// registers in turn.
 module lg_assemble_land (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -43,25 +44,37 @@ module lg_assemble_land (
 
     localparam NUM_BANKS = 8;
     localparam BANK_ROW_W = `LG_LAND_ADDR_W - 3;
-    localparam BEAT_W = `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_DATA_W + 2 + `LG_BEATS_W;
+    localparam TAG_W = `LG_ENTRY_W + `LG_LAND_ADDR_W + 2 + `LG_BEATS_W;
     localparam FIFO_DEPTH = 8;
     localparam FIFO_ADDR_W = 3;
+    localparam NUM_GROUPS = 8;
+    localparam GROUP_SIZE = `LG_NUM_ENTRIES / NUM_GROUPS;
+    localparam GROUP_W = 3;
+    localparam MEMBER_W = `LG_ENTRY_W - GROUP_W;
 
     // A port keeps sending for up to three cycles after its hold rises
     // (accept, R stage and landing register), so hold at half full.
     localparam HOLD_LEVEL = 4;
 
-    integer                 i;
+    integer                  i;
 
     // Port FIFOs
-    wire                    port_valid   [0:1];
-    wire                    port_take    [0:1];
-    wire    [   BEAT_W-1:0] port_word    [0:1];
-    wire    [FIFO_ADDR_W:0] port_count   [0:1];
-    wire                    port_in_ready[0:1];
+    //
+    // The data and the tag of a beat sit in two FIFOs that move together,
+    // because one FIFO of both would be an array over the 4,096 bits that
+    // synthesis keeps in flops.
+    wire                     port_valid   [0:1];
+    wire                     port_take    [0:1];
+    wire    [`LG_DATA_W-1:0] port_data    [0:1];
+    wire    [     TAG_W-1:0] port_tag     [0:1];
+    wire    [ FIFO_ADDR_W:0] port_count   [0:1];
+    wire    [ FIFO_ADDR_W:0] tag_count    [0:1];
+    wire                     port_in_ready[0:1];
+    wire                     tag_in_ready [0:1];
+    wire                     tag_valid    [0:1];
 
     lg_fifo #(
-        .WIDTH (BEAT_W),
+        .WIDTH (`LG_DATA_W),
         .DEPTH (FIFO_DEPTH),
         .ADDR_W(FIFO_ADDR_W)
     ) u_fifo0 (
@@ -69,15 +82,31 @@ module lg_assemble_land (
         .rst_n  (rst_n),
         .s_valid(l0_valid),
         .s_ready(port_in_ready[0]),
-        .s_data ({l0_entry, l0_addr, l0_data, l0_resp, l0_beats}),
+        .s_data (l0_data),
         .m_valid(port_valid[0]),
         .m_ready(port_take[0]),
-        .m_data (port_word[0]),
+        .m_data (port_data[0]),
         .count  (port_count[0])
     );
 
     lg_fifo #(
-        .WIDTH (BEAT_W),
+        .WIDTH (TAG_W),
+        .DEPTH (FIFO_DEPTH),
+        .ADDR_W(FIFO_ADDR_W)
+    ) u_tag0 (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(l0_valid),
+        .s_ready(tag_in_ready[0]),
+        .s_data ({l0_entry, l0_addr, l0_resp, l0_beats}),
+        .m_valid(tag_valid[0]),
+        .m_ready(port_take[0]),
+        .m_data (port_tag[0]),
+        .count  (tag_count[0])
+    );
+
+    lg_fifo #(
+        .WIDTH (`LG_DATA_W),
         .DEPTH (FIFO_DEPTH),
         .ADDR_W(FIFO_ADDR_W)
     ) u_fifo1 (
@@ -85,11 +114,27 @@ module lg_assemble_land (
         .rst_n  (rst_n),
         .s_valid(l1_valid),
         .s_ready(port_in_ready[1]),
-        .s_data ({l1_entry, l1_addr, l1_data, l1_resp, l1_beats}),
+        .s_data (l1_data),
         .m_valid(port_valid[1]),
         .m_ready(port_take[1]),
-        .m_data (port_word[1]),
+        .m_data (port_data[1]),
         .count  (port_count[1])
+    );
+
+    lg_fifo #(
+        .WIDTH (TAG_W),
+        .DEPTH (FIFO_DEPTH),
+        .ADDR_W(FIFO_ADDR_W)
+    ) u_tag1 (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(l1_valid),
+        .s_ready(tag_in_ready[1]),
+        .s_data ({l1_entry, l1_addr, l1_resp, l1_beats}),
+        .m_valid(tag_valid[1]),
+        .m_ready(port_take[1]),
+        .m_data (port_tag[1]),
+        .count  (tag_count[1])
     );
 
     assign l0_hold = (port_count[0] >= HOLD_LEVEL[FIFO_ADDR_W:0]);
@@ -109,11 +154,11 @@ module lg_assemble_land (
     genvar p;
     generate
         for (p = 0; p < 2; p = p + 1) begin : g_port_fields
-            assign src_entry[p] = port_word[p][BEAT_W-1-:`LG_ENTRY_W];
-            assign src_addr[p]  = port_word[p][BEAT_W-1-`LG_ENTRY_W-:`LG_LAND_ADDR_W];
-            assign src_data[p]  = port_word[p][`LG_DATA_W+2+`LG_BEATS_W-1-:`LG_DATA_W];
-            assign src_resp[p]  = port_word[p][2+`LG_BEATS_W-1-:2];
-            assign src_beats[p] = port_word[p][`LG_BEATS_W-1:0];
+            assign src_entry[p] = port_tag[p][TAG_W-1-:`LG_ENTRY_W];
+            assign src_addr[p]  = port_tag[p][TAG_W-1-`LG_ENTRY_W-:`LG_LAND_ADDR_W];
+            assign src_data[p]  = port_data[p];
+            assign src_resp[p]  = port_tag[p][2+`LG_BEATS_W-1-:2];
+            assign src_beats[p] = port_tag[p][`LG_BEATS_W-1:0];
             assign src_valid[p] = port_valid[p];
         end
     endgenerate
@@ -191,32 +236,84 @@ module lg_assemble_land (
         end
     endgenerate
 
-    // Beat counts per entry
-    reg [    `LG_BEATS_W-1:0] count_reg     [0:`LG_NUM_ENTRIES-1];
+    // Entry flags, with the beat counts and first failing responses kept
+    // inside the per-entry blocks below
     reg [`LG_NUM_ENTRIES-1:0] error_reg;
-    reg [                1:0] error_resp_reg[0:`LG_NUM_ENTRIES-1];
+    wire [2*`LG_NUM_ENTRIES-1:0] error_resp;
     reg [`LG_NUM_ENTRIES-1:0] pending_reg;
 
-    reg                       ld_valid_reg;
-    reg [    `LG_ENTRY_W-1:0] ld_entry_reg;
-    reg                       ld_error_reg;
-    reg [                1:0] ld_resp_reg;
+    // Staging, one register per group of entries
+    reg [NUM_GROUPS-1:0] stage_valid_reg;
+    reg [MEMBER_W-1:0] stage_member_reg[0:NUM_GROUPS-1];
+    reg [NUM_GROUPS-1:0] stage_error_reg;
+    reg [1:0] stage_resp_reg[0:NUM_GROUPS-1];
 
-    reg [    `LG_ENTRY_W-1:0] pick_entry;
-    reg                       pick_found;
+    reg ld_valid_reg;
+    reg [`LG_ENTRY_W-1:0] ld_entry_reg;
+    reg ld_error_reg;
+    reg [1:0] ld_resp_reg;
 
-    always @(*) begin
-        pick_entry = {`LG_ENTRY_W{1'b0}};
-        pick_found = 1'b0;
-        for (i = `LG_NUM_ENTRIES - 1; i >= 0; i = i - 1) begin
-            if (pending_reg[i]) begin
-                pick_entry = i[`LG_ENTRY_W-1:0];
-                pick_found = 1'b1;
+    wire [NUM_GROUPS-1:0] stage_grant;
+    wire [GROUP_W-1:0] stage_pick;
+    wire stage_any;
+    wire ld_load = stage_any && (!ld_valid_reg || ld_ready);
+
+    lg_rr_arb #(
+        .N    (NUM_GROUPS),
+        .IDX_W(GROUP_W)
+    ) u_stage_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (stage_valid_reg),
+        .advance    (ld_load),
+        .grant      (stage_grant),
+        .grant_index(stage_pick),
+        .grant_valid(stage_any)
+    );
+
+    // Lowest pending entry of each group, as a one-hot vector
+    wire [`LG_NUM_ENTRIES-1:0] stage_load;
+
+    genvar g;
+    generate
+        for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
+            wire [GROUP_SIZE-1:0] pending = pending_reg[g*GROUP_SIZE+:GROUP_SIZE];
+            wire [GROUP_SIZE-1:0] onehot = pending & ~(pending - 1'b1);
+            wire [GROUP_SIZE-1:0] errors = error_reg[g*GROUP_SIZE+:GROUP_SIZE];
+            wire load = (|pending) && (!stage_valid_reg[g] || (ld_load && stage_pick == g));
+            reg [MEMBER_W-1:0] member;
+            reg [1:0] resp;
+
+            always @(*) begin
+                member = {MEMBER_W{1'b0}};
+                resp   = 2'b00;
+                for (i = 0; i < GROUP_SIZE; i = i + 1) begin
+                    member = member | ({MEMBER_W{onehot[i]}} & i[MEMBER_W-1:0]);
+                    resp   = resp | ({2{onehot[i]}} & error_resp[2*(g*GROUP_SIZE+i)+:2]);
+                end
+            end
+
+            assign stage_load[g*GROUP_SIZE+:GROUP_SIZE] = {GROUP_SIZE{load}} & onehot;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    stage_valid_reg[g] <= 1'b0;
+                end else if (load) begin
+                    stage_valid_reg[g] <= 1'b1;
+                end else if (ld_load && stage_pick == g) begin
+                    stage_valid_reg[g] <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (load) begin
+                    stage_member_reg[g] <= member;
+                    stage_error_reg[g]  <= |(onehot & errors);
+                    stage_resp_reg[g]   <= resp;
+                end
             end
         end
-    end
-
-    wire ld_load = pick_found && (!ld_valid_reg || ld_ready);
+    endgenerate
 
     wire src_fail_0 = src_take[0] && src_resp[0][1];
     wire src_fail_1 = src_take[1] && src_resp[1][1];
@@ -225,29 +322,31 @@ module lg_assemble_land (
     genvar e;
     generate
         for (e = 0; e < `LG_NUM_ENTRIES; e = e + 1) begin : g_entry
+            reg [`LG_BEATS_W-1:0] count_reg;
+            reg [1:0] error_resp_reg;
             wire hit_0 = src_take[0] && src_entry[0] == e;
             wire hit_1 = src_take[1] && src_entry[1] == e;
             wire hit_2 = src_take[2] && src_entry[2] == e;
             wire [`LG_BEATS_W-1:0] total = hit_0 ? src_beats[0] : hit_1 ? src_beats[1] : src_beats[2];
-            wire [`LG_BEATS_W-1:0] count_next = count_reg[e] + {{(`LG_BEATS_W - 1) {1'b0}}, hit_0}
+            wire [`LG_BEATS_W-1:0] count_next = count_reg + {{(`LG_BEATS_W - 1) {1'b0}}, hit_0}
                                                 + {{(`LG_BEATS_W - 1) {1'b0}}, hit_1}
                                                 + {{(`LG_BEATS_W - 1) {1'b0}}, hit_2};
             wire complete = (hit_0 || hit_1 || hit_2) && (count_next == total);
-            wire report = ld_load && pick_entry == e;
+            wire staged = stage_load[e];
 
             always @(posedge clk) begin
                 if (!rst_n) begin
-                    count_reg[e]   <= {`LG_BEATS_W{1'b0}};
+                    count_reg      <= {`LG_BEATS_W{1'b0}};
                     pending_reg[e] <= 1'b0;
                     error_reg[e]   <= 1'b0;
                 end else begin
-                    count_reg[e] <= complete ? {`LG_BEATS_W{1'b0}} : count_next;
+                    count_reg <= complete ? {`LG_BEATS_W{1'b0}} : count_next;
                     if (complete) begin
                         pending_reg[e] <= 1'b1;
-                    end else if (report) begin
+                    end else if (staged) begin
                         pending_reg[e] <= 1'b0;
                     end
-                    if (report) begin
+                    if (staged) begin
                         error_reg[e] <= 1'b0;
                     end else if ((src_fail_0 && hit_0) || (src_fail_1 && hit_1) || (src_fail_2 && hit_2)) begin
                         error_reg[e] <= 1'b1;
@@ -259,14 +358,16 @@ module lg_assemble_land (
             always @(posedge clk) begin
                 if (!error_reg[e]) begin
                     if (src_fail_0 && hit_0) begin
-                        error_resp_reg[e] <= src_resp[0];
+                        error_resp_reg <= src_resp[0];
                     end else if (src_fail_1 && hit_1) begin
-                        error_resp_reg[e] <= src_resp[1];
+                        error_resp_reg <= src_resp[1];
                     end else if (src_fail_2 && hit_2) begin
-                        error_resp_reg[e] <= src_resp[2];
+                        error_resp_reg <= src_resp[2];
                     end
                 end
             end
+
+            assign error_resp[2*e+:2] = error_resp_reg;
         end
     endgenerate
 
@@ -283,9 +384,9 @@ module lg_assemble_land (
 
     always @(posedge clk) begin
         if (ld_load) begin
-            ld_entry_reg <= pick_entry;
-            ld_error_reg <= error_reg[pick_entry];
-            ld_resp_reg  <= error_resp_reg[pick_entry];
+            ld_entry_reg <= {stage_pick, stage_member_reg[stage_pick]};
+            ld_error_reg <= stage_error_reg[stage_pick];
+            ld_resp_reg  <= stage_resp_reg[stage_pick];
         end
     end
 
@@ -295,8 +396,11 @@ module lg_assemble_land (
     assign ld_resp  = ld_resp_reg;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The port FIFOs never fill, because their hold is raised at half depth
-    wire unused_land = port_in_ready[0] ^ port_in_ready[1];
+    // The port FIFOs never fill, because their hold is raised at half depth,
+    // the tag FIFOs move with the data FIFOs, and the stage grant is used by
+    // its index.
+    wire unused_land = port_in_ready[0] ^ port_in_ready[1] ^ tag_in_ready[0] ^ tag_in_ready[1] ^ tag_valid[0]
+                       ^ tag_valid[1] ^ (^tag_count[0]) ^ (^tag_count[1]) ^ (^stage_grant);
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

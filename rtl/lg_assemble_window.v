@@ -1,72 +1,68 @@
 `include "lg_defines.vh"
 
 // Reorder windows of the eight bag lanes, 64 slots each, with the slot
-// states in flops so every lane offers a candidate each cycle. STRICT takes
-// the lane's next slot in issue order, RELAXED the oldest ready one, and a
-// lane whose bag has ended early drops whatever it holds. Slots leave the
-// window in issue order, so the lane's open-slot count in lg_index stays a
-// correct bound even when RELAXED delivers out of order.
+// states in flops. Each lane's candidate is registered: its next slot in
+// STRICT, its oldest ready slot in RELAXED, or whatever a lane whose bag has
+// ended early must drop. A lane is offered only while its row context in
+// delivery is free, so a candidate is never used one cycle stale. Slots leave
+// in issue order, which keeps the open-slot count in lg_index a correct bound.
 module lg_assemble_window (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire                                      abort_valid,
-    input  wire [                   `LG_QUEUE_W-1:0] abort_queue,
-    output wire [                `LG_NUM_QUEUES-1:0] assemble_q_busy,
-    input  wire [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                                      frm_valid,
-    input  wire [                    `LG_LANE_W-1:0] frm_lane,
-    input  wire [                     `LG_JOB_W-1:0] frm_job,
-    input  wire                                      win_valid,
-    input  wire [                    `LG_LANE_W-1:0] win_lane,
-    input  wire [                     `LG_WIN_W-1:0] win_slot,
-    input  wire                                      win_end,
-    input  wire [                              31:0] win_weight,
-    input  wire [                               5:0] win_offset,
-    input  wire [                  `LG_BAGLEN_W-1:0] win_count,
-    input  wire [                      `LG_EC_W-1:0] win_cause,
-    input  wire [                               1:0] win_resp,
-    input  wire [                     `LG_POS_W-1:0] win_pos,
-    input  wire                                      wk_valid,
-    output wire                                      wk_ready,
-    input  wire [                  `LG_WAITER_W-1:0] wk_waiter,
-    input  wire [                   `LG_ENTRY_W-1:0] wk_entry,
-    input  wire [                   `LG_CHUNK_W-1:0] wk_chunk,
-    input  wire                                      wk_error,
-    input  wire [                               1:0] wk_resp,
-    input  wire [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy,
-    output wire [                 `LG_NUM_LANES-1:0] win_retire,
-    output wire [                 `LG_NUM_LANES-1:0] lane_stop,
-    output wire [                 `LG_NUM_LANES-1:0] lane_idle,
-    input  wire                                      pipe_advance,
-    input  wire                                      out_valid,
-    input  wire [                    `LG_LANE_W-1:0] out_lane,
-    input  wire                                      sel_take,
-    output wire                                      sel_valid,
-    output wire [                               1:0] sel_kind,
-    output wire [                    `LG_LANE_W-1:0] sel_lane,
-    output wire [                     `LG_WIN_W-1:0] sel_slot,
-    output wire [                     `LG_JOB_W-1:0] sel_job,
-    output wire [                     `LG_FMT_W-1:0] sel_fmt,
-    output wire [                     `LG_DIM_W-1:0] sel_dim,
-    output wire                                      sel_first,
-    output wire                                      sel_has_entry,
-    output wire [                  `LG_BAGLEN_W-1:0] sel_count,
-    output wire [                      `LG_EC_W-1:0] sel_cause,
-    output wire [                               1:0] sel_resp,
-    output wire [                     `LG_POS_W-1:0] sel_pos,
-    output wire [                   `LG_ENTRY_W-1:0] slot_entry,
-    output wire [                   `LG_CHUNK_W-1:0] slot_chunk,
-    output wire [                               1:0] slot_resp,
-    output wire [                              31:0] slot_weight,
-    output wire [                               5:0] slot_offset,
-    input  wire                                      row_start,
-    input  wire [                    `LG_LANE_W-1:0] row_start_lane,
-    input  wire                                      done_valid,
-    input  wire [                    `LG_LANE_W-1:0] done_lane,
-    input  wire [                     `LG_WIN_W-1:0] done_slot,
-    output wire                                      upd_valid,
-    input  wire                                      upd_take,
-    output wire [                   `LG_ENTRY_W-1:0] upd_entry
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             abort_valid,
+    input  wire [          `LG_QUEUE_W-1:0] abort_queue,
+    output wire [       `LG_NUM_QUEUES-1:0] assemble_q_busy,
+    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                             frm_valid,
+    input  wire [           `LG_LANE_W-1:0] frm_lane,
+    input  wire [            `LG_JOB_W-1:0] frm_job,
+    input  wire                             win_valid,
+    input  wire [           `LG_LANE_W-1:0] win_lane,
+    input  wire [            `LG_WIN_W-1:0] win_slot,
+    input  wire                             win_end,
+    input  wire [                     31:0] win_weight,
+    input  wire [                      5:0] win_offset,
+    input  wire [         `LG_BAGLEN_W-1:0] win_count,
+    input  wire [             `LG_EC_W-1:0] win_cause,
+    input  wire [                      1:0] win_resp,
+    input  wire [            `LG_POS_W-1:0] win_pos,
+    input  wire                             wk_valid,
+    output wire                             wk_ready,
+    input  wire [         `LG_WAITER_W-1:0] wk_waiter,
+    input  wire [          `LG_ENTRY_W-1:0] wk_entry,
+    input  wire [          `LG_CHUNK_W-1:0] wk_chunk,
+    input  wire                             wk_error,
+    input  wire [                      1:0] wk_resp,
+    output wire [        `LG_NUM_LANES-1:0] win_retire,
+    output wire [        `LG_NUM_LANES-1:0] lane_stop,
+    output wire [        `LG_NUM_LANES-1:0] lane_idle,
+    input  wire                             out_valid,
+    input  wire [           `LG_LANE_W-1:0] out_lane,
+    input  wire [        `LG_NUM_LANES-1:0] lane_ready,
+    output wire                             sel_valid,
+    output wire [                      1:0] sel_kind,
+    output wire [           `LG_LANE_W-1:0] sel_lane,
+    output wire [            `LG_WIN_W-1:0] sel_slot,
+    output wire [            `LG_JOB_W-1:0] sel_job,
+    output wire [            `LG_FMT_W-1:0] sel_fmt,
+    output wire [            `LG_DIM_W-1:0] sel_dim,
+    output wire                             sel_first,
+    output wire                             sel_has_entry,
+    output wire [         `LG_BAGLEN_W-1:0] sel_count,
+    output wire [             `LG_EC_W-1:0] sel_cause,
+    output wire [                      1:0] sel_resp,
+    output wire [            `LG_POS_W-1:0] sel_pos,
+    output wire [          `LG_ENTRY_W-1:0] slot_entry,
+    output wire [          `LG_CHUNK_W-1:0] slot_chunk,
+    output wire [                      1:0] slot_resp,
+    output wire [                     31:0] slot_weight,
+    output wire [                      5:0] slot_offset,
+    input  wire                             done_valid,
+    input  wire [           `LG_LANE_W-1:0] done_lane,
+    input  wire [            `LG_WIN_W-1:0] done_slot,
+    output wire                             upd_valid,
+    input  wire                             upd_take,
+    output wire [          `LG_ENTRY_W-1:0] upd_entry
 );
 
     // Slot states
@@ -87,52 +83,44 @@ module lg_assemble_window (
     localparam NUM_SLOTS = `LG_NUM_LANES * `LG_WIN_SLOTS;
     localparam SLOT_ID_W = `LG_LANE_W + `LG_WIN_W;
     localparam COUNT_W = `LG_WIN_W + 1;
-    localparam SINCE_W = 3;
-
-    // A lane's next row must reach the adder at least four cycles after its
-    // last one; a row selected now starts two cycles later at the earliest.
-    localparam SINCE_MIN = 2;
 
     integer                     i;
 
-    reg     [              2:0] slot_state_reg                  [    0:NUM_SLOTS-1];
+    wire    [  3*NUM_SLOTS-1:0] slot_state;
 
     // Lane registers
-    reg     [    `LG_JOB_W-1:0] lane_job_reg                    [0:`LG_NUM_LANES-1];
-    reg     [    `LG_FMT_W-1:0] lane_fmt_reg                    [0:`LG_NUM_LANES-1];
-    reg     [    `LG_DIM_W-1:0] lane_dim_reg                    [0:`LG_NUM_LANES-1];
+    reg     [    `LG_JOB_W-1:0] lane_job_reg        [0:`LG_NUM_LANES-1];
+    reg     [    `LG_FMT_W-1:0] lane_fmt_reg        [0:`LG_NUM_LANES-1];
+    reg     [    `LG_DIM_W-1:0] lane_dim_reg        [0:`LG_NUM_LANES-1];
     reg     [`LG_NUM_LANES-1:0] lane_relaxed_reg;
     reg     [`LG_NUM_LANES-1:0] lane_fresh_reg;
     reg     [`LG_NUM_LANES-1:0] lane_drop_reg;
     reg     [`LG_NUM_LANES-1:0] lane_stop_reg;
     reg     [`LG_NUM_LANES-1:0] lane_first_reg;
-    reg     [`LG_NUM_LANES-1:0] lane_waiting_reg;
     reg     [`LG_NUM_LANES-1:0] lane_end_valid_reg;
-    reg     [    `LG_WIN_W-1:0] lane_head_reg                   [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] lane_next_reg                   [0:`LG_NUM_LANES-1];
-    reg     [      COUNT_W-1:0] lane_pending_reg                [0:`LG_NUM_LANES-1];
-    reg     [      COUNT_W-1:0] lane_count_reg                  [0:`LG_NUM_LANES-1];
-    reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg                [0:`LG_NUM_LANES-1];
-    reg     [      SINCE_W-1:0] lane_since_reg                  [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] lane_end_slot_reg               [0:`LG_NUM_LANES-1];
-    reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg              [0:`LG_NUM_LANES-1];
-    reg     [     `LG_EC_W-1:0] lane_end_cause_reg              [0:`LG_NUM_LANES-1];
-    reg     [              1:0] lane_end_resp_reg               [0:`LG_NUM_LANES-1];
-    reg     [    `LG_POS_W-1:0] lane_end_pos_reg                [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_head_reg       [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_next_reg       [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_pending_reg    [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_count_reg      [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg    [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_end_slot_reg   [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg  [0:`LG_NUM_LANES-1];
+    reg     [     `LG_EC_W-1:0] lane_end_cause_reg  [0:`LG_NUM_LANES-1];
+    reg     [              1:0] lane_end_resp_reg   [0:`LG_NUM_LANES-1];
+    reg     [    `LG_POS_W-1:0] lane_end_pos_reg    [0:`LG_NUM_LANES-1];
 
-    // Per-lane candidates
-    wire    [`LG_NUM_LANES-1:0] cand_valid;
-    wire    [              1:0] cand_kind                       [0:`LG_NUM_LANES-1];
-    wire    [    `LG_WIN_W-1:0] cand_slot                       [0:`LG_NUM_LANES-1];
-    wire    [`LG_NUM_LANES-1:0] cand_has_entry;
-    wire    [`LG_NUM_LANES-1:0] cand_pending;
+    // Per-lane candidates, registered
+    reg     [`LG_NUM_LANES-1:0] cand_valid_reg;
+    reg     [              1:0] cand_kind_reg       [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] cand_slot_reg       [0:`LG_NUM_LANES-1];
+    reg     [`LG_NUM_LANES-1:0] cand_pending_reg;
     wire    [`LG_NUM_LANES-1:0] lane_retire;
 
     // Lane choice
     wire    [`LG_NUM_LANES-1:0] lane_grant;
     wire    [   `LG_LANE_W-1:0] lane_pick;
     wire                        lane_any;
-    wire                        sel_fire = sel_take && lane_any;
+    wire                        sel_fire = lane_any;
 
     lg_rr_arb #(
         .N    (`LG_NUM_LANES),
@@ -140,7 +128,7 @@ module lg_assemble_window (
     ) u_lane_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (cand_valid),
+        .request    (cand_valid_reg & lane_ready),
         .advance    (sel_fire),
         .grant      (lane_grant),
         .grant_index(lane_pick),
@@ -188,7 +176,7 @@ module lg_assemble_window (
         .wr_addr({win_lane, win_slot}),
         .wr_data({win_weight, win_offset}),
         .rd_en  (sel_fire),
-        .rd_addr({lane_pick, cand_slot[lane_pick]}),
+        .rd_addr({lane_pick, cand_slot_reg[lane_pick]}),
         .rd_data({slot_weight, slot_offset})
     );
 
@@ -204,38 +192,43 @@ module lg_assemble_window (
         .wr_addr(wk_waiter[SLOT_ID_W-1:0]),
         .wr_data({wk_entry, wk_chunk, wk_resp}),
         .rd_en  (sel_fire),
-        .rd_addr({lane_pick, cand_slot[lane_pick]}),
+        .rd_addr({lane_pick, cand_slot_reg[lane_pick]}),
         .rd_data({slot_entry, slot_chunk, slot_resp})
     );
 
     // Slot state updates
     wire [SLOT_ID_W-1:0] win_id = {win_lane, win_slot};
     wire [SLOT_ID_W-1:0] wk_id = wk_waiter[SLOT_ID_W-1:0];
-    wire [SLOT_ID_W-1:0] sel_id = {lane_pick, cand_slot[lane_pick]};
+    wire [SLOT_ID_W-1:0] sel_id = {lane_pick, cand_slot_reg[lane_pick]};
     wire [SLOT_ID_W-1:0] done_id = {done_lane, done_slot};
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-                slot_state_reg[i] <= ST_EMPTY;
-            end
-        end else begin
-            for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-                if (win_valid && win_id == i[SLOT_ID_W-1:0]) begin
-                    slot_state_reg[i] <= win_end ? ST_END : ST_OPEN;
-                end else if (wk_slot_take && wk_id == i[SLOT_ID_W-1:0]) begin
-                    slot_state_reg[i] <= wk_error ? ST_ERROR : ST_READY;
-                end else if (sel_fire && sel_id == i[SLOT_ID_W-1:0]) begin
-                    slot_state_reg[i] <= ST_BUSY;
-                end else if (done_valid && done_id == i[SLOT_ID_W-1:0]) begin
-                    slot_state_reg[i] <= ST_DONE;
-                end else if (lane_retire[i/`LG_WIN_SLOTS]
-                             && lane_head_reg[i/`LG_WIN_SLOTS] == i[`LG_WIN_W-1:0]) begin
-                    slot_state_reg[i] <= ST_EMPTY;
+    // Each slot state is a register of its own, so synthesis never sees a
+    // memory with a write port per slot.
+    genvar n;
+    generate
+        for (n = 0; n < NUM_SLOTS; n = n + 1) begin : g_state
+            localparam [SLOT_ID_W-1:0] ID = n;
+            reg [2:0] state_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    state_reg <= ST_EMPTY;
+                end else if (win_valid && win_id == ID) begin
+                    state_reg <= win_end ? ST_END : ST_OPEN;
+                end else if (wk_slot_take && wk_id == ID) begin
+                    state_reg <= wk_error ? ST_ERROR : ST_READY;
+                end else if (sel_fire && sel_id == ID) begin
+                    state_reg <= ST_BUSY;
+                end else if (done_valid && done_id == ID) begin
+                    state_reg <= ST_DONE;
+                end else if (lane_retire[n/`LG_WIN_SLOTS] && lane_head_reg[n/`LG_WIN_SLOTS] == ID[`LG_WIN_W-1:0]) begin
+                    state_reg <= ST_EMPTY;
                 end
             end
+
+            assign slot_state[3*n+:3] = state_reg;
         end
-    end
+    endgenerate
 
     // Lanes
     wire [`LG_NUM_QUEUES-1:0] lane_queue_busy[0:`LG_NUM_LANES-1];
@@ -251,9 +244,9 @@ module lg_assemble_window (
 
             genvar s;
             for (s = 0; s < `LG_WIN_SLOTS; s = s + 1) begin : g_slot
-                assign ready_vec[s] = slot_state_reg[l*`LG_WIN_SLOTS+s] == ST_READY;
-                assign error_vec[s] = slot_state_reg[l*`LG_WIN_SLOTS+s] == ST_ERROR;
-                assign end_vec[s]   = slot_state_reg[l*`LG_WIN_SLOTS+s] == ST_END;
+                assign ready_vec[s] = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_READY;
+                assign error_vec[s] = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_ERROR;
+                assign end_vec[s]   = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_END;
             end
 
             // Oldest candidate from the head
@@ -279,10 +272,9 @@ module lg_assemble_window (
             wire [`LG_WIN_W-1:0] oldest_slot = lane_head_reg[l] + search_offset;
             wire oldest_error = error_twice[{1'b0, search_offset}];
             wire oldest_end = end_twice[{1'b0, search_offset}];
-            wire [2:0] next_state = slot_state_reg[l*`LG_WIN_SLOTS+lane_next_reg[l]];
+            wire [3*`LG_WIN_SLOTS-1:0] lane_states = slot_state[3*l*`LG_WIN_SLOTS+:3*`LG_WIN_SLOTS];
+            wire [2:0] next_state = lane_states[3*lane_next_reg[l]+:3];
             wire no_pending = (lane_pending_reg[l] == {COUNT_W{1'b0}});
-            wire row_ok = !lane_waiting_reg[l] && (lane_since_reg[l] >= SINCE_MIN[SINCE_W-1:0])
-                          && !acc_busy[l*`LG_NUM_GROUPS*2];
 
             reg valid_c;
             reg [1:0] kind_c;
@@ -301,7 +293,7 @@ module lg_assemble_window (
                 end else if (!lane_relaxed_reg[l]) begin
                     slot_c = lane_next_reg[l];
                     if (next_state == ST_READY) begin
-                        valid_c   = row_ok;
+                        valid_c   = 1'b1;
                         kind_c    = KIND_ROW;
                         pending_c = 1'b1;
                     end else if (next_state == ST_ERROR) begin
@@ -318,7 +310,7 @@ module lg_assemble_window (
                         kind_c    = KIND_ERROR;
                         pending_c = 1'b1;
                     end else if (search_found) begin
-                        valid_c   = row_ok;
+                        valid_c   = 1'b1;
                         kind_c    = KIND_ROW;
                         pending_c = 1'b1;
                     end else if (lane_end_valid_reg[l] && no_pending) begin
@@ -329,19 +321,26 @@ module lg_assemble_window (
                 end
             end
 
-            assign cand_valid[l]     = valid_c;
-            assign cand_kind[l]      = kind_c;
-            assign cand_slot[l]      = slot_c;
-            assign cand_pending[l]   = pending_c;
-            assign cand_has_entry[l] = pending_c;
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    cand_valid_reg[l] <= 1'b0;
+                end else begin
+                    cand_valid_reg[l] <= valid_c;
+                end
+            end
+
+            always @(posedge clk) begin
+                cand_kind_reg[l]    <= kind_c;
+                cand_slot_reg[l]    <= slot_c;
+                cand_pending_reg[l] <= pending_c;
+            end
 
             // Lane state
             wire frm_hit = frm_valid && frm_lane == l;
             wire win_hit = win_valid && win_lane == l;
             wire sel_hit = sel_fire && lane_pick == l;
-            wire start_hit = row_start && row_start_lane == l;
             wire abort_hit = abort_valid && lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue;
-            wire retire = slot_state_reg[l*`LG_WIN_SLOTS+lane_head_reg[l]] == ST_DONE;
+            wire retire = lane_states[3*lane_head_reg[l]+:3] == ST_DONE;
 
             assign lane_retire[l] = retire;
 
@@ -351,7 +350,6 @@ module lg_assemble_window (
                     lane_drop_reg[l]      <= 1'b0;
                     lane_stop_reg[l]      <= 1'b0;
                     lane_first_reg[l]     <= 1'b0;
-                    lane_waiting_reg[l]   <= 1'b0;
                     lane_end_valid_reg[l] <= 1'b0;
                     lane_relaxed_reg[l]   <= 1'b0;
                     lane_job_reg[l]       <= {`LG_JOB_W{1'b0}};
@@ -360,7 +358,6 @@ module lg_assemble_window (
                     lane_pending_reg[l]   <= {COUNT_W{1'b0}};
                     lane_count_reg[l]     <= {COUNT_W{1'b0}};
                     lane_ordinal_reg[l]   <= {`LG_BAGLEN_W{1'b0}};
-                    lane_since_reg[l]     <= {SINCE_W{1'b1}};
                 end else begin
                     // Frame
                     if (frm_hit) begin
@@ -374,7 +371,7 @@ module lg_assemble_window (
                     end
                     if (frm_hit) begin
                         lane_first_reg[l] <= 1'b1;
-                    end else if (sel_hit && cand_kind[l] == KIND_ROW) begin
+                    end else if (sel_hit && cand_kind_reg[l] == KIND_ROW) begin
                         lane_first_reg[l] <= 1'b0;
                     end
 
@@ -382,7 +379,7 @@ module lg_assemble_window (
                     if (frm_hit) begin
                         lane_drop_reg[l] <= frm_aborted;
                         lane_stop_reg[l] <= 1'b0;
-                    end else if (sel_hit && cand_kind[l] == KIND_ERROR) begin
+                    end else if (sel_hit && cand_kind_reg[l] == KIND_ERROR) begin
                         lane_drop_reg[l] <= 1'b1;
                         lane_stop_reg[l] <= 1'b1;
                     end else if (abort_hit) begin
@@ -407,7 +404,7 @@ module lg_assemble_window (
                     // Counts
                     lane_pending_reg[l] <= lane_pending_reg[l]
                                            + {{(COUNT_W - 1) {1'b0}}, win_hit && !win_end}
-                                           - {{(COUNT_W - 1) {1'b0}}, sel_hit && cand_pending[l]};
+                                           - {{(COUNT_W - 1) {1'b0}}, sel_hit && cand_pending_reg[l]};
                     lane_count_reg[l] <= lane_count_reg[l] + {{(COUNT_W - 1) {1'b0}}, win_hit}
                                          - {{(COUNT_W - 1) {1'b0}}, retire};
 
@@ -416,21 +413,10 @@ module lg_assemble_window (
                         lane_end_valid_reg[l] <= 1'b0;
                     end else if (win_hit && win_end) begin
                         lane_end_valid_reg[l] <= 1'b1;
-                    end else if (sel_hit && !cand_pending[l]) begin
+                    end else if (sel_hit && !cand_pending_reg[l]) begin
                         lane_end_valid_reg[l] <= 1'b0;
                     end
 
-                    // Accumulator spacing
-                    if (sel_hit && cand_kind[l] == KIND_ROW) begin
-                        lane_waiting_reg[l] <= 1'b1;
-                    end else if (start_hit) begin
-                        lane_waiting_reg[l] <= 1'b0;
-                    end
-                    if (start_hit) begin
-                        lane_since_reg[l] <= {SINCE_W{1'b0}};
-                    end else if (pipe_advance && lane_since_reg[l] != {SINCE_W{1'b1}}) begin
-                        lane_since_reg[l] <= lane_since_reg[l] + 1'b1;
-                    end
                 end
             end
 
@@ -473,30 +459,29 @@ module lg_assemble_window (
     assign assemble_q_busy = queue_busy;
 
     // Selected item
-    wire [`LG_WIN_W-1:0] pick_slot = cand_slot[lane_pick];
+    wire [`LG_WIN_W-1:0] pick_slot = cand_slot_reg[lane_pick];
     wire [`LG_WIN_W-1:0] pick_distance = pick_slot - lane_head_reg[lane_pick];
 
     assign sel_valid = lane_any;
-    assign sel_kind = cand_kind[lane_pick];
+    assign sel_kind = cand_kind_reg[lane_pick];
     assign sel_lane = lane_pick;
     assign sel_slot = pick_slot;
     assign sel_job = lane_job_reg[lane_pick];
     assign sel_fmt = lane_fmt_reg[lane_pick];
     assign sel_dim = lane_dim_reg[lane_pick];
     assign sel_first = lane_first_reg[lane_pick];
-    assign sel_has_entry = cand_has_entry[lane_pick];
+    assign sel_has_entry = cand_pending_reg[lane_pick];
     assign sel_count = lane_end_count_reg[lane_pick];
-    assign sel_cause     = (cand_kind[lane_pick] == KIND_ERROR) ? `LG_EC_ROW_READ : lane_end_cause_reg[lane_pick];
+    assign sel_cause     = (cand_kind_reg[lane_pick] == KIND_ERROR) ? `LG_EC_ROW_READ : lane_end_cause_reg[lane_pick];
     assign sel_resp = lane_end_resp_reg[lane_pick];
-    assign sel_pos       = (cand_kind[lane_pick] == KIND_ERROR)
+    assign sel_pos       = (cand_kind_reg[lane_pick] == KIND_ERROR)
                            ? {{(`LG_POS_W - `LG_BAGLEN_W) {1'b0}},
                               lane_ordinal_reg[lane_pick] + {{(`LG_BAGLEN_W - `LG_WIN_W) {1'b0}}, pick_distance}}
                            : lane_end_pos_reg[lane_pick];
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the first group of each lane is checked before a row starts, the
-    // FIFO level is for checkers, and the lane grant is used by its index.
-    wire unused_window = (^acc_busy) ^ (^upd_count) ^ (^lane_grant) ^ (^job_info);
+    // The FIFO level is for checkers, and the lane grant is used by its index
+    wire unused_window = (^upd_count) ^ (^lane_grant) ^ (^job_info);
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

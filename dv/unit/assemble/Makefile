@@ -1,14 +1,15 @@
 # lg_assemble unit tests in Verilator
 ROOT  := $(abspath ../../..)
-BUILD ?= $(ROOT)/build/fetchasm/assemble
+BUILD ?= $(ROOT)/build/assemble
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_assemble_land.v $(RTL)/lg_assemble_window.v $(RTL)/lg_assemble_deliver.v \
          $(RTL)/lg_assemble.v
-TESTS := strict relaxed errors corners abort rate landrate
+CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv
+TESTS := strict relaxed errors corners abort busy busyrate reset rate landrate
 SEEDS ?= 1 2
 
-VFLAGS := --binary --timing -O2 -Wno-fatal -j 8 -I$(RTL)
+VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(RTL)
 
 .PHONY: test lint clean
 
@@ -16,20 +17,20 @@ test: $(BUILD)/tb_assemble
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
 	    if $(BUILD)/tb_assemble +test=$$t +seed=$$s > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "1 passed" $(BUILD)/$$t.$$s.log; then \
-	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rate:\|chunks checked' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rate:\|chunks checked\|reset at' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
-	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 ERROR $(BUILD)/$$t.$$s.log; \
+	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 'ERROR\|%Error' $(BUILD)/$$t.$$s.log; \
 	    fi; \
 	done; done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_assemble: tb_assemble.sv $(SRC)
+$(BUILD)/tb_assemble: tb_assemble.sv $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_assemble -Mdir $(BUILD)/obj -o $@ $(SRC) tb_assemble.sv
+	verilator $(VFLAGS) --top-module tb_assemble -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_assemble.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) --top-module lg_assemble $(SRC)
-	slang -q -I$(RTL) --top lg_assemble $(SRC)
+	slang -q -I$(RTL) --top lg_assemble $(SRC) $(CHK)
 
 clean:
 	rm -rf $(BUILD)

@@ -22,7 +22,11 @@ module tb_assemble;
     int     update_pct;
     int     orphan_pct;
     int     busy_pct;
+    int     busy_len;
+    int     busy_turn_from;
+    int     busy_turn_to;
     bit     do_abort;
+    int     reset_at;
     int     max_cycles;
 
     bit clk = 1'b0;
@@ -308,6 +312,7 @@ module tb_assemble;
         bit bad;
         int resp;
         bit orphan;
+        bit prefetch;
         int shadow;
     } entry_t;
 
@@ -357,15 +362,18 @@ module tb_assemble;
     endfunction
 
     // Queue every beat of a new entry on a source
+    int force_src = -1;
+
     function automatic void schedule_beats(int e);
         int src = ($urandom_range(99) < cache_pct) ? 2 : $urandom_range(1);
         int split = $urandom_range(entries[e].beats);
         longint at = cycle + random_latency();
+        if (force_src >= 0) src = force_src;
         for (int k = 0; k < entries[e].beats; k++) begin
             beat_t b;
             int s = src;
             // Rows may cross 4 KB, so one entry can arrive on both ports
-            if (src != 2 && k >= split) s = 1 - src;
+            if (src != 2 && k >= split && force_src < 0) s = 1 - src;
             b.entry    = e;
             b.beat     = k;
             b.ready_at = at + (lat_max == 0 ? 0 : $urandom_range(3));
@@ -388,6 +396,7 @@ module tb_assemble;
         entries[e].bad    = 0;
         entries[e].resp   = 0;
         entries[e].orphan = 0;
+        entries[e].prefetch = 0;
         entries[e].shadow = -1;
     endfunction
 
@@ -397,7 +406,8 @@ module tb_assemble;
         int    beats;
         int    n;
         int    e;
-        if (open_key.exists(key) && $urandom_range(99) < merge_pct) return open_key[key];
+        if (open_key.exists(key) && (entries[open_key[key]].prefetch || $urandom_range(99) < merge_pct))
+            return open_key[key];
         beats = row_beats(job, row);
         n = (beats + 1) / 2;
         if (free_entries.size() == 0) return -1;
@@ -456,6 +466,9 @@ module tb_assemble;
     longint landed_beats = 0;
 
     always @(posedge clk) begin
+        reset_cycles = rst_n ? 0 : reset_cycles + 1;
+        if (reset_cycles > 1 && (dl_valid || ld_valid || dd_valid))
+            fail("dl_valid, ld_valid or dd_valid high in reset");
         s_l0       = rst_n && l0_valid;
         s_l1       = rst_n && l1_valid;
         s_lc       = rst_n && lc_valid && lc_ready;
@@ -476,6 +489,7 @@ module tb_assemble;
         s_hold1[2] = s_hold1[1];
         s_hold1[1] = s_hold1[0];
         s_hold1[0] = l1_hold;
+        if (rst_n) check_busy();
         if (rst_n && dl_valid && dl_ready) check_chunk();
         if (rst_n) landed_beats += s_l0 + s_l1 + s_lc;
         if (rst_n && u_dut.u_land.u_fifo0.s_valid && !u_dut.u_land.u_fifo0.s_ready) fail("port 0 landing FIFO overflow");
@@ -487,17 +501,26 @@ module tb_assemble;
         if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
     endfunction
 
-    // Convert model: checks every chunk and end
-    int     cur_bag = -1;
-    int     cur_ord = -1;
-    int     cur_chunk = 0;
+    // Convert model: checks every chunk and end. Rows of different lanes
+    // may interleave chunk by chunk, rows of one lane never do.
+    int     cur_bag[`LG_NUM_LANES];
+    int     cur_ord[`LG_NUM_LANES];
+    int     cur_chunk[`LG_NUM_LANES];
     longint last_use[int];
     longint chunks_seen = 0;
     longint bytes_seen = 0;
     longint first_dl = -1;
     longint last_dl = 0;
-    longint busy_since[`LG_NUM_LANES];
-    longint stalls_since[`LG_NUM_LANES];
+    longint window_chunks = 0;
+
+    // Accumulator busy model. A chunk is chosen two pipeline advances before
+    // it reaches dl_*, and its (lane, group, half) must not be flagged by
+    // acc_busy in the cycle it is chosen.
+    localparam ISSUE_ADVANCES = 2;
+    longint busy_until[`LG_NUM_LANES*32];
+    logic [`LG_NUM_LANES*32-1:0] adv_busy[$];
+    bit     prev_adv = 0;
+    longint busy_checked = 0;
 
     function automatic bit chunk_matches(int b, int ord, int c, bit verbose);
         int job = bags[b].job;
@@ -575,12 +598,8 @@ module tb_assemble;
                            dl_lane, dl_group, dl_half, cycle - last_use[key]));
         end
         last_use[key] = cycle;
-        // A row already selected may wait behind a 32-chunk row and stalls
-        if (dl_group == 0 && dl_half == 0 && busy_since[dl_lane] >= 0
-            && cycle - busy_since[dl_lane] > 40 + stalls_since[dl_lane]) begin
-            fail($sformatf("lane %0d row started while acc_busy was set", dl_lane));
-        end
-        if (cur_bag < 0) begin
+        if (test_name == "busyrate" && cycle >= busy_turn_from + 100 && cycle < busy_turn_to) window_chunks++;
+        if (cur_bag[dl_lane] < 0) begin
             // A new row: STRICT takes the oldest undelivered row, RELAXED any
             int job = bags[b].job;
             int found = -1;
@@ -602,31 +621,50 @@ module tb_assemble;
                 return;
             end
             if (dl_first !== (bags[b].delivered.size() == 0)) fail($sformatf("bag %0d first flag wrong", b));
-            cur_bag   = b;
-            cur_ord   = found;
-            cur_chunk = 0;
+            cur_bag[dl_lane]   = b;
+            cur_ord[dl_lane]   = found;
+            cur_chunk[dl_lane] = 0;
         end else begin
-            if (b != cur_bag) begin
-                fail($sformatf("rows interleaved: lane %0d while bag %0d row is open", dl_lane, cur_bag));
+            if (b != cur_bag[dl_lane]) begin
+                fail($sformatf("lane %0d: chunk of bag %0d while a row of bag %0d is open", dl_lane, b, cur_bag[dl_lane]));
                 return;
             end
             if (dl_first !== (bags[b].delivered.size() == 0)) fail($sformatf("bag %0d first flag wrong", b));
-            void'(chunk_matches(b, cur_ord, cur_chunk, 1));
+            void'(chunk_matches(b, cur_ord[dl_lane], cur_chunk[dl_lane], 1));
         end
         if (dl_last) begin
-            bags[b].done_rows[cur_ord] = 1;
-            bags[b].delivered.push_back(cur_ord);
-            cur_bag = -1;
+            bags[b].done_rows[cur_ord[dl_lane]] = 1;
+            bags[b].delivered.push_back(cur_ord[dl_lane]);
+            cur_bag[dl_lane] = -1;
         end else begin
-            cur_chunk++;
+            cur_chunk[dl_lane]++;
         end
+    endfunction
+
+    // A chunk newly on dl_* was chosen in the advance cycle before the last one
+    function automatic void check_busy();
+        bit adv = !dl_valid || dl_ready;
+        if (dl_valid && prev_adv && !dl_end && adv_busy.size() >= ISSUE_ADVANCES) begin
+            int key = dl_lane * 32 + dl_group * 2 + dl_half;
+            logic [`LG_NUM_LANES*32-1:0] seen = adv_busy[adv_busy.size()-ISSUE_ADVANCES];
+            busy_checked++;
+            if (seen[key]) begin
+                fail($sformatf("lane %0d group %0d half %0d chunk chosen while acc_busy flagged it",
+                               dl_lane, dl_group, dl_half));
+            end
+        end
+        if (adv) begin
+            adv_busy.push_back(acc_busy);
+            if (adv_busy.size() > 4) void'(adv_busy.pop_front());
+        end
+        prev_adv = adv;
     endfunction
 
     function automatic void check_end(int b);
         int job = bags[b].job;
         int first_bad = -1;
         bit any_bad = 0;
-        if (cur_bag >= 0) fail("end in the middle of a row");
+        if (cur_bag[dl_lane] >= 0) fail("end in the middle of a row");
         for (int ord = 0; ord < bags[b].issued; ord++) begin
             if (is_bad(job, bags[b].rows[ord])) begin
                 any_bad = 1;
@@ -693,6 +731,8 @@ module tb_assemble;
                 string key = key_of(entries[e].job, entries[e].row);
                 if (open_key.exists(key) && open_key[key] == e) open_key.delete(key);
                 foreach (entries[e].waiters[w]) walk_q.push_back('{waiter: entries[e].waiters[w], entry: e});
+                // A fetch started ahead of its lookup may find no waiter
+                if (entries[e].waiters.size() == 0) free_entry(e);
             end else begin
                 free_entry(e);
             end
@@ -840,16 +880,24 @@ module tb_assemble;
         // Back-pressure and accumulator busy
         dl_ready = ($urandom_range(99) < ready_pct);
         ld_ready = ($urandom_range(99) < ld_ready_pct);
-        for (int l = 0; l < `LG_NUM_LANES; l++) begin
-            bit busy = acc_busy[l*32];
-            if ($urandom_range(999) < busy_pct) busy = !busy;
-            if (busy && !acc_busy[l*32]) begin
-                busy_since[l]   = cycle;
-                stalls_since[l] = 0;
-            end
-            if (dl_valid && !dl_ready) stalls_since[l]++;
-            if (!busy) busy_since[l] = -1;
-            acc_busy[l*32] = busy;
+        drive_busy();
+    endtask
+
+    // Random holds on (lane, group, half) keys, mostly low groups because
+    // most rows are short, and for busyrate every key of one lane at a time,
+    // a new lane every 64 cycles
+    task automatic drive_busy();
+        if ($urandom_range(99) < busy_pct) begin
+            int lane = $urandom_range(`LG_NUM_LANES - 1);
+            int group = ($urandom_range(3) != 0) ? $urandom_range(3) : $urandom_range(`LG_NUM_GROUPS - 1);
+            int key = lane * 32 + group * 2 + $urandom_range(1);
+            busy_until[key] = cycle + $urandom_range(busy_len, 1);
+        end
+        for (int k = 0; k < `LG_NUM_LANES * 32; k++) begin
+            bit busy = cycle < busy_until[k];
+            if (cycle >= busy_turn_from && cycle < busy_turn_to && k / 32 == ((cycle - busy_turn_from) / 64) % 8)
+                busy = 1;
+            acc_busy[k] = busy;
         end
     endtask
 
@@ -960,17 +1008,29 @@ module tb_assemble;
         bad_pct      = 0;
         update_pct   = 3;
         orphan_pct   = 2;
-        busy_pct     = 20;
+        busy_pct     = 30;
+        busy_len     = 12;
+        busy_turn_from = -1;
+        busy_turn_to   = -1;
         do_abort     = 0;
+        reset_at     = -1;
         max_cycles   = 400000;
         job_info     = '0;
         bad_resp.delete();
 
         case (test_name)
-            "strict", "relaxed", "errors", "abort": begin
+            "strict", "relaxed", "errors", "abort", "busy", "reset": begin
                 bit relaxed = (test_name == "relaxed");
                 njobs = 12;
                 if (test_name == "errors") bad_pct = 40;
+                if (test_name == "busy") begin
+                    busy_pct = 90;
+                    busy_len = 40;
+                end
+                if (test_name == "reset") begin
+                    bad_pct  = 10;
+                    reset_at = 2500;
+                end
                 for (int j = 0; j < njobs; j++) begin
                     int fmt = j % 6;
                     bit rel = relaxed || (test_name != "strict" && j % 2 == 1);
@@ -1025,6 +1085,23 @@ module tb_assemble;
                 orphan_pct   = 0;
                 busy_pct     = 0;
             end
+            "busyrate": begin
+                // As rate, with every (group, half) of one lane held busy in turn
+                set_job(0, `LG_FMT_BF16, 128, 0, 64'h2_0000_0000, 256);
+                set_job(2, `LG_FMT_BF16, 128, 0, 64'h3_0000_0000, 256);
+                for (int k = 0; k < 200; k++) add_bag(k % 2 ? 2 : 0, 32);
+                issue_pct       = 100;
+                ready_pct       = 100;
+                ld_ready_pct    = 100;
+                lat_max         = 0;
+                cache_pct       = 34;
+                merge_pct       = 0;
+                update_pct      = 0;
+                orphan_pct      = 0;
+                busy_pct        = 0;
+                busy_turn_from = 300;
+                busy_turn_to   = 2300;
+            end
             "landrate": begin
                 // FP32 dimension 1,024: 64-beat rows keep all three sources busy
                 set_job(0, `LG_FMT_FP32, 1024, 0, 64'h4_0000_0000, 4096);
@@ -1072,20 +1149,118 @@ module tb_assemble;
             lane_bag_id[l] = -1;
             lane_open[l]   = 0;
             lane_slot[l]   = $urandom_range(63);
-            busy_since[l]  = -1;
+            cur_bag[l]     = -1;
         end
+        foreach (busy_until[k]) busy_until[k] = 0;
         setup();
         repeat (5) @(negedge clk);
         rst_n = 1'b1;
+        if (reset_at > 0) begin
+            run_traffic(reset_at);
+            reset_in_traffic();
+        end
+        run_traffic(-1);
+        repeat (10) @(negedge clk);
+        finish_checks();
+    end
+
+    // Runs until the given cycle, or until every bag is done
+    task automatic run_traffic(longint stop_at);
         while (cycle < max_cycles) begin
             @(negedge clk);
             cycle++;
             drive();
-            if (next_bag == bags.size() && bags_done() && entries_live == 0 && walk_q.size() == 0) break;
+            if (stop_at >= 0 && cycle >= stop_at) break;
+            if (stop_at < 0 && next_bag == bags.size() && bags_done() && entries_live == 0 && walk_q.size() == 0) break;
         end
-        repeat (10) @(negedge clk);
-        finish_checks();
-    end
+    endtask
+
+    // Reset in mid-traffic with garbage on every input, then new bags, and
+    // three landing beats and a frame in the first cycle after reset
+    int reset_cycles = 0;
+
+    task automatic reset_in_traffic();
+        int first_job;
+        if (entries_live == 0 || chunks_seen == 0) fail("reset test: no traffic in flight at the reset");
+        $display("reset at cycle %0d with %0d entries live and %0d chunks delivered", cycle, entries_live, chunks_seen);
+        rst_n = 1'b0;
+        repeat (4) begin
+            @(negedge clk);
+            cycle++;
+            frm_valid   = $urandom_range(1);
+            frm_lane    = $urandom;
+            frm_job     = $urandom;
+            win_valid   = $urandom_range(1);
+            win_lane    = $urandom;
+            win_slot    = $urandom;
+            win_end     = $urandom_range(1);
+            wk_valid    = $urandom_range(1);
+            wk_waiter   = $urandom;
+            wk_entry    = $urandom;
+            abort_valid = $urandom_range(1);
+            l0_valid    = $urandom_range(1);
+            l0_entry    = $urandom;
+            l0_addr     = $urandom;
+            l1_valid    = $urandom_range(1);
+            l1_entry    = $urandom;
+            l1_addr     = $urandom;
+            lc_valid    = $urandom_range(1);
+            lc_entry    = $urandom;
+            lc_addr     = $urandom;
+            dl_ready    = $urandom_range(1);
+            ld_ready    = $urandom_range(1);
+            acc_busy    = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        end
+
+        // Model state after reset
+        bags.delete();
+        next_bag   = 0;
+        bags_ended = 0;
+        free_entries.delete();
+        for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
+            entries[e].busy = 0;
+            free_entries.push_back(e);
+        end
+        foreach (chunk_used[c]) chunk_used[c] = 0;
+        entries_live = 0;
+        ring_head    = $urandom_range(`LG_NUM_CHUNKS - 1);
+        open_key.delete();
+        for (int k = 0; k < 3; k++) port_q[k].delete();
+        walk_q.delete();
+        for (int l = 0; l < `LG_NUM_LANES; l++) begin
+            lane_bag_id[l] = -1;
+            lane_open[l]   = 0;
+            lane_slot[l]   = $urandom_range(63);
+            cur_bag[l]     = -1;
+        end
+        last_use.delete();
+        foreach (busy_until[k]) busy_until[k] = 0;
+        adv_busy.delete();
+        prev_adv     = 0;
+        entry_orphan = '0;
+        dds_total    = 0;
+        walked_total = 0;
+        for (int k = 0; k < 40; k++) add_bag($urandom_range(11), $urandom_range(rows_max, rows_min));
+
+        // Fetches of the first bag's rows start ahead of their lookups
+        first_job = bags[0].job;
+        for (int k = 0; k < 3 && k < bags[0].rows.size(); k++) begin
+            int saved = lat_max;
+            int e;
+            lat_max   = 0;
+            force_src = k;
+            e = lookup(first_job, bags[0].rows[k]);
+            if (e >= 0) entries[e].prefetch = 1;
+            force_src = -1;
+            lat_max   = saved;
+        end
+
+        @(negedge clk);
+        cycle++;
+        rst_n = 1'b1;
+        drive();
+        if (!(frm_valid && l0_valid && l1_valid && lc_valid)) fail("reset test: first cycle after reset carries no traffic");
+    endtask
 
     function automatic bit bags_done();
         for (int l = 0; l < `LG_NUM_LANES; l++) if (lane_bag_id[l] >= 0) return 0;
@@ -1111,6 +1286,12 @@ module tb_assemble;
             $display("rate: %0.3f beats per cycle delivered (BF16 dim 128, 8 lanes)", rate);
             if (rate < 1.9) fail("delivery below two beats per cycle");
         end
+        if (test_name == "busyrate") begin
+            real rate = real'(window_chunks * 2) / real'(busy_turn_to - busy_turn_from - 100);
+            $display("rate: %0.3f beats per cycle delivered while one lane at a time is busy", rate);
+            if (rate < 1.9) fail("delivery below two beats per cycle while one lane is busy");
+        end
+        if (busy_checked > 0) $display("busy: %0d chunks checked against acc_busy", busy_checked);
         if (test_name == "landrate") begin
             real rate = real'(land_window_beats) / real'(LAND_WINDOW);
             $display("rate: %0.3f beats per cycle landed over %0d cycles (two ports and the cache)", rate, LAND_WINDOW);

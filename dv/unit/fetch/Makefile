@@ -1,13 +1,14 @@
 # lg_fetch unit tests in Verilator
 ROOT  := $(abspath ../../..)
-BUILD ?= $(ROOT)/build/fetchasm/fetch
+BUILD ?= $(ROOT)/build/fetch
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_fetch_port.v $(RTL)/lg_fetch.v
-TESTS := random corners huge cap errors
+CHK   := $(ROOT)/dv/checkers/lg_fetch_checker.sv
+TESTS := random corners huge cap errors reset
 SEEDS ?= 1 2
 
-VFLAGS := --binary --timing -O2 -Wno-fatal -j 8 -I$(RTL)
+VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(RTL)
 
 .PHONY: test lint clean
 
@@ -15,20 +16,20 @@ test: $(BUILD)/tb_fetch
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
 	    if $(BUILD)/tb_fetch +test=$$t +seed=$$s > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "1 passed" $(BUILD)/$$t.$$s.log; then \
-	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rows (' $(BUILD)/$$t.$$s.log)"; \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rows (\|reset at' $(BUILD)/$$t.$$s.log)"; \
 	    else \
-	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 ERROR $(BUILD)/$$t.$$s.log; \
+	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 'ERROR\|%Error' $(BUILD)/$$t.$$s.log; \
 	    fi; \
 	done; done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_fetch: tb_fetch.sv $(SRC)
+$(BUILD)/tb_fetch: tb_fetch.sv $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_fetch -Mdir $(BUILD)/obj -o $@ $(SRC) tb_fetch.sv
+	verilator $(VFLAGS) --top-module tb_fetch -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_fetch.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) --top-module lg_fetch $(SRC)
-	slang -q -I$(RTL) --top lg_fetch $(SRC)
+	slang -q -I$(RTL) --top lg_fetch $(SRC) $(CHK)
 
 clean:
 	rm -rf $(BUILD)

@@ -18,6 +18,7 @@ module tb_fetch;
     int     fq_pct;
     int     stream_pct;
     int     max_cycles;
+    int     reset_at;
 
     bit clk = 1'b0;
     bit rst_n = 1'b0;
@@ -300,7 +301,13 @@ module tb_fetch;
         if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
     endfunction
 
+    // Cycles in reset, and cycles since the last reset ended
+    int reset_cycles = 0;
+    int live_cycles = 0;
+
     always @(posedge clk) begin
+        reset_cycles = rst_n ? 0 : reset_cycles + 1;
+        live_cycles  = rst_n ? live_cycles + 1 : 0;
         if (rst_n) begin
             for (int p = 0; p < 2; p++) begin
                 s_ar[p] = arvalid[p] && arready[p];
@@ -314,12 +321,14 @@ module tb_fetch;
             s_fq = fq_valid && fq_ready;
             for (int c = 0; c < 3; c++) s_sq[c] = sreq_valid[c] && sreq_ready[c];
             if (sr_valid) check_stream();
-            if (!fetch_init_done && cycle > 2) fail("fetch_init_done low after reset");
+            if (!fetch_init_done && live_cycles > 2) fail("fetch_init_done low after reset");
         end else begin
             for (int p = 0; p < 2; p++) begin
                 s_ar[p] = 0;
                 s_r[p]  = 0;
-                if (arvalid[p] === 1'b1 || rready[p] === 1'b1) fail("AXI valid or ready high in reset");
+                // Registered outputs fall at the first reset edge
+                if (reset_cycles > 1 && (arvalid[p] === 1'b1 || rready[p] === 1'b1))
+                    fail("AXI valid or ready high in reset");
             end
             s_fq = 0;
             for (int c = 0; c < 3; c++) s_sq[c] = 0;
@@ -505,6 +514,7 @@ module tb_fetch;
         stream_pct  = 20;
         err_period  = 0;
         max_cycles  = 400000;
+        reset_at    = -1;
         job_info    = '0;
         num_jobs    = 0;
         case (test_name)
@@ -549,7 +559,8 @@ module tb_fetch;
                 err_period = 13;
             end
             default: begin
-                // Random mix
+                // Random mix, and for the reset test a reset in mid-traffic
+                if (test_name == "reset") reset_at = 3000;
                 for (int j = 0; j < 8; j++) begin
                     int fmt = $urandom_range(5);
                     int dim = 4 * $urandom_range(256, 1);
@@ -591,16 +602,96 @@ module tb_fetch;
         setup();
         repeat (5) @(negedge clk);
         rst_n = 1'b1;
+        if (reset_at > 0) begin
+            run_traffic(reset_at);
+            reset_in_traffic();
+        end
+        run_traffic(-1);
+        repeat (20) @(negedge clk);
+        finish_checks();
+    end
+
+    task automatic run_traffic(longint stop_at);
         while (cycle < max_cycles) begin
             @(negedge clk);
             cycle++;
             drive();
-            if (rows_sent == num_rows && streams_sent == num_streams && expect_land.size() == 0
+            if (stop_at >= 0 && cycle >= stop_at) break;
+            if (stop_at < 0 && rows_sent == num_rows && streams_sent == num_streams && expect_land.size() == 0
                 && streams_done == num_streams && !fq_valid) break;
         end
-        repeat (20) @(negedge clk);
-        finish_checks();
-    end
+    endtask
+
+    // Reset in mid-traffic with garbage on every input. The memory is reset
+    // with the engine and forgets its bursts. A row and three stream reads
+    // are requested in the first cycle after reset.
+    task automatic reset_in_traffic();
+        if (bursts[0].size() + bursts[1].size() == 0 || rows_done == 0)
+            fail("reset test: no traffic in flight at the reset");
+        $display("reset at cycle %0d with %0d bursts outstanding and %0d rows landed",
+                 cycle, bursts[0].size() + bursts[1].size(), rows_done);
+        rst_n = 1'b0;
+        repeat (4) begin
+            @(negedge clk);
+            cycle++;
+            fq_valid = $urandom_range(1);
+            fq_entry = $urandom;
+            fq_job   = $urandom;
+            fq_row   = $urandom;
+            fq_chunk = $urandom;
+            fq_beats = $urandom_range(65, 1);
+            for (int c = 0; c < 3; c++) begin
+                sreq_valid[c] = $urandom_range(1);
+                sreq_addr[c]  = {$urandom, $urandom};
+                sreq_beats[c] = $urandom_range(8, 1);
+                sreq_tag[c]   = $urandom;
+            end
+            for (int p = 0; p < 2; p++) begin
+                arready[p] = $urandom_range(1);
+                rvalid[p]  = $urandom_range(1);
+                rid[p]     = $urandom;
+                rlast[p]   = $urandom_range(1);
+                rresp[p]   = $urandom;
+                l_hold[p]  = $urandom_range(1);
+            end
+        end
+
+        // Model state after reset
+        for (int p = 0; p < 2; p++) begin
+            bursts[p].delete();
+            r_hold[p]        = 0;
+            rvalid[p]        = 1'b0;
+            row_beats_out[p] = 0;
+            bursts_out[p]    = 0;
+        end
+        expect_land.delete();
+        free_entries.delete();
+        for (int e = 0; e < `LG_NUM_ENTRIES; e++) free_entries.push_back(e);
+        for (int c = 0; c < 3; c++) begin
+            stream_out[c].delete();
+            sreq_valid[c] = 1'b0;
+        end
+        fq_valid     = 1'b0;
+        rows_sent    = 0;
+        rows_done    = 0;
+        streams_sent = 0;
+        streams_done = 0;
+
+        @(negedge clk);
+        cycle++;
+        rst_n = 1'b1;
+        begin
+            int saved_fq = fq_pct;
+            int saved_stream = stream_pct;
+            fq_pct     = 100;
+            stream_pct = 100;
+            drive();
+            fq_pct     = saved_fq;
+            stream_pct = saved_stream;
+        end
+        if (!(fq_valid && sreq_valid[0] && sreq_valid[1] && sreq_valid[2]))
+            fail("reset test: first cycle after reset carries no request");
+    endtask
 
     task automatic finish_checks();
         if (cycle >= max_cycles) fail($sformatf("timeout: %0d beats and %0d streams missing", expect_land.size(), num_streams - streams_done));

@@ -1,0 +1,185 @@
+// Read-port rules of lg_fetch_port, bound to every port instance
+module lg_fetch_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        arvalid,
+    input logic        arready,
+    input logic [ 5:0] arid,
+    input logic [63:0] araddr,
+    input logic [ 7:0] arlen,
+    input logic [ 2:0] arsize,
+    input logic [ 1:0] arburst,
+    input logic [ 3:0] arcache,
+    input logic [ 2:0] arprot,
+    input logic        rvalid,
+    input logic        rready,
+    input logic [ 5:0] rid,
+    input logic        rlast,
+    input logic        ar_load,
+    input logic        ar_row,
+    input logic        land_hold,
+    input logic        land_valid,
+    input logic [255:0] node_free,
+    input logic [ 8:0] id_count  [64],
+    input logic [ 7:0] row_nodes,
+    input logic [ 9:0] row_beats
+);
+
+  localparam int ROW_BEAT_LIMIT = 512;
+
+  // Shadow of the bursts in flight, per ID in AXI order
+  typedef struct {
+    int beats;
+    bit row;
+  } burst_t;
+
+  burst_t in_flight[64][$];
+  bit loaded_row;
+  int bursts_reg;
+  int row_beats_reg;
+  bit stray_beat_reg;
+  bit wrong_last_reg;
+
+  always @(posedge clk) begin
+    int bursts;
+    int beats;
+    bit stray;
+    bit wrong_last;
+
+    bursts = bursts_reg;
+    beats = row_beats_reg;
+    stray = 1'b0;
+    wrong_last = 1'b0;
+    if (!rst_n) begin
+      for (int id = 0; id < 64; id++) in_flight[id].delete();
+      bursts = 0;
+      beats = 0;
+    end else begin
+      if (arvalid && arready) begin
+        in_flight[arid].push_back('{beats: int'(arlen) + 1, row: loaded_row});
+        bursts++;
+        if (loaded_row) beats += int'(arlen) + 1;
+      end
+      if (rvalid && rready) begin
+        if (in_flight[rid].size() == 0) begin
+          stray = 1'b1;
+        end else begin
+          in_flight[rid][0].beats--;
+          if (in_flight[rid][0].row) beats--;
+          if (rlast != (in_flight[rid][0].beats == 0)) wrong_last = 1'b1;
+          if (in_flight[rid][0].beats == 0) begin
+            void'(in_flight[rid].pop_front());
+            bursts--;
+          end
+        end
+      end
+    end
+
+    // The AR register holds one burst, so its kind is the one last loaded
+    if (ar_load) loaded_row <= ar_row;
+    bursts_reg <= bursts;
+    row_beats_reg <= beats;
+    stray_beat_reg <= stray;
+    wrong_last_reg <= wrong_last;
+  end
+
+  logic ids_idle;
+
+  always_comb begin
+    ids_idle = 1'b1;
+    for (int id = 0; id < 64; id++) begin
+      if (id_count[id] != 9'd0) ids_idle = 1'b0;
+    end
+  end
+
+  wire port_idle = (bursts_reg == 0) && !arvalid;
+
+  // Reset
+  a_reset_quiet :
+  assert property (@(posedge clk) $past(!rst_n) |-> !arvalid && !rready)
+  else $error("fetch port: ARVALID or RREADY high after a reset edge");
+
+  // Address channel
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arvalid && !arready |=> arvalid && $stable({arid, araddr, arlen, arsize, arburst, arcache, arprot}))
+  else $error("fetch port: AR changed or dropped while stalled");
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arvalid |-> arsize == 3'd6 && arburst == 2'b01 && arcache == 4'b0011 && arprot == 3'b000
+                && araddr[5:0] == 6'd0)
+  else $error("fetch port: AR attributes or alignment wrong at %0h", araddr);
+
+  a_ar_length :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arlen <= 8'd63)
+  else $error("fetch port: ARLEN %0d over 63", arlen);
+
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arvalid |-> {1'b0, araddr[11:6]} + arlen[6:0] <= 7'd63)
+  else $error("fetch port: burst at %0h of %0d beats crosses 4 KB", araddr, arlen + 1);
+
+  // Read data channel, as the memory must drive it
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rvalid && !rready |=> rvalid && $stable({rid, rlast}))
+  else $error("fetch port: R changed while stalled");
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !stray_beat_reg)
+  else $error("fetch port: R beat for an ID with no burst outstanding");
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n) !wrong_last_reg)
+  else $error("fetch port: RLAST not on the last beat of a burst");
+
+  // Budgets
+  a_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) bursts_reg <= 256)
+  else $error("fetch port: %0d bursts outstanding", bursts_reg);
+
+  a_row_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) row_beats_reg <= ROW_BEAT_LIMIT)
+  else $error("fetch port: %0d row beats outstanding", row_beats_reg);
+
+  // Pools come back once nothing is outstanding
+  a_pools_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_idle && $past(port_idle) && $past(rst_n)
+    |-> node_free == {256{1'b1}} && ids_idle && row_nodes == 8'd0 && row_beats == 10'd0)
+  else $error("fetch port: idle with nodes, IDs or row budget still held");
+
+  // Landing hold: at most three beats once hold is up
+  a_land_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(land_hold, 1) && $past(land_hold, 2) && $past(land_hold, 3) |-> !land_valid)
+  else $error("fetch port: landing beat after three cycles of hold");
+
+endmodule
+
+bind lg_fetch_port lg_fetch_checker u_fetch_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arvalid   (m_axi_arvalid),
+    .arready   (m_axi_arready),
+    .arid      (m_axi_arid),
+    .araddr    (m_axi_araddr),
+    .arlen     (m_axi_arlen),
+    .arsize    (m_axi_arsize),
+    .arburst   (m_axi_arburst),
+    .arcache   (m_axi_arcache),
+    .arprot    (m_axi_arprot),
+    .rvalid    (m_axi_rvalid),
+    .rready    (m_axi_rready),
+    .rid       (m_axi_rid),
+    .rlast     (m_axi_rlast),
+    .ar_load   (ar_load),
+    .ar_row    (take_row),
+    .land_hold (land_hold),
+    .land_valid(land_valid),
+    .node_free (node_free_reg),
+    .id_count  (id_count_reg),
+    .row_nodes (row_nodes_reg),
+    .row_beats (row_beats_reg)
+);
