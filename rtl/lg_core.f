@@ -11,6 +11,9 @@ rtl/lg_index_stage.v
 rtl/lg_index_lane.v
 rtl/lg_index_issue.v
 rtl/lg_index.v
+rtl/lg_track_entries.v
+rtl/lg_track_ring.v
+rtl/lg_track_walk.v
 rtl/lg_track.v
 rtl/lg_fetch_port.v
 rtl/lg_fetch.v

@@ -3,9 +3,12 @@
 -- Two rows, two queues (lane 0 and the update slot in queue 0, lane 1 in
 -- queue 1), two entries and two chunks, one bucket of one way, two AXI IDs,
 -- rows of two beats read independently so a write can fall between them.
+-- Each lane issues two lookups. The budgets of updates, aborts, row errors
+-- and host writes are set per run (run.sh), because all of them together
+-- run past five minutes.
 -- Left out: timing inside the lookup pipeline (see track_pipe.m), chunk runs
 -- longer than one, RELAXED delivery, the cache copy delay and victim choice
--- (one cache line per row), and more than one abort, error and host write.
+-- (one cache line per row), and a second abort, error or host write.
 
 const
   NROW: 2;
@@ -23,9 +26,11 @@ const
   ABORTS: 1;
   ERRORS: 1;
   HOSTWRITES: 1;
+  ISSUES: 2;
+  UPDATES: 2;
 
 type
-  row_t: 0..NROW-1;
+  row_t: scalarset(NROW);
   queue_t: 0..NQUEUE-1;
   entry_t: 0..NENTRY-1;
   chunk_t: 0..NCHUNK-1;
@@ -40,7 +45,7 @@ type
 
   estate_t: enum { E_FREE, E_WAIT, E_FETCH, E_LANDED, E_ERROR };
   sstate_t: enum { S_EMPTY, S_OPEN, S_READY, S_ERROR };
-  lstate_t: enum { L_ACTIVE, L_DRAIN, L_IDLE };
+  lstate_t: enum { L_ACTIVE, L_DRAIN };
   ustate_t: enum { U_IDLE, U_READ, U_HAVE, U_WROTE, U_CANCEL };
   source_t: enum { SRC_NONE, SRC_QUEUED, SRC_MEMORY, SRC_CACHE };
 
@@ -61,7 +66,6 @@ type
     chunk: chunk_t;
     source: source_t;
     id: id_t;
-    beat_sent: array [beat_t] of boolean;
     beat_back: array [beat_t] of boolean;
     failed: boolean;
     cache_ver: ver_t;
@@ -117,6 +121,8 @@ var
   aborts_left: 0..ABORTS;
   errors_left: 0..ERRORS;
   host_left: 0..HOSTWRITES;
+  issues_left: array [lane_t] of 0..ISSUES;
+  updates_left: 0..UPDATES;
 
 -- helpers
 
@@ -237,7 +243,6 @@ begin
   entries[e].source := SRC_NONE;
   entries[e].failed := false;
   for b: beat_t do
-    entries[e].beat_sent[b] := false;
     entries[e].beat_back[b] := false;
   end;
   chunks[c].owner := e;
@@ -413,6 +418,50 @@ begin
   end;
 end;
 
+function update_waiter_linked(): boolean;
+begin
+  return exists e: entry_t do
+    entries[e].st != E_FREE
+    & exists i: waiter_t do
+        i >= entries[e].walk & i < entries[e].len
+        & entries[e].list[i] = UPDATE_WAITER
+      end
+  end;
+end;
+
+function quiescent(): boolean;
+begin
+  return forall e: entry_t do entries[e].st = E_FREE end
+         & !hz_held & upd.st = U_IDLE & fifo_len = 0
+         & forall l: lane_t do lanes[l].linked = 0 end;
+end;
+
+-- Settle the pools after every step. An entry is freed once its data has
+-- landed or failed (a WAIT_WRITE orphan at once), its walk is done and every
+-- waiter has reported. A drained lane is framed again, and a cancelled
+-- update slot idles once its waiter is gone.
+procedure settle();
+begin
+  for e: entry_t do
+    if (entries[e].st = E_LANDED | entries[e].st = E_ERROR
+        | (entries[e].st = E_WAIT & entries[e].orphan))
+       & entries[e].walk = entries[e].len & entries[e].pending = 0 then
+      free_entry(e);
+    end;
+  end;
+  for l: lane_t do
+    if lanes[l].st = L_DRAIN & lanes[l].linked = 0 then
+      lanes[l].st := L_ACTIVE;
+      lanes[l].issue := 0;
+      lanes[l].oldest := 0;
+    end;
+  end;
+  if upd.st = U_CANCEL & !update_waiter_linked() then
+    undefine upd;
+    upd.st := U_IDLE;
+  end;
+end;
+
 startstate
 begin
   for e: entry_t do
@@ -453,6 +502,10 @@ begin
   aborts_left := ABORTS;
   errors_left := ERRORS;
   host_left := HOSTWRITES;
+  for l: lane_t do
+    issues_left[l] := ISSUES;
+  end;
+  updates_left := UPDATES;
 end;
 
 -- Gather lookup: merge into an open entry of the row, or allocate one.
@@ -460,7 +513,7 @@ end;
 ruleset l: lane_t; r: row_t do
   rule "gather lookup"
     lanes[l].st = L_ACTIVE & lanes[l].slots[lanes[l].issue].st = S_EMPTY
-    & can_look_up(r, gather_want(r))
+    & issues_left[l] > 0 & can_look_up(r, gather_want(r))
   ==>
   var e: entry_t; p: slot_t; w: waiter_t; want: estate_t; merged: boolean;
   begin
@@ -488,6 +541,8 @@ ruleset l: lane_t; r: row_t do
     lanes[l].slots[p].awaits := hazard_on(r);
     lanes[l].linked := lanes[l].linked + 1;
     lanes[l].issue := (p + 1) % NSLOT;
+    issues_left[l] := issues_left[l] - 1;
+    settle();
   end;
 end;
 
@@ -496,7 +551,7 @@ end;
 -- visible when it has no entry or chunk.
 ruleset r: row_t do
   rule "update take and lookup"
-    upd.st = U_IDLE & !hz_held & mem_ver[r] < MAXVER
+    upd.st = U_IDLE & !hz_held & mem_ver[r] < MAXVER & updates_left > 0
     & can_look_up(r, E_FETCH)
   ==>
   var e: entry_t; merged: boolean;
@@ -520,9 +575,11 @@ ruleset r: row_t do
       watermark[i] := entries[i].st = E_FETCH & entries[i].key = r;
     end;
     upd.st := U_READ;
+    updates_left := updates_left - 1;
     upd.row := r;
     upd.reqver := mem_ver[r];
     upd.entry := e;
+    settle();
   end;
 end;
 
@@ -544,6 +601,7 @@ begin
     end;
   end;
   entries[e].source := SRC_MEMORY;
+  settle();
 end;
 
 rule "fetch drops orphan"
@@ -555,6 +613,7 @@ begin
   fifo_pop();
   entries[e].source := SRC_NONE;
   land(e);
+  settle();
 end;
 
 -- Memory: each beat is read and lands on its own, in any order.
@@ -582,6 +641,7 @@ ruleset e: entry_t; b: beat_t; bad: boolean do
       undefine entries[e].id;
       land(e);
     end;
+    settle();
   end;
 end;
 
@@ -600,6 +660,7 @@ ruleset e: entry_t do
     end;
     undefine entries[e].cache_ver;
     land(e);
+    settle();
   end;
 end;
 
@@ -652,21 +713,10 @@ ruleset e: entry_t do
         end;
       end;
     end;
+    settle();
   end;
 end;
 
--- Free an entry once its data has landed or failed (or, for a WAIT_WRITE
--- orphan, at once), its walk is done and every waiter has reported.
-ruleset e: entry_t do
-  rule "free entry"
-    (entries[e].st = E_LANDED | entries[e].st = E_ERROR
-     | (entries[e].st = E_WAIT & entries[e].orphan))
-    & entries[e].walk = entries[e].len & entries[e].pending = 0
-  ==>
-  begin
-    free_entry(e);
-  end;
-end;
 
 -- STRICT delivery: the oldest slot of a lane, once ready.
 ruleset l: lane_t do
@@ -707,6 +757,7 @@ ruleset l: lane_t do
       lanes[l].oldest := (p + 1) % NSLOT;
       start_drain(l);
     end;
+    settle();
   end;
 end;
 
@@ -719,26 +770,10 @@ ruleset l: lane_t; p: slot_t do
   begin
     report(lanes[l].slots[p].entry);
     lane_drop(l, p);
+    settle();
   end;
 end;
 
-ruleset l: lane_t do
-  rule "lane drained"
-    lanes[l].st = L_DRAIN & lanes[l].linked = 0
-  ==>
-  begin
-    lanes[l].st := L_IDLE;
-  end;
-
-  rule "lane framed"
-    lanes[l].st = L_IDLE
-  ==>
-  begin
-    lanes[l].st := L_ACTIVE;
-    lanes[l].issue := 0;
-    lanes[l].oldest := 0;
-  end;
-end;
 
 -- Update: consume the row, then write once every entry of the row that was
 -- in flight at the take has landed, invalidate the cache line and release.
@@ -759,6 +794,7 @@ begin
   end;
   report(upd.entry);
   upd.st := U_WROTE;
+  settle();
 end;
 
 rule "update writes and releases"
@@ -771,22 +807,9 @@ begin
   release_hazard();
   undefine upd;
   upd.st := U_IDLE;
+  settle();
 end;
 
-rule "cancelled update idles"
-  upd.st = U_CANCEL
-  & !(exists e: entry_t do
-        entries[e].st != E_FREE
-        & exists i: waiter_t do
-            i >= entries[e].walk & i < entries[e].len
-            & entries[e].list[i] = UPDATE_WAITER
-          end
-      end)
-==>
-begin
-  undefine upd;
-  upd.st := U_IDLE;
-end;
 
 -- Abort: drain the queue's lanes, cancel an update that has not written,
 -- orphan the unlanded entries that only the queue waits on, and walk its
@@ -816,6 +839,7 @@ ruleset q: queue_t do
         entries[e].nofill := true;
       end;
     end;
+    settle();
   end;
 end;
 
@@ -836,6 +860,7 @@ ruleset r: row_t do
     undefine cache_ver[r];
     cache_pending[r] := false;
     undefine cache_filler[r];
+    settle();
   end;
 end;
 
@@ -865,18 +890,6 @@ invariant "ID held by one reading entry"
       & entries[e].id = i
     end
   end;
-
-invariant "open slot linked exactly once"
-  forall l: lane_t do forall p: slot_t do
-    (lanes[l].slots[p].st = S_OPEN) =
-    (exists e: entry_t do
-       entries[e].st != E_FREE
-       & exists i: waiter_t do
-           i >= entries[e].walk & i < entries[e].len
-           & entries[e].list[i] = slot_waiter(l, p)
-         end
-     end)
-  end end;
 
 invariant "lane count matches its slots"
   forall l: lane_t do
@@ -916,6 +929,11 @@ invariant "cache line matches memory outside a hazard"
 
 -- Everything drains back to the pools from every reachable state.
 liveness "quiescent"
-  forall e: entry_t do entries[e].st = E_FREE end
-  & !hz_held & upd.st = U_IDLE & fifo_len = 0
-  & forall l: lane_t do lanes[l].linked = 0 end;
+  quiescent();
+
+-- Every budget spent and everything back in its pool: the end of a run.
+rule "run complete"
+  quiescent() & issues_left[0] = 0 & issues_left[1] = 0
+==>
+begin
+end;

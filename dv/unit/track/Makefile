@@ -1,0 +1,35 @@
+# lg_track unit tests in Verilator
+ROOT  := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/track/unit
+RTL   := $(ROOT)/rtl
+SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v \
+         $(RTL)/lg_track_entries.v $(RTL)/lg_track_ring.v $(RTL)/lg_track_walk.v $(RTL)/lg_track.v
+TESTS := random bucket landmerge full512 hazard take_race release_stall abort cancel \
+         wait_orphan take_merge back_to_back invalidate watermark rate reset abort_release
+SEEDS ?= 1 2
+
+VFLAGS := --binary --timing -O2 -Wno-fatal -j 8 -I$(RTL)
+
+.PHONY: test lint clean
+
+test: $(BUILD)/tb_track
+	@pass=0; fail=0; \
+	for t in $(TESTS); do for s in $(SEEDS); do \
+	    if $(BUILD)/tb_track +test=$$t +seed=$$s > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "^1 passed" $(BUILD)/$$t.$$s.log; then \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h '^checks\|^rate' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
+	    else \
+	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 ERROR $(BUILD)/$$t.$$s.log; \
+	    fi; \
+	done; done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+$(BUILD)/tb_track: tb_track.sv $(SRC)
+	@mkdir -p $(BUILD)
+	verilator $(VFLAGS) --top-module tb_track -Mdir $(BUILD)/obj -o $@ $(SRC) tb_track.sv
+
+lint:
+	verilator --lint-only -Wall -I$(RTL) --top-module lg_track $(SRC)
+	slang -q -I$(RTL) --top lg_track $(SRC)
+
+clean:
+	rm -rf $(BUILD)

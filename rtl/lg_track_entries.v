@@ -1,0 +1,237 @@
+`include "lg_defines.vh"
+
+// Tracker entry flops: state, merge and fill bits, queue mask and waiter
+// count of all 512 entries. Every event writes these flops directly in the
+// cycle it arrives (allocation and link from T3, landing, walk, delivery
+// reports, invalidate, abort and hazard release), and the same-cycle marks
+// are given out so that T2 can forward them into its decision.
+module lg_track_entries (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // T3 allocation and link
+    input  wire                          alloc_valid,
+    input  wire [       `LG_ENTRY_W-1:0] alloc_entry,
+    input  wire                          alloc_wait,
+    input  wire                          alloc_hashed,
+    input  wire                          alloc_update,
+    input  wire                          alloc_fill,
+    input  wire [       `LG_USLOT_W-1:0] alloc_wait_slot,
+    input  wire [       `LG_TABLE_W-1:0] alloc_table,
+    input  wire                          alloc_gen_slot,
+    input  wire                          link_valid,
+    input  wire [       `LG_ENTRY_W-1:0] link_entry,
+    input  wire [       `LG_QUEUE_W-1:0] link_queue,
+    input  wire                          take_valid,
+    input  wire [   `LG_NUM_ENTRIES-1:0] take_mask,
+    // Landing, walk and delivery reports
+    input  wire                          ld_valid,
+    input  wire [       `LG_ENTRY_W-1:0] ld_entry,
+    input  wire                          ld_error,
+    input  wire                          walk_start_valid,
+    input  wire [       `LG_ENTRY_W-1:0] walk_start_entry,
+    input  wire                          walk_done_valid,
+    input  wire [       `LG_ENTRY_W-1:0] walk_done_entry,
+    input  wire                          dd_valid,
+    input  wire [       `LG_ENTRY_W-1:0] dd_entry,
+    input  wire                          wake_take_valid,
+    input  wire [       `LG_ENTRY_W-1:0] wake_take_entry,
+    // Reconfiguration
+    input  wire                          inv_valid,
+    input  wire [       `LG_TABLE_W-1:0] inv_table,
+    input  wire [                   1:0] inv_slot_mask,
+    input  wire                          abort_valid,
+    input  wire [       `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [    `LG_NUM_USLOTS-1:0] haz_release,
+    // State out
+    output wire [   `LG_NUM_ENTRIES-1:0] live,
+    output wire [   `LG_NUM_ENTRIES-1:0] open,
+    output wire [   `LG_NUM_ENTRIES-1:0] nomerge,
+    output wire [   `LG_NUM_ENTRIES-1:0] hashed,
+    output wire [   `LG_NUM_ENTRIES-1:0] fetching,
+    output wire [   `LG_NUM_ENTRIES-1:0] failed,
+    output wire [   `LG_NUM_ENTRIES-1:0] waiting,
+    output wire [   `LG_NUM_ENTRIES-1:0] mark_now,
+    output wire [   `LG_NUM_ENTRIES-1:0] walk_pending,
+    output wire [   `LG_NUM_ENTRIES-1:0] wake_pending,
+    output wire [   `LG_NUM_ENTRIES-1:0] freeable,
+    output wire [`LG_NUM_ENTRIES*10-1:0] count,
+    output wire [   `LG_NUM_ENTRIES-1:0] entry_orphan,
+    output wire [   `LG_NUM_ENTRIES-1:0] entry_nofill,
+    output wire [    `LG_NUM_QUEUES-1:0] q_busy,
+    input  wire                          free_valid,
+    input  wire [       `LG_ENTRY_W-1:0] free_entry
+);
+
+    localparam N = `LG_NUM_ENTRIES;
+    localparam COUNT_W = 10;
+
+    reg [`LG_TS_W-1:0] state_reg[0:N-1];
+    reg [N-1:0] open_reg;
+    reg [N-1:0] nomerge_reg;
+    reg [N-1:0] nofill_reg;
+    reg [N-1:0] orphan_reg;
+    reg [N-1:0] hashed_reg;
+    reg [N-1:0] walk_pending_reg;
+    reg [N-1:0] walk_done_reg;
+    reg [N-1:0] wake_pending_reg;
+    reg [COUNT_W-1:0] count_reg[0:N-1];
+    reg [`LG_NUM_QUEUES-1:0] qmask_reg[0:N-1];
+    reg [`LG_TABLE_W-1:0] table_reg[0:N-1];
+    reg [N-1:0] gen_slot_reg;
+    reg [`LG_USLOT_W-1:0] wait_slot_reg[0:N-1];
+
+    wire [`LG_NUM_QUEUES-1:0] link_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << link_queue;
+    wire [`LG_NUM_QUEUES-1:0] abort_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << abort_queue;
+
+    wire [`LG_NUM_QUEUES-1:0] busy_bits[0:N-1];
+
+    genvar e;
+    generate
+        for (e = 0; e < N; e = e + 1) begin : g_entry
+            wire is_alloc = alloc_valid && (alloc_entry == e);
+            wire is_link = link_valid && (link_entry == e);
+            wire is_land = ld_valid && (ld_entry == e);
+            wire is_free = free_valid && (free_entry == e);
+            wire is_dd = dd_valid && (dd_entry == e);
+            wire is_walk_start = walk_start_valid && (walk_start_entry == e);
+            wire is_walk_done = walk_done_valid && (walk_done_entry == e);
+            wire is_wake_take = wake_take_valid && (wake_take_entry == e);
+            wire is_live = (state_reg[e] != `LG_TS_FREE);
+            wire is_wait = (state_reg[e] == `LG_TS_WAIT_WRITE);
+
+            // Invalidate covers an entry allocated in the same cycle
+            wire [`LG_TABLE_W-1:0] eff_table = is_alloc ? alloc_table : table_reg[e];
+            wire eff_gen = is_alloc ? alloc_gen_slot : gen_slot_reg[e];
+            wire inv_hit = inv_valid && (is_live || is_alloc) && (eff_table == inv_table)
+                           && inv_slot_mask[eff_gen];
+
+            // Abort orphans unlanded entries that only the aborted queue
+            // waits on, counting a link made in the same cycle.
+            wire [`LG_NUM_QUEUES-1:0] mask_now = qmask_reg[e] | (is_link ? link_qbit : {`LG_NUM_QUEUES{1'b0}});
+            wire unlanded = (state_reg[e] == `LG_TS_FETCHING) || is_wait;
+            wire orphan_hit = abort_valid && is_live && !is_alloc && unlanded && !orphan_reg[e]
+                              && (mask_now == abort_qbit);
+
+            // An abort in the release cycle wins, so the entry is walked and never
+            // fetched.
+            wire release_hit = is_wait && !orphan_reg[e] && !orphan_hit && haz_release[wait_slot_reg[e]];
+
+            assign mark_now[e] = inv_hit || orphan_hit || (take_valid && take_mask[e]);
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    state_reg[e]        <= `LG_TS_FREE;
+                    open_reg[e]         <= 1'b0;
+                    nomerge_reg[e]      <= 1'b0;
+                    nofill_reg[e]       <= 1'b0;
+                    orphan_reg[e]       <= 1'b0;
+                    hashed_reg[e]       <= 1'b0;
+                    walk_pending_reg[e] <= 1'b0;
+                    walk_done_reg[e]    <= 1'b0;
+                    wake_pending_reg[e] <= 1'b0;
+                    count_reg[e]        <= {COUNT_W{1'b0}};
+                    qmask_reg[e]        <= {`LG_NUM_QUEUES{1'b0}};
+                    table_reg[e]        <= {`LG_TABLE_W{1'b0}};
+                    gen_slot_reg[e]     <= 1'b0;
+                    wait_slot_reg[e]    <= {`LG_USLOT_W{1'b0}};
+                end else if (is_alloc) begin
+                    state_reg[e]        <= alloc_wait ? `LG_TS_WAIT_WRITE : `LG_TS_FETCHING;
+                    open_reg[e]         <= 1'b1;
+                    nomerge_reg[e]      <= alloc_update || inv_hit;
+                    nofill_reg[e]       <= alloc_update || inv_hit || !alloc_fill;
+                    orphan_reg[e]       <= 1'b0;
+                    hashed_reg[e]       <= alloc_hashed;
+                    walk_pending_reg[e] <= 1'b0;
+                    walk_done_reg[e]    <= 1'b0;
+                    wake_pending_reg[e] <= 1'b0;
+                    count_reg[e]        <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+                    qmask_reg[e]        <= link_qbit;
+                    table_reg[e]        <= alloc_table;
+                    gen_slot_reg[e]     <= alloc_gen_slot;
+                    wait_slot_reg[e]    <= alloc_wait_slot;
+                end else if (is_free) begin
+                    state_reg[e]        <= `LG_TS_FREE;
+                    open_reg[e]         <= 1'b0;
+                    orphan_reg[e]       <= 1'b0;
+                    walk_done_reg[e]    <= 1'b0;
+                    wake_pending_reg[e] <= 1'b0;
+                    qmask_reg[e]        <= {`LG_NUM_QUEUES{1'b0}};
+                end else begin
+                    // Landing closes the entry
+                    if (is_land) begin
+                        state_reg[e]        <= ld_error ? `LG_TS_ERROR : `LG_TS_LANDED;
+                        open_reg[e]         <= 1'b0;
+                        walk_pending_reg[e] <= 1'b1;
+                        wake_pending_reg[e] <= 1'b0;
+                    end else if (release_hit) begin
+                        state_reg[e]        <= `LG_TS_FETCHING;
+                        wake_pending_reg[e] <= 1'b1;
+                    end else if (is_wake_take) begin
+                        wake_pending_reg[e] <= 1'b0;
+                    end
+
+                    // A WAIT_WRITE orphan has no read to wait for, so its
+                    // waiters are walked at once.
+                    if (orphan_hit) begin
+                        orphan_reg[e] <= 1'b1;
+                        open_reg[e]   <= 1'b0;
+                        if (is_wait) begin
+                            walk_pending_reg[e] <= 1'b1;
+                        end
+                    end
+                    if (mark_now[e]) begin
+                        nomerge_reg[e] <= 1'b1;
+                        nofill_reg[e]  <= 1'b1;
+                    end
+
+                    // Walk and reports
+                    if (is_walk_start) begin
+                        walk_pending_reg[e] <= 1'b0;
+                    end
+                    if (is_walk_done) begin
+                        walk_done_reg[e] <= 1'b1;
+                    end
+                    case ({
+                        is_link, is_dd
+                    })
+                        2'b10:   count_reg[e] <= count_reg[e] + 1'b1;
+                        2'b01:   count_reg[e] <= count_reg[e] - 1'b1;
+                        default: count_reg[e] <= count_reg[e];
+                    endcase
+                    if (is_link) begin
+                        qmask_reg[e] <= mask_now;
+                    end
+                end
+            end
+
+            assign live[e] = is_live;
+            assign open[e] = open_reg[e];
+            assign nomerge[e] = nomerge_reg[e];
+            assign hashed[e] = hashed_reg[e];
+            assign fetching[e] = (state_reg[e] == `LG_TS_FETCHING);
+            assign failed[e] = (state_reg[e] == `LG_TS_ERROR);
+            assign waiting[e] = is_wait;
+            assign walk_pending[e] = walk_pending_reg[e];
+            assign wake_pending[e] = wake_pending_reg[e];
+            assign count[e*COUNT_W+:COUNT_W] = count_reg[e];
+            assign freeable[e]     = ((state_reg[e] == `LG_TS_LANDED) || (state_reg[e] == `LG_TS_ERROR)
+                                      || (is_wait && orphan_reg[e]))
+                                     && walk_done_reg[e] && (count_reg[e] == {COUNT_W{1'b0}});
+            assign entry_orphan[e] = orphan_reg[e];
+            assign entry_nofill[e] = nofill_reg[e];
+            assign busy_bits[e] = is_live ? qmask_reg[e] : {`LG_NUM_QUEUES{1'b0}};
+        end
+    endgenerate
+
+    // Queues holding an entry
+    reg [`LG_NUM_QUEUES-1:0] busy_any;
+    integer i;
+    always @(*) begin
+        busy_any = {`LG_NUM_QUEUES{1'b0}};
+        for (i = 0; i < N; i = i + 1) begin
+            busy_any = busy_any | busy_bits[i];
+        end
+    end
+    assign q_busy = busy_any;
+
+endmodule
