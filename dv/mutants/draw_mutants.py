@@ -37,10 +37,10 @@ CONTROL_WORDS = re.compile(r'valid|ready|state|count|ptr|busy|done|free|grant|'
 
 # The unit each file belongs to and the suite test that should catch its faults
 UNITS = {
-    'lg_regs': 'unit_regs', 'lg_reconf': 'unit_regs', 'lg_queue': 'unit_queue',
-    'lg_index': 'unit_index', 'lg_track': 'unit_track', 'lg_fetch': 'unit_fetch',
-    'lg_assemble': 'unit_assemble', 'lg_convert': 'unit_convert',
-    'lg_reduce': 'unit_reduce', 'lg_output': 'unit_output', 'lg_fp': 'unit_fp',
+    'lg_regs': 'regs_unit', 'lg_reconf': 'regs_unit', 'lg_queue': 'queue_unit',
+    'lg_index': 'index_unit', 'lg_track': 'track_unit', 'lg_fetch': 'fetch_unit',
+    'lg_assemble': 'assemble_unit', 'lg_convert': 'fp_units',
+    'lg_reduce': 'reduce_unit', 'lg_output': 'output_unit', 'lg_fp': 'fp_units',
 }
 
 

@@ -1,0 +1,144 @@
+// Checker binds for the top-level testbench
+bind lg_top lg_axi_rd_chk #(
+    .PORT(1'b0)
+) u_rd0_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arvalid(m_axi_rd0_arvalid),
+    .arready(m_axi_rd0_arready),
+    .arid   (m_axi_rd0_arid),
+    .araddr (m_axi_rd0_araddr),
+    .arlen  (m_axi_rd0_arlen),
+    .arsize (m_axi_rd0_arsize),
+    .arburst(m_axi_rd0_arburst),
+    .arcache(m_axi_rd0_arcache),
+    .arprot (m_axi_rd0_arprot),
+    .rvalid (m_axi_rd0_rvalid),
+    .rready (m_axi_rd0_rready),
+    .rid    (m_axi_rd0_rid),
+    .rresp  (m_axi_rd0_rresp),
+    .rlast  (m_axi_rd0_rlast)
+);
+
+bind lg_top lg_axi_rd_chk #(
+    .PORT(1'b1)
+) u_rd1_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arvalid(m_axi_rd1_arvalid),
+    .arready(m_axi_rd1_arready),
+    .arid   (m_axi_rd1_arid),
+    .araddr (m_axi_rd1_araddr),
+    .arlen  (m_axi_rd1_arlen),
+    .arsize (m_axi_rd1_arsize),
+    .arburst(m_axi_rd1_arburst),
+    .arcache(m_axi_rd1_arcache),
+    .arprot (m_axi_rd1_arprot),
+    .rvalid (m_axi_rd1_rvalid),
+    .rready (m_axi_rd1_rready),
+    .rid    (m_axi_rd1_rid),
+    .rresp  (m_axi_rd1_rresp),
+    .rlast  (m_axi_rd1_rlast)
+);
+
+bind lg_top lg_axi_wr_chk u_wr_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(m_axi_wr_awvalid),
+    .awready(m_axi_wr_awready),
+    .awid   (m_axi_wr_awid),
+    .awaddr (m_axi_wr_awaddr),
+    .awlen  (m_axi_wr_awlen),
+    .awsize (m_axi_wr_awsize),
+    .awburst(m_axi_wr_awburst),
+    .awcache(m_axi_wr_awcache),
+    .awprot (m_axi_wr_awprot),
+    .wvalid (m_axi_wr_wvalid),
+    .wready (m_axi_wr_wready),
+    .wdata  (m_axi_wr_wdata),
+    .wstrb  (m_axi_wr_wstrb),
+    .wlast  (m_axi_wr_wlast),
+    .bvalid (m_axi_wr_bvalid),
+    .bready (m_axi_wr_bready),
+    .bid    (m_axi_wr_bid),
+    .bresp  (m_axi_wr_bresp)
+);
+
+bind lg_top lg_axil_chk u_axil_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .awaddr (s_axil_awaddr),
+    .wvalid (s_axil_wvalid),
+    .wready (s_axil_wready),
+    .wdata  (s_axil_wdata),
+    .wstrb  (s_axil_wstrb),
+    .bvalid (s_axil_bvalid),
+    .bready (s_axil_bready),
+    .bresp  (s_axil_bresp),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .araddr (s_axil_araddr),
+    .rvalid (s_axil_rvalid),
+    .rready (s_axil_rready),
+    .rdata  (s_axil_rdata),
+    .rresp  (s_axil_rresp),
+    .irq    (irq)
+);
+
+bind lg_top lg_axis_chk u_axis_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_axis_tvalid),
+    .tready(m_axis_tready),
+    .tdata (m_axis_tdata),
+    .tkeep (m_axis_tkeep),
+    .tlast (m_axis_tlast),
+    .tuser (m_axis_tuser)
+);
+
+bind lg_top lg_top_inv_chk u_inv_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rd0_arvalid(m_axi_rd0_arvalid),
+    .rd0_arready(m_axi_rd0_arready),
+    .rd0_rvalid (m_axi_rd0_rvalid),
+    .rd0_rready (m_axi_rd0_rready),
+    .rd0_rlast  (m_axi_rd0_rlast),
+    .rd1_arvalid(m_axi_rd1_arvalid),
+    .rd1_arready(m_axi_rd1_arready),
+    .rd1_rvalid (m_axi_rd1_rvalid),
+    .rd1_rready (m_axi_rd1_rready),
+    .rd1_rlast  (m_axi_rd1_rlast),
+    .awvalid    (m_axi_wr_awvalid),
+    .awready    (m_axi_wr_awready),
+    .awid       (m_axi_wr_awid),
+    .wvalid     (m_axi_wr_wvalid),
+    .wready     (m_axi_wr_wready),
+    .wdata      (m_axi_wr_wdata),
+    .wstrb      (m_axi_wr_wstrb),
+    .wlast      (m_axi_wr_wlast),
+    .bvalid     (m_axi_wr_bvalid),
+    .bready     (m_axi_wr_bready),
+    .tvalid     (m_axis_tvalid),
+    .tready     (m_axis_tready),
+    .tlast      (m_axis_tlast),
+    .tuser      (m_axis_tuser)
+);
+
+bind lg_fifo lg_fifo_chk #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_fifo_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);

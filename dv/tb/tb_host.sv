@@ -1,0 +1,739 @@
+// Host: AXI4-Lite master, firmware calls and the case script
+module tb_host (
+    input  logic        clk,
+    output logic        rst_n,
+    output logic        awvalid,
+    input  logic        awready,
+    output logic [15:0] awaddr,
+    output logic        wvalid,
+    input  logic        wready,
+    output logic [31:0] wdata,
+    output logic [ 3:0] wstrb,
+    input  logic        bvalid,
+    output logic        bready,
+    input  logic [ 1:0] bresp,
+    output logic        arvalid,
+    input  logic        arready,
+    output logic [15:0] araddr,
+    input  logic        rvalid,
+    output logic        rready,
+    input  logic [31:0] rdata,
+    input  logic [ 1:0] rresp,
+    input  logic        irq,
+    output logic        waiting
+);
+  import tb_pkg::*;
+
+  // Register map
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegStatus = 16'h0008;
+  localparam logic [15:0] RegIrqStatus = 16'h0010;
+  localparam logic [15:0] RegTblBaseLo = 16'h0100;
+  localparam logic [15:0] RegTblBaseHi = 16'h0104;
+  localparam logic [15:0] RegTblRowsLo = 16'h0108;
+  localparam logic [15:0] RegTblRowsHi = 16'h010C;
+  localparam logic [15:0] RegTblDim = 16'h0110;
+  localparam logic [15:0] RegTblFmt = 16'h0114;
+  localparam logic [15:0] RegTblStride = 16'h0118;
+  localparam logic [15:0] RegTblGen = 16'h011C;
+  localparam logic [15:0] RegInvFirst = 16'h0120;
+  localparam logic [15:0] RegInvCountLo = 16'h0124;
+  localparam logic [15:0] RegInvCountHi = 16'h0128;
+  localparam logic [15:0] RegTblCmd = 16'h0130;
+  localparam logic [15:0] RegTblCmdStat = 16'h0134;
+  localparam logic [15:0] QueueSqBaseLo = 16'h00;
+  localparam logic [15:0] QueueSqBaseHi = 16'h04;
+  localparam logic [15:0] QueueSqSize = 16'h08;
+  localparam logic [15:0] QueueSqTail = 16'h0C;
+  localparam logic [15:0] QueueSqHead = 16'h10;
+  localparam logic [15:0] QueueCqBaseLo = 16'h14;
+  localparam logic [15:0] QueueCqBaseHi = 16'h18;
+  localparam logic [15:0] QueueCqSize = 16'h1C;
+  localparam logic [15:0] QueueCqTail = 16'h20;
+  localparam logic [15:0] QueueCqHead = 16'h24;
+  localparam logic [15:0] QueueCmd = 16'h28;
+  localparam logic [15:0] QueueStatus = 16'h2C;
+  localparam logic [15:0] QueueWeight = 16'h30;
+
+  // Ring shadows
+  longint unsigned sq_base[16];
+  int sq_log[16];
+  int sq_tail[16];
+  longint unsigned cq_base[16];
+  int cq_log[16];
+  int cq_head[16];
+  int consumed[16];
+  int timeout_cycles = 200000;
+
+  // A register port that stops answering ends the test at once
+  task automatic stop_test(string message);
+    fail(message);
+    $fdisplay(dump_fd, "DONE %0d %0d", cycle, errors);
+    $fclose(dump_fd);
+    $finish;
+  endtask
+
+  function automatic logic [15:0] queue_reg(int q, logic [15:0] offset);
+    return 16'h1000 + 16'(q * 'h40) + offset;
+  endfunction
+
+  // AXI4-Lite transfers: inputs change after the falling edge and are
+  // sampled one time unit before the rising edge
+  task automatic axil_write(input logic [15:0] address, input logic [31:0] data,
+                            output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
+    bit address_done;
+    bit data_done;
+    int address_delay;
+    int data_delay;
+    int spent;
+    address_done  = 0;
+    data_done     = 0;
+    address_delay = chance(30) ? pick(1, 3) : 0;
+    data_delay    = chance(30) ? pick(1, 3) : 0;
+    spent         = 0;
+    while (!(address_done && data_done)) begin
+      bit address_hs;
+      bit data_hs;
+      if (++spent > 5000) stop_test($sformatf("register write %04h not accepted", address));
+      if (!address_done && address_delay == 0) begin
+        awvalid = 1'b1;
+        awaddr  = address;
+      end
+      if (!data_done && data_delay == 0) begin
+        wvalid = 1'b1;
+        wdata  = data;
+        wstrb  = strobe;
+      end
+      if (address_delay > 0) address_delay--;
+      if (data_delay > 0) data_delay--;
+      #4;
+      address_hs = awvalid && awready;
+      data_hs = wvalid && wready;
+      @(negedge clk);
+      if (address_hs) begin
+        awvalid = 1'b0;
+        address_done = 1;
+      end
+      if (data_hs) begin
+        wvalid = 1'b0;
+        data_done = 1;
+      end
+    end
+    if (chance(20)) repeat (pick(1, 4)) @(negedge clk);
+    bready = 1'b1;
+    spent  = 0;
+    forever begin
+      bit response_hs;
+      if (++spent > 5000) stop_test($sformatf("register write %04h got no response", address));
+      #4;
+      response_hs = bvalid;
+      resp = bresp;
+      @(negedge clk);
+      if (response_hs) break;
+    end
+    bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [15:0] address, output logic [31:0] data,
+                           output logic [1:0] resp, input bit address_taken = 1'b0);
+    int spent;
+    arvalid = !address_taken;
+    araddr  = address;
+    spent   = 0;
+    while (!address_taken) begin
+      bit address_hs;
+      if (++spent > 5000) stop_test($sformatf("register read %04h not accepted", address));
+      #4;
+      address_hs = arready;
+      @(negedge clk);
+      if (address_hs) break;
+    end
+    arvalid = 1'b0;
+    if (chance(20)) repeat (pick(1, 4)) @(negedge clk);
+    rready = 1'b1;
+    spent  = 0;
+    forever begin
+      bit data_hs;
+      if (++spent > 5000) stop_test($sformatf("register read %04h got no data", address));
+      #4;
+      data_hs = rvalid;
+      data = rdata;
+      resp = rresp;
+      @(negedge clk);
+      if (data_hs) break;
+    end
+    rready = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
+    logic [1:0] resp;
+    axil_write(address, data, resp);
+    if (resp != 2'b00) fail($sformatf("register write %04h = %08h answered %0d", address, data, resp));
+  endtask
+
+  task automatic reg_read(input logic [15:0] address, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(address, data, resp);
+    if (resp != 2'b00) fail($sformatf("register read %04h answered %0d", address, resp));
+  endtask
+
+  task automatic table_command(input int op, input int t, output int result);
+    logic [31:0] status;
+    int spent;
+    reg_write(RegTblCmd, 32'((op << 8) | t));
+    spent = 0;
+    forever begin
+      reg_read(RegTblCmdStat, status);
+      if (status[0] == 1'b0) break;
+      spent++;
+      if (spent > timeout_cycles / 4) begin
+        fail($sformatf("table command %0d on table %0d still pending", op, t));
+        break;
+      end
+    end
+    result = int'(status[7:4]);
+    $fdisplay(dump_fd, "T %0d %0d %0d %0d %0d", cycle, op, t, result, status[13:8]);
+  endtask
+
+  // Firmware calls
+
+  task automatic lg_table_define(input int t, input int gen, input longint unsigned base,
+                                 input longint unsigned rows, input int dim, input int fmt,
+                                 input int stride, input int cache, output int result);
+    reg_write(RegTblBaseLo, base[31:0]);
+    reg_write(RegTblBaseHi, base[63:32]);
+    reg_write(RegTblRowsLo, rows[31:0]);
+    reg_write(RegTblRowsHi, rows[63:32]);
+    reg_write(RegTblDim, 32'(dim));
+    reg_write(RegTblFmt, 32'(fmt | (cache << 8)));
+    reg_write(RegTblStride, 32'(stride));
+    reg_write(RegTblGen, 32'(gen));
+    table_command(1, t, result);
+  endtask
+
+  task automatic lg_table_activate(input int t, input int gen, output int result);
+    reg_write(RegTblGen, 32'(gen));
+    table_command(2, t, result);
+  endtask
+
+  task automatic lg_invalidate(input int t, input int first, input longint unsigned count,
+                               output int result);
+    reg_write(RegInvFirst, 32'(first));
+    reg_write(RegInvCountLo, count[31:0]);
+    reg_write(RegInvCountHi, count[63:32]);
+    table_command(3, t, result);
+  endtask
+
+  task automatic lg_queue_setup(input int q, input longint unsigned sq, input int sq_entries_log,
+                                input longint unsigned cq, input int cq_entries_log);
+    sq_base[q]  = sq;
+    sq_log[q]   = sq_entries_log;
+    sq_tail[q]  = 0;
+    cq_base[q]  = cq;
+    cq_log[q]   = cq_entries_log;
+    cq_head[q]  = 0;
+    consumed[q] = 0;
+    reg_write(queue_reg(q, QueueSqBaseLo), sq[31:0]);
+    reg_write(queue_reg(q, QueueSqBaseHi), sq[63:32]);
+    reg_write(queue_reg(q, QueueSqSize), 32'(sq_entries_log));
+    reg_write(queue_reg(q, QueueCqBaseLo), cq[31:0]);
+    reg_write(queue_reg(q, QueueCqBaseHi), cq[63:32]);
+    reg_write(queue_reg(q, QueueCqSize), 32'(cq_entries_log));
+    reg_write(queue_reg(q, QueueCmd), 32'd1);
+  endtask
+
+  task automatic lg_submit(input int q, input int op, input int t, input int flags,
+                           input int modes, input int tag, input longint pad, input int bags,
+                           input int num_indices, input longint unsigned idx_base,
+                           input longint unsigned off_base, input longint unsigned wgt_base,
+                           input longint unsigned out_base, input int out_stride,
+                           input longint unsigned err_base, input longint unsigned state_base,
+                           input int lr, input int eps);
+    bit [1023:0] d;
+    longint unsigned slot;
+    logic [31:0] head;
+    int spent;
+
+    // Wait for a free ring entry
+    spent = 0;
+    forever begin
+      reg_read(queue_reg(q, QueueSqHead), head);
+      if (((sq_tail[q] - int'(head[15:0])) & 16'hFFFF) < (1 << sq_log[q])) break;
+      spent++;
+      if (spent > timeout_cycles / 4) begin
+        fail($sformatf("submission ring of queue %0d stays full", q));
+        return;
+      end
+    end
+
+    d = '0;
+    d[7:0] = 8'(op);
+    d[15:8] = 8'(t);
+    d[23:16] = 8'(flags);
+    d[31:24] = 8'(modes);
+    d[63:32] = 32'(tag);
+    d[127:64] = 64'(pad);
+    d[159:128] = 32'(bags);
+    d[191:160] = 32'(num_indices);
+    d[255:192] = idx_base;
+    d[319:256] = off_base;
+    d[383:320] = wgt_base;
+    d[447:384] = out_base;
+    d[479:448] = 32'(out_stride);
+    d[575:512] = err_base;
+    d[639:576] = state_base;
+    d[671:640] = 32'(lr);
+    d[703:672] = 32'(eps);
+    slot = sq_base[q] + 64'(128 * (sq_tail[q] % (1 << sq_log[q])));
+    mem_write_line(slot, d[511:0], '1);
+    mem_write_line(slot + 64, d[1023:512], '1);
+    sq_tail[q] = (sq_tail[q] + 1) & 16'hFFFF;
+    $fdisplay(dump_fd, "J %0d %0d %0h", cycle, q, tag);
+    reg_write(queue_reg(q, QueueSqTail), 32'(sq_tail[q]));
+  endtask
+
+  task automatic lg_queue_pause(input int q);
+    logic [31:0] status;
+    int spent;
+    reg_write(queue_reg(q, QueueCmd), 32'd2);
+    spent = 0;
+    forever begin
+      reg_read(queue_reg(q, QueueStatus), status);
+      if (status[4]) break;
+      spent++;
+      if (spent > timeout_cycles / 4) begin
+        fail($sformatf("queue %0d never quiet after pause", q));
+        break;
+      end
+    end
+    $fdisplay(dump_fd, "Q %0d %0d pause %0h", cycle, q, status);
+  endtask
+
+  task automatic lg_queue_resume(input int q);
+    reg_write(queue_reg(q, QueueCmd), 32'd1);
+    $fdisplay(dump_fd, "Q %0d %0d resume 0", cycle, q);
+  endtask
+
+  task automatic lg_queue_drain(input int q);
+    reg_write(queue_reg(q, QueueCmd), 32'd3);
+    $fdisplay(dump_fd, "Q %0d %0d drain 0", cycle, q);
+  endtask
+
+  task automatic lg_queue_abort(input int q);
+    logic [31:0] status;
+    int spent;
+    longint unsigned start;
+    start = cycle;
+    reg_write(queue_reg(q, QueueCmd), 32'd4);
+    spent = 0;
+    forever begin
+      reg_read(queue_reg(q, QueueStatus), status);
+      if (status[2:0] == 3'd6) break;
+      spent++;
+      if (spent > timeout_cycles / 4) begin
+        fail($sformatf("queue %0d never ABORTED", q));
+        break;
+      end
+    end
+    $fdisplay(dump_fd, "Q %0d %0d abort %0h", cycle, q, status);
+    $fdisplay(dump_fd, "M abort_cycles %0d", cycle - start);
+  endtask
+
+  task automatic lg_set_weight(input int q, input int w);
+    reg_write(queue_reg(q, QueueWeight), 32'(w));
+  endtask
+
+  // Consume completion records until n have been taken from queue q
+  task automatic lg_cq_consume(input int q, input int n, input int limit);
+    logic [31:0] tail;
+    longint unsigned start;
+    start = cycle;
+    while (consumed[q] < n && stop_request == 0) begin
+      reg_read(queue_reg(q, QueueCqTail), tail);
+      if (((int'(tail[15:0]) - cq_head[q]) & 16'hFFFF) > (1 << cq_log[q])) begin
+        fail($sformatf("queue %0d: CQ_TAIL %0h runs more than the ring size ahead of CQ_HEAD %0h",
+                       q, tail[15:0], cq_head[q]));
+        stop_request = 1;
+        break;
+      end
+      while (cq_head[q] != int'(tail[15:0])) begin
+        longint unsigned address;
+        bit [511:0] line;
+        address = cq_base[q] + 64'(32 * (cq_head[q] % (1 << cq_log[q])));
+        line = mem_read_line(address);
+        $fdisplay(dump_fd, "C %0d %0d %0d %0h", cycle, q, cq_head[q],
+                  line[256*((address/32)%2)+:256]);
+        cq_head[q] = (cq_head[q] + 1) & 16'hFFFF;
+        consumed[q]++;
+        reg_write(queue_reg(q, QueueCqHead), 32'(cq_head[q]));
+      end
+      if (consumed[q] < n && cycle - start > longint'(limit)) begin
+        fail($sformatf("queue %0d: %0d of %0d completion records after %0d cycles", q,
+                       consumed[q], n, limit));
+        break;
+      end
+    end
+  endtask
+
+  // Script
+
+  int fd;
+  string case_dir;
+  string line;
+  string command;
+  logic [63:0] arg[20];
+
+  task automatic load_memory(string path);
+    int mem_fd;
+    string kind;
+    longint unsigned address;
+    longint unsigned high;
+    bit [511:0] data;
+    int value;
+    int kind_value;
+    mem_fd = $fopen(path, "r");
+    if (mem_fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(line, mem_fd) != 0) begin
+      if (line.len() < 2) continue;
+      if (line[0] == "L") begin
+        void'($sscanf(line, "L %h %h", address, data));
+        mem_lines[address>>6] = data;
+      end else if (line[0] == "F") begin
+        void'($sscanf(line, "F %h %h %h", address, high, value));
+        func_lo.push_back(address);
+        func_hi.push_back(high);
+        func_seed.push_back(value);
+      end else if (line[0] == "E") begin
+        void'($sscanf(line, "E %h %h %h %h", address, high, value, kind_value));
+        err_lo.push_back(address);
+        err_hi.push_back(high);
+        err_resp.push_back(2'(value));
+        err_kind.push_back(2'(kind_value));
+      end
+    end
+    $fclose(mem_fd);
+  endtask
+
+  task automatic set_knob(string name, int value);
+    case (name)
+      "rd_lat_min": rd_lat_min = value;
+      "rd_lat_max": rd_lat_max = value;
+      "rd_fixed": rd_fixed = value;
+      "rd_fixed_lat": rd_fixed_lat = value;
+      "ar_stall": ar_stall = value;
+      "r_gap": r_gap = value;
+      "r_interleave": r_interleave = value;
+      "aw_stall": aw_stall = value;
+      "w_stall": w_stall = value;
+      "b_gap": b_gap = value;
+      "b_lat_min": b_lat_min = value;
+      "b_lat_max": b_lat_max = value;
+      "sink_stall": sink_stall = value;
+      "sink_hold": sink_hold = value;
+      "ar_log": ar_log = value;
+      "timeout": timeout_cycles = value;
+      default: fail($sformatf("unknown knob %s", name));
+    endcase
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n   = 1'b0;
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    repeat (cycles) @(negedge clk);
+    for (int q = 0; q < 16; q++) begin
+      sq_tail[q]  = 0;
+      cq_head[q]  = 0;
+      consumed[q] = 0;
+    end
+    $fdisplay(dump_fd, "K %0d reset", cycle);
+    rst_n = 1'b1;
+  endtask
+
+  // Read in the first cycle after reset: ARREADY must be high at that edge
+  task automatic reset_access(int cycles, logic [15:0] address, logic [31:0] expected);
+    logic [31:0] data;
+    logic [1:0] resp;
+    bit ready_at_first_edge;
+    do_reset(cycles);
+    arvalid = 1'b1;
+    araddr  = address;
+    #4;
+    ready_at_first_edge = arready;
+    @(negedge clk);
+    if (!ready_at_first_edge) fail("AXI4-Lite read not accepted in the first cycle after reset");
+    axil_read(address, data, resp, ready_at_first_edge);
+    if (data != expected || resp != 2'b00)
+      fail($sformatf("first read after reset of %04h gave %08h (%0d), expected %08h", address,
+                     data, resp, expected));
+  endtask
+
+  task automatic wait_status(logic [15:0] address, logic [31:0] mask, logic [31:0] value,
+                             int limit, string what);
+    logic [31:0] data;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      reg_read(address, data);
+      if ((data & mask) == value || stop_request != 0) break;
+      if (cycle - start > longint'(limit)) begin
+        fail($sformatf("%s: register %04h reads %08h after %0d cycles", what, address, data,
+                       limit));
+        break;
+      end
+    end
+  endtask
+
+  task automatic diagnose();
+    logic [31:0] data;
+    reg_read(RegStatus, data);
+    $fdisplay(dump_fd, "G %0d STATUS %0h", cycle, data);
+    for (int q = 0; q < 16; q++) begin
+      logic [31:0] status;
+      logic [31:0] head;
+      logic [31:0] tail;
+      reg_read(queue_reg(q, QueueStatus), status);
+      reg_read(queue_reg(q, QueueSqHead), head);
+      reg_read(queue_reg(q, QueueCqTail), tail);
+      if (status != 0 || head != 0 || tail != 0 || sq_tail[q] != 0)
+        $fdisplay(dump_fd, "G %0d queue %0d Q_STATUS %0h SQ_TAIL %0h SQ_HEAD %0h CQ_TAIL %0h", cycle,
+                  q, status, sq_tail[q], head, tail);
+    end
+    $fdisplay(dump_fd, "DONE %0d %0d", cycle, errors);
+  endtask
+
+  task automatic finish_test();
+    longint unsigned start;
+    logic [31:0] data;
+    start = cycle;
+    while ((outstanding_reads[0] != 0 || outstanding_reads[1] != 0 || outstanding_writes != 0)
+           && cycle - start < 20000)
+      @(negedge clk);
+    if (outstanding_reads[0] != 0 || outstanding_reads[1] != 0)
+      fail($sformatf("reads still unanswered at the end: %0d and %0d", outstanding_reads[0],
+                     outstanding_reads[1]));
+    if (outstanding_writes != 0)
+      fail($sformatf("%0d writes still open at the end", outstanding_writes));
+    wait_status(RegStatus, 32'h2, 32'h2, 20000, "engine idle at the end");
+    for (int q = 0; q < 16; q++) begin
+      logic [31:0] head;
+      logic [31:0] tail;
+      logic [31:0] status;
+      reg_read(queue_reg(q, QueueSqHead), head);
+      reg_read(queue_reg(q, QueueCqTail), tail);
+      reg_read(queue_reg(q, QueueStatus), status);
+      $fdisplay(dump_fd, "E %0d %0d %0h %0h %0h", cycle, q, head, tail, status);
+    end
+    reg_read(RegIrqStatus, data);
+    $fdisplay(dump_fd, "I %0d %0h %0d", cycle, data, irq);
+    $fdisplay(dump_fd, "DONE %0d %0d", cycle, errors);
+  endtask
+
+  task automatic run_script(string path);
+    int result;
+    int lineno;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    lineno = 0;
+    while ($fgets(line, fd) != 0) begin
+      lineno++;
+      if (stop_request != 0) begin
+        diagnose();
+        $fclose(fd);
+        return;
+      end
+      if (line.len() < 2 || line[0] == "#") continue;
+      for (int i = 0; i < 20; i++) arg[i] = '0;
+      void'($sscanf(line, "%s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                    command, arg[0], arg[1], arg[2], arg[3], arg[4], arg[5], arg[6], arg[7],
+                    arg[8], arg[9], arg[10], arg[11], arg[12], arg[13], arg[14], arg[15],
+                    arg[16], arg[17], arg[18], arg[19]));
+      case (command)
+        "cfg": begin
+          string name;
+          int value;
+          void'($sscanf(line, "cfg %s %d", name, value));
+          set_knob(name, value);
+        end
+        "reset": do_reset(int'(arg[0]));
+        "reset_access": reset_access(int'(arg[0]), arg[1][15:0], arg[2][31:0]);
+        "wait_init": wait_status(RegStatus, 32'h1, 32'h1, int'(arg[0]), "INIT_DONE");
+        "wait_idle": begin
+          waiting = 1'b1;
+          wait_status(RegStatus, 32'h2, 32'h2, int'(arg[0]), "STATUS.IDLE");
+          waiting = 1'b0;
+        end
+        "poll": begin
+          waiting = 1'b1;
+          wait_status(arg[0][15:0], arg[1][31:0], arg[2][31:0], int'(arg[3]), "poll");
+          waiting = 1'b0;
+        end
+        "write": begin
+          logic [1:0] resp;
+          axil_write(arg[0][15:0], arg[1][31:0], resp);
+          $fdisplay(dump_fd, "WR %0d %0h %0h %0d", cycle, arg[0][15:0], arg[1][31:0], resp);
+        end
+        "read": begin
+          logic [31:0] data;
+          logic [1:0] resp;
+          axil_read(arg[0][15:0], data, resp);
+          $fdisplay(dump_fd, "R %0d %0h %0h %0d", cycle, arg[0][15:0], data, resp);
+        end
+        "delay": repeat (int'(arg[0])) @(negedge clk);
+        "expect_write": begin
+          logic [1:0] resp;
+          axil_write(arg[0][15:0], arg[1][31:0], resp, arg[3][3:0]);
+          if (resp != arg[2][1:0])
+            fail($sformatf("write %04h = %08h strobe %h answered %0d, expected %0d",
+                           arg[0][15:0], arg[1][31:0], arg[3][3:0], resp, arg[2][1:0]));
+        end
+        "expect_read": begin
+          logic [31:0] data;
+          logic [1:0] resp;
+          axil_read(arg[0][15:0], data, resp);
+          if ((data & arg[1][31:0]) != arg[2][31:0] || resp != arg[3][1:0])
+            fail($sformatf("read %04h gave %08h (%0d), expected %08h under mask %08h (%0d)",
+                           arg[0][15:0], data, resp, arg[2][31:0], arg[1][31:0], arg[3][1:0]));
+        end
+        "expect_irq": begin
+          @(negedge clk);
+          if (irq != arg[0][0]) fail($sformatf("irq is %0d, expected %0d", irq, arg[0][0]));
+        end
+        "expect_line": begin
+          bit [511:0] want;
+          void'($sscanf(line, "expect_line %h %h", arg[0], want));
+          if (mem_read_line(arg[0]) != want)
+            fail($sformatf("memory model line %0h differs from the case: %0h", arg[0],
+                           mem_read_line(arg[0])));
+        end
+        "mark": begin
+          string name;
+          void'($sscanf(line, "mark %s", name));
+          $fdisplay(dump_fd, "K %0d %s", cycle, name);
+        end
+        "queue": lg_queue_setup(int'(arg[0]), arg[1], int'(arg[2]), arg[3], int'(arg[4]));
+        "lg_table_define":
+        lg_table_define(int'(arg[0]), int'(arg[1]), arg[2], arg[3], int'(arg[4]), int'(arg[5]),
+                        int'(arg[6]), int'(arg[7]), result);
+        "lg_table_activate": lg_table_activate(int'(arg[0]), int'(arg[1]), result);
+        "lg_invalidate": lg_invalidate(int'(arg[0]), int'(arg[1]), arg[2], result);
+        "lg_submit":
+        lg_submit(int'(arg[0]), int'(arg[1]), int'(arg[2]), int'(arg[3]), int'(arg[4]),
+                  int'(arg[5]), longint'(arg[6]), int'(arg[7]), int'(arg[8]), arg[9], arg[10],
+                  arg[11], arg[12], int'(arg[13]), arg[14], arg[15], int'(arg[16]),
+                  int'(arg[17]));
+        "lg_queue_pause": lg_queue_pause(int'(arg[0]));
+        "lg_queue_resume": lg_queue_resume(int'(arg[0]));
+        "lg_queue_drain": lg_queue_drain(int'(arg[0]));
+        "lg_queue_abort": lg_queue_abort(int'(arg[0]));
+        "lg_set_weight": lg_set_weight(int'(arg[0]), int'(arg[1]));
+        "wait_cq": begin
+          waiting = 1'b1;
+          lg_cq_consume(int'(arg[0]), int'(arg[1]), int'(arg[2]));
+          waiting = 1'b0;
+        end
+        "wait_ar": begin
+          longint unsigned start;
+          start = cycle;
+          watch_lo = arg[0];
+          watch_hi = arg[1];
+          watch_hits = 0;
+          while (watch_hits == 0 && cycle - start < arg[2] && stop_request == 0) @(negedge clk);
+          if (watch_hits == 0) fail($sformatf("no read of %0h..%0h", arg[0], arg[1]));
+          $fdisplay(dump_fd, "K %0d read_seen", cycle);
+        end
+        "meas_range": begin
+          meas_lo = arg[0];
+          meas_hi = arg[1];
+        end
+        "meas_start": begin
+          meas_on = 1;
+          meas_beats[0] = 0;
+          meas_beats[1] = 0;
+          meas_first = 0;
+          meas_last = 0;
+        end
+        "meas_stop": begin
+          longint unsigned span;
+          meas_on = 0;
+          span = meas_last - meas_first + 1;
+          $fdisplay(dump_fd, "M row_beats %0d", meas_beats[0] + meas_beats[1]);
+          $fdisplay(dump_fd, "M row_cycles %0d", span);
+        end
+        "cq_skip": begin
+          int q;
+          q = int'(arg[0]);
+          cq_head[q] = (cq_head[q] + int'(arg[1])) & 16'hFFFF;
+          consumed[q] += int'(arg[1]);
+          reg_write(queue_reg(q, QueueCqHead), 32'(cq_head[q]));
+        end
+        "clear_errors": begin
+          err_lo.delete();
+          err_hi.delete();
+          err_resp.delete();
+          err_kind.delete();
+        end
+        "log_range": begin
+          log_lo.push_back(arg[0]);
+          log_hi.push_back(arg[1]);
+        end
+        "gap_range": begin
+          gap_lo.push_back(arg[0]);
+          gap_hi.push_back(arg[1]);
+          gap_prev.push_back(0);
+          gap_max.push_back(0);
+        end
+        "gap_start": begin
+          gap_on = 1;
+          foreach (gap_max[i]) gap_max[i] = 0;
+        end
+        "gap_stop": begin
+          longint unsigned worst;
+          gap_on = 0;
+          worst = 0;
+          foreach (gap_max[i]) if (gap_max[i] > worst) worst = gap_max[i];
+          $fdisplay(dump_fd, "M %s %0d", arg[0] == 0 ? "gap_before" : "gap_during", worst);
+        end
+        "end": begin
+          finish_test();
+          $fclose(fd);
+          return;
+        end
+        default: fail($sformatf("script line %0d: unknown command %s", lineno, command));
+      endcase
+    end
+    fail("script ended without an end command");
+  endtask
+
+  initial begin
+    rst_n   = 1'b0;
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    awaddr  = '0;
+    araddr  = '0;
+    wdata   = '0;
+    wstrb   = '0;
+    waiting = 1'b0;
+    if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
+    dump_fd = $fopen({case_dir, "/dump.txt"}, "w");
+    load_memory({case_dir, "/mem.txt"});
+    @(negedge clk);
+    run_script({case_dir, "/script.txt"});
+    $fclose(dump_fd);
+    dump_fd = 0;
+    $finish;
+  end
+
+endmodule

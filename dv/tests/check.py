@@ -1,0 +1,507 @@
+#!/usr/bin/env python3
+"""Scoreboard: compares what the testbench saw with the reference model."""
+
+import os
+import pickle
+import sys
+from collections import defaultdict
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "ref"))
+
+import lg_fp as fp  # noqa: E402
+import lg_ref as ref  # noqa: E402
+import lg_case  # noqa: E402,F401  (needed to unpickle cases)
+
+MAX_REPORT = 12
+
+
+class Dump:
+    def __init__(self, path):
+        self.bursts = {}
+        self.beats = []
+        self.responses = {}
+        self.stream = []
+        self.completions = []
+        self.table_results = []
+        self.table_cycles = []
+        self.measures = {}
+        self.errors = []
+        self.done = False
+        self.marks = []
+        self.logged_reads = []
+        self.diagnosis = []
+        with open(path) as f:
+            for text in f:
+                self.parse(text.split())
+
+    def parse(self, w):
+        if not w:
+            return
+        kind = w[0]
+        if kind == "A":
+            self.bursts[int(w[2])] = {"cycle": int(w[1]), "id": int(w[3]),
+                                      "address": int(w[4], 16), "length": int(w[5])}
+        elif kind == "W":
+            self.beats.append((int(w[1]), int(w[2]), int(w[3]), int(w[4], 16), int(w[5], 16),
+                               int(w[6], 16)))
+        elif kind == "B":
+            self.responses[int(w[2])] = (int(w[1]), int(w[4]))
+        elif kind == "S":
+            self.stream.append((int(w[1]), int(w[2], 16), int(w[3], 16), int(w[4]), int(w[5], 16)))
+        elif kind == "C":
+            raw = int(w[4], 16).to_bytes(32, "little")
+            self.completions.append((int(w[1]), int(w[2]), int(w[3]), raw))
+        elif kind == "T":
+            self.table_results.append((int(w[2]), int(w[3]), int(w[4])))
+            self.table_cycles.append((int(w[1]), int(w[2]), int(w[3])))
+        elif kind == "M":
+            self.measures[w[1]] = int(w[2])
+        elif kind == "X":
+            self.errors.append(" ".join(w[2:]))
+        elif kind == "F":
+            self.logged_reads.append((int(w[1]), int(w[2]), int(w[3], 16)))
+        elif kind == "K":
+            self.marks.append((int(w[1]), w[2]))
+        elif kind == "G":
+            self.diagnosis.append(" ".join(w[2:]))
+        elif kind == "DONE":
+            self.done = True
+
+
+class Checker:
+    def __init__(self, case, dump):
+        self.case = case
+        self.dump = dump
+        self.failures = []
+        self.checks = 0
+        self.notes = []
+        # Byte address -> list of (cycle, burst, value)
+        self.written = defaultdict(list)
+        for cycle, burst, _, address, strb, data in dump.beats:
+            raw = data.to_bytes(64, "little")
+            for b in range(64):
+                if strb >> b & 1:
+                    self.written[address + b].append((cycle, burst, raw[b]))
+        self.claimed = set()
+
+    def fail(self, message):
+        self.failures.append(message)
+
+    def expect(self, condition, message):
+        self.checks += 1
+        if not condition:
+            self.fail(message)
+        return condition
+
+    def region(self, address, size):
+        """Bytes of a region: (all written once, final bytes, bursts, any written)."""
+        once = True
+        touched = False
+        out = bytearray(size)
+        bursts = set()
+        for i in range(size):
+            hits = self.written.get(address + i)
+            if not hits:
+                once = False
+                continue
+            touched = True
+            if len(hits) != 1:
+                once = False
+            out[i] = hits[-1][2]
+            bursts.update(h[1] for h in hits)
+        return once, bytes(out), bursts, touched
+
+    def claim(self, address, size):
+        for i in range(size):
+            self.claimed.add(address + i)
+
+    def run(self):
+        d = self.dump
+        for message in d.errors:
+            self.fail("testbench: " + message)
+        self.expect(d.done, "simulation did not reach the end of its script")
+        self.check_table_commands()
+        records = self.completion_records()
+        packets = self.stream_packets()
+        for record in self.case.jobs:
+            self.check_job(record, records, packets)
+        self.check_leftover_packets(packets)
+        self.check_order()
+        self.check_stray_writes()
+        self.check_targets()
+        return self.failures
+
+    def check_table_commands(self):
+        seen = self.dump.table_results
+        want = self.case.table_results
+        self.expect(len(seen) == len(want),
+                    "%d table commands finished, %d issued" % (len(seen), len(want)))
+        for i, ((op, t, result), (wop, wt, wresult)) in enumerate(zip(seen, want)):
+            self.expect((op, t, result) == (wop, wt, wresult),
+                        "table command %d (op %d, table %d): result %d, expected %d"
+                        % (i, wop, wt, result, wresult))
+
+    def completion_records(self):
+        by_tag = defaultdict(list)
+        for cycle, q, index, raw in self.dump.completions:
+            rec = ref.parse_completion(raw)
+            rec["cycle"] = cycle
+            rec["ring_queue"] = q
+            rec["raw"] = raw
+            by_tag[rec["tag"]].append(rec)
+        # Cycle of the completion record write, by tag
+        self.record_writes = {}
+        for q in self.case.queues.values():
+            pass
+        for cycle, burst, awid, address, strb, data in self.dump.beats:
+            if awid != 2:
+                continue
+            raw = data.to_bytes(64, "little")
+            for half in range(2):
+                if (strb >> (32 * half)) & 0xFFFFFFFF == 0xFFFFFFFF:
+                    tag = int.from_bytes(raw[32 * half:32 * half + 4], "little")
+                    self.record_writes[tag] = (cycle, burst, raw[32 * half:32 * half + 32])
+                    self.claim(address + 32 * half, 32)
+        return by_tag
+
+    def stream_packets(self):
+        packets = {}
+        order = defaultdict(list)
+        beats = []
+        for cycle, tuser, keep, last, data in self.dump.stream:
+            beats.append((keep, data))
+            if not last:
+                continue
+            q = tuser & 0xF
+            tag = (tuser >> 8) & 0xFFFFFFFF
+            bag = (tuser >> 40) & 0xFFFFFFFF
+            self.expect((tuser >> 4) & 0xF == 0, "TUSER[7:4] not zero in packet of tag %x" % tag)
+            payload = bytearray()
+            for i, (k, dbeat) in enumerate(beats):
+                raw = dbeat.to_bytes(64, "little")
+                if i + 1 < len(beats):
+                    self.expect(k == 2**64 - 1, "TKEEP %x before the last beat (tag %x bag %d)"
+                                % (k, tag, bag))
+                    payload += raw
+                else:
+                    valid = bin(k + 1).count("1") == 1 and k != 0
+                    self.expect(valid, "TKEEP %x on the last beat is not contiguous from byte 0"
+                                % k)
+                    payload += raw[:bin(k).count("1")]
+            key = (q, tag, bag)
+            self.expect(key not in packets, "second packet for queue %d tag %x bag %d" % key)
+            packets[key] = (bytes(payload), cycle)
+            order[tag].append(bag)
+            beats = []
+        self.expect(not beats, "stream ended inside a packet")
+        for tag, bags in order.items():
+            self.expect(bags == sorted(bags), "stream packets of tag %x out of bag order: %s"
+                        % (tag, bags[:20]))
+        return packets
+
+    def check_job(self, record, records, packets):
+        job = record.job
+        name = "job %x (queue %d)" % (job.tag, job.queue)
+        found = records.get(job.tag, [])
+        if record.record_lost:
+            # The record write failed, so firmware never sees it; judge the attempt
+            written = self.record_writes.get(job.tag)
+            if not self.expect(written is not None, "%s: no completion record write" % name):
+                return
+            rec = ref.parse_completion(written[2])
+            rec["ring_queue"] = job.queue
+            found = [rec]
+        if record.may_be_lost:
+            self.ignore_job(job)
+            if not found:
+                return
+        if not self.expect(len(found) == 1, "%s: %d completion records" % (name, len(found))):
+            self.ignore_job(job)
+            return
+        rec = found[0]
+        self.expect(rec["ring_queue"] == job.queue and rec["queue"] == job.queue,
+                    "%s: record on ring %d names queue %d" % (name, rec["ring_queue"], rec["queue"]))
+        self.expect(rec["table"] == job.table, "%s: record names table %d" % (name, rec["table"]))
+        self.expect(rec["reserved0"] == 0 and rec["reserved1"] == bytes(12),
+                    "%s: reserved record bytes not zero" % name)
+
+        if record.expect_reject is not None:
+            self.expect(rec["status"] == ref.CS_REJECTED and rec["reject_cause"] == record.expect_reject,
+                        "%s: status %d cause %d, expected REJECTED cause %d"
+                        % (name, rec["status"], rec["reject_cause"], record.expect_reject))
+            self.expect(rec["generation"] == 0 and rec["gen_slot"] == 0,
+                        "%s: REJECTED record names a generation" % name)
+            self.check_no_bag_output(job, packets, name)
+            return
+
+        if job.op == ref.OP_UPDATE:
+            self.check_update(record, rec, name)
+            return
+
+        table = None
+        for slot, candidate in record.candidates:
+            if candidate is not None and slot == rec["gen_slot"] and candidate.gen == rec["generation"]:
+                table = candidate
+        if not self.expect(table is not None,
+                           "%s: used generation %d in slot %d, allowed %s"
+                           % (name, rec["generation"], rec["gen_slot"],
+                              [(c.gen if c else None, s) for s, c in record.candidates])):
+            self.ignore_job(job)
+            return
+
+        outcomes = ref.evaluate_job(self.case.mem, job, table)
+        # Bags that may see another version of a row updated meanwhile
+        alternatives = [ref.evaluate_job(m, job, table) for m in getattr(record, "alt_mems", [])]
+        size = ref.result_size(job, table)
+        errored = 0
+        bad_bags = []
+        bursts = set()
+        aborted = 0
+        for b, outcome in enumerate(outcomes):
+            err_once, err_raw, err_bursts, err_touched = self.region(job.err_base + 16 * b, 16)
+            self.claim(job.err_base + 16 * b, 16)
+            bursts |= err_bursts
+            if job.stream:
+                packet = packets.pop((job.queue, job.tag, b), None)
+                res_touched = packet is not None
+                res_raw = packet[0] if packet else None
+                res_once = True
+                write_resp = 0
+            else:
+                address = job.out_base + b * job.out_stride
+                res_once, res_raw, res_bursts, res_touched = self.region(address, size)
+                write_resp = self.case.mem.write_resp(address, size)
+                self.claim(address, size)
+                bursts |= res_bursts
+            if err_touched:
+                errored += 1
+                parsed = ref.parse_error_record(err_raw)
+                ok = err_once and parsed["tag"] == job.tag and parsed["bag"] == b \
+                    and parsed["queue"] == job.queue and parsed["reserved"] == 0
+                legal = [e for e in outcome.errors + outcome.maybe
+                         if e.matches(parsed["cause"], parsed["resp"], parsed["position"])]
+                if record.may_abort and parsed["cause"] == ref.EC_ABORTED:
+                    legal = [True]
+                    aborted += 1
+                if parsed["cause"] == ref.EC_WRITE:
+                    legal = [True] if (not outcome.errored and write_resp and not job.stream
+                                       and parsed["resp"] == write_resp
+                                       and parsed["position"] == 0) else []
+                if not (ok and legal) or (res_touched and parsed["cause"] != ref.EC_WRITE):
+                    bad_bags.append("bag %d: error record cause %d resp %d position %d%s, expected %s%s"
+                                    % (b, parsed["cause"], parsed["resp"], parsed["position"],
+                                       "" if ok else " (bad header or written twice)",
+                                       self.describe(job, outcome),
+                                       ", and a result was also sent" if res_touched else ""))
+                continue
+            if write_resp and not outcome.errored:
+                bad_bags.append("bag %d: no WRITE error record for a failed result write" % b)
+                continue
+            if outcome.errored:
+                bad_bags.append("bag %d: %s, expected error %s"
+                                % (b, "result sent" if res_touched else "nothing written",
+                                   self.describe(job, outcome)))
+                continue
+            if not res_touched:
+                bad_bags.append("bag %d: no result and no error record" % b)
+                continue
+            if not res_once:
+                bad_bags.append("bag %d: result bytes missing or written twice" % b)
+                continue
+            if job.stream and len(res_raw) != size:
+                bad_bags.append("bag %d: packet of %d bytes, expected %d" % (b, len(res_raw), size))
+                continue
+            mismatch = ref.compare_result(job, outcome, res_raw)
+            for other in alternatives:
+                if mismatch and not other[b].errored and not ref.compare_result(job, other[b], res_raw):
+                    mismatch = []
+            if mismatch:
+                width = 2 if job.out_bf16 else 4
+                got = [int.from_bytes(res_raw[i * width:(i + 1) * width], "little") for i in mismatch[:4]]
+                want = [ref.expected_elements(job, outcome)[i] for i in mismatch[:4]]
+                bad_bags.append("bag %d (rows %s): elements %s got %s expected %s"
+                                % (b, outcome.rows[:8], mismatch[:4],
+                                   [hex(g) for g in got],
+                                   [hex(x) if isinstance(x, int) else x for x in want]))
+        self.checks += len(outcomes)
+        for message in bad_bags[:MAX_REPORT]:
+            self.fail("%s: %s" % (name, message))
+        if len(bad_bags) > MAX_REPORT:
+            self.fail("%s: %d more bags wrong" % (name, len(bad_bags) - MAX_REPORT))
+
+        status = ref.CS_ERRORS if errored else ref.CS_OK
+        if record.may_abort and rec["status"] == ref.CS_ABORTED:
+            status = ref.CS_ABORTED
+        self.expect(rec["status"] == status and rec["reject_cause"] == 0,
+                    "%s: status %d cause %d, expected %d" % (name, rec["status"], rec["reject_cause"], status))
+        self.expect(rec["bags"] == job.bags or record.may_abort,
+                    "%s: record counts %d bags, job has %d" % (name, rec["bags"], job.bags))
+        self.expect(rec["errored_bags"] == errored,
+                    "%s: record counts %d errored bags, %d error records written"
+                    % (name, rec["errored_bags"], errored))
+
+        # Completion only after every write of the job has its response
+        write = self.record_writes.get(job.tag)
+        if self.expect(write is not None, "%s: completion record write not seen" % name):
+            late = [n for n in bursts if n not in self.dump.responses
+                    or self.dump.responses[n][0] >= write[0]]
+            self.expect(not late, "%s: completion record written at cycle %d before the B "
+                        "response of %d result or error bursts" % (name, write[0], len(late)))
+
+    def engine_memory(self):
+        """Initial image with every accepted write beat applied in order."""
+        if not hasattr(self, "_engine_mem"):
+            mem = ref.Memory()
+            mem.funcs = self.case.mem.funcs
+            mem.lines = {k: bytearray(v) for k, v in self.case.mem.lines.items()}
+            for cycle, burst, awid, address, strb, data in self.dump.beats:
+                if self.case.mem.write_resp(address, 64):
+                    continue
+                raw = data.to_bytes(64, "little")
+                mem.write(address, raw, [strb >> i & 1 for i in range(64)])
+            self._engine_mem = mem
+        return self._engine_mem
+
+    def model_memory(self):
+        """Initial image with every UPDATE job applied in submission order."""
+        if not hasattr(self, "_model_mem"):
+            mem = ref.Memory()
+            mem.funcs = self.case.mem.funcs
+            mem.lines = {k: bytearray(v) for k, v in self.case.mem.lines.items()}
+            self._update_errors = {}
+            for record in self.case.jobs:
+                if record.job.op == ref.OP_UPDATE and record.expect_reject is None:
+                    table = record.candidates[0][1]
+                    self._update_errors[record.job.tag] = ref.apply_update(mem, record.job, table)
+            self._model_mem = mem
+        return self._model_mem
+
+    def check_update(self, record, rec, name):
+        job = record.job
+        table = record.candidates[0][1]
+        model = self.model_memory()
+        engine = self.engine_memory()
+        errors = self._update_errors[job.tag]
+        size = job.index_size
+        bad = []
+        for k in range(job.num_indices):
+            index = self.case.mem.s(job.idx_base + size * k, size)
+            if 0 <= index < table.rows:
+                address = table.row_address(index)
+                self.claim(address, table.row_bytes)
+                if engine.read(address, table.row_bytes) != model.read(address, table.row_bytes):
+                    bad.append("row %d differs after the update" % index)
+                if job.opt == 1:
+                    state = job.state_base + 4 * index
+                    self.claim(state, 4)
+                    if engine.u(state, 4) != model.u(state, 4):
+                        bad.append("state of row %d is %08x, expected %08x"
+                                   % (index, engine.u(state, 4), model.u(state, 4)))
+            self.claim(job.err_base + 16 * k, 16)
+        for message in sorted(set(bad))[:MAX_REPORT]:
+            self.fail("%s: %s" % (name, message))
+        status = ref.CS_ERRORS if errors else ref.CS_OK
+        self.expect(rec["status"] == status and rec["bags"] == job.num_indices
+                    and rec["errored_bags"] == len(errors),
+                    "%s: UPDATE record status %d indices %d errored %d" % (
+                        name, rec["status"], rec["bags"], rec["errored_bags"]))
+
+    def describe(self, job, outcome):
+        if outcome.errored:
+            return " or ".join("cause %d resp %d position %s" % (e.cause, e.resp, e.position)
+                               for e in outcome.errors)
+        return "a result"
+
+    def ignore_job(self, job):
+        self.case.ignore.append((job.out_base, job.out_base + job.out_stride * job.bags + 64))
+        self.case.ignore.append((job.err_base, job.err_base + 16 * job.bags))
+
+    def check_no_bag_output(self, job, packets, name):
+        for b in range(job.bags):
+            _, _, _, t1 = self.region(job.err_base + 16 * b, 16)
+            _, _, _, t2 = self.region(job.out_base + b * job.out_stride, 4)
+            self.expect(not (t1 or t2 or (job.queue, job.tag, b) in packets),
+                        "%s: REJECTED job wrote output for bag %d" % (name, b))
+
+    def check_leftover_packets(self, packets):
+        known = {(r.job.queue, r.job.tag) for r in self.case.jobs if r.may_be_lost}
+        left = [k for k in packets if (k[0], k[1]) not in known]
+        self.expect(not left, "%d stream packets that no bag expects, first %s" % (len(left), left[:3]))
+
+    def check_stray_writes(self):
+        stray = []
+        for address in self.written:
+            if address in self.claimed:
+                continue
+            if any(low <= address < high for low, high in self.case.ignore):
+                continue
+            stray.append(address)
+        self.expect(not stray, "%d bytes written outside every result, error record and ring "
+                    "entry, first at %s" % (len(stray), [hex(a) for a in sorted(stray)[:4]]))
+
+    def check_order(self):
+        """Completion order and reads that must follow a completion."""
+        for kind, first, second in self.case.before:
+            written = self.record_writes.get(first)
+            if not self.expect(written is not None, "no completion record of job %x" % first):
+                continue
+            if kind == "record":
+                other = self.record_writes.get(second)
+                self.expect(other is not None and written[0] < other[0],
+                            "completion record of job %x not written before that of job %x"
+                            % (first, second))
+            else:
+                reads = [c for c, n, _ in self.dump.logged_reads if n == second]
+                self.expect(reads and min(reads) > written[0],
+                            "read of logged range %d at cycle %s, before the completion record "
+                            "of job %x at cycle %d" % (second, min(reads) if reads else None,
+                                                      first, written[0]))
+
+    def check_targets(self):
+        m = self.dump.measures
+        if "row_beats" in m and m.get("row_cycles", 0) > 0:
+            m["row_beat_percent"] = 100.0 * m["row_beats"] / (2 * m["row_cycles"])
+        if "gap_before" in m and "gap_during" in m:
+            m["activation_stall"] = max(0, m["gap_during"] - m["gap_before"])
+        marks = {name: cycle for cycle, name in self.dump.marks}
+        if "activate" in marks:
+            done = [cycle for cycle, op, _ in self.dump.table_cycles if op == 2 and cycle > marks["activate"]]
+            if done:
+                m["activation_cycles"] = done[0] - marks["activate"]
+        for name, (relation, target) in self.case.targets.items():
+            value = m.get(name)
+            if not self.expect(value is not None, "measurement %s missing" % name):
+                continue
+            ok = value >= target if relation == ">=" else value <= target
+            self.expect(ok, "%s = %s misses the target %s %s" % (name, round(value, 2), relation, target))
+
+
+def main():
+    directory = sys.argv[1]
+    with open(os.path.join(directory, "case.pkl"), "rb") as f:
+        case = pickle.load(f)
+    dump_path = os.path.join(directory, "dump.txt")
+    if not os.path.exists(dump_path):
+        print("FAIL %s: no dump (simulation did not start)" % case.name)
+        return 1
+    checker = Checker(case, Dump(dump_path))
+    failures = checker.run()
+    for name, value in sorted(checker.dump.measures.items()):
+        print("  %s = %s" % (name, round(value, 2) if isinstance(value, float) else value))
+    if failures:
+        print("FAIL %s: %d of %d checks failed" % (case.name, len(failures), checker.checks))
+        for message in failures[:20]:
+            print("    " + message)
+        if len(failures) > 20:
+            print("    ... %d more" % (len(failures) - 20))
+        for text in checker.dump.diagnosis:
+            print("    at the stop: " + text)
+        return 1
+    print("PASS %s: %d checks" % (case.name, checker.checks))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,32 @@
+#!/usr/bin/env python3
+"""Write the memory image, script and expectations of one case into a folder."""
+
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "cases"))
+sys.path.insert(0, os.path.join(HERE, "..", "ref"))
+
+import abort  # noqa: E402
+import control  # noqa: E402
+import gather  # noqa: E402
+import update  # noqa: E402
+
+ALL_CASES = {}
+for module in (gather, control, abort, update):
+    ALL_CASES.update(module.CASES)
+
+
+def main():
+    name, seed, directory = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+    if name not in ALL_CASES:
+        print("unknown case %s" % name)
+        return 2
+    ALL_CASES[name](seed).write(directory)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

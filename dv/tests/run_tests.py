@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+"""Build the top-level testbench for one file list and run a test set."""
+
+import argparse
+import fcntl
+import os
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+
+TB_FILES = [
+    "dv/tb/tb_pkg.sv",
+    "dv/checkers/lg_axi_rd_chk.sv",
+    "dv/checkers/lg_axi_wr_chk.sv",
+    "dv/checkers/lg_axil_chk.sv",
+    "dv/checkers/lg_axis_chk.sv",
+    "dv/checkers/lg_fifo_chk.sv",
+    "dv/checkers/lg_top_inv_chk.sv",
+    "dv/checkers/lg_bind.sv",
+    "dv/tb/tb_axi_rd_mem.sv",
+    "dv/tb/tb_axi_wr_mem.sv",
+    "dv/tb/tb_axis_sink.sv",
+    "dv/tb/tb_host.sv",
+    "dv/tb/tb_top.sv",
+]
+
+
+def newest(paths):
+    stamp = 0
+    for path in paths:
+        if os.path.isdir(path):
+            for folder, _, files in os.walk(path):
+                for name in files:
+                    stamp = max(stamp, os.path.getmtime(os.path.join(folder, name)))
+        elif os.path.exists(path):
+            stamp = max(stamp, os.path.getmtime(path))
+    return stamp
+
+
+def build(filelist, out, rtl_root):
+    # One build per folder at a time; a second runner waits and reuses it
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return build_locked(filelist, out, rtl_root)
+
+
+def build_locked(filelist, out, rtl_root):
+    # The stamp holds the newest source time seen when the last good build began
+    binary = os.path.join(out, "obj", "tb")
+    stamp = os.path.join(out, "obj", "sources.stamp")
+    sources = [os.path.join(rtl_root, "rtl")] + [os.path.join(ROOT, f) for f in TB_FILES]
+    latest = newest(sources)
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as f:
+            if float(f.read() or 0) >= latest:
+                return binary, True
+    os.makedirs(out, exist_ok=True)
+    command = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "--assert",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2", "-j", str(os.cpu_count() or 4),
+               "--top-module", "tb_top", "-f", filelist] + [os.path.join(ROOT, f) for f in TB_FILES] + \
+              ["-Mdir", os.path.join(out, "obj"), "-o", "tb"]
+    with open(os.path.join(out, "build.log"), "w") as log:
+        result = subprocess.run(command, cwd=rtl_root, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        with open(stamp, "w") as f:
+            f.write(repr(latest))
+    return binary, result.returncode == 0
+
+
+def read_list(path):
+    entries = []
+    with open(path) as f:
+        for text in f:
+            words = text.split("#")[0].split()
+            if words:
+                entries.append(words)
+    return entries
+
+
+BUILD = "default"
+
+
+def run_one(binary, out, name, seed, timeout):
+    directory = os.path.join(out, "%s_s%d" % (name, seed))
+    os.makedirs(directory, exist_ok=True)
+    for stale in ("dump.txt", "sim.log", "check.log"):
+        if os.path.exists(os.path.join(directory, stale)):
+            os.remove(os.path.join(directory, stale))
+    start = time.time()
+    gen = subprocess.run([sys.executable, os.path.join(HERE, "gen_case.py"), name, str(seed), directory],
+                         capture_output=True, text=True,
+                         env=dict(os.environ, LG_BUILD=BUILD))
+    if gen.returncode != 0:
+        return name, seed, False, "case generation failed:\n" + gen.stdout + gen.stderr, 0
+    try:
+        with open(os.path.join(directory, "sim.log"), "w") as log:
+            subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed],
+                           stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=directory)
+    except subprocess.TimeoutExpired:
+        return name, seed, False, "simulation exceeded %d s" % timeout, time.time() - start
+    check = subprocess.run([sys.executable, os.path.join(HERE, "check.py"), directory],
+                           capture_output=True, text=True)
+    text = check.stdout + check.stderr
+    with open(os.path.join(directory, "check.log"), "w") as log:
+        log.write(text)
+    if check.returncode != 0:
+        with open(os.path.join(directory, "sim.log")) as log:
+            tail = [l for l in log.read().splitlines() if "ERROR" in l or "%Error" in l][:5]
+        text += "".join("    sim: %s\n" % l for l in tail)
+    return name, seed, check.returncode == 0, text, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("set", nargs="?", default="quick")
+    parser.add_argument("--build", default="default")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--only", default=None)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--rtl-root", default=ROOT, help="tree that holds rtl/")
+    parser.add_argument("--filelist", default=None, help="file list relative to the RTL tree")
+    parser.add_argument("--out", default=None, help="build folder")
+    args = parser.parse_args()
+
+    global BUILD
+    BUILD = args.build
+    out = os.path.abspath(args.out or os.path.join(ROOT, "build", "verify", args.build))
+    filelist = args.filelist or os.path.join("rtl", "lg_%s.f" % args.build)
+    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root))
+    tests = [(w[0], int(w[2])) for w in read_list(os.path.join(HERE, "tests.txt"))
+             if args.set in w[1].split(",") and (args.only is None or w[0] == args.only)
+             and (len(w) < 4 or args.build in w[3].split(","))]
+    known = {w[0]: " ".join(w[1:]) for w in read_list(os.path.join(HERE, "known_failures.txt"))}
+    if not ok:
+        print("build of %s failed, see %s" % (filelist, os.path.join(out, "build.log")))
+        failed_known = [t for t in tests if t[0] in known]
+        failed = len(tests) - len(failed_known)
+        print("0 passed, %d failed (%d known)" % (failed, len(failed_known)))
+        return 1
+
+    passed = 0
+    failed = 0
+    expected = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, binary, out, n, s, args.timeout) for n, s in tests]
+        for future in futures:
+            name, seed, good, text, spent = future.result()
+            label = "%s seed %d (%.0f s)" % (name, seed, spent)
+            if good:
+                passed += 1
+                print("PASS  " + label)
+                for l in text.splitlines():
+                    if l.startswith("  ") and "=" in l:
+                        print("      " + l.strip())
+            elif name in known:
+                expected += 1
+                print("KNOWN " + label + ": " + known[name])
+            else:
+                failed += 1
+                print("FAIL  " + label)
+                for l in text.splitlines()[:18]:
+                    print("      " + l)
+    if expected:
+        print("%d known failures, listed in dv/tests/known_failures.txt" % expected)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
