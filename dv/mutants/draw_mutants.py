@@ -15,6 +15,9 @@ import subprocess
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, 'dv', 'mutants', 'mutants.tsv')
 
+NOTE = ('# These rows are deliberate test bugs. Each is applied to a copy of the '
+        'repository, never to the design itself, to show that its test fails.\n')
+
 # Fixed operator list, tried in this order
 OPERATORS = [
     ('==', '!='),
@@ -86,15 +89,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--count', type=int, default=30)
     parser.add_argument('--seed', default='lagos-egr')
+    parser.add_argument('--units', default='', help='comma-separated unit prefixes to draw from')
     args = parser.parse_args()
 
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            existing = list(csv.DictReader(handle, delimiter='\t'))
+            existing = list(csv.DictReader((line for line in handle if not line.startswith('#')), delimiter='\t'))
     taken = {(row['file'], row['line']) for row in existing}
 
     pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    if args.units:
+        wanted = args.units.split(',')
+        pool = [c for c in pool if unit_of(c[0]) in wanted]
     units = sorted({unit_of(c[0]) for c in pool})
     per_unit = -(-args.count // max(1, len(units)))
     want_control = args.count // 2
@@ -117,6 +124,7 @@ def main():
     fields = ['id', 'file', 'line', 'kind', 'old', 'new', 'test', 'status']
     next_id = len(existing) + 1
     with open(TABLE, 'w', newline='') as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, fieldnames=fields, delimiter='\t')
         writer.writeheader()
         for row in existing:

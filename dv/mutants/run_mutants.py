@@ -65,7 +65,7 @@ def main():
     args = parser.parse_args()
 
     with open(TABLE) as handle:
-        rows = list(csv.DictReader(handle, delimiter='\t'))
+        rows = list(csv.DictReader((line for line in handle if not line.startswith('#')), delimiter='\t'))
     if args.ci:
         rows = [row for row in rows if row['status'] != 'not in CI']
     commands = suite_commands()
