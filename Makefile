@@ -15,7 +15,7 @@ all: lint elab test
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall syn/lint_waivers.vlt -f rtl/lg_$*.f --top-module lg_top
+	$(VERILATOR) --lint-only -Wall syn/lint_waivers.vlt $(wildcard syn/lint_waivers_$*.vlt) -f rtl/lg_$*.f --top-module lg_top
 	$(SLANG) -q -Werror --top lg_top -f rtl/lg_$*.f
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
