@@ -28,9 +28,7 @@ target, and *minor* otherwise.
      - Entry state lives in flops that T2 reads directly. Key RAM writes
        keep a two-deep history compared in T2 and held across stalls.
        Events write flops, not T3.
-     - Tracker cycle model (``make model``). lg_track unit test: landing in
-       the same and adjacent cycles as a merge, back-to-back allocations in
-       one bucket.
+     - Tracker cycle model, whose run with a one-deep history fails (``make model``). lg_track unit tests ``landmerge``, ``back_to_back`` and ``bucket``.
    * - DR-2
      - An update takes the hazard on row R, a gather of R creates a
        WAIT_WRITE entry, and the update's own lookup merges into it, so the
@@ -40,8 +38,7 @@ target, and *minor* otherwise.
      - The hazard take and the update's lookup are one tracker operation
        that stalls before the hazard is visible when it lacks an entry or
        chunks. Update lookups never merge into WAIT_WRITE entries.
-     - Tracker message model. lg_track unit test of the hazard-take lookup.
-       The top-level UPDATE test is not built (lg_update is not built).
+     - Tracker message model. Not tested in RTL, because lg_update is not built.
    * - DR-3
      - A gather of a row that crosses 4 KB has one burst on each port. An
        update of the row writes between the two bursts, so the gather
@@ -51,8 +48,7 @@ target, and *minor* otherwise.
      - The update's row write waits for an allocation-order watermark.
        Unhashed entries never fill. The marking covers T1 and T2. The cache
        line is invalidated after the write and before the release.
-     - lg_track unit test of the watermark. The top-level case with the
-       cache on is not built (lg_update and lg_cache are not built).
+     - lg_track unit tests ``take_race`` and ``watermark``. The top-level case with the cache on is not built (lg_update and lg_cache are not built).
    * - DR-4
      - OOB ERROR ends a bag at position 10 while positions 0 to 9 are in
        flight. The lane is framed again and its new waiters overwrite links
@@ -60,8 +56,7 @@ target, and *minor* otherwise.
      - serious
      - A lane that ends early is not framed again until every window slot
        is empty, its record is taken and its stream reads are back.
-     - lg_index unit test (OOB ERROR in mid-bag with later bags on the same
-       lane). Top-level OOB and row-error tests.
+     - lg_index unit tests ``oob_error_lane`` and ``lane_stop``. Top-level tests ``oob_error_mid_bag`` and ``row_read_errors``.
    * - DR-5
      - A bag of one row followed by 99 pads fills the window with skips and
        never closes. An empty or all-pad bag sends nothing and gets no
@@ -70,16 +65,14 @@ target, and *minor* otherwise.
      - Skips take no window slot. An end-of-bag marker with the row count
        follows the last row, and the bag closes on it with zeros when no row
        came.
-     - lg_index unit test (empty, all-pad, one row and 99 pads). Top-level
-       empty and pad-tailed bags in every pool mode.
+     - lg_index unit test ``edge_bags``. Top-level test ``empty_and_pad_tails`` in every pool mode.
    * - DR-6
      - An abort frees an entry whose cache copy or queued fetch still runs,
        and its late beats land in the entry's next owner.
      - serious
      - Abort marks such entries orphans, which keep their source, discard
        their data as it lands and are freed then.
-     - lg_track unit test of orphan marking. The top-level abort test is not
-       built (abort sequencing is not built).
+     - lg_track unit tests ``abort``, ``wait_orphan`` and ``abort_release``. lg_assemble unit test ``abort``. Top-level ``abort_shared_row_slverr``.
    * - DR-7
      - An FP32 row of dimension 124 starting at byte 48 spans nine beats and
        overflows a 512-byte cache line. Two misses in one set choose the same
@@ -95,7 +88,7 @@ target, and *minor* otherwise.
      - serious
      - Events write flops and T3 carries lookups only. Window slot states
        are flops.
-     - BF16 dimension-128 throughput measurement.
+     - lg_track unit test ``rate`` (one lookup per cycle). lg_assemble ``rate``. Top-level ``measure_bf16_throughput`` (``make test-long``).
    * - DR-9
      - One staged bag per job and a six-cycle accumulate loop hold a lane
        about 558 cycles per 32-index bag, so the BF16 target needs all eight
@@ -104,8 +97,7 @@ target, and *minor* otherwise.
      - A shared pool of 16 staged index blocks, a four-cycle accumulate loop
        with the adder result forwarded, and delivery that passes over a lane
        whose group is in the adder.
-     - BF16 throughput measurement with lane occupancy. lg_index unit test
-       of staging depth.
+     - lg_index unit test ``staging_one`` (16 bags staged for a lone job). lg_reduce rate scenarios. Top-level ``measure_bf16_throughput``.
    * - DR-10
      - Four tag reads, a write and an LRU update per lookup on one
        single-port tag RAM allow 0.17 to 0.2 lookups per cycle against 0.225
@@ -120,13 +112,13 @@ target, and *minor* otherwise.
      - serious
      - The table descriptor is copied into the job slot at admission. The
        span comes from low address bits. The store serves admission alone.
-     - BF16 throughput measurement.
+     - Top-level ``measure_bf16_throughput``.
    * - DR-12
      - A one-row SUM or MAX bag passes an FP16 NaN through unchanged, giving
        0x7F802000 in FP32 and infinity in BF16.
      - minor
      - Conversion makes every NaN 0x7FC00000, and BF16 output NaN is 0x7FC0.
-     - FP unit tests of the converters. Top-level NaN tests.
+     - FP unit tests of every bf16, fp16 and e4m3 code. Top-level ``max_nan_and_zeros`` and ``row_formats``.
    * - DR-13
      - Indices 6, 7 and 8 of one UPDATE name one row, and a lowest-slot
        grant runs 8 before 7.
@@ -139,24 +131,24 @@ target, and *minor* otherwise.
      - minor
      - Orphan marking from flops in one cycle. At most 512 outstanding row
        beats per port.
-     - lg_fetch unit test of the beat cap. Abort timing is not built.
+     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). Abort timing is not measured.
    * - DR-15
      - With 256 chunks of four beats at most 256 of the 512 entries can be
        live.
      - minor
      - 512 chunks of two beats.
-     - lg_track unit test with 512 small rows in flight.
+     - lg_track unit test ``full512`` (512 one-chunk rows in flight, the 513th held).
    * - DR-16
      - FP32 rows arrive as half groups, and a hazard kept per group makes
        the second half wait for the first.
      - minor
      - Hazards per 32-lane half.
-     - lg_reduce rate test with FP32 rows.
+     - lg_reduce rate scenario with FP32 half groups at one chunk per cycle.
    * - DR-17
      - The product add and a 64-bit base add in one stage take about 2.6 ns.
      - minor
      - The base add has its own stage.
-     - ``make synth`` timing report.
+     - Floorplan timing of lg_fetch_port at 2.5 ns (+864 ps worst setup slack). ``make synth`` of the whole engine has not been run.
    * - DR-18
      - A stalled stream sink holds finished bags in their lanes, and an
        abort of that queue never finishes.
@@ -172,7 +164,7 @@ target, and *minor* otherwise.
      - serious
      - The hazard check is repeated in T3, including takes and releases of
        that cycle, and only that result chooses WAIT_WRITE or FETCHING.
-     - lg_track unit test and tracker cycle model.
+     - lg_track unit test ``take_race``. The tracker cycle model, whose run without the T3 check fails.
    * - R2-2
      - An aborted UPDATE keeps its hazard, so gathers of the row in other
        queues wait for ever, and the abort reports done without counting
@@ -189,7 +181,7 @@ target, and *minor* otherwise.
      - serious
      - Reads are counted per staged block and per lane. A block returns to
        the pool only when its count is zero, and the counts hold the abort.
-     - lg_index unit test of staged-block return with reads outstanding.
+     - lg_index unit test ``abort`` (every staged block returns only after its reads are back).
    * - R2-4
      - A queued cache copy reads a way that a later miss took as its victim,
        and delivers the new row as the old.
@@ -204,14 +196,13 @@ target, and *minor* otherwise.
      - serious
      - Only unlanded entries become orphans, and their lists are walked at
        landing to count the drops. A draining lane drops its ready slots.
-     - lg_track unit test of orphans. lg_assemble drops ready slots of a
-       lane that ends early. The top-level abort test is not built.
+     - lg_track unit tests ``abort`` and ``wait_orphan``. lg_assemble unit test ``abort`` (a lane in drop mode drops its ready slots). The top-level abort tests are listed in the known issues.
    * - R2-6
      - Chained hazards over eight updates keep an aborted queue's waiter in
        a WAIT_WRITE entry for over 1,600 cycles.
      - serious
-     - At abort the queue's waiters in WAIT_WRITE entries are dropped at
-       once and entries left with none are freed. The watermark waits only
-       for older entries of the same row.
-     - lg_track unit test of the abort walk. The 1,000-cycle measurement is
-       not built.
+     - At abort a WAIT_WRITE entry whose waiters all belong to the queue is
+       walked at once, its waiters dropped and the entry freed. The
+       watermark waits only for unlanded entries of the same row (and for
+       unhashed entries, whose keys are not at hand).
+     - lg_track unit test ``wait_orphan`` (a WAIT_WRITE entry held only by the aborted queue is walked at once). A WAIT_WRITE entry shared with another queue still keeps the aborted waiter until it lands, and the abort time is not measured, so this finding is still open.
