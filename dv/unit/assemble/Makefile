@@ -1,6 +1,7 @@
 # lg_assemble unit tests in Verilator
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/assemble
+$(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_assemble_land.v $(RTL)/lg_assemble_window.v $(RTL)/lg_assemble_deliver.v \

@@ -1,6 +1,7 @@
 # lg_fetch unit tests in Verilator
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/fetch
+$(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_fetch_port.v $(RTL)/lg_fetch.v

@@ -2,6 +2,7 @@
 ROOT    := $(abspath ../../..)
 RTL     := $(ROOT)/rtl/common
 BUILD   ?= $(ROOT)/build/fp
+$(shell mkdir -p $(BUILD))
 PYTHON  ?= python3
 COUNT   ?= 100000
 LONG    ?= 1000000

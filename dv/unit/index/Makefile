@@ -1,6 +1,7 @@
 # lg_index unit testbench (Verilator)
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/index
+$(shell mkdir -p $(BUILD))
 OBJ   := $(BUILD)/obj
 SIM   := $(OBJ)/Vtb_index
 

@@ -2,6 +2,7 @@
 SHELL   := /bin/bash
 ROOT    := $(abspath ../../..)
 BUILD   ?= $(ROOT)/build/output
+$(shell mkdir -p $(BUILD))
 PYTHON  ?= python3
 VFLAGS  := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(ROOT)/rtl -y $(ROOT)/rtl/common
 RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v $(ROOT)/rtl/lg_output.v

@@ -1,6 +1,7 @@
 # lg_queue unit testbench in Verilator
 ROOT   := $(abspath ../../..)
 BUILD  ?= $(ROOT)/build/queue
+$(shell mkdir -p $(BUILD))
 SEED   ?= 1
 
 RTL    := $(ROOT)/rtl/common/lg_rr_arb.v $(ROOT)/rtl/common/lg_wrr_arb.v \

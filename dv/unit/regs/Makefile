@@ -2,6 +2,7 @@
 ROOT    := $(abspath ../../..)
 RTL     := $(ROOT)/rtl
 BUILD   ?= $(ROOT)/build/regs
+$(shell mkdir -p $(BUILD))
 SEED    ?= 1
 
 SRC     := $(RTL)/lg_regs.v $(RTL)/lg_regs_tables.v $(RTL)/lg_reconf.v $(RTL)/common/lg_ram_1r1w.v

@@ -1,6 +1,7 @@
 # lg_track unit tests in Verilator
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/track/unit
+$(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_track_entries.v $(RTL)/lg_track_ring.v $(RTL)/lg_track_walk.v $(RTL)/lg_track.v
