@@ -61,13 +61,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--timeout', type=int, default=900)
-    parser.add_argument('--ci', action='store_true', help='only rows whose unit tests pass')
+    parser.add_argument('--only', default='', help='comma-separated row ids')
     args = parser.parse_args()
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader((line for line in handle if not line.startswith('#')), delimiter='\t'))
-    if args.ci:
-        rows = [row for row in rows if row['status'] != 'not in CI']
+    if args.only:
+        rows = [row for row in rows if row['id'] in args.only.split(',')]
     commands = suite_commands()
     os.makedirs(WORK, exist_ok=True)
 
