@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint elab test test-long model mutants mutants-draw synth pnr clean
+.PHONY: all lint elab test test-long model formal mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -35,6 +35,10 @@ test-long:
 # Murphi models of the tracker protocol, outside CI
 model:
 	bash dv/model/run.sh
+
+# SymbiYosys proofs at small sizes, outside CI
+formal:
+	bash dv/formal/run.sh
 
 # Deliberate one-line faults, each run against the test that should catch it
 mutants:

@@ -786,8 +786,9 @@ Ordering
    * - Case
      - Outcome
    * - Several bags or queues look up one row while it is fetched
-     - The row is read once and delivered to every bag. Results are the
-       same as without merging.
+     - The row is read once and delivered to every bag, unless its tracker
+       bucket was full when it was first looked up, in which case later
+       lookups may read it again. Results are the same either way.
    * - A gather and an UPDATE of the same row
      - A gather never sees a torn row. Each lookup sees the row as it was
        before or after any one update write, which of the two is free. A

@@ -9,7 +9,9 @@ TESTS := random bucket landmerge full512 hazard take_race release_stall abort ca
          wait_orphan take_merge back_to_back invalidate watermark rate reset abort_release
 SEEDS ?= 1 2
 
-VFLAGS := --binary --timing -O2 -Wno-fatal -j 8 -I$(RTL)
+CHK   := $(ROOT)/dv/checkers/lg_track_formal_sva.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv
+
+VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(RTL)
 
 .PHONY: test lint clean
 
@@ -24,9 +26,9 @@ test: $(BUILD)/tb_track
 	done; done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_track: tb_track.sv $(SRC)
+$(BUILD)/tb_track: tb_track.sv $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_track -Mdir $(BUILD)/obj -o $@ $(SRC) tb_track.sv
+	verilator $(VFLAGS) --top-module tb_track -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_track.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) --top-module lg_track $(SRC)

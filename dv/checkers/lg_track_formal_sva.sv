@@ -1,0 +1,172 @@
+`include "lg_defines.vh"
+
+// Concurrent forms of the lg_track proof properties. Every lookup is
+// followed, including update lookups. The proof holds aborts off, so here a
+// waiter whose queue aborts is no longer checked, because its entry may be
+// walked without a fetch.
+module lg_track_formal_sva (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    abort_valid,
+    input logic [ `LG_QUEUE_W-1:0] abort_queue,
+    input logic                    lk_valid,
+    input logic                    lk_ready,
+    input logic [ `LG_QUEUE_W-1:0] lk_queue,
+    input logic [  `LG_LANE_W-1:0] lk_lane,
+    input logic [   `LG_WIN_W-1:0] lk_slot,
+    input logic [ `LG_TABLE_W-1:0] lk_table,
+    input logic                    lk_gen_slot,
+    input logic [   `LG_ROW_W-1:0] lk_row,
+    input logic                    ul_valid,
+    input logic                    ul_ready,
+    input logic [ `LG_USLOT_W-1:0] ul_slot,
+    input logic [ `LG_QUEUE_W-1:0] ul_queue,
+    input logic [ `LG_TABLE_W-1:0] ul_table,
+    input logic                    ul_gen_slot,
+    input logic [   `LG_ROW_W-1:0] ul_row,
+    input logic                    rq_valid,
+    input logic                    rq_ready,
+    input logic [ `LG_ENTRY_W-1:0] rq_entry,
+    input logic [ `LG_TABLE_W-1:0] rq_table,
+    input logic                    rq_gen_slot,
+    input logic [   `LG_ROW_W-1:0] rq_row,
+    input logic [ `LG_CHUNK_W-1:0] rq_chunk,
+    input logic                    ld_valid,
+    input logic                    ld_ready,
+    input logic [ `LG_ENTRY_W-1:0] ld_entry,
+    input logic                    ld_error,
+    input logic                    wk_valid,
+    input logic                    wk_ready,
+    input logic [`LG_WAITER_W-1:0] wk_waiter,
+    input logic [ `LG_ENTRY_W-1:0] wk_entry,
+    input logic [ `LG_CHUNK_W-1:0] wk_chunk,
+    input logic                    wk_error
+);
+
+  localparam int N = `LG_NUM_ENTRIES;
+  localparam int Waiters = 1 << `LG_WAITER_W;
+
+  logic [`LG_KEY_W-1:0] fetch_key[N];
+  logic [`LG_CHUNK_W-1:0] fetch_chunk[N];
+  logic [N-1:0] fetch_open;
+  logic [N-1:0] landed;
+  logic [N-1:0] land_error;
+  logic [`LG_KEY_W-1:0] waiter_key[Waiters];
+  logic [Waiters-1:0] waiter_busy;
+  logic [Waiters-1:0] waiter_aborted;
+  logic [`LG_QUEUE_W-1:0] waiter_queue[Waiters];
+  logic checked;
+  logic lk_take;
+  logic ul_take;
+  logic wk_take;
+  logic [`LG_WAITER_W-1:0] lk_waiter;
+  logic [`LG_WAITER_W-1:0] ul_waiter;
+
+  assign lk_take   = lk_valid && lk_ready;
+  assign ul_take   = ul_valid && ul_ready;
+  assign wk_take   = wk_valid && wk_ready;
+  assign lk_waiter = {1'b0, lk_lane, lk_slot};
+  assign ul_waiter = `LG_WAITER_W'(`LG_NUM_LANES * `LG_WIN_SLOTS) + `LG_WAITER_W'(ul_slot);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_open <= '0;
+      landed <= '0;
+      waiter_busy <= '0;
+      waiter_aborted <= '0;
+    end else begin
+      if (abort_valid) begin
+        for (int w = 0; w < Waiters; w++) begin
+          if (waiter_busy[w] && waiter_queue[w] == abort_queue) waiter_aborted[w] <= 1'b1;
+        end
+      end
+      if (rq_valid && rq_ready) begin
+        fetch_open[rq_entry] <= 1'b1;
+        landed[rq_entry] <= 1'b0;
+        fetch_key[rq_entry] <= {rq_table, rq_gen_slot, rq_row};
+        fetch_chunk[rq_entry] <= rq_chunk;
+      end
+      if (ld_valid && ld_ready) begin
+        fetch_open[ld_entry] <= 1'b0;
+        landed[ld_entry] <= 1'b1;
+        land_error[ld_entry] <= ld_error;
+      end
+      if (wk_take) waiter_busy[wk_waiter] <= 1'b0;
+      if (lk_take) begin
+        waiter_busy[lk_waiter] <= 1'b1;
+        waiter_aborted[lk_waiter] <= 1'b0;
+        waiter_queue[lk_waiter] <= lk_queue;
+        waiter_key[lk_waiter] <= {lk_table, lk_gen_slot, lk_row};
+      end
+      if (ul_take) begin
+        waiter_busy[ul_waiter] <= 1'b1;
+        waiter_aborted[ul_waiter] <= 1'b0;
+        waiter_queue[ul_waiter] <= ul_queue;
+        waiter_key[ul_waiter] <= {ul_table, ul_gen_slot, ul_row};
+      end
+    end
+  end
+
+  assign checked = wk_take && !waiter_aborted[wk_waiter] && !(abort_valid && waiter_queue[wk_waiter] == abort_queue);
+
+  // Promises of lg_index, lg_update and lg_fetch
+  m_track_slot_free :
+  assume property (@(posedge clk) disable iff (!rst_n) lk_take |-> !waiter_busy[lk_waiter]);
+
+  m_track_land :
+  assume property (@(posedge clk) disable iff (!rst_n) ld_valid && ld_ready |-> fetch_open[ld_entry]);
+
+  // Properties
+  a_track_fetch_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_valid && rq_ready |-> !fetch_open[rq_entry]);
+
+  a_track_walk_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked |-> landed[wk_entry] && wk_chunk == fetch_chunk[wk_entry] && wk_error == land_error[wk_entry]);
+
+  a_track_walk_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_take |-> waiter_busy[wk_waiter]);
+
+  a_track_walk_key :
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> fetch_key[wk_entry] == waiter_key[wk_waiter]);
+
+endmodule
+
+bind lg_track lg_track_formal_sva u_track_formal_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .abort_valid(abort_valid),
+    .abort_queue(abort_queue),
+    .lk_valid   (lk_valid),
+    .lk_ready   (lk_ready),
+    .lk_queue   (lk_job[`LG_JOB_W-1:1]),
+    .lk_lane    (lk_lane),
+    .lk_slot    (lk_slot),
+    .lk_table   (lk_table),
+    .lk_gen_slot(lk_gen_slot),
+    .lk_row     (lk_row),
+    .ul_valid   (ul_valid),
+    .ul_ready   (ul_ready),
+    .ul_slot    (ul_slot),
+    .ul_queue   (ul_job[`LG_JOB_W-1:1]),
+    .ul_table   (ul_table),
+    .ul_gen_slot(ul_gen_slot),
+    .ul_row     (ul_row),
+    .rq_valid   (rq_valid),
+    .rq_ready   (rq_ready),
+    .rq_entry   (rq_entry),
+    .rq_table   (rq_table),
+    .rq_gen_slot(rq_gen_slot),
+    .rq_row     (rq_row),
+    .rq_chunk   (rq_chunk),
+    .ld_valid   (ld_valid),
+    .ld_ready   (ld_ready),
+    .ld_entry   (ld_entry),
+    .ld_error   (ld_error),
+    .wk_valid   (wk_valid),
+    .wk_ready   (wk_ready),
+    .wk_waiter  (wk_waiter),
+    .wk_entry   (wk_entry),
+    .wk_chunk   (wk_chunk),
+    .wk_error   (wk_error)
+);

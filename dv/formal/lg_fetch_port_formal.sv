@@ -1,0 +1,460 @@
+`include "lg_defines.vh"
+
+// Formal harness for lg_fetch_port at full size (256 read nodes, 64 IDs).
+// A model of the node pool records the owner ID, the per-ID sequence number
+// and the length of every burst, so we can check that each R beat goes to
+// the oldest burst of its ID, that no node is handed out twice, that the row
+// budget holds, and that one burst, chosen freely, lands where it should.
+module lg_fetch_port_formal (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        burst_valid,
+    input wire [      `LG_ADDR_W-7:0] burst_addr,
+    input wire [     `LG_BEATS_W-1:0] burst_beats,
+    input wire [     `LG_ENTRY_W-1:0] burst_entry,
+    input wire [ `LG_LAND_ADDR_W-1:0] burst_land,
+    input wire [     `LG_BEATS_W-1:0] burst_total,
+    input wire [                 2:0] stream_valid,
+    input wire [3*(`LG_ADDR_W-6)-1:0] stream_addr,
+    input wire [   3*`LG_BEATS_W-1:0] stream_beats,
+    input wire [  3*`LG_SR_TAG_W-1:0] stream_tag,
+    input wire                        m_axi_arready,
+    input wire                        m_axi_rvalid,
+    input wire [     `LG_RD_ID_W-1:0] m_axi_rid,
+    input wire [                 1:0] m_axi_rresp,
+    input wire                        m_axi_rlast,
+    input wire                        land_hold,
+    input wire                        sbeat_ready,
+    input wire                        pick
+);
+
+  localparam NODES = 256;
+  localparam IDS = 64;
+  localparam INFO_W = 1 + `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_BEATS_W;
+  localparam ROW_NODE_LIMIT = 224;
+  localparam ROW_BEAT_LIMIT = 512;
+
+  wire                       burst_ready;
+  wire [                2:0] stream_ready;
+  wire                       m_axi_arvalid;
+  wire [    `LG_RD_ID_W-1:0] m_axi_arid;
+  wire [     `LG_ADDR_W-1:0] m_axi_araddr;
+  wire [                7:0] m_axi_arlen;
+  wire [                2:0] m_axi_arsize;
+  wire [                1:0] m_axi_arburst;
+  wire [                3:0] m_axi_arcache;
+  wire [                2:0] m_axi_arprot;
+  wire                       m_axi_rready;
+  wire                       land_valid;
+  wire [    `LG_ENTRY_W-1:0] land_entry;
+  wire [`LG_LAND_ADDR_W-1:0] land_addr;
+  wire [     `LG_DATA_W-1:0] land_data;
+  wire [                1:0] land_resp;
+  wire [    `LG_BEATS_W-1:0] land_beats;
+  wire                       sbeat_valid;
+  wire [`LG_SR_CLIENT_W-1:0] sbeat_client;
+  wire [   `LG_SR_TAG_W-1:0] sbeat_tag;
+  wire [     `LG_DATA_W-1:0] sbeat_data;
+  wire [                1:0] sbeat_resp;
+  wire                       sbeat_last;
+
+  lg_fetch_port u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .burst_valid  (burst_valid),
+      .burst_ready  (burst_ready),
+      .burst_addr   (burst_addr),
+      .burst_beats  (burst_beats),
+      .burst_entry  (burst_entry),
+      .burst_land   (burst_land),
+      .burst_total  (burst_total),
+      .stream_valid (stream_valid),
+      .stream_ready (stream_ready),
+      .stream_addr  (stream_addr),
+      .stream_beats (stream_beats),
+      .stream_tag   (stream_tag),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  ({`LG_DATA_W{1'b0}}),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .land_hold    (land_hold),
+      .land_valid   (land_valid),
+      .land_entry   (land_entry),
+      .land_addr    (land_addr),
+      .land_data    (land_data),
+      .land_resp    (land_resp),
+      .land_beats   (land_beats),
+      .sbeat_valid  (sbeat_valid),
+      .sbeat_ready  (sbeat_ready),
+      .sbeat_client (sbeat_client),
+      .sbeat_tag    (sbeat_tag),
+      .sbeat_data   (sbeat_data),
+      .sbeat_resp   (sbeat_resp),
+      .sbeat_last   (sbeat_last)
+  );
+
+  // Reset in the first cycle, free afterwards
+  reg reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!reset_seen) assume (!rst_n);
+  end
+
+  // Events inside the port. Nothing is taken in a reset cycle, because lg_top
+  // forces every valid and ready low then.
+  wire               ar_load = rst_n && u_dut.ar_load;
+  wire [        7:0] new_node = u_dut.free_node;
+  wire [        5:0] new_id = u_dut.load_id;
+  wire [        6:0] new_beats = u_dut.load_beats;
+  wire               new_row = u_dut.take_row;
+  wire               r_take = rst_n && m_axi_rvalid && m_axi_rready;
+  wire               r_pop = r_take && m_axi_rlast;
+  wire [        7:0] r_node = u_dut.r_node;
+  wire               ar_fire = rst_n && m_axi_arvalid && m_axi_arready;
+
+  // Model of the node pool. The tables are flat vectors, read through wire
+  // views, so that Yosys keeps them as flops instead of memories.
+  reg  [  NODES-1:0] busy;
+  reg  [  NODES-1:0] node_row;
+  reg  [NODES*6-1:0] node_id_bits;
+  reg  [NODES*9-1:0] node_seq_bits;
+  reg  [NODES*6-1:0] node_len_bits;
+  reg  [  IDS*9-1:0] alloc_bits;
+  reg  [  IDS*9-1:0] pop_bits;
+  reg  [  IDS*6-1:0] beat_bits;
+  reg  [  IDS*9-1:0] issued_bits;
+  reg                live_seen;
+
+  wire [        5:0] node_id                                           [0:NODES-1];
+  wire [        8:0] node_seq                                          [0:NODES-1];
+  wire [        5:0] node_len                                          [0:NODES-1];
+  wire [        8:0] alloc_count                                       [  0:IDS-1];
+  wire [        8:0] pop_count                                         [  0:IDS-1];
+  wire [        5:0] beat_count                                        [  0:IDS-1];
+  wire [        8:0] issued                                            [  0:IDS-1];
+
+  genvar v;
+  generate
+    for (v = 0; v < NODES; v = v + 1) begin : g_node_view
+      assign node_id[v]  = node_id_bits[v*6+:6];
+      assign node_seq[v] = node_seq_bits[v*9+:9];
+      assign node_len[v] = node_len_bits[v*6+:6];
+    end
+    for (v = 0; v < IDS; v = v + 1) begin : g_id_view
+      assign alloc_count[v] = alloc_bits[v*9+:9];
+      assign pop_count[v]   = pop_bits[v*9+:9];
+      assign beat_count[v]  = beat_bits[v*6+:6];
+      assign issued[v]      = issued_bits[v*9+:9];
+    end
+  endgenerate
+
+  wire    [8:0] new_seq = alloc_count[new_id];
+
+  integer       k;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy        <= {NODES{1'b0}};
+      live_seen   <= 1'b0;
+      alloc_bits  <= 0;
+      pop_bits    <= 0;
+      beat_bits   <= 0;
+      issued_bits <= 0;
+    end else begin
+      live_seen <= 1'b1;
+      for (k = 0; k < NODES; k = k + 1) begin
+        if (ar_load && new_node == k) begin
+          busy[k]               <= 1'b1;
+          node_row[k]           <= new_row;
+          node_id_bits[k*6+:6]  <= new_id;
+          node_seq_bits[k*9+:9] <= new_seq;
+          node_len_bits[k*6+:6] <= new_beats - 1'b1;
+        end else if (r_pop && r_node == k) begin
+          busy[k] <= 1'b0;
+        end
+      end
+      for (k = 0; k < IDS; k = k + 1) begin
+        if (ar_load && new_id == k) alloc_bits[k*9+:9] <= alloc_count[k] + 1'b1;
+        if (r_take && m_axi_rid == k)
+          beat_bits[k*6+:6] <= m_axi_rlast ? 6'd0 : beat_count[k] + 1'b1;
+        if (r_pop && m_axi_rid == k) pop_bits[k*9+:9] <= pop_count[k] + 1'b1;
+        issued_bits[k*9+:9] <= issued[k] + (ar_fire && m_axi_arid == k) - (r_pop && m_axi_rid == k);
+      end
+    end
+  end
+
+  // What the fetch unit and the memory promise. Row bursts hold 1 to 64
+  // beats and stream reads 1 to 8. The memory answers only bursts whose AR
+  // it has taken, in order per ID, with exactly ARLEN + 1 beats.
+  wire [7:0] head_node = u_dut.id_head_reg[m_axi_rid];
+  integer c;
+
+  always @(*) begin
+    if (reset_seen && rst_n) begin
+      assume (burst_beats >= 1 && burst_beats <= 64);
+      for (c = 0; c < 3; c = c + 1) begin
+        assume (stream_beats[c*`LG_BEATS_W+:`LG_BEATS_W] >= 1 && stream_beats[c*`LG_BEATS_W+:`LG_BEATS_W] <= 8);
+      end
+      if (m_axi_rvalid) begin
+        assume (issued[m_axi_rid] != 0);
+        assume (m_axi_rlast == (beat_count[m_axi_rid] == node_len[head_node]));
+      end
+    end
+  end
+
+`ifdef LG_FORMAL_INDUCTION
+  // Pool invariants, so that induction closes
+  wire [NODES*7-1:0] row_left;
+  wire [NODES*NODES-1:0] pair_clash;
+  genvar n;
+  genvar m;
+  genvar i;
+
+  generate
+    for (n = 0; n < NODES; n = n + 1) begin : g_node
+      wire [5:0] id = node_id[n];
+      wire [7:0] next = u_dut.node_next_reg[n];
+      wire [8:0] position = node_seq[n] - pop_count[id];
+      wire       is_head = (node_seq[n] == pop_count[id]);
+      wire [6:0] left = {1'b0, node_len[n]} + 7'd1 - (is_head ? {1'b0, beat_count[id]} : 7'd0);
+      wire       stream_flag = u_dut.u_node_ram.g_flops.mem_reg[n][INFO_W-1];
+
+      assign row_left[n*7+:7] = (busy[n] && node_row[n]) ? left : 7'd0;
+
+      always @(*) begin
+        if (reset_seen) begin
+          assert (u_dut.node_free_reg[n] == !busy[n]);
+          if (busy[n]) begin
+            assert (position < u_dut.id_count_reg[id]);
+            assert (stream_flag == !node_row[n]);
+            if (n != u_dut.id_tail_reg[id]) begin
+              assert (busy[next]);
+              assert (node_id[next] == id);
+              assert (node_seq[next] == node_seq[n] + 1'b1);
+            end
+          end
+        end
+      end
+    end
+
+    // No two busy nodes of one ID share a sequence number
+    for (n = 0; n < NODES; n = n + 1) begin : g_unique
+      for (m = 0; m < NODES; m = m + 1) begin : g_other
+        if (m > n) begin : g_pair
+          assign pair_clash[n*NODES+m] = busy[n] && busy[m] && node_id[n] == node_id[m] && node_seq[n] == node_seq[m];
+        end else begin : g_self
+          assign pair_clash[n*NODES+m] = 1'b0;
+        end
+      end
+    end
+
+    for (i = 0; i < IDS; i = i + 1) begin : g_id
+      wire [8:0] count = u_dut.id_count_reg[i];
+      wire [7:0] head = u_dut.id_head_reg[i];
+      wire [7:0] tail = u_dut.id_tail_reg[i];
+      wire       in_ar = u_dut.ar_valid_reg && (u_dut.ar_id_reg == i);
+
+      always @(*) begin
+        if (reset_seen) begin
+          assert (count == alloc_count[i] - pop_count[i]);
+          assert (count <= NODES);
+          assert (u_dut.id_beat_reg[i] == beat_count[i]);
+          assert (issued[i] == count - in_ar);
+          if (count == 0) begin
+            assert (beat_count[i] == 0);
+          end else begin
+            assert (busy[head] && node_id[head] == i && node_seq[head] == pop_count[i]);
+            assert (busy[tail] && node_id[tail] == i && node_seq[tail] == alloc_count[i] - 1'b1);
+            assert (beat_count[i] <= node_len[head]);
+          end
+          if (in_ar)
+            assert (u_dut.ar_id_reg == i && count != 0 && u_dut.ar_len_reg == node_len[tail]);
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (reset_seen) assert (pair_clash == 0);
+  end
+
+  // Row budget from the model
+  reg [8:0] row_nodes_model;
+  reg [15:0] row_beats_model;
+  integer b;
+
+  always @(*) begin
+    row_nodes_model = 0;
+    row_beats_model = 0;
+    for (b = 0; b < NODES; b = b + 1) begin
+      if (busy[b] && node_row[b]) begin
+        row_nodes_model = row_nodes_model + 1'b1;
+        row_beats_model = row_beats_model + row_left[b*7+:7];
+      end
+    end
+  end
+
+  // Read stage one holds the node's stream flag
+  reg r1_row_model;
+
+  always @(posedge clk) begin
+    if (r_take) r1_row_model <= node_row[r_node];
+  end
+
+  always @(*) begin
+    if (reset_seen) begin
+      if (u_dut.r1_valid_reg) assert (u_dut.r1_info[INFO_W-1] == !r1_row_model);
+      assert (u_dut.row_nodes_reg == row_nodes_model + (u_dut.r1_row && u_dut.r1_last_reg));
+      assert (u_dut.row_beats_reg == row_beats_model + u_dut.r1_row);
+      if (u_dut.r1_valid_reg && !r1_row_model) assert (u_dut.sfifo_count <= 3);
+    end
+  end
+
+`endif
+
+  // One burst followed from its AR to its landing beats
+  reg trk_active;
+  reg [7:0] trk_node;
+  reg [5:0] trk_id;
+  reg [8:0] trk_seq;
+  reg [5:0] trk_len;
+  reg [INFO_W-1:0] trk_info;
+  reg [5:0] trk_beat;
+  reg t1_valid;
+  reg [5:0] t1_beat;
+  reg [INFO_W-1:0] t1_info;
+  reg t1_last;
+  reg t2_valid;
+  reg [5:0] t2_beat;
+  reg [INFO_W-1:0] t2_info;
+
+  wire                       trk_beat_now = trk_active && r_take && (m_axi_rid == trk_id) && (pop_count[trk_id] == trk_seq);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_active <= 1'b0;
+      t1_valid   <= 1'b0;
+      t2_valid   <= 1'b0;
+    end else begin
+      if (!trk_active && ar_load && pick) begin
+        trk_active <= 1'b1;
+        trk_node   <= new_node;
+        trk_id     <= new_id;
+        trk_seq    <= new_seq;
+        trk_len    <= new_beats - 1'b1;
+        trk_info   <= u_dut.load_info;
+        trk_beat   <= 0;
+      end else if (trk_beat_now) begin
+        trk_beat <= trk_beat + 1'b1;
+        if (m_axi_rlast) trk_active <= 1'b0;
+      end
+      t1_valid <= trk_beat_now;
+      t1_beat  <= trk_beat;
+      t1_info  <= trk_info;
+      t1_last  <= m_axi_rlast;
+      t2_valid <= t1_valid && !t1_info[INFO_W-1];
+      t2_beat  <= t1_beat;
+      t2_info  <= t1_info;
+    end
+  end
+
+`ifdef LG_FORMAL_INDUCTION
+  // Followed burst matches the pool model
+  always @(*) begin
+    if (reset_seen && trk_active) begin
+      assert (busy[trk_node] && node_id[trk_node] == trk_id && node_seq[trk_node] == trk_seq);
+      assert (node_len[trk_node] == trk_len);
+      assert (u_dut.u_node_ram.g_flops.mem_reg[trk_node] == trk_info);
+      assert (trk_beat == ((pop_count[trk_id] == trk_seq) ? beat_count[trk_id] : 6'd0));
+    end
+  end
+`endif
+
+  // Properties
+  always @(*) begin
+    if (reset_seen) begin
+      // A node is handed out only when free
+      if (ar_load) assert (!busy[new_node]);
+
+      // Every R beat belongs to the oldest burst of its ID
+      if (r_take) begin
+        assert (busy[r_node]);
+        assert (node_id[r_node] == m_axi_rid);
+        assert (node_seq[r_node] == pop_count[m_axi_rid]);
+      end
+
+      // Row budget leaves 32 nodes for stream reads
+      assert (u_dut.row_nodes_reg <= ROW_NODE_LIMIT);
+      assert (u_dut.row_beats_reg <= ROW_BEAT_LIMIT);
+
+      // The stream FIFO never refuses a beat
+      if (u_dut.r1_valid_reg && u_dut.r1_info[INFO_W-1]) assert (u_dut.sfifo_ready);
+
+      // RREADY stays low in the first cycle after reset
+      if (m_axi_rready) assert (live_seen);
+
+      // AR is legal and held until taken
+      if (m_axi_arvalid) assert (m_axi_arlen <= 8'd63);
+
+      // The followed burst reaches read stage one and the landing port
+      if (trk_beat_now) assert (m_axi_rlast == (trk_beat == trk_len));
+      if (t1_valid) begin
+        assert (u_dut.r1_valid_reg);
+        assert (u_dut.r1_info == t1_info);
+        assert (u_dut.r1_beat_reg == t1_beat);
+        assert (u_dut.r1_last_reg == t1_last);
+      end
+      if (t2_valid) begin
+        assert (land_valid);
+        assert (land_entry == t2_info[INFO_W-2-:`LG_ENTRY_W]);
+        assert (land_addr == t2_info[`LG_BEATS_W+`LG_LAND_ADDR_W-1-:`LG_LAND_ADDR_W] + t2_beat);
+        assert (land_beats == t2_info[`LG_BEATS_W-1:0]);
+      end
+    end
+  end
+
+  // AR payload is held while ARVALID waits
+  reg        ar_wait;
+  reg [ 5:0] ar_wait_id;
+  reg [63:0] ar_wait_addr;
+  reg [ 7:0] ar_wait_len;
+
+  always @(posedge clk) begin
+    ar_wait      <= rst_n && m_axi_arvalid && !m_axi_arready;
+    ar_wait_id   <= m_axi_arid;
+    ar_wait_addr <= m_axi_araddr;
+    ar_wait_len  <= m_axi_arlen;
+  end
+
+  always @(*) begin
+    if (reset_seen && rst_n && ar_wait) begin
+      assert (m_axi_arvalid);
+      assert (m_axi_arid == ar_wait_id && m_axi_araddr == ar_wait_addr && m_axi_arlen == ar_wait_len);
+    end
+  end
+
+  // Reachability
+  always @(*) begin
+    if (reset_seen && rst_n) begin
+      cover (t2_valid && t2_beat == 1);
+      cover (r_pop && ar_load);
+      cover (t1_valid && t1_info[INFO_W-1] && t1_last);
+    end
+  end
+
+endmodule
