@@ -53,6 +53,21 @@ slot waits only for the slots before it in its lane, whose lookups were all
 issued before it and so have their entries. Every held run is therefore
 delivered and freed in time, and a stalled lookup waits only for that.
 
+Delivery
+--------
+
+lg_assemble keeps a row context for each of the eight lanes, so up to eight
+rows are being delivered at once. Each cycle the issue stage picks a lane
+whose next chunk is not flagged by ``acc_busy`` (sampled in the cycle the
+chunk is chosen, two pipeline advances before it appears on ``dl_*``), so
+chunks of different lanes interleave on ``dl_*`` while a lane's own rows stay
+in order. The landing buffer is eight one-read one-write banks selected by the
+low beat-address bits. Each read port's beats wait in a short FIFO, two port
+beats that meet on one bank take turns, and a cache beat yields. Delivery
+reads three consecutive beats per cycle, so an unaligned two-beat chunk never
+costs an extra cycle. The unit tests measure 1.965 beats per cycle delivered
+and 3.0 beats per cycle landed.
+
 Unit interfaces
 ---------------
 

@@ -1,38 +1,70 @@
 Known issues
 ============
 
-Each line is a feature not yet built, a check that fails or was not run, or
-a target that is missed, with its reason. Figures name the make target that
-measured them.
+Each entry is a feature not yet built, a test that fails, a check that was
+not run, or a target that is missed, with its reason. Figures name the make
+target that measured them.
 
 Features not built
 ------------------
 
 * lg_cache is a pass-through. Every lookup goes to lg_fetch, nothing hits or
-  fills, and invalidation finishes at once. CAPS bit 0 still reads as one in
-  the default build. The cache findings (DR-7, DR-10, second-review case 4)
-  have no test.
+  fills, and invalidation of the cache finishes at once. CAPS bit 0 still
+  reads as one in the default build. The cache findings (DR-7, DR-10 and
+  second-review case R2-4) have no test.
 * lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
-  and UPDATE jobs are rejected with cause NO_UPDATE. The UPDATE top-level
-  tests fail and are listed in ``dv/tests/known_failures.txt``. The update
-  hand-off does not carry the counts of indices processed and errored that
-  the completion record needs.
+  and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
+  lg_queue carries only a status, not the counts of indices processed and
+  errored that the completion record needs. Update waiters (512 and up) are
+  released at once by lg_assemble.
 * Abort is built in part. The units react to the abort broadcast and
-  lg_reconf waits for every unit's busy vector, but the ABORTED error records
-  of the specification are not checked end to end and the 1,000-cycle bound is
-  not met in every case (see the top-level results below).
-* lg_fetch reports no per-queue busy bits (``fetch_q_busy`` is zero), because
-  stream reads carry no queue. Queued requests of orphan entries are fetched
-  in full and discarded rather than dropped.
-* Update waiters (512 and up) are released at once by lg_assemble.
+  lg_reconf waits until no unit holds resources of the queue, but the
+  ABORTED records are not checked end to end, and with a stalled stream sink
+  the abort takes about 165,000 cycles against 1,000 allowed
+  (``abort_stalled_stream``). A WAIT_WRITE entry shared with another queue
+  keeps the aborted queue's waiter until it lands (R2-6).
+* lg_fetch reports no per-queue busy bits, because stream reads carry no
+  queue. Queued requests of orphan entries are fetched in full and their data
+  discarded, rather than dropped before issue.
+* A paused queue keeps the bags it had staged in lg_index, and while it holds
+  every staging entry no other queue can stage a bag.
+
+Failing tests
+-------------
+
+These tests stay in the suite and are listed in
+``dv/tests/known_failures.txt``, so they do not fail CI.
+
+* ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
+  built.
+* ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
+  ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
+  not built.
 
 Targets and checks
 ------------------
 
-* CI aims at ten minutes and takes longer (see the README for the measured
-  time).
-* Coverage is not collected, and the formal proofs and the Murphi models do
-  not run in CI.
-* The INT8 dimension-256 throughput target has no measurement.
-* ``make pnr`` has been run on lg_fp_add alone. No other unit has been
-  placed and routed, and ``make synth`` of the whole engine has not been run.
+* CI aims at ten minutes and takes longer, mostly in Verilator builds of the
+  unit and top-level testbenches.
+* Coverage is not collected.
+* The formal proofs (``make formal``) and the Murphi models (``make model``)
+  do not run in CI. The full proof of lg_fetch_port does not finish within
+  its 14-minute limit (it passes bounded to 10 cycles), and lg_track could
+  only be checked to a depth of about 10 cycles, which is too shallow to
+  reach a walk, so ``make formal`` fails. Abort progress has no proof. The
+  Murphi runs take 5 to 11 minutes on a loaded machine, over the five-minute
+  budget.
+* The mutant table holds 14 of the 30 rows, for the tracker, fetch,
+  assembly and arithmetic units, and none has been run to completion, so
+  mutants are not in CI. The other units' rows are not drawn yet.
+* The INT8 dimension-256 throughput target has no measurement. The BF16
+  figure in the README was measured before the last change to lg_assemble.
+* The activation-stall figure compares the longest gap between one queue's
+  row reads after an activation with the same before it, so it shows only
+  that an activation adds no visible stall.
+* ``make pnr`` has been run on lg_fp_add alone, and ``make synth`` of the
+  whole engine has not been run. Other timing figures are from synthesis and
+  floorplan only. Before placement the single gate that drives the
+  accumulator RAM's 1,024 write-mask pins shows a large negative slack in
+  lg_reduce, because it is not yet buffered.
+* The top-level testbench builds with Verilator's ``-Wno-lint -Wno-style``.

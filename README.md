@@ -26,7 +26,27 @@ and `doc/known_issues.rst` complete the set. The register header is
 
 ## Features
 
-STATUS_TO_BE_FILLED
+What works in this release, each shown by the tests named in
+`doc/verification_plan.rst`:
+
+- GATHER jobs end to end from the submission rings to results in memory or
+  on the stream port, with error and completion records, on 16 queues with
+  weighted round robin among them.
+- SUM, MEAN, WSUM and MAX pooling, STRICT and RELAXED order, BF16 and FP32
+  output, 32- and 64-bit indices, pad and the ERROR, SKIP and CLAMP bounds
+  modes, and all six row formats (FP32, BF16, FP16, FP8 E4M3, INT8 and INT4
+  row-wise).
+- The 512-entry row tracker, which merges fetches of a row already in
+  flight across bags and queues, two read ports with 64 IDs each, rows that
+  cross beats and 4 KB boundaries, and read errors that end only the bags
+  that needed the data.
+- Two table generations with DEFINE (refused while the slot is referenced),
+  ACTIVATE between two admissions, retirement and INVALIDATE; pause, resume
+  and drain; reset in mid-traffic.
+
+Not built yet: the row cache (a pass-through in this release), the UPDATE
+unit (UPDATE jobs are rejected) and the end-to-end abort. These and every
+other open point are in `doc/known_issues.rst`.
 
 ## Builds
 
@@ -55,4 +75,22 @@ packages (numpy, ml-dtypes, softfloatpy, pytest) and runs `make lint`,
 
 ## Measured results
 
-RESULTS_TO_BE_FILLED
+Figures are measured by the make target named, with the memory model at a
+fixed 200-cycle read latency where a throughput is given.
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 85.1 % (98,296 beats in 57,752 cycles) | `make test-long` (`measure_bf16_throughput`) |
+| Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 15 cycles | `make test-long` (`measure_activation_stall`) |
+| INT8 dim 256, 64-lane reduction capacity | at least 90 % | not measured | |
+| Abort frees its queue's resources | within 1,000 cycles | not met in every case (abort is not fully built) | `make test` (`abort_shared_row_slverr`, `abort_stalled_stream`) |
+| lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
+
+The throughput figure was measured on the design before the last change to
+lg_assemble's delivery path and has not been measured since.
+
+Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
+lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
+lg_fetch_port +864 ps, lg_assemble_window +244 ps, lg_assemble_deliver
++369 ps, lg_assemble_land +540 ps. These runs used the flow configuration in
+`syn/` by hand, one unit at a time.
