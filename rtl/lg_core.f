@@ -28,5 +28,6 @@ rtl/lg_reduce.v
 rtl/lg_output_addr.v
 rtl/lg_output_pack.v
 rtl/lg_output_rec.v
+rtl/lg_output_resp.v
 rtl/lg_output.v
 rtl/lg_top.v

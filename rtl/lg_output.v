@@ -3,9 +3,8 @@
 // Takes finished bags from the lanes of lg_reduce one at a time and sends
 // each as a result write, a stream packet or an error record. The write port
 // is shared at burst granularity with error records, completion records and
-// update writes, and B responses, returned in order per ID, are matched to
-// small per-class FIFOs. Stream bags of one job leave in bag order through a
-// per-job next-bag counter.
+// update writes. Stream bags of one job leave in bag order, a lane waiting
+// until the job's next-bag count reaches its bag.
 module lg_output (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -92,12 +91,9 @@ module lg_output (
   localparam LANES = `LG_NUM_LANES;
   localparam JOBS = `LG_NUM_JOBS;
   localparam QUEUES = `LG_NUM_QUEUES;
-  localparam PEND_W = 8;
   localparam AW_W = `LG_WR_ID_W + `LG_ADDR_W + 8;
   localparam W_W = `LG_DATA_W + `LG_STRB_W + 1;
   localparam S_W = `LG_DATA_W + `LG_STRB_W + 1 + `LG_TUSER_W + `LG_JOB_W;
-  localparam RB_W = `LG_JOB_W + `LG_BAG_W + 1;
-  localparam WE_W = `LG_JOB_W + `LG_BAG_W + 2;
 
   // Write channel owners
   localparam [1:0] OWN_RESULT = 2'd0;
@@ -118,19 +114,19 @@ module lg_output (
 
 
   // Lane table
-  reg  [     LANES-1:0] lane_busy_reg;
-  reg  [     LANES-1:0] lane_addr_ok_reg;
-  reg  [     LANES-1:0] lane_abort_reg;
-  reg  [     LANES-1:0] lane_stream_reg;
-  reg  [     LANES-1:0] turn_reg;
-  reg  [ `LG_JOB_W-1:0] lane_job_reg     [0:LANES-1];
-  reg  [ `LG_BAG_W-1:0] lane_bag_reg     [0:LANES-1];
-  reg  [`LG_ADDR_W-1:0] lane_addr_reg    [0:LANES-1];
-  reg  [ `LG_BAG_W-1:0] next_bag_reg     [ 0:JOBS-1];
+  reg  [         LANES-1:0] lane_busy_reg;
+  reg  [         LANES-1:0] lane_addr_ok_reg;
+  reg  [         LANES-1:0] lane_abort_reg;
+  reg  [         LANES-1:0] lane_stream_reg;
+  reg  [         LANES-1:0] turn_reg;
+  reg  [     `LG_JOB_W-1:0] lane_job_reg     [0:LANES-1];
+  reg  [     `LG_BAG_W-1:0] lane_bag_reg     [0:LANES-1];
+  reg  [    `LG_ADDR_W-1:0] lane_addr_reg    [0:LANES-1];
+  wire [JOBS*`LG_BAG_W-1:0] next_bag;
 
-  wire                  addr_valid;
-  wire [`LG_LANE_W-1:0] addr_lane;
-  wire [`LG_ADDR_W-1:0] addr_value;
+  wire                      addr_valid;
+  wire [    `LG_LANE_W-1:0] addr_lane;
+  wire [    `LG_ADDR_W-1:0] addr_value;
 
   lg_output_addr u_addr (
       .clk      (clk),
@@ -261,29 +257,16 @@ module lg_output (
   wire own_cmp = ch_busy_reg && (ch_owner_reg == OWN_CMP);
   wire own_update = ch_busy_reg && (ch_owner_reg == OWN_UPDATE);
 
-  // Per-class response FIFOs
-  wire rb_push;
-  wire [RB_W-1:0] rb_in;
-  wire rb_out_valid;
-  wire [RB_W-1:0] rb_out;
-  wire [4:0] rb_count;
-  wire rb_pop;
-  wire eb_push;
-  wire eb_out_valid;
-  wire [`LG_JOB_W-1:0] eb_out;
-  wire [3:0] eb_count;
-  wire eb_pop;
-  wire cb_push;
-  wire cb_out_valid;
-  wire [`LG_QUEUE_W-1:0] cb_out;
-  wire [3:0] cb_count;
-  wire cb_pop;
-  wire we_push;
-  wire we_in_ready;
-  wire [WE_W-1:0] we_in;
-  wire we_out_valid;
-  wire [WE_W-1:0] we_out;
-  wire we_pop;
+  // Response bookkeeping
+  wire result_room;
+  wire record_room;
+  wire cmp_room;
+  wire werr_valid;
+  wire werr_ready;
+  wire [`LG_JOB_W-1:0] werr_job;
+  wire [`LG_BAG_W-1:0] werr_bag;
+  wire [1:0] werr_resp;
+  wire [`LG_NUM_QUEUES-1:0] pend_q_busy;
 
   // Error record former
   wire record_push;
@@ -306,11 +289,11 @@ module lg_output (
       .slot_cause(slot_cause_reg),
       .slot_resp (slot_resp_reg),
       .slot_pos  (slot_pos_reg),
-      .werr_valid(we_out_valid),
-      .werr_ready(we_pop),
-      .werr_job  (we_out[WE_W-1-:`LG_JOB_W]),
-      .werr_bag  (we_out[2+:`LG_BAG_W]),
-      .werr_resp (we_out[1:0]),
+      .werr_valid(werr_valid),
+      .werr_ready(werr_ready),
+      .werr_job  (werr_job),
+      .werr_bag  (werr_bag),
+      .werr_resp (werr_resp),
       .rec_valid (rec_valid),
       .rec_ready (record_push),
       .rec_job   (rec_job),
@@ -318,9 +301,9 @@ module lg_output (
       .rec_data  (rec_data)
   );
 
-  assign ch_request[OWN_RESULT] = (eng_state_reg == ENG_GRANT) && (rb_count <= 5'd14);
-  assign ch_request[OWN_RECORD] = rec_valid && (eb_count < 4'd8);
-  assign ch_request[OWN_CMP]    = cmp_valid && (cb_count < 4'd8);
+  assign ch_request[OWN_RESULT] = (eng_state_reg == ENG_GRANT) && result_room;
+  assign ch_request[OWN_RECORD] = rec_valid && record_room;
+  assign ch_request[OWN_CMP]    = cmp_valid && cmp_room;
   assign ch_request[OWN_UPDATE] = uw_valid;
 
   lg_rr_arb #(
@@ -614,26 +597,8 @@ module lg_output (
     end
   end
 
-  // Next bag of each job for stream order
+  // Stream order advances on each bag of a stream job
   wire stream_advance = eng_stream_reg && (error_done || result_done);
-
-  always @(posedge clk) begin : p_next_bag
-    integer j;
-
-    if (!rst_n) begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        next_bag_reg[j] <= {`LG_BAG_W{1'b0}};
-      end
-    end else begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        if (!job_info[j*`LG_JI_W+`LG_JI_VALID]) begin
-          next_bag_reg[j] <= {`LG_BAG_W{1'b0}};
-        end else if (stream_advance && (eng_job_reg == j[`LG_JOB_W-1:0])) begin
-          next_bag_reg[j] <= next_bag_reg[j] + 1'b1;
-        end
-      end
-    end
-  end
 
   // Lane table updates
   always @(posedge clk) begin : p_lane_table
@@ -647,7 +612,7 @@ module lg_output (
       turn_reg         <= {LANES{1'b0}};
     end else begin
       for (l = 0; l < LANES; l = l + 1) begin
-        turn_reg[l] <= (next_bag_reg[lane_job_reg[l]] == lane_bag_reg[l]);
+        turn_reg[l] <= (next_bag[lane_job_reg[l]*`LG_BAG_W+:`LG_BAG_W] == lane_bag_reg[l]);
         if (abort_valid && lane_busy_reg[l] &&
                     (lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue)) begin
           lane_abort_reg[l] <= 1'b1;
@@ -679,204 +644,67 @@ module lg_output (
     end
   end
 
-  // Response FIFOs
-  assign rb_push = result_aw_push;
-  assign rb_in   = {eng_job_reg, eng_bag_reg, !eng_split_reg || eng_second_reg};
-  assign eb_push = record_push;
-  assign cb_push = cmp_push;
+  // Responses and accounting
+  wire work_valid = error_done || ((eng_state_reg == ENG_REQ) && ro_req_take && eng_stream_reg);
+  reg [JOBS-1:0] job_valid;
 
-  lg_fifo #(
-      .WIDTH (RB_W),
-      .DEPTH (16),
-      .ADDR_W(4)
-  ) u_rb_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(rb_push),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data (rb_in),
-      .m_valid(rb_out_valid),
-      .m_ready(rb_pop),
-      .m_data (rb_out),
-      .count  (rb_count)
-  );
+  always @(*) begin : p_job_valid
+    integer j;
 
-  lg_fifo #(
-      .WIDTH (`LG_JOB_W),
-      .DEPTH (8),
-      .ADDR_W(3)
-  ) u_eb_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(eb_push),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data (rec_job),
-      .m_valid(eb_out_valid),
-      .m_ready(eb_pop),
-      .m_data (eb_out),
-      .count  (eb_count)
-  );
-
-  lg_fifo #(
-      .WIDTH (`LG_QUEUE_W),
-      .DEPTH (8),
-      .ADDR_W(3)
-  ) u_cb_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(cb_push),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data (cmp_queue),
-      .m_valid(cb_out_valid),
-      .m_ready(cb_pop),
-      .m_data (cb_out),
-      .count  (cb_count)
-  );
-
-  lg_fifo #(
-      .WIDTH (WE_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_we_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(we_push),
-      .s_ready(we_in_ready),
-      .s_data (we_in),
-      .m_valid(we_out_valid),
-      .m_ready(we_pop),
-      .m_data (we_out),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // B responses. A stream bag_done waiting in its register holds BREADY low
-  // for that cycle, so bag_done never has two sources at once.
-  reg                  stream_done_reg;
-  reg  [`LG_JOB_W-1:0] stream_done_job_reg;
-  reg                  result_err_reg;
-  reg  [          1:0] result_resp_reg;
-
-  wire                 b_take = m_axi_wr_bvalid && m_axi_wr_bready;
-  wire                 b_bad = (m_axi_wr_bresp != `LG_AXI_RESP_OKAY);
-  wire                 b_result = b_take && (m_axi_wr_bid == `LG_WID_RESULT) && rb_out_valid;
-  wire                 b_record = b_take && (m_axi_wr_bid == `LG_WID_ERROR) && eb_out_valid;
-  wire                 b_cmp = b_take && (m_axi_wr_bid == `LG_WID_COMPLETION) && cb_out_valid;
-  wire                 b_update = b_take && (m_axi_wr_bid == `LG_WID_UPDATE);
-  wire [`LG_JOB_W-1:0] rb_job = rb_out[RB_W-1-:`LG_JOB_W];
-  wire [`LG_BAG_W-1:0] rb_bag = rb_out[1+:`LG_BAG_W];
-  wire                 rb_last = rb_out[0];
-  wire                 result_failed = result_err_reg || b_bad;
-  wire                 result_ok_done = b_result && rb_last && !result_failed;
-  wire                 result_bad_done = b_result && rb_last && result_failed;
-
-  assign m_axi_wr_bready = !stream_done_reg && we_in_ready;
-  assign rb_pop = b_result;
-  assign eb_pop = b_record;
-  assign cb_pop = b_cmp;
-  assign we_push = result_bad_done;
-  assign we_in = {rb_job, rb_bag, result_err_reg ? result_resp_reg : m_axi_wr_bresp};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      result_err_reg  <= 1'b0;
-      result_resp_reg <= 2'b00;
-    end else if (b_result) begin
-      if (rb_last) begin
-        result_err_reg <= 1'b0;
-      end else if (b_bad && !result_err_reg) begin
-        result_err_reg  <= 1'b1;
-        result_resp_reg <= m_axi_wr_bresp;
-      end
+    for (j = 0; j < JOBS; j = j + 1) begin
+      job_valid[j] = job_info[j*`LG_JI_W+`LG_JI_VALID];
     end
   end
 
-  reg                   bag_done_valid_reg;
-  reg [  `LG_JOB_W-1:0] bag_done_job_reg;
-  reg                   bag_done_err_reg;
-  reg                   cmp_done_valid_reg;
-  reg [`LG_QUEUE_W-1:0] cmp_done_queue_reg;
-  reg [            1:0] cmp_done_resp_reg;
-  reg                   uw_done_valid_reg;
-  reg [            1:0] uw_done_resp_reg;
+  lg_output_resp u_resp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_valid      (job_valid),
+      .result_aw_valid(result_aw_push),
+      .result_aw_job  (eng_job_reg),
+      .result_aw_bag  (eng_bag_reg),
+      .result_aw_last (!eng_split_reg || eng_second_reg),
+      .result_room    (result_room),
+      .record_aw_valid(record_push),
+      .record_aw_job  (rec_job),
+      .record_room    (record_room),
+      .cmp_aw_valid   (cmp_push),
+      .cmp_aw_queue   (cmp_queue),
+      .cmp_room       (cmp_room),
+      .work_valid     (work_valid),
+      .work_queue     (eng_queue),
+      .stream_last    (s_last_take),
+      .stream_job     (s_out_job),
+      .bag_advance    (stream_advance),
+      .bag_advance_job(eng_job_reg),
+      .m_axi_wr_bvalid(m_axi_wr_bvalid),
+      .m_axi_wr_bready(m_axi_wr_bready),
+      .m_axi_wr_bid   (m_axi_wr_bid),
+      .m_axi_wr_bresp (m_axi_wr_bresp),
+      .werr_valid     (werr_valid),
+      .werr_ready     (werr_ready),
+      .werr_job       (werr_job),
+      .werr_bag       (werr_bag),
+      .werr_resp      (werr_resp),
+      .bag_done_valid (bag_done_valid),
+      .bag_done_job   (bag_done_job),
+      .bag_done_err   (bag_done_err),
+      .cmp_done_valid (cmp_done_valid),
+      .cmp_done_queue (cmp_done_queue),
+      .cmp_done_resp  (cmp_done_resp),
+      .uw_done_valid  (uw_done_valid),
+      .uw_done_resp   (uw_done_resp),
+      .pend_q_busy    (pend_q_busy),
+      .next_bag       (next_bag)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stream_done_reg    <= 1'b0;
-      bag_done_valid_reg <= 1'b0;
-      bag_done_err_reg   <= 1'b0;
-      cmp_done_valid_reg <= 1'b0;
-      uw_done_valid_reg  <= 1'b0;
-    end else begin
-      stream_done_reg    <= s_last_take;
-      bag_done_valid_reg <= result_ok_done || b_record || stream_done_reg;
-      bag_done_err_reg   <= b_record;
-      cmp_done_valid_reg <= b_cmp;
-      uw_done_valid_reg  <= b_update;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_last_take) begin
-      stream_done_job_reg <= s_out_job;
-    end
-    if (result_ok_done) begin
-      bag_done_job_reg <= rb_job;
-    end else if (b_record) begin
-      bag_done_job_reg <= eb_out;
-    end else begin
-      bag_done_job_reg <= stream_done_job_reg;
-    end
-    cmp_done_queue_reg <= cb_out;
-    cmp_done_resp_reg  <= m_axi_wr_bresp;
-    uw_done_resp_reg   <= m_axi_wr_bresp;
-  end
-
-  // Work per queue between its start and its last response
-  reg [PEND_W-1:0] pend_reg[0:QUEUES-1];
+  // Queues holding a lane, the engine or a response
   reg [QUEUES-1:0] queue_busy;
-
-  wire inc_aw = result_aw_push || cmp_push;
-  wire [`LG_QUEUE_W-1:0] inc_aw_queue = result_aw_push ? eng_queue : cmp_queue;
-  wire inc_engine = error_done || ((eng_state_reg == ENG_REQ) && ro_req_take && eng_stream_reg);
-  wire dec_b = (b_result && !result_bad_done) || b_record || b_cmp;
-  wire [`LG_QUEUE_W-1:0] dec_b_queue = b_result ? rb_job[`LG_JOB_W-1:1] :
-                                         b_record ? eb_out[`LG_JOB_W-1:1] : cb_out;
-  wire dec_stream = s_last_take;
-  wire [`LG_QUEUE_W-1:0] dec_stream_queue = s_out_job[`LG_JOB_W-1:1];
-
-  always @(posedge clk) begin : p_pending
-    integer q;
-
-    if (!rst_n) begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        pend_reg[q] <= {PEND_W{1'b0}};
-      end
-    end else begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        pend_reg[q] <= pend_reg[q] +
-                               {{(PEND_W - 1) {1'b0}}, inc_aw && (inc_aw_queue == q[`LG_QUEUE_W-1:0])} +
-                               {{(PEND_W - 1) {1'b0}}, inc_engine && (eng_queue == q[`LG_QUEUE_W-1:0])} -
-                               {{(PEND_W - 1) {1'b0}}, dec_b && (dec_b_queue == q[`LG_QUEUE_W-1:0])} -
-                               {{(PEND_W - 1) {1'b0}}, dec_stream && (dec_stream_queue == q[`LG_QUEUE_W-1:0])};
-      end
-    end
-  end
 
   always @(*) begin : p_queue_busy
     integer l;
-    integer q;
 
-    for (q = 0; q < QUEUES; q = q + 1) begin
-      queue_busy[q] = (pend_reg[q] != {PEND_W{1'b0}});
-    end
+    queue_busy = pend_q_busy;
     for (l = 0; l < LANES; l = l + 1) begin
       if (lane_busy_reg[l]) begin
         queue_busy[lane_job_reg[l][`LG_JOB_W-1:1]] = 1'b1;
@@ -908,15 +736,7 @@ module lg_output (
   assign m_axis_tuser  = s_out[`LG_JOB_W+:`LG_TUSER_W];
 
   assign output_q_busy   = queue_busy;
-  assign bag_done_valid  = bag_done_valid_reg;
-  assign bag_done_job    = bag_done_job_reg;
-  assign bag_done_err    = bag_done_err_reg;
-  assign cmp_done_valid  = cmp_done_valid_reg;
-  assign cmp_done_queue  = cmp_done_queue_reg;
-  assign cmp_done_resp   = cmp_done_resp_reg;
   assign lane_free_valid = lane_free_valid_reg;
   assign lane_free_lane  = lane_free_lane_reg;
-  assign uw_done_valid   = uw_done_valid_reg;
-  assign uw_done_resp    = uw_done_resp_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Result address of a framed bag, out_base + bag * out_stride, in three stages
+// Result address of a framed bag, out_base + bag * out_stride, in four stages
 module lg_output_addr (
     input  wire        clk,
     input  wire        rst_n,
@@ -12,6 +12,11 @@ module lg_output_addr (
     output wire [63:0] out_addr
 );
 
+  reg        s0_valid_reg;
+  reg [ 2:0] s0_lane_reg;
+  reg [31:0] s0_bag_reg;
+  reg [31:0] s0_stride_reg;
+  reg [63:0] s0_base_reg;
   reg        s1_valid_reg;
   reg [ 2:0] s1_lane_reg;
   reg [63:0] s1_base_reg;
@@ -29,24 +34,35 @@ module lg_output_addr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      s0_valid_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= in_valid;
+      s0_valid_reg <= in_valid;
+      s1_valid_reg <= s0_valid_reg;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
     end
   end
 
+  // The job fields come through a wide mux, so they are registered before
+  // the multiply.
+  always @(posedge clk) begin
+    s0_lane_reg   <= in_lane;
+    s0_bag_reg    <= in_bag;
+    s0_stride_reg <= in_stride;
+    s0_base_reg   <= in_base;
+  end
+
   // Four 16 x 16 partial products
   always @(posedge clk) begin
-    s1_lane_reg  <= in_lane;
-    s1_base_reg  <= in_base;
-    s1_low_reg   <= in_bag[15:0] * in_stride[15:0];
-    s1_mid_a_reg <= in_bag[15:0] * in_stride[31:16];
-    s1_mid_b_reg <= in_bag[31:16] * in_stride[15:0];
-    s1_high_reg  <= in_bag[31:16] * in_stride[31:16];
+    s1_lane_reg  <= s0_lane_reg;
+    s1_base_reg  <= s0_base_reg;
+    s1_low_reg   <= s0_bag_reg[15:0] * s0_stride_reg[15:0];
+    s1_mid_a_reg <= s0_bag_reg[15:0] * s0_stride_reg[31:16];
+    s1_mid_b_reg <= s0_bag_reg[31:16] * s0_stride_reg[15:0];
+    s1_high_reg  <= s0_bag_reg[31:16] * s0_stride_reg[31:16];
   end
 
   // Sum, then the base add in its own stage

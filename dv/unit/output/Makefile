@@ -5,8 +5,10 @@ BUILD   ?= $(ROOT)/build/output
 $(shell mkdir -p $(BUILD))
 PYTHON  ?= python3
 VFLAGS  := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(ROOT)/rtl -y $(ROOT)/rtl/common
-RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v $(ROOT)/rtl/lg_output.v
+RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v \
+           $(ROOT)/rtl/lg_output_resp.v $(ROOT)/rtl/lg_output.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
+CHECKERS := $(ROOT)/dv/checkers/lg_output_chk.sv
 
 .PHONY: test vectors clean
 
@@ -29,9 +31,9 @@ $(BUILD)/scenarios.txt: gen_output.py
 	@mkdir -p $(BUILD)
 	$(PYTHON) gen_output.py $(BUILD)
 
-$(BUILD)/tb_output: tb_output.sv lg_output_checker.sv $(RTL) $(COMMON)
+$(BUILD)/tb_output: tb_output.sv $(CHECKERS) $(RTL) $(COMMON)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_output -Mdir $(BUILD)/obj -o $@ $(RTL) lg_output_checker.sv tb_output.sv
+	verilator $(VFLAGS) --top-module tb_output -Mdir $(BUILD)/obj -o $@ $(RTL) $(CHECKERS) tb_output.sv
 
 clean:
 	rm -rf $(BUILD)

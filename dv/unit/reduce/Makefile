@@ -7,6 +7,7 @@ PYTHON  ?= python3
 VFLAGS  := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(ROOT)/rtl -y $(ROOT)/rtl/common
 RTL     := $(ROOT)/rtl/lg_reduce_lane.v $(ROOT)/rtl/lg_reduce_readout.v $(ROOT)/rtl/lg_reduce.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
+CHECKERS := $(ROOT)/dv/checkers/lg_reduce_chk.sv
 
 .PHONY: test vectors clean
 
@@ -29,9 +30,9 @@ $(BUILD)/scenarios.txt: gen_reduce.py
 	@mkdir -p $(BUILD)
 	$(PYTHON) gen_reduce.py $(BUILD)
 
-$(BUILD)/tb_reduce: tb_reduce.sv lg_reduce_checker.sv $(RTL) $(COMMON)
+$(BUILD)/tb_reduce: tb_reduce.sv $(CHECKERS) $(RTL) $(COMMON)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_reduce -Mdir $(BUILD)/obj -o $@ $(RTL) lg_reduce_checker.sv tb_reduce.sv
+	verilator $(VFLAGS) --top-module tb_reduce -Mdir $(BUILD)/obj -o $@ $(RTL) $(CHECKERS) tb_reduce.sv
 
 clean:
 	rm -rf $(BUILD)
