@@ -831,7 +831,8 @@ Errors
    * - SLVERR or DECERR on a row read
      - Every bag waiting for the row ends with one ROW_READ record, even if
        it holds the row twice. In STRICT order the bag's first failure in
-       index order is reported. Other bags are unaffected.
+       index order is reported. In RELAXED order any of the bag's failed
+       rows may be reported. Other bags are unaffected.
    * - Error on an index, weight or offset read
      - The bags that needed the data end with INDEX_READ records. A bag
        whose offset read failed issues no row. Otherwise the bag's rows

@@ -40,12 +40,6 @@ These tests stay in the suite and are listed in
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.
-* ``index_read_errors``: a bag that ends in an index read error can get an
-  error record with wrong job and bag fields, and its job then never
-  completes. This is data corruption and a hang, found after the last
-  changes to lg_assemble and lg_index.
-* ``random_mix``: a STRICT bag with two failed rows can report the position
-  of the later one.
 
 Targets and checks
 ------------------

@@ -37,8 +37,10 @@ module lg_top_inv_chk (
   bit twice;
   bit [63:0] twice_key;
 
-  // Error record writes, in AW order; W follows AW order on the port
+  // Write classes in AW order. W beats may be accepted ahead of their AW, so
+  // they wait here until the class of their burst is known.
   int class_queue[$];
+  logic [576:0] beat_queue[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -46,6 +48,7 @@ module lg_top_inv_chk (
       writes_open = 0;
       ended.delete();
       class_queue.delete();
+      beat_queue.delete();
       twice <= 1'b0;
     end else begin
       if (rd0_arvalid && rd0_arready) reads_open++;
@@ -66,12 +69,15 @@ module lg_top_inv_chk (
         ended[tuser[71:8]] = 1'b1;
       end
 
-      if (wvalid && wready && class_queue.size() != 0) begin
+      if (wvalid && wready) beat_queue.push_back({wlast, wstrb, wdata});
+      while (class_queue.size() != 0 && beat_queue.size() != 0) begin
+        logic [576:0] beat;
+        beat = beat_queue.pop_front();
         if (class_queue[0] == 1) begin
           for (int r = 0; r < 4; r++) begin
-            if (&wstrb[16*r+:16]) begin
+            if (&beat[512+16*r+:16]) begin
               bit [63:0] key;
-              key = {wdata[128*r+32+:32], wdata[128*r+:32]};
+              key = {beat[128*r+32+:32], beat[128*r+:32]};
               if (ended.exists(key)) begin
                 twice <= 1'b1;
                 twice_key = key;
@@ -80,7 +86,7 @@ module lg_top_inv_chk (
             end
           end
         end
-        if (wlast) void'(class_queue.pop_front());
+        if (beat[576]) void'(class_queue.pop_front());
       end
     end
   end

@@ -406,13 +406,15 @@ def evaluate_bag(mem, job, table, bag):
             outcome.maybe.append(ErrorRecord(EC_INDEX_READ, resp, 0))
     outcome.rows = [r for r, _, _ in rows]
 
-    # Row read failures, one record per bag at the first failing ordinal
+    # Row read failures. STRICT reports the first failing ordinal, and RELAXED
+    # may report any failing row, because which failure arrives first is free.
     row_events = []
     for ordinal, (row, _, position) in enumerate(rows):
         resp = mem.read_resp(table.row_address(row), table.row_bytes)
         if resp:
             row_events.append((position, ErrorRecord(EC_ROW_READ, resp, ordinal)))
-            break
+            if not job.relaxed:
+                break
     timeline = sorted([(e.order, e) for e in events] + row_events, key=lambda p: p[0])
     if timeline:
         if job.relaxed:
