@@ -776,6 +776,11 @@ BF16 and FP16 results are rounded back to the row's format with RNE. The row
 and the state are written with AWID 3. A row named twice is applied twice in
 index order through memory.
 
+An index whose row, gradient or state read fails, or whose queue is aborted
+before its row write has started, is not applied and gets an error record.
+Gathers of that row then see it as it was. An index whose row write has
+started finishes both writes, even when its queue is aborted.
+
 Ordering
 --------
 

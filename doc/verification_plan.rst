@@ -132,4 +132,15 @@ Not yet covered
 ---------------
 
 Coverage collection, the cache, UPDATE and abort tests, and the INT8
-throughput measurement are not built. See the known-issues list.
+throughput measurement are not built. See the known-issues list. When they
+are, the plan adds these cases from the design review:
+
+* a burst of about 40 cache hits to one set followed by four misses to the
+  same set, with 200-cycle memory, so a victim way still has a queued copy
+  (R2-4);
+* an UPDATE of a row with a gather of it waiting, then an abort of the
+  update's queue before it writes, and a read error on the update's row
+  (R2-2);
+* eight chained updates with gathers of each row from two queues, and an
+  abort of one queue just before the first release, measuring the abort
+  time against 1,000 cycles (R2-6).
