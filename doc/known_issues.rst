@@ -28,6 +28,8 @@ Features not built
   discarded, rather than dropped before issue.
 * A paused queue keeps the bags it had staged in lg_index, and while it holds
   every staging entry no other queue can stage a bag.
+* Timing of lg_regs, lg_reconf, lg_queue, lg_index and lg_track has not been
+  measured.
 
 Failing tests
 -------------
@@ -44,8 +46,9 @@ These tests stay in the suite and are listed in
 Targets and checks
 ------------------
 
-* CI aims at ten minutes and takes longer, mostly in Verilator builds of the
-  unit and top-level testbenches.
+* CI aims at ten minutes and took 26 minutes (``.ci/run`` from a clean clone
+  on a busy 8-core machine), mostly in Verilator builds of the unit and
+  top-level testbenches.
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)
   do not run in CI. The full proof of lg_fetch_port does not finish within
@@ -54,9 +57,10 @@ Targets and checks
   reach a walk, so ``make formal`` fails. Abort progress has no proof. The
   Murphi runs take 5 to 11 minutes on a loaded machine, over the five-minute
   budget.
-* The mutant table holds 14 of the 30 rows, for the tracker, fetch,
-  assembly and arithmetic units, and none has been run to completion, so
-  mutants are not in CI. The other units' rows are not drawn yet.
+* The mutant table holds 20 of the 30 rows, for the tracker, fetch,
+  assembly, arithmetic, reduction and output units, and none has been run to
+  completion, so mutants are not in CI. The rows for lg_regs, lg_reconf,
+  lg_queue and lg_index are not drawn yet.
 * The INT8 dimension-256 throughput target has no measurement. The BF16
   figure in the README was measured before the last change to lg_assemble.
 * The activation-stall figure compares the longest gap between one queue's

@@ -61,7 +61,10 @@ other open point are in `doc/known_issues.rst`.
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python
 packages (numpy, ml-dtypes, softfloatpy, pytest) and runs `make lint`,
-`make test` and `make elab`.
+`make test` and `make elab`. A run of `.ci/run` from a clean clone took 26
+minutes on an 8-core machine that was busy with other builds, against the
+ten minutes aimed at. The tools it expects on the machine are Verilator 5.052,
+slang and Yosys with `read_slang`.
 
 | Target | What it does |
 |---|---|
