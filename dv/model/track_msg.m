@@ -124,7 +124,7 @@ var
   issues_left: array [lane_t] of 0..ISSUES;
   updates_left: 0..UPDATES;
 
--- helpers
+-- functions
 
 function waiter_queue(w: waiter_t): queue_t;
 begin
