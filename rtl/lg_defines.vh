@@ -42,6 +42,7 @@
 `define LG_GEN_W           16
 `define LG_KEY_W           39
 `define LG_REFCNT_W        6
+`define LG_STAGE_PER_QUEUE 8
 
 // Buses
 `define LG_ADDR_W          64

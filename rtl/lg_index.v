@@ -352,18 +352,55 @@ module lg_index (
     wire [      BLK_W-1:0] f1_wold = f1_lane_wptr[sel_wa[8]*BLK_W+:BLK_W];
     wire [      BLK_W-1:0] f1_wother = f1_lane_wptr[(!sel_wa[8])*BLK_W+:BLK_W];
 
-    // Bag fields of the job
-    wire [            5:0] f1_base_low = job_info[f1_job_reg*JI_W+`LG_JI_TBL_BASE+:6];
-    wire [  `LG_DIM_W-1:0] f1_dim = job_info[f1_job_reg*JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
-    wire [  `LG_FMT_W-1:0] f1_fmt = job_info[f1_job_reg*JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W];
-    wire                   f1_idx64 = job_info[f1_job_reg*JI_W+`LG_JI_IDX64];
-    wire                   f1_wsum = (job_info[f1_job_reg*JI_W+`LG_JI_POOL+:2] == `LG_POOL_WSUM);
-    wire [`LG_TABLE_W-1:0] f1_table = job_info[f1_job_reg*JI_W+`LG_JI_TABLE+:`LG_TABLE_W];
-    wire                   f1_gen_slot = job_info[f1_job_reg*JI_W+`LG_JI_GEN_SLOT];
-    wire [           63:0] f1_pad = job_info[f1_job_reg*JI_W+`LG_JI_PAD+:64];
-    wire [ `LG_ROWS_W-1:0] f1_rows = job_info[f1_job_reg*JI_W+`LG_JI_TBL_ROWS+:`LG_ROWS_W];
-    wire [            1:0] f1_oob = job_info[f1_job_reg*JI_W+`LG_JI_OOB+:2];
-    wire [            5:0] f1_stride_low = job_info[f1_job_reg*JI_W+`LG_JI_TBL_STRIDE+:6];
+    // Bag fields of the job. The fields are gathered per job slot first and
+    // selected with an AND-OR multiplexer, because an indexed part-select of
+    // job_info synthesizes as a shifter across every record.
+    localparam FRAME_W = 6 + `LG_DIM_W + `LG_FMT_W + 1 + 2 + `LG_TABLE_W + 1 + 64 + `LG_ROWS_W + 2 + 6;
+
+    wire [`LG_NUM_JOBS*FRAME_W-1:0] frame_fields;
+    reg  [             FRAME_W-1:0] f1_fields;
+
+    generate
+        for (g = 0; g < `LG_NUM_JOBS; g = g + 1) begin : g_frame_fields
+            assign frame_fields[g*FRAME_W+:FRAME_W] = {
+                job_info[g*JI_W+`LG_JI_TBL_BASE+:6],
+                job_info[g*JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W],
+                job_info[g*JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W],
+                job_info[g*JI_W+`LG_JI_IDX64],
+                job_info[g*JI_W+`LG_JI_POOL+:2],
+                job_info[g*JI_W+`LG_JI_TABLE+:`LG_TABLE_W],
+                job_info[g*JI_W+`LG_JI_GEN_SLOT],
+                job_info[g*JI_W+`LG_JI_PAD+:64],
+                job_info[g*JI_W+`LG_JI_TBL_ROWS+:`LG_ROWS_W],
+                job_info[g*JI_W+`LG_JI_OOB+:2],
+                job_info[g*JI_W+`LG_JI_TBL_STRIDE+:6]
+            };
+        end
+    endgenerate
+
+    always @(*) begin
+        f1_fields = {FRAME_W{1'b0}};
+        for (b = 0; b < `LG_NUM_JOBS; b = b + 1) begin
+            f1_fields = f1_fields | (frame_fields[b*FRAME_W+:FRAME_W] & {FRAME_W{f1_job_reg == b[`LG_JOB_W-1:0]}});
+        end
+    end
+
+    wire [            5:0] f1_base_low;
+    wire [  `LG_DIM_W-1:0] f1_dim;
+    wire [  `LG_FMT_W-1:0] f1_fmt;
+    wire                   f1_idx64;
+    wire [            1:0] f1_pool;
+    wire [`LG_TABLE_W-1:0] f1_table;
+    wire                   f1_gen_slot;
+    wire [           63:0] f1_pad;
+    wire [ `LG_ROWS_W-1:0] f1_rows;
+    wire [            1:0] f1_oob;
+    wire [            5:0] f1_stride_low;
+
+    assign {f1_base_low, f1_dim, f1_fmt, f1_idx64, f1_pool, f1_table, f1_gen_slot, f1_pad, f1_rows, f1_oob,
+            f1_stride_low} = f1_fields;
+
+    wire                   f1_wsum = (f1_pool == `LG_POOL_WSUM);
     reg  [           12:0] f1_row_bytes;
     always @(*) begin
         case (f1_fmt)

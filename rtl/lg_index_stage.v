@@ -65,6 +65,7 @@ module lg_index_stage #(
 
     localparam BEAT_W = `LG_ADDR_W - 6;
     localparam JI_W = `LG_JI_W;
+    localparam [ENTRY_W:0] QUEUE_CAP = `LG_STAGE_PER_QUEUE;
 
     localparam [2:0] ES_ADDRESS = 3'd0;
     localparam [2:0] ES_OFFSETS = 3'd1;
@@ -123,8 +124,36 @@ module lg_index_stage #(
         end
     end
 
-    assign bag_ready = rst_n && !(&valid_reg);
+    // Entries held per queue. A paused queue keeps its staged bags, so we let
+    // one queue hold at most QUEUE_CAP entries to leave room for the others.
+    // The flag is registered and counts entries leaving this cycle as held,
+    // which only delays a grant by one cycle.
+    reg  [`LG_NUM_QUEUES-1:0] queue_full_reg;
+    wire [   `LG_QUEUE_W-1:0] bag_queue = bag_job[`LG_JOB_W-1:1];
+
+    assign bag_ready = rst_n && !(&valid_reg) && !queue_full_reg[bag_queue];
     wire                 alloc = bag_valid && bag_ready;
+
+    reg  [ENTRY_W:0] held_count[0:`LG_NUM_QUEUES-1];
+    always @(*) begin
+        for (j = 0; j < `LG_NUM_QUEUES; j = j + 1) begin
+            held_count[j] = {{ENTRY_W{1'b0}}, alloc && (bag_queue == j[`LG_QUEUE_W-1:0])};
+            for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
+                held_count[j] = held_count[j] +
+                    {{ENTRY_W{1'b0}}, valid_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == j[`LG_QUEUE_W-1:0])};
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            queue_full_reg <= {`LG_NUM_QUEUES{1'b0}};
+        end else begin
+            for (j = 0; j < `LG_NUM_QUEUES; j = j + 1) begin
+                queue_full_reg[j] <= (held_count[j] >= QUEUE_CAP);
+            end
+        end
+    end
 
     wire                 grant_dead = abort_valid && (abort_queue == bag_job[`LG_JOB_W-1:1]);
 
@@ -150,9 +179,41 @@ module lg_index_stage #(
         end
     end
 
-    wire [ `LG_ADDR_W-1:0] grant_off_base = job_info[address_job_reg*JI_W+`LG_JI_OFF_BASE+:`LG_ADDR_W];
-    wire                   grant_idx64 = job_info[address_job_reg*JI_W+`LG_JI_IDX64];
-    wire [            1:0] grant_pool = job_info[address_job_reg*JI_W+`LG_JI_POOL+:2];
+    // Job fields per slot, selected with AND-OR multiplexers because an
+    // indexed part-select of job_info synthesizes as a shifter across every
+    // record
+    localparam GRANT_W = `LG_ADDR_W + 1 + 2;
+    localparam PREP_W = 2 * `LG_ADDR_W + 32;
+
+    wire [`LG_NUM_JOBS*GRANT_W-1:0] grant_fields;
+    wire [ `LG_NUM_JOBS*PREP_W-1:0] prep_fields;
+
+    generate
+        for (g = 0; g < `LG_NUM_JOBS; g = g + 1) begin : g_job_fields
+            assign grant_fields[g*GRANT_W+:GRANT_W] = {
+                job_info[g*JI_W+`LG_JI_OFF_BASE+:`LG_ADDR_W], job_info[g*JI_W+`LG_JI_IDX64], job_info[g*JI_W+`LG_JI_POOL+:2]
+            };
+            assign prep_fields[g*PREP_W+:PREP_W] = {
+                job_info[g*JI_W+`LG_JI_IDX_BASE+:`LG_ADDR_W],
+                job_info[g*JI_W+`LG_JI_WGT_BASE+:`LG_ADDR_W],
+                job_info[g*JI_W+`LG_JI_NUM_IDX+:32]
+            };
+        end
+    endgenerate
+
+    reg [GRANT_W-1:0] grant_select;
+    always @(*) begin
+        grant_select = {GRANT_W{1'b0}};
+        for (j = 0; j < `LG_NUM_JOBS; j = j + 1) begin
+            grant_select = grant_select |
+                (grant_fields[j*GRANT_W+:GRANT_W] & {GRANT_W{address_job_reg == j[`LG_JOB_W-1:0]}});
+        end
+    end
+
+    wire [ `LG_ADDR_W-1:0] grant_off_base;
+    wire                   grant_idx64;
+    wire [            1:0] grant_pool;
+    assign {grant_off_base, grant_idx64, grant_pool} = grant_select;
     wire [ `LG_ADDR_W-1:0] grant_scaled = grant_idx64 ? {29'd0, address_bag_reg, 3'd0} : {30'd0, address_bag_reg, 2'd0};
     /* verilator lint_off UNUSEDSIGNAL */
     // The offsets array is at least 4-byte aligned
@@ -244,6 +305,14 @@ module lg_index_stage #(
 
     wire [ `LG_JOB_W-1:0] prep_job = job_reg[prep_pick];
 
+    reg  [    PREP_W-1:0] prep_select;
+    always @(*) begin
+        prep_select = {PREP_W{1'b0}};
+        for (j = 0; j < `LG_NUM_JOBS; j = j + 1) begin
+            prep_select = prep_select | (prep_fields[j*PREP_W+:PREP_W] & {PREP_W{prep_job == j[`LG_JOB_W-1:0]}});
+        end
+    end
+
     // Preparation stage 1
     reg                   p1_valid_reg;
     reg  [   ENTRY_W-1:0] p1_entry_reg;
@@ -273,9 +342,9 @@ module lg_index_stage #(
             p1_bad_reg      <= first_bad_reg[prep_pick] || last_bad_reg[prep_pick];
             p1_err_reg      <= err0_reg[prep_pick] || err1_reg[prep_pick];
             p1_resp_reg     <= err0_reg[prep_pick] ? resp0_reg[prep_pick] : resp1_reg[prep_pick];
-            p1_idx_base_reg <= job_info[prep_job*JI_W+`LG_JI_IDX_BASE+:`LG_ADDR_W];
-            p1_wgt_base_reg <= job_info[prep_job*JI_W+`LG_JI_WGT_BASE+:`LG_ADDR_W];
-            p1_num_reg      <= job_info[prep_job*JI_W+`LG_JI_NUM_IDX+:32];
+            p1_idx_base_reg <= prep_select[PREP_W-1-:`LG_ADDR_W];
+            p1_wgt_base_reg <= prep_select[32+:`LG_ADDR_W];
+            p1_num_reg      <= prep_select[31:0];
             p1_idx64_reg    <= idx64_reg[prep_pick];
         end
     end

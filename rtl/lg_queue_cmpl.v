@@ -18,7 +18,10 @@ module lg_queue_cmpl (
     output wire [           `LG_NUM_QUEUES-1:0] cq_room,
     output wire [           `LG_NUM_QUEUES-1:0] cq_settled,
     output wire [        `LG_NUM_QUEUES*16-1:0] cq_tail,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The record takes a few fields of each job slot
     input  wire [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             `LG_NUM_JOBS-1:0] rec_want,
     input  wire [           `LG_NUM_JOBS*8-1:0] rec_status,
     input  wire [          `LG_NUM_JOBS*32-1:0] rec_bags,
@@ -121,12 +124,35 @@ module lg_queue_cmpl (
     assign rec_take_job   = select_job;
     assign rej_ready      = select && select_reject;
 
+    // Job fields per slot, selected with AND-OR multiplexers because an
+    // indexed part-select of job_info synthesizes as a shifter across every
+    // record
+    localparam FIELD_W = 32 + `LG_GEN_W + `LG_TABLE_W + 1;
+
+    wire [`LG_NUM_JOBS*FIELD_W-1:0] job_fields;
+    reg  [             FIELD_W-1:0] select_fields;
+    reg  [             FIELD_W-1:0] done_fields;
+
+    integer i;
+    genvar j;
+
+    generate
+        for (j = 0; j < `LG_NUM_JOBS; j = j + 1) begin : g_fields
+            assign job_fields[j*FIELD_W+:FIELD_W] = {
+                job_info[j*`LG_JI_W+`LG_JI_TAG+:32],
+                job_info[j*`LG_JI_W+`LG_JI_GEN+:`LG_GEN_W],
+                job_info[j*`LG_JI_W+`LG_JI_TABLE+:`LG_TABLE_W],
+                job_info[j*`LG_JI_W+`LG_JI_GEN_SLOT]
+            };
+        end
+    endgenerate
+
     // Record contents
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The record takes a few fields of the job slot
-    wire [`LG_JI_W-1:0] info = job_info[select_job*`LG_JI_W+:`LG_JI_W];
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg  [`LG_CR_W-1:0] record;
+    wire [           31:0] select_tag = select_fields[FIELD_W-1-:32];
+    wire [  `LG_GEN_W-1:0] select_gen = select_fields[`LG_TABLE_W+1+:`LG_GEN_W];
+    wire [`LG_TABLE_W-1:0] select_table = select_fields[1+:`LG_TABLE_W];
+    wire                   select_slot = select_fields[0];
+    reg  [   `LG_CR_W-1:0] record;
 
     always @(*) begin
         record = {`LG_CR_W{1'b0}};
@@ -137,11 +163,11 @@ module lg_queue_cmpl (
             record[`LG_CR_REJECT+:8] = rej_cause;
             record[`LG_CR_TABLE+:8]  = rej_table;
         end else begin
-            record[`LG_CR_TAG+:32]        = info[`LG_JI_TAG+:32];
+            record[`LG_CR_TAG+:32]        = select_tag;
             record[`LG_CR_STATUS+:8]      = rec_status[select_job*8+:8];
-            record[`LG_CR_TABLE+:8]       = {{(8 - `LG_TABLE_W) {1'b0}}, info[`LG_JI_TABLE+:`LG_TABLE_W]};
-            record[`LG_CR_GEN+:`LG_GEN_W] = info[`LG_JI_GEN+:`LG_GEN_W];
-            record[`LG_CR_GEN_SLOT]       = info[`LG_JI_GEN_SLOT];
+            record[`LG_CR_TABLE+:8]       = {{(8 - `LG_TABLE_W) {1'b0}}, select_table};
+            record[`LG_CR_GEN+:`LG_GEN_W] = select_gen;
+            record[`LG_CR_GEN_SLOT]       = select_slot;
             record[`LG_CR_BAGS+:32]       = rec_bags[select_job*32+:32];
             record[`LG_CR_ERR_BAGS+:32]   = rec_err_bags[select_job*32+:32];
         end
@@ -247,7 +273,15 @@ module lg_queue_cmpl (
     wire [`LG_QUEUE_W-1:0] done_queue = done_reject ? done_job[`LG_QUEUE_W-1:0] : done_job[`LG_JOB_W-1:1];
     wire                   done_ok = !cmp_done_resp[1];
     wire                   done_release = cmp_done_valid && !done_reject;
-    wire [   `LG_JI_W-1:0] done_info = job_info[done_job*`LG_JI_W+:`LG_JI_W];
+
+    always @(*) begin
+        select_fields = {FIELD_W{1'b0}};
+        done_fields   = {FIELD_W{1'b0}};
+        for (i = 0; i < `LG_NUM_JOBS; i = i + 1) begin
+            select_fields = select_fields | (job_fields[i*FIELD_W+:FIELD_W] & {FIELD_W{select_job == i[`LG_JOB_W-1:0]}});
+            done_fields   = done_fields | (job_fields[i*FIELD_W+:FIELD_W] & {FIELD_W{done_job == i[`LG_JOB_W-1:0]}});
+        end
+    end
 
     assign free_valid    = done_release;
     assign free_job      = done_job;
@@ -264,8 +298,8 @@ module lg_queue_cmpl (
 
     always @(posedge clk) begin
         if (done_release) begin
-            rel_table <= done_info[`LG_JI_TABLE+:`LG_TABLE_W];
-            rel_slot  <= done_info[`LG_JI_GEN_SLOT];
+            rel_table <= done_fields[1+:`LG_TABLE_W];
+            rel_slot  <= done_fields[0];
         end else begin
             rel_table <= rel_req_table;
             rel_slot  <= rel_req_slot;
@@ -273,7 +307,6 @@ module lg_queue_cmpl (
     end
 
     // Ring counters
-    integer i;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -321,6 +354,6 @@ module lg_queue_cmpl (
     end
 
     wire unused_bits = |{source_grant, cmp_done_resp[0], pending_ready, pending_valid, pending_count, cmp_done_queue,
-                         done_info[`LG_JI_W-1:`LG_JI_TABLE+`LG_TABLE_W], done_info[1:0]};
+                         done_fields[FIELD_W-1:`LG_TABLE_W+1]};
 
 endmodule

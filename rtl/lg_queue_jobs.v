@@ -49,9 +49,12 @@ module lg_queue_jobs (
     localparam NQ = `LG_NUM_QUEUES;
     localparam NJ = `LG_NUM_JOBS;
     localparam INFLIGHT_W = 16;
+    localparam INFO_W = `LG_JI_W - 1;
+    localparam STAGED_W = 4;
+    localparam [STAGED_W-1:0] STAGE_CAP = `LG_STAGE_PER_QUEUE;
 
     // Slot records and counters
-    reg  [  `LG_JI_W-1:1] info_reg         [0:NJ-1];
+    wire [NJ*INFO_W-1:0] info_flat;
     reg  [        NJ-1:0] valid_reg;
     reg  [        NJ-1:0] more_reg;
     reg  [        NJ-1:0] want_reg;
@@ -77,22 +80,25 @@ module lg_queue_jobs (
     wire [        NJ-1:0] candidate;
     wire [        NJ-1:0] update_candidate;
     wire [        NQ-1:0] queue_request;
+    wire [        NQ-1:0] stage_room;
 
     genvar j;
     genvar q;
 
     generate
         for (j = 0; j < NJ; j = j + 1) begin : g_view
-            assign candidate[j]        = valid_reg[j] && (info_reg[j][`LG_JI_OP] == `LG_OP_GATHER)
+            wire [`LG_JI_W-1:1] info = info_flat[j*INFO_W+:INFO_W];
+
+            assign candidate[j]        = valid_reg[j] && (info[`LG_JI_OP] == `LG_OP_GATHER)
                                          && more_reg[j] && !closed_reg[j];
             assign update_candidate[j] = update_wait_reg[j] && frame_en[j/2];
-            assign job_info[j*`LG_JI_W+:`LG_JI_W] = {info_reg[j], valid_reg[j]};
+            assign job_info[j*`LG_JI_W+:`LG_JI_W] = {info, valid_reg[j]};
             assign rec_err_bags[j*32+:32] = err_bags_reg[j];
-            assign rec_bags[j*32+:32] = (info_reg[j][`LG_JI_OP] == `LG_OP_GATHER) ? done_bags_reg[j]
-                                      : aborted_reg[j] ? 32'd0 : info_reg[j][`LG_JI_NUM_IDX+:32];
+            assign rec_bags[j*32+:32] = (info[`LG_JI_OP] == `LG_OP_GATHER) ? done_bags_reg[j]
+                                      : aborted_reg[j] ? 32'd0 : info[`LG_JI_NUM_IDX+:32];
             assign rec_status[j*8+:8] = aborted_reg[j] ?
                 `LG_CS_ABORTED
-                : (info_reg[j][`LG_JI_OP] == `LG_OP_UPDATE) ?
+                : (info[`LG_JI_OP] == `LG_OP_UPDATE) ?
                     update_status_reg[j] : (err_bags_reg[j] != {`LG_BAG_W{1'b0}}) ?
                 `LG_CS_ERRORS
                 : `LG_CS_OK;
@@ -114,7 +120,7 @@ module lg_queue_jobs (
     wire [         NQ-1:0] wrr_grant;
     wire [`LG_QUEUE_W-1:0] wrr_index;
     wire                   wrr_valid;
-    wire                   offer_load = wrr_valid && (!bag_valid_reg || bag_ready);
+    wire                   offer_load = wrr_valid && (!bag_valid_reg || bag_ready) && stage_room[wrr_index];
 
     lg_wrr_arb #(
         .N       (NQ),
@@ -155,6 +161,41 @@ module lg_queue_jobs (
     assign bag_valid = bag_valid_reg;
     assign bag_job   = bag_job_reg;
     assign bag_num   = bag_num_reg;
+
+    // Bags staged per queue. lg_index stages at most STAGE_CAP bags of one
+    // queue, and an offer must never wait on that limit because the offer
+    // holds the port and the queue may be paused with its bags staged. A
+    // queue at the limit keeps its turn in the round robin instead, so the
+    // weights still set the shares of bag starts, and gives it up when its
+    // framing stops. We count a bag from its grant until its frame message,
+    // and clear the count when the queue's abort is done, which lg_reconf
+    // reports only after lg_index has dropped every staged bag of the queue.
+    wire                   bag_take = bag_valid_reg && bag_ready;
+    wire [`LG_QUEUE_W-1:0] take_queue = bag_job_reg[`LG_JOB_W-1:1];
+    wire [`LG_QUEUE_W-1:0] frame_queue = frm_job[`LG_JOB_W-1:1];
+
+    generate
+        for (q = 0; q < NQ; q = q + 1) begin : g_staged
+            reg  [STAGED_W-1:0] staged_reg;
+            wire                staged_up = bag_take && (take_queue == q);
+            wire                staged_down = frm_valid && (frame_queue == q) && (staged_reg != {STAGED_W{1'b0}});
+            wire                offered = bag_valid_reg && (take_queue == q);
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    staged_reg <= {STAGED_W{1'b0}};
+                end else if (abort_done_valid && (abort_done_queue == q)) begin
+                    staged_reg <= {STAGED_W{1'b0}};
+                end else if (staged_up && !staged_down) begin
+                    staged_reg <= staged_reg + 1'b1;
+                end else if (staged_down && !staged_up) begin
+                    staged_reg <= staged_reg - 1'b1;
+                end
+            end
+
+            assign stage_room[q] = (staged_reg + {{(STAGED_W - 1) {1'b0}}, offered}) < STAGE_CAP;
+        end
+    endgenerate
 
     // Update hand-off
     wire [       NJ-1:0] update_grant;
@@ -303,9 +344,20 @@ module lg_queue_jobs (
                 end
             end
 
+            // Job records are flops in the slot, because every unit reads all
+            // 32 of them at once
+            reg [`LG_JI_W-1:1] info_reg;
+
             always @(posedge clk) begin
                 if (wr_hit) begin
-                    info_reg[j]          <= wr_info[`LG_JI_W-1:1];
+                    info_reg <= wr_info[`LG_JI_W-1:1];
+                end
+            end
+
+            assign info_flat[j*INFO_W+:INFO_W] = info_reg;
+
+            always @(posedge clk) begin
+                if (wr_hit) begin
                     next_bag_reg[j]      <= {`LG_BAG_W{1'b0}};
                     last_bag_reg[j]      <= wr_bags - 1'b1;
                     done_bags_reg[j]     <= {`LG_BAG_W{1'b0}};

@@ -74,10 +74,10 @@ module lg_ram_1r1w #(
                         .rclk      (clk),
                         .wclk      (clk),
                         .ren_in    (row_rd),
-                        .raddr_in  (rd_addr[6:0]),
+                        .raddr_in  (rd_full[6:0]),
                         .rdata_out (rd_tile[r][c*TILE_W +: TILE_W]),
                         .wen_in    (row_wr),
-                        .waddr_in  (wr_addr[6:0]),
+                        .waddr_in  (wr_full[6:0]),
                         .wdata_in  (wr_data_pad[c*TILE_W +: TILE_W]),
                         .wmask_in  (bit_mask[c*TILE_W +: TILE_W])
                     );

@@ -391,6 +391,9 @@ module tb_index;
     } grant_t;
 
     grant_t grant_q    [$];
+    grant_t withdrawn_q[$];
+    int     withdraw_queue = -1;
+    bit     respect_cap = 1'b1;
     int     bag_state  [longint unsigned];
     longint grant_cycle[longint unsigned];
 
@@ -642,14 +645,21 @@ module tb_index;
         end else begin
             cycle++;
 
-            // Grants
+            // Grants; like lg_queue, a paused queue's refused grant is taken back
             if (bag_valid && bag_ready) begin
                 automatic longint unsigned key = bag_key(bag_job, bag_num);
                 bag_state[key]   = (abort_valid && abort_queue == bag_job[4:1]) ? BAG_DROPPED : BAG_GRANTED;
                 grant_cycle[key] = cycle;
                 bag_valid <= 1'b0;
+            end else if (bag_valid && withdraw_queue == int'(bag_job[4:1])) begin
+                automatic grant_t g;
+                g.job = bag_job;
+                g.bag = bag_num;
+                withdrawn_q.push_back(g);
+                bag_valid <= 1'b0;
             end
-            if ((!bag_valid || bag_ready) && grant_q.size() != 0 && $urandom_range(1, 100) <= p_grant) begin
+            if ((!bag_valid || bag_ready) && grant_q.size() != 0 && $urandom_range(1, 100) <= p_grant &&
+                (!respect_cap || queue_staged(grant_q[0].job / 2) < 8)) begin
                 automatic grant_t g = grant_q.pop_front();
                 bag_valid <= 1'b1;
                 bag_job   <= g.job[`LG_JOB_W-1:0];
@@ -930,6 +940,27 @@ module tb_index;
         int n = 0;
         foreach (bag_state[key]) begin
             if (bag_state[key] == state) begin
+                n++;
+            end
+        end
+        return n;
+    endfunction
+
+    // Bags of a queue granted and not yet framed; lg_queue offers no more than eight
+    function automatic int queue_staged(int q);
+        int n = 0;
+        foreach (bag_state[key]) begin
+            if (int'(key >> 40) / 2 == q && bag_state[key] == BAG_GRANTED) begin
+                n++;
+            end
+        end
+        return n;
+    endfunction
+
+    function automatic int count_job_state(int j, int state);
+        int n = 0;
+        foreach (bag_state[key]) begin
+            if (int'(key >> 40) == j && bag_state[key] == state) begin
                 n++;
             end
         end

@@ -4,6 +4,17 @@ function automatic int pick_value(int low, int high);
     return $urandom_range(low, high);
 endfunction
 
+// Takes the grants of one job out of the grant queue
+task automatic drop_grants(int j);
+    grant_t keep[$];
+    foreach (grant_q[i]) begin
+        if (grant_q[i].job != j) begin
+            keep.push_back(grant_q[i]);
+        end
+    end
+    grant_q = keep;
+endtask
+
 task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
 endtask
@@ -257,14 +268,16 @@ task automatic test_malformed();
     end
 endtask
 
-// A lone job keeps at least four bags staged while every lane is busy
+// A lone job keeps at least four bags staged while every lane is busy, and
+// no more than the queue's share of eight
 task automatic test_staging_one();
     simple_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 60, 32, 32, 100000);
+    respect_cap = 1'b0;
     hold_free = 1'b1;
     grant_bags(0, 0, 60);
     repeat (3000) @(posedge clk);
-    if (count_state(BAG_GRANTED) != 16) begin
-        fail($sformatf("%0d bags staged with every lane held, expected 16", count_state(BAG_GRANTED)));
+    if (count_state(BAG_GRANTED) != 8) begin
+        fail($sformatf("%0d bags staged with every lane held, expected 8", count_state(BAG_GRANTED)));
     end
     if (max_staged_ready < 4) begin
         fail($sformatf("only %0d staged bags had their first index block read", max_staged_ready));
@@ -295,6 +308,62 @@ task automatic test_staging_many();
     wait_settled(300000);
     if (count_state(BAG_ENDED) != 150) begin
         fail($sformatf("%0d of 150 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
+// A paused queue with a deep backlog keeps eight staged bags, and another
+// queue's bags still stage and frame around them
+task automatic test_pause_share();
+    grant_t held_back[$];
+    grant_t rest     [$];
+    longint start;
+    simple_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 60, 16, 32, 100000);
+    simple_job(2, 1'b1, `LG_POOL_WSUM, `LG_OOB_ERROR, 24, 0, 32, 100000);
+    respect_cap = 1'b0;
+    hold_free = 1'b1;
+    grant_bags(0, 0, 60);
+    repeat (3000) @(posedge clk);
+    if (count_job_state(0, BAG_GRANTED) != 8) begin
+        fail($sformatf("queue 0 holds %0d staged bags, expected 8", count_job_state(0, BAG_GRANTED)));
+    end
+
+    // Pause queue 0; its offer and later grants are held back
+    q_frame_en[0] <= 1'b0;
+    withdraw_queue = 0;
+    foreach (grant_q[i]) begin
+        if (grant_q[i].job == 0) begin
+            held_back.push_back(grant_q[i]);
+        end else begin
+            rest.push_back(grant_q[i]);
+        end
+    end
+    grant_q = rest;
+    repeat (4) @(posedge clk);
+    withdraw_queue = -1;
+    held_back = {withdrawn_q, held_back};
+    withdrawn_q.delete();
+
+    grant_bags(2, 0, 24);
+    hold_free = 1'b0;
+    start = cycle;
+    while (count_job_state(2, BAG_ENDED) < 24 && cycle - start < 100000) begin
+        @(posedge clk);
+    end
+    if (count_job_state(2, BAG_ENDED) != 24) begin
+        fail($sformatf("%0d of queue 1's 24 bags ended while queue 0 was paused", count_job_state(2, BAG_ENDED)));
+    end
+    if (count_job_state(0, BAG_GRANTED) != 8) begin
+        fail($sformatf("paused queue 0 kept %0d staged bags, expected 8", count_job_state(0, BAG_GRANTED)));
+    end
+
+    // Resume queue 0
+    q_frame_en[0] <= 1'b1;
+    foreach (held_back[i]) begin
+        grant_q.push_back(held_back[i]);
+    end
+    wait_settled(300000);
+    if (count_state(BAG_ENDED) != 84) begin
+        fail($sformatf("%0d of 84 bags ended", count_state(BAG_ENDED)));
     end
 endtask
 
@@ -416,11 +485,7 @@ task automatic test_abort();
     end
     abort_request_queue = 3;
     abort_request       = 1'b1;
-    foreach (grant_q[i]) begin
-        if (grant_q[i].job == 6) begin
-            grant_q.delete(i);
-        end
-    end
+    drop_grants(6);
     @(posedge clk);
     grant_bags(10, 8, 52);
     repeat (100) @(posedge clk);
@@ -433,9 +498,13 @@ task automatic test_abort();
     // Every block came back to the pool
     lat_min = 4;
     lat_max = 60;
-    simple_job(12, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 40, 5, 20, 1000);
+    simple_job(12, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 20, 5, 20, 1000);
+    simple_job(14, 1'b1, `LG_POOL_SUM, `LG_OOB_ERROR, 20, 5, 20, 1000);
     hold_free = 1'b1;
-    grant_bags(12, 0, 40);
+    for (int b = 0; b < 20; b++) begin
+        grant_bags(12, b, 1);
+        grant_bags(14, b, 1);
+    end
     repeat (3000) @(posedge clk);
     if (count_state(BAG_GRANTED) != 16) begin
         fail($sformatf("%0d bags staged after the abort, expected 16", count_state(BAG_GRANTED)));
@@ -455,11 +524,7 @@ task automatic test_abort_busy();
     repeat (1500) @(posedge clk);
     abort_request_queue = 3;
     abort_request       = 1'b1;
-    foreach (grant_q[i]) begin
-        if (grant_q[i].job == 6) begin
-            grant_q.delete(i);
-        end
-    end
+    drop_grants(6);
     wait_settled(400000);
     $display("queue 3 bags: %0d ended, %0d stopped, %0d dropped", count_state(BAG_ENDED) - 40, count_state(BAG_STOPPED
              ), count_state(BAG_DROPPED));
@@ -615,6 +680,7 @@ task automatic run_test(string name);
         "malformed": test_malformed();
         "staging_one": test_staging_one();
         "staging_many": test_staging_many();
+        "pause_share": test_pause_share();
         "window_limit": test_window_limit();
         "rate": test_rate();
         "lane_stop": test_lane_stop(1'b0);

@@ -10,7 +10,7 @@ RTL    := $(ROOT)/rtl/common/lg_rr_arb.v $(ROOT)/rtl/common/lg_wrr_arb.v \
           $(ROOT)/rtl/lg_queue_jobs.v $(ROOT)/rtl/lg_queue_cmpl.v $(ROOT)/rtl/lg_queue.v
 TB     := lg_queue_chk.sv tb_queue.sv
 
-VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -j 8 \
+VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -j 4 \
           -I$(ROOT)/rtl --top-module tb_queue -Mdir $(BUILD)/obj
 
 .PHONY: test lint clean

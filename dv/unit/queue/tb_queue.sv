@@ -709,6 +709,7 @@ module tb_queue;
         end
         if (bag_num >= info_of(j)[`LG_JI_BAGS+:32]) fail("bag grant past the job's bag count");
         if (aborting[j/2]) fail("bag grant after the queue's abort request");
+        if (staged_of(j / 2) >= 8) fail($sformatf("bag grant to queue %0d with eight bags staged", j / 2));
         // The older job of the queue goes first
         begin
             int other;
@@ -1402,6 +1403,35 @@ module tb_queue;
         end_test();
     endtask
 
+    // A queue never has more than eight bags staged, so a paused queue
+    // leaves the index unit room for the others
+    task automatic test_stage_cap();
+        int unsigned tag;
+        begin_test("stage_cap");
+        define_table(12, 0, `LG_FMT_FP32, 2);
+        setup_queue(2, 4, 4, 1);
+        setup_queue(5, 4, 4, 1);
+        command(2, `LG_QC_RESUME);
+        command(5, `LG_QC_RESUME);
+        p_bag_ready = 100;
+        hold_index = 1;
+        submit(2, gather_desc(12, 40), tag);
+        tick(300);
+        if (grants[2] != 8) fail($sformatf("queue 2 got %0d grants with nothing framed, expected 8", grants[2]));
+        if (bag_valid) fail("a grant is offered past the staging cap");
+        command(2, `LG_QC_PAUSE);
+        submit(5, gather_desc(12, 30), tag);
+        hold_index = 0;
+        tick(3000);
+        if (grants[5] != 30) fail($sformatf("queue 5 got %0d of 30 grants while queue 2 was paused", grants[5]));
+        if (grants[2] != 8 || staged_of(2) != 8) fail("paused queue 2 did not keep its eight staged bags");
+        command(2, `LG_QC_RESUME);
+        wait_records(50000);
+        if (grants[2] != 40) fail($sformatf("queue 2 got %0d of 40 grants", grants[2]));
+        final_checks();
+        end_test();
+    endtask
+
     task automatic test_job_order();
         int unsigned tag;
         begin_test("job_order");
@@ -1746,6 +1776,7 @@ module tb_queue;
         if (selected("reject_no_update")) test_rejects(0);
         if (selected("pause_resume_drain")) test_pause_drain();
         if (selected("pause_quiet_staged")) test_pause_quiet();
+        if (selected("stage_cap")) test_stage_cap();
         if (selected("job_order")) test_job_order();
         if (selected("abort_framed_job")) test_abort_framed();
         if (selected("cq_full")) test_cq_full();

@@ -7,7 +7,7 @@ SEED    ?= 1
 
 SRC     := $(RTL)/lg_regs.v $(RTL)/lg_regs_tables.v $(RTL)/lg_reconf.v $(RTL)/common/lg_ram_1r1w.v
 TB      := tb_regs.sv lg_regs_chk.sv lg_reconf_chk.sv
-VFLAGS  := --binary --timing --assert -O2 -j 8 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS  := --binary --timing --assert -O2 -j 4 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
            -I$(RTL) -I. --top-module tb_regs
 REDUCED := +define+LG_HAS_CACHE=0 +define+LG_HAS_UPDATE=0 +define+TB_NO_CACHE
 LINT    := verilator --lint-only -Wall -I$(RTL)
