@@ -127,7 +127,11 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
    * - ``bag_*``
      - queue, index
      - Bag grants in weighted round robin. A grant is taken when lg_index has
-       room to stage the bag. The bags of one job are granted in order.
+       room to stage the bag. The bags of one job are granted in order. A
+       queue may hold at most eight staged bags (``LG_STAGE_PER_QUEUE``), so
+       a paused queue cannot take the whole staging pool. lg_queue counts
+       each queue's staged bags and never offers a bag that lg_index would
+       refuse, and a queue at the limit keeps its round-robin turn.
    * - ``q_frame_en``
      - queue, index
      - Per queue, staged bags may be framed into lanes (cleared by pause).

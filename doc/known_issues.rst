@@ -26,10 +26,11 @@ Features not built
 * lg_fetch reports no per-queue busy bits, because stream reads carry no
   queue. Queued requests of orphan entries are fetched in full and their data
   discarded, rather than dropped before issue.
-* A paused queue keeps the bags it had staged in lg_index, and while it holds
-  every staging entry no other queue can stage a bag.
-* Timing of lg_regs, lg_reconf, lg_queue, lg_index and lg_track has not been
-  measured.
+* A paused queue keeps the bags it had staged in lg_index. Each queue may
+  hold at most eight of the 16 staging entries, but two paused queues with
+  deep backlogs can still hold all 16 and stop every other queue from
+  staging until one resumes. No test covers this.
+* Timing of lg_track has not been measured.
 
 Failing tests
 -------------

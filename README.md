@@ -95,5 +95,7 @@ lg_assemble's delivery path and has not been measured since.
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
 lg_fetch_port +864 ps, lg_assemble_window +244 ps, lg_assemble_deliver
-+369 ps, lg_assemble_land +540 ps. These runs used the flow configuration in
++369 ps, lg_assemble_land +540 ps, lg_reduce_lane +765 ps, lg_reduce_readout
++486 ps, lg_output +891 ps, lg_regs +708 ps, lg_reconf +1,156 ps, lg_index
++552 ps, lg_queue +327 ps. These runs used the flow configuration in
 `syn/` by hand, one unit at a time.
