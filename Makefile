@@ -7,12 +7,19 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint elab test test-long model formal mutants mutants-draw synth pnr clean
+.PHONY: all lint lint-format elab test test-long model formal mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
 # Verilator -Wall and slang on each shipped build
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Verible formatting of every RTL file, with the settings in syn/
+lint-format:
+	@status=0; for file in rtl/*.v rtl/*.vh rtl/common/*.v; do \
+	    verible-verilog-format --flagfile=syn/verible_format.flags --verify "$$file" >/dev/null 2>&1 \
+	        || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall syn/lint_waivers.vlt $(wildcard syn/lint_waivers_$*.vlt) -f rtl/lg_$*.f --top-module lg_top

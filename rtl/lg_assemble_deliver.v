@@ -85,25 +85,25 @@ module lg_assemble_deliver (
     // apart.
     localparam LOOP_CYCLES = 4;
 
-    integer i;
+    integer                    i;
 
-    reg dl_valid_reg;
-    wire advance = !dl_valid_reg || dl_ready;
+    reg                        dl_valid_reg;
+    wire                       advance = !dl_valid_reg || dl_ready;
 
     // S1: selected slot, records arrive from the slot RAMs
-    reg s1_valid_reg;
-    reg [1:0] s1_kind_reg;
-    reg [`LG_LANE_W-1:0] s1_lane_reg;
-    reg [`LG_WIN_W-1:0] s1_slot_reg;
-    reg [`LG_JOB_W-1:0] s1_job_reg;
-    reg [`LG_FMT_W-1:0] s1_fmt_reg;
-    reg [`LG_DIM_W-1:0] s1_dim_reg;
-    reg s1_first_reg;
-    reg s1_has_entry_reg;
-    reg [`LG_BAGLEN_W-1:0] s1_count_reg;
-    reg [`LG_EC_W-1:0] s1_cause_reg;
-    reg [1:0] s1_resp_reg;
-    reg [`LG_POS_W-1:0] s1_pos_reg;
+    reg                        s1_valid_reg;
+    reg     [             1:0] s1_kind_reg;
+    reg     [  `LG_LANE_W-1:0] s1_lane_reg;
+    reg     [   `LG_WIN_W-1:0] s1_slot_reg;
+    reg     [   `LG_JOB_W-1:0] s1_job_reg;
+    reg     [   `LG_FMT_W-1:0] s1_fmt_reg;
+    reg     [   `LG_DIM_W-1:0] s1_dim_reg;
+    reg                        s1_first_reg;
+    reg                        s1_has_entry_reg;
+    reg     [`LG_BAGLEN_W-1:0] s1_count_reg;
+    reg     [    `LG_EC_W-1:0] s1_cause_reg;
+    reg     [             1:0] s1_resp_reg;
+    reg     [   `LG_POS_W-1:0] s1_pos_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -207,7 +207,7 @@ module lg_assemble_deliver (
             wire spaced = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
 
             assign issue_request[l] = ctx_valid_reg[l] && (!ctx_row_reg[l] || (!busy && spaced));
-            assign lane_ready[l] = !ctx_valid_reg[l] && !load;
+            assign lane_ready[l]    = !ctx_valid_reg[l] && !load;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -317,28 +317,28 @@ module lg_assemble_deliver (
     endgenerate
 
     // S3: beats read, realign next
-    reg s3_valid_reg;
-    reg [1:0] s3_kind_reg;
-    reg [`LG_LANE_W-1:0] s3_lane_reg;
-    reg [`LG_WIN_W-1:0] s3_slot_reg;
-    reg [`LG_JOB_W-1:0] s3_job_reg;
-    reg [`LG_FMT_W-1:0] s3_fmt_reg;
-    reg s3_first_reg;
-    reg s3_last_reg;
-    reg s3_has_entry_reg;
-    reg [`LG_ENTRY_W-1:0] s3_entry_reg;
-    reg [31:0] s3_weight_reg;
+    reg                    s3_valid_reg;
+    reg [             1:0] s3_kind_reg;
+    reg [  `LG_LANE_W-1:0] s3_lane_reg;
+    reg [   `LG_WIN_W-1:0] s3_slot_reg;
+    reg [   `LG_JOB_W-1:0] s3_job_reg;
+    reg [   `LG_FMT_W-1:0] s3_fmt_reg;
+    reg                    s3_first_reg;
+    reg                    s3_last_reg;
+    reg                    s3_has_entry_reg;
+    reg [ `LG_ENTRY_W-1:0] s3_entry_reg;
+    reg [            31:0] s3_weight_reg;
     reg [`LG_BAGLEN_W-1:0] s3_count_reg;
-    reg [`LG_EC_W-1:0] s3_cause_reg;
-    reg [1:0] s3_resp_reg;
-    reg [`LG_POS_W-1:0] s3_pos_reg;
-    reg [`LG_GROUP_W-1:0] s3_group_reg;
-    reg s3_half_reg;
-    reg [`LG_LANES-1:0] s3_mask_reg;
-    reg [2:0] s3_bank_reg;
-    reg [5:0] s3_shift_reg;
-    reg s3_header_reg;
-    reg [LEN_W-1:0] s3_len_reg;
+    reg [    `LG_EC_W-1:0] s3_cause_reg;
+    reg [             1:0] s3_resp_reg;
+    reg [   `LG_POS_W-1:0] s3_pos_reg;
+    reg [ `LG_GROUP_W-1:0] s3_group_reg;
+    reg                    s3_half_reg;
+    reg [   `LG_LANES-1:0] s3_mask_reg;
+    reg [             2:0] s3_bank_reg;
+    reg [             5:0] s3_shift_reg;
+    reg                    s3_header_reg;
+    reg [       LEN_W-1:0] s3_len_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -85,25 +85,25 @@ module lg_convert (
     assign advance  = out_ready;
     assign dl_ready = out_ready && running_reg;
 
-    wire dl_take = dl_valid && dl_ready;
-    wire is_int = (dl_fmt == `LG_FMT_INT8) || (dl_fmt == `LG_FMT_INT4);
+    wire                       dl_take = dl_valid && dl_ready;
+    wire                       is_int = (dl_fmt == `LG_FMT_INT8) || (dl_fmt == `LG_FMT_INT4);
 
     // Widen float elements, integer lanes take the scale
     wire [`LG_LANE_DATA_W-1:0] widened;
-    wire [LANES*8-1:0]         int_code;
+    wire [        LANES*8-1:0] int_code;
 
     genvar lane;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_widen
             wire [31:0] fp32_value = dl_data[(lane%FP32_PER_CHUNK)*32+:32];
             wire [15:0] half_code = dl_data[lane*16+:16];
-            wire [7:0] byte_code = dl_data[lane*8+:8];
-            wire [3:0] nibble_code = dl_data[lane*4+:4];
+            wire [ 7:0] byte_code = dl_data[lane*8+:8];
+            wire [ 3:0] nibble_code = dl_data[lane*4+:4];
             wire [31:0] bf16_value;
             wire [31:0] fp16_value;
             wire [31:0] e4m3_value;
             reg  [31:0] lane_value;
-            reg  [7:0] lane_code;
+            reg  [ 7:0] lane_code;
 
             lg_fp_bf16_to_fp32 u_bf16 (
                 .in_value (half_code),
@@ -144,10 +144,10 @@ module lg_convert (
     endgenerate
 
     // Stage 0 registers
-    reg [STAGES-1:0]          valid_pipe_reg;
-    reg [STAGES*SIDE_W-1:0]   side_pipe_reg;
+    reg [STAGES-1:0] valid_pipe_reg;
+    reg [STAGES*SIDE_W-1:0] side_pipe_reg;
     reg [`LG_LANE_DATA_W-1:0] value_reg;
-    reg [LANES*8-1:0]         code_reg;
+    reg [LANES*8-1:0] code_reg;
     reg [(MUL_LAST+1)*32-1:0] bias_pipe_reg;
 
     wire [SIDE_W-1:0] side_in = {
@@ -206,8 +206,8 @@ module lg_convert (
     wire [`LG_LANE_DATA_W-1:0] result;
     /* verilator lint_off UNUSEDSIGNAL */
     // Every lane moves in step with valid_pipe_reg, so lane valids are unused
-    wire [LANES-1:0] product_valid;
-    wire [LANES-1:0] result_valid;
+    wire [          LANES-1:0] product_valid;
+    wire [          LANES-1:0] result_valid;
     /* verilator lint_on UNUSEDSIGNAL */
 
     generate

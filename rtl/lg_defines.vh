@@ -2,6 +2,9 @@
 `ifndef LG_DEFINES_VH
 `define LG_DEFINES_VH
 
+// The formatter would drop the value column's alignment
+// verilog_format: off
+
 // Build options
 `ifndef LG_HAS_CACHE
 `define LG_HAS_CACHE 1
@@ -316,5 +319,7 @@
 `define LG_REG_Q_STATUS      6'h2C
 `define LG_REG_Q_WEIGHT      6'h30
 `define LG_ID_VALUE          32'h4C475231
+
+// verilog_format: on
 
 `endif

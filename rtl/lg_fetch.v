@@ -409,7 +409,7 @@ module lg_fetch (
     assign fetch_init_done = init_done_reg;
 
     // Stream reads carry no queue, so they are not attributed
-    assign fetch_q_busy = {`LG_NUM_QUEUES{1'b0}};
+    assign fetch_q_busy    = {`LG_NUM_QUEUES{1'b0}};
 
     /* verilator lint_off UNUSEDSIGNAL */
     // Orphan rows are fetched in full and discarded at landing, abort needs

@@ -343,14 +343,14 @@ module lg_index (
     // Framing, second cycle: load the lane unless the bag was aborted or paused
     wire [`LG_QUEUE_W-1:0] f1_queue = f1_job_reg[`LG_JOB_W-1:1];
     wire                   f1_cancel = sel_dead || (abort_valid && (abort_queue == f1_queue)) || !q_frame_en[f1_queue];
-    wire                   frame_go = f1_valid_reg && !f1_cancel;
+    wire frame_go = f1_valid_reg && !f1_cancel;
 
-    wire [    2*BLK_W-1:0] f1_lane_iptr = lane_iptr[f1_lane_reg*2*BLK_W+:2*BLK_W];
-    wire [    2*BLK_W-1:0] f1_lane_wptr = lane_wptr[f1_lane_reg*2*BLK_W+:2*BLK_W];
-    wire [      BLK_W-1:0] f1_iold = f1_lane_iptr[sel_ia[8]*BLK_W+:BLK_W];
-    wire [      BLK_W-1:0] f1_iother = f1_lane_iptr[(!sel_ia[8])*BLK_W+:BLK_W];
-    wire [      BLK_W-1:0] f1_wold = f1_lane_wptr[sel_wa[8]*BLK_W+:BLK_W];
-    wire [      BLK_W-1:0] f1_wother = f1_lane_wptr[(!sel_wa[8])*BLK_W+:BLK_W];
+    wire [2*BLK_W-1:0] f1_lane_iptr = lane_iptr[f1_lane_reg*2*BLK_W+:2*BLK_W];
+    wire [2*BLK_W-1:0] f1_lane_wptr = lane_wptr[f1_lane_reg*2*BLK_W+:2*BLK_W];
+    wire [BLK_W-1:0] f1_iold = f1_lane_iptr[sel_ia[8]*BLK_W+:BLK_W];
+    wire [BLK_W-1:0] f1_iother = f1_lane_iptr[(!sel_ia[8])*BLK_W+:BLK_W];
+    wire [BLK_W-1:0] f1_wold = f1_lane_wptr[sel_wa[8]*BLK_W+:BLK_W];
+    wire [BLK_W-1:0] f1_wother = f1_lane_wptr[(!sel_wa[8])*BLK_W+:BLK_W];
 
     // Bag fields of the job. The fields are gathered per job slot first and
     // selected with an AND-OR multiplexer, because an indexed part-select of
@@ -400,15 +400,15 @@ module lg_index (
     assign {f1_base_low, f1_dim, f1_fmt, f1_idx64, f1_pool, f1_table, f1_gen_slot, f1_pad, f1_rows, f1_oob,
             f1_stride_low} = f1_fields;
 
-    wire                   f1_wsum = (f1_pool == `LG_POOL_WSUM);
-    reg  [           12:0] f1_row_bytes;
+    wire        f1_wsum = (f1_pool == `LG_POOL_WSUM);
+    reg  [12:0] f1_row_bytes;
     always @(*) begin
         case (f1_fmt)
             `LG_FMT_BF16, `LG_FMT_FP16: f1_row_bytes = {1'b0, f1_dim, 1'b0};
-            `LG_FMT_FP8: f1_row_bytes = {2'd0, f1_dim};
-            `LG_FMT_INT8: f1_row_bytes = {2'd0, f1_dim} + 13'd8;
-            `LG_FMT_INT4: f1_row_bytes = {3'd0, f1_dim[`LG_DIM_W-1:1]} + 13'd8;
-            default: f1_row_bytes = {f1_dim, 2'd0};
+            `LG_FMT_FP8:                f1_row_bytes = {2'd0, f1_dim};
+            `LG_FMT_INT8:               f1_row_bytes = {2'd0, f1_dim} + 13'd8;
+            `LG_FMT_INT4:               f1_row_bytes = {3'd0, f1_dim[`LG_DIM_W-1:1]} + 13'd8;
+            default:                    f1_row_bytes = {f1_dim, 2'd0};
         endcase
     end
 
@@ -527,7 +527,7 @@ module lg_index (
             end else if (rsp_idx && (rsp_blk == b[BLK_W-1:0])) begin
                 iwrite_reg[b*2+:2] <= rsp_ibeat + 1'b1;
                 if (rsp_resp_reg[1]) begin
-                    ierr_reg[b*4+:4]  <= ierr_reg[b*4+:4] | rsp_ibeat_mask;
+                    ierr_reg[b*4+:4] <= ierr_reg[b*4+:4] | rsp_ibeat_mask;
                     iresp_reg[b*8+:8] <= (iresp_reg[b*8+:8] & ~rsp_ibeat_field) | (rsp_resp_field << (2 * rsp_ibeat));
                 end
             end
@@ -538,7 +538,7 @@ module lg_index (
             end else if (rsp_wgt && (rsp_blk == b[BLK_W-1:0])) begin
                 wwrite_reg[b*2+:2] <= rsp_wbeat + 1'b1;
                 if (rsp_resp_reg[1]) begin
-                    werr_reg[b*4+:4]  <= werr_reg[b*4+:4] | rsp_wbeat_mask;
+                    werr_reg[b*4+:4] <= werr_reg[b*4+:4] | rsp_wbeat_mask;
                     wresp_reg[b*8+:8] <= (wresp_reg[b*8+:8] & ~rsp_wbeat_field) | (rsp_resp_field << (2 * rsp_wbeat));
                 end
             end

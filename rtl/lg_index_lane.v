@@ -126,15 +126,15 @@ module lg_index_lane #(
     wire             bag_left = (left_reg != {`LG_BAGLEN_W{1'b0}});
     wire             item_end = (cause_reg != `LG_EC_NONE) || !bag_left || ibeat_err || wbeat_err;
 
-    assign pick_req   = active && room && ((cause_reg != `LG_EC_NONE) || !bag_left || data_ready);
-    assign pick_end   = item_end;
+    assign pick_req = active && room && ((cause_reg != `LG_EC_NONE) || !bag_left || data_ready);
+    assign pick_end = item_end;
     assign pick_cause = (cause_reg != `LG_EC_NONE) ? cause_reg : !bag_left ? `LG_EC_NONE : `LG_EC_INDEX_READ;
     assign pick_resp  = (cause_reg != `LG_EC_NONE) ? resp_reg : !bag_left ? 2'd0 : ibeat_err ? ibeat_resp : wbeat_resp;
-    assign pick_pos   = pos_reg;
+    assign pick_pos = pos_reg;
     assign pick_iaddr = {icur, ia_reg[7:6]};
     assign pick_waddr = {wcur, wa_reg[7:6]};
-    assign pick_ioff  = ia_reg[5:2];
-    assign pick_woff  = wa_reg[5:2];
+    assign pick_ioff = ia_reg[5:2];
+    assign pick_woff = wa_reg[5:2];
 
     // Step to the next index. A block is handed back in the cycle its last word
     // is read. Its refill leaves a cycle later at the earliest, so that read

@@ -132,9 +132,9 @@ module lg_index_stage #(
     wire [   `LG_QUEUE_W-1:0] bag_queue = bag_job[`LG_JOB_W-1:1];
 
     assign bag_ready = rst_n && !(&valid_reg) && !queue_full_reg[bag_queue];
-    wire                 alloc = bag_valid && bag_ready;
+    wire             alloc = bag_valid && bag_ready;
 
-    reg  [ENTRY_W:0] held_count[0:`LG_NUM_QUEUES-1];
+    reg  [ENTRY_W:0] held_count                     [0:`LG_NUM_QUEUES-1];
     always @(*) begin
         for (j = 0; j < `LG_NUM_QUEUES; j = j + 1) begin
             held_count[j] = {{ENTRY_W{1'b0}}, alloc && (bag_queue == j[`LG_QUEUE_W-1:0])};
@@ -191,7 +191,9 @@ module lg_index_stage #(
     generate
         for (g = 0; g < `LG_NUM_JOBS; g = g + 1) begin : g_job_fields
             assign grant_fields[g*GRANT_W+:GRANT_W] = {
-                job_info[g*JI_W+`LG_JI_OFF_BASE+:`LG_ADDR_W], job_info[g*JI_W+`LG_JI_IDX64], job_info[g*JI_W+`LG_JI_POOL+:2]
+                job_info[g*JI_W+`LG_JI_OFF_BASE+:`LG_ADDR_W],
+                job_info[g*JI_W+`LG_JI_IDX64],
+                job_info[g*JI_W+`LG_JI_POOL+:2]
             };
             assign prep_fields[g*PREP_W+:PREP_W] = {
                 job_info[g*JI_W+`LG_JI_IDX_BASE+:`LG_ADDR_W],
@@ -210,30 +212,30 @@ module lg_index_stage #(
         end
     end
 
-    wire [ `LG_ADDR_W-1:0] grant_off_base;
-    wire                   grant_idx64;
-    wire [            1:0] grant_pool;
+    wire [`LG_ADDR_W-1:0] grant_off_base;
+    wire                  grant_idx64;
+    wire [           1:0] grant_pool;
     assign {grant_off_base, grant_idx64, grant_pool} = grant_select;
     wire [ `LG_ADDR_W-1:0] grant_scaled = grant_idx64 ? {29'd0, address_bag_reg, 3'd0} : {30'd0, address_bag_reg, 2'd0};
     /* verilator lint_off UNUSEDSIGNAL */
     // The offsets array is at least 4-byte aligned
-    wire [ `LG_ADDR_W-1:0] grant_off_addr = grant_off_base + grant_scaled;
+    wire [`LG_ADDR_W-1:0] grant_off_addr = grant_off_base + grant_scaled;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire                   grant_split = grant_idx64 ? (&grant_off_addr[5:3]) : (&grant_off_addr[5:2]);
+    wire grant_split = grant_idx64 ? (&grant_off_addr[5:3]) : (&grant_off_addr[5:2]);
 
     // Offsets response
-    wire [            3:0] off_lo0 = off_lo_reg[off_entry];
-    wire                   off_idx64 = idx64_reg[off_entry];
-    wire [            3:0] off_lo1 = off_lo0 + (off_idx64 ? 4'd2 : 4'd1);
-    wire [           63:0] off_word0 = off_data[off_lo0[3:1]*64+:64];
-    wire [           63:0] off_word1 = off_data[off_lo1[3:1]*64+:64];
-    wire [           31:0] off_half0 = off_data[off_lo0*32+:32];
-    wire [           31:0] off_half1 = off_data[off_lo1*32+:32];
-    wire [           31:0] off_value0 = off_idx64 ? off_word0[31:0] : off_half0;
-    wire [           31:0] off_value1 = off_idx64 ? off_word1[31:0] : off_half1;
-    wire                   off_bad0 = off_idx64 ? (|off_word0[63:32]) : off_half0[31];
-    wire                   off_bad1 = off_idx64 ? (|off_word1[63:32]) : off_half1[31];
-    wire                   off_error = off_resp[1];
+    wire [3:0] off_lo0 = off_lo_reg[off_entry];
+    wire off_idx64 = idx64_reg[off_entry];
+    wire [3:0] off_lo1 = off_lo0 + (off_idx64 ? 4'd2 : 4'd1);
+    wire [63:0] off_word0 = off_data[off_lo0[3:1]*64+:64];
+    wire [63:0] off_word1 = off_data[off_lo1[3:1]*64+:64];
+    wire [31:0] off_half0 = off_data[off_lo0*32+:32];
+    wire [31:0] off_half1 = off_data[off_lo1*32+:32];
+    wire [31:0] off_value0 = off_idx64 ? off_word0[31:0] : off_half0;
+    wire [31:0] off_value1 = off_idx64 ? off_word1[31:0] : off_half1;
+    wire off_bad0 = off_idx64 ? (|off_word0[63:32]) : off_half0[31];
+    wire off_bad1 = off_idx64 ? (|off_word1[63:32]) : off_half1[31];
+    wire off_error = off_resp[1];
 
     // Entry requests
     wire [NUM_ENTRIES-1:0] take_off0;
@@ -303,9 +305,9 @@ module lg_index_stage #(
         end
     end
 
-    wire [ `LG_JOB_W-1:0] prep_job = job_reg[prep_pick];
+    wire [`LG_JOB_W-1:0] prep_job = job_reg[prep_pick];
 
-    reg  [    PREP_W-1:0] prep_select;
+    reg  [   PREP_W-1:0] prep_select;
     always @(*) begin
         prep_select = {PREP_W{1'b0}};
         for (j = 0; j < `LG_NUM_JOBS; j = j + 1) begin
@@ -314,17 +316,17 @@ module lg_index_stage #(
     end
 
     // Preparation stage 1
-    reg                   p1_valid_reg;
-    reg  [   ENTRY_W-1:0] p1_entry_reg;
-    reg  [          31:0] p1_first_reg;
-    reg  [          31:0] p1_last_reg;
-    reg                   p1_bad_reg;
-    reg                   p1_err_reg;
-    reg  [           1:0] p1_resp_reg;
-    reg  [`LG_ADDR_W-1:0] p1_idx_base_reg;
-    reg  [`LG_ADDR_W-1:0] p1_wgt_base_reg;
-    reg  [          31:0] p1_num_reg;
-    reg                   p1_idx64_reg;
+    reg                  p1_valid_reg;
+    reg [   ENTRY_W-1:0] p1_entry_reg;
+    reg [          31:0] p1_first_reg;
+    reg [          31:0] p1_last_reg;
+    reg                  p1_bad_reg;
+    reg                  p1_err_reg;
+    reg [           1:0] p1_resp_reg;
+    reg [`LG_ADDR_W-1:0] p1_idx_base_reg;
+    reg [`LG_ADDR_W-1:0] p1_wgt_base_reg;
+    reg [          31:0] p1_num_reg;
+    reg                  p1_idx64_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -88,655 +88,655 @@ module lg_output (
     output wire [                        1:0] uw_done_resp
 );
 
-  localparam LANES = `LG_NUM_LANES;
-  localparam JOBS = `LG_NUM_JOBS;
-  localparam QUEUES = `LG_NUM_QUEUES;
-  localparam AW_W = `LG_WR_ID_W + `LG_ADDR_W + 8;
-  localparam W_W = `LG_DATA_W + `LG_STRB_W + 1;
-  localparam S_W = `LG_DATA_W + `LG_STRB_W + 1 + `LG_TUSER_W + `LG_JOB_W;
+    localparam LANES = `LG_NUM_LANES;
+    localparam JOBS = `LG_NUM_JOBS;
+    localparam QUEUES = `LG_NUM_QUEUES;
+    localparam AW_W = `LG_WR_ID_W + `LG_ADDR_W + 8;
+    localparam W_W = `LG_DATA_W + `LG_STRB_W + 1;
+    localparam S_W = `LG_DATA_W + `LG_STRB_W + 1 + `LG_TUSER_W + `LG_JOB_W;
 
-  // Write channel owners
-  localparam [1:0] OWN_RESULT = 2'd0;
-  localparam [1:0] OWN_RECORD = 2'd1;
-  localparam [1:0] OWN_CMP = 2'd2;
-  localparam [1:0] OWN_UPDATE = 2'd3;
+    // Write channel owners
+    localparam [1:0] OWN_RESULT = 2'd0;
+    localparam [1:0] OWN_RECORD = 2'd1;
+    localparam [1:0] OWN_CMP = 2'd2;
+    localparam [1:0] OWN_UPDATE = 2'd3;
 
-  // Result engine states
-  localparam ENG_W = 3;
-  localparam [ENG_W-1:0] ENG_IDLE = 3'd0;
-  localparam [ENG_W-1:0] ENG_SETUP = 3'd1;
-  localparam [ENG_W-1:0] ENG_PLAN = 3'd2;
-  localparam [ENG_W-1:0] ENG_ERROR = 3'd3;
-  localparam [ENG_W-1:0] ENG_GRANT = 3'd4;
-  localparam [ENG_W-1:0] ENG_ADDR = 3'd5;
-  localparam [ENG_W-1:0] ENG_REQ = 3'd6;
-  localparam [ENG_W-1:0] ENG_DATA = 3'd7;
+    // Result engine states
+    localparam ENG_W = 3;
+    localparam [ENG_W-1:0] ENG_IDLE = 3'd0;
+    localparam [ENG_W-1:0] ENG_SETUP = 3'd1;
+    localparam [ENG_W-1:0] ENG_PLAN = 3'd2;
+    localparam [ENG_W-1:0] ENG_ERROR = 3'd3;
+    localparam [ENG_W-1:0] ENG_GRANT = 3'd4;
+    localparam [ENG_W-1:0] ENG_ADDR = 3'd5;
+    localparam [ENG_W-1:0] ENG_REQ = 3'd6;
+    localparam [ENG_W-1:0] ENG_DATA = 3'd7;
 
 
-  // Lane table
-  reg  [         LANES-1:0] lane_busy_reg;
-  reg  [         LANES-1:0] lane_addr_ok_reg;
-  reg  [         LANES-1:0] lane_abort_reg;
-  reg  [         LANES-1:0] lane_stream_reg;
-  reg  [         LANES-1:0] turn_reg;
-  reg  [     `LG_JOB_W-1:0] lane_job_reg     [0:LANES-1];
-  reg  [     `LG_BAG_W-1:0] lane_bag_reg     [0:LANES-1];
-  reg  [    `LG_ADDR_W-1:0] lane_addr_reg    [0:LANES-1];
-  wire [JOBS*`LG_BAG_W-1:0] next_bag;
+    // Lane table
+    reg  [         LANES-1:0] lane_busy_reg;
+    reg  [         LANES-1:0] lane_addr_ok_reg;
+    reg  [         LANES-1:0] lane_abort_reg;
+    reg  [         LANES-1:0] lane_stream_reg;
+    reg  [         LANES-1:0] turn_reg;
+    reg  [     `LG_JOB_W-1:0] lane_job_reg     [0:LANES-1];
+    reg  [     `LG_BAG_W-1:0] lane_bag_reg     [0:LANES-1];
+    reg  [    `LG_ADDR_W-1:0] lane_addr_reg    [0:LANES-1];
+    wire [JOBS*`LG_BAG_W-1:0] next_bag;
 
-  wire                      addr_valid;
-  wire [    `LG_LANE_W-1:0] addr_lane;
-  wire [    `LG_ADDR_W-1:0] addr_value;
+    wire                      addr_valid;
+    wire [    `LG_LANE_W-1:0] addr_lane;
+    wire [    `LG_ADDR_W-1:0] addr_value;
 
-  lg_output_addr u_addr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (frm_valid),
-      .in_lane  (frm_lane),
-      .in_bag   (frm_bag),
-      .in_stride(job_info[frm_job*`LG_JI_W+`LG_JI_OUT_STRIDE+:32]),
-      .in_base  (job_info[frm_job*`LG_JI_W+`LG_JI_OUT_BASE+:`LG_ADDR_W]),
-      .out_valid(addr_valid),
-      .out_lane (addr_lane),
-      .out_addr (addr_value)
-  );
+    lg_output_addr u_addr (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (frm_valid),
+        .in_lane  (frm_lane),
+        .in_bag   (frm_bag),
+        .in_stride(job_info[frm_job*`LG_JI_W+`LG_JI_OUT_STRIDE+:32]),
+        .in_base  (job_info[frm_job*`LG_JI_W+`LG_JI_OUT_BASE+:`LG_ADDR_W]),
+        .out_valid(addr_valid),
+        .out_lane (addr_lane),
+        .out_addr (addr_value)
+    );
 
-  // Result engine registers
-  reg [ENG_W-1:0] eng_state_reg;
-  reg [`LG_LANE_W-1:0] eng_lane_reg;
-  reg [`LG_JOB_W-1:0] eng_job_reg;
-  reg [`LG_BAG_W-1:0] eng_bag_reg;
-  reg [`LG_ADDR_W-1:0] eng_addr_reg;
-  reg [`LG_EC_W-1:0] eng_cause_reg;
-  reg [1:0] eng_resp_reg;
-  reg [`LG_POS_W-1:0] eng_pos_reg;
-  reg [31:0] eng_tag_reg;
-  reg [`LG_DIM_W-1:0] eng_dim_reg;
-  reg eng_bf16_reg;
-  reg eng_stream_reg;
-  reg [12:0] eng_bytes_reg;
-  reg [6:0] eng_beats_reg;
-  reg [6:0] eng_first_reg;
-  reg eng_split_reg;
-  reg eng_second_reg;
-  wire [`LG_QUEUE_W-1:0] eng_queue = eng_job_reg[`LG_JOB_W-1:1];
+    // Result engine registers
+    reg [ENG_W-1:0] eng_state_reg;
+    reg [`LG_LANE_W-1:0] eng_lane_reg;
+    reg [`LG_JOB_W-1:0] eng_job_reg;
+    reg [`LG_BAG_W-1:0] eng_bag_reg;
+    reg [`LG_ADDR_W-1:0] eng_addr_reg;
+    reg [`LG_EC_W-1:0] eng_cause_reg;
+    reg [1:0] eng_resp_reg;
+    reg [`LG_POS_W-1:0] eng_pos_reg;
+    reg [31:0] eng_tag_reg;
+    reg [`LG_DIM_W-1:0] eng_dim_reg;
+    reg eng_bf16_reg;
+    reg eng_stream_reg;
+    reg [12:0] eng_bytes_reg;
+    reg [6:0] eng_beats_reg;
+    reg [6:0] eng_first_reg;
+    reg eng_split_reg;
+    reg eng_second_reg;
+    wire [`LG_QUEUE_W-1:0] eng_queue = eng_job_reg[`LG_JOB_W-1:1];
 
-  // Dispatch of finished lanes
-  wire [         LANES-1:0] eligible = lane_done & lane_busy_reg & lane_addr_ok_reg &
+    // Dispatch of finished lanes
+    wire [         LANES-1:0] eligible = lane_done & lane_busy_reg & lane_addr_ok_reg &
                                          (~lane_stream_reg | turn_reg);
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index form of the grant is enough
-  wire [LANES-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`LG_LANE_W-1:0] pick_lane;
-  wire pick_valid;
-  wire pick = (eng_state_reg == ENG_IDLE) && pick_valid;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The index form of the grant is enough
+    wire [LANES-1:0] pick_grant;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [`LG_LANE_W-1:0] pick_lane;
+    wire pick_valid;
+    wire pick = (eng_state_reg == ENG_IDLE) && pick_valid;
 
-  lg_rr_arb #(
-      .N    (LANES),
-      .IDX_W(`LG_LANE_W)
-  ) u_pick_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (eligible),
-      .advance    (pick),
-      .grant      (pick_grant),
-      .grant_index(pick_lane),
-      .grant_valid(pick_valid)
-  );
+    lg_rr_arb #(
+        .N    (LANES),
+        .IDX_W(`LG_LANE_W)
+    ) u_pick_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (eligible),
+        .advance    (pick),
+        .grant      (pick_grant),
+        .grant_index(pick_lane),
+        .grant_valid(pick_valid)
+    );
 
-  // Error slot toward the record former
-  reg                   slot_valid_reg;
-  reg  [ `LG_JOB_W-1:0] slot_job_reg;
-  reg  [ `LG_BAG_W-1:0] slot_bag_reg;
-  reg  [  `LG_EC_W-1:0] slot_cause_reg;
-  reg  [           1:0] slot_resp_reg;
-  reg  [ `LG_POS_W-1:0] slot_pos_reg;
-  wire                  slot_ready;
+    // Error slot toward the record former
+    reg                   slot_valid_reg;
+    reg  [ `LG_JOB_W-1:0] slot_job_reg;
+    reg  [ `LG_BAG_W-1:0] slot_bag_reg;
+    reg  [  `LG_EC_W-1:0] slot_cause_reg;
+    reg  [           1:0] slot_resp_reg;
+    reg  [ `LG_POS_W-1:0] slot_pos_reg;
+    wire                  slot_ready;
 
-  // Readout request and packing
-  wire                  ro_req_take = ro_req_valid && ro_req_ready;
-  wire                  pack_ro_ready;
-  wire                  beat_valid;
-  wire                  beat_ready;
-  wire [`LG_DATA_W-1:0] beat_data;
-  wire [`LG_STRB_W-1:0] beat_strb;
-  wire [           6:0] beat_index;
-  wire                  beat_final;
-  wire                  beat_push = beat_valid && beat_ready;
-  wire                  result_done = (eng_state_reg == ENG_DATA) && beat_push && beat_final;
-  wire                  error_done = (eng_state_reg == ENG_ERROR) && ro_req_take;
+    // Readout request and packing
+    wire                  ro_req_take = ro_req_valid && ro_req_ready;
+    wire                  pack_ro_ready;
+    wire                  beat_valid;
+    wire                  beat_ready;
+    wire [`LG_DATA_W-1:0] beat_data;
+    wire [`LG_STRB_W-1:0] beat_strb;
+    wire [           6:0] beat_index;
+    wire                  beat_final;
+    wire                  beat_push = beat_valid && beat_ready;
+    wire                  result_done = (eng_state_reg == ENG_DATA) && beat_push && beat_final;
+    wire                  error_done = (eng_state_reg == ENG_ERROR) && ro_req_take;
 
-  lg_output_pack u_pack (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       ((eng_state_reg == ENG_REQ) && ro_req_take),
-      .start_offset(eng_stream_reg ? 6'd0 : eng_addr_reg[5:0]),
-      .start_bytes (eng_bytes_reg),
-      .start_beats (eng_beats_reg),
-      .start_bf16  (eng_bf16_reg),
-      .ro_valid    (ro_valid),
-      .ro_ready    (pack_ro_ready),
-      .ro_data     (ro_data),
-      .beat_valid  (beat_valid),
-      .beat_ready  (beat_ready),
-      .beat_data   (beat_data),
-      .beat_strb   (beat_strb),
-      .beat_index  (beat_index),
-      .beat_final  (beat_final)
-  );
+    lg_output_pack u_pack (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .start       ((eng_state_reg == ENG_REQ) && ro_req_take),
+        .start_offset(eng_stream_reg ? 6'd0 : eng_addr_reg[5:0]),
+        .start_bytes (eng_bytes_reg),
+        .start_beats (eng_beats_reg),
+        .start_bf16  (eng_bf16_reg),
+        .ro_valid    (ro_valid),
+        .ro_ready    (pack_ro_ready),
+        .ro_data     (ro_data),
+        .beat_valid  (beat_valid),
+        .beat_ready  (beat_ready),
+        .beat_data   (beat_data),
+        .beat_strb   (beat_strb),
+        .beat_index  (beat_index),
+        .beat_final  (beat_final)
+    );
 
-  assign ro_req_valid   = ((eng_state_reg == ENG_ERROR) && !slot_valid_reg) ||
+    assign ro_req_valid   = ((eng_state_reg == ENG_ERROR) && !slot_valid_reg) ||
                             (eng_state_reg == ENG_REQ);
-  assign ro_req_lane = eng_lane_reg;
-  assign ro_req_discard = (eng_state_reg == ENG_ERROR);
-  assign ro_ready = pack_ro_ready;
+    assign ro_req_lane = eng_lane_reg;
+    assign ro_req_discard = (eng_state_reg == ENG_ERROR);
+    assign ro_ready = pack_ro_ready;
 
-  // Plan of the result's bursts
-  wire [12:0] plan_bytes = eng_bf16_reg ? {1'b0, eng_dim_reg, 1'b0} : {eng_dim_reg, 2'b00};
-  wire [5:0] plan_offset = eng_stream_reg ? 6'd0 : eng_addr_reg[5:0];
-  wire [12:0] plan_end = {7'd0, plan_offset} + plan_bytes;
-  wire [6:0] plan_beats = plan_end[12:6] + {6'd0, |plan_end[5:0]};
-  wire [6:0] page_beats = 7'd64 - {1'b0, eng_addr_reg[11:6]};
-  wire plan_split = !eng_stream_reg && (plan_beats > page_beats);
+    // Plan of the result's bursts
+    wire [12:0] plan_bytes = eng_bf16_reg ? {1'b0, eng_dim_reg, 1'b0} : {eng_dim_reg, 2'b00};
+    wire [5:0] plan_offset = eng_stream_reg ? 6'd0 : eng_addr_reg[5:0];
+    wire [12:0] plan_end = {7'd0, plan_offset} + plan_bytes;
+    wire [6:0] plan_beats = plan_end[12:6] + {6'd0, |plan_end[5:0]};
+    wire [6:0] page_beats = 7'd64 - {1'b0, eng_addr_reg[11:6]};
+    wire plan_split = !eng_stream_reg && (plan_beats > page_beats);
 
-  // Write channel ownership
-  reg ch_busy_reg;
-  reg [1:0] ch_owner_reg;
-  reg ch_aw_done_reg;
-  wire [3:0] ch_request;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index form of the grant is enough
-  wire [3:0] ch_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] ch_grant_index;
-  wire ch_grant_valid;
-  wire ch_take = !ch_busy_reg && ch_grant_valid;
-  wire own_result = ch_busy_reg && (ch_owner_reg == OWN_RESULT);
-  wire own_record = ch_busy_reg && (ch_owner_reg == OWN_RECORD);
-  wire own_cmp = ch_busy_reg && (ch_owner_reg == OWN_CMP);
-  wire own_update = ch_busy_reg && (ch_owner_reg == OWN_UPDATE);
+    // Write channel ownership
+    reg ch_busy_reg;
+    reg [1:0] ch_owner_reg;
+    reg ch_aw_done_reg;
+    wire [3:0] ch_request;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The index form of the grant is enough
+    wire [3:0] ch_grant;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [1:0] ch_grant_index;
+    wire ch_grant_valid;
+    wire ch_take = !ch_busy_reg && ch_grant_valid;
+    wire own_result = ch_busy_reg && (ch_owner_reg == OWN_RESULT);
+    wire own_record = ch_busy_reg && (ch_owner_reg == OWN_RECORD);
+    wire own_cmp = ch_busy_reg && (ch_owner_reg == OWN_CMP);
+    wire own_update = ch_busy_reg && (ch_owner_reg == OWN_UPDATE);
 
-  // Response bookkeeping
-  wire result_room;
-  wire record_room;
-  wire cmp_room;
-  wire werr_valid;
-  wire werr_ready;
-  wire [`LG_JOB_W-1:0] werr_job;
-  wire [`LG_BAG_W-1:0] werr_bag;
-  wire [1:0] werr_resp;
-  wire [`LG_NUM_QUEUES-1:0] pend_q_busy;
+    // Response bookkeeping
+    wire result_room;
+    wire record_room;
+    wire cmp_room;
+    wire werr_valid;
+    wire werr_ready;
+    wire [`LG_JOB_W-1:0] werr_job;
+    wire [`LG_BAG_W-1:0] werr_bag;
+    wire [1:0] werr_resp;
+    wire [`LG_NUM_QUEUES-1:0] pend_q_busy;
 
-  // Error record former
-  wire record_push;
-  wire rec_valid;
-  wire [`LG_JOB_W-1:0] rec_job;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Error records are 16-byte aligned
-  wire [`LG_ADDR_W-1:0] rec_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`LG_ER_W-1:0] rec_data;
+    // Error record former
+    wire record_push;
+    wire rec_valid;
+    wire [`LG_JOB_W-1:0] rec_job;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Error records are 16-byte aligned
+    wire [`LG_ADDR_W-1:0] rec_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [`LG_ER_W-1:0] rec_data;
 
-  lg_output_rec u_rec (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .job_info  (job_info),
-      .slot_valid(slot_valid_reg),
-      .slot_ready(slot_ready),
-      .slot_job  (slot_job_reg),
-      .slot_bag  (slot_bag_reg),
-      .slot_cause(slot_cause_reg),
-      .slot_resp (slot_resp_reg),
-      .slot_pos  (slot_pos_reg),
-      .werr_valid(werr_valid),
-      .werr_ready(werr_ready),
-      .werr_job  (werr_job),
-      .werr_bag  (werr_bag),
-      .werr_resp (werr_resp),
-      .rec_valid (rec_valid),
-      .rec_ready (record_push),
-      .rec_job   (rec_job),
-      .rec_addr  (rec_addr),
-      .rec_data  (rec_data)
-  );
+    lg_output_rec u_rec (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .job_info  (job_info),
+        .slot_valid(slot_valid_reg),
+        .slot_ready(slot_ready),
+        .slot_job  (slot_job_reg),
+        .slot_bag  (slot_bag_reg),
+        .slot_cause(slot_cause_reg),
+        .slot_resp (slot_resp_reg),
+        .slot_pos  (slot_pos_reg),
+        .werr_valid(werr_valid),
+        .werr_ready(werr_ready),
+        .werr_job  (werr_job),
+        .werr_bag  (werr_bag),
+        .werr_resp (werr_resp),
+        .rec_valid (rec_valid),
+        .rec_ready (record_push),
+        .rec_job   (rec_job),
+        .rec_addr  (rec_addr),
+        .rec_data  (rec_data)
+    );
 
-  assign ch_request[OWN_RESULT] = (eng_state_reg == ENG_GRANT) && result_room;
-  assign ch_request[OWN_RECORD] = rec_valid && record_room;
-  assign ch_request[OWN_CMP]    = cmp_valid && cmp_room;
-  assign ch_request[OWN_UPDATE] = uw_valid;
+    assign ch_request[OWN_RESULT] = (eng_state_reg == ENG_GRANT) && result_room;
+    assign ch_request[OWN_RECORD] = rec_valid && record_room;
+    assign ch_request[OWN_CMP]    = cmp_valid && cmp_room;
+    assign ch_request[OWN_UPDATE] = uw_valid;
 
-  lg_rr_arb #(
-      .N    (4),
-      .IDX_W(2)
-  ) u_ch_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ch_busy_reg ? 4'd0 : ch_request),
-      .advance    (ch_take),
-      .grant      (ch_grant),
-      .grant_index(ch_grant_index),
-      .grant_valid(ch_grant_valid)
-  );
+    lg_rr_arb #(
+        .N    (4),
+        .IDX_W(2)
+    ) u_ch_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (ch_busy_reg ? 4'd0 : ch_request),
+        .advance    (ch_take),
+        .grant      (ch_grant),
+        .grant_index(ch_grant_index),
+        .grant_valid(ch_grant_valid)
+    );
 
-  // AW and W skids
-  wire            aw_in_ready;
-  wire            w_in_ready;
-  reg             aw_in_valid;
-  reg  [AW_W-1:0] aw_in;
-  reg             w_in_valid;
-  reg  [ W_W-1:0] w_in;
-  wire            aw_out_valid;
-  wire [AW_W-1:0] aw_out;
-  wire            w_out_valid;
-  wire [ W_W-1:0] w_out;
-  wire            single_ready = aw_in_ready && w_in_ready;
-  assign record_push = own_record && single_ready;
-  wire                  cmp_push = own_cmp && single_ready;
-  wire                  uw_aw_push = own_update && !ch_aw_done_reg && aw_in_ready;
-  wire                  uw_w_push = own_update && ch_aw_done_reg && w_in_ready && uw_valid;
-  wire                  result_aw_push = own_result && (eng_state_reg == ENG_ADDR) && aw_in_ready;
+    // AW and W skids
+    wire            aw_in_ready;
+    wire            w_in_ready;
+    reg             aw_in_valid;
+    reg  [AW_W-1:0] aw_in;
+    reg             w_in_valid;
+    reg  [ W_W-1:0] w_in;
+    wire            aw_out_valid;
+    wire [AW_W-1:0] aw_out;
+    wire            w_out_valid;
+    wire [ W_W-1:0] w_out;
+    wire            single_ready = aw_in_ready && w_in_ready;
+    assign record_push = own_record && single_ready;
+    wire                  cmp_push = own_cmp && single_ready;
+    wire                  uw_aw_push = own_update && !ch_aw_done_reg && aw_in_ready;
+    wire                  uw_w_push = own_update && ch_aw_done_reg && w_in_ready && uw_valid;
+    wire                  result_aw_push = own_result && (eng_state_reg == ENG_ADDR) && aw_in_ready;
 
-  // Records sit at their offset in the beat
-  reg  [`LG_DATA_W-1:0] record_beat;
-  reg  [`LG_STRB_W-1:0] record_strb;
-  reg  [`LG_DATA_W-1:0] cmp_beat;
-  reg  [`LG_STRB_W-1:0] cmp_strb;
+    // Records sit at their offset in the beat
+    reg  [`LG_DATA_W-1:0] record_beat;
+    reg  [`LG_STRB_W-1:0] record_strb;
+    reg  [`LG_DATA_W-1:0] cmp_beat;
+    reg  [`LG_STRB_W-1:0] cmp_strb;
 
-  always @(*) begin
-    record_beat = {`LG_DATA_W{1'b0}};
-    record_strb = {`LG_STRB_W{1'b0}};
-    record_beat[rec_addr[5:4]*`LG_ER_W+:`LG_ER_W] = rec_data;
-    record_strb[rec_addr[5:4]*16+:16] = 16'hFFFF;
-    cmp_beat = {`LG_DATA_W{1'b0}};
-    cmp_strb = {`LG_STRB_W{1'b0}};
-    cmp_beat[cmp_addr[5]*`LG_CR_W+:`LG_CR_W] = cmp_data;
-    cmp_strb[cmp_addr[5]*32+:32] = 32'hFFFFFFFF;
-  end
+    always @(*) begin
+        record_beat                                   = {`LG_DATA_W{1'b0}};
+        record_strb                                   = {`LG_STRB_W{1'b0}};
+        record_beat[rec_addr[5:4]*`LG_ER_W+:`LG_ER_W] = rec_data;
+        record_strb[rec_addr[5:4]*16+:16]             = 16'hFFFF;
+        cmp_beat                                      = {`LG_DATA_W{1'b0}};
+        cmp_strb                                      = {`LG_STRB_W{1'b0}};
+        cmp_beat[cmp_addr[5]*`LG_CR_W+:`LG_CR_W]      = cmp_data;
+        cmp_strb[cmp_addr[5]*32+:32]                  = 32'hFFFFFFFF;
+    end
 
-  wire [`LG_ADDR_W-1:0] result_aw_addr = eng_second_reg ?
+    wire [`LG_ADDR_W-1:0] result_aw_addr = eng_second_reg ?
                                            {eng_addr_reg[`LG_ADDR_W-1:12] + 1'b1, 12'd0} :
                                            {eng_addr_reg[`LG_ADDR_W-1:6], 6'd0};
-  wire [6:0] result_aw_beats = eng_second_reg ? (eng_beats_reg - eng_first_reg) : eng_first_reg;
-  wire result_wlast = beat_final || (eng_split_reg && (beat_index == eng_first_reg - 1'b1));
+    wire [6:0] result_aw_beats = eng_second_reg ? (eng_beats_reg - eng_first_reg) : eng_first_reg;
+    wire result_wlast = beat_final || (eng_split_reg && (beat_index == eng_first_reg - 1'b1));
 
-  always @(*) begin
-    aw_in_valid = 1'b0;
-    aw_in       = {AW_W{1'b0}};
-    w_in_valid  = 1'b0;
-    w_in        = {W_W{1'b0}};
-    case (ch_owner_reg)
-      OWN_RESULT: begin
-        aw_in_valid = result_aw_push;
-        aw_in       = {`LG_WID_RESULT, result_aw_addr, 1'b0, result_aw_beats - 1'b1};
-        w_in_valid  = own_result && (eng_state_reg == ENG_DATA) && !eng_stream_reg && beat_valid;
-        w_in        = {beat_data, beat_strb, result_wlast};
-      end
-      OWN_RECORD: begin
-        aw_in_valid = record_push;
-        aw_in       = {`LG_WID_ERROR, rec_addr[`LG_ADDR_W-1:6], 6'd0, 8'd0};
-        w_in_valid  = record_push;
-        w_in        = {record_beat, record_strb, 1'b1};
-      end
-      OWN_CMP: begin
-        aw_in_valid = cmp_push;
-        aw_in       = {`LG_WID_COMPLETION, cmp_addr[`LG_ADDR_W-1:6], 6'd0, 8'd0};
-        w_in_valid  = cmp_push;
-        w_in        = {cmp_beat, cmp_strb, 1'b1};
-      end
-      default: begin
-        aw_in_valid = uw_aw_push;
-        aw_in       = {`LG_WID_UPDATE, uw_addr[`LG_ADDR_W-1:6], 6'd0, 1'b0, uw_beats - 1'b1};
-        w_in_valid  = uw_w_push;
-        w_in        = {uw_data, uw_strb, uw_last};
-      end
-    endcase
-  end
+    always @(*) begin
+        aw_in_valid = 1'b0;
+        aw_in       = {AW_W{1'b0}};
+        w_in_valid  = 1'b0;
+        w_in        = {W_W{1'b0}};
+        case (ch_owner_reg)
+            OWN_RESULT: begin
+                aw_in_valid = result_aw_push;
+                aw_in = {`LG_WID_RESULT, result_aw_addr, 1'b0, result_aw_beats - 1'b1};
+                w_in_valid  = own_result && (eng_state_reg == ENG_DATA) && !eng_stream_reg && beat_valid;
+                w_in = {beat_data, beat_strb, result_wlast};
+            end
+            OWN_RECORD: begin
+                aw_in_valid = record_push;
+                aw_in       = {`LG_WID_ERROR, rec_addr[`LG_ADDR_W-1:6], 6'd0, 8'd0};
+                w_in_valid  = record_push;
+                w_in        = {record_beat, record_strb, 1'b1};
+            end
+            OWN_CMP: begin
+                aw_in_valid = cmp_push;
+                aw_in       = {`LG_WID_COMPLETION, cmp_addr[`LG_ADDR_W-1:6], 6'd0, 8'd0};
+                w_in_valid  = cmp_push;
+                w_in        = {cmp_beat, cmp_strb, 1'b1};
+            end
+            default: begin
+                aw_in_valid = uw_aw_push;
+                aw_in = {`LG_WID_UPDATE, uw_addr[`LG_ADDR_W-1:6], 6'd0, 1'b0, uw_beats - 1'b1};
+                w_in_valid = uw_w_push;
+                w_in = {uw_data, uw_strb, uw_last};
+            end
+        endcase
+    end
 
-  lg_skid #(
-      .WIDTH(AW_W)
-  ) u_aw_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(aw_in_valid),
-      .s_ready(aw_in_ready),
-      .s_data (aw_in),
-      .m_valid(aw_out_valid),
-      .m_ready(m_axi_wr_awready),
-      .m_data (aw_out)
-  );
+    lg_skid #(
+        .WIDTH(AW_W)
+    ) u_aw_skid (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(aw_in_valid),
+        .s_ready(aw_in_ready),
+        .s_data (aw_in),
+        .m_valid(aw_out_valid),
+        .m_ready(m_axi_wr_awready),
+        .m_data (aw_out)
+    );
 
-  lg_skid #(
-      .WIDTH(W_W)
-  ) u_w_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(w_in_valid),
-      .s_ready(w_in_ready),
-      .s_data (w_in),
-      .m_valid(w_out_valid),
-      .m_ready(m_axi_wr_wready),
-      .m_data (w_out)
-  );
+    lg_skid #(
+        .WIDTH(W_W)
+    ) u_w_skid (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(w_in_valid),
+        .s_ready(w_in_ready),
+        .s_data (w_in),
+        .m_valid(w_out_valid),
+        .m_ready(m_axi_wr_wready),
+        .m_data (w_out)
+    );
 
-  // Stream skid, with the job slot carried for bag_done
-  wire                   s_in_ready;
-  wire                   s_in_valid = (eng_state_reg == ENG_DATA) && eng_stream_reg && beat_valid;
-  wire [`LG_TUSER_W-1:0] s_user = {eng_bag_reg, eng_tag_reg, 4'd0, eng_queue};
-  wire                   s_out_valid;
-  wire [        S_W-1:0] s_out;
+    // Stream skid, with the job slot carried for bag_done
+    wire                   s_in_ready;
+    wire                   s_in_valid = (eng_state_reg == ENG_DATA) && eng_stream_reg && beat_valid;
+    wire [`LG_TUSER_W-1:0] s_user = {eng_bag_reg, eng_tag_reg, 4'd0, eng_queue};
+    wire                   s_out_valid;
+    wire [        S_W-1:0] s_out;
 
-  lg_skid #(
-      .WIDTH(S_W)
-  ) u_s_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_in_valid),
-      .s_ready(s_in_ready),
-      .s_data ({beat_data, beat_strb, beat_final, s_user, eng_job_reg}),
-      .m_valid(s_out_valid),
-      .m_ready(m_axis_tready),
-      .m_data (s_out)
-  );
+    lg_skid #(
+        .WIDTH(S_W)
+    ) u_s_skid (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(s_in_valid),
+        .s_ready(s_in_ready),
+        .s_data ({beat_data, beat_strb, beat_final, s_user, eng_job_reg}),
+        .m_valid(s_out_valid),
+        .m_ready(m_axis_tready),
+        .m_data (s_out)
+    );
 
-  assign beat_ready = (eng_state_reg == ENG_DATA) &&
+    assign beat_ready = (eng_state_reg == ENG_DATA) &&
                         (eng_stream_reg ? s_in_ready : (own_result && w_in_ready));
 
-  wire [`LG_JOB_W-1:0] s_out_job = s_out[`LG_JOB_W-1:0];
-  wire                 s_last_take = s_out_valid && m_axis_tready && m_axis_tlast;
+    wire [`LG_JOB_W-1:0] s_out_job = s_out[`LG_JOB_W-1:0];
+    wire                 s_last_take = s_out_valid && m_axis_tready && m_axis_tlast;
 
-  // Update write bookkeeping and release of the channel
-  assign uw_ready  = uw_w_push;
-  assign cmp_ready = cmp_push;
+    // Update write bookkeeping and release of the channel
+    assign uw_ready  = uw_w_push;
+    assign cmp_ready = cmp_push;
 
-  wire ch_release = (own_result && result_done) || record_push || cmp_push ||
+    wire ch_release = (own_result && result_done) || record_push || cmp_push ||
                       (uw_w_push && uw_last);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ch_busy_reg    <= 1'b0;
-      ch_owner_reg   <= OWN_RESULT;
-      ch_aw_done_reg <= 1'b0;
-    end else begin
-      if (ch_take) begin
-        ch_busy_reg    <= 1'b1;
-        ch_owner_reg   <= ch_grant_index;
-        ch_aw_done_reg <= 1'b0;
-      end else if (ch_release) begin
-        ch_busy_reg <= 1'b0;
-      end
-      if (uw_aw_push) begin
-        ch_aw_done_reg <= 1'b1;
-      end
-    end
-  end
-
-  // Result engine
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      eng_state_reg  <= ENG_IDLE;
-      eng_second_reg <= 1'b0;
-    end else begin
-      case (eng_state_reg)
-        ENG_IDLE: begin
-          if (pick) begin
-            eng_state_reg <= ENG_SETUP;
-          end
-        end
-        ENG_SETUP: begin
-          eng_state_reg <= ENG_PLAN;
-        end
-        ENG_PLAN: begin
-          eng_second_reg <= 1'b0;
-          if (eng_cause_reg != `LG_EC_NONE) begin
-            eng_state_reg <= ENG_ERROR;
-          end else if (eng_stream_reg) begin
-            eng_state_reg <= ENG_REQ;
-          end else begin
-            eng_state_reg <= ENG_GRANT;
-          end
-        end
-        ENG_ERROR: begin
-          if (ro_req_take) begin
-            eng_state_reg <= ENG_IDLE;
-          end
-        end
-        ENG_GRANT: begin
-          if (ch_take && (ch_grant_index == OWN_RESULT)) begin
-            eng_state_reg <= ENG_ADDR;
-          end
-        end
-        ENG_ADDR: begin
-          if (result_aw_push) begin
-            eng_second_reg <= 1'b1;
-            if (!eng_split_reg || eng_second_reg) begin
-              eng_state_reg <= ENG_REQ;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ch_busy_reg    <= 1'b0;
+            ch_owner_reg   <= OWN_RESULT;
+            ch_aw_done_reg <= 1'b0;
+        end else begin
+            if (ch_take) begin
+                ch_busy_reg    <= 1'b1;
+                ch_owner_reg   <= ch_grant_index;
+                ch_aw_done_reg <= 1'b0;
+            end else if (ch_release) begin
+                ch_busy_reg <= 1'b0;
             end
-          end
+            if (uw_aw_push) begin
+                ch_aw_done_reg <= 1'b1;
+            end
         end
-        ENG_REQ: begin
-          if (ro_req_take) begin
-            eng_state_reg <= ENG_DATA;
-          end
-        end
-        default: begin
-          if (result_done) begin
-            eng_state_reg <= ENG_IDLE;
-          end
-        end
-      endcase
     end
-  end
 
-  always @(posedge clk) begin
-    if (pick) begin
-      eng_lane_reg <= pick_lane;
+    // Result engine
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            eng_state_reg  <= ENG_IDLE;
+            eng_second_reg <= 1'b0;
+        end else begin
+            case (eng_state_reg)
+                ENG_IDLE: begin
+                    if (pick) begin
+                        eng_state_reg <= ENG_SETUP;
+                    end
+                end
+                ENG_SETUP: begin
+                    eng_state_reg <= ENG_PLAN;
+                end
+                ENG_PLAN: begin
+                    eng_second_reg <= 1'b0;
+                    if (eng_cause_reg != `LG_EC_NONE) begin
+                        eng_state_reg <= ENG_ERROR;
+                    end else if (eng_stream_reg) begin
+                        eng_state_reg <= ENG_REQ;
+                    end else begin
+                        eng_state_reg <= ENG_GRANT;
+                    end
+                end
+                ENG_ERROR: begin
+                    if (ro_req_take) begin
+                        eng_state_reg <= ENG_IDLE;
+                    end
+                end
+                ENG_GRANT: begin
+                    if (ch_take && (ch_grant_index == OWN_RESULT)) begin
+                        eng_state_reg <= ENG_ADDR;
+                    end
+                end
+                ENG_ADDR: begin
+                    if (result_aw_push) begin
+                        eng_second_reg <= 1'b1;
+                        if (!eng_split_reg || eng_second_reg) begin
+                            eng_state_reg <= ENG_REQ;
+                        end
+                    end
+                end
+                ENG_REQ: begin
+                    if (ro_req_take) begin
+                        eng_state_reg <= ENG_DATA;
+                    end
+                end
+                default: begin
+                    if (result_done) begin
+                        eng_state_reg <= ENG_IDLE;
+                    end
+                end
+            endcase
+        end
     end
-    if (eng_state_reg == ENG_SETUP) begin
-      eng_job_reg    <= lane_job_reg[eng_lane_reg];
-      eng_bag_reg    <= lane_bag_reg[eng_lane_reg];
-      eng_addr_reg   <= lane_addr_reg[eng_lane_reg];
-      eng_stream_reg <= lane_stream_reg[eng_lane_reg];
-      eng_tag_reg    <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_TAG+:32];
-      eng_dim_reg    <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
-      eng_bf16_reg   <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_OUT_BF16];
-      // A finished bag of an aborted queue that has not started leaves
-      // as an ABORTED record.
-      if (lane_abort_reg[eng_lane_reg] &&
+
+    always @(posedge clk) begin
+        if (pick) begin
+            eng_lane_reg <= pick_lane;
+        end
+        if (eng_state_reg == ENG_SETUP) begin
+            eng_job_reg <= lane_job_reg[eng_lane_reg];
+            eng_bag_reg <= lane_bag_reg[eng_lane_reg];
+            eng_addr_reg <= lane_addr_reg[eng_lane_reg];
+            eng_stream_reg <= lane_stream_reg[eng_lane_reg];
+            eng_tag_reg <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_TAG+:32];
+            eng_dim_reg <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
+            eng_bf16_reg <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_OUT_BF16];
+            // A finished bag of an aborted queue that has not started leaves
+            // as an ABORTED record.
+            if (lane_abort_reg[eng_lane_reg] &&
                 (lane_cause[eng_lane_reg*`LG_EC_W+:`LG_EC_W] == `LG_EC_NONE)) begin
-        eng_cause_reg <= `LG_EC_ABORTED;
-        eng_resp_reg  <= 2'b00;
-        eng_pos_reg   <= {`LG_POS_W{1'b0}};
-      end else begin
-        eng_cause_reg <= lane_cause[eng_lane_reg*`LG_EC_W+:`LG_EC_W];
-        eng_resp_reg  <= lane_resp[eng_lane_reg*2+:2];
-        eng_pos_reg   <= lane_pos[eng_lane_reg*`LG_POS_W+:`LG_POS_W];
-      end
-    end
-    if (eng_state_reg == ENG_PLAN) begin
-      eng_bytes_reg <= plan_bytes;
-      eng_beats_reg <= plan_beats;
-      eng_first_reg <= plan_split ? page_beats : plan_beats;
-      eng_split_reg <= plan_split;
-    end
-  end
-
-  // Error slot
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid_reg <= 1'b0;
-    end else if (error_done) begin
-      slot_valid_reg <= 1'b1;
-    end else if (slot_ready) begin
-      slot_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (error_done) begin
-      slot_job_reg   <= eng_job_reg;
-      slot_bag_reg   <= eng_bag_reg;
-      slot_cause_reg <= eng_cause_reg;
-      slot_resp_reg  <= eng_resp_reg;
-      slot_pos_reg   <= eng_pos_reg;
-    end
-  end
-
-  // Lane free once the result is read out or discarded
-  reg                   lane_free_valid_reg;
-  reg  [`LG_LANE_W-1:0] lane_free_lane_reg;
-  wire                  free_now = error_done || (ro_valid && pack_ro_ready && ro_last);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lane_free_valid_reg <= 1'b0;
-      lane_free_lane_reg  <= {`LG_LANE_W{1'b0}};
-    end else begin
-      lane_free_valid_reg <= free_now;
-      lane_free_lane_reg  <= eng_lane_reg;
-    end
-  end
-
-  // Stream order advances on each bag of a stream job
-  wire stream_advance = eng_stream_reg && (error_done || result_done);
-
-  // Lane table updates
-  always @(posedge clk) begin : p_lane_table
-    integer l;
-
-    if (!rst_n) begin
-      lane_busy_reg    <= {LANES{1'b0}};
-      lane_addr_ok_reg <= {LANES{1'b0}};
-      lane_abort_reg   <= {LANES{1'b0}};
-      lane_stream_reg  <= {LANES{1'b0}};
-      turn_reg         <= {LANES{1'b0}};
-    end else begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        turn_reg[l] <= (next_bag[lane_job_reg[l]*`LG_BAG_W+:`LG_BAG_W] == lane_bag_reg[l]);
-        if (abort_valid && lane_busy_reg[l] &&
-                    (lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue)) begin
-          lane_abort_reg[l] <= 1'b1;
+                eng_cause_reg <= `LG_EC_ABORTED;
+                eng_resp_reg  <= 2'b00;
+                eng_pos_reg   <= {`LG_POS_W{1'b0}};
+            end else begin
+                eng_cause_reg <= lane_cause[eng_lane_reg*`LG_EC_W+:`LG_EC_W];
+                eng_resp_reg  <= lane_resp[eng_lane_reg*2+:2];
+                eng_pos_reg   <= lane_pos[eng_lane_reg*`LG_POS_W+:`LG_POS_W];
+            end
         end
-      end
-      if (addr_valid) begin
-        lane_addr_ok_reg[addr_lane] <= 1'b1;
-      end
-      if (lane_free_valid_reg) begin
-        lane_busy_reg[lane_free_lane_reg] <= 1'b0;
-      end
-      if (frm_valid) begin
-        lane_busy_reg[frm_lane]    <= 1'b1;
-        lane_addr_ok_reg[frm_lane] <= 1'b0;
-        lane_abort_reg[frm_lane]   <= 1'b0;
-        lane_stream_reg[frm_lane]  <= job_info[frm_job*`LG_JI_W+`LG_JI_OUT_STREAM];
-        turn_reg[frm_lane]         <= 1'b0;
-      end
+        if (eng_state_reg == ENG_PLAN) begin
+            eng_bytes_reg <= plan_bytes;
+            eng_beats_reg <= plan_beats;
+            eng_first_reg <= plan_split ? page_beats : plan_beats;
+            eng_split_reg <= plan_split;
+        end
     end
-  end
 
-  always @(posedge clk) begin
-    if (frm_valid) begin
-      lane_job_reg[frm_lane] <= frm_job;
-      lane_bag_reg[frm_lane] <= frm_bag;
+    // Error slot
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            slot_valid_reg <= 1'b0;
+        end else if (error_done) begin
+            slot_valid_reg <= 1'b1;
+        end else if (slot_ready) begin
+            slot_valid_reg <= 1'b0;
+        end
     end
-    if (addr_valid) begin
-      lane_addr_reg[addr_lane] <= addr_value;
+
+    always @(posedge clk) begin
+        if (error_done) begin
+            slot_job_reg   <= eng_job_reg;
+            slot_bag_reg   <= eng_bag_reg;
+            slot_cause_reg <= eng_cause_reg;
+            slot_resp_reg  <= eng_resp_reg;
+            slot_pos_reg   <= eng_pos_reg;
+        end
     end
-  end
 
-  // Responses and accounting
-  wire work_valid = error_done || ((eng_state_reg == ENG_REQ) && ro_req_take && eng_stream_reg);
-  reg [JOBS-1:0] job_valid;
+    // Lane free once the result is read out or discarded
+    reg                   lane_free_valid_reg;
+    reg  [`LG_LANE_W-1:0] lane_free_lane_reg;
+    wire                  free_now = error_done || (ro_valid && pack_ro_ready && ro_last);
 
-  always @(*) begin : p_job_valid
-    integer j;
-
-    for (j = 0; j < JOBS; j = j + 1) begin
-      job_valid[j] = job_info[j*`LG_JI_W+`LG_JI_VALID];
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lane_free_valid_reg <= 1'b0;
+            lane_free_lane_reg  <= {`LG_LANE_W{1'b0}};
+        end else begin
+            lane_free_valid_reg <= free_now;
+            lane_free_lane_reg  <= eng_lane_reg;
+        end
     end
-  end
 
-  lg_output_resp u_resp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .job_valid      (job_valid),
-      .result_aw_valid(result_aw_push),
-      .result_aw_job  (eng_job_reg),
-      .result_aw_bag  (eng_bag_reg),
-      .result_aw_last (!eng_split_reg || eng_second_reg),
-      .result_room    (result_room),
-      .record_aw_valid(record_push),
-      .record_aw_job  (rec_job),
-      .record_room    (record_room),
-      .cmp_aw_valid   (cmp_push),
-      .cmp_aw_queue   (cmp_queue),
-      .cmp_room       (cmp_room),
-      .work_valid     (work_valid),
-      .work_queue     (eng_queue),
-      .stream_last    (s_last_take),
-      .stream_job     (s_out_job),
-      .bag_advance    (stream_advance),
-      .bag_advance_job(eng_job_reg),
-      .m_axi_wr_bvalid(m_axi_wr_bvalid),
-      .m_axi_wr_bready(m_axi_wr_bready),
-      .m_axi_wr_bid   (m_axi_wr_bid),
-      .m_axi_wr_bresp (m_axi_wr_bresp),
-      .werr_valid     (werr_valid),
-      .werr_ready     (werr_ready),
-      .werr_job       (werr_job),
-      .werr_bag       (werr_bag),
-      .werr_resp      (werr_resp),
-      .bag_done_valid (bag_done_valid),
-      .bag_done_job   (bag_done_job),
-      .bag_done_err   (bag_done_err),
-      .cmp_done_valid (cmp_done_valid),
-      .cmp_done_queue (cmp_done_queue),
-      .cmp_done_resp  (cmp_done_resp),
-      .uw_done_valid  (uw_done_valid),
-      .uw_done_resp   (uw_done_resp),
-      .pend_q_busy    (pend_q_busy),
-      .next_bag       (next_bag)
-  );
+    // Stream order advances on each bag of a stream job
+    wire stream_advance = eng_stream_reg && (error_done || result_done);
 
-  // Queues holding a lane, the engine or a response
-  reg [QUEUES-1:0] queue_busy;
+    // Lane table updates
+    always @(posedge clk) begin : p_lane_table
+        integer l;
 
-  always @(*) begin : p_queue_busy
-    integer l;
-
-    queue_busy = pend_q_busy;
-    for (l = 0; l < LANES; l = l + 1) begin
-      if (lane_busy_reg[l]) begin
-        queue_busy[lane_job_reg[l][`LG_JOB_W-1:1]] = 1'b1;
-      end
+        if (!rst_n) begin
+            lane_busy_reg    <= {LANES{1'b0}};
+            lane_addr_ok_reg <= {LANES{1'b0}};
+            lane_abort_reg   <= {LANES{1'b0}};
+            lane_stream_reg  <= {LANES{1'b0}};
+            turn_reg         <= {LANES{1'b0}};
+        end else begin
+            for (l = 0; l < LANES; l = l + 1) begin
+                turn_reg[l] <= (next_bag[lane_job_reg[l]*`LG_BAG_W+:`LG_BAG_W] == lane_bag_reg[l]);
+                if (abort_valid && lane_busy_reg[l] &&
+                    (lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue)) begin
+                    lane_abort_reg[l] <= 1'b1;
+                end
+            end
+            if (addr_valid) begin
+                lane_addr_ok_reg[addr_lane] <= 1'b1;
+            end
+            if (lane_free_valid_reg) begin
+                lane_busy_reg[lane_free_lane_reg] <= 1'b0;
+            end
+            if (frm_valid) begin
+                lane_busy_reg[frm_lane]    <= 1'b1;
+                lane_addr_ok_reg[frm_lane] <= 1'b0;
+                lane_abort_reg[frm_lane]   <= 1'b0;
+                lane_stream_reg[frm_lane]  <= job_info[frm_job*`LG_JI_W+`LG_JI_OUT_STREAM];
+                turn_reg[frm_lane]         <= 1'b0;
+            end
+        end
     end
-    if (eng_state_reg != ENG_IDLE && eng_state_reg != ENG_SETUP) begin
-      queue_busy[eng_queue] = 1'b1;
+
+    always @(posedge clk) begin
+        if (frm_valid) begin
+            lane_job_reg[frm_lane] <= frm_job;
+            lane_bag_reg[frm_lane] <= frm_bag;
+        end
+        if (addr_valid) begin
+            lane_addr_reg[addr_lane] <= addr_value;
+        end
     end
-  end
 
-  // Outputs
-  assign m_axi_wr_awvalid = aw_out_valid;
-  assign m_axi_wr_awid    = aw_out[AW_W-1-:`LG_WR_ID_W];
-  assign m_axi_wr_awaddr  = aw_out[8+:`LG_ADDR_W];
-  assign m_axi_wr_awlen   = aw_out[7:0];
-  assign m_axi_wr_awsize  = `LG_AXI_SIZE_64B;
-  assign m_axi_wr_awburst = `LG_AXI_BURST_INCR;
-  assign m_axi_wr_awcache = 4'b0011;
-  assign m_axi_wr_awprot  = 3'b000;
-  assign m_axi_wr_wvalid  = w_out_valid;
-  assign m_axi_wr_wdata   = w_out[W_W-1-:`LG_DATA_W];
-  assign m_axi_wr_wstrb   = w_out[1+:`LG_STRB_W];
-  assign m_axi_wr_wlast   = w_out[0];
+    // Responses and accounting
+    wire work_valid = error_done || ((eng_state_reg == ENG_REQ) && ro_req_take && eng_stream_reg);
+    reg [JOBS-1:0] job_valid;
 
-  assign m_axis_tvalid = s_out_valid;
-  assign m_axis_tdata  = s_out[S_W-1-:`LG_DATA_W];
-  assign m_axis_tkeep  = s_out[`LG_JOB_W+`LG_TUSER_W+1+:`LG_STRB_W];
-  assign m_axis_tlast  = s_out[`LG_JOB_W+`LG_TUSER_W];
-  assign m_axis_tuser  = s_out[`LG_JOB_W+:`LG_TUSER_W];
+    always @(*) begin : p_job_valid
+        integer j;
 
-  assign output_q_busy   = queue_busy;
-  assign lane_free_valid = lane_free_valid_reg;
-  assign lane_free_lane  = lane_free_lane_reg;
+        for (j = 0; j < JOBS; j = j + 1) begin
+            job_valid[j] = job_info[j*`LG_JI_W+`LG_JI_VALID];
+        end
+    end
+
+    lg_output_resp u_resp (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .job_valid      (job_valid),
+        .result_aw_valid(result_aw_push),
+        .result_aw_job  (eng_job_reg),
+        .result_aw_bag  (eng_bag_reg),
+        .result_aw_last (!eng_split_reg || eng_second_reg),
+        .result_room    (result_room),
+        .record_aw_valid(record_push),
+        .record_aw_job  (rec_job),
+        .record_room    (record_room),
+        .cmp_aw_valid   (cmp_push),
+        .cmp_aw_queue   (cmp_queue),
+        .cmp_room       (cmp_room),
+        .work_valid     (work_valid),
+        .work_queue     (eng_queue),
+        .stream_last    (s_last_take),
+        .stream_job     (s_out_job),
+        .bag_advance    (stream_advance),
+        .bag_advance_job(eng_job_reg),
+        .m_axi_wr_bvalid(m_axi_wr_bvalid),
+        .m_axi_wr_bready(m_axi_wr_bready),
+        .m_axi_wr_bid   (m_axi_wr_bid),
+        .m_axi_wr_bresp (m_axi_wr_bresp),
+        .werr_valid     (werr_valid),
+        .werr_ready     (werr_ready),
+        .werr_job       (werr_job),
+        .werr_bag       (werr_bag),
+        .werr_resp      (werr_resp),
+        .bag_done_valid (bag_done_valid),
+        .bag_done_job   (bag_done_job),
+        .bag_done_err   (bag_done_err),
+        .cmp_done_valid (cmp_done_valid),
+        .cmp_done_queue (cmp_done_queue),
+        .cmp_done_resp  (cmp_done_resp),
+        .uw_done_valid  (uw_done_valid),
+        .uw_done_resp   (uw_done_resp),
+        .pend_q_busy    (pend_q_busy),
+        .next_bag       (next_bag)
+    );
+
+    // Queues holding a lane, the engine or a response
+    reg [QUEUES-1:0] queue_busy;
+
+    always @(*) begin : p_queue_busy
+        integer l;
+
+        queue_busy = pend_q_busy;
+        for (l = 0; l < LANES; l = l + 1) begin
+            if (lane_busy_reg[l]) begin
+                queue_busy[lane_job_reg[l][`LG_JOB_W-1:1]] = 1'b1;
+            end
+        end
+        if (eng_state_reg != ENG_IDLE && eng_state_reg != ENG_SETUP) begin
+            queue_busy[eng_queue] = 1'b1;
+        end
+    end
+
+    // Outputs
+    assign m_axi_wr_awvalid = aw_out_valid;
+    assign m_axi_wr_awid    = aw_out[AW_W-1-:`LG_WR_ID_W];
+    assign m_axi_wr_awaddr  = aw_out[8+:`LG_ADDR_W];
+    assign m_axi_wr_awlen   = aw_out[7:0];
+    assign m_axi_wr_awsize  = `LG_AXI_SIZE_64B;
+    assign m_axi_wr_awburst = `LG_AXI_BURST_INCR;
+    assign m_axi_wr_awcache = 4'b0011;
+    assign m_axi_wr_awprot  = 3'b000;
+    assign m_axi_wr_wvalid  = w_out_valid;
+    assign m_axi_wr_wdata   = w_out[W_W-1-:`LG_DATA_W];
+    assign m_axi_wr_wstrb   = w_out[1+:`LG_STRB_W];
+    assign m_axi_wr_wlast   = w_out[0];
+
+    assign m_axis_tvalid    = s_out_valid;
+    assign m_axis_tdata     = s_out[S_W-1-:`LG_DATA_W];
+    assign m_axis_tkeep     = s_out[`LG_JOB_W+`LG_TUSER_W+1+:`LG_STRB_W];
+    assign m_axis_tlast     = s_out[`LG_JOB_W+`LG_TUSER_W];
+    assign m_axis_tuser     = s_out[`LG_JOB_W+:`LG_TUSER_W];
+
+    assign output_q_busy    = queue_busy;
+    assign lane_free_valid  = lane_free_valid_reg;
+    assign lane_free_lane   = lane_free_lane_reg;
 
 endmodule

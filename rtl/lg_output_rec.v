@@ -25,86 +25,86 @@ module lg_output_rec (
     output wire [             `LG_ER_W-1:0] rec_data
 );
 
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
-  localparam [STATE_W-1:0] ST_LOOK = 2'd1;
-  localparam [STATE_W-1:0] ST_ADD = 2'd2;
-  localparam [STATE_W-1:0] ST_HOLD = 2'd3;
+    localparam STATE_W = 2;
+    localparam [STATE_W-1:0] ST_IDLE = 2'd0;
+    localparam [STATE_W-1:0] ST_LOOK = 2'd1;
+    localparam [STATE_W-1:0] ST_ADD = 2'd2;
+    localparam [STATE_W-1:0] ST_HOLD = 2'd3;
 
-  reg  [   STATE_W-1:0] state_reg;
-  reg  [ `LG_JOB_W-1:0] job_reg;
-  reg  [ `LG_BAG_W-1:0] bag_reg;
-  reg  [  `LG_EC_W-1:0] cause_reg;
-  reg  [           1:0] resp_reg;
-  reg  [ `LG_POS_W-1:0] pos_reg;
-  reg  [`LG_ADDR_W-1:0] base_reg;
-  reg  [          31:0] tag_reg;
-  reg  [`LG_ADDR_W-1:0] addr_reg;
+    reg  [   STATE_W-1:0] state_reg;
+    reg  [ `LG_JOB_W-1:0] job_reg;
+    reg  [ `LG_BAG_W-1:0] bag_reg;
+    reg  [  `LG_EC_W-1:0] cause_reg;
+    reg  [           1:0] resp_reg;
+    reg  [ `LG_POS_W-1:0] pos_reg;
+    reg  [`LG_ADDR_W-1:0] base_reg;
+    reg  [          31:0] tag_reg;
+    reg  [`LG_ADDR_W-1:0] addr_reg;
 
-  // Failed writes go first because they hold up the B channel
-  wire                  take_werr = (state_reg == ST_IDLE) && werr_valid;
-  wire                  take_slot = (state_reg == ST_IDLE) && !werr_valid && slot_valid;
+    // Failed writes go first because they hold up the B channel
+    wire                  take_werr = (state_reg == ST_IDLE) && werr_valid;
+    wire                  take_slot = (state_reg == ST_IDLE) && !werr_valid && slot_valid;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= ST_IDLE;
-    end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (take_werr || take_slot) begin
-            state_reg <= ST_LOOK;
-          end
-        end
-        ST_LOOK: state_reg <= ST_ADD;
-        ST_ADD:  state_reg <= ST_HOLD;
-        default: begin
-          if (rec_ready) begin
+    always @(posedge clk) begin
+        if (!rst_n) begin
             state_reg <= ST_IDLE;
-          end
+        end else begin
+            case (state_reg)
+                ST_IDLE: begin
+                    if (take_werr || take_slot) begin
+                        state_reg <= ST_LOOK;
+                    end
+                end
+                ST_LOOK: state_reg <= ST_ADD;
+                ST_ADD:  state_reg <= ST_HOLD;
+                default: begin
+                    if (rec_ready) begin
+                        state_reg <= ST_IDLE;
+                    end
+                end
+            endcase
         end
-      endcase
     end
-  end
 
-  always @(posedge clk) begin
-    if (take_werr) begin
-      job_reg   <= werr_job;
-      bag_reg   <= werr_bag;
-      cause_reg <= `LG_EC_WRITE;
-      resp_reg  <= werr_resp;
-      pos_reg   <= {`LG_POS_W{1'b0}};
-    end else if (take_slot) begin
-      job_reg   <= slot_job;
-      bag_reg   <= slot_bag;
-      cause_reg <= slot_cause;
-      resp_reg  <= slot_resp;
-      pos_reg   <= slot_pos;
+    always @(posedge clk) begin
+        if (take_werr) begin
+            job_reg   <= werr_job;
+            bag_reg   <= werr_bag;
+            cause_reg <= `LG_EC_WRITE;
+            resp_reg  <= werr_resp;
+            pos_reg   <= {`LG_POS_W{1'b0}};
+        end else if (take_slot) begin
+            job_reg   <= slot_job;
+            bag_reg   <= slot_bag;
+            cause_reg <= slot_cause;
+            resp_reg  <= slot_resp;
+            pos_reg   <= slot_pos;
+        end
+        if (state_reg == ST_LOOK) begin
+            base_reg <= job_info[job_reg*`LG_JI_W+`LG_JI_ERR_BASE+:`LG_ADDR_W];
+            tag_reg  <= job_info[job_reg*`LG_JI_W+`LG_JI_TAG+:32];
+        end
+        if (state_reg == ST_ADD) begin
+            addr_reg <= base_reg + {{(`LG_ADDR_W - `LG_BAG_W - 4) {1'b0}}, bag_reg, 4'b0000};
+        end
     end
-    if (state_reg == ST_LOOK) begin
-      base_reg <= job_info[job_reg*`LG_JI_W+`LG_JI_ERR_BASE+:`LG_ADDR_W];
-      tag_reg  <= job_info[job_reg*`LG_JI_W+`LG_JI_TAG+:32];
-    end
-    if (state_reg == ST_ADD) begin
-      addr_reg <= base_reg + {{(`LG_ADDR_W - `LG_BAG_W - 4) {1'b0}}, bag_reg, 4'b0000};
-    end
-  end
 
-  assign slot_ready = take_slot;
-  assign werr_ready = take_werr;
-  assign rec_valid = (state_reg == ST_HOLD);
-  assign rec_job = job_reg;
-  assign rec_addr = addr_reg;
-  assign rec_data = {
-    pos_reg,
-    8'd0,
-    4'd0,
-    job_reg[`LG_JOB_W-1:1],
-    6'd0,
-    resp_reg,
-    {(8 - `LG_EC_W) {1'b0}},
-    cause_reg,
-    bag_reg,
-    tag_reg
-  };
+    assign slot_ready = take_slot;
+    assign werr_ready = take_werr;
+    assign rec_valid = (state_reg == ST_HOLD);
+    assign rec_job = job_reg;
+    assign rec_addr = addr_reg;
+    assign rec_data = {
+        pos_reg,
+        8'd0,
+        4'd0,
+        job_reg[`LG_JOB_W-1:1],
+        6'd0,
+        resp_reg,
+        {(8 - `LG_EC_W) {1'b0}},
+        cause_reg,
+        bag_reg,
+        tag_reg
+    };
 
 endmodule

@@ -47,273 +47,273 @@ module lg_output_resp (
     output wire [`LG_NUM_JOBS*`LG_BAG_W-1:0] next_bag
 );
 
-  localparam JOBS = `LG_NUM_JOBS;
-  localparam QUEUES = `LG_NUM_QUEUES;
-  localparam PEND_W = 8;
-  localparam RB_W = `LG_JOB_W + `LG_BAG_W + 1;
-  localparam WE_W = `LG_JOB_W + `LG_BAG_W + 2;
+    localparam JOBS = `LG_NUM_JOBS;
+    localparam QUEUES = `LG_NUM_QUEUES;
+    localparam PEND_W = 8;
+    localparam RB_W = `LG_JOB_W + `LG_BAG_W + 1;
+    localparam WE_W = `LG_JOB_W + `LG_BAG_W + 2;
 
-  // Bursts in flight per write ID
-  wire                   rb_out_valid;
-  wire [       RB_W-1:0] rb_out;
-  wire [            4:0] rb_count;
-  wire                   rb_pop;
-  wire                   eb_out_valid;
-  wire [  `LG_JOB_W-1:0] eb_out;
-  wire [            3:0] eb_count;
-  wire                   eb_pop;
-  wire                   cb_out_valid;
-  wire [`LG_QUEUE_W-1:0] cb_out;
-  wire [            3:0] cb_count;
-  wire                   cb_pop;
-  wire                   we_push;
-  wire                   we_in_ready;
-  wire [       WE_W-1:0] we_in;
-  wire [       WE_W-1:0] we_out;
+    // Bursts in flight per write ID
+    wire                   rb_out_valid;
+    wire [       RB_W-1:0] rb_out;
+    wire [            4:0] rb_count;
+    wire                   rb_pop;
+    wire                   eb_out_valid;
+    wire [  `LG_JOB_W-1:0] eb_out;
+    wire [            3:0] eb_count;
+    wire                   eb_pop;
+    wire                   cb_out_valid;
+    wire [`LG_QUEUE_W-1:0] cb_out;
+    wire [            3:0] cb_count;
+    wire                   cb_pop;
+    wire                   we_push;
+    wire                   we_in_ready;
+    wire [       WE_W-1:0] we_in;
+    wire [       WE_W-1:0] we_out;
 
-  // A result takes at most two bursts, so it needs two free entries
-  assign result_room = (rb_count <= 5'd14);
-  assign record_room = (eb_count < 4'd8);
-  assign cmp_room    = (cb_count < 4'd8);
+    // A result takes at most two bursts, so it needs two free entries
+    assign result_room = (rb_count <= 5'd14);
+    assign record_room = (eb_count < 4'd8);
+    assign cmp_room    = (cb_count < 4'd8);
 
-  lg_fifo #(
-      .WIDTH (RB_W),
-      .DEPTH (16),
-      .ADDR_W(4)
-  ) u_rb_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(result_aw_valid),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data ({result_aw_job, result_aw_bag, result_aw_last}),
-      .m_valid(rb_out_valid),
-      .m_ready(rb_pop),
-      .m_data (rb_out),
-      .count  (rb_count)
-  );
+    lg_fifo #(
+        .WIDTH (RB_W),
+        .DEPTH (16),
+        .ADDR_W(4)
+    ) u_rb_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(result_aw_valid),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .s_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .s_data ({result_aw_job, result_aw_bag, result_aw_last}),
+        .m_valid(rb_out_valid),
+        .m_ready(rb_pop),
+        .m_data (rb_out),
+        .count  (rb_count)
+    );
 
-  lg_fifo #(
-      .WIDTH (`LG_JOB_W),
-      .DEPTH (8),
-      .ADDR_W(3)
-  ) u_eb_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(record_aw_valid),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data (record_aw_job),
-      .m_valid(eb_out_valid),
-      .m_ready(eb_pop),
-      .m_data (eb_out),
-      .count  (eb_count)
-  );
+    lg_fifo #(
+        .WIDTH (`LG_JOB_W),
+        .DEPTH (8),
+        .ADDR_W(3)
+    ) u_eb_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(record_aw_valid),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .s_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .s_data (record_aw_job),
+        .m_valid(eb_out_valid),
+        .m_ready(eb_pop),
+        .m_data (eb_out),
+        .count  (eb_count)
+    );
 
-  lg_fifo #(
-      .WIDTH (`LG_QUEUE_W),
-      .DEPTH (8),
-      .ADDR_W(3)
-  ) u_cb_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(cmp_aw_valid),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .s_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .s_data (cmp_aw_queue),
-      .m_valid(cb_out_valid),
-      .m_ready(cb_pop),
-      .m_data (cb_out),
-      .count  (cb_count)
-  );
+    lg_fifo #(
+        .WIDTH (`LG_QUEUE_W),
+        .DEPTH (8),
+        .ADDR_W(3)
+    ) u_cb_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(cmp_aw_valid),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .s_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .s_data (cmp_aw_queue),
+        .m_valid(cb_out_valid),
+        .m_ready(cb_pop),
+        .m_data (cb_out),
+        .count  (cb_count)
+    );
 
-  // Failed results waiting for their error record
-  lg_fifo #(
-      .WIDTH (WE_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_we_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(we_push),
-      .s_ready(we_in_ready),
-      .s_data (we_in),
-      .m_valid(werr_valid),
-      .m_ready(werr_ready),
-      .m_data (we_out),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+    // Failed results waiting for their error record
+    lg_fifo #(
+        .WIDTH (WE_W),
+        .DEPTH (4),
+        .ADDR_W(2)
+    ) u_we_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(we_push),
+        .s_ready(we_in_ready),
+        .s_data (we_in),
+        .m_valid(werr_valid),
+        .m_ready(werr_ready),
+        .m_data (we_out),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count  ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
 
-  assign werr_job  = we_out[WE_W-1-:`LG_JOB_W];
-  assign werr_bag  = we_out[2+:`LG_BAG_W];
-  assign werr_resp = we_out[1:0];
+    assign werr_job  = we_out[WE_W-1-:`LG_JOB_W];
+    assign werr_bag  = we_out[2+:`LG_BAG_W];
+    assign werr_resp = we_out[1:0];
 
-  // B responses. A stream bag_done waiting in its register holds BREADY low
-  // for that cycle, so bag_done never has two sources at once.
-  reg                  stream_done_reg;
-  reg  [`LG_JOB_W-1:0] stream_done_job_reg;
-  reg                  result_err_reg;
-  reg  [          1:0] result_resp_reg;
+    // B responses. A stream bag_done waiting in its register holds BREADY low
+    // for that cycle, so bag_done never has two sources at once.
+    reg                  stream_done_reg;
+    reg  [`LG_JOB_W-1:0] stream_done_job_reg;
+    reg                  result_err_reg;
+    reg  [          1:0] result_resp_reg;
 
-  wire                 b_take = m_axi_wr_bvalid && m_axi_wr_bready;
-  wire                 b_bad = (m_axi_wr_bresp != `LG_AXI_RESP_OKAY);
-  wire                 b_result = b_take && (m_axi_wr_bid == `LG_WID_RESULT) && rb_out_valid;
-  wire                 b_record = b_take && (m_axi_wr_bid == `LG_WID_ERROR) && eb_out_valid;
-  wire                 b_cmp = b_take && (m_axi_wr_bid == `LG_WID_COMPLETION) && cb_out_valid;
-  wire                 b_update = b_take && (m_axi_wr_bid == `LG_WID_UPDATE);
-  wire [`LG_JOB_W-1:0] rb_job = rb_out[RB_W-1-:`LG_JOB_W];
-  wire [`LG_BAG_W-1:0] rb_bag = rb_out[1+:`LG_BAG_W];
-  wire                 rb_last = rb_out[0];
-  wire                 result_failed = result_err_reg || b_bad;
-  wire                 result_ok_done = b_result && rb_last && !result_failed;
-  wire                 result_bad_done = b_result && rb_last && result_failed;
+    wire                 b_take = m_axi_wr_bvalid && m_axi_wr_bready;
+    wire                 b_bad = (m_axi_wr_bresp != `LG_AXI_RESP_OKAY);
+    wire                 b_result = b_take && (m_axi_wr_bid == `LG_WID_RESULT) && rb_out_valid;
+    wire                 b_record = b_take && (m_axi_wr_bid == `LG_WID_ERROR) && eb_out_valid;
+    wire                 b_cmp = b_take && (m_axi_wr_bid == `LG_WID_COMPLETION) && cb_out_valid;
+    wire                 b_update = b_take && (m_axi_wr_bid == `LG_WID_UPDATE);
+    wire [`LG_JOB_W-1:0] rb_job = rb_out[RB_W-1-:`LG_JOB_W];
+    wire [`LG_BAG_W-1:0] rb_bag = rb_out[1+:`LG_BAG_W];
+    wire                 rb_last = rb_out[0];
+    wire                 result_failed = result_err_reg || b_bad;
+    wire                 result_ok_done = b_result && rb_last && !result_failed;
+    wire                 result_bad_done = b_result && rb_last && result_failed;
 
-  assign m_axi_wr_bready = !stream_done_reg && we_in_ready;
-  assign rb_pop = b_result;
-  assign eb_pop = b_record;
-  assign cb_pop = b_cmp;
-  assign we_push = result_bad_done;
-  assign we_in = {rb_job, rb_bag, result_err_reg ? result_resp_reg : m_axi_wr_bresp};
+    assign m_axi_wr_bready = !stream_done_reg && we_in_ready;
+    assign rb_pop          = b_result;
+    assign eb_pop          = b_record;
+    assign cb_pop          = b_cmp;
+    assign we_push         = result_bad_done;
+    assign we_in           = {rb_job, rb_bag, result_err_reg ? result_resp_reg : m_axi_wr_bresp};
 
-  // First failure of a split result
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      result_err_reg  <= 1'b0;
-      result_resp_reg <= 2'b00;
-    end else if (b_result) begin
-      if (rb_last) begin
-        result_err_reg <= 1'b0;
-      end else if (b_bad && !result_err_reg) begin
-        result_err_reg  <= 1'b1;
-        result_resp_reg <= m_axi_wr_bresp;
-      end
+    // First failure of a split result
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            result_err_reg  <= 1'b0;
+            result_resp_reg <= 2'b00;
+        end else if (b_result) begin
+            if (rb_last) begin
+                result_err_reg <= 1'b0;
+            end else if (b_bad && !result_err_reg) begin
+                result_err_reg  <= 1'b1;
+                result_resp_reg <= m_axi_wr_bresp;
+            end
+        end
     end
-  end
 
-  reg                   bag_done_valid_reg;
-  reg [  `LG_JOB_W-1:0] bag_done_job_reg;
-  reg                   bag_done_err_reg;
-  reg                   cmp_done_valid_reg;
-  reg [`LG_QUEUE_W-1:0] cmp_done_queue_reg;
-  reg [            1:0] cmp_done_resp_reg;
-  reg                   uw_done_valid_reg;
-  reg [            1:0] uw_done_resp_reg;
+    reg                   bag_done_valid_reg;
+    reg [  `LG_JOB_W-1:0] bag_done_job_reg;
+    reg                   bag_done_err_reg;
+    reg                   cmp_done_valid_reg;
+    reg [`LG_QUEUE_W-1:0] cmp_done_queue_reg;
+    reg [            1:0] cmp_done_resp_reg;
+    reg                   uw_done_valid_reg;
+    reg [            1:0] uw_done_resp_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stream_done_reg    <= 1'b0;
-      bag_done_valid_reg <= 1'b0;
-      bag_done_err_reg   <= 1'b0;
-      cmp_done_valid_reg <= 1'b0;
-      uw_done_valid_reg  <= 1'b0;
-    end else begin
-      stream_done_reg    <= stream_last;
-      bag_done_valid_reg <= result_ok_done || b_record || stream_done_reg;
-      bag_done_err_reg   <= b_record;
-      cmp_done_valid_reg <= b_cmp;
-      uw_done_valid_reg  <= b_update;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            stream_done_reg    <= 1'b0;
+            bag_done_valid_reg <= 1'b0;
+            bag_done_err_reg   <= 1'b0;
+            cmp_done_valid_reg <= 1'b0;
+            uw_done_valid_reg  <= 1'b0;
+        end else begin
+            stream_done_reg    <= stream_last;
+            bag_done_valid_reg <= result_ok_done || b_record || stream_done_reg;
+            bag_done_err_reg   <= b_record;
+            cmp_done_valid_reg <= b_cmp;
+            uw_done_valid_reg  <= b_update;
+        end
     end
-  end
 
-  always @(posedge clk) begin
-    if (stream_last) begin
-      stream_done_job_reg <= stream_job;
+    always @(posedge clk) begin
+        if (stream_last) begin
+            stream_done_job_reg <= stream_job;
+        end
+        if (result_ok_done) begin
+            bag_done_job_reg <= rb_job;
+        end else if (b_record) begin
+            bag_done_job_reg <= eb_out;
+        end else begin
+            bag_done_job_reg <= stream_done_job_reg;
+        end
+        cmp_done_queue_reg <= cb_out;
+        cmp_done_resp_reg  <= m_axi_wr_bresp;
+        uw_done_resp_reg   <= m_axi_wr_bresp;
     end
-    if (result_ok_done) begin
-      bag_done_job_reg <= rb_job;
-    end else if (b_record) begin
-      bag_done_job_reg <= eb_out;
-    end else begin
-      bag_done_job_reg <= stream_done_job_reg;
-    end
-    cmp_done_queue_reg <= cb_out;
-    cmp_done_resp_reg  <= m_axi_wr_bresp;
-    uw_done_resp_reg   <= m_axi_wr_bresp;
-  end
 
-  assign bag_done_valid = bag_done_valid_reg;
-  assign bag_done_job   = bag_done_job_reg;
-  assign bag_done_err   = bag_done_err_reg;
-  assign cmp_done_valid = cmp_done_valid_reg;
-  assign cmp_done_queue = cmp_done_queue_reg;
-  assign cmp_done_resp  = cmp_done_resp_reg;
-  assign uw_done_valid  = uw_done_valid_reg;
-  assign uw_done_resp   = uw_done_resp_reg;
+    assign bag_done_valid = bag_done_valid_reg;
+    assign bag_done_job   = bag_done_job_reg;
+    assign bag_done_err   = bag_done_err_reg;
+    assign cmp_done_valid = cmp_done_valid_reg;
+    assign cmp_done_queue = cmp_done_queue_reg;
+    assign cmp_done_resp  = cmp_done_resp_reg;
+    assign uw_done_valid  = uw_done_valid_reg;
+    assign uw_done_resp   = uw_done_resp_reg;
 
-  // Work per queue between its start and its last response
-  reg [PEND_W-1:0] pend_reg[0:QUEUES-1];
-  reg [QUEUES-1:0] pend_busy;
+    // Work per queue between its start and its last response
+    reg [PEND_W-1:0] pend_reg[0:QUEUES-1];
+    reg [QUEUES-1:0] pend_busy;
 
-  wire inc_aw = result_aw_valid || cmp_aw_valid;
-  wire [`LG_QUEUE_W-1:0] inc_aw_queue = result_aw_valid ? result_aw_job[`LG_JOB_W-1:1] : cmp_aw_queue;
-  wire dec_b = (b_result && !result_bad_done) || b_record || b_cmp;
-  wire [`LG_QUEUE_W-1:0] dec_b_queue = b_result ? rb_job[`LG_JOB_W-1:1] :
+    wire inc_aw = result_aw_valid || cmp_aw_valid;
+    wire [`LG_QUEUE_W-1:0] inc_aw_queue = result_aw_valid ? result_aw_job[`LG_JOB_W-1:1] : cmp_aw_queue;
+    wire dec_b = (b_result && !result_bad_done) || b_record || b_cmp;
+    wire [`LG_QUEUE_W-1:0] dec_b_queue = b_result ? rb_job[`LG_JOB_W-1:1] :
                                          b_record ? eb_out[`LG_JOB_W-1:1] : cb_out;
-  wire [`LG_QUEUE_W-1:0] dec_stream_queue = stream_job[`LG_JOB_W-1:1];
+    wire [`LG_QUEUE_W-1:0] dec_stream_queue = stream_job[`LG_JOB_W-1:1];
 
-  always @(posedge clk) begin : p_pending
-    integer q;
+    always @(posedge clk) begin : p_pending
+        integer q;
 
-    if (!rst_n) begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        pend_reg[q] <= {PEND_W{1'b0}};
-      end
-    end else begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        pend_reg[q] <= pend_reg[q] +
+        if (!rst_n) begin
+            for (q = 0; q < QUEUES; q = q + 1) begin
+                pend_reg[q] <= {PEND_W{1'b0}};
+            end
+        end else begin
+            for (q = 0; q < QUEUES; q = q + 1) begin
+                pend_reg[q] <= pend_reg[q] +
                                {{(PEND_W - 1) {1'b0}}, inc_aw && (inc_aw_queue == q[`LG_QUEUE_W-1:0])} +
                                {{(PEND_W - 1) {1'b0}}, work_valid && (work_queue == q[`LG_QUEUE_W-1:0])} -
                                {{(PEND_W - 1) {1'b0}}, dec_b && (dec_b_queue == q[`LG_QUEUE_W-1:0])} -
                                {{(PEND_W - 1) {1'b0}}, stream_last && (dec_stream_queue == q[`LG_QUEUE_W-1:0])};
-      end
-    end
-  end
-
-  always @(*) begin : p_pend_busy
-    integer q;
-
-    for (q = 0; q < QUEUES; q = q + 1) begin
-      pend_busy[q] = (pend_reg[q] != {PEND_W{1'b0}});
-    end
-  end
-
-  assign pend_q_busy = pend_busy;
-
-  // Next bag of each job for stream order
-  reg [`LG_BAG_W-1:0] next_bag_reg[0:JOBS-1];
-  reg [JOBS*`LG_BAG_W-1:0] next_bag_flat;
-
-  always @(posedge clk) begin : p_next_bag
-    integer j;
-
-    if (!rst_n) begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        next_bag_reg[j] <= {`LG_BAG_W{1'b0}};
-      end
-    end else begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        if (!job_valid[j]) begin
-          next_bag_reg[j] <= {`LG_BAG_W{1'b0}};
-        end else if (bag_advance && (bag_advance_job == j[`LG_JOB_W-1:0])) begin
-          next_bag_reg[j] <= next_bag_reg[j] + 1'b1;
+            end
         end
-      end
     end
-  end
 
-  always @(*) begin : p_next_bag_flat
-    integer j;
+    always @(*) begin : p_pend_busy
+        integer q;
 
-    for (j = 0; j < JOBS; j = j + 1) begin
-      next_bag_flat[j*`LG_BAG_W+:`LG_BAG_W] = next_bag_reg[j];
+        for (q = 0; q < QUEUES; q = q + 1) begin
+            pend_busy[q] = (pend_reg[q] != {PEND_W{1'b0}});
+        end
     end
-  end
 
-  assign next_bag = next_bag_flat;
+    assign pend_q_busy = pend_busy;
+
+    // Next bag of each job for stream order
+    reg [     `LG_BAG_W-1:0] next_bag_reg  [0:JOBS-1];
+    reg [JOBS*`LG_BAG_W-1:0] next_bag_flat;
+
+    always @(posedge clk) begin : p_next_bag
+        integer j;
+
+        if (!rst_n) begin
+            for (j = 0; j < JOBS; j = j + 1) begin
+                next_bag_reg[j] <= {`LG_BAG_W{1'b0}};
+            end
+        end else begin
+            for (j = 0; j < JOBS; j = j + 1) begin
+                if (!job_valid[j]) begin
+                    next_bag_reg[j] <= {`LG_BAG_W{1'b0}};
+                end else if (bag_advance && (bag_advance_job == j[`LG_JOB_W-1:0])) begin
+                    next_bag_reg[j] <= next_bag_reg[j] + 1'b1;
+                end
+            end
+        end
+    end
+
+    always @(*) begin : p_next_bag_flat
+        integer j;
+
+        for (j = 0; j < JOBS; j = j + 1) begin
+            next_bag_flat[j*`LG_BAG_W+:`LG_BAG_W] = next_bag_reg[j];
+        end
+    end
+
+    assign next_bag = next_bag_flat;
 
 endmodule

@@ -213,9 +213,9 @@ module lg_queue (
         end
     endgenerate
 
-    reg [`LG_QUEUE_W-1:0] abort_pick;
+    reg     [`LG_QUEUE_W-1:0] abort_pick;
 
-    integer i;
+    integer                   i;
 
     always @(*) begin
         abort_pick = {`LG_QUEUE_W{1'b0}};

@@ -254,21 +254,21 @@ module lg_queue_admit #(
         info[`LG_JI_TBL_CACHE]            = adm_desc[`LG_TD_CACHE];
     end
 
-    assign job_wr_valid = decide_admit;
-    assign job_wr_job = {queue_reg, job_bit_reg};
-    assign job_wr_info = info;
+    assign job_wr_valid  = decide_admit;
+    assign job_wr_job    = {queue_reg, job_bit_reg};
+    assign job_wr_info   = info;
 
     // Count given back after a format reject
     assign rel_req_valid = (state_reg == ADM_RELEASE);
     assign rel_req_table = desc_table[`LG_TABLE_W-1:0];
-    assign rel_req_slot = slot_reg;
+    assign rel_req_slot  = slot_reg;
 
     // Rejection record
-    assign rej_valid = (state_reg == ADM_REJECT);
-    assign rej_queue = queue_reg;
-    assign rej_tag = rd_desc[`LG_JD_TAG+:32];
-    assign rej_cause = cause_reg;
-    assign rej_table = desc_table;
+    assign rej_valid     = (state_reg == ADM_REJECT);
+    assign rej_queue     = queue_reg;
+    assign rej_tag       = rd_desc[`LG_JD_TAG+:32];
+    assign rej_cause     = cause_reg;
+    assign rej_table     = desc_table;
 
     wire unused_bits = |{eligible_grant, rd_desc[`LG_JD_F_FENCE], rd_desc[23:21], rd_desc[31:29], rd_desc[`LG_JD_OUT_STRIDE+32+:32]};
 

@@ -129,11 +129,11 @@ module lg_queue_cmpl (
     // record
     localparam FIELD_W = 32 + `LG_GEN_W + `LG_TABLE_W + 1;
 
-    wire [`LG_NUM_JOBS*FIELD_W-1:0] job_fields;
-    reg  [             FIELD_W-1:0] select_fields;
-    reg  [             FIELD_W-1:0] done_fields;
+    wire    [`LG_NUM_JOBS*FIELD_W-1:0] job_fields;
+    reg     [             FIELD_W-1:0] select_fields;
+    reg     [             FIELD_W-1:0] done_fields;
 
-    integer i;
+    integer                            i;
     genvar j;
 
     generate
@@ -155,7 +155,7 @@ module lg_queue_cmpl (
     reg  [   `LG_CR_W-1:0] record;
 
     always @(*) begin
-        record = {`LG_CR_W{1'b0}};
+        record                  = {`LG_CR_W{1'b0}};
         record[`LG_CR_QUEUE+:8] = {{(8 - `LG_QUEUE_W) {1'b0}}, select_queue};
         if (select_reject) begin
             record[`LG_CR_TAG+:32]   = rej_tag;
@@ -268,11 +268,11 @@ module lg_queue_cmpl (
     end
 
     // Write response
-    wire                   done_reject = pending_head[SRC_W-1];
-    wire [  `LG_JOB_W-1:0] done_job = pending_head[`LG_JOB_W-1:0];
+    wire done_reject = pending_head[SRC_W-1];
+    wire [`LG_JOB_W-1:0] done_job = pending_head[`LG_JOB_W-1:0];
     wire [`LG_QUEUE_W-1:0] done_queue = done_reject ? done_job[`LG_QUEUE_W-1:0] : done_job[`LG_JOB_W-1:1];
-    wire                   done_ok = !cmp_done_resp[1];
-    wire                   done_release = cmp_done_valid && !done_reject;
+    wire done_ok = !cmp_done_resp[1];
+    wire done_release = cmp_done_valid && !done_reject;
 
     always @(*) begin
         select_fields = {FIELD_W{1'b0}};

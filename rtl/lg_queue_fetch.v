@@ -142,12 +142,12 @@ module lg_queue_fetch #(
     assign sq_req_tag   = {{(`LG_SR_TAG_W - `LG_QUEUE_W) {1'b0}}, issue_queue_reg};
 
     // Response beats
-    wire                      beat_valid = sr_valid && (sr_client == `LG_SR_QUEUE);
-    wire    [`LG_QUEUE_W-1:0] beat_queue = sr_tag[`LG_QUEUE_W-1:0];
-    wire                      beat_err = (sr_resp != `LG_AXI_RESP_OKAY) && (sr_resp != `LG_AXI_RESP_EXOKAY);
-    wire                      beat_second = second_reg[beat_queue];
+    wire beat_valid = sr_valid && (sr_client == `LG_SR_QUEUE);
+    wire [`LG_QUEUE_W-1:0] beat_queue = sr_tag[`LG_QUEUE_W-1:0];
+    wire beat_err = (sr_resp != `LG_AXI_RESP_OKAY) && (sr_resp != `LG_AXI_RESP_EXOKAY);
+    wire beat_second = second_reg[beat_queue];
 
-    integer                   i;
+    integer i;
 
     always @(posedge clk) begin
         if (!rst_n) begin

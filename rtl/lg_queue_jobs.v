@@ -54,7 +54,7 @@ module lg_queue_jobs (
     localparam [STAGED_W-1:0] STAGE_CAP = `LG_STAGE_PER_QUEUE;
 
     // Slot records and counters
-    wire [NJ*INFO_W-1:0] info_flat;
+    wire [ NJ*INFO_W-1:0] info_flat;
     reg  [        NJ-1:0] valid_reg;
     reg  [        NJ-1:0] more_reg;
     reg  [        NJ-1:0] want_reg;
@@ -117,10 +117,10 @@ module lg_queue_jobs (
     assign rec_want  = want_reg;
 
     // Bag grant
-    wire [         NQ-1:0] wrr_grant;
+    wire [NQ-1:0] wrr_grant;
     wire [`LG_QUEUE_W-1:0] wrr_index;
-    wire                   wrr_valid;
-    wire                   offer_load = wrr_valid && (!bag_valid_reg || bag_ready) && stage_room[wrr_index];
+    wire wrr_valid;
+    wire offer_load = wrr_valid && (!bag_valid_reg || bag_ready) && stage_room[wrr_index];
 
     lg_wrr_arb #(
         .N       (NQ),
@@ -176,10 +176,10 @@ module lg_queue_jobs (
 
     generate
         for (q = 0; q < NQ; q = q + 1) begin : g_staged
-            reg  [STAGED_W-1:0] staged_reg;
-            wire                staged_up = bag_take && (take_queue == q);
-            wire                staged_down = frm_valid && (frame_queue == q) && (staged_reg != {STAGED_W{1'b0}});
-            wire                offered = bag_valid_reg && (take_queue == q);
+            reg [STAGED_W-1:0] staged_reg;
+            wire staged_up = bag_take && (take_queue == q);
+            wire staged_down = frm_valid && (frame_queue == q) && (staged_reg != {STAGED_W{1'b0}});
+            wire offered = bag_valid_reg && (take_queue == q);
 
             always @(posedge clk) begin
                 if (!rst_n) begin

@@ -370,22 +370,22 @@ module lg_regs (
             tbl_sel_reg      <= {`LG_TABLE_W{1'b0}};
         end else if (write_g) begin
             case (aw_addr_reg)
-                `LG_REG_TBL_BASE_LO: stage_base_reg[31:0] <= w_data_reg;
-                `LG_REG_TBL_BASE_HI: stage_base_reg[63:32] <= w_data_reg;
-                `LG_REG_TBL_ROWS_LO: stage_rows_reg[31:0] <= w_data_reg;
-                `LG_REG_TBL_ROWS_HI: stage_rows_reg[32] <= w_data_reg[0];
-                `LG_REG_TBL_DIM: stage_dim_reg <= w_data_reg[`LG_DIM_W-1:0];
+                `LG_REG_TBL_BASE_LO:  stage_base_reg[31:0] <= w_data_reg;
+                `LG_REG_TBL_BASE_HI:  stage_base_reg[63:32] <= w_data_reg;
+                `LG_REG_TBL_ROWS_LO:  stage_rows_reg[31:0] <= w_data_reg;
+                `LG_REG_TBL_ROWS_HI:  stage_rows_reg[32] <= w_data_reg[0];
+                `LG_REG_TBL_DIM:      stage_dim_reg <= w_data_reg[`LG_DIM_W-1:0];
                 `LG_REG_TBL_FMT: begin
                     stage_fmt_reg   <= w_data_reg[`LG_FMT_W-1:0];
                     stage_cache_reg <= w_data_reg[8];
                 end
-                `LG_REG_TBL_STRIDE: stage_stride_reg <= w_data_reg;
-                `LG_REG_TBL_GEN: stage_gen_reg <= w_data_reg[`LG_GEN_W-1:0];
-                `LG_REG_INV_FIRST: inv_first_reg <= w_data_reg;
+                `LG_REG_TBL_STRIDE:   stage_stride_reg <= w_data_reg;
+                `LG_REG_TBL_GEN:      stage_gen_reg <= w_data_reg[`LG_GEN_W-1:0];
+                `LG_REG_INV_FIRST:    inv_first_reg <= w_data_reg;
                 `LG_REG_INV_COUNT_LO: inv_count_reg[31:0] <= w_data_reg;
                 `LG_REG_INV_COUNT_HI: inv_count_reg[32] <= w_data_reg[0];
-                `LG_REG_TBL_SEL: tbl_sel_reg <= w_data_reg[`LG_TABLE_W-1:0];
-                default: ;
+                `LG_REG_TBL_SEL:      tbl_sel_reg <= w_data_reg[`LG_TABLE_W-1:0];
+                default:              ;
             endcase
         end
     end
@@ -461,7 +461,7 @@ module lg_regs (
                         sq_tail_reg[write_queue]  <= 16'd0;
                         sq_reset_reg[write_queue] <= 1'b1;
                     end
-                    `LG_REG_Q_SQ_TAIL: sq_tail_reg[write_queue] <= w_data_reg[15:0];
+                    `LG_REG_Q_SQ_TAIL:    sq_tail_reg[write_queue] <= w_data_reg[15:0];
                     `LG_REG_Q_CQ_BASE_LO: cq_base_lo_reg[write_queue] <= w_data_reg[31:5];
                     `LG_REG_Q_CQ_BASE_HI: cq_base_hi_reg[write_queue] <= w_data_reg;
                     `LG_REG_Q_CQ_SIZE: begin
@@ -469,14 +469,14 @@ module lg_regs (
                         cq_head_reg[write_queue]  <= 16'd0;
                         cq_reset_reg[write_queue] <= 1'b1;
                     end
-                    `LG_REG_Q_CQ_HEAD: cq_head_reg[write_queue] <= w_data_reg[15:0];
+                    `LG_REG_Q_CQ_HEAD:    cq_head_reg[write_queue] <= w_data_reg[15:0];
                     `LG_REG_Q_CMD: begin
                         q_cmd_valid_reg <= 1'b1;
                         q_cmd_queue_reg <= write_queue;
                         q_cmd_op_reg    <= write_qc;
                     end
-                    `LG_REG_Q_WEIGHT: weight_reg[write_queue] <= w_data_reg[3:0];
-                    default: ;
+                    `LG_REG_Q_WEIGHT:     weight_reg[write_queue] <= w_data_reg[3:0];
+                    default:              ;
                 endcase
             end
         end
@@ -492,13 +492,13 @@ module lg_regs (
     generate
         for (g = 0; g < NQ; g = g + 1) begin : g_cfg
             wire [`LG_QCFG_W-1:0] cfg;
-            assign cfg[`LG_QCFG_SQ_BASE+:64] = {sq_base_hi_reg[g], sq_base_lo_reg[g], 7'd0};
-            assign cfg[`LG_QCFG_SQ_LOG2+:5] = {1'b0, sq_size_reg[g]};
-            assign cfg[`LG_QCFG_SQ_TAIL+:16] = sq_tail_reg[g];
-            assign cfg[`LG_QCFG_CQ_BASE+:64] = {cq_base_hi_reg[g], cq_base_lo_reg[g], 5'd0};
-            assign cfg[`LG_QCFG_CQ_LOG2+:5] = {1'b0, cq_size_reg[g]};
-            assign cfg[`LG_QCFG_CQ_HEAD+:16] = cq_head_reg[g];
-            assign cfg[`LG_QCFG_WEIGHT+:4] = weight_reg[g];
+            assign cfg[`LG_QCFG_SQ_BASE+:64]       = {sq_base_hi_reg[g], sq_base_lo_reg[g], 7'd0};
+            assign cfg[`LG_QCFG_SQ_LOG2+:5]        = {1'b0, sq_size_reg[g]};
+            assign cfg[`LG_QCFG_SQ_TAIL+:16]       = sq_tail_reg[g];
+            assign cfg[`LG_QCFG_CQ_BASE+:64]       = {cq_base_hi_reg[g], cq_base_lo_reg[g], 5'd0};
+            assign cfg[`LG_QCFG_CQ_LOG2+:5]        = {1'b0, cq_size_reg[g]};
+            assign cfg[`LG_QCFG_CQ_HEAD+:16]       = cq_head_reg[g];
+            assign cfg[`LG_QCFG_WEIGHT+:4]         = weight_reg[g];
             assign q_cfg[g*`LG_QCFG_W+:`LG_QCFG_W] = cfg;
         end
     endgenerate

@@ -80,7 +80,7 @@ module lg_track (
     integer i;
 
     // Reset bring-up
-    reg init_done_reg;
+    reg     init_done_reg;
     always @(posedge clk) begin
         if (!rst_n) begin
             init_done_reg <= 1'b0;
@@ -340,7 +340,7 @@ module lg_track (
     // T3: repeat the hazard check and commit, or stall for an entry, chunks
     // or room in the request FIFO
     wire [NUM_USLOTS-1:0] s3_hazards = s3_match_fwd & haz_valid;
-    wire s3_hazard = !s3_update_reg && (|s3_hazards);
+    wire                  s3_hazard = !s3_update_reg && (|s3_hazards);
     always @(*) begin
         alloc_wait_slot = {`LG_USLOT_W{1'b0}};
         for (i = NUM_USLOTS - 1; i >= 0; i = i - 1) begin
@@ -363,23 +363,23 @@ module lg_track (
         end
     end
 
-    wire [5:0] s3_span = s3_beats_reg[6:1] + {5'b00000, s3_beats_reg[0]};
-    wire [`LG_CHUNK_W:0] free_chunks;
+    wire [            5:0] s3_span = s3_beats_reg[6:1] + {5'b00000, s3_beats_reg[0]};
+    wire [  `LG_CHUNK_W:0] free_chunks;
     wire [`LG_CHUNK_W-1:0] first_chunk;
-    wire rq_fifo_ready;
-    wire wake_push;
+    wire                   rq_fifo_ready;
+    wire                   wake_push;
 
-    wire need_alloc = s3_valid_reg && !s3_merge_reg;
-    wire entry_ok = s3_hashed_reg || unhashed_found;
-    wire chunk_ok = ({{(`LG_CHUNK_W - 5) {1'b0}}, s3_span} <= free_chunks);
-    wire fifo_ok = s3_hazard || (rq_fifo_ready && !wake_push);
-    assign commit = s3_valid_reg && (s3_merge_reg || (entry_ok && chunk_ok && fifo_ok));
+    wire                   need_alloc = s3_valid_reg && !s3_merge_reg;
+    wire                   entry_ok = s3_hashed_reg || unhashed_found;
+    wire                   chunk_ok = ({{(`LG_CHUNK_W - 5) {1'b0}}, s3_span} <= free_chunks);
+    wire                   fifo_ok = s3_hazard || (rq_fifo_ready && !wake_push);
+    assign commit      = s3_valid_reg && (s3_merge_reg || (entry_ok && chunk_ok && fifo_ok));
 
-    assign s3_target = s3_hashed_reg ? {s3_bucket_reg, s3_way_reg} : unhashed_pick;
+    assign s3_target   = s3_hashed_reg ? {s3_bucket_reg, s3_way_reg} : unhashed_pick;
     assign alloc_valid = commit && need_alloc;
     assign alloc_entry = s3_target;
-    assign alloc_wait = s3_hazard;
-    assign take_now = commit && s3_update_reg;
+    assign alloc_wait  = s3_hazard;
+    assign take_now    = commit && s3_update_reg;
 
     wire s3_cache_en = job_info[s3_job_reg*`LG_JI_W+`LG_JI_TBL_CACHE];
     assign alloc_fill = s3_hashed_reg && !s3_hazard && !s3_update_reg && s3_cache_en

@@ -224,8 +224,8 @@ module lg_track_entries (
     endgenerate
 
     // Queues holding an entry
-    reg [`LG_NUM_QUEUES-1:0] busy_any;
-    integer i;
+    reg     [`LG_NUM_QUEUES-1:0] busy_any;
+    integer                      i;
     always @(*) begin
         busy_any = {`LG_NUM_QUEUES{1'b0}};
         for (i = 0; i < N; i = i + 1) begin

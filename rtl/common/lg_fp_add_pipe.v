@@ -25,35 +25,35 @@ module lg_fp_add_pipe (
     localparam [EXP_W-1:0] EXP_MAX = 8'hFF;
 
     // Operand classes
-    wire             a_exp_zero = (in_a[30:23] == {EXP_W{1'b0}});
-    wire             b_exp_zero = (in_b[30:23] == {EXP_W{1'b0}});
-    wire             a_exp_max = (in_a[30:23] == EXP_MAX);
-    wire             b_exp_max = (in_b[30:23] == EXP_MAX);
-    wire             a_frac_zero = (in_a[22:0] == {FRAC_W{1'b0}});
-    wire             b_frac_zero = (in_b[22:0] == {FRAC_W{1'b0}});
-    wire             a_nan = a_exp_max && !a_frac_zero;
-    wire             b_nan = b_exp_max && !b_frac_zero;
-    wire             a_inf = a_exp_max && a_frac_zero;
-    wire             b_inf = b_exp_max && b_frac_zero;
+    wire              a_exp_zero = (in_a[30:23] == {EXP_W{1'b0}});
+    wire              b_exp_zero = (in_b[30:23] == {EXP_W{1'b0}});
+    wire              a_exp_max = (in_a[30:23] == EXP_MAX);
+    wire              b_exp_max = (in_b[30:23] == EXP_MAX);
+    wire              a_frac_zero = (in_a[22:0] == {FRAC_W{1'b0}});
+    wire              b_frac_zero = (in_b[22:0] == {FRAC_W{1'b0}});
+    wire              a_nan = a_exp_max && !a_frac_zero;
+    wire              b_nan = b_exp_max && !b_frac_zero;
+    wire              a_inf = a_exp_max && a_frac_zero;
+    wire              b_inf = b_exp_max && b_frac_zero;
 
     // Order by magnitude
-    wire             swap = (in_b[30:0] > in_a[30:0]);
-    wire [EXP_W-1:0] a_exp = a_exp_zero ? 8'd1 : in_a[30:23];
-    wire [EXP_W-1:0] b_exp = b_exp_zero ? 8'd1 : in_b[30:23];
-    wire [EXP_W-1:0] diff_ab = a_exp - b_exp;
-    wire [EXP_W-1:0] diff_ba = b_exp - a_exp;
+    wire              swap = (in_b[30:0] > in_a[30:0]);
+    wire [ EXP_W-1:0] a_exp = a_exp_zero ? 8'd1 : in_a[30:23];
+    wire [ EXP_W-1:0] b_exp = b_exp_zero ? 8'd1 : in_b[30:23];
+    wire [ EXP_W-1:0] diff_ab = a_exp - b_exp;
+    wire [ EXP_W-1:0] diff_ba = b_exp - a_exp;
 
-    reg                 s1_valid_reg;
-    reg  [MANT_W-1:0]   s1_big_mant_reg;
-    reg  [MANT_W-1:0]   s1_small_mant_reg;
-    reg  [ EXP_W-1:0]   s1_exp_reg;
-    reg  [ EXP_W-1:0]   s1_diff_reg;
-    reg                 s1_sign_reg;
-    reg                 s1_sub_reg;
-    reg                 s1_zero_sign_reg;
-    reg                 s1_nan_reg;
-    reg                 s1_inf_reg;
-    reg                 s1_inf_sign_reg;
+    reg               s1_valid_reg;
+    reg  [MANT_W-1:0] s1_big_mant_reg;
+    reg  [MANT_W-1:0] s1_small_mant_reg;
+    reg  [ EXP_W-1:0] s1_exp_reg;
+    reg  [ EXP_W-1:0] s1_diff_reg;
+    reg               s1_sign_reg;
+    reg               s1_sub_reg;
+    reg               s1_zero_sign_reg;
+    reg               s1_nan_reg;
+    reg               s1_inf_reg;
+    reg               s1_inf_sign_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -84,16 +84,16 @@ module lg_fp_add_pipe (
     wire [MANT_W+ALIGN_MAX-1:0] align_wide = {s1_small_mant_reg, {ALIGN_MAX{1'b0}}} >> align_shift;
     wire [EXT_W-1:0] small_ext = {align_wide[MANT_W+ALIGN_MAX-1:MANT_W], |align_wide[MANT_W-1:0]};
 
-    reg                 s2_valid_reg;
-    reg  [MANT_W-1:0]   s2_big_mant_reg;
-    reg  [ EXT_W-1:0]   s2_small_ext_reg;
-    reg  [ EXP_W-1:0]   s2_exp_reg;
-    reg                 s2_sign_reg;
-    reg                 s2_sub_reg;
-    reg                 s2_zero_sign_reg;
-    reg                 s2_nan_reg;
-    reg                 s2_inf_reg;
-    reg                 s2_inf_sign_reg;
+    reg s2_valid_reg;
+    reg [MANT_W-1:0] s2_big_mant_reg;
+    reg [EXT_W-1:0] s2_small_ext_reg;
+    reg [EXP_W-1:0] s2_exp_reg;
+    reg s2_sign_reg;
+    reg s2_sub_reg;
+    reg s2_zero_sign_reg;
+    reg s2_nan_reg;
+    reg s2_inf_reg;
+    reg s2_inf_sign_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -118,9 +118,9 @@ module lg_fp_add_pipe (
     end
 
     // Add or subtract, then count leading zeros
-    wire [SUM_W-1:0] big_wide = {1'b0, s2_big_mant_reg, 3'b000};
-    wire [SUM_W-1:0] small_wide = {1'b0, s2_small_ext_reg};
-    wire [SUM_W-1:0] sum = s2_sub_reg ? (big_wide - small_wide) : (big_wide + small_wide);
+    wire [  SUM_W-1:0] big_wide = {1'b0, s2_big_mant_reg, 3'b000};
+    wire [  SUM_W-1:0] small_wide = {1'b0, s2_small_ext_reg};
+    wire [  SUM_W-1:0] sum = s2_sub_reg ? (big_wide - small_wide) : (big_wide + small_wide);
     wire [SHIFT_W-1:0] sum_lzc;
 
     lg_fp_lzc #(
@@ -135,15 +135,15 @@ module lg_fp_add_pipe (
     wire [SHIFT_W-1:0] norm_shift = ({3'b000, sum_lzc} > s2_exp_reg) ? s2_exp_reg[SHIFT_W-1:0] :
                                                                         sum_lzc;
 
-    reg                 s3_valid_reg;
-    reg  [ SUM_W-1:0]   s3_sum_reg;
-    reg  [SHIFT_W-1:0]  s3_shift_reg;
-    reg  [ EXP_W-1:0]   s3_exp_reg;
-    reg                 s3_sign_reg;
-    reg                 s3_zero_reg;
-    reg                 s3_nan_reg;
-    reg                 s3_inf_reg;
-    reg                 s3_inf_sign_reg;
+    reg s3_valid_reg;
+    reg [SUM_W-1:0] s3_sum_reg;
+    reg [SHIFT_W-1:0] s3_shift_reg;
+    reg [EXP_W-1:0] s3_exp_reg;
+    reg s3_sign_reg;
+    reg s3_zero_reg;
+    reg s3_nan_reg;
+    reg s3_inf_reg;
+    reg s3_inf_sign_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -168,17 +168,17 @@ module lg_fp_add_pipe (
 
     // Normalize
     wire [SUM_W-1:0] norm = s3_sum_reg << s3_shift_reg;
-    wire [EXP_W:0] norm_exp = {1'b0, s3_exp_reg} + 1'b1 - {4'd0, s3_shift_reg};
+    wire [  EXP_W:0] norm_exp = {1'b0, s3_exp_reg} + 1'b1 - {4'd0, s3_shift_reg};
     wire [EXP_W-1:0] field_exp = norm[SUM_W-1] ? norm_exp[EXP_W-1:0] : {EXP_W{1'b0}};
-    wire overflow = norm[SUM_W-1] && (norm_exp >= {1'b0, EXP_MAX});
+    wire             overflow = norm[SUM_W-1] && (norm_exp >= {1'b0, EXP_MAX});
 
     // Round to nearest even; a carry out of the fraction moves into the exponent
-    wire guard = norm[3];
-    wire sticky = |norm[2:0];
-    wire round_up = guard && (sticky || norm[4]);
-    wire [30:0] rounded = {field_exp, norm[SUM_W-2:4]} + {30'd0, round_up};
+    wire             guard = norm[3];
+    wire             sticky = |norm[2:0];
+    wire             round_up = guard && (sticky || norm[4]);
+    wire [     30:0] rounded = {field_exp, norm[SUM_W-2:4]} + {30'd0, round_up};
 
-    reg  [31:0] result;
+    reg  [     31:0] result;
 
     always @(*) begin
         if (s3_nan_reg) begin

@@ -48,25 +48,25 @@ module lg_fp_div (
     reg  [       31:0] quotient_reg;
 
     // Operand classes
-    wire a_exp_zero = (a_reg[30:23] == 8'd0);
-    wire b_exp_zero = (b_reg[30:23] == 8'd0);
-    wire a_exp_max = (a_reg[30:23] == 8'hFF);
-    wire b_exp_max = (b_reg[30:23] == 8'hFF);
-    wire a_frac_zero = (a_reg[22:0] == 23'd0);
-    wire b_frac_zero = (b_reg[22:0] == 23'd0);
-    wire a_nan = a_exp_max && !a_frac_zero;
-    wire b_nan = b_exp_max && !b_frac_zero;
-    wire a_inf = a_exp_max && a_frac_zero;
-    wire b_inf = b_exp_max && b_frac_zero;
-    wire a_zero = a_exp_zero && a_frac_zero;
-    wire b_zero = b_exp_zero && b_frac_zero;
-    wire sign = a_reg[31] ^ b_reg[31];
+    wire               a_exp_zero = (a_reg[30:23] == 8'd0);
+    wire               b_exp_zero = (b_reg[30:23] == 8'd0);
+    wire               a_exp_max = (a_reg[30:23] == 8'hFF);
+    wire               b_exp_max = (b_reg[30:23] == 8'hFF);
+    wire               a_frac_zero = (a_reg[22:0] == 23'd0);
+    wire               b_frac_zero = (b_reg[22:0] == 23'd0);
+    wire               a_nan = a_exp_max && !a_frac_zero;
+    wire               b_nan = b_exp_max && !b_frac_zero;
+    wire               a_inf = a_exp_max && a_frac_zero;
+    wire               b_inf = b_exp_max && b_frac_zero;
+    wire               a_zero = a_exp_zero && a_frac_zero;
+    wire               b_zero = b_exp_zero && b_frac_zero;
+    wire               sign = a_reg[31] ^ b_reg[31];
 
     // Normalize both significands
-    wire [MANT_W-1:0] a_mant = {!a_exp_zero, a_reg[22:0]};
-    wire [MANT_W-1:0] b_mant = {!b_exp_zero, b_reg[22:0]};
-    wire [LZC_W-1:0] a_lzc;
-    wire [LZC_W-1:0] b_lzc;
+    wire [ MANT_W-1:0] a_mant = {!a_exp_zero, a_reg[22:0]};
+    wire [ MANT_W-1:0] b_mant = {!b_exp_zero, b_reg[22:0]};
+    wire [  LZC_W-1:0] a_lzc;
+    wire [  LZC_W-1:0] b_lzc;
 
     lg_fp_lzc #(
         .WIDTH      (MANT_W),
@@ -91,11 +91,11 @@ module lg_fp_div (
 
     // A smaller dividend is doubled so the quotient lies in [1, 2)
     wire              a_smaller = (a_norm < b_norm);
-    wire [REM_W-1:0]  dividend = a_smaller ? {1'b0, a_norm, 1'b0} : {2'b00, a_norm};
+    wire [ REM_W-1:0] dividend = a_smaller ? {1'b0, a_norm, 1'b0} : {2'b00, a_norm};
     wire [SEXP_W-1:0] quot_exp = a_exp - b_exp + BIAS - {9'd0, a_smaller};
 
-    reg  [31:0] special_value;
-    wire        special = a_nan || b_nan || a_inf || b_inf || a_zero || b_zero;
+    reg  [      31:0] special_value;
+    wire              special = a_nan || b_nan || a_inf || b_inf || a_zero || b_zero;
 
     always @(*) begin
         if (a_nan || b_nan || (a_inf && b_inf) || (a_zero && b_zero)) begin
@@ -109,23 +109,23 @@ module lg_fp_div (
 
     // One restoring step
     wire [REM_W-1:0] rem_diff = rem_reg - {2'b00, divisor_reg};
-    wire             quot_bit = !rem_diff[REM_W-1];
+    wire quot_bit = !rem_diff[REM_W-1];
     wire [REM_W-1:0] rem_kept = quot_bit ? rem_diff : rem_reg;
 
     // Shift a tiny quotient into the subnormal range, then round
-    wire              exp_low = exp_reg[SEXP_W-1] || (exp_reg == {SEXP_W{1'b0}});
+    wire exp_low = exp_reg[SEXP_W-1] || (exp_reg == {SEXP_W{1'b0}});
     wire [SEXP_W-1:0] sub_amount = 10'd1 - exp_reg;
     wire [SHIFT_W-1:0] sub_shift = !exp_low ? {SHIFT_W{1'b0}} :
                                    (sub_amount > SHIFT_CLAMP) ? SHIFT_CLAMP[SHIFT_W-1:0] :
                                    sub_amount[SHIFT_W-1:0];
     wire [QUOT_W-1:0] shifted = quot_reg >> sub_shift;
     wire [QUOT_W-1:0] lost_mask = ~({QUOT_W{1'b1}} << sub_shift);
-    wire              sticky = (rem_reg != {REM_W{1'b0}}) || ((quot_reg & lost_mask) != {QUOT_W{1'b0}});
-    wire              guard = shifted[0];
-    wire              round_up = guard && (sticky || shifted[1]);
-    wire [7:0]        field_exp = shifted[QUOT_W-1] ? exp_reg[7:0] : 8'd0;
-    wire [30:0]       rounded = {field_exp, shifted[QUOT_W-2:1]} + {30'd0, round_up};
-    wire              overflow = !exp_reg[SEXP_W-1] && (exp_reg >= EXP_MAX);
+    wire sticky = (rem_reg != {REM_W{1'b0}}) || ((quot_reg & lost_mask) != {QUOT_W{1'b0}});
+    wire guard = shifted[0];
+    wire round_up = guard && (sticky || shifted[1]);
+    wire [7:0] field_exp = shifted[QUOT_W-1] ? exp_reg[7:0] : 8'd0;
+    wire [30:0] rounded = {field_exp, shifted[QUOT_W-2:1]} + {30'd0, round_up};
+    wire overflow = !exp_reg[SEXP_W-1] && (exp_reg >= EXP_MAX);
 
     always @(*) begin
         state_next = state_reg;

@@ -1,16 +1,16 @@
 // FP8 E4M3 (bias 7, no infinities, S.1111.111 is NaN) to FP32, exact
 module lg_fp_e4m3_to_fp32 (
-    input  wire [7:0]  in_value,
+    input  wire [ 7:0] in_value,
     output reg  [31:0] out_value
 );
 
     localparam FRAC_W = 3;
     localparam [7:0] EXP_ADJUST = 8'd120;
 
-    wire       sign = in_value[7];
-    wire [3:0] exp = in_value[6:3];
+    wire              sign = in_value[7];
+    wire [       3:0] exp = in_value[6:3];
     wire [FRAC_W-1:0] frac = in_value[2:0];
-    wire [1:0] frac_lzc;
+    wire [       1:0] frac_lzc;
 
     lg_fp_lzc #(
         .WIDTH      (FRAC_W),
@@ -22,7 +22,7 @@ module lg_fp_e4m3_to_fp32 (
 
     // Subnormal: the leading one becomes the hidden bit
     wire [FRAC_W-1:0] sub_frac = frac << ({1'b0, frac_lzc} + 3'd1);
-    wire [7:0] sub_exp = EXP_ADJUST - {6'd0, frac_lzc};
+    wire [       7:0] sub_exp = EXP_ADJUST - {6'd0, frac_lzc};
 
     always @(*) begin
         if (in_value[6:0] == 7'h7F) begin

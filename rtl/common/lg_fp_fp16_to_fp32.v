@@ -7,10 +7,10 @@ module lg_fp_fp16_to_fp32 (
     localparam FRAC_W = 10;
     localparam [7:0] EXP_ADJUST = 8'd112;
 
-    wire       sign = in_value[15];
-    wire [4:0] exp = in_value[14:10];
+    wire              sign = in_value[15];
+    wire [       4:0] exp = in_value[14:10];
     wire [FRAC_W-1:0] frac = in_value[9:0];
-    wire [3:0] frac_lzc;
+    wire [       3:0] frac_lzc;
 
     lg_fp_lzc #(
         .WIDTH      (FRAC_W),
@@ -22,7 +22,7 @@ module lg_fp_fp16_to_fp32 (
 
     // Subnormal: the leading one becomes the hidden bit
     wire [FRAC_W-1:0] sub_frac = frac << (frac_lzc + 1'b1);
-    wire [7:0] sub_exp = EXP_ADJUST - {4'd0, frac_lzc};
+    wire [       7:0] sub_exp = EXP_ADJUST - {4'd0, frac_lzc};
 
     always @(*) begin
         if (exp == 5'h1F) begin

@@ -45,19 +45,19 @@ module lg_fp_mul_pipe (
     // Partial products and raw exponent
     wire [MANT_W-1:0] a_mant = {!a_exp_zero, in_a[22:0]};
     wire [MANT_W-1:0] b_mant = {!b_exp_zero, in_b[22:0]};
-    wire [EXP_W-1:0]  a_exp = a_exp_zero ? 8'd1 : in_a[30:23];
-    wire [EXP_W-1:0]  b_exp = b_exp_zero ? 8'd1 : in_b[30:23];
+    wire [ EXP_W-1:0] a_exp = a_exp_zero ? 8'd1 : in_a[30:23];
+    wire [ EXP_W-1:0] b_exp = b_exp_zero ? 8'd1 : in_b[30:23];
     wire [PART_W-1:0] part_low = a_mant * b_mant[HALF_W-1:0];
     wire [PART_W-1:0] part_high = a_mant * b_mant[MANT_W-1:HALF_W];
 
-    reg                 s1_valid_reg;
-    reg  [PART_W-1:0]   s1_part_low_reg;
-    reg  [PART_W-1:0]   s1_part_high_reg;
-    reg  [SEXP_W-1:0]   s1_exp_reg;
-    reg                 s1_sign_reg;
-    reg                 s1_nan_reg;
-    reg                 s1_inf_reg;
-    reg                 s1_zero_reg;
+    reg               s1_valid_reg;
+    reg  [PART_W-1:0] s1_part_low_reg;
+    reg  [PART_W-1:0] s1_part_high_reg;
+    reg  [SEXP_W-1:0] s1_exp_reg;
+    reg               s1_sign_reg;
+    reg               s1_nan_reg;
+    reg               s1_inf_reg;
+    reg               s1_zero_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -104,16 +104,16 @@ module lg_fp_mul_pipe (
                                      (exp_magnitude > {5'd0, RIGHT_MAX}) ? RIGHT_MAX :
                                      exp_magnitude[SHIFT_W-1:0];
 
-    reg                 s2_valid_reg;
-    reg  [PROD_W-1:0]   s2_product_reg;
-    reg  [SHIFT_W-1:0]  s2_left_reg;
-    reg  [SHIFT_W-1:0]  s2_right_reg;
-    reg                 s2_right_en_reg;
-    reg  [SEXP_W-1:0]   s2_exp_reg;
-    reg                 s2_sign_reg;
-    reg                 s2_nan_reg;
-    reg                 s2_inf_reg;
-    reg                 s2_zero_reg;
+    reg s2_valid_reg;
+    reg [PROD_W-1:0] s2_product_reg;
+    reg [SHIFT_W-1:0] s2_left_reg;
+    reg [SHIFT_W-1:0] s2_right_reg;
+    reg s2_right_en_reg;
+    reg [SEXP_W-1:0] s2_exp_reg;
+    reg s2_sign_reg;
+    reg s2_nan_reg;
+    reg s2_inf_reg;
+    reg s2_zero_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -145,15 +145,14 @@ module lg_fp_mul_pipe (
     wire [PROD_W-1:0] norm = s2_right_en_reg ? right_value : left_value;
     wire sticky = s2_right_en_reg ? |(s2_product_reg & sticky_mask) : |left_value[22:0];
     wire [EXP_W-1:0] field_exp = norm[PROD_W-1] ? s2_exp_reg[EXP_W-1:0] : {EXP_W{1'b0}};
-    wire overflow = norm[PROD_W-1] && !s2_exp_reg[SEXP_W-1] &&
-                    (s2_exp_reg >= {3'b000, EXP_MAX});
+    wire overflow = norm[PROD_W-1] && !s2_exp_reg[SEXP_W-1] && (s2_exp_reg >= {3'b000, EXP_MAX});
 
     // Round to nearest even
     wire guard = norm[23];
     wire round_up = guard && (sticky || norm[24]);
     wire [30:0] rounded = {field_exp, norm[PROD_W-2:24]} + {30'd0, round_up};
 
-    reg  [31:0] result;
+    reg [31:0] result;
 
     always @(*) begin
         if (s2_nan_reg) begin

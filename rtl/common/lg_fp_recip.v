@@ -40,7 +40,7 @@ module lg_fp_recip (
     reg  [ QUOT_W-1:0] quot_reg;
     reg  [       31:0] recip_reg;
 
-    wire [LZC_W-1:0] count_lzc;
+    wire [  LZC_W-1:0] count_lzc;
 
     lg_fp_lzc #(
         .WIDTH      (COUNT_W),
@@ -56,13 +56,13 @@ module lg_fp_recip (
     wire [REM_W-1:0] rem_kept = quot_bit ? rem_diff : rem_reg;
 
     // Round; a power of two has its leading one in the first quotient bit
-    wire        exact_power = quot_reg[QUOT_W-1];
-    wire [22:0] frac = exact_power ? quot_reg[QUOT_W-2:2] : quot_reg[QUOT_W-3:1];
-    wire        guard = exact_power ? quot_reg[1] : quot_reg[0];
-    wire        sticky = (exact_power && quot_reg[0]) || (rem_reg != {REM_W{1'b0}});
-    wire        round_up = guard && (sticky || frac[0]);
-    wire [7:0]  exp = EXP_BASE + {3'b000, lzc_reg} + {7'd0, exact_power};
-    wire [30:0] rounded = {exp, frac} + {30'd0, round_up};
+    wire             exact_power = quot_reg[QUOT_W-1];
+    wire [     22:0] frac = exact_power ? quot_reg[QUOT_W-2:2] : quot_reg[QUOT_W-3:1];
+    wire             guard = exact_power ? quot_reg[1] : quot_reg[0];
+    wire             sticky = (exact_power && quot_reg[0]) || (rem_reg != {REM_W{1'b0}});
+    wire             round_up = guard && (sticky || frac[0]);
+    wire [      7:0] exp = EXP_BASE + {3'b000, lzc_reg} + {7'd0, exact_power};
+    wire [     30:0] rounded = {exp, frac} + {30'd0, round_up};
 
     always @(*) begin
         state_next = state_reg;

@@ -44,13 +44,13 @@ module lg_fp_sqrt (
     reg  [       31:0] result_reg;
 
     // Operand class
-    wire a_exp_zero = (a_reg[30:23] == 8'd0);
-    wire a_exp_max = (a_reg[30:23] == 8'hFF);
-    wire a_frac_zero = (a_reg[22:0] == 23'd0);
-    wire a_zero = a_exp_zero && a_frac_zero;
+    wire               a_exp_zero = (a_reg[30:23] == 8'd0);
+    wire               a_exp_max = (a_reg[30:23] == 8'hFF);
+    wire               a_frac_zero = (a_reg[22:0] == 23'd0);
+    wire               a_zero = a_exp_zero && a_frac_zero;
 
-    reg  [31:0] special_value;
-    wire        special = a_exp_max || a_zero || a_reg[31];
+    reg  [       31:0] special_value;
+    wire               special = a_exp_max || a_zero || a_reg[31];
 
     always @(*) begin
         if (a_zero) begin
@@ -64,7 +64,7 @@ module lg_fp_sqrt (
 
     // Normalize, and double the significand when the unbiased exponent is odd
     wire [MANT_W-1:0] a_mant = {!a_exp_zero, a_reg[22:0]};
-    wire [LZC_W-1:0]  a_lzc;
+    wire [ LZC_W-1:0] a_lzc;
 
     lg_fp_lzc #(
         .WIDTH      (MANT_W),
@@ -82,19 +82,19 @@ module lg_fp_sqrt (
     // The root exponent always lies in 52 to 190, so the top bits are zero
     wire [SEXP_W-1:0] root_exp = {even_exp[SEXP_W-1], even_exp[SEXP_W-1:1]} + BIAS;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [RAD_W-1:0]  radicand = exp_odd ? {a_norm, 26'd0} : {1'b0, a_norm, 25'd0};
+    wire [ RAD_W-1:0] radicand = exp_odd ? {a_norm, 26'd0} : {1'b0, a_norm, 25'd0};
 
     // One restoring step on the next two radicand bits. The remainder stays
     // below twice the partial root, so 25 bits hold it up to the last step,
     // whose remainder is not used.
-    wire [REM_W-1:0] rem_shifted = {rem_reg, radicand_reg[RAD_W-1:RAD_W-2]};
-    wire [REM_W-1:0] trial = {root_reg, 2'b01};
-    wire [REM_W-3:0] rem_diff = rem_shifted[REM_W-3:0] - trial[REM_W-3:0];
-    wire             root_bit = (rem_shifted >= trial);
+    wire [ REM_W-1:0] rem_shifted = {rem_reg, radicand_reg[RAD_W-1:RAD_W-2]};
+    wire [ REM_W-1:0] trial = {root_reg, 2'b01};
+    wire [ REM_W-3:0] rem_diff = rem_shifted[REM_W-3:0] - trial[REM_W-3:0];
+    wire              root_bit = (rem_shifted >= trial);
 
     // Round up on the guard bit alone. The root of an FP32 value is never an
     // exact tie, so a set guard bit always has a nonzero remainder below it.
-    wire [30:0] rounded = {exp_reg, root_reg[ROOT_W-2:1]} + {30'd0, root_reg[0]};
+    wire [      30:0] rounded = {exp_reg, root_reg[ROOT_W-2:1]} + {30'd0, root_reg[0]};
 
     always @(*) begin
         state_next = state_reg;

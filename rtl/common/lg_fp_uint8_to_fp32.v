@@ -1,6 +1,6 @@
 // Unsigned 8-bit integer to FP32, exact
 module lg_fp_uint8_to_fp32 (
-    input  wire [7:0]  in_value,
+    input  wire [ 7:0] in_value,
     output wire [31:0] out_value
 );
 

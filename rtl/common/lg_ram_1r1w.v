@@ -12,10 +12,10 @@ module lg_ram_1r1w #(
     input  wire              wr_en,
     input  wire [GROUPS-1:0] wr_mask,
     input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [WIDTH-1:0]  wr_data,
+    input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output wire [WIDTH-1:0]  rd_data
+    output wire [ WIDTH-1:0] rd_data
 );
 
     localparam GROUP_W = WIDTH / GROUPS;
@@ -30,26 +30,26 @@ module lg_ram_1r1w #(
 
     generate
         if (USE_MACRO) begin : g_macro
-            localparam TILE_W    = 64;
-            localparam TILE_D    = 128;
-            localparam COLS      = (WIDTH + TILE_W - 1) / TILE_W;
-            localparam ROWS      = (DEPTH + TILE_D - 1) / TILE_D;
-            localparam PAD_W     = COLS * TILE_W;
-            localparam BANK_W    = (ROWS > 1) ? $clog2(ROWS) : 1;
-            localparam FULL_W    = (ADDR_W > 7) ? ADDR_W : 8;
+            localparam TILE_W = 64;
+            localparam TILE_D = 128;
+            localparam COLS = (WIDTH + TILE_W - 1) / TILE_W;
+            localparam ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+            localparam PAD_W = COLS * TILE_W;
+            localparam BANK_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+            localparam FULL_W = (ADDR_W > 7) ? ADDR_W : 8;
 
             // Widened addresses keep the bank selects in range at 128 words
-            wire [FULL_W-1:0] wr_full = {{(FULL_W-ADDR_W){1'b0}}, wr_addr};
-            wire [FULL_W-1:0] rd_full = {{(FULL_W-ADDR_W){1'b0}}, rd_addr};
+            wire [FULL_W-1:0] wr_full = {{(FULL_W - ADDR_W) {1'b0}}, wr_addr};
+            wire [FULL_W-1:0] rd_full = {{(FULL_W - ADDR_W) {1'b0}}, rd_addr};
 
-            wire [PAD_W-1:0] bit_mask;
-            wire [PAD_W-1:0] wr_data_pad;
-            wire [PAD_W-1:0] rd_tile [0:ROWS-1];
+            wire [ PAD_W-1:0] bit_mask;
+            wire [ PAD_W-1:0] wr_data_pad;
+            wire [ PAD_W-1:0] rd_tile                                         [0:ROWS-1];
             reg  [BANK_W-1:0] rd_bank_reg;
 
             for (g = 0; g < PAD_W; g = g + 1) begin : g_mask
                 if (g < WIDTH) begin : g_live
-                    assign bit_mask[g]    = wr_mask[g / GROUP_W];
+                    assign bit_mask[g]    = wr_mask[g/GROUP_W];
                     assign wr_data_pad[g] = wr_data[g];
                 end else begin : g_pad
                     assign bit_mask[g]    = 1'b0;
@@ -71,28 +71,28 @@ module lg_ram_1r1w #(
                 wire row_rd = rd_en && ((ROWS == 1) || (rd_full[FULL_W-1:7] == r));
                 for (c = 0; c < COLS; c = c + 1) begin : g_col
                     fakeregfile_128x64 u_tile (
-                        .rclk      (clk),
-                        .wclk      (clk),
-                        .ren_in    (row_rd),
-                        .raddr_in  (rd_full[6:0]),
-                        .rdata_out (rd_tile[r][c*TILE_W +: TILE_W]),
-                        .wen_in    (row_wr),
-                        .waddr_in  (wr_full[6:0]),
-                        .wdata_in  (wr_data_pad[c*TILE_W +: TILE_W]),
-                        .wmask_in  (bit_mask[c*TILE_W +: TILE_W])
+                        .rclk     (clk),
+                        .wclk     (clk),
+                        .ren_in   (row_rd),
+                        .raddr_in (rd_full[6:0]),
+                        .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
+                        .wen_in   (row_wr),
+                        .waddr_in (wr_full[6:0]),
+                        .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
+                        .wmask_in (bit_mask[c*TILE_W+:TILE_W])
                     );
                 end
             end
 
             assign rd_data = rd_tile[rd_bank_reg][WIDTH-1:0];
         end else begin : g_flops
-            reg [WIDTH-1:0] mem_reg [0:DEPTH-1];
+            reg [WIDTH-1:0] mem_reg     [0:DEPTH-1];
             reg [WIDTH-1:0] rd_data_reg;
 
             for (g = 0; g < GROUPS; g = g + 1) begin : g_write
                 always @(posedge clk) begin
                     if (wr_en && wr_mask[g]) begin
-                        mem_reg[wr_addr][g*GROUP_W +: GROUP_W] <= wr_data[g*GROUP_W +: GROUP_W];
+                        mem_reg[wr_addr][g*GROUP_W+:GROUP_W] <= wr_data[g*GROUP_W+:GROUP_W];
                     end
                 end
             end

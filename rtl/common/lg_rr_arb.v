@@ -1,26 +1,26 @@
 // Round-robin arbiter with a one-hot grant; the pointer moves past the winner on advance
 module lg_rr_arb #(
-    parameter N = 4,
+    parameter N     = 4,
     parameter IDX_W = 2
 ) (
     input  wire             clk,
     input  wire             rst_n,
-    input  wire [N-1:0]     request,
+    input  wire [    N-1:0] request,
     input  wire             advance,
-    output reg  [N-1:0]     grant,
+    output reg  [    N-1:0] grant,
     output reg  [IDX_W-1:0] grant_index,
     output wire             grant_valid
 );
 
-    reg [IDX_W-1:0] ptr_reg;
+    reg     [IDX_W-1:0] ptr_reg;
 
-    integer     offset;
+    integer             offset;
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the low bits index the request vector
-    integer     candidate;
+    integer             candidate;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg         found;
-    reg [IDX_W-1:0] candidate_index;
+    reg                 found;
+    reg     [IDX_W-1:0] candidate_index;
 
     // Search from the pointer
     always @(*) begin
@@ -28,7 +28,7 @@ module lg_rr_arb #(
         grant_index = {IDX_W{1'b0}};
         found       = 1'b0;
         for (offset = 0; offset < N; offset = offset + 1) begin
-            candidate = {{(32-IDX_W){1'b0}}, ptr_reg} + offset;
+            candidate = {{(32 - IDX_W) {1'b0}}, ptr_reg} + offset;
             if (candidate >= N) begin
                 candidate = candidate - N;
             end

@@ -22,7 +22,7 @@ module lg_skid #(
     assign m_data  = main_data_reg;
 
     wire push = s_valid && s_ready;
-    wire pop  = main_valid_reg && m_ready;
+    wire pop = main_valid_reg && m_ready;
 
     always @(posedge clk) begin
         if (!rst_n) begin
