@@ -231,10 +231,34 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
      - queue, output
      - A 32-byte completion record write. ``cmp_done_*`` returns the write
        responses in request order.
-   * - ``ujob_*``, ``uw_*``, ``uinv_*``, ``upd_present``
-     - queue, update, output, cache
-     - UPDATE jobs, their row and state writes, and the cache invalidation of
-       an updated row. ``upd_present`` is low in a build without lg_update.
+   * - ``ujob_*``, ``upd_present``
+     - queue, update
+     - An admitted UPDATE job is handed to lg_update by job slot. When every
+       index of the job has ended, ``ujob_done_*`` returns the job slot, the
+       status and the counts of indices ended and error records written for
+       the completion record. ``upd_present`` is low in a build without
+       lg_update.
+   * - ``uw_*``, ``uw_done_*``
+     - update, output
+     - Row and state write bursts with AWID 3, each at most one 4 KB page.
+       lg_output arbitrates whole bursts with its own traffic and returns
+       the write responses in request order.
+   * - ``ue_*``, ``ue_done_*``
+     - update, output
+     - One UPDATE error record (job slot, index position, cause, AXI
+       response), written by lg_output at ``err_base + 16 * position`` with
+       AWID 1. ``ue_done_*`` returns its write responses in request order.
+   * - ``dl_update``, ``dl_uslot``, ``cv_update``, ``cv_uslot``
+     - assemble, convert, update
+     - A walked update waiter (``512 + slot``) has its row delivered on
+       ``dl_*`` like a lane's row, with ``dl_update`` set, and lg_convert
+       passes it to lg_update instead of lg_reduce. A failed row gives one
+       ``dl_end`` transfer with ``dl_update`` set, cause ROW_READ and the
+       response instead of the data.
+   * - ``uinv_*``
+     - update, cache
+     - Invalidates the cache line of one (table, slot, row). ``uinv_ready``
+       is high once no later lookup can hit the old line.
    * - ``abort_req_*``, ``abort_done_*``, ``abort_valid``, ``abort_queue``,
        ``*_q_busy``
      - queue, reconf, all

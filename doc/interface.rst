@@ -781,6 +781,42 @@ before its row write has started, is not applied and gets an error record.
 Gathers of that row then see it as it was. An index whose row write has
 started finishes both writes, even when its queue is aborted.
 
+.. list-table:: UPDATE error records
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Case
+     - Cause
+     - Response and position
+   * - Out-of-bounds index with oob ERROR
+     - OOB
+     - zero, zero
+   * - The index's own index beat failed
+     - INDEX_READ
+     - the beat's RRESP, zero
+   * - A read of the gradient row failed
+     - INDEX_READ
+     - the first failed RRESP, zero
+   * - The row read or the state read failed
+     - ROW_READ
+     - the first failed RRESP, zero
+   * - The row or the state write got SLVERR or DECERR
+     - WRITE
+     - the first failed BRESP, zero
+   * - The queue was aborted before the row write started
+     - ABORTED
+     - zero, zero
+
+An index that gets a WRITE record was written, so the row and the state
+hold whatever the memory kept of the writes. The other error cases leave the
+row and the state unchanged. In the completion record of an UPDATE job, bytes
+12 to 15 count the indices that have ended (applied, skipped or given an error
+record), which is the job's index count unless the job was aborted, and bytes
+16 to 19 count its error records. The status is OK when there is no error
+record, ERRORS otherwise, and ABORTED after an abort. The order of the row,
+state and error record writes of different indices is free, except that a row
+named twice is written in index order.
+
 Ordering
 --------
 

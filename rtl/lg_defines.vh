@@ -47,6 +47,19 @@
 `define LG_REFCNT_W        6
 `define LG_STAGE_PER_QUEUE 8
 
+// Row cache geometry
+`define LG_CACHE_SETS      128
+`define LG_CACHE_SET_W     7
+`define LG_CACHE_WAYS      4
+`define LG_CACHE_WAY_W     2
+`define LG_CACHE_LINE_BEATS 8
+
+// Update unit: one 4 KB buffer of 16-lane FP32 words per slot
+`define LG_UPD_LANES       16
+`define LG_UPD_BUF_WORDS   64
+`define LG_UPD_BUF_W       6
+`define LG_UPD_COUNT_W     32
+
 // Buses
 `define LG_ADDR_W          64
 `define LG_DATA_W          512
