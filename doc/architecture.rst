@@ -147,6 +147,8 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
        complete in any order and beats of different requests may interleave.
        ``sr_client`` names the requester, and responses are not
        back-pressured, so a client reserves its buffer before it asks.
+       ``*_req_queue`` names the queue a request works for, so that lg_fetch
+       can report the queues whose stream reads are outstanding.
    * - ``lk_*``
      - index, track
      - One row lookup per transfer: job slot, lane, window slot, table,
