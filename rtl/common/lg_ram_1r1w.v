@@ -66,20 +66,40 @@ module lg_ram_1r1w #(
 
             genvar r;
             genvar c;
+            genvar k;
             for (r = 0; r < ROWS; r = r + 1) begin : g_row
                 wire row_wr = wr_en && ((ROWS == 1) || (wr_full[FULL_W-1:7] == r));
                 wire row_rd = rd_en && ((ROWS == 1) || (rd_full[FULL_W-1:7] == r));
                 for (c = 0; c < COLS; c = c + 1) begin : g_col
+                    localparam FIRST_G = (c * TILE_W) / GROUP_W;
+                    localparam LAST_BIT = ((c + 1) * TILE_W < WIDTH) ? (c + 1) * TILE_W - 1 : WIDTH - 1;
+                    localparam LAST_G = LAST_BIT / GROUP_W;
+
+                    // A tile inside one mask group takes the group on its write
+                    // enable and a constant bit mask. This keeps the mask off
+                    // the wide fan-out to every bit of the tile.
+                    wire              col_wr;
+                    wire [TILE_W-1:0] col_mask;
+                    if (FIRST_G == LAST_G) begin : g_group
+                        assign col_wr = row_wr && wr_mask[FIRST_G];
+                        for (k = 0; k < TILE_W; k = k + 1) begin : g_const
+                            assign col_mask[k] = (c * TILE_W + k < WIDTH);
+                        end
+                    end else begin : g_bits
+                        assign col_wr   = row_wr;
+                        assign col_mask = bit_mask[c*TILE_W+:TILE_W];
+                    end
+
                     fakeregfile_128x64 u_tile (
                         .rclk     (clk),
                         .wclk     (clk),
                         .ren_in   (row_rd),
                         .raddr_in (rd_full[6:0]),
                         .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-                        .wen_in   (row_wr),
+                        .wen_in   (col_wr),
                         .waddr_in (wr_full[6:0]),
                         .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
-                        .wmask_in (bit_mask[c*TILE_W+:TILE_W])
+                        .wmask_in (col_mask)
                     );
                 end
             end
