@@ -463,6 +463,9 @@ class Checker:
         m = self.dump.measures
         if "row_beats" in m and m.get("row_cycles", 0) > 0:
             m["row_beat_percent"] = 100.0 * m["row_beats"] / (2 * m["row_cycles"])
+        elements = getattr(self.case, "lane_elements", None)
+        if elements is not None and m.get("row_cycles", 0) > 0:
+            m["reduction_percent"] = 100.0 * elements / (64 * m["row_cycles"])
         if "gap_before" in m and "gap_during" in m:
             m["activation_stall"] = max(0, m["gap_during"] - m["gap_before"])
         marks = {name: cycle for cycle, name in self.dump.marks}

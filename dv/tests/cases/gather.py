@@ -427,6 +427,55 @@ def measure_bf16_throughput(seed):
 
 
 @case
+def measure_int8_reduction(seed):
+    # The reduction capacity is 64 lanes of one FP32 element per cycle. The
+    # rate is the elements of every looked-up row (indices times dimension)
+    # over 64 times the cycles from the first row read to the last row beat.
+    c = simple("measure_int8_reduction", seed, queues=(0, 1, 2, 3), ar_log=0, rd_fixed=1,
+               rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0, b_lat_min=2, b_lat_max=2,
+               timeout=2000000)
+    rows = 1 << 20
+    dim = 256
+    t = c.table(0, gen=1, fmt="INT8", dim=dim, rows=rows, data="func")
+    c.activate(0, 1)
+    c.line("meas_range", t.base, t.base + rows * t.stride)
+    c.line("meas_start")
+    lookups = 0
+    for q in range(4):
+        bags = [[c.rng.randrange(rows) for _ in range(32)] for _ in range(128)]
+        lookups += sum(len(bag) for bag in bags)
+        c.submit(q, 0, bags)
+    c.wait(limit=2000000)
+    c.line("meas_stop")
+    c.lane_elements = lookups * dim
+    c.targets["reduction_percent"] = (">=", 90.0)
+    c.end()
+    return c
+
+
+@case
+def relaxed_error_bound(seed):
+    # RELAXED sums in arrival order, with reads reordered across IDs, long
+    # bags and elements over a wide range of magnitudes, so that the order
+    # changes the rounding. The checker holds every element to
+    # (n-1) * 2^-24 * sum |x_i| of the exact sum, computed with fractions.
+    c = simple("relaxed_error_bound", seed, r_interleave=1, rd_lat_min=2, rd_lat_max=200)
+    dim = 64
+    rows = 96
+    t = c.table(0, gen=1, fmt="FP32", dim=dim, rows=rows)
+    c.activate(0, 1)
+    for r in range(rows):
+        elements = [(c.rng.getrandbits(1) << 31) | (c.rng.randint(100, 150) << 23) | c.rng.getrandbits(23)
+                    for _ in range(dim)]
+        c.write_row(t, r, fp32_row(elements))
+    for pool in ("SUM", "WSUM", "SUM"):
+        c.submit(0, 0, c.random_bags(rows, 12, 2, 48), pool=pool, order="RELAXED")
+    c.wait()
+    c.end()
+    return c
+
+
+@case
 def measure_activation_stall(seed):
     c = simple("measure_activation_stall", seed, queues=(0, 1, 2, 3), ar_log=0, rd_fixed=1,
                rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0, timeout=2000000)
