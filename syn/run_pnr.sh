@@ -11,7 +11,7 @@ for unit in ${units[@]}; do
     grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$dir/files.txt"
     grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | sed "s|^|$root/|" >> "$dir/files.txt"
     (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-        UNIT="$unit" LG_ROOT="$root" NUM_CORES="$(nproc)" WORK_HOME="$dir" ${FLOW_TARGET:-} \
+        UNIT="$unit" LG_ROOT="$root" NUM_CORES="${NUM_CORES:-$(nproc)}" WORK_HOME="$dir" ${FLOW_TARGET:-} \
         > "$dir/flow.log" 2>&1) || { echo "flow failed for $unit, see $dir/flow.log"; exit 1; }
     echo "flow finished for $unit"
 done

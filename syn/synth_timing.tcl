@@ -1,0 +1,80 @@
+# Setup timing of a synthesized netlist at the slow corner, grouped by unit
+# Environment: LG_NETLIST, LG_TOP, LG_SDC, LG_LEFS, LG_LIBS, LG_UNITS, LG_REPORT
+# and LG_BUFFER (1 to buffer high-fanout nets with repair_design first).
+foreach lef $::env(LG_LEFS) {
+    read_lef $lef
+}
+foreach lib $::env(LG_LIBS) {
+    read_liberty $lib
+}
+read_verilog $::env(LG_NETLIST)
+link_design $::env(LG_TOP)
+read_sdc $::env(LG_SDC)
+
+# The synthesized netlist has no buffer trees, so a register that drives
+# thousands of pins shows a slope no layout would leave. With LG_BUFFER set
+# we insert the buffers that placement would and time the result with
+# ideal wires.
+if {$::env(LG_BUFFER)} {
+    set_dont_use $::env(LG_DONT_USE)
+    repair_design
+}
+
+set report [open $::env(LG_REPORT) w]
+puts $report "netlist $::env(LG_NETLIST)"
+puts $report "top $::env(LG_TOP)"
+puts $report "constraints $::env(LG_SDC)"
+puts $report "libraries [llength $::env(LG_LIBS)] files, corner slow (SS)"
+puts $report "buffered $::env(LG_BUFFER)"
+puts $report "wires ideal (no placement)"
+
+# One path group per unit, by the instance names that flattening keeps
+set groups {}
+foreach unit $::env(LG_UNITS) {
+    set cells [get_cells -quiet "${unit}.*"]
+    if {[llength $cells] == 0} {
+        puts $report "unit $unit cells 0"
+        continue
+    }
+    group_path -name $unit -to $cells
+    lappend groups $unit
+    puts $report "unit $unit cells [llength $cells]"
+}
+close $report
+
+# Endpoints outside every unit stay in the clock's own group
+foreach clock [all_clocks] {
+    lappend groups [get_name $clock]
+}
+
+# Worst slack and failing endpoints of each unit
+foreach unit $groups {
+    set paths [find_timing_paths -path_group $unit -path_delay max \
+        -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+    set worst [find_timing_paths -path_group $unit -path_delay max -group_path_count 1]
+    set slack "none"
+    foreach path $worst {
+        set slack [format "%.0f" [get_property $path slack]]
+    }
+    set report [open $::env(LG_REPORT) a]
+    puts $report "group $unit worst_slack_ps $slack failing_endpoints [llength $paths]"
+    close $report
+}
+
+# The three worst paths of each unit in full
+foreach unit $groups {
+    set report [open $::env(LG_REPORT) a]
+    puts $report "\n==== paths of $unit"
+    close $report
+    report_checks -path_group $unit -path_delay max -group_path_count 3 \
+        -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 >> $::env(LG_REPORT)
+}
+
+set report [open $::env(LG_REPORT) a]
+puts $report "\n==== whole design"
+close $report
+report_wns -digits 0 >> $::env(LG_REPORT)
+report_tns -digits 0 >> $::env(LG_REPORT)
+set report [open $::env(LG_REPORT) a]
+puts $report "end of report"
+close $report
