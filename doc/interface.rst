@@ -772,9 +772,12 @@ that is not applied. Weights ``w_j`` are converted to FP32 exactly.
        ``m = RNE(lr / RNE(RNE(sqrt(state)) + eps))``, and
        ``w_j = RNE(w_j - RNE(m * g_j))``.
 
-BF16 and FP16 results are rounded back to the row's format with RNE. The row
-and the state are written with AWID 3. A row named twice is applied twice in
-index order through memory.
+BF16 and FP16 results are rounded back to the row's format with RNE
+(overflow gives infinity, and a NaN is written as 0x7FC0 in BF16 and 0x7E00
+in FP16). The row and the state are written with AWID 3. A row named twice in
+one job is applied twice in index order through memory. Two UPDATE jobs that
+name the same row are applied in either order, unless the second was
+submitted after the first's completion record was written.
 
 An index whose row, gradient or state read fails, or whose queue is aborted
 before its row write has started, is not applied and gets an error record.
@@ -791,10 +794,10 @@ started finishes both writes, even when its queue is aborted.
    * - Out-of-bounds index with oob ERROR
      - OOB
      - zero, zero
-   * - The index's own index beat failed
+   * - The read burst that carried the index failed
      - INDEX_READ
-     - the beat's RRESP, zero
-   * - A read of the gradient row failed
+     - the burst's failed RRESP, zero
+   * - A read burst of the gradient row failed
      - INDEX_READ
      - the first failed RRESP, zero
    * - The row read or the state read failed
@@ -806,6 +809,12 @@ started finishes both writes, even when its queue is aborted.
    * - The queue was aborted before the row write started
      - ABORTED
      - zero, zero
+
+An index gets at most one error record. When more than one of its reads or
+writes fails, the record gives the cause and response of the first failure the
+engine sees, which may be any of them. Pad and skipped indices never get a
+record. After an abort, an index that the engine had not yet started gets no
+record and is not counted as ended.
 
 An index that gets a WRITE record was written, so the row and the state
 hold whatever the memory kept of the writes. The other error cases leave the
