@@ -54,9 +54,10 @@ mutants:
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py
 
-# Synthesis and layout on ASAP7, outside CI
+# Synthesis and layout on ASAP7, outside CI. make synth times the whole
+# engine, or the modules named in SYNTH_TOPS (for example lg_track).
 synth:
-	bash syn/run_synth.sh
+	bash syn/run_synth.sh $(SYNTH_TOPS)
 
 pnr:
 	bash syn/run_pnr.sh

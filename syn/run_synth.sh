@@ -12,6 +12,7 @@ units_of() {
     case "$1" in
         lg_top) echo "u_regs u_reconf u_queue u_index u_track u_fetch u_assemble u_convert" \
                      "u_reduce u_output g_cache.u_cache g_update.u_update" ;;
+        lg_track) echo "u_entries u_walk u_ring" ;;
         *) echo "${UNITS:-}" ;;
     esac
 }
