@@ -111,9 +111,19 @@ Measurements
 
 ``make test-long`` runs the BF16 dimension-128 throughput case (one million
 rows, uniform random, 32 indices per bag, STRICT, cache off, fixed 200-cycle
-latency) and reports row beats over the two ports' capacity and lane
-occupancy, and the longest queue stall caused by a table activation under
-that load.
+latency) and reports row beats over the two ports' capacity, and the longest
+queue stall caused by a table activation under that load.
+
+The INT8 case (``measure_int8_reduction``) has the same setup with INT8
+row-wise rows of dimension 256 and 128 bags per queue. The reduction capacity is 64 lanes of one
+FP32 element per cycle, so the figure is the number of elements looked up
+(indices times dimension) over 64 times the cycles from the first row read to
+the last row beat.
+
+``relaxed_error_bound`` (quick set) sums long RELAXED bags of FP32 elements
+from about 2^-27 to 2^24 in magnitude, with reads reordered across IDs, and
+the checker holds each element to ``(n-1) * 2^-24 * sum |x_i|`` of the exact
+sum, which the reference model computes with Python fractions.
 
 Models and proofs
 -----------------
@@ -131,8 +141,7 @@ of the repository and run against the unit test named for it.
 Not yet covered
 ---------------
 
-Coverage collection, the cache, UPDATE and abort tests, and the INT8
-throughput measurement are not built. See the known-issues list. When they
+Coverage collection and the cache, UPDATE and abort tests are not built. See the known-issues list. When they
 are, the plan adds these cases from the design review:
 
 * a burst of about 40 cache hits to one set followed by four misses to the
