@@ -174,25 +174,54 @@ module lg_assemble_deliver (
     reg [GAP_W-1:0] ctx_need_reg[0:NUM_LANES-1];
     reg [GAP_W-1:0] lane_gap_reg[0:NUM_LANES-1];
 
-    // Issue choice
+    // Issue choice, oldest bag first. Round robin among the lanes shares the
+    // delivery port evenly, so every bag finishes late and holds its lane
+    // longer; serving the oldest bag first frees lanes for new bags sooner.
+    // older_reg[l][m] is set while lane l's bag began delivery before lane m's.
     wire [NUM_LANES-1:0] issue_request;
-    wire [NUM_LANES-1:0] issue_grant;
-    wire [`LG_LANE_W-1:0] issue_lane;
-    wire issue_any;
+    reg [NUM_LANES-1:0] issue_grant;
+    reg [`LG_LANE_W-1:0] issue_lane;
+    wire issue_any = |issue_request;
     wire issue_fire = advance && issue_any;
+    wire [NUM_LANES-1:0] bag_begin;
+    reg [NUM_LANES-1:0] older_reg[0:NUM_LANES-1];
 
-    lg_rr_arb #(
-        .N    (NUM_LANES),
-        .IDX_W(`LG_LANE_W)
-    ) u_issue_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (issue_request),
-        .advance    (issue_fire),
-        .grant      (issue_grant),
-        .grant_index(issue_lane),
-        .grant_valid(issue_any)
-    );
+    always @(*) begin : p_issue_pick
+        integer a;
+        integer b;
+
+        issue_grant = {NUM_LANES{1'b0}};
+        issue_lane  = {`LG_LANE_W{1'b0}};
+        for (a = 0; a < NUM_LANES; a = a + 1) begin
+            issue_grant[a] = issue_request[a];
+            for (b = 0; b < NUM_LANES; b = b + 1) begin
+                if (issue_request[b] && older_reg[b][a]) begin
+                    issue_grant[a] = 1'b0;
+                end
+            end
+            if (issue_grant[a]) begin
+                issue_lane = a[`LG_LANE_W-1:0];
+            end
+        end
+    end
+
+    // A lane that begins a bag becomes the youngest
+    always @(posedge clk) begin : p_issue_age
+        integer a;
+        integer b;
+
+        for (a = 0; a < NUM_LANES; a = a + 1) begin
+            for (b = 0; b < NUM_LANES; b = b + 1) begin
+                if (!rst_n) begin
+                    older_reg[a][b] <= (a < b);
+                end else if (bag_begin[a]) begin
+                    older_reg[a][b] <= 1'b0;
+                end else if (bag_begin[b]) begin
+                    older_reg[a][b] <= 1'b1;
+                end
+            end
+        end
+    end
 
     genvar l;
     generate
@@ -206,6 +235,7 @@ module lg_assemble_deliver (
             wire busy = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
             wire spaced = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
 
+            assign bag_begin[l]     = load && s1_first_reg;
             assign issue_request[l] = ctx_valid_reg[l] && (!ctx_row_reg[l] || (!busy && spaced));
             assign lane_ready[l]    = !ctx_valid_reg[l] && !load;
 
