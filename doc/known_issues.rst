@@ -30,7 +30,11 @@ Features not built
   hold at most eight of the 16 staging entries, but two paused queues with
   deep backlogs can still hold all 16 and stop every other queue from
   staging until one resumes. No test covers this.
-* Timing of lg_track has not been measured.
+* Timing of lg_track has not been measured. The tracker's 512-entry
+  searches (free entry for an unhashed allocation, entry to free, woken
+  entry) feed T3 and the entry flops in the same cycle, and the watermark
+  snapshot loads 4,096 flops on a take. These are the first paths to look
+  at once ``make synth`` runs to completion.
 
 Failing tests
 -------------
@@ -62,14 +66,21 @@ Targets and checks
   assembly, arithmetic, reduction and output units, and none has been run to
   completion, so mutants are not in CI. The rows for lg_regs, lg_reconf,
   lg_queue and lg_index are not drawn yet.
-* The INT8 dimension-256 throughput target has no measurement. The BF16
-  figure in the README was measured before the last change to lg_assemble.
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.
-* ``make pnr`` has been run on lg_fp_add alone, and ``make synth`` of the
-  whole engine has not been run. Other timing figures are from synthesis and
-  floorplan only. Before placement the single gate that drives the
-  accumulator RAM's 1,024 write-mask pins shows a large negative slack in
-  lg_reduce, because it is not yet buffered.
+* ``make pnr`` has been run on lg_fp_add alone. ``make synth`` has not run
+  to completion on the whole engine. A run on a shared 8-core machine was
+  stopped after 77 minutes while Yosys was still in coarse synthesis (the
+  SHARE pass), before technology mapping, and a synthesis of lg_track alone,
+  run by hand with the flow's Yosys steps, had not finished technology
+  mapping after two hours. So there is no cell count, area, macro count or timing of the
+  whole engine or of lg_track yet. The timing script of ``make synth``
+  (``syn/synth_timing.tcl``) has only been run on a netlist of one
+  lg_reduce lane synthesized by hand, not yet inside ``make synth``.
+  Other timing figures are from synthesis and floorplan only. The
+  accumulator RAM's group write mask now drives the write enables of 16
+  tiles per half instead of 1,024 mask pins. The macro branch of the RAM
+  wrapper was elaborated with Yosys to check the connection, but the
+  change has not been timed.
 * The top-level testbench builds with Verilator's ``-Wno-lint -Wno-style``.

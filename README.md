@@ -83,14 +83,23 @@ fixed 200-cycle read latency where a throughput is given.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 85.1 % (98,296 beats in 57,752 cycles) | `make test-long` (`measure_bf16_throughput`) |
+| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.4 % (98,292 beats in 56,234 cycles) | `make test-long` (`measure_bf16_throughput`) |
 | Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 15 cycles | `make test-long` (`measure_activation_stall`) |
-| INT8 dim 256, 64-lane reduction capacity | at least 90 % | not measured | |
+| INT8 row-wise dim 256, 1M rows, 32 indices per bag: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.2 % (4,194,304 elements in 68,104 cycles) | `make test-long` (`measure_int8_reduction`) |
+| RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
 | Abort frees its queue's resources | within 1,000 cycles | not met in every case (abort is not fully built) | `make test` (`abort_shared_row_slverr`, `abort_stalled_stream`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
+| Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (synthesis did not finish) | `make synth` |
 
-The throughput figure was measured on the design before the last change to
-lg_assemble's delivery path and has not been measured since.
+`make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
+named in `SYNTH_TOPS`) and then `syn/synth_timing.tcl` in OpenROAD, which
+reads the slow-corner Liberty files of the cells and macros, the netlist
+and `syn/lg.sdc`, buffers high-fanout nets with `repair_design` and reports
+the worst setup paths and failing endpoints of each unit with ideal wires.
+The summary (cells, area, macros, slack per unit) is printed and kept in
+`build/pnr/<top>/summary.txt`, the paths in `timing_report.txt` beside it.
+A run of the whole engine on a shared 8-core machine was stopped after 77
+minutes in Yosys coarse synthesis, so the table has no figure from it yet.
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
@@ -98,4 +107,5 @@ lg_fetch_port +864 ps, lg_assemble_window +244 ps, lg_assemble_deliver
 +369 ps, lg_assemble_land +540 ps, lg_reduce_lane +765 ps, lg_reduce_readout
 +486 ps, lg_output +891 ps, lg_regs +708 ps, lg_reconf +1,156 ps, lg_index
 +552 ps, lg_queue +327 ps. These runs used the flow configuration in
-`syn/` by hand, one unit at a time.
+`syn/` by hand, one unit at a time, and the lg_assemble_deliver figure
+predates its oldest-bag-first issue choice.
