@@ -1,3 +1,4 @@
 +define+LG_HAS_CACHE=0
 -f rtl/lg_core.f
+rtl/lg_update_data.v
 rtl/lg_update.v
