@@ -1,4 +1,8 @@
 +define+LG_HAS_CACHE=0
 -f rtl/lg_core.f
+rtl/lg_update_grad.v
+rtl/lg_update_alu.v
+rtl/lg_update_step.v
+rtl/lg_update_pack.v
 rtl/lg_update_data.v
 rtl/lg_update.v
