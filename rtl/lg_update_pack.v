@@ -116,6 +116,7 @@ module lg_update_pack (
     endgenerate
 
     wire out_free = !out_valid_reg || dw_ready;
+    wire start_take = start_valid && start_ready;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -129,7 +130,7 @@ module lg_update_pack (
             end
             case (state_reg)
                 ST_IDLE: begin
-                    if (start_valid) begin
+                    if (start_take) begin
                         beat_reg   <= 7'd0;
                         second_reg <= 1'b0;
                         state_reg  <= ST_READ;
@@ -161,7 +162,7 @@ module lg_update_pack (
     end
 
     always @(posedge clk) begin
-        if (state_reg == ST_IDLE && start_valid) begin
+        if (start_take) begin
             slot_reg     <= start_slot;
             wide_reg     <= start_wide;
             fp16_reg     <= (start_format == `LG_FMT_FP16);
@@ -187,7 +188,7 @@ module lg_update_pack (
         end
     end
 
-    assign start_ready = (state_reg == ST_IDLE);
+    assign start_ready = (state_reg == ST_IDLE) && !out_valid_reg;
     assign dw_valid    = out_valid_reg;
     assign dw_data     = out_data_reg;
     assign dw_strb     = out_strb_reg;
