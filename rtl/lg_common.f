@@ -18,5 +18,6 @@ rtl/common/lg_fp_uint8_to_fp32.v
 rtl/common/lg_fp_fp32_to_bf16.v
 rtl/common/lg_fp_fp32_to_fp16.v
 rtl/common/lg_fp_recip.v
+rtl/common/lg_fp_round.v
 rtl/common/lg_fp_div.v
 rtl/common/lg_fp_sqrt.v

@@ -1,8 +1,8 @@
 // FP32 divider with round to nearest even and subnormals kept.
 // Both significands are normalized first, then a restoring divider produces
-// one quotient bit per cycle for 25 cycles, and the last cycle shifts a tiny
-// quotient into the subnormal range, rounds and packs. A start while busy is
-// ignored. Every NaN result is 0x7FC00000.
+// one quotient bit per cycle for 25 cycles, and the last cycle rounds and
+// packs through lg_fp_round, which also places a tiny quotient in the subnormal
+// range. A start while busy is ignored. Every NaN result is 0x7FC00000.
 module lg_fp_div (
     input  wire        clk,
     input  wire        rst_n,
@@ -20,11 +20,8 @@ module lg_fp_div (
     localparam REM_W = 26;
     localparam QUOT_W = 25;
     localparam STEP_W = 5;
-    localparam SHIFT_W = 5;
     localparam [STEP_W-1:0] LAST_STEP = 5'd24;
     localparam [SEXP_W-1:0] BIAS = 10'd127;
-    localparam [SEXP_W-1:0] EXP_MAX = 10'd255;
-    localparam [SEXP_W-1:0] SHIFT_CLAMP = 10'd26;
     localparam [31:0] QNAN = 32'h7FC00000;
 
     localparam STATE_W = 2;
@@ -109,23 +106,19 @@ module lg_fp_div (
 
     // One restoring step
     wire [REM_W-1:0] rem_diff = rem_reg - {2'b00, divisor_reg};
-    wire quot_bit = !rem_diff[REM_W-1];
+    wire             quot_bit = !rem_diff[REM_W-1];
     wire [REM_W-1:0] rem_kept = quot_bit ? rem_diff : rem_reg;
 
-    // Shift a tiny quotient into the subnormal range, then round
-    wire exp_low = exp_reg[SEXP_W-1] || (exp_reg == {SEXP_W{1'b0}});
-    wire [SEXP_W-1:0] sub_amount = 10'd1 - exp_reg;
-    wire [SHIFT_W-1:0] sub_shift = !exp_low ? {SHIFT_W{1'b0}} :
-                                   (sub_amount > SHIFT_CLAMP) ? SHIFT_CLAMP[SHIFT_W-1:0] :
-                                   sub_amount[SHIFT_W-1:0];
-    wire [QUOT_W-1:0] shifted = quot_reg >> sub_shift;
-    wire [QUOT_W-1:0] lost_mask = ~({QUOT_W{1'b1}} << sub_shift);
-    wire sticky = (rem_reg != {REM_W{1'b0}}) || ((quot_reg & lost_mask) != {QUOT_W{1'b0}});
-    wire guard = shifted[0];
-    wire round_up = guard && (sticky || shifted[1]);
-    wire [7:0] field_exp = shifted[QUOT_W-1] ? exp_reg[7:0] : 8'd0;
-    wire [30:0] rounded = {field_exp, shifted[QUOT_W-2:1]} + {30'd0, round_up};
-    wire overflow = !exp_reg[SEXP_W-1] && (exp_reg >= EXP_MAX);
+    // Round and pack
+    wire [     31:0] rounded;
+
+    lg_fp_round u_round (
+        .in_sign  (sign),
+        .in_exp   (exp_reg),
+        .in_sig   (quot_reg),
+        .in_sticky(rem_reg != {REM_W{1'b0}}),
+        .out_value(rounded)
+    );
 
     always @(*) begin
         state_next = state_reg;
@@ -187,13 +180,7 @@ module lg_fp_div (
                 quot_reg <= {quot_reg[QUOT_W-2:0], quot_bit};
             end
             default: begin
-                if (special_reg) begin
-                    quotient_reg <= special_value_reg;
-                end else if (overflow) begin
-                    quotient_reg <= {sign, 8'hFF, 23'd0};
-                end else begin
-                    quotient_reg <= {sign, rounded};
-                end
+                quotient_reg <= special_reg ? special_value_reg : rounded;
             end
         endcase
     end

@@ -92,9 +92,17 @@ module lg_fp_sqrt (
     wire [ REM_W-3:0] rem_diff = rem_shifted[REM_W-3:0] - trial[REM_W-3:0];
     wire              root_bit = (rem_shifted >= trial);
 
-    // Round up on the guard bit alone. The root of an FP32 value is never an
-    // exact tie, so a set guard bit always has a nonzero remainder below it.
-    wire [      30:0] rounded = {exp_reg, root_reg[ROOT_W-2:1]} + {30'd0, root_reg[0]};
+    // The root of an FP32 value is never an exact tie, so a set guard bit
+    // always has a nonzero remainder below it and the sticky input is tied high.
+    wire [      31:0] rounded;
+
+    lg_fp_round u_round (
+        .in_sign  (1'b0),
+        .in_exp   ({2'b00, exp_reg}),
+        .in_sig   (root_reg),
+        .in_sticky(1'b1),
+        .out_value(rounded)
+    );
 
     always @(*) begin
         state_next = state_reg;
@@ -157,7 +165,7 @@ module lg_fp_sqrt (
                 root_reg     <= {root_reg[ROOT_W-2:0], root_bit};
             end
             default: begin
-                result_reg <= special_reg ? special_value_reg : {1'b0, rounded};
+                result_reg <= special_reg ? special_value_reg : rounded;
             end
         endcase
     end

@@ -13,8 +13,8 @@ LINT    := verilator --lint-only -Wall
 FP_SRC  := $(RTL)/lg_fp_lzc.v
 PIPE    := $(FP_SRC) $(RTL)/lg_fp_add_pipe.v $(RTL)/lg_fp_mul_pipe.v $(RTL)/lg_fp_add.v $(RTL)/lg_fp_mul.v
 COMB    := $(FP_SRC) $(RTL)/lg_fp_max.v $(RTL)/lg_fp_bf16_to_fp32.v $(RTL)/lg_fp_fp16_to_fp32.v \
-           $(RTL)/lg_fp_e4m3_to_fp32.v $(RTL)/lg_fp_fp32_to_bf16.v
-ITER    := $(FP_SRC) $(RTL)/lg_fp_recip.v $(RTL)/lg_fp_div.v $(RTL)/lg_fp_sqrt.v
+           $(RTL)/lg_fp_e4m3_to_fp32.v $(RTL)/lg_fp_fp32_to_bf16.v $(RTL)/lg_fp_fp32_to_fp16.v
+ITER    := $(FP_SRC) $(RTL)/lg_fp_round.v $(RTL)/lg_fp_recip.v $(RTL)/lg_fp_div.v $(RTL)/lg_fp_sqrt.v
 CONVERT := $(FP_SRC) $(RTL)/lg_skid.v $(RTL)/lg_fp_add_pipe.v $(RTL)/lg_fp_mul_pipe.v \
            $(RTL)/lg_fp_bf16_to_fp32.v $(RTL)/lg_fp_fp16_to_fp32.v $(RTL)/lg_fp_e4m3_to_fp32.v \
            $(RTL)/lg_fp_uint8_to_fp32.v $(ROOT)/rtl/lg_convert.v
@@ -34,6 +34,7 @@ test: $(BUILD)/tb_add $(BUILD)/tb_mul $(BUILD)/tb_add_pipe $(BUILD)/tb_mul_pipe 
 	$(BUILD)/tb_mul_pipe $(RUN) +vectors=$(BUILD)/mul.vec
 	$(BUILD)/tb_comb +unit=max +vectors=$(BUILD)/max.vec
 	$(BUILD)/tb_comb +unit=to_bf16 +vectors=$(BUILD)/to_bf16.vec
+	$(BUILD)/tb_comb +unit=to_fp16 +vectors=$(BUILD)/to_fp16.vec
 	$(BUILD)/tb_comb +unit=bf16 +vectors=$(BUILD)/bf16.vec
 	$(BUILD)/tb_comb +unit=fp16 +vectors=$(BUILD)/fp16.vec
 	$(BUILD)/tb_comb +unit=e4m3 +vectors=$(BUILD)/e4m3.vec
@@ -62,7 +63,7 @@ lint:
 	done
 
 # Vectors
-vectors: $(BUILD)/add.vec $(BUILD)/mul.vec $(BUILD)/max.vec $(BUILD)/to_bf16.vec \
+vectors: $(BUILD)/add.vec $(BUILD)/mul.vec $(BUILD)/max.vec $(BUILD)/to_bf16.vec $(BUILD)/to_fp16.vec \
          $(BUILD)/bf16.vec $(BUILD)/fp16.vec $(BUILD)/e4m3.vec $(BUILD)/recip.vec $(BUILD)/div.vec \
          $(BUILD)/sqrt.vec $(BUILD)/convert.vec
 

@@ -66,6 +66,16 @@ def ref_fp32_to_bf16(a):
     return soft
 
 
+def ref_fp32_to_fp16(a):
+    if is_nan32(a):
+        return 0x7E00
+    soft = int.from_bytes(sf.f32_to_f16(to_f32(a)).to_bytes(), "big")
+    lib = int(np.array([a], dtype=np.uint32).view(np.float32).astype(np.float16).view(np.uint16)[0])
+    if soft != lib:
+        sys.exit(f"reference disagreement on fp16 rounding of {a:08x}: {soft:04x} {lib:04x}")
+    return soft
+
+
 def narrow_to_fp32(codes, dtype, width):
     """Exact widening with ml_dtypes, NaN made canonical."""
     raw = np.array(codes, dtype=np.uint16 if width == 16 else np.uint8).view(dtype)
@@ -315,6 +325,25 @@ def gen_bf16(count, seed, path):
     return len(rows)
 
 
+def gen_fp16(count, seed, path):
+    rng = np.random.default_rng(seed)
+    values = list(SPECIALS)
+    # Rounding patterns of the low 13 bits at the normal, subnormal and overflow edges
+    for exp in list(range(0x65, 0x72)) + [0x70, 0x71, 0x8D, 0x8E, 0x8F, 0x7F]:
+        for frac in (0x000000, 0x000FFF, 0x001000, 0x001001, 0x002000, 0x003000, 0x7FE000,
+                     0x7FF000, 0x7FFFFF, 0x400000, 0x401000):
+            for sign in (0, 1):
+                values.append((sign << 31) | (exp << 23) | frac)
+    values += rand_bits(rng, count).tolist()
+    # Exponents near the binary16 range, where its rounding does its work
+    near = (rng.integers(0x60, 0x92, count, dtype=np.int64) << 23) | rng.integers(0, 1 << 23, count, dtype=np.int64)
+    near |= rng.integers(0, 2, count, dtype=np.int64) << 31
+    values += near.tolist()
+    rows = [(v & 0xFFFFFFFF, 0, ref_fp32_to_fp16(v & 0xFFFFFFFF)) for v in values]
+    write_lines(path, rows, (8, 8, 8))
+    return len(rows)
+
+
 def gen_recip(path):
     rows = []
     for count in range(0, 1 << 17):
@@ -329,7 +358,7 @@ def gen_recip(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("kind", choices=["add", "mul", "max", "div", "sqrt", "bf16", "fp16", "e4m3", "to_bf16", "recip"])
+    parser.add_argument("kind", choices=["add", "mul", "max", "div", "sqrt", "bf16", "fp16", "e4m3", "to_bf16", "to_fp16", "recip"])
     parser.add_argument("out")
     parser.add_argument("--count", type=int, default=100000)
     parser.add_argument("--seed", type=int, default=1)
@@ -341,6 +370,8 @@ def main():
         total = gen_widen(args.kind, args.out)
     elif args.kind == "to_bf16":
         total = gen_bf16(args.count, args.seed, args.out)
+    elif args.kind == "to_fp16":
+        total = gen_fp16(args.count, args.seed, args.out)
     else:
         total = gen_recip(args.out)
     print(f"{args.kind}: {total} vectors in {args.out}")

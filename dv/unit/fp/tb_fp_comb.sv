@@ -8,6 +8,7 @@ module tb_fp_comb;
     logic [31:0] fp16_out;
     logic [31:0] e4m3_out;
     logic [15:0] to_bf16_out;
+    logic [15:0] to_fp16_out;
 
     lg_fp_max u_max (
         .in_a   (in_a),
@@ -33,6 +34,11 @@ module tb_fp_comb;
     lg_fp_fp32_to_bf16 u_to_bf16 (
         .in_value (in_a),
         .out_value(to_bf16_out)
+    );
+
+    lg_fp_fp32_to_fp16 u_to_fp16 (
+        .in_value (in_a),
+        .out_value(to_fp16_out)
     );
 
     initial begin
@@ -65,6 +71,7 @@ module tb_fp_comb;
                 "fp16":    got = fp16_out;
                 "e4m3":    got = e4m3_out;
                 "to_bf16": got = {16'h0000, to_bf16_out};
+                "to_fp16": got = {16'h0000, to_fp16_out};
                 default:   $fatal(1, "unknown unit %s", unit);
             endcase
             if (got !== expected) begin
