@@ -8,3 +8,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/*" -match "*job_info*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'sd_start_grad_offset'*"
 // The update arithmetic treats every chunk of a row alike, so the first-chunk flag is not needed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'cv_first'*"
+// A starting update slot reads only its own fields of the job-slot record
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'start_job_info'*"
