@@ -52,6 +52,11 @@ module lg_assemble (
     input  wire [                      `LG_EC_W-1:0] win_cause,
     input  wire [                               1:0] win_resp,
     input  wire [                     `LG_POS_W-1:0] win_pos,
+    input  wire                                      ul_valid,
+    input  wire                                      ul_ready,
+    input  wire [                   `LG_USLOT_W-1:0] ul_slot,
+    input  wire [                     `LG_JOB_W-1:0] ul_job,
+    input  wire [                     `LG_ROW_W-1:0] ul_row,
     input  wire                                      frm_valid,
     input  wire [                    `LG_LANE_W-1:0] frm_lane,
     input  wire [                     `LG_JOB_W-1:0] frm_job,
@@ -91,6 +96,9 @@ module lg_assemble (
 
     wire [`LG_NUM_LANES-1:0] lane_ready;
     wire                     sel_valid;
+    wire                     sel_update;
+    wire [  `LG_USLOT_W-1:0] sel_uslot;
+    wire                     update_ready;
     wire [              1:0] sel_kind;
     wire [   `LG_LANE_W-1:0] sel_lane;
     wire [    `LG_WIN_W-1:0] sel_slot;
@@ -111,9 +119,6 @@ module lg_assemble (
     wire                     done_valid;
     wire [   `LG_LANE_W-1:0] done_lane;
     wire [    `LG_WIN_W-1:0] done_slot;
-    wire                     upd_valid;
-    wire                     upd_take;
-    wire [  `LG_ENTRY_W-1:0] upd_entry;
 
     lg_assemble_land u_land (
         .clk         (clk),
@@ -170,6 +175,11 @@ module lg_assemble (
         .win_cause      (win_cause),
         .win_resp       (win_resp),
         .win_pos        (win_pos),
+        .ul_valid       (ul_valid),
+        .ul_ready       (ul_ready),
+        .ul_slot        (ul_slot),
+        .ul_job         (ul_job),
+        .ul_row_low     (ul_row[5:0]),
         .wk_valid       (wk_valid),
         .wk_ready       (wk_ready),
         .wk_waiter      (wk_waiter),
@@ -183,7 +193,10 @@ module lg_assemble (
         .out_valid      (dl_valid),
         .out_lane       (dl_lane),
         .lane_ready     (lane_ready),
+        .update_ready   (update_ready),
         .sel_valid      (sel_valid),
+        .sel_update     (sel_update),
+        .sel_uslot      (sel_uslot),
         .sel_kind       (sel_kind),
         .sel_lane       (sel_lane),
         .sel_slot       (sel_slot),
@@ -203,16 +216,15 @@ module lg_assemble (
         .slot_offset    (slot_offset),
         .done_valid     (done_valid),
         .done_lane      (done_lane),
-        .done_slot      (done_slot),
-        .upd_valid      (upd_valid),
-        .upd_take       (upd_take),
-        .upd_entry      (upd_entry)
+        .done_slot      (done_slot)
     );
 
     lg_assemble_deliver u_deliver (
         .clk          (clk),
         .rst_n        (rst_n),
         .sel_valid    (sel_valid),
+        .sel_update   (sel_update),
+        .sel_uslot    (sel_uslot),
         .sel_kind     (sel_kind),
         .sel_lane     (sel_lane),
         .sel_slot     (sel_slot),
@@ -226,6 +238,7 @@ module lg_assemble (
         .sel_resp     (sel_resp),
         .sel_pos      (sel_pos),
         .lane_ready   (lane_ready),
+        .update_ready (update_ready),
         .slot_entry   (slot_entry),
         .slot_chunk   (slot_chunk),
         .slot_resp    (slot_resp),
@@ -235,9 +248,6 @@ module lg_assemble (
         .done_valid   (done_valid),
         .done_lane    (done_lane),
         .done_slot    (done_slot),
-        .upd_valid    (upd_valid),
-        .upd_take     (upd_take),
-        .upd_entry    (upd_entry),
         .bank_rd_en   (bank_rd_en),
         .bank_rd_row  (bank_rd_row),
         .bank_rd_data (bank_rd_data),
@@ -245,6 +255,8 @@ module lg_assemble (
         .dl_ready     (dl_ready),
         .dl_lane      (dl_lane),
         .dl_job       (dl_job),
+        .dl_update    (dl_update),
+        .dl_uslot     (dl_uslot),
         .dl_group     (dl_group),
         .dl_half      (dl_half),
         .dl_mask      (dl_mask),
@@ -264,13 +276,10 @@ module lg_assemble (
         .dd_entry     (dd_entry)
     );
 
-    // Update rows are not delivered yet, so these stay low
-    assign dl_update = 1'b0;
-    assign dl_uslot  = {`LG_USLOT_W{1'b0}};
-
     /* verilator lint_off UNUSEDSIGNAL */
-    // Cache eligibility and the bag number are not needed for assembly
-    wire unused_assemble = (^entry_nofill) ^ (^frm_bag);
+    // Cache eligibility, the bag number and the row above its low six bits
+    // are not needed for assembly
+    wire unused_assemble = (^entry_nofill) ^ (^frm_bag) ^ (^ul_row[`LG_ROW_W-1:6]);
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -6,10 +6,14 @@
 // stage picks a lane whose next chunk is clear of acc_busy and of the spacing
 // rule and reads the three landing beats that can hold that chunk, and S3
 // realigns them. A chunk leaves on dl_* two pipeline advances after issue.
+// A ninth context carries update rows, which lg_reduce never sees, so neither
+// acc_busy nor the spacing rule applies to it.
 module lg_assemble_deliver (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      sel_valid,
+    input  wire                                      sel_update,
+    input  wire [                   `LG_USLOT_W-1:0] sel_uslot,
     input  wire [                               1:0] sel_kind,
     input  wire [                    `LG_LANE_W-1:0] sel_lane,
     input  wire [                     `LG_WIN_W-1:0] sel_slot,
@@ -23,6 +27,7 @@ module lg_assemble_deliver (
     input  wire [                               1:0] sel_resp,
     input  wire [                     `LG_POS_W-1:0] sel_pos,
     output wire [                 `LG_NUM_LANES-1:0] lane_ready,
+    output wire                                      update_ready,
     input  wire [                   `LG_ENTRY_W-1:0] slot_entry,
     input  wire [                   `LG_CHUNK_W-1:0] slot_chunk,
     input  wire [                               1:0] slot_resp,
@@ -32,9 +37,6 @@ module lg_assemble_deliver (
     output wire                                      done_valid,
     output wire [                    `LG_LANE_W-1:0] done_lane,
     output wire [                     `LG_WIN_W-1:0] done_slot,
-    input  wire                                      upd_valid,
-    output wire                                      upd_take,
-    input  wire [                   `LG_ENTRY_W-1:0] upd_entry,
     output wire [                               7:0] bank_rd_en,
     output wire [                           8*7-1:0] bank_rd_row,
     input  wire [                  8*`LG_DATA_W-1:0] bank_rd_data,
@@ -42,6 +44,8 @@ module lg_assemble_deliver (
     input  wire                                      dl_ready,
     output wire [                    `LG_LANE_W-1:0] dl_lane,
     output wire [                     `LG_JOB_W-1:0] dl_job,
+    output wire                                      dl_update,
+    output wire [                   `LG_USLOT_W-1:0] dl_uslot,
     output wire [                   `LG_GROUP_W-1:0] dl_group,
     output wire                                      dl_half,
     output wire [                     `LG_LANES-1:0] dl_mask,
@@ -67,6 +71,9 @@ module lg_assemble_deliver (
     localparam KIND_DROP = 2'd3;
 
     localparam NUM_LANES = `LG_NUM_LANES;
+    localparam NUM_CTX = NUM_LANES + 1;
+    localparam CTX_W = `LG_LANE_W + 1;
+    localparam [CTX_W-1:0] UPDATE_CTX = NUM_LANES;
     localparam NUM_BANKS = 8;
     localparam BANK_ROW_W = `LG_LAND_ADDR_W - 3;
     localparam X_W = 12;
@@ -93,7 +100,7 @@ module lg_assemble_deliver (
     // S1: selected slot, records arrive from the slot RAMs
     reg                        s1_valid_reg;
     reg     [             1:0] s1_kind_reg;
-    reg     [  `LG_LANE_W-1:0] s1_lane_reg;
+    reg     [       CTX_W-1:0] s1_ctx_reg;
     reg     [   `LG_WIN_W-1:0] s1_slot_reg;
     reg     [   `LG_JOB_W-1:0] s1_job_reg;
     reg     [   `LG_FMT_W-1:0] s1_fmt_reg;
@@ -115,18 +122,18 @@ module lg_assemble_deliver (
 
     always @(posedge clk) begin
         if (sel_valid) begin
-            s1_kind_reg      <= sel_kind;
-            s1_lane_reg      <= sel_lane;
-            s1_slot_reg      <= sel_slot;
-            s1_job_reg       <= sel_job;
-            s1_fmt_reg       <= sel_fmt;
-            s1_dim_reg       <= sel_dim;
-            s1_first_reg     <= sel_first;
+            s1_kind_reg <= sel_kind;
+            s1_ctx_reg <= sel_update ? UPDATE_CTX : {1'b0, sel_lane};
+            s1_slot_reg <= sel_update ? {{(`LG_WIN_W - `LG_USLOT_W) {1'b0}}, sel_uslot} : sel_slot;
+            s1_job_reg <= sel_job;
+            s1_fmt_reg <= sel_fmt;
+            s1_dim_reg <= sel_dim;
+            s1_first_reg <= sel_first;
             s1_has_entry_reg <= sel_has_entry;
-            s1_count_reg     <= sel_count;
-            s1_cause_reg     <= sel_cause;
-            s1_resp_reg      <= sel_resp;
-            s1_pos_reg       <= sel_pos;
+            s1_count_reg <= sel_count;
+            s1_cause_reg <= sel_cause;
+            s1_resp_reg <= sel_resp;
+            s1_pos_reg <= sel_pos;
         end
     end
 
@@ -145,45 +152,45 @@ module lg_assemble_deliver (
     wire [`LG_LAND_ADDR_W-1:0] s1_base = {slot_chunk, 1'b0};
 
     // Row contexts, one per lane
-    reg [NUM_LANES-1:0] ctx_valid_reg;
-    reg [NUM_LANES-1:0] ctx_row_reg;
-    reg [NUM_LANES-1:0] ctx_fresh_reg;
-    reg [NUM_LANES-1:0] ctx_last_reg;
-    reg [NUM_LANES-1:0] ctx_header_reg;
-    reg [NUM_LANES-1:0] ctx_first_reg;
-    reg [NUM_LANES-1:0] ctx_has_entry_reg;
-    reg [NUM_LANES-1:0] ctx_fp32_reg;
-    reg [1:0] ctx_kind_reg[0:NUM_LANES-1];
-    reg [`LG_WIN_W-1:0] ctx_slot_reg[0:NUM_LANES-1];
-    reg [`LG_JOB_W-1:0] ctx_job_reg[0:NUM_LANES-1];
-    reg [`LG_FMT_W-1:0] ctx_fmt_reg[0:NUM_LANES-1];
-    reg [`LG_ENTRY_W-1:0] ctx_entry_reg[0:NUM_LANES-1];
-    reg [31:0] ctx_weight_reg[0:NUM_LANES-1];
-    reg [`LG_BAGLEN_W-1:0] ctx_count_reg[0:NUM_LANES-1];
-    reg [`LG_EC_W-1:0] ctx_cause_reg[0:NUM_LANES-1];
-    reg [1:0] ctx_resp_reg[0:NUM_LANES-1];
-    reg [`LG_POS_W-1:0] ctx_pos_reg[0:NUM_LANES-1];
-    reg [`LG_LAND_ADDR_W-1:0] ctx_base_reg[0:NUM_LANES-1];
-    reg [`LG_LAND_ADDR_W-1:0] ctx_addr_reg[0:NUM_LANES-1];
-    reg [BANK_ROW_W-1:0] ctx_row_up_reg[0:NUM_LANES-1];
-    reg [5:0] ctx_shift_reg[0:NUM_LANES-1];
-    reg [X_W-1:0] ctx_next_x_reg[0:NUM_LANES-1];
-    reg [X_W-1:0] ctx_stride_reg[0:NUM_LANES-1];
-    reg [KEY_W-1:0] ctx_key_reg[0:NUM_LANES-1];
-    reg [`LG_DIM_W-1:0] ctx_left_reg[0:NUM_LANES-1];
-    reg [GAP_W-1:0] ctx_need_reg[0:NUM_LANES-1];
-    reg [GAP_W-1:0] lane_gap_reg[0:NUM_LANES-1];
+    reg [NUM_CTX-1:0] ctx_valid_reg;
+    reg [NUM_CTX-1:0] ctx_row_reg;
+    reg [NUM_CTX-1:0] ctx_fresh_reg;
+    reg [NUM_CTX-1:0] ctx_last_reg;
+    reg [NUM_CTX-1:0] ctx_header_reg;
+    reg [NUM_CTX-1:0] ctx_first_reg;
+    reg [NUM_CTX-1:0] ctx_has_entry_reg;
+    reg [NUM_CTX-1:0] ctx_fp32_reg;
+    reg [1:0] ctx_kind_reg[0:NUM_CTX-1];
+    reg [`LG_WIN_W-1:0] ctx_slot_reg[0:NUM_CTX-1];
+    reg [`LG_JOB_W-1:0] ctx_job_reg[0:NUM_CTX-1];
+    reg [`LG_FMT_W-1:0] ctx_fmt_reg[0:NUM_CTX-1];
+    reg [`LG_ENTRY_W-1:0] ctx_entry_reg[0:NUM_CTX-1];
+    reg [31:0] ctx_weight_reg[0:NUM_CTX-1];
+    reg [`LG_BAGLEN_W-1:0] ctx_count_reg[0:NUM_CTX-1];
+    reg [`LG_EC_W-1:0] ctx_cause_reg[0:NUM_CTX-1];
+    reg [1:0] ctx_resp_reg[0:NUM_CTX-1];
+    reg [`LG_POS_W-1:0] ctx_pos_reg[0:NUM_CTX-1];
+    reg [`LG_LAND_ADDR_W-1:0] ctx_base_reg[0:NUM_CTX-1];
+    reg [`LG_LAND_ADDR_W-1:0] ctx_addr_reg[0:NUM_CTX-1];
+    reg [BANK_ROW_W-1:0] ctx_row_up_reg[0:NUM_CTX-1];
+    reg [5:0] ctx_shift_reg[0:NUM_CTX-1];
+    reg [X_W-1:0] ctx_next_x_reg[0:NUM_CTX-1];
+    reg [X_W-1:0] ctx_stride_reg[0:NUM_CTX-1];
+    reg [KEY_W-1:0] ctx_key_reg[0:NUM_CTX-1];
+    reg [`LG_DIM_W-1:0] ctx_left_reg[0:NUM_CTX-1];
+    reg [GAP_W-1:0] ctx_need_reg[0:NUM_CTX-1];
+    reg [GAP_W-1:0] lane_gap_reg[0:NUM_CTX-1];
 
     // Issue choice
-    wire [NUM_LANES-1:0] issue_request;
-    wire [NUM_LANES-1:0] issue_grant;
-    wire [`LG_LANE_W-1:0] issue_lane;
+    wire [NUM_CTX-1:0] issue_request;
+    wire [NUM_CTX-1:0] issue_grant;
+    wire [CTX_W-1:0] issue_lane;
     wire issue_any;
     wire issue_fire = advance && issue_any;
 
     lg_rr_arb #(
-        .N    (NUM_LANES),
-        .IDX_W(`LG_LANE_W)
+        .N    (NUM_CTX),
+        .IDX_W(CTX_W)
     ) u_issue_arb (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -196,18 +203,27 @@ module lg_assemble_deliver (
 
     genvar l;
     generate
-        for (l = 0; l < NUM_LANES; l = l + 1) begin : g_ctx
-            wire load = s1_valid_reg && s1_lane_reg == l;
+        for (l = 0; l < NUM_CTX; l = l + 1) begin : g_ctx
+            wire load = s1_valid_reg && s1_ctx_reg == l;
             wire fire = issue_fire && issue_lane == l;
             wire [`LG_DIM_W-1:0] elements = ctx_fp32_reg[l] ? 11'd32 : 11'd64;
             wire [`LG_DIM_W-1:0] left_next = ctx_left_reg[l] - elements;
             wire [`LG_LAND_ADDR_W-1:0] addr_next = ctx_base_reg[l]
                                                    + {{(`LG_LAND_ADDR_W - 6) {1'b0}}, ctx_next_x_reg[l][X_W-1:6]};
-            wire busy = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
-            wire spaced = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
+            wire busy;
+            wire spaced;
+
+            if (l < NUM_LANES) begin : g_lane
+                assign busy          = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
+                assign spaced        = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
+                assign lane_ready[l] = !ctx_valid_reg[l] && !load;
+            end else begin : g_update
+                assign busy         = 1'b0;
+                assign spaced       = 1'b1;
+                assign update_ready = !ctx_valid_reg[l] && !load;
+            end
 
             assign issue_request[l] = ctx_valid_reg[l] && (!ctx_row_reg[l] || (!busy && spaced));
-            assign lane_ready[l]    = !ctx_valid_reg[l] && !load;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -319,7 +335,7 @@ module lg_assemble_deliver (
     // S3: beats read, realign next
     reg                    s3_valid_reg;
     reg [             1:0] s3_kind_reg;
-    reg [  `LG_LANE_W-1:0] s3_lane_reg;
+    reg [       CTX_W-1:0] s3_lane_reg;
     reg [   `LG_WIN_W-1:0] s3_slot_reg;
     reg [   `LG_JOB_W-1:0] s3_job_reg;
     reg [   `LG_FMT_W-1:0] s3_fmt_reg;
@@ -355,7 +371,7 @@ module lg_assemble_deliver (
             s3_slot_reg <= ctx_slot_reg[issue_lane];
             s3_job_reg <= ctx_job_reg[issue_lane];
             s3_fmt_reg <= pick_fmt;
-            s3_first_reg <= ctx_first_reg[issue_lane];
+            s3_first_reg <= (issue_lane == UPDATE_CTX) ? ctx_fresh_reg[issue_lane] : ctx_first_reg[issue_lane];
             s3_last_reg <= ctx_last_reg[issue_lane];
             s3_has_entry_reg <= ctx_has_entry_reg[issue_lane];
             s3_entry_reg <= ctx_entry_reg[issue_lane];
@@ -400,6 +416,8 @@ module lg_assemble_deliver (
     // Output
     reg [`LG_LANE_W-1:0] dl_lane_reg;
     reg [`LG_JOB_W-1:0] dl_job_reg;
+    reg dl_update_reg;
+    reg [`LG_USLOT_W-1:0] dl_uslot_reg;
     reg [`LG_GROUP_W-1:0] dl_group_reg;
     reg dl_half_reg;
     reg [`LG_LANES-1:0] dl_mask_reg;
@@ -415,22 +433,22 @@ module lg_assemble_deliver (
     reg [`LG_EC_W-1:0] dl_cause_reg;
     reg [1:0] dl_resp_reg;
     reg [`LG_POS_W-1:0] dl_pos_reg;
-    reg [31:0] lane_scale_reg[0:NUM_LANES-1];
-    reg [31:0] lane_bias_reg[0:NUM_LANES-1];
+    reg [31:0] lane_scale_reg[0:NUM_CTX-1];
+    reg [31:0] lane_bias_reg[0:NUM_CTX-1];
     reg dd_valid_reg;
     reg [`LG_ENTRY_W-1:0] dd_entry_reg;
 
     wire s3_row = s3_kind_reg == KIND_ROW;
+    wire s3_update = s3_lane_reg == UPDATE_CTX;
     wire s3_out = s3_valid_reg && s3_kind_reg != KIND_DROP;
     wire s3_release = s3_valid_reg && ((s3_row && s3_last_reg) || (!s3_row && s3_has_entry_reg));
     wire pipe_release = advance && s3_release;
     wire [31:0] header_scale = shifted[31:0];
     wire [31:0] header_bias = shifted[63:32];
 
-    assign done_valid = advance && s3_valid_reg && (!s3_row || s3_last_reg);
-    assign done_lane  = s3_lane_reg;
+    assign done_valid = advance && s3_valid_reg && (!s3_row || s3_last_reg) && !s3_update;
+    assign done_lane  = s3_lane_reg[`LG_LANE_W-1:0];
     assign done_slot  = s3_slot_reg;
-    assign upd_take   = upd_valid && !pipe_release;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -440,15 +458,13 @@ module lg_assemble_deliver (
             if (advance) begin
                 dl_valid_reg <= s3_out;
             end
-            dd_valid_reg <= pipe_release || upd_valid;
+            dd_valid_reg <= pipe_release;
         end
     end
 
     always @(posedge clk) begin
         if (pipe_release) begin
             dd_entry_reg <= s3_entry_reg;
-        end else if (upd_valid) begin
-            dd_entry_reg <= upd_entry;
         end
     end
 
@@ -463,8 +479,10 @@ module lg_assemble_deliver (
 
     always @(posedge clk) begin
         if (advance) begin
-            dl_lane_reg   <= s3_lane_reg;
+            dl_lane_reg   <= s3_update ? {`LG_LANE_W{1'b0}} : s3_lane_reg[`LG_LANE_W-1:0];
             dl_job_reg    <= s3_job_reg;
+            dl_update_reg <= s3_update;
+            dl_uslot_reg  <= s3_slot_reg[`LG_USLOT_W-1:0];
             dl_group_reg  <= s3_group_reg;
             dl_half_reg   <= s3_half_reg;
             dl_mask_reg   <= s3_row ? s3_mask_reg : {`LG_LANES{1'b0}};
@@ -486,6 +504,8 @@ module lg_assemble_deliver (
     assign dl_valid  = dl_valid_reg;
     assign dl_lane   = dl_lane_reg;
     assign dl_job    = dl_job_reg;
+    assign dl_update = dl_update_reg;
+    assign dl_uslot  = dl_uslot_reg;
     assign dl_group  = dl_group_reg;
     assign dl_half   = dl_half_reg;
     assign dl_mask   = dl_mask_reg;

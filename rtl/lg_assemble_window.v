@@ -6,6 +6,8 @@
 // ended early must drop. A lane is offered only while its row context in
 // delivery is free, so a candidate is never used one cycle stale. Slots leave
 // in issue order, which keeps the open-slot count in lg_index a correct bound.
+// Walked update waiters queue in a FIFO of their own and take turns with the
+// lanes for the update context in delivery.
 module lg_assemble_window (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -26,6 +28,11 @@ module lg_assemble_window (
     input  wire [             `LG_EC_W-1:0] win_cause,
     input  wire [                      1:0] win_resp,
     input  wire [            `LG_POS_W-1:0] win_pos,
+    input  wire                             ul_valid,
+    input  wire                             ul_ready,
+    input  wire [          `LG_USLOT_W-1:0] ul_slot,
+    input  wire [            `LG_JOB_W-1:0] ul_job,
+    input  wire [                      5:0] ul_row_low,
     input  wire                             wk_valid,
     output wire                             wk_ready,
     input  wire [         `LG_WAITER_W-1:0] wk_waiter,
@@ -39,7 +46,10 @@ module lg_assemble_window (
     input  wire                             out_valid,
     input  wire [           `LG_LANE_W-1:0] out_lane,
     input  wire [        `LG_NUM_LANES-1:0] lane_ready,
+    input  wire                             update_ready,
     output wire                             sel_valid,
+    output wire                             sel_update,
+    output wire [          `LG_USLOT_W-1:0] sel_uslot,
     output wire [                      1:0] sel_kind,
     output wire [           `LG_LANE_W-1:0] sel_lane,
     output wire [            `LG_WIN_W-1:0] sel_slot,
@@ -59,10 +69,7 @@ module lg_assemble_window (
     output wire [                      5:0] slot_offset,
     input  wire                             done_valid,
     input  wire [           `LG_LANE_W-1:0] done_lane,
-    input  wire [            `LG_WIN_W-1:0] done_slot,
-    output wire                             upd_valid,
-    input  wire                             upd_take,
-    output wire [          `LG_ENTRY_W-1:0] upd_entry
+    input  wire [            `LG_WIN_W-1:0] done_slot
 );
 
     // Slot states
@@ -89,30 +96,30 @@ module lg_assemble_window (
     wire    [  3*NUM_SLOTS-1:0] slot_state;
 
     // Lane registers
-    reg     [    `LG_JOB_W-1:0] lane_job_reg        [0:`LG_NUM_LANES-1];
-    reg     [    `LG_FMT_W-1:0] lane_fmt_reg        [0:`LG_NUM_LANES-1];
-    reg     [    `LG_DIM_W-1:0] lane_dim_reg        [0:`LG_NUM_LANES-1];
+    reg     [    `LG_JOB_W-1:0] lane_job_reg                        [0:`LG_NUM_LANES-1];
+    reg     [    `LG_FMT_W-1:0] lane_fmt_reg                        [0:`LG_NUM_LANES-1];
+    reg     [    `LG_DIM_W-1:0] lane_dim_reg                        [0:`LG_NUM_LANES-1];
     reg     [`LG_NUM_LANES-1:0] lane_relaxed_reg;
     reg     [`LG_NUM_LANES-1:0] lane_fresh_reg;
     reg     [`LG_NUM_LANES-1:0] lane_drop_reg;
     reg     [`LG_NUM_LANES-1:0] lane_stop_reg;
     reg     [`LG_NUM_LANES-1:0] lane_first_reg;
     reg     [`LG_NUM_LANES-1:0] lane_end_valid_reg;
-    reg     [    `LG_WIN_W-1:0] lane_head_reg       [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] lane_next_reg       [0:`LG_NUM_LANES-1];
-    reg     [      COUNT_W-1:0] lane_pending_reg    [0:`LG_NUM_LANES-1];
-    reg     [      COUNT_W-1:0] lane_count_reg      [0:`LG_NUM_LANES-1];
-    reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg    [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] lane_end_slot_reg   [0:`LG_NUM_LANES-1];
-    reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg  [0:`LG_NUM_LANES-1];
-    reg     [     `LG_EC_W-1:0] lane_end_cause_reg  [0:`LG_NUM_LANES-1];
-    reg     [              1:0] lane_end_resp_reg   [0:`LG_NUM_LANES-1];
-    reg     [    `LG_POS_W-1:0] lane_end_pos_reg    [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_head_reg                       [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_next_reg                       [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_pending_reg                    [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_count_reg                      [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg                    [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] lane_end_slot_reg                   [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg                  [0:`LG_NUM_LANES-1];
+    reg     [     `LG_EC_W-1:0] lane_end_cause_reg                  [0:`LG_NUM_LANES-1];
+    reg     [              1:0] lane_end_resp_reg                   [0:`LG_NUM_LANES-1];
+    reg     [    `LG_POS_W-1:0] lane_end_pos_reg                    [0:`LG_NUM_LANES-1];
 
     // Per-lane candidates, registered
     reg     [`LG_NUM_LANES-1:0] cand_valid_reg;
-    reg     [              1:0] cand_kind_reg       [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] cand_slot_reg       [0:`LG_NUM_LANES-1];
+    reg     [              1:0] cand_kind_reg                       [0:`LG_NUM_LANES-1];
+    reg     [    `LG_WIN_W-1:0] cand_slot_reg                       [0:`LG_NUM_LANES-1];
     reg     [`LG_NUM_LANES-1:0] cand_pending_reg;
     wire    [`LG_NUM_LANES-1:0] lane_retire;
 
@@ -120,7 +127,8 @@ module lg_assemble_window (
     wire    [`LG_NUM_LANES-1:0] lane_grant;
     wire    [   `LG_LANE_W-1:0] lane_pick;
     wire                        lane_any;
-    wire                        sel_fire = lane_any;
+    wire                        update_pick;
+    wire                        sel_fire = lane_any && !update_pick;
 
     lg_rr_arb #(
         .N    (`LG_NUM_LANES),
@@ -136,34 +144,113 @@ module lg_assemble_window (
     );
 
     // Walk
-    wire upd_in_ready;
+    wire update_in_ready;
     wire wk_update = wk_waiter[`LG_WAITER_W-1];
-    wire wk_take = wk_valid && upd_in_ready;
+    wire wk_take = wk_valid && (update_in_ready || !wk_update);
     wire wk_slot_take = wk_take && !wk_update;
 
-    assign wk_ready = upd_in_ready;
+    assign wk_ready = update_in_ready || !wk_update;
 
-    // Update waiters are not delivered through the windows. Their entries
-    // are released at once so that the tracker can free them.
-    wire [3:0] upd_count;
+    // Row offset and job of each update slot, taken from its lookup. Only the
+    // low six bits of base + row * stride matter for the offset.
+    localparam UPD_W = `LG_USLOT_W + `LG_ENTRY_W + `LG_CHUNK_W + 1 + 2;
+
+    reg ul_take_reg;
+    reg [`LG_USLOT_W-1:0] ul_slot_reg;
+    reg [`LG_JOB_W-1:0] ul_job_reg;
+    reg [5:0] ul_row_reg;
+    reg [`LG_JOB_W-1:0] upd_job_reg[0:`LG_NUM_USLOTS-1];
+    reg [5:0] upd_offset_reg[0:`LG_NUM_USLOTS-1];
+
+    wire [5:0] ul_base = job_info[ul_job_reg*`LG_JI_W+`LG_JI_TBL_BASE+:6];
+    wire [5:0] ul_stride = job_info[ul_job_reg*`LG_JI_W+`LG_JI_TBL_STRIDE+:6];
+    wire [5:0] ul_product = ul_row_reg * ul_stride;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ul_take_reg <= 1'b0;
+        end else begin
+            ul_take_reg <= ul_valid && ul_ready;
+        end
+        ul_slot_reg <= ul_slot;
+        ul_job_reg  <= ul_job;
+        ul_row_reg  <= ul_row_low;
+        if (ul_take_reg) begin
+            upd_job_reg[ul_slot_reg]    <= ul_job_reg;
+            upd_offset_reg[ul_slot_reg] <= ul_base + ul_product;
+        end
+    end
+
+    // Walked update waiters: slot, entry, first chunk, error and response
+    wire             update_valid;
+    wire [UPD_W-1:0] update_head;
+    wire [      3:0] update_count;
 
     lg_fifo #(
-        .WIDTH (`LG_ENTRY_W),
+        .WIDTH (UPD_W),
         .DEPTH (8),
         .ADDR_W(3)
     ) u_update_fifo (
         .clk    (clk),
         .rst_n  (rst_n),
         .s_valid(wk_valid && wk_update),
-        .s_ready(upd_in_ready),
-        .s_data (wk_entry),
-        .m_valid(upd_valid),
-        .m_ready(upd_take),
-        .m_data (upd_entry),
-        .count  (upd_count)
+        .s_ready(update_in_ready),
+        .s_data ({wk_waiter[`LG_USLOT_W-1:0], wk_entry, wk_chunk, wk_error, wk_resp}),
+        .m_valid(update_valid),
+        .m_ready(update_pick),
+        .m_data (update_head),
+        .count  (update_count)
     );
 
+    wire [`LG_USLOT_W-1:0] head_uslot = update_head[UPD_W-1-:`LG_USLOT_W];
+    wire [`LG_ENTRY_W-1:0] head_entry = update_head[UPD_W-1-`LG_USLOT_W-:`LG_ENTRY_W];
+    wire [`LG_CHUNK_W-1:0] head_chunk = update_head[2+1+`LG_CHUNK_W-1-:`LG_CHUNK_W];
+    wire                   head_error = update_head[2];
+    wire [            1:0] head_resp = update_head[1:0];
+    wire [  `LG_JOB_W-1:0] head_job = upd_job_reg[head_uslot];
+
+    // Update rows and lane rows take turns when both wait, so neither starves
+    reg                    update_turn_reg;
+    wire                   update_request = update_valid && update_ready;
+
+    assign update_pick = update_request && (!lane_any || update_turn_reg);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            update_turn_reg <= 1'b0;
+        end else if (update_request && lane_any) begin
+            update_turn_reg <= !update_pick;
+        end
+    end
+
+    // Records of a picked update row, shown in the next cycle like the slot RAMs'
+    reg                   s1_update_reg;
+    reg [`LG_ENTRY_W-1:0] s1_update_entry_reg;
+    reg [`LG_CHUNK_W-1:0] s1_update_chunk_reg;
+    reg [            1:0] s1_update_resp_reg;
+    reg [            5:0] s1_update_offset_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            s1_update_reg <= 1'b0;
+        end else begin
+            s1_update_reg <= update_pick;
+        end
+        if (update_pick) begin
+            s1_update_entry_reg  <= head_entry;
+            s1_update_chunk_reg  <= head_chunk;
+            s1_update_resp_reg   <= head_resp;
+            s1_update_offset_reg <= upd_offset_reg[head_uslot];
+        end
+    end
+
     // Slot records
+    wire [`LG_ENTRY_W-1:0] lane_entry;
+    wire [`LG_CHUNK_W-1:0] lane_chunk;
+    wire [            1:0] lane_resp;
+    wire [           31:0] lane_weight;
+    wire [            5:0] lane_offset;
+
     lg_ram_1r1w #(
         .WIDTH (32 + 6),
         .DEPTH (NUM_SLOTS),
@@ -177,7 +264,7 @@ module lg_assemble_window (
         .wr_data({win_weight, win_offset}),
         .rd_en  (sel_fire),
         .rd_addr({lane_pick, cand_slot_reg[lane_pick]}),
-        .rd_data({slot_weight, slot_offset})
+        .rd_data({lane_weight, lane_offset})
     );
 
     lg_ram_1r1w #(
@@ -193,8 +280,14 @@ module lg_assemble_window (
         .wr_data({wk_entry, wk_chunk, wk_resp}),
         .rd_en  (sel_fire),
         .rd_addr({lane_pick, cand_slot_reg[lane_pick]}),
-        .rd_data({slot_entry, slot_chunk, slot_resp})
+        .rd_data({lane_entry, lane_chunk, lane_resp})
     );
+
+    assign slot_entry  = s1_update_reg ? s1_update_entry_reg : lane_entry;
+    assign slot_chunk  = s1_update_reg ? s1_update_chunk_reg : lane_chunk;
+    assign slot_resp   = s1_update_reg ? s1_update_resp_reg : lane_resp;
+    assign slot_weight = s1_update_reg ? 32'd0 : lane_weight;
+    assign slot_offset = s1_update_reg ? s1_update_offset_reg : lane_offset;
 
     // Slot state updates
     wire [SLOT_ID_W-1:0] win_id = {win_lane, win_slot};
@@ -462,26 +555,33 @@ module lg_assemble_window (
     wire [`LG_WIN_W-1:0] pick_slot = cand_slot_reg[lane_pick];
     wire [`LG_WIN_W-1:0] pick_distance = pick_slot - lane_head_reg[lane_pick];
 
-    assign sel_valid = lane_any;
-    assign sel_kind = cand_kind_reg[lane_pick];
-    assign sel_lane = lane_pick;
+    wire [`LG_POS_W-1:0] lane_pos = (cand_kind_reg[lane_pick] == KIND_ERROR)
+        ? {{(`LG_POS_W - `LG_BAGLEN_W) {1'b0}},
+           lane_ordinal_reg[lane_pick] + {{(`LG_BAGLEN_W - `LG_WIN_W) {1'b0}}, pick_distance}}
+        : lane_end_pos_reg[lane_pick];
+
+    assign sel_valid = sel_fire || update_pick;
+    assign sel_update = update_pick;
+    assign sel_uslot = head_uslot;
+    assign sel_kind = update_pick ? (head_error ? KIND_ERROR : KIND_ROW) : cand_kind_reg[lane_pick];
+    assign sel_lane = update_pick ? {`LG_LANE_W{1'b0}} : lane_pick;
     assign sel_slot = pick_slot;
-    assign sel_job = lane_job_reg[lane_pick];
-    assign sel_fmt = lane_fmt_reg[lane_pick];
-    assign sel_dim = lane_dim_reg[lane_pick];
-    assign sel_first = lane_first_reg[lane_pick];
-    assign sel_has_entry = cand_pending_reg[lane_pick];
-    assign sel_count = lane_end_count_reg[lane_pick];
-    assign sel_cause     = (cand_kind_reg[lane_pick] == KIND_ERROR) ? `LG_EC_ROW_READ : lane_end_cause_reg[lane_pick];
-    assign sel_resp = lane_end_resp_reg[lane_pick];
-    assign sel_pos       = (cand_kind_reg[lane_pick] == KIND_ERROR)
-                           ? {{(`LG_POS_W - `LG_BAGLEN_W) {1'b0}},
-                              lane_ordinal_reg[lane_pick] + {{(`LG_BAGLEN_W - `LG_WIN_W) {1'b0}}, pick_distance}}
-                           : lane_end_pos_reg[lane_pick];
+    assign sel_job = update_pick ? head_job : lane_job_reg[lane_pick];
+    assign sel_fmt = update_pick ? job_info[head_job*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] :
+        lane_fmt_reg[lane_pick];
+    assign sel_dim = update_pick ? job_info[head_job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] :
+        lane_dim_reg[lane_pick];
+    assign sel_first = update_pick || lane_first_reg[lane_pick];
+    assign sel_has_entry = update_pick || cand_pending_reg[lane_pick];
+    assign sel_count = update_pick ? {`LG_BAGLEN_W{1'b0}} : lane_end_count_reg[lane_pick];
+    assign sel_cause = (update_pick || cand_kind_reg[lane_pick] == KIND_ERROR) ? `LG_EC_ROW_READ :
+        lane_end_cause_reg[lane_pick];
+    assign sel_resp = update_pick ? head_resp : lane_end_resp_reg[lane_pick];
+    assign sel_pos = update_pick ? {`LG_POS_W{1'b0}} : lane_pos;
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The FIFO level is for checkers, and the lane grant is used by its index
-    wire unused_window = (^upd_count) ^ (^lane_grant) ^ (^job_info);
+    wire unused_window = (^update_count) ^ (^lane_grant) ^ (^job_info);
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -7,7 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'cinv_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'su_req_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ul_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'rq_table'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'rq_gen_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'rq_fill'*"

@@ -3,7 +3,6 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'su_req_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ul_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uw_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uw_done_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uw_done_resp'*"

@@ -22,12 +22,13 @@ module lg_assemble_checker (
     input logic [  11:0] ld_payload,
     input logic          dl_valid,
     input logic          dl_ready,
+    input logic          dl_update,
     input logic [   2:0] dl_lane,
     input logic [   3:0] dl_group,
     input logic          dl_half,
     input logic          dl_end,
     input logic [   2:0] dl_cause,
-    input logic [1244:0] dl_payload,
+    input logic [1247:0] dl_payload,
     input logic [ 255:0] acc_busy,
     input logic          issue_fire,
     input logic          issue_row,
@@ -114,7 +115,8 @@ module lg_assemble_checker (
         released[dd_entry]++;
         released_total++;
       end
-      if (dl_take) begin
+      // Update rows belong to no lane and never enter the accumulate loop
+      if (dl_take && !dl_update) begin
         if (ended[dl_lane]) after_end = 1'b1;
         if (dl_end) begin
           ended[dl_lane] = 1'b1;
@@ -197,7 +199,7 @@ module lg_assemble_checker (
 
   a_row_error_stops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dl_take && dl_end && dl_cause == EC_ROW_READ |-> lane_stop[dl_lane])
+    dl_take && dl_end && !dl_update && dl_cause == EC_ROW_READ |-> lane_stop[dl_lane])
   else $error("assemble: row-read end on lane %0d without lane_stop", dl_lane);
 
   // Delivery
@@ -240,7 +242,8 @@ bind lg_assemble lg_assemble_checker u_assemble_checker (
     .wk_entry   (wk_entry),
     .dd_valid   (dd_valid),
     .dd_entry   (dd_entry),
-    .upd_pending(upd_valid),
+    .upd_pending(u_window.update_valid || u_window.s1_update_reg || u_deliver.ctx_valid_reg[8]
+                 || (u_deliver.s3_valid_reg && u_deliver.s3_update)),
     .win_retire (win_retire),
     .lane_stop  (lane_stop),
     .lane_idle  (lane_idle),
@@ -249,17 +252,18 @@ bind lg_assemble lg_assemble_checker u_assemble_checker (
     .ld_payload ({ld_entry, ld_error, ld_resp}),
     .dl_valid   (dl_valid),
     .dl_ready   (dl_ready),
+    .dl_update  (dl_update),
     .dl_lane    (dl_lane),
     .dl_group   (dl_group),
     .dl_half    (dl_half),
     .dl_end     (dl_end),
     .dl_cause   (dl_cause),
-    .dl_payload ({dl_job, dl_mask, dl_first, dl_last, dl_fmt, dl_data, dl_weight, dl_scale, dl_bias,
+    .dl_payload ({dl_uslot, dl_job, dl_mask, dl_first, dl_last, dl_fmt, dl_data, dl_weight, dl_scale, dl_bias,
                   dl_count, dl_resp, dl_pos}),
     .acc_busy   (acc_busy),
     .issue_fire (u_deliver.issue_fire),
-    .issue_row  (u_deliver.pick_row),
-    .issue_key  ({u_deliver.issue_lane, u_deliver.pick_key}),
+    .issue_row  (u_deliver.pick_row && !u_deliver.issue_lane[3]),
+    .issue_key  ({u_deliver.issue_lane[2:0], u_deliver.pick_key}),
     .land_push_0(l0_valid),
     .land_room_0(u_land.u_fifo0.s_ready),
     .land_push_1(l1_valid),

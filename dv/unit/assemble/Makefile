@@ -7,7 +7,7 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_
          $(RTL)/lg_assemble_land.v $(RTL)/lg_assemble_window.v $(RTL)/lg_assemble_deliver.v \
          $(RTL)/lg_assemble.v
 CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv
-TESTS := strict relaxed errors corners abort busy busyrate reset rate landrate
+TESTS := strict relaxed errors corners abort busy busyrate reset rate landrate update
 SEEDS ?= 1 2
 
 VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(RTL)

@@ -68,6 +68,11 @@ module tb_assemble;
     wire                                       ld_error;
     wire  [                               1:0] ld_resp;
     logic                                      ld_ready;
+    logic                                      ul_valid;
+    logic                                      ul_ready;
+    logic [                   `LG_USLOT_W-1:0] ul_slot;
+    logic [                     `LG_JOB_W-1:0] ul_job;
+    logic [                     `LG_ROW_W-1:0] ul_row;
     logic                                      wk_valid;
     wire                                       wk_ready;
     logic [                  `LG_WAITER_W-1:0] wk_waiter;
@@ -152,6 +157,11 @@ module tb_assemble;
         .ld_error       (ld_error),
         .ld_resp        (ld_resp),
         .ld_ready       (ld_ready),
+        .ul_valid       (ul_valid),
+        .ul_ready       (ul_ready),
+        .ul_slot        (ul_slot),
+        .ul_job         (ul_job),
+        .ul_row         (ul_row),
         .wk_valid       (wk_valid),
         .wk_ready       (wk_ready),
         .wk_waiter      (wk_waiter),
@@ -347,6 +357,24 @@ module tb_assemble;
     } slot_t;
 
     slot_t  slots[`LG_NUM_LANES][`LG_WIN_SLOTS];
+
+    // Update slots: each waits for one row, looked up with ul_* and linked
+    // as waiter 512 + slot
+    typedef struct {
+        bit     busy;
+        int     job;
+        int     row;
+        int     entry;
+        bit     walked;
+        int     chunk;
+        longint walked_cycle;
+    } uslot_t;
+
+    uslot_t uslots[`LG_NUM_USLOTS];
+    int     updates_issued = 0;
+    int     update_rows = 0;
+    int     update_fails = 0;
+    longint update_wait_max = 0;
 
     function automatic string key_of(int job, int row);
         return $sformatf("%0d:%0d", job, row);
@@ -571,12 +599,69 @@ module tb_assemble;
         return -1;
     endfunction
 
+    // An update row comes in the same chunks as a lane's row, with dl_update
+    // and the slot; a failed row comes as one end transfer
+    function automatic void check_update();
+        int u = dl_uslot;
+        int e = uslots[u].entry;
+        int job = uslots[u].job;
+        int fmt = jobs[job].fmt;
+        int dim = jobs[job].dim;
+        int epc = chunk_elems(fmt);
+        int c = uslots[u].chunk;
+        int nchunks = (dim + epc - 1) / epc;
+        if (!uslots[u].busy || !uslots[u].walked) begin
+            fail($sformatf("update delivery for slot %0d that waits for no walked row", u));
+            return;
+        end
+        if (c == 0 && cycle - uslots[u].walked_cycle > update_wait_max) update_wait_max = cycle - uslots[u].walked_cycle;
+        if (entries[e].bad) begin
+            if (!dl_end || dl_cause !== `LG_EC_ROW_READ || dl_resp !== entries[e].resp[1:0])
+                fail($sformatf("update slot %0d: failed row gave end %0d cause %0d resp %0d", u, dl_end, dl_cause, dl_resp));
+            uslots[u].busy = 0;
+            update_fails++;
+            return;
+        end
+        if (dl_end) begin
+            fail($sformatf("update slot %0d: end transfer for a good row", u));
+            return;
+        end
+        begin
+            int elems = (dim - c * epc < epc) ? dim - c * epc : epc;
+            int nbytes = elems * elem_bits(fmt) / 8;
+            longint unsigned data_at = row_addr(job, uslots[u].row) + c * epc * elem_bits(fmt) / 8;
+            logic [`LG_CHUNK_DATA_W-1:0] want = '0;
+            logic [`LG_LANES-1:0] mask = '0;
+            int group = (fmt == `LG_FMT_FP32) ? c / 2 : c;
+            int half = (fmt == `LG_FMT_FP32) ? c % 2 : 0;
+            for (int k = 0; k < nbytes; k++) want[8*k+:8] = mem_byte(data_at + k);
+            for (int k = 0; k < elems; k++) mask[k+32*half] = 1'b1;
+            if (dl_data !== want || dl_mask !== mask || dl_group !== group[`LG_GROUP_W-1:0] || dl_half !== half[0]
+                || dl_last !== (c == nchunks - 1) || dl_first !== (c == 0) || dl_fmt !== fmt[`LG_FMT_W-1:0]
+                || dl_job !== job[`LG_JOB_W-1:0])
+                fail($sformatf("update slot %0d chunk %0d of %0d (fmt %0d dim %0d): data %0b mask %0b group %0d/%0d half %0d/%0d last %0d first %0d",
+                               u, c, nchunks, fmt, dim, dl_data === want, dl_mask === mask, dl_group, group, dl_half,
+                               half, dl_last, dl_first));
+        end
+        chunks_seen++;
+        if (c == nchunks - 1) begin
+            uslots[u].busy = 0;
+            update_rows++;
+        end else begin
+            uslots[u].chunk++;
+        end
+    endfunction
+
     function automatic void check_chunk();
         int b;
         int key;
         checks++;
         if (first_dl < 0) first_dl = cycle;
         last_dl = cycle;
+        if (dl_update) begin
+            check_update();
+            return;
+        end
         b = lane_bag(dl_lane);
         if (b < 0) begin
             fail($sformatf("delivery on lane %0d with no bag", dl_lane));
@@ -644,7 +729,7 @@ module tb_assemble;
     // A chunk newly on dl_* was chosen in the advance cycle before the last one
     function automatic void check_busy();
         bit adv = !dl_valid || dl_ready;
-        if (dl_valid && prev_adv && !dl_end && adv_busy.size() >= ISSUE_ADVANCES) begin
+        if (dl_valid && prev_adv && !dl_end && !dl_update && adv_busy.size() >= ISSUE_ADVANCES) begin
             int key = dl_lane * 32 + dl_group * 2 + dl_half;
             logic [`LG_NUM_LANES*32-1:0] seen = adv_busy[adv_busy.size()-ISSUE_ADVANCES];
             busy_checked++;
@@ -704,6 +789,46 @@ module tb_assemble;
         return bags[b].end_sent || bags[b].stopped || bags[b].aborted;
     endfunction
 
+    // An update slot looks up a row of an FP32, BF16 or FP16 job, sometimes
+    // one that is already in flight so that it merges with the lanes' waiters
+    task automatic issue_update();
+        int free_slot = -1;
+        int candidates[$];
+        int job;
+        int row;
+        int e;
+        for (int u = 0; u < `LG_NUM_USLOTS; u++) if (!uslots[u].busy && free_slot < 0) free_slot = u;
+        if (free_slot < 0) return;
+        for (int j = 0; j < `LG_NUM_JOBS; j++)
+            if (jobs[j].dim > 0 && jobs[j].fmt <= `LG_FMT_FP16) candidates.push_back(j);
+        if (candidates.size() == 0) return;
+        job = candidates[$urandom_range(candidates.size() - 1)];
+        row = $urandom_range(jobs[job].rows / 64);
+        if ($urandom_range(1) == 0) begin
+            foreach (bags[b]) begin
+                if (bags[b].job == job && bags[b].lane >= 0 && !bags[b].ended && bags[b].issued > 0) begin
+                    row = bags[b].rows[$urandom_range(bags[b].issued - 1)];
+                    break;
+                end
+            end
+        end
+        // Rows past the bags' range may fail, so no bag's expectation changes
+        if (test_name == "update" && $urandom_range(4) == 0) begin
+            row = jobs[job].rows / 64 + 1 + $urandom_range(jobs[job].rows / 64);
+            if (!is_bad(job, row) && !open_key.exists(key_of(job, row)))
+                bad_resp[bad_key(job, row)] = $urandom_range(1) ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_DECERR;
+        end
+        e = lookup(job, row);
+        if (e < 0) return;
+        entries[e].waiters.push_back(512 + free_slot);
+        uslots[free_slot] = '{busy: 1, job: job, row: row, entry: e, walked: 0, chunk: 0, walked_cycle: 0};
+        updates_issued++;
+        ul_valid = 1'b1;
+        ul_slot  = free_slot[`LG_USLOT_W-1:0];
+        ul_job   = job[`LG_JOB_W-1:0];
+        ul_row   = row;
+    endtask
+
     // Drive at the falling edge
     int abort_at = -1;
     int abort_job = -1;
@@ -744,7 +869,11 @@ module tb_assemble;
             entries[w.entry].walked++;
             walked_total++;
             if (w.waiter < 512) slots[w.waiter / 64][w.waiter % 64].walked = 1;
-            else updates_walked++;
+            else begin
+                updates_walked++;
+                uslots[w.waiter - 512].walked = 1;
+                uslots[w.waiter - 512].walked_cycle = cycle;
+            end
         end
 
         // Releases
@@ -829,9 +958,6 @@ module tb_assemble;
                         win_weight = bags[b].weights[ord];
                         win_offset = row_addr(bags[b].job, bags[b].rows[ord]) & 63;
                         bags[b].issued++;
-                        // Sometimes an update slot waits on the same entry
-                        if ($urandom_range(99) < update_pct && !entries[e].landed)
-                            entries[e].waiters.push_back(512 + $urandom_range(7));
                         if ($urandom_range(99) < orphan_pct && !entries[e].landed) add_orphan(e);
                     end else begin
                         win_valid = 1'b1;
@@ -851,6 +977,12 @@ module tb_assemble;
             end
             issue_turn = (issue_turn + 1) % `LG_NUM_LANES;
         end
+
+        // Update lookups while bags still run
+        ul_valid = 1'b0;
+        ul_ready = 1'b1;
+        if (!abort_valid && (next_bag < bags.size() || !bags_done()) && $urandom_range(99) < update_pct)
+            issue_update();
 
         // Landing sources
         l0_valid = 1'b0;
@@ -1056,6 +1188,24 @@ module tb_assemble;
                 add_bag(2, 64);
                 add_bag(3, 100);
             end
+            "update": begin
+                // Update rows of FP32, BF16 and FP16 jobs of several spans and
+                // offsets between lane rows of every format, some of them failing
+                int dims[] = '{4, 36, 128, 1024};
+                njobs = 12;
+                for (int j = 0; j < njobs; j++) begin
+                    int fmt = (j < 9) ? j % 3 : 3 + j % 3;
+                    int dim = (j < 9) ? dims[j % 4] : pick_dim(fmt);
+                    int align = (fmt == `LG_FMT_BF16 || fmt == `LG_FMT_FP16) ? 2 : (fmt == `LG_FMT_FP8) ? 1 : 4;
+                    longint unsigned stride;
+                    if (fmt == `LG_FMT_INT4 && dim % 8 != 0) dim += 4;
+                    stride = row_bytes(fmt, dim) + align * $urandom_range(40);
+                    set_job(j, fmt, dim, j % 2, 64'h1_0000_0000 * (j + 1) + align * $urandom_range(1000), stride);
+                end
+                update_pct = 25;
+                bad_pct    = 30;
+                for (int k = 0; k < num_bags; k++) add_bag($urandom_range(njobs - 1), $urandom_range(rows_max, rows_min));
+            end
             "corners": begin
                 // Dimension 4 and 1,024 in every format, every start offset
                 int j = 0;
@@ -1136,6 +1286,8 @@ module tb_assemble;
         l1_valid     = 1'b0;
         lc_valid     = 1'b0;
         wk_valid     = 1'b0;
+        ul_valid     = 1'b0;
+        ul_ready     = 1'b1;
         win_valid    = 1'b0;
         frm_valid    = 1'b0;
         dl_ready     = 1'b0;
@@ -1151,6 +1303,7 @@ module tb_assemble;
             lane_slot[l]   = $urandom_range(63);
             cur_bag[l]     = -1;
         end
+        for (int u = 0; u < `LG_NUM_USLOTS; u++) uslots[u].busy = 0;
         foreach (busy_until[k]) busy_until[k] = 0;
         setup();
         repeat (5) @(negedge clk);
@@ -1171,7 +1324,8 @@ module tb_assemble;
             cycle++;
             drive();
             if (stop_at >= 0 && cycle >= stop_at) break;
-            if (stop_at < 0 && next_bag == bags.size() && bags_done() && entries_live == 0 && walk_q.size() == 0) break;
+            if (stop_at < 0 && next_bag == bags.size() && bags_done() && entries_live == 0 && walk_q.size() == 0
+                && updates_idle()) break;
         end
     endtask
 
@@ -1196,6 +1350,10 @@ module tb_assemble;
             win_end     = $urandom_range(1);
             wk_valid    = $urandom_range(1);
             wk_waiter   = $urandom;
+            ul_valid    = $urandom_range(1);
+            ul_slot     = $urandom;
+            ul_job      = $urandom;
+            ul_row      = $urandom;
             wk_entry    = $urandom;
             abort_valid = $urandom_range(1);
             l0_valid    = $urandom_range(1);
@@ -1240,6 +1398,7 @@ module tb_assemble;
         entry_orphan = '0;
         dds_total    = 0;
         walked_total = 0;
+        for (int u = 0; u < `LG_NUM_USLOTS; u++) uslots[u].busy = 0;
         for (int k = 0; k < 40; k++) add_bag($urandom_range(11), $urandom_range(rows_max, rows_min));
 
         // Fetches of the first bag's rows start ahead of their lookups
@@ -1262,6 +1421,11 @@ module tb_assemble;
         if (!(frm_valid && l0_valid && l1_valid && lc_valid)) fail("reset test: first cycle after reset carries no traffic");
     endtask
 
+    function automatic bit updates_idle();
+        for (int u = 0; u < `LG_NUM_USLOTS; u++) if (uslots[u].busy) return 0;
+        return 1;
+    endfunction
+
     function automatic bit bags_done();
         for (int l = 0; l < `LG_NUM_LANES; l++) if (lane_bag_id[l] >= 0) return 0;
         return 1;
@@ -1279,6 +1443,11 @@ module tb_assemble;
         if (assemble_q_busy !== '0) fail("queues still busy at the end");
         for (int l = 0; l < `LG_NUM_LANES; l++) if (lane_open[l] != 0) fail($sformatf("lane %0d holds %0d slots", l, lane_open[l]));
         if (dds_total != walked_total) fail($sformatf("%0d releases for %0d walked waiters", dds_total, walked_total));
+        for (int u = 0; u < `LG_NUM_USLOTS; u++) if (uslots[u].busy) fail($sformatf("update slot %0d never got its row", u));
+        if (updates_issued > 0)
+            $display("update: %0d lookups, %0d rows and %0d failed rows delivered, longest wait from walk to delivery %0d cycles",
+                     updates_issued, update_rows, update_fails, update_wait_max);
+        if (test_name == "update" && (update_rows == 0 || update_fails == 0)) fail("update test delivered no good or no failed update row");
         $display("%s: %0d bags, %0d chunks checked, %0d cycles, %0d waiters walked (%0d update)",
                  test_name, bags.size(), chunks_seen, cycle, walked_total, updates_walked);
         if (test_name == "rate") begin
