@@ -56,8 +56,9 @@ delivered and freed in time, and a stalled lookup waits only for that.
 Delivery
 --------
 
-lg_assemble keeps a row context for each of the eight lanes, so up to eight
-rows are being delivered at once. Each cycle the issue stage picks a lane
+lg_assemble keeps a row context for each of the eight lanes and a ninth for
+update rows (see Update data path), so up to nine rows are being delivered at
+once. Each cycle the issue stage picks a lane
 whose next chunk is not flagged by ``acc_busy`` (sampled in the cycle the
 chunk is chosen, two pipeline advances before it appears on ``dl_*``), so
 chunks of different lanes interleave on ``dl_*`` while a lane's own rows stay
@@ -277,3 +278,65 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
    * - ``trk_init_done``, ``fetch_init_done``
      - track, fetch
      - Free lists rebuilt after reset. Admission waits for both.
+
+Update data path
+----------------
+
+lg_update_data holds what each of the eight update slots knows and does the
+arithmetic of an UPDATE. lg_update_ctl starts a slot with ``sd_start``, and
+the slot takes the table format, dimension, optimizer, lr and eps from its
+job slot's record.
+
+Gradient beats go into a 32 KB gradient buffer, 4 KB per slot, kept as
+aligned words of 16 FP32 lanes (word ``w`` holds elements ``16w`` to
+``16w+15``). A beat is rotated by its row's offset as it arrives, so an
+unaligned beat lands in two neighbouring words and the 65th beat of a row
+needs no space of its own. The words sit in four one-read one-write banks by
+``w mod 4`` (128 words of 512 bits each, which map to fakeregfile_128x64
+macros), so a beat writes its two words in one cycle. Beats take no
+back-pressure and always win a bank's write port.
+
+Once every gradient beat is in, the step factor is worked out. For SGD it is
+lr. For row-wise Adagrad a sequencer reads the slot's words in order, squares
+them in a 16-lane multiplier and adds each lane into its own sum, so lane
+``l`` adds the squares of elements ``j mod 16 = l`` in increasing ``j``.
+Lanes past the row's end square as +0, which leaves the sums unchanged. The
+16 sums are folded in the balanced tree, scaled by RNE(1/dim) from
+lg_fp_recip, and kept until the state word comes. The state add, the square
+root (lg_fp_sqrt), the eps add and the divide (lg_fp_div) then give the new
+state and the step factor, and ``ds_step`` is sent. The sequencer works on
+one slot at a time and picks slots that only wait for their last phase
+first. It never waits for a state word while holding another slot's work,
+because two slots of one row depend on each other through memory.
+
+Row chunks arrive from lg_convert with ``cv_update`` set. A chunk is held in
+one register and issued as up to four words, one per cycle. Each word reads
+its gradient word (chunk word ``k`` of group ``g`` is word ``4g+k``, in bank
+``k``), multiplies it by the step factor, subtracts the product from the row
+element and writes the result over the gradient word, which is no longer
+needed. The multiply and add pipes hold while the result's bank is taken by a
+gradient beat. ``ds_done`` follows the write-back of the row's last word.
+
+On ``sd_write`` the row's words are read in order, turned into 64-byte
+vectors in the table format (one word per vector for FP32, two for BF16 and
+FP16, rounded with RNE), and memory beat ``b`` is formed from vectors ``b-1``
+and ``b`` shifted by the row's byte offset. The strobe covers the row's bytes
+only. A chunk of a cancelled slot, a chunk of a slot that has not sent its
+step, and every ``cv_end`` transfer are taken and dropped.
+
+An update row reaches lg_convert through lg_assemble like a lane's row.
+lg_assemble learns each slot's job and row offset from its ``ul_*`` lookup
+(only the low six bits of base plus row times stride are needed). Walked
+update waiters queue in a FIFO in walk order and take the ninth delivery
+context. When an update row and a lane row both wait for a context, they
+take turns, so neither starves the other. The ninth context is not held back
+by ``acc_busy`` or the spacing rule, because its chunks never enter
+lg_reduce. Its chunks leave with ``dl_update`` and ``dl_uslot`` set, and a
+failed row leaves as one ``dl_end`` transfer with cause ROW_READ and the
+entry's response. The entry's ``dd`` is given as for a lane.
+
+The unit tests (``make -C dv/unit/update test``) see ``cv_ready_update`` low
+for at most 6 cycles in a row (seeds 1 to 3) while gradient beats of other slots arrive,
+and the assemble unit test (``make -C dv/unit/assemble test``, test
+``update``) sees an update row wait at most 359 cycles from its walk to its
+first chunk with eight lanes busy.

@@ -26,13 +26,12 @@ module lg_update_alu (
     output wire [                  1:0] rd_bank,
     output wire [                  6:0] rd_addr,
     input  wire [     4*`LG_DATA_W-1:0] rd_data,
-    // Results
-    output wire                         res_valid,
-    output wire [                  1:0] res_bank,
-    output wire [                  6:0] res_addr,
-    output wire [    `LG_UPD_LANES-1:0] res_mask,
-    output wire [       `LG_DATA_W-1:0] res_data,
-    input  wire                         res_ready,
+    // Result writes, one port per bank
+    output wire [                  3:0] res_valid,
+    output wire [              4*7-1:0] res_addr,
+    output wire [  4*`LG_UPD_LANES-1:0] res_mask,
+    output wire [     4*`LG_DATA_W-1:0] res_data,
+    input  wire [                  3:0] res_ready,
     // Last word of a row written
     output wire                         done_valid,
     output wire [      `LG_USLOT_W-1:0] done_slot
@@ -128,7 +127,12 @@ module lg_update_alu (
     wire [`LG_USLOT_W-1:0] out_slot = out_ctrl[CTRL_W-1-:`LG_USLOT_W];
     wire out_kill = kill_mask[out_slot];
     wire out_valid = add_valid_reg[ADD_STAGES-1] && (&lane_valid) && !out_kill;
-    wire advance = !(out_valid && !res_ready);
+    wire [1:0] out_bank = out_ctrl[CTRL_W-1-`LG_USLOT_W-:2];
+
+    // A result whose bank is taken by a gradient beat waits in that bank's
+    // pending register, and the pipeline holds only when that is still full
+    reg [3:0] pending_valid_reg;
+    wire advance = !(out_valid && pending_valid_reg[out_bank] && !res_ready[out_bank]);
 
     wire issue = advance && (word_pending != {WORDS{1'b0}});
     wire [CTRL_W-1:0] issue_ctrl = {
@@ -140,18 +144,18 @@ module lg_update_alu (
         chunk_last_reg && issue_final
     };
 
-    // A new chunk is taken once the held one has issued its last word
-    assign in_ready = !chunk_valid_reg;
+    // A new chunk is taken in the cycle the held one issues its last word
+    assign in_ready = !chunk_valid_reg || (issue && issue_final && !kill_mask[chunk_slot_reg]);
 
     always @(posedge clk) begin
         if (!rst_n) begin
             chunk_valid_reg  <= 1'b0;
             chunk_issued_reg <= {WORDS{1'b0}};
-        end else if (kill_mask[chunk_slot_reg] && chunk_valid_reg) begin
-            chunk_valid_reg <= 1'b0;
         end else if (in_valid && in_ready) begin
             chunk_valid_reg  <= 1'b1;
             chunk_issued_reg <= {WORDS{1'b0}};
+        end else if (kill_mask[chunk_slot_reg] && chunk_valid_reg) begin
+            chunk_valid_reg <= 1'b0;
         end else if (issue) begin
             chunk_issued_reg[issue_word] <= 1'b1;
             if (issue_final) begin
@@ -261,24 +265,98 @@ module lg_update_alu (
     endgenerate
 
     // Result write-back
+    reg  [              6:0] pending_addr_reg                               [0:3];
+    reg  [`LG_UPD_LANES-1:0] pending_mask_reg                               [0:3];
+    reg  [   `LG_DATA_W-1:0] pending_data_reg                               [0:3];
+    wire [              6:0] out_addr = out_ctrl[CTRL_W-1-`LG_USLOT_W-2-:7];
+    wire [`LG_UPD_LANES-1:0] out_mask = out_ctrl[`LG_UPD_LANES:1];
+    wire                     out_last = out_ctrl[0];
+
+    genvar b;
+    generate
+        for (b = 0; b < 4; b = b + 1) begin : g_bank
+            wire       out_here = out_valid && advance && (out_bank == b);
+            wire [2:0] pending_slot = pending_addr_reg[b][6:4];
+            wire       pending_live = pending_valid_reg[b] && !kill_mask[pending_slot];
+            wire       direct = out_here && !pending_live;
+
+            assign res_valid[b] = pending_live || direct;
+            assign res_addr[b*7+:7] = pending_live ? pending_addr_reg[b] : out_addr;
+            assign res_mask[b*`LG_UPD_LANES+:`LG_UPD_LANES] = pending_live ? pending_mask_reg[b] :
+                out_mask;
+            assign res_data[b*`LG_DATA_W+:`LG_DATA_W] = pending_live ? pending_data_reg[b] : sum;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    pending_valid_reg[b] <= 1'b0;
+                end else if (pending_live && res_ready[b]) begin
+                    pending_valid_reg[b] <= out_here;
+                end else if (!pending_live) begin
+                    pending_valid_reg[b] <= out_here && !res_ready[b];
+                end
+                if (out_here && (pending_live || !res_ready[b])) begin
+                    pending_addr_reg[b] <= out_addr;
+                    pending_mask_reg[b] <= out_mask;
+                    pending_data_reg[b] <= sum;
+                end
+            end
+        end
+    endgenerate
+
+    // A row is done once its last word has left the pipeline and no word of
+    // its slot still waits in a pending register
+    reg     [`LG_NUM_USLOTS-1:0] finishing_reg;
+    reg     [`LG_NUM_USLOTS-1:0] slot_pending;
+    integer                      k;
+
+    always @(*) begin
+        slot_pending = {`LG_NUM_USLOTS{1'b0}};
+        for (k = 0; k < 4; k = k + 1) begin
+            if (pending_valid_reg[k]) begin
+                slot_pending[pending_addr_reg[k][6:4]] = 1'b1;
+            end
+        end
+    end
+
+    wire [`LG_NUM_USLOTS-1:0] finish_ready = finishing_reg & ~slot_pending;
+    reg  [   `LG_USLOT_W-1:0] finish_pick;
+
+    always @(*) begin
+        finish_pick = {`LG_USLOT_W{1'b0}};
+        for (k = `LG_NUM_USLOTS - 1; k >= 0; k = k - 1) begin
+            if (finish_ready[k]) begin
+                finish_pick = k[`LG_USLOT_W-1:0];
+            end
+        end
+    end
+
+    reg [`LG_NUM_USLOTS-1:0] finishing_next;
+
+    always @(*) begin
+        finishing_next = finishing_reg;
+        if (finish_ready != {`LG_NUM_USLOTS{1'b0}}) begin
+            finishing_next[finish_pick] = 1'b0;
+        end
+        if (out_valid && advance && out_last) begin
+            finishing_next[out_slot] = 1'b1;
+        end
+    end
+
     reg                   done_valid_reg;
     reg [`LG_USLOT_W-1:0] done_slot_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            finishing_reg  <= {`LG_NUM_USLOTS{1'b0}};
             done_valid_reg <= 1'b0;
             done_slot_reg  <= {`LG_USLOT_W{1'b0}};
         end else begin
-            done_valid_reg <= out_valid && res_ready && out_ctrl[0];
-            done_slot_reg  <= out_slot;
+            done_valid_reg <= (finish_ready != {`LG_NUM_USLOTS{1'b0}}) && !kill_mask[finish_pick];
+            done_slot_reg  <= finish_pick;
+            finishing_reg  <= finishing_next & ~kill_mask;
         end
     end
 
-    assign res_valid  = out_valid;
-    assign res_bank   = out_ctrl[CTRL_W-1-`LG_USLOT_W-:2];
-    assign res_addr   = out_ctrl[CTRL_W-1-`LG_USLOT_W-2-:7];
-    assign res_mask   = out_ctrl[`LG_UPD_LANES:1];
-    assign res_data   = sum;
     assign done_valid = done_valid_reg;
     assign done_slot  = done_slot_reg;
 

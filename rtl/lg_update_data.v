@@ -236,24 +236,24 @@ module lg_update_data (
     );
 
     // Row chunks of a slot that has sent its step go to the arithmetic, the
-    // rest (row errors, cancelled slots) are taken and dropped
+    // rest (row errors, cancelled slots, a chunk meeting its cancel) are
+    // taken and dropped
     wire alu_chunk = cv_valid && cv_update && !cv_end && live_reg[cv_uslot] &&
-        step_sent_reg[cv_uslot];
+        step_sent_reg[cv_uslot] && !kill_mask[cv_uslot];
     wire alu_ready;
 
     assign cv_ready_update = !alu_chunk || alu_ready;
 
-    wire                     alu_rd_valid;
-    wire [              1:0] alu_rd_bank;
-    wire [              6:0] alu_rd_addr;
-    wire                     res_valid;
-    wire [              1:0] res_bank;
-    wire [              6:0] res_addr;
-    wire [`LG_UPD_LANES-1:0] res_mask;
-    wire [   `LG_DATA_W-1:0] res_data;
-    wire                     res_ready;
-    wire                     row_done_valid;
-    wire [  `LG_USLOT_W-1:0] row_done_slot;
+    wire                       alu_rd_valid;
+    wire [                1:0] alu_rd_bank;
+    wire [                6:0] alu_rd_addr;
+    wire [                3:0] res_valid;
+    wire [            4*7-1:0] res_addr;
+    wire [4*`LG_UPD_LANES-1:0] res_mask;
+    wire [   4*`LG_DATA_W-1:0] res_data;
+    wire [                3:0] res_ready;
+    wire                       row_done_valid;
+    wire [    `LG_USLOT_W-1:0] row_done_slot;
 
     lg_update_alu u_alu (
         .clk       (clk),
@@ -272,7 +272,6 @@ module lg_update_data (
         .rd_addr   (alu_rd_addr),
         .rd_data   (rd_data),
         .res_valid (res_valid),
-        .res_bank  (res_bank),
         .res_addr  (res_addr),
         .res_mask  (res_mask),
         .res_data  (res_data),
@@ -322,7 +321,6 @@ module lg_update_data (
         .beat_shift   (grad_shift_reg[sd_grad_slot]),
         .beat_data    (sd_grad_data),
         .result_valid (res_valid),
-        .result_bank  (res_bank),
         .result_addr  (res_addr),
         .result_mask  (res_mask),
         .result_data  (res_data),

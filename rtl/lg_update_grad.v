@@ -6,36 +6,36 @@
 // its row's offset and lands in two neighbouring words, writes two banks in
 // one cycle. Gradient beats always win the write port and hold off the row
 // results of the same bank. Reads go to the row arithmetic first, then to the
-// write-out and last to the sum of squares.
+// write-out and last to the sum of squares. Row results have a write port
+// per bank, because results of different banks may wait for a free cycle.
 module lg_update_grad (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Gradient beats
-    input  wire                     beat_valid,
-    input  wire [  `LG_USLOT_W-1:0] beat_slot,
-    input  wire [  `LG_BEATS_W-1:0] beat_index,
-    input  wire [              3:0] beat_shift,
-    input  wire [   `LG_DATA_W-1:0] beat_data,
-    // Row results
-    input  wire                     result_valid,
-    input  wire [              1:0] result_bank,
-    input  wire [              6:0] result_addr,
-    input  wire [`LG_UPD_LANES-1:0] result_mask,
-    input  wire [   `LG_DATA_W-1:0] result_data,
-    output wire                     result_ready,
+    input  wire                       beat_valid,
+    input  wire [    `LG_USLOT_W-1:0] beat_slot,
+    input  wire [    `LG_BEATS_W-1:0] beat_index,
+    input  wire [                3:0] beat_shift,
+    input  wire [     `LG_DATA_W-1:0] beat_data,
+    // Row results, one write per bank
+    input  wire [                3:0] result_valid,
+    input  wire [            4*7-1:0] result_addr,
+    input  wire [4*`LG_UPD_LANES-1:0] result_mask,
+    input  wire [   4*`LG_DATA_W-1:0] result_data,
+    output wire [                3:0] result_ready,
     // Reads, one word each
-    input  wire                     alu_rd_valid,
-    input  wire [              1:0] alu_rd_bank,
-    input  wire [              6:0] alu_rd_addr,
-    input  wire                     pack_rd_valid,
-    input  wire [              1:0] pack_rd_bank,
-    input  wire [              6:0] pack_rd_addr,
-    output wire                     pack_rd_grant,
-    input  wire                     step_rd_valid,
-    input  wire [              1:0] step_rd_bank,
-    input  wire [              6:0] step_rd_addr,
-    output wire                     step_rd_grant,
-    output wire [ 4*`LG_DATA_W-1:0] rd_data
+    input  wire                       alu_rd_valid,
+    input  wire [                1:0] alu_rd_bank,
+    input  wire [                6:0] alu_rd_addr,
+    input  wire                       pack_rd_valid,
+    input  wire [                1:0] pack_rd_bank,
+    input  wire [                6:0] pack_rd_addr,
+    output wire                       pack_rd_grant,
+    input  wire                       step_rd_valid,
+    input  wire [                1:0] step_rd_bank,
+    input  wire [                6:0] step_rd_addr,
+    output wire                       step_rd_grant,
+    output wire [   4*`LG_DATA_W-1:0] rd_data
 );
 
     localparam LANE_W = 32;
@@ -93,7 +93,7 @@ module lg_update_grad (
     endgenerate
 
     wire [NUM_BANKS-1:0] beat_bank_busy;
-    assign result_ready = !beat_bank_busy[result_bank];
+    assign result_ready = ~beat_bank_busy;
 
     // Read grants: arithmetic, then write-out, then sum of squares
     assign pack_rd_grant = !(alu_rd_valid && (alu_rd_bank == pack_rd_bank));
@@ -102,11 +102,11 @@ module lg_update_grad (
 
     generate
         for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
-            wire low_hit = low_live && (low_word[1:0] == b);
-            wire high_hit = high_live && (high_word[1:0] == b);
-            wire res_hit = result_valid && (result_bank == b) && !low_hit && !high_hit;
-            reg [6:0] wr_addr;
-            reg [`LG_UPD_LANES-1:0] wr_mask;
+            wire                     low_hit = low_live && (low_word[1:0] == b);
+            wire                     high_hit = high_live && (high_word[1:0] == b);
+            wire                     res_hit = result_valid[b] && !low_hit && !high_hit;
+            reg  [              6:0] wr_addr;
+            reg  [`LG_UPD_LANES-1:0] wr_mask;
 
             always @(*) begin
                 if (low_hit) begin
@@ -116,8 +116,8 @@ module lg_update_grad (
                     wr_addr = {beat_slot_reg, high_word[5:2]};
                     wr_mask = ~low_mask;
                 end else begin
-                    wr_addr = result_addr;
-                    wr_mask = result_mask;
+                    wr_addr = result_addr[b*7+:7];
+                    wr_mask = result_mask[b*`LG_UPD_LANES+:`LG_UPD_LANES];
                 end
             end
 
@@ -134,12 +134,12 @@ module lg_update_grad (
                 .ADDR_W(7),
                 .GROUPS(`LG_UPD_LANES)
             ) u_ram (
-                .clk    (clk),
-                .wr_en  (low_hit || high_hit || res_hit),
+                .clk(clk),
+                .wr_en(low_hit || high_hit || res_hit),
                 .wr_mask(wr_mask),
                 .wr_addr(wr_addr),
-                .wr_data(beat_bank_busy[b] ? beat_data_reg : result_data),
-                .rd_en  (alu_hit || pack_hit || step_hit),
+                .wr_data(beat_bank_busy[b] ? beat_data_reg : result_data[b*`LG_DATA_W+:`LG_DATA_W]),
+                .rd_en(alu_hit || pack_hit || step_hit),
                 .rd_addr(rd_addr),
                 .rd_data(rd_data[b*`LG_DATA_W+:`LG_DATA_W])
             );
