@@ -85,7 +85,15 @@ module lg_output (
     input  wire [             `LG_STRB_W-1:0] uw_strb,
     input  wire                               uw_last,
     output wire                               uw_done_valid,
-    output wire [                        1:0] uw_done_resp
+    output wire [                        1:0] uw_done_resp,
+    input  wire                               ue_valid,
+    output wire                               ue_ready,
+    input  wire [              `LG_JOB_W-1:0] ue_job,
+    input  wire [              `LG_POS_W-1:0] ue_pos,
+    input  wire [               `LG_EC_W-1:0] ue_cause,
+    input  wire [                        1:0] ue_resp,
+    output wire                               ue_done_valid,
+    output wire [                        1:0] ue_done_resp
 );
 
     localparam LANES = `LG_NUM_LANES;
@@ -277,6 +285,7 @@ module lg_output (
     wire [`LG_ADDR_W-1:0] rec_addr;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [`LG_ER_W-1:0] rec_data;
+    wire rec_update;
 
     lg_output_rec u_rec (
         .clk       (clk),
@@ -294,11 +303,18 @@ module lg_output (
         .werr_job  (werr_job),
         .werr_bag  (werr_bag),
         .werr_resp (werr_resp),
+        .ue_valid  (ue_valid),
+        .ue_ready  (ue_ready),
+        .ue_job    (ue_job),
+        .ue_pos    (ue_pos),
+        .ue_cause  (ue_cause),
+        .ue_resp   (ue_resp),
         .rec_valid (rec_valid),
         .rec_ready (record_push),
         .rec_job   (rec_job),
         .rec_addr  (rec_addr),
-        .rec_data  (rec_data)
+        .rec_data  (rec_data),
+        .rec_update(rec_update)
     );
 
     assign ch_request[OWN_RESULT] = (eng_state_reg == ENG_GRANT) && result_room;
@@ -667,6 +683,7 @@ module lg_output (
         .result_room    (result_room),
         .record_aw_valid(record_push),
         .record_aw_job  (rec_job),
+        .record_aw_update(rec_update),
         .record_room    (record_room),
         .cmp_aw_valid   (cmp_push),
         .cmp_aw_queue   (cmp_queue),
@@ -694,6 +711,8 @@ module lg_output (
         .cmp_done_resp  (cmp_done_resp),
         .uw_done_valid  (uw_done_valid),
         .uw_done_resp   (uw_done_resp),
+        .ue_done_valid  (ue_done_valid),
+        .ue_done_resp   (ue_done_resp),
         .pend_q_busy    (pend_q_busy),
         .next_bag       (next_bag)
     );

@@ -1,7 +1,7 @@
 `include "lg_defines.vh"
 
-// Forms 16-byte error records for lanes that ended in error and for results
-// whose write failed, one record at a time
+// Forms 16-byte error records for lanes that ended in error, for results
+// whose write failed and for indices of UPDATE jobs, one record at a time
 module lg_output_rec (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -18,11 +18,18 @@ module lg_output_rec (
     input  wire [            `LG_JOB_W-1:0] werr_job,
     input  wire [            `LG_BAG_W-1:0] werr_bag,
     input  wire [                      1:0] werr_resp,
+    input  wire                             ue_valid,
+    output wire                             ue_ready,
+    input  wire [            `LG_JOB_W-1:0] ue_job,
+    input  wire [            `LG_POS_W-1:0] ue_pos,
+    input  wire [             `LG_EC_W-1:0] ue_cause,
+    input  wire [                      1:0] ue_resp,
     output wire                             rec_valid,
     input  wire                             rec_ready,
     output wire [            `LG_JOB_W-1:0] rec_job,
     output wire [           `LG_ADDR_W-1:0] rec_addr,
-    output wire [             `LG_ER_W-1:0] rec_data
+    output wire [             `LG_ER_W-1:0] rec_data,
+    output wire                             rec_update
 );
 
     localparam STATE_W = 2;
@@ -40,10 +47,12 @@ module lg_output_rec (
     reg  [`LG_ADDR_W-1:0] base_reg;
     reg  [          31:0] tag_reg;
     reg  [`LG_ADDR_W-1:0] addr_reg;
+    reg                   update_reg;
 
     // Failed writes go first because they hold up the B channel
     wire                  take_werr = (state_reg == ST_IDLE) && werr_valid;
     wire                  take_slot = (state_reg == ST_IDLE) && !werr_valid && slot_valid;
+    wire                  take_ue = (state_reg == ST_IDLE) && !werr_valid && !slot_valid && ue_valid;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -51,7 +60,7 @@ module lg_output_rec (
         end else begin
             case (state_reg)
                 ST_IDLE: begin
-                    if (take_werr || take_slot) begin
+                    if (take_werr || take_slot || take_ue) begin
                         state_reg <= ST_LOOK;
                     end
                 end
@@ -79,6 +88,15 @@ module lg_output_rec (
             cause_reg <= slot_cause;
             resp_reg  <= slot_resp;
             pos_reg   <= slot_pos;
+        end else if (take_ue) begin
+            job_reg   <= ue_job;
+            bag_reg   <= ue_pos;
+            cause_reg <= ue_cause;
+            resp_reg  <= ue_resp;
+            pos_reg   <= {`LG_POS_W{1'b0}};
+        end
+        if (take_werr || take_slot || take_ue) begin
+            update_reg <= take_ue;
         end
         if (state_reg == ST_LOOK) begin
             base_reg <= job_info[job_reg*`LG_JI_W+`LG_JI_ERR_BASE+:`LG_ADDR_W];
@@ -91,6 +109,8 @@ module lg_output_rec (
 
     assign slot_ready = take_slot;
     assign werr_ready = take_werr;
+    assign ue_ready = take_ue;
+    assign rec_update = update_reg;
     assign rec_valid = (state_reg == ST_HOLD);
     assign rec_job = job_reg;
     assign rec_addr = addr_reg;

@@ -16,6 +16,7 @@ module lg_output_resp (
     output wire                              result_room,
     input  wire                              record_aw_valid,
     input  wire [             `LG_JOB_W-1:0] record_aw_job,
+    input  wire                              record_aw_update,
     output wire                              record_room,
     input  wire                              cmp_aw_valid,
     input  wire [           `LG_QUEUE_W-1:0] cmp_aw_queue,
@@ -43,6 +44,8 @@ module lg_output_resp (
     output wire [                       1:0] cmp_done_resp,
     output wire                              uw_done_valid,
     output wire [                       1:0] uw_done_resp,
+    output wire                              ue_done_valid,
+    output wire [                       1:0] ue_done_resp,
     output wire [        `LG_NUM_QUEUES-1:0] pend_q_busy,
     output wire [`LG_NUM_JOBS*`LG_BAG_W-1:0] next_bag
 );
@@ -59,7 +62,7 @@ module lg_output_resp (
     wire [            4:0] rb_count;
     wire                   rb_pop;
     wire                   eb_out_valid;
-    wire [  `LG_JOB_W-1:0] eb_out;
+    wire [    `LG_JOB_W:0] eb_out;
     wire [            3:0] eb_count;
     wire                   eb_pop;
     wire                   cb_out_valid;
@@ -94,8 +97,9 @@ module lg_output_resp (
         .count  (rb_count)
     );
 
+    // Error records, each marked as a lane's or an UPDATE index's
     lg_fifo #(
-        .WIDTH (`LG_JOB_W),
+        .WIDTH (`LG_JOB_W + 1),
         .DEPTH (8),
         .ADDR_W(3)
     ) u_eb_fifo (
@@ -105,7 +109,7 @@ module lg_output_resp (
         /* verilator lint_off PINCONNECTEMPTY */
         .s_ready(),
         /* verilator lint_on PINCONNECTEMPTY */
-        .s_data (record_aw_job),
+        .s_data ({record_aw_update, record_aw_job}),
         .m_valid(eb_out_valid),
         .m_ready(eb_pop),
         .m_data (eb_out),
@@ -163,7 +167,9 @@ module lg_output_resp (
     wire                 b_take = m_axi_wr_bvalid && m_axi_wr_bready;
     wire                 b_bad = (m_axi_wr_bresp != `LG_AXI_RESP_OKAY);
     wire                 b_result = b_take && (m_axi_wr_bid == `LG_WID_RESULT) && rb_out_valid;
-    wire                 b_record = b_take && (m_axi_wr_bid == `LG_WID_ERROR) && eb_out_valid;
+    wire                 b_any_record = b_take && (m_axi_wr_bid == `LG_WID_ERROR) && eb_out_valid;
+    wire                 b_record = b_any_record && !eb_out[`LG_JOB_W];
+    wire                 b_update_record = b_any_record && eb_out[`LG_JOB_W];
     wire                 b_cmp = b_take && (m_axi_wr_bid == `LG_WID_COMPLETION) && cb_out_valid;
     wire                 b_update = b_take && (m_axi_wr_bid == `LG_WID_UPDATE);
     wire [`LG_JOB_W-1:0] rb_job = rb_out[RB_W-1-:`LG_JOB_W];
@@ -175,7 +181,7 @@ module lg_output_resp (
 
     assign m_axi_wr_bready = !stream_done_reg && we_in_ready;
     assign rb_pop          = b_result;
-    assign eb_pop          = b_record;
+    assign eb_pop          = b_any_record;
     assign cb_pop          = b_cmp;
     assign we_push         = result_bad_done;
     assign we_in           = {rb_job, rb_bag, result_err_reg ? result_resp_reg : m_axi_wr_bresp};
@@ -203,6 +209,7 @@ module lg_output_resp (
     reg [            1:0] cmp_done_resp_reg;
     reg                   uw_done_valid_reg;
     reg [            1:0] uw_done_resp_reg;
+    reg                   ue_done_valid_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -211,12 +218,14 @@ module lg_output_resp (
             bag_done_err_reg   <= 1'b0;
             cmp_done_valid_reg <= 1'b0;
             uw_done_valid_reg  <= 1'b0;
+            ue_done_valid_reg  <= 1'b0;
         end else begin
             stream_done_reg    <= stream_last;
             bag_done_valid_reg <= result_ok_done || b_record || stream_done_reg;
             bag_done_err_reg   <= b_record;
             cmp_done_valid_reg <= b_cmp;
             uw_done_valid_reg  <= b_update;
+            ue_done_valid_reg  <= b_update_record;
         end
     end
 
@@ -227,7 +236,7 @@ module lg_output_resp (
         if (result_ok_done) begin
             bag_done_job_reg <= rb_job;
         end else if (b_record) begin
-            bag_done_job_reg <= eb_out;
+            bag_done_job_reg <= eb_out[`LG_JOB_W-1:0];
         end else begin
             bag_done_job_reg <= stream_done_job_reg;
         end
@@ -244,6 +253,8 @@ module lg_output_resp (
     assign cmp_done_resp  = cmp_done_resp_reg;
     assign uw_done_valid  = uw_done_valid_reg;
     assign uw_done_resp   = uw_done_resp_reg;
+    assign ue_done_valid  = ue_done_valid_reg;
+    assign ue_done_resp   = uw_done_resp_reg;
 
     // Work per queue between its start and its last response
     reg [PEND_W-1:0] pend_reg[0:QUEUES-1];

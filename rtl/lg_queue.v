@@ -62,6 +62,8 @@ module lg_queue (
     input  wire                                 ujob_done_valid,
     input  wire [                `LG_JOB_W-1:0] ujob_done_job,
     input  wire [                          7:0] ujob_done_status,
+    input  wire [          `LG_UPD_COUNT_W-1:0] ujob_done_count,
+    input  wire [          `LG_UPD_COUNT_W-1:0] ujob_done_errors,
     output wire                                 sq_req_valid,
     input  wire                                 sq_req_ready,
     output wire [               `LG_ADDR_W-1:0] sq_req_addr,
@@ -382,7 +384,9 @@ module lg_queue (
         .ujob_job        (ujob_job),
         .ujob_done_valid (ujob_done_valid),
         .ujob_done_job   (ujob_done_job),
-        .ujob_done_status(ujob_done_status)
+        .ujob_done_status(ujob_done_status),
+        .ujob_done_count (ujob_done_count),
+        .ujob_done_errors(ujob_done_errors)
     );
 
     // Completion records

@@ -43,7 +43,9 @@ module lg_queue_jobs (
     output wire [            `LG_JOB_W-1:0] ujob_job,
     input  wire                             ujob_done_valid,
     input  wire [            `LG_JOB_W-1:0] ujob_done_job,
-    input  wire [                      7:0] ujob_done_status
+    input  wire [                      7:0] ujob_done_status,
+    input  wire [      `LG_UPD_COUNT_W-1:0] ujob_done_count,
+    input  wire [      `LG_UPD_COUNT_W-1:0] ujob_done_errors
 );
 
     localparam NQ = `LG_NUM_QUEUES;
@@ -94,8 +96,7 @@ module lg_queue_jobs (
             assign update_candidate[j] = update_wait_reg[j] && frame_en[j/2];
             assign job_info[j*`LG_JI_W+:`LG_JI_W] = {info, valid_reg[j]};
             assign rec_err_bags[j*32+:32] = err_bags_reg[j];
-            assign rec_bags[j*32+:32] = (info[`LG_JI_OP] == `LG_OP_GATHER) ? done_bags_reg[j]
-                                      : aborted_reg[j] ? 32'd0 : info[`LG_JI_NUM_IDX+:32];
+            assign rec_bags[j*32+:32] = done_bags_reg[j];
             assign rec_status[j*8+:8] = aborted_reg[j] ?
                 `LG_CS_ABORTED
                 : (info[`LG_JI_OP] == `LG_OP_UPDATE) ?
@@ -201,7 +202,10 @@ module lg_queue_jobs (
     wire [       NJ-1:0] update_grant;
     wire [`LG_JOB_W-1:0] update_index;
     wire                 update_any;
-    wire                 update_load = update_any && (!ujob_valid_reg || ujob_ready);
+    // An offer never starts or stays for a queue whose abort is requested
+    wire                 update_marked = abort_mark_valid && (update_index[`LG_JOB_W-1:1] == abort_mark_queue);
+    wire                 offer_marked = abort_mark_valid && (ujob_job_reg[`LG_JOB_W-1:1] == abort_mark_queue);
+    wire                 update_load = update_any && !update_marked && (!ujob_valid_reg || ujob_ready);
 
     lg_rr_arb #(
         .N    (NJ),
@@ -221,7 +225,7 @@ module lg_queue_jobs (
             ujob_valid_reg <= 1'b0;
         end else if (update_load) begin
             ujob_valid_reg <= 1'b1;
-        end else if (ujob_ready) begin
+        end else if (ujob_ready || offer_marked) begin
             ujob_valid_reg <= 1'b0;
         end
     end
@@ -373,8 +377,12 @@ module lg_queue_jobs (
                             err_bags_reg[j] <= err_bags_reg[j] + 1'b1;
                         end
                     end
+                    // The update unit reports its counts for an aborted job
+                    // as well, ahead of the abort's end
                     if (update_done_hit) begin
                         update_status_reg[j] <= ujob_done_status;
+                        done_bags_reg[j]     <= ujob_done_count;
+                        err_bags_reg[j]      <= ujob_done_errors;
                     end
                 end
             end

@@ -179,6 +179,8 @@ module lg_top (
     wire                                      ujob_done_valid;
     wire [                     `LG_JOB_W-1:0] ujob_done_job;
     wire [                               7:0] ujob_done_status;
+    wire [               `LG_UPD_COUNT_W-1:0] ujob_done_count;
+    wire [               `LG_UPD_COUNT_W-1:0] ujob_done_errors;
     wire                                      sq_req_valid;
     wire                                      sq_req_ready;
     wire [                    `LG_ADDR_W-1:0] sq_req_addr;
@@ -194,6 +196,7 @@ module lg_top (
     wire [                    `LG_ADDR_W-1:0] su_req_addr;
     wire [                   `LG_BEATS_W-1:0] su_req_beats;
     wire [                  `LG_SR_TAG_W-1:0] su_req_tag;
+    wire [                   `LG_QUEUE_W-1:0] su_req_queue;
     wire                                      sr_valid;
     wire [               `LG_SR_CLIENT_W-1:0] sr_client;
     wire [                  `LG_SR_TAG_W-1:0] sr_tag;
@@ -352,6 +355,14 @@ module lg_top (
     wire                                      uw_last;
     wire                                      uw_done_valid;
     wire [                               1:0] uw_done_resp;
+    wire                                      ue_valid;
+    wire                                      ue_ready;
+    wire [                     `LG_JOB_W-1:0] ue_job;
+    wire [                     `LG_POS_W-1:0] ue_pos;
+    wire [                      `LG_EC_W-1:0] ue_cause;
+    wire [                               1:0] ue_resp;
+    wire                                      ue_done_valid;
+    wire [                               1:0] ue_done_resp;
     wire                                      uinv_valid;
     wire                                      uinv_ready;
     wire [                   `LG_TABLE_W-1:0] uinv_table;
@@ -576,6 +587,8 @@ module lg_top (
         .ujob_done_valid (ujob_done_valid),
         .ujob_done_job   (ujob_done_job),
         .ujob_done_status(ujob_done_status),
+        .ujob_done_count (ujob_done_count),
+        .ujob_done_errors(ujob_done_errors),
         .sq_req_valid    (sq_req_valid),
         .sq_req_ready    (sq_req_ready),
         .sq_req_addr     (sq_req_addr),
@@ -1036,7 +1049,15 @@ module lg_top (
         .uw_strb         (uw_strb),
         .uw_last         (uw_last),
         .uw_done_valid   (uw_done_valid),
-        .uw_done_resp    (uw_done_resp)
+        .uw_done_resp    (uw_done_resp),
+        .ue_valid        (ue_valid),
+        .ue_ready        (ue_ready),
+        .ue_job          (ue_job),
+        .ue_pos          (ue_pos),
+        .ue_cause        (ue_cause),
+        .ue_resp         (ue_resp),
+        .ue_done_valid   (ue_done_valid),
+        .ue_done_resp    (ue_done_resp)
     );
 
     generate
@@ -1144,11 +1165,14 @@ module lg_top (
                 .ujob_done_valid  (ujob_done_valid),
                 .ujob_done_job    (ujob_done_job),
                 .ujob_done_status (ujob_done_status),
+                .ujob_done_count  (ujob_done_count),
+                .ujob_done_errors (ujob_done_errors),
                 .su_req_valid     (su_req_valid),
                 .su_req_ready     (su_req_ready),
                 .su_req_addr      (su_req_addr),
                 .su_req_beats     (su_req_beats),
                 .su_req_tag       (su_req_tag),
+                .su_req_queue     (su_req_queue),
                 .sr_valid         (sr_valid),
                 .sr_client        (sr_client),
                 .sr_tag           (sr_tag),
@@ -1193,7 +1217,15 @@ module lg_top (
                 .uinv_ready       (uinv_ready),
                 .uinv_table       (uinv_table),
                 .uinv_slot        (uinv_slot),
-                .uinv_row         (uinv_row)
+                .uinv_row         (uinv_row),
+                .ue_valid         (ue_valid),
+                .ue_ready         (ue_ready),
+                .ue_job           (ue_job),
+                .ue_pos           (ue_pos),
+                .ue_cause         (ue_cause),
+                .ue_resp          (ue_resp),
+                .ue_done_valid    (ue_done_valid),
+                .ue_done_resp     (ue_done_resp)
             );
 
         end else begin : g_no_update
@@ -1205,10 +1237,13 @@ module lg_top (
             assign ujob_done_valid   = 1'b0;
             assign ujob_done_job     = {(`LG_JOB_W) {1'b0}};
             assign ujob_done_status  = {8{1'b0}};
+            assign ujob_done_count   = {(`LG_UPD_COUNT_W) {1'b0}};
+            assign ujob_done_errors  = {(`LG_UPD_COUNT_W) {1'b0}};
             assign su_req_valid      = 1'b0;
             assign su_req_addr       = {(`LG_ADDR_W) {1'b0}};
             assign su_req_beats      = {(`LG_BEATS_W) {1'b0}};
             assign su_req_tag        = {(`LG_SR_TAG_W) {1'b0}};
+            assign su_req_queue      = {(`LG_QUEUE_W) {1'b0}};
             assign ul_valid          = 1'b0;
             assign ul_slot           = {(`LG_USLOT_W) {1'b0}};
             assign ul_job            = {(`LG_JOB_W) {1'b0}};
@@ -1227,6 +1262,11 @@ module lg_top (
             assign uinv_table        = {(`LG_TABLE_W) {1'b0}};
             assign uinv_slot         = 1'b0;
             assign uinv_row          = {(`LG_ROW_W) {1'b0}};
+            assign ue_valid          = 1'b0;
+            assign ue_job            = {(`LG_JOB_W) {1'b0}};
+            assign ue_pos            = {(`LG_POS_W) {1'b0}};
+            assign ue_cause          = {(`LG_EC_W) {1'b0}};
+            assign ue_resp           = 2'b00;
         end
     endgenerate
 
