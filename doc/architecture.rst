@@ -68,6 +68,73 @@ reads three consecutive beats per cycle, so an unaligned two-beat chunk never
 costs an extra cycle. The unit tests measure 1.965 beats per cycle delivered
 and 3.0 beats per cycle landed.
 
+Update unit
+-----------
+
+lg_update is split into a control half (lg_update_ctl) and a data half
+(lg_update_data). The control half owns jobs, slots, reads, lookups and
+writes, and the data half buffers gradients, computes the step factor and
+the new row, and streams the row back out in the table format.
+
+The index front end takes one UPDATE job at a time from lg_queue. It reads
+the index array into a 16-beat reorder ring with stream reads of up to eight
+beats that never cross a 512-byte boundary, so they never cross 4 KB either.
+Ring space is reserved when a request is made, because stream responses are
+not back-pressured. Indices are walked in order at one per cycle through the
+pad and bounds rules and a four-stage address pipeline (row times stride in
+two stages, then the base add, with the state address added in parallel).
+Each index leaves as a row, a skip or an error record, and an end entry
+closes the job. The job is followed by one of four job contexts, which count
+the indices ended and the error records written and report the job to
+lg_queue once every index has ended.
+
+Rows are taken in index order into eight update slots, across jobs as well.
+When a slot is allocated, its key (table, generation slot, row) is compared
+with the keys of the live slots, and the matches are kept as the slot's
+dependency mask. A slot is live until its hazard is released or it is
+cancelled. A slot with a live dependency may read its gradient row, but it
+waits with its state read and its lookup. A row named three times in a row is
+therefore applied in index order, and a released hazard always goes to the
+oldest waiting index. Slots with different rows run at the same time.
+
+Stream-read tags carry the requester. Bit 7 set marks an index read, and the
+low four bits name the request's first ring position. Otherwise bits 6 to 4
+name the slot and bits 3 to 0 the request, 0 to 8 for the gradient row (split
+at 512-byte boundaries) and 15 for the state word. A counter per slot and
+request gives each returned gradient beat its beat number.
+
+A slot goes through these steps:
+
+.. list-table:: Update slot steps
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Step
+     - Condition and action
+   * - Start
+     - ``sd_start`` to the data half, gradient reads begin at once.
+   * - State read
+     - Row-wise Adagrad only, once no older live slot holds the key.
+   * - Lookup
+     - After ``ds_step`` and once no older live slot holds the key. One
+       ``ul_*`` transfer takes the hazard and looks up the row in the tracker.
+   * - Write
+     - After ``ds_done``, once the hazard is taken and ``haz_write_ok`` is
+       high. One slot streams at a time, the row in one or two bursts split
+       at 4 KB, then the state word as a one-beat burst.
+   * - Invalidate
+     - After the write response of every burst, one ``uinv_*`` transfer.
+   * - Release
+     - ``haz_release_*``, then the slot ends and is free.
+
+A read error on the gradient, the state or the row, or an abort of the
+slot's queue, cancels a slot that has not started its write. The slot sends
+``sd_cancel``, releases its hazard if it took one, and stays busy until its
+stream reads and its row delivery have come back, so that no late beat can
+reach a reused slot. It then hands its error record to the job context. A
+slot whose write has started finishes both writes, and a failed write
+response gives a WRITE record after the usual release.
+
 Unit interfaces
 ---------------
 

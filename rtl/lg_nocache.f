@@ -5,4 +5,8 @@ rtl/lg_update_alu.v
 rtl/lg_update_step.v
 rtl/lg_update_pack.v
 rtl/lg_update_data.v
+rtl/lg_update_index.v
+rtl/lg_update_jobs.v
+rtl/lg_update_write.v
+rtl/lg_update_ctl.v
 rtl/lg_update.v

@@ -38,21 +38,21 @@ module lg_output_rec (
     localparam [STATE_W-1:0] ST_ADD = 2'd2;
     localparam [STATE_W-1:0] ST_HOLD = 2'd3;
 
-    reg  [   STATE_W-1:0] state_reg;
-    reg  [ `LG_JOB_W-1:0] job_reg;
-    reg  [ `LG_BAG_W-1:0] bag_reg;
-    reg  [  `LG_EC_W-1:0] cause_reg;
-    reg  [           1:0] resp_reg;
-    reg  [ `LG_POS_W-1:0] pos_reg;
-    reg  [`LG_ADDR_W-1:0] base_reg;
-    reg  [          31:0] tag_reg;
-    reg  [`LG_ADDR_W-1:0] addr_reg;
-    reg                   update_reg;
+    reg [STATE_W-1:0] state_reg;
+    reg [`LG_JOB_W-1:0] job_reg;
+    reg [`LG_BAG_W-1:0] bag_reg;
+    reg [`LG_EC_W-1:0] cause_reg;
+    reg [1:0] resp_reg;
+    reg [`LG_POS_W-1:0] pos_reg;
+    reg [`LG_ADDR_W-1:0] base_reg;
+    reg [31:0] tag_reg;
+    reg [`LG_ADDR_W-1:0] addr_reg;
+    reg update_reg;
 
     // Failed writes go first because they hold up the B channel
-    wire                  take_werr = (state_reg == ST_IDLE) && werr_valid;
-    wire                  take_slot = (state_reg == ST_IDLE) && !werr_valid && slot_valid;
-    wire                  take_ue = (state_reg == ST_IDLE) && !werr_valid && !slot_valid && ue_valid;
+    wire take_werr = (state_reg == ST_IDLE) && werr_valid;
+    wire take_slot = (state_reg == ST_IDLE) && !werr_valid && slot_valid;
+    wire take_ue = (state_reg == ST_IDLE) && !werr_valid && !slot_valid && ue_valid;
 
     always @(posedge clk) begin
         if (!rst_n) begin

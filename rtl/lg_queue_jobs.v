@@ -199,13 +199,13 @@ module lg_queue_jobs (
     endgenerate
 
     // Update hand-off
-    wire [       NJ-1:0] update_grant;
+    wire [NJ-1:0] update_grant;
     wire [`LG_JOB_W-1:0] update_index;
-    wire                 update_any;
+    wire update_any;
     // An offer never starts or stays for a queue whose abort is requested
-    wire                 update_marked = abort_mark_valid && (update_index[`LG_JOB_W-1:1] == abort_mark_queue);
-    wire                 offer_marked = abort_mark_valid && (ujob_job_reg[`LG_JOB_W-1:1] == abort_mark_queue);
-    wire                 update_load = update_any && !update_marked && (!ujob_valid_reg || ujob_ready);
+    wire update_marked = abort_mark_valid && (update_index[`LG_JOB_W-1:1] == abort_mark_queue);
+    wire offer_marked = abort_mark_valid && (ujob_job_reg[`LG_JOB_W-1:1] == abort_mark_queue);
+    wire update_load = update_any && !update_marked && (!ujob_valid_reg || ujob_ready);
 
     lg_rr_arb #(
         .N    (NJ),

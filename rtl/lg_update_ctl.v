@@ -7,111 +7,111 @@
 // hazard. A slot waits for its state read and lookup until no older live slot
 // holds the same row, so a repeated row is applied in index order.
 module lg_update_ctl (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    input  wire [      `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                                   abort_valid,
-    input  wire [                `LG_QUEUE_W-1:0] abort_queue,
-    output wire [             `LG_NUM_QUEUES-1:0] update_q_busy,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                             abort_valid,
+    input  wire [          `LG_QUEUE_W-1:0] abort_queue,
+    output wire [       `LG_NUM_QUEUES-1:0] update_q_busy,
     // Write hazards
-    input  wire                                   haz_take_valid,
-    input  wire [                `LG_USLOT_W-1:0] haz_take_slot,
-    input  wire [             `LG_NUM_USLOTS-1:0] haz_write_ok,
-    output wire                                   haz_release_valid,
-    output wire [                `LG_USLOT_W-1:0] haz_release_slot,
+    input  wire                             haz_take_valid,
+    input  wire [          `LG_USLOT_W-1:0] haz_take_slot,
+    input  wire [       `LG_NUM_USLOTS-1:0] haz_write_ok,
+    output wire                             haz_release_valid,
+    output wire [          `LG_USLOT_W-1:0] haz_release_slot,
     // Jobs
-    input  wire                                   ujob_valid,
-    output wire                                   ujob_ready,
-    input  wire [                  `LG_JOB_W-1:0] ujob_job,
-    output wire                                   ujob_done_valid,
-    output wire [                  `LG_JOB_W-1:0] ujob_done_job,
-    output wire [                            7:0] ujob_done_status,
-    output wire [            `LG_UPD_COUNT_W-1:0] ujob_done_count,
-    output wire [            `LG_UPD_COUNT_W-1:0] ujob_done_errors,
+    input  wire                             ujob_valid,
+    output wire                             ujob_ready,
+    input  wire [            `LG_JOB_W-1:0] ujob_job,
+    output wire                             ujob_done_valid,
+    output wire [            `LG_JOB_W-1:0] ujob_done_job,
+    output wire [                      7:0] ujob_done_status,
+    output wire [      `LG_UPD_COUNT_W-1:0] ujob_done_count,
+    output wire [      `LG_UPD_COUNT_W-1:0] ujob_done_errors,
     // Stream reads
-    output wire                                   su_req_valid,
-    input  wire                                   su_req_ready,
-    output wire [                 `LG_ADDR_W-1:0] su_req_addr,
-    output wire [                `LG_BEATS_W-1:0] su_req_beats,
-    output wire [               `LG_SR_TAG_W-1:0] su_req_tag,
-    output wire [                `LG_QUEUE_W-1:0] su_req_queue,
-    input  wire                                   sr_valid,
-    input  wire [            `LG_SR_CLIENT_W-1:0] sr_client,
-    input  wire [               `LG_SR_TAG_W-1:0] sr_tag,
-    input  wire [                 `LG_DATA_W-1:0] sr_data,
-    input  wire [                            1:0] sr_resp,
-    input  wire                                   sr_last,
+    output wire                             su_req_valid,
+    input  wire                             su_req_ready,
+    output wire [           `LG_ADDR_W-1:0] su_req_addr,
+    output wire [          `LG_BEATS_W-1:0] su_req_beats,
+    output wire [         `LG_SR_TAG_W-1:0] su_req_tag,
+    output wire [          `LG_QUEUE_W-1:0] su_req_queue,
+    input  wire                             sr_valid,
+    input  wire [      `LG_SR_CLIENT_W-1:0] sr_client,
+    input  wire [         `LG_SR_TAG_W-1:0] sr_tag,
+    input  wire [           `LG_DATA_W-1:0] sr_data,
+    input  wire [                      1:0] sr_resp,
+    input  wire                             sr_last,
     // Row lookup
-    output wire                                   ul_valid,
-    input  wire                                   ul_ready,
-    output wire [                `LG_USLOT_W-1:0] ul_slot,
-    output wire [                  `LG_JOB_W-1:0] ul_job,
-    output wire [                `LG_TABLE_W-1:0] ul_table,
-    output wire                                   ul_gen_slot,
-    output wire [                  `LG_ROW_W-1:0] ul_row,
-    output wire [                `LG_BEATS_W-1:0] ul_beats,
+    output wire                             ul_valid,
+    input  wire                             ul_ready,
+    output wire [          `LG_USLOT_W-1:0] ul_slot,
+    output wire [            `LG_JOB_W-1:0] ul_job,
+    output wire [          `LG_TABLE_W-1:0] ul_table,
+    output wire                             ul_gen_slot,
+    output wire [            `LG_ROW_W-1:0] ul_row,
+    output wire [          `LG_BEATS_W-1:0] ul_beats,
     // Row delivery, watched
-    input  wire                                   cv_valid,
-    input  wire                                   cv_update,
-    input  wire [                `LG_USLOT_W-1:0] cv_uslot,
-    input  wire                                   cv_last,
-    input  wire                                   cv_end,
-    input  wire [                            1:0] cv_resp,
-    input  wire                                   cv_ready_update,
+    input  wire                             cv_valid,
+    input  wire                             cv_update,
+    input  wire [          `LG_USLOT_W-1:0] cv_uslot,
+    input  wire                             cv_last,
+    input  wire                             cv_end,
+    input  wire [                      1:0] cv_resp,
+    input  wire                             cv_ready_update,
     // Writes
-    output wire                                   uw_valid,
-    input  wire                                   uw_ready,
-    output wire [                 `LG_ADDR_W-1:0] uw_addr,
-    output wire [                `LG_BEATS_W-1:0] uw_beats,
-    output wire [                 `LG_DATA_W-1:0] uw_data,
-    output wire [                 `LG_STRB_W-1:0] uw_strb,
-    output wire                                   uw_last,
-    input  wire                                   uw_done_valid,
-    input  wire [                            1:0] uw_done_resp,
-    output wire                                   uinv_valid,
-    input  wire                                   uinv_ready,
-    output wire [                `LG_TABLE_W-1:0] uinv_table,
-    output wire                                   uinv_slot,
-    output wire [                  `LG_ROW_W-1:0] uinv_row,
+    output wire                             uw_valid,
+    input  wire                             uw_ready,
+    output wire [           `LG_ADDR_W-1:0] uw_addr,
+    output wire [          `LG_BEATS_W-1:0] uw_beats,
+    output wire [           `LG_DATA_W-1:0] uw_data,
+    output wire [           `LG_STRB_W-1:0] uw_strb,
+    output wire                             uw_last,
+    input  wire                             uw_done_valid,
+    input  wire [                      1:0] uw_done_resp,
+    output wire                             uinv_valid,
+    input  wire                             uinv_ready,
+    output wire [          `LG_TABLE_W-1:0] uinv_table,
+    output wire                             uinv_slot,
+    output wire [            `LG_ROW_W-1:0] uinv_row,
     // Error records
-    output wire                                   ue_valid,
-    input  wire                                   ue_ready,
-    output wire [                  `LG_JOB_W-1:0] ue_job,
-    output wire [                  `LG_POS_W-1:0] ue_pos,
-    output wire [                   `LG_EC_W-1:0] ue_cause,
-    output wire [                            1:0] ue_resp,
-    input  wire                                   ue_done_valid,
-    input  wire [                            1:0] ue_done_resp,
+    output wire                             ue_valid,
+    input  wire                             ue_ready,
+    output wire [            `LG_JOB_W-1:0] ue_job,
+    output wire [            `LG_POS_W-1:0] ue_pos,
+    output wire [             `LG_EC_W-1:0] ue_cause,
+    output wire [                      1:0] ue_resp,
+    input  wire                             ue_done_valid,
+    input  wire [                      1:0] ue_done_resp,
     // Data half
-    output wire                                   sd_start_valid,
-    output wire [                `LG_USLOT_W-1:0] sd_start_slot,
-    output wire [                  `LG_JOB_W-1:0] sd_start_job,
-    output wire [                            5:0] sd_start_grad_offset,
-    output wire [                            5:0] sd_start_row_offset,
-    output wire                                   sd_grad_valid,
-    output wire [                `LG_USLOT_W-1:0] sd_grad_slot,
-    output wire [                `LG_BEATS_W-1:0] sd_grad_beat,
-    output wire [                 `LG_DATA_W-1:0] sd_grad_data,
-    output wire                                   sd_grad_done_valid,
-    output wire [                `LG_USLOT_W-1:0] sd_grad_done_slot,
-    output wire                                   sd_state_valid,
-    output wire [                `LG_USLOT_W-1:0] sd_state_slot,
-    output wire [                           31:0] sd_state_value,
-    input  wire                                   ds_step_valid,
-    input  wire [                `LG_USLOT_W-1:0] ds_step_slot,
-    input  wire                                   ds_done_valid,
-    input  wire [                `LG_USLOT_W-1:0] ds_done_slot,
-    input  wire [                           31:0] ds_done_state,
-    output wire                                   sd_write_valid,
-    input  wire                                   sd_write_ready,
-    output wire [                `LG_USLOT_W-1:0] sd_write_slot,
-    input  wire                                   dw_valid,
-    output wire                                   dw_ready,
-    input  wire [                 `LG_DATA_W-1:0] dw_data,
-    input  wire [                 `LG_STRB_W-1:0] dw_strb,
-    input  wire                                   dw_last,
-    output wire                                   sd_cancel_valid,
-    output wire [                `LG_USLOT_W-1:0] sd_cancel_slot
+    output wire                             sd_start_valid,
+    output wire [          `LG_USLOT_W-1:0] sd_start_slot,
+    output wire [            `LG_JOB_W-1:0] sd_start_job,
+    output wire [                      5:0] sd_start_grad_offset,
+    output wire [                      5:0] sd_start_row_offset,
+    output wire                             sd_grad_valid,
+    output wire [          `LG_USLOT_W-1:0] sd_grad_slot,
+    output wire [          `LG_BEATS_W-1:0] sd_grad_beat,
+    output wire [           `LG_DATA_W-1:0] sd_grad_data,
+    output wire                             sd_grad_done_valid,
+    output wire [          `LG_USLOT_W-1:0] sd_grad_done_slot,
+    output wire                             sd_state_valid,
+    output wire [          `LG_USLOT_W-1:0] sd_state_slot,
+    output wire [                     31:0] sd_state_value,
+    input  wire                             ds_step_valid,
+    input  wire [          `LG_USLOT_W-1:0] ds_step_slot,
+    input  wire                             ds_done_valid,
+    input  wire [          `LG_USLOT_W-1:0] ds_done_slot,
+    input  wire [                     31:0] ds_done_state,
+    output wire                             sd_write_valid,
+    input  wire                             sd_write_ready,
+    output wire [          `LG_USLOT_W-1:0] sd_write_slot,
+    input  wire                             dw_valid,
+    output wire                             dw_ready,
+    input  wire [           `LG_DATA_W-1:0] dw_data,
+    input  wire [           `LG_STRB_W-1:0] dw_strb,
+    input  wire                             dw_last,
+    output wire                             sd_cancel_valid,
+    output wire [          `LG_USLOT_W-1:0] sd_cancel_slot
 );
 
     localparam NS = `LG_NUM_USLOTS;
@@ -132,11 +132,11 @@ module lg_update_ctl (
     // ------------------------------------------------------------------
     // Stream-read responses of this unit, registered
 
-    reg                     sr_valid_reg;
+    reg                    sr_valid_reg;
     reg [`LG_SR_TAG_W-1:0] sr_tag_reg;
     reg [  `LG_DATA_W-1:0] sr_data_reg;
     reg [             1:0] sr_resp_reg;
-    reg                     sr_last_reg;
+    reg                    sr_last_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -153,42 +153,42 @@ module lg_update_ctl (
         sr_last_reg <= sr_last;
     end
 
-    wire          index_beat = sr_valid_reg && sr_tag_reg[`LG_SR_TAG_W-1];
-    wire          slot_beat = sr_valid_reg && !sr_tag_reg[`LG_SR_TAG_W-1];
-    wire [SW-1:0] beat_slot = sr_tag_reg[6:4];
-    wire [   3:0] beat_req = sr_tag_reg[3:0];
-    wire          beat_state = slot_beat && (beat_req == REQ_STATE);
-    wire          beat_grad = slot_beat && (beat_req != REQ_STATE);
-    wire          beat_bad = sr_resp_reg[1];
+    wire                      index_beat = sr_valid_reg && sr_tag_reg[`LG_SR_TAG_W-1];
+    wire                      slot_beat = sr_valid_reg && !sr_tag_reg[`LG_SR_TAG_W-1];
+    wire [            SW-1:0] beat_slot = sr_tag_reg[6:4];
+    wire [               3:0] beat_req = sr_tag_reg[3:0];
+    wire                      beat_state = slot_beat && (beat_req == REQ_STATE);
+    wire                      beat_grad = slot_beat && (beat_req != REQ_STATE);
+    wire                      beat_bad = sr_resp_reg[1];
 
     // ------------------------------------------------------------------
     // Front end and job contexts
 
-    wire                    fe_busy;
-    wire [ `LG_QUEUE_W-1:0] fe_queue;
-    wire                    fe_req_valid;
-    wire                    fe_req_ready;
-    wire [  `LG_ADDR_W-1:0] fe_req_addr;
-    wire [ `LG_BEATS_W-1:0] fe_req_beats;
-    wire [`LG_SR_TAG_W-1:0] fe_req_tag;
-    wire                    ix_valid;
-    wire                    ix_ready;
-    wire [             1:0] ix_kind;
-    wire [             1:0] ix_ctx;
-    wire [   `LG_JOB_W-1:0] ix_job;
-    wire [   `LG_POS_W-1:0] ix_pos;
-    wire [   `LG_KEY_W-1:0] ix_key;
-    wire [  `LG_ADDR_W-1:0] ix_row_addr;
-    wire [  `LG_ADDR_W-1:0] ix_grad_addr;
-    wire [  `LG_ADDR_W-1:0] ix_state_addr;
-    wire [ `LG_BEATS_W-1:0] ix_row_beats;
-    wire [ `LG_BEATS_W-1:0] ix_grad_beats;
-    wire                    ix_adagrad;
-    wire [    `LG_EC_W-1:0] ix_cause;
-    wire [             1:0] ix_resp;
-    wire                    ctx_free;
-    wire [             1:0] ctx_free_id;
-    wire [             3:0] ctx_aborted;
+    wire                      fe_busy;
+    wire [   `LG_QUEUE_W-1:0] fe_queue;
+    wire                      fe_req_valid;
+    wire                      fe_req_ready;
+    wire [    `LG_ADDR_W-1:0] fe_req_addr;
+    wire [   `LG_BEATS_W-1:0] fe_req_beats;
+    wire [  `LG_SR_TAG_W-1:0] fe_req_tag;
+    wire                      ix_valid;
+    wire                      ix_ready;
+    wire [               1:0] ix_kind;
+    wire [               1:0] ix_ctx;
+    wire [     `LG_JOB_W-1:0] ix_job;
+    wire [     `LG_POS_W-1:0] ix_pos;
+    wire [     `LG_KEY_W-1:0] ix_key;
+    wire [    `LG_ADDR_W-1:0] ix_row_addr;
+    wire [    `LG_ADDR_W-1:0] ix_grad_addr;
+    wire [    `LG_ADDR_W-1:0] ix_state_addr;
+    wire [   `LG_BEATS_W-1:0] ix_row_beats;
+    wire [   `LG_BEATS_W-1:0] ix_grad_beats;
+    wire                      ix_adagrad;
+    wire [      `LG_EC_W-1:0] ix_cause;
+    wire [               1:0] ix_resp;
+    wire                      ctx_free;
+    wire [               1:0] ctx_free_id;
+    wire [               3:0] ctx_aborted;
     wire [`LG_NUM_QUEUES-1:0] ctx_q_busy;
 
     lg_update_index u_index (
@@ -232,33 +232,33 @@ module lg_update_ctl (
     );
 
     // Slot table, declared ahead of the arbiters that read it
-    reg  [       NS-1:0] busy_reg;
-    reg  [       NS-1:0] released_reg;
-    reg  [       NS-1:0] cancelled_reg;
-    reg  [          1:0] ctx_reg       [0:NS-1];
-    reg  [`LG_JOB_W-1:0] job_reg       [0:NS-1];
-    reg  [`LG_POS_W-1:0] pos_reg       [0:NS-1];
-    reg  [`LG_KEY_W-1:0] key_reg       [0:NS-1];
-    reg  [ `LG_ADDR_W-1:0] row_addr_reg  [0:NS-1];
-    reg  [ `LG_ADDR_W-1:0] state_addr_reg[0:NS-1];
-    reg  [ `LG_ADDR_W-1:0] grad_addr_reg [0:NS-1];
-    reg  [`LG_BEATS_W-1:0] row_beats_reg [0:NS-1];
-    reg  [`LG_BEATS_W-1:0] grad_left_reg [0:NS-1];
-    reg  [`LG_BEATS_W-1:0] grad_total_reg[0:NS-1];
-    reg  [`LG_BEATS_W-1:0] grad_recv_reg [0:NS-1];
-    reg  [          2:0] grad_phase_reg[0:NS-1];
-    reg  [          3:0] grad_req_reg  [0:NS-1];
-    reg  [         26:0] grad_count_reg[0:NS-1];
-    reg  [       NS-1:0] adagrad_reg;
-    reg  [       NS-1:0] err_reg;
-    reg  [       NS-1:0] aborted_reg;
-    reg  [`LG_EC_W-1:0] err_cause_reg [0:NS-1];
-    reg  [          1:0] err_resp_reg  [0:NS-1];
-    reg  [       NS-1:0] werr_reg;
-    reg  [          1:0] wresp_reg     [0:NS-1];
-    reg  [         31:0] state_val_reg [0:NS-1];
+    reg [NS-1:0] busy_reg;
+    reg [NS-1:0] released_reg;
+    reg [NS-1:0] cancelled_reg;
+    reg [1:0] ctx_reg[0:NS-1];
+    reg [`LG_JOB_W-1:0] job_reg[0:NS-1];
+    reg [`LG_POS_W-1:0] pos_reg[0:NS-1];
+    reg [`LG_KEY_W-1:0] key_reg[0:NS-1];
+    reg [`LG_ADDR_W-1:0] row_addr_reg[0:NS-1];
+    reg [`LG_ADDR_W-1:0] state_addr_reg[0:NS-1];
+    reg [`LG_ADDR_W-1:0] grad_addr_reg[0:NS-1];
+    reg [`LG_BEATS_W-1:0] row_beats_reg[0:NS-1];
+    reg [`LG_BEATS_W-1:0] grad_left_reg[0:NS-1];
+    reg [`LG_BEATS_W-1:0] grad_total_reg[0:NS-1];
+    reg [`LG_BEATS_W-1:0] grad_recv_reg[0:NS-1];
+    reg [2:0] grad_phase_reg[0:NS-1];
+    reg [3:0] grad_req_reg[0:NS-1];
+    reg [26:0] grad_count_reg[0:NS-1];
+    reg [NS-1:0] adagrad_reg;
+    reg [NS-1:0] err_reg;
+    reg [NS-1:0] aborted_reg;
+    reg [`LG_EC_W-1:0] err_cause_reg[0:NS-1];
+    reg [1:0] err_resp_reg[0:NS-1];
+    reg [NS-1:0] werr_reg;
+    reg [1:0] wresp_reg[0:NS-1];
+    reg [31:0] state_val_reg[0:NS-1];
 
-    wire [       NS-1:0] live = busy_reg & ~released_reg & ~cancelled_reg;
+    wire [NS-1:0] live = busy_reg & ~released_reg & ~cancelled_reg;
 
     // Front end head
     wire head_dropped = ctx_aborted[ix_ctx] || (abort_valid && (abort_queue == ix_job[`LG_JOB_W-1:1]));
@@ -280,10 +280,10 @@ module lg_update_ctl (
         end
     end
 
-    wire alloc = head_row && slot_free;
+    wire          alloc = head_row && slot_free;
 
     // Older live slots with the same key
-    reg [NS-1:0] key_match;
+    reg  [NS-1:0] key_match;
 
     always @(*) begin
         for (i = 0; i < NS; i = i + 1) begin
@@ -296,11 +296,11 @@ module lg_update_ctl (
     wire [NS-1:0] end_record;
     wire [NS-1:0] end_grant;
     wire [SW-1:0] end_index;
-    wire end_any;
-    wire rec_ready;
-    wire end_needs_record = end_record[end_index];
-    wire end_go = end_any && (!end_needs_record || rec_ready);
-    wire fe_record_go = head_record && !(end_any && end_needs_record) && rec_ready;
+    wire          end_any;
+    wire          rec_ready;
+    wire          end_needs_record = end_record[end_index];
+    wire          end_go = end_any && (!end_needs_record || rec_ready);
+    wire          fe_record_go = head_record && !(end_any && end_needs_record) && rec_ready;
 
     lg_rr_arb #(
         .N    (NS),
@@ -379,9 +379,9 @@ module lg_update_ctl (
     reg  [NS-1:0] write_sent_reg;
     reg  [NS-1:0] inv_sent_reg;
     reg  [NS-1:0] inv_done_reg;
-    reg  [   3:0] grad_out_reg   [0:NS-1];
-    reg  [   1:0] bursts_out_reg [0:NS-1];
-    reg  [NS-1:0] dep_reg        [0:NS-1];
+    reg  [   3:0] grad_out_reg      [0:NS-1];
+    reg  [   1:0] bursts_out_reg    [0:NS-1];
+    reg  [NS-1:0] dep_reg           [0:NS-1];
 
     wire [NS-1:0] eligible;
     wire [NS-1:0] stop;
@@ -394,15 +394,15 @@ module lg_update_ctl (
     wire [NS-1:0] want_release;
     wire [NS-1:0] write_done;
     wire [NS-1:0] drained;
-    wire [   3:0] grad_next    [0:NS-1];
+    wire [   3:0] grad_next         [0:NS-1];
 
     generate
         for (g = 0; g < NS; g = g + 1) begin : g_want
             wire [3:0] block_room = 4'd8 - {1'b0, grad_addr_reg[g][8:6]};
 
             assign grad_next[g]    = (grad_left_reg[g] < {3'd0, block_room}) ? grad_left_reg[g][3:0] : block_room;
-            assign eligible[g]     = busy_reg[g] && ((dep_reg[g] & live) == {NS{1'b0}});
-            assign stop[g]         = cancelled_reg[g] || err_reg[g] || aborted_reg[g];
+            assign eligible[g] = busy_reg[g] && ((dep_reg[g] & live) == {NS{1'b0}});
+            assign stop[g] = cancelled_reg[g] || err_reg[g] || aborted_reg[g];
             assign want_grad[g]    = busy_reg[g] && !stop[g] && (grad_left_reg[g] != {`LG_BEATS_W{1'b0}})
                                      && (grad_out_reg[g] != 4'hF);
             assign want_state[g]   = busy_reg[g] && adagrad_reg[g] && eligible[g] && !state_sent_reg[g] && !stop[g];
@@ -412,7 +412,7 @@ module lg_update_ctl (
                                      && !write_started_reg[g] && !stop[g];
             assign want_cancel[g]  = busy_reg[g] && (err_reg[g] || aborted_reg[g]) && !write_started_reg[g]
                                      && !cancelled_reg[g];
-            assign write_done[g]   = write_sent_reg[g] && (bursts_out_reg[g] == 2'd0);
+            assign write_done[g] = write_sent_reg[g] && (bursts_out_reg[g] == 2'd0);
             assign want_inv[g]     = busy_reg[g] && !cancelled_reg[g] && write_done[g] && !inv_sent_reg[g];
             assign want_release[g] = busy_reg[g] && taken_reg[g] && !released_reg[g]
                                      && (cancelled_reg[g] || (write_done[g] && inv_done_reg[g]));
@@ -420,7 +420,7 @@ module lg_update_ctl (
                                      && (!lookup_sent_reg[g] || delivered_reg[g]);
             assign end_request[g]  = busy_reg[g] && (cancelled_reg[g] ?
                                      (drained[g] && (!taken_reg[g] || released_reg[g])) : released_reg[g]);
-            assign end_record[g]   = cancelled_reg[g] || werr_reg[g];
+            assign end_record[g] = cancelled_reg[g] || werr_reg[g];
         end
     endgenerate
 
@@ -429,21 +429,21 @@ module lg_update_ctl (
     // reads take turns
 
     reg                     su_valid_reg;
-    reg [  `LG_ADDR_W-1:0] su_addr_reg;
-    reg [ `LG_BEATS_W-1:0] su_beats_reg;
-    reg [`LG_SR_TAG_W-1:0] su_tag_reg;
-    reg [ `LG_QUEUE_W-1:0] su_queue_reg;
+    reg  [  `LG_ADDR_W-1:0] su_addr_reg;
+    reg  [ `LG_BEATS_W-1:0] su_beats_reg;
+    reg  [`LG_SR_TAG_W-1:0] su_tag_reg;
+    reg  [ `LG_QUEUE_W-1:0] su_queue_reg;
 
-    wire [NS:0] su_request = {fe_req_valid, want_grad | want_state};
-    wire [NS:0] su_grant;
-    wire [SW:0] su_index;
-    wire su_any;
-    wire su_load = su_any && (!su_valid_reg || su_req_ready);
-    wire su_fe = su_index[SW];
-    wire [SW-1:0] su_slot = su_index[SW-1:0];
-    wire su_is_state = !su_fe && want_state[su_slot];
-    wire su_grad_load = su_load && !su_fe && !su_is_state;
-    wire su_state_load = su_load && su_is_state;
+    wire [            NS:0] su_request = {fe_req_valid, want_grad | want_state};
+    wire [            NS:0] su_grant;
+    wire [            SW:0] su_index;
+    wire                    su_any;
+    wire                    su_load = su_any && (!su_valid_reg || su_req_ready);
+    wire                    su_fe = su_index[SW];
+    wire [          SW-1:0] su_slot = su_index[SW-1:0];
+    wire                    su_is_state = !su_fe && want_state[su_slot];
+    wire                    su_grad_load = su_load && !su_fe && !su_is_state;
+    wire                    su_state_load = su_load && su_is_state;
 
     lg_rr_arb #(
         .N    (NS + 1),
@@ -525,7 +525,7 @@ module lg_update_ctl (
             sd_grad_done_reg   <= 1'b0;
             sd_state_valid_reg <= 1'b0;
         end else begin
-            sd_grad_valid_reg  <= beat_forward;
+            sd_grad_valid_reg <= beat_forward;
             sd_grad_done_reg   <= sd_grad_valid_reg && sd_grad_final_reg && !cancelled_reg[sd_grad_slot_reg]
                                   && !err_reg[sd_grad_slot_reg];
             sd_state_valid_reg <= beat_state && busy_reg[beat_slot] && !cancelled_reg[beat_slot] && !beat_bad;
@@ -553,11 +553,11 @@ module lg_update_ctl (
     assign sd_state_value     = sd_state_value_reg;
 
     // Slot start
-    reg sd_start_valid_reg;
-    reg [SW-1:0] sd_start_slot_reg;
+    reg                 sd_start_valid_reg;
+    reg [       SW-1:0] sd_start_slot_reg;
     reg [`LG_JOB_W-1:0] sd_start_job_reg;
-    reg [5:0] sd_start_grad_reg;
-    reg [5:0] sd_start_row_reg;
+    reg [          5:0] sd_start_grad_reg;
+    reg [          5:0] sd_start_row_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -583,16 +583,16 @@ module lg_update_ctl (
     // ------------------------------------------------------------------
     // Row lookup
 
-    reg ul_valid_reg;
-    reg [SW-1:0] ul_slot_reg;
-    reg [`LG_JOB_W-1:0] ul_job_reg;
-    reg [`LG_KEY_W-1:0] ul_key_reg;
-    reg [`LG_BEATS_W-1:0] ul_beats_reg;
+    reg                    ul_valid_reg;
+    reg  [         SW-1:0] ul_slot_reg;
+    reg  [  `LG_JOB_W-1:0] ul_job_reg;
+    reg  [  `LG_KEY_W-1:0] ul_key_reg;
+    reg  [`LG_BEATS_W-1:0] ul_beats_reg;
 
-    wire [NS-1:0] ul_grant;
-    wire [SW-1:0] ul_index;
-    wire ul_any;
-    wire ul_load = ul_any && (!ul_valid_reg || ul_ready);
+    wire [         NS-1:0] ul_grant;
+    wire [         SW-1:0] ul_index;
+    wire                   ul_any;
+    wire                   ul_load = ul_any && (!ul_valid_reg || ul_ready);
 
     lg_rr_arb #(
         .N    (NS),
@@ -626,25 +626,25 @@ module lg_update_ctl (
         end
     end
 
-    assign ul_valid = ul_valid_reg;
-    assign ul_slot = ul_slot_reg;
-    assign ul_job = ul_job_reg;
+    assign ul_valid                        = ul_valid_reg;
+    assign ul_slot                         = ul_slot_reg;
+    assign ul_job                          = ul_job_reg;
     assign {ul_table, ul_gen_slot, ul_row} = ul_key_reg;
-    assign ul_beats = ul_beats_reg;
+    assign ul_beats                        = ul_beats_reg;
 
     // ------------------------------------------------------------------
     // Write-out
 
     wire [NS-1:0] wr_grant;
     wire [SW-1:0] wr_index;
-    wire wr_any;
-    wire wr_take;
-    wire sent_valid;
+    wire          wr_any;
+    wire          wr_take;
+    wire          sent_valid;
     wire [SW-1:0] sent_slot;
-    wire sent_final;
-    wire bdone_valid;
+    wire          sent_final;
+    wire          bdone_valid;
     wire [SW-1:0] bdone_slot;
-    wire [1:0] bdone_resp;
+    wire [   1:0] bdone_resp;
 
     lg_rr_arb #(
         .N    (NS),
@@ -698,15 +698,15 @@ module lg_update_ctl (
     // ------------------------------------------------------------------
     // Cache line invalidation
 
-    reg uinv_valid_reg;
-    reg [SW-1:0] uinv_uslot_reg;
-    reg [`LG_KEY_W-1:0] uinv_key_reg;
+    reg                  uinv_valid_reg;
+    reg  [       SW-1:0] uinv_uslot_reg;
+    reg  [`LG_KEY_W-1:0] uinv_key_reg;
 
-    wire [NS-1:0] inv_grant;
-    wire [SW-1:0] inv_index;
-    wire inv_any;
-    wire inv_load = inv_any && (!uinv_valid_reg || uinv_ready);
-    wire inv_take = uinv_valid_reg && uinv_ready;
+    wire [       NS-1:0] inv_grant;
+    wire [       SW-1:0] inv_index;
+    wire                 inv_any;
+    wire                 inv_load = inv_any && (!uinv_valid_reg || uinv_ready);
+    wire                 inv_take = uinv_valid_reg && uinv_ready;
 
     lg_rr_arb #(
         .N    (NS),
@@ -738,7 +738,7 @@ module lg_update_ctl (
         end
     end
 
-    assign uinv_valid = uinv_valid_reg;
+    assign uinv_valid                        = uinv_valid_reg;
     assign {uinv_table, uinv_slot, uinv_row} = uinv_key_reg;
 
     // ------------------------------------------------------------------
@@ -746,10 +746,10 @@ module lg_update_ctl (
 
     wire [NS-1:0] cancel_grant;
     wire [SW-1:0] cancel_index;
-    wire cancel_any;
+    wire          cancel_any;
     wire [NS-1:0] release_grant;
     wire [SW-1:0] release_index;
-    wire release_any;
+    wire          release_any;
 
     lg_rr_arb #(
         .N    (NS),
@@ -777,9 +777,9 @@ module lg_update_ctl (
         .grant_valid(release_any)
     );
 
-    reg sd_cancel_valid_reg;
+    reg          sd_cancel_valid_reg;
     reg [SW-1:0] sd_cancel_slot_reg;
-    reg haz_release_valid_reg;
+    reg          haz_release_valid_reg;
     reg [SW-1:0] haz_release_slot_reg;
 
     always @(posedge clk) begin
@@ -963,7 +963,7 @@ module lg_update_ctl (
                         grad_req_reg[g]  <= grad_req_reg[g] + 4'd1;
                     end
                     if (grad_hit) begin
-                        grad_recv_reg[g] <= grad_recv_reg[g] + 1'b1;
+                        grad_recv_reg[g]                 <= grad_recv_reg[g] + 1'b1;
                         grad_count_reg[g][beat_req*3+:3] <= beat_count + 3'd1;
                     end
                 end

@@ -74,12 +74,12 @@ module lg_update_index (
     localparam FIELD_W = 64 + 32 + 1 + 64 + 2 + 1 + 64 + 64 + 64 + `LG_ROWS_W + `LG_DIM_W + `LG_FMT_W + 32 +
                          `LG_TABLE_W + 1;
 
-    reg  [`LG_JOB_W-1:0] job_reg;
-    reg  [          1:0] ctx_reg;
-    reg  [  FIELD_W-1:0] field_mux;
-    reg  [  FIELD_W-1:0] fields_reg;
+    reg     [`LG_JOB_W-1:0] job_reg;
+    reg     [          1:0] ctx_reg;
+    reg     [  FIELD_W-1:0] field_mux;
+    reg     [  FIELD_W-1:0] fields_reg;
 
-    integer              i;
+    integer                 i;
 
     always @(*) begin
         field_mux = {FIELD_W{1'b0}};
@@ -104,19 +104,19 @@ module lg_update_index (
         end
     end
 
-    wire [          63:0] idx_base = fields_reg[FIELD_W-1-:64];
-    wire [          31:0] num_idx = fields_reg[FIELD_W-65-:32];
-    wire                  idx64 = fields_reg[FIELD_W-97];
-    wire [          63:0] pad = fields_reg[FIELD_W-98-:64];
-    wire [           1:0] oob = fields_reg[FIELD_W-162-:2];
-    wire                  adagrad = fields_reg[FIELD_W-164];
-    wire [          63:0] grad_base = fields_reg[FIELD_W-165-:64];
-    wire [          63:0] state_base = fields_reg[FIELD_W-229-:64];
-    wire [          63:0] tbl_base = fields_reg[FIELD_W-293-:64];
+    wire [63:0] idx_base = fields_reg[FIELD_W-1-:64];
+    wire [31:0] num_idx = fields_reg[FIELD_W-65-:32];
+    wire idx64 = fields_reg[FIELD_W-97];
+    wire [63:0] pad = fields_reg[FIELD_W-98-:64];
+    wire [1:0] oob = fields_reg[FIELD_W-162-:2];
+    wire adagrad = fields_reg[FIELD_W-164];
+    wire [63:0] grad_base = fields_reg[FIELD_W-165-:64];
+    wire [63:0] state_base = fields_reg[FIELD_W-229-:64];
+    wire [63:0] tbl_base = fields_reg[FIELD_W-293-:64];
     wire [`LG_ROWS_W-1:0] rows = fields_reg[FIELD_W-357-:`LG_ROWS_W];
-    wire [ `LG_DIM_W-1:0] dim = fields_reg[`LG_FMT_W+32+`LG_TABLE_W+1+:`LG_DIM_W];
-    wire [ `LG_FMT_W-1:0] fmt = fields_reg[32+`LG_TABLE_W+1+:`LG_FMT_W];
-    wire [          31:0] stride = fields_reg[`LG_TABLE_W+1+:32];
+    wire [`LG_DIM_W-1:0] dim = fields_reg[`LG_FMT_W+32+`LG_TABLE_W+1+:`LG_DIM_W];
+    wire [`LG_FMT_W-1:0] fmt = fields_reg[32+`LG_TABLE_W+1+:`LG_FMT_W];
+    wire [31:0] stride = fields_reg[`LG_TABLE_W+1+:32];
     wire [`LG_TABLE_W-1:0] table_id = fields_reg[1+:`LG_TABLE_W];
     wire gen_slot = fields_reg[0];
     wire [`LG_QUEUE_W-1:0] queue = job_reg[`LG_JOB_W-1:1];
@@ -238,13 +238,13 @@ module lg_update_index (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg <= FE_IDLE;
-            aborting_reg <= 1'b0;
-            reqs_out_reg <= 5'd0;
-            ring_valid_reg <= {RING{1'b0}};
-            alloc_reg <= {(RING_W + 1) {1'b0}};
-            head_reg <= {(RING_W + 1) {1'b0}};
-            beat_loaded_reg <= 1'b0;
+            state_reg        <= FE_IDLE;
+            aborting_reg     <= 1'b0;
+            reqs_out_reg     <= 5'd0;
+            ring_valid_reg   <= {RING{1'b0}};
+            alloc_reg        <= {(RING_W + 1) {1'b0}};
+            head_reg         <= {(RING_W + 1) {1'b0}};
+            beat_loaded_reg  <= 1'b0;
             beat_pending_reg <= 1'b0;
         end else begin
             case (state_reg)
@@ -255,7 +255,7 @@ module lg_update_index (
                     end
                 end
                 FE_CAPTURE: state_reg <= FE_SIZE;
-                FE_SIZE: state_reg <= FE_RUN;
+                FE_SIZE:    state_reg <= FE_RUN;
                 FE_RUN: begin
                     if (aborting_reg || abort_hit) begin
                         state_reg <= FE_DRAIN;
@@ -302,7 +302,7 @@ module lg_update_index (
             end
             if (load_beat) begin
                 ring_valid_reg[head_pos] <= 1'b0;
-                head_reg <= head_reg + 1'b1;
+                head_reg                 <= head_reg + 1'b1;
             end
             beat_pending_reg <= load_beat;
             if (beat_pending_reg) begin
@@ -313,9 +313,9 @@ module lg_update_index (
 
             // An aborted job leaves the ring empty behind its last late beat
             if ((state_reg == FE_CLOSE) && aborting_reg) begin
-                ring_valid_reg <= {RING{1'b0}};
-                head_reg <= alloc_reg;
-                beat_loaded_reg <= 1'b0;
+                ring_valid_reg   <= {RING{1'b0}};
+                head_reg         <= alloc_reg;
+                beat_loaded_reg  <= 1'b0;
                 beat_pending_reg <= 1'b0;
             end
         end
@@ -330,15 +330,15 @@ module lg_update_index (
             fields_reg <= field_mux;
         end
         if (state_reg == FE_SIZE) begin
-            rd_addr_reg    <= {idx_base[`LG_ADDR_W-1:6], 6'd0};
+            rd_addr_reg <= {idx_base[`LG_ADDR_W-1:6], 6'd0};
             rd_left_reg    <= (num_idx == 32'd0) ? {BEATS_LEFT_W{1'b0}} :
                               span_bytes[35:6] + {29'd0, |span_bytes[5:0]};
-            idx_left_reg   <= num_idx;
-            pos_reg        <= {`LG_POS_W{1'b0}};
-            grad_addr_reg  <= grad_base;
-            rows_last_reg  <= {31'd0, rows} - 64'd1;
-            lane_reg       <= idx64 ? {1'b0, idx_base[5:3]} : idx_base[5:2];
-            row_bytes_reg  <= (fmt == `LG_FMT_FP32) ? {dim, 2'b00} : {1'b0, dim, 1'b0};
+            idx_left_reg <= num_idx;
+            pos_reg <= {`LG_POS_W{1'b0}};
+            grad_addr_reg <= grad_base;
+            rows_last_reg <= {31'd0, rows} - 64'd1;
+            lane_reg <= idx64 ? {1'b0, idx_base[5:3]} : idx_base[5:2];
+            row_bytes_reg <= (fmt == `LG_FMT_FP32) ? {dim, 2'b00} : {1'b0, dim, 1'b0};
             grad_bytes_reg <= {dim, 2'b00};
         end
         if (issue) begin
@@ -350,7 +350,7 @@ module lg_update_index (
         end
         if (beat_valid) begin
             ring_count_reg[land_start*3+:3] <= land_count + 3'd1;
-            ring_resp_reg[land_pos*2+:2] <= beat_resp;
+            ring_resp_reg[land_pos*2+:2]    <= beat_resp;
         end
         if (beat_pending_reg) begin
             beat_reg      <= ring_rd_data;
@@ -365,15 +365,15 @@ module lg_update_index (
     end
 
     // X0: the index, sign-extended to 64 bits
-    reg x0_valid_reg;
-    reg x0_end_reg;
-    reg [63:0] x0_value_reg;
-    reg [1:0] x0_resp_reg;
-    reg [`LG_POS_W-1:0] x0_pos_reg;
-    reg [`LG_ADDR_W-1:0] x0_grad_reg;
+    reg                   x0_valid_reg;
+    reg                   x0_end_reg;
+    reg  [          63:0] x0_value_reg;
+    reg  [           1:0] x0_resp_reg;
+    reg  [ `LG_POS_W-1:0] x0_pos_reg;
+    reg  [`LG_ADDR_W-1:0] x0_grad_reg;
 
-    wire [31:0] word32 = beat_reg[lane_reg*32+:32];
-    wire [63:0] word64 = beat_reg[lane_reg[2:0]*64+:64];
+    wire [          31:0] word32 = beat_reg[lane_reg*32+:32];
+    wire [          63:0] word64 = beat_reg[lane_reg[2:0]*64+:64];
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -428,7 +428,7 @@ module lg_update_index (
                     x0_cause = `LG_EC_OOB;
                 end
                 `LG_OOB_SKIP: x0_kind = KIND_SKIP;
-                default: x0_row = x0_negative ? 32'd0 : rows_last_reg[31:0];
+                default:      x0_row = x0_negative ? 32'd0 : rows_last_reg[31:0];
             endcase
         end
     end
@@ -451,36 +451,36 @@ module lg_update_index (
     end
 
     // X2: four 16 x 16 partial products of row x stride
-    reg x2_valid_reg;
-    reg [1:0] x2_kind_reg;
-    reg [`LG_EC_W-1:0] x2_cause_reg;
-    reg [1:0] x2_resp_reg;
-    reg [31:0] x2_row_reg;
-    reg [`LG_POS_W-1:0] x2_pos_reg;
+    reg                  x2_valid_reg;
+    reg [           1:0] x2_kind_reg;
+    reg [  `LG_EC_W-1:0] x2_cause_reg;
+    reg [           1:0] x2_resp_reg;
+    reg [          31:0] x2_row_reg;
+    reg [ `LG_POS_W-1:0] x2_pos_reg;
     reg [`LG_ADDR_W-1:0] x2_grad_reg;
-    reg [31:0] x2_low_reg;
-    reg [31:0] x2_mid_a_reg;
-    reg [31:0] x2_mid_b_reg;
-    reg [31:0] x2_high_reg;
+    reg [          31:0] x2_low_reg;
+    reg [          31:0] x2_mid_a_reg;
+    reg [          31:0] x2_mid_b_reg;
+    reg [          31:0] x2_high_reg;
 
     // X3: product, and the state address in its own add
-    reg x3_valid_reg;
-    reg [1:0] x3_kind_reg;
-    reg [`LG_EC_W-1:0] x3_cause_reg;
-    reg [1:0] x3_resp_reg;
-    reg [31:0] x3_row_reg;
-    reg [`LG_POS_W-1:0] x3_pos_reg;
+    reg                  x3_valid_reg;
+    reg [           1:0] x3_kind_reg;
+    reg [  `LG_EC_W-1:0] x3_cause_reg;
+    reg [           1:0] x3_resp_reg;
+    reg [          31:0] x3_row_reg;
+    reg [ `LG_POS_W-1:0] x3_pos_reg;
     reg [`LG_ADDR_W-1:0] x3_grad_reg;
-    reg [63:0] x3_product_reg;
+    reg [          63:0] x3_product_reg;
     reg [`LG_ADDR_W-1:0] x3_state_reg;
 
     // X4: row address
-    reg x4_valid_reg;
-    reg [1:0] x4_kind_reg;
-    reg [`LG_EC_W-1:0] x4_cause_reg;
-    reg [1:0] x4_resp_reg;
-    reg [31:0] x4_row_reg;
-    reg [`LG_POS_W-1:0] x4_pos_reg;
+    reg                  x4_valid_reg;
+    reg [           1:0] x4_kind_reg;
+    reg [  `LG_EC_W-1:0] x4_cause_reg;
+    reg [           1:0] x4_resp_reg;
+    reg [          31:0] x4_row_reg;
+    reg [ `LG_POS_W-1:0] x4_pos_reg;
     reg [`LG_ADDR_W-1:0] x4_grad_reg;
     reg [`LG_ADDR_W-1:0] x4_state_reg;
     reg [`LG_ADDR_W-1:0] x4_row_addr_reg;
@@ -498,34 +498,34 @@ module lg_update_index (
     end
 
     always @(posedge clk) begin
-        x2_kind_reg     <= x1_kind_reg;
-        x2_cause_reg    <= x1_cause_reg;
-        x2_resp_reg     <= x1_resp_reg;
-        x2_row_reg      <= x1_row_reg;
-        x2_pos_reg      <= x1_pos_reg;
-        x2_grad_reg     <= x1_grad_reg;
-        x2_low_reg      <= x1_row_reg[15:0] * stride[15:0];
-        x2_mid_a_reg    <= x1_row_reg[15:0] * stride[31:16];
-        x2_mid_b_reg    <= x1_row_reg[31:16] * stride[15:0];
-        x2_high_reg     <= x1_row_reg[31:16] * stride[31:16];
+        x2_kind_reg <= x1_kind_reg;
+        x2_cause_reg <= x1_cause_reg;
+        x2_resp_reg <= x1_resp_reg;
+        x2_row_reg <= x1_row_reg;
+        x2_pos_reg <= x1_pos_reg;
+        x2_grad_reg <= x1_grad_reg;
+        x2_low_reg <= x1_row_reg[15:0] * stride[15:0];
+        x2_mid_a_reg <= x1_row_reg[15:0] * stride[31:16];
+        x2_mid_b_reg <= x1_row_reg[31:16] * stride[15:0];
+        x2_high_reg <= x1_row_reg[31:16] * stride[31:16];
 
-        x3_kind_reg     <= x2_kind_reg;
-        x3_cause_reg    <= x2_cause_reg;
-        x3_resp_reg     <= x2_resp_reg;
-        x3_row_reg      <= x2_row_reg;
-        x3_pos_reg      <= x2_pos_reg;
-        x3_grad_reg     <= x2_grad_reg;
+        x3_kind_reg <= x2_kind_reg;
+        x3_cause_reg <= x2_cause_reg;
+        x3_resp_reg <= x2_resp_reg;
+        x3_row_reg <= x2_row_reg;
+        x3_pos_reg <= x2_pos_reg;
+        x3_grad_reg <= x2_grad_reg;
         x3_product_reg  <= {32'd0, x2_low_reg} + {15'd0, {1'b0, x2_mid_a_reg} + {1'b0, x2_mid_b_reg}, 16'd0} +
                            {x2_high_reg, 32'd0};
-        x3_state_reg    <= state_base + {30'd0, x2_row_reg, 2'b00};
+        x3_state_reg <= state_base + {30'd0, x2_row_reg, 2'b00};
 
-        x4_kind_reg     <= x3_kind_reg;
-        x4_cause_reg    <= x3_cause_reg;
-        x4_resp_reg     <= x3_resp_reg;
-        x4_row_reg      <= x3_row_reg;
-        x4_pos_reg      <= x3_pos_reg;
-        x4_grad_reg     <= x3_grad_reg;
-        x4_state_reg    <= x3_state_reg;
+        x4_kind_reg <= x3_kind_reg;
+        x4_cause_reg <= x3_cause_reg;
+        x4_resp_reg <= x3_resp_reg;
+        x4_row_reg <= x3_row_reg;
+        x4_pos_reg <= x3_pos_reg;
+        x4_grad_reg <= x3_grad_reg;
+        x4_state_reg <= x3_state_reg;
         x4_row_addr_reg <= tbl_base + x3_product_reg;
     end
 
@@ -535,8 +535,8 @@ module lg_update_index (
     end
 
     // Spans in beats
-    wire [12:0] row_end = row_bytes_reg + {7'd0, x4_row_addr_reg[5:0]};
-    wire [12:0] grad_end = grad_bytes_reg + {7'd0, x4_grad_reg[5:0]};
+    wire [           12:0] row_end = row_bytes_reg + {7'd0, x4_row_addr_reg[5:0]};
+    wire [           12:0] grad_end = grad_bytes_reg + {7'd0, x4_grad_reg[5:0]};
     wire [`LG_BEATS_W-1:0] row_span = row_end[12:6] + {6'd0, |row_end[5:0]};
     wire [`LG_BEATS_W-1:0] grad_span = grad_end[12:6] + {6'd0, |grad_end[5:0]};
 
@@ -583,9 +583,9 @@ module lg_update_index (
     assign {ix_kind, ix_ctx, ix_job, ix_pos, ix_key, ix_row_addr, ix_grad_addr, ix_state_addr, ix_row_beats,
             ix_grad_beats, ix_adagrad, ix_cause, ix_resp} = entry_out;
 
-    assign busy       = (state_reg != FE_IDLE);
+    assign busy = (state_reg != FE_IDLE);
     assign busy_queue = queue;
 
-    wire unused_bits = |{out_in_ready, rows_last_reg[63:32]};
+    wire unused_bits = |{out_in_ready, rows_last_reg[63:32], rd_addr_reg[5:0], beat_tag[`LG_SR_TAG_W-1:RING_W]};
 
 endmodule

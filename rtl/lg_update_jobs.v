@@ -6,80 +6,80 @@
 // of every source leave here on ue_*, and their write responses come back in
 // request order.
 module lg_update_jobs (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          abort_valid,
-    input  wire [       `LG_QUEUE_W-1:0] abort_queue,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       abort_valid,
+    input  wire [    `LG_QUEUE_W-1:0] abort_queue,
     // Context allocation at intake
-    input  wire                          alloc_valid,
-    input  wire [         `LG_JOB_W-1:0] alloc_job,
-    output wire                          free_any,
-    output wire [                   1:0] free_id,
-    output wire [                   3:0] ctx_aborted,
-    output wire [    `LG_NUM_QUEUES-1:0] ctx_q_busy,
+    input  wire                       alloc_valid,
+    input  wire [      `LG_JOB_W-1:0] alloc_job,
+    output wire                       free_any,
+    output wire [                1:0] free_id,
+    output wire [                3:0] ctx_aborted,
+    output wire [ `LG_NUM_QUEUES-1:0] ctx_q_busy,
     // Front end events
-    input  wire                          fe_row_valid,
-    input  wire                          fe_skip_valid,
-    input  wire                          fe_end_valid,
-    input  wire [                   1:0] fe_ctx,
+    input  wire                       fe_row_valid,
+    input  wire                       fe_skip_valid,
+    input  wire                       fe_end_valid,
+    input  wire [                1:0] fe_ctx,
     // An index applied without a record
-    input  wire                          applied_valid,
-    input  wire [                   1:0] applied_ctx,
+    input  wire                       applied_valid,
+    input  wire [                1:0] applied_ctx,
     // Error records; rec_new marks a record of the front end
-    input  wire                          rec_valid,
-    output wire                          rec_ready,
-    input  wire                          rec_new,
-    input  wire [                   1:0] rec_ctx,
-    input  wire [         `LG_JOB_W-1:0] rec_job,
-    input  wire [         `LG_POS_W-1:0] rec_pos,
-    input  wire [          `LG_EC_W-1:0] rec_cause,
-    input  wire [                   1:0] rec_resp,
-    output wire                          ue_valid,
-    input  wire                          ue_ready,
-    output wire [         `LG_JOB_W-1:0] ue_job,
-    output wire [         `LG_POS_W-1:0] ue_pos,
-    output wire [          `LG_EC_W-1:0] ue_cause,
-    output wire [                   1:0] ue_resp,
-    input  wire                          ue_done_valid,
+    input  wire                       rec_valid,
+    output wire                       rec_ready,
+    input  wire                       rec_new,
+    input  wire [                1:0] rec_ctx,
+    input  wire [      `LG_JOB_W-1:0] rec_job,
+    input  wire [      `LG_POS_W-1:0] rec_pos,
+    input  wire [       `LG_EC_W-1:0] rec_cause,
+    input  wire [                1:0] rec_resp,
+    output wire                       ue_valid,
+    input  wire                       ue_ready,
+    output wire [      `LG_JOB_W-1:0] ue_job,
+    output wire [      `LG_POS_W-1:0] ue_pos,
+    output wire [       `LG_EC_W-1:0] ue_cause,
+    output wire [                1:0] ue_resp,
+    input  wire                       ue_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // A failed record write still counts as written
-    input  wire [                   1:0] ue_done_resp,
+    input  wire [                1:0] ue_done_resp,
     /* verilator lint_on UNUSEDSIGNAL */
     // Completion
-    output wire                          ujob_done_valid,
-    output wire [         `LG_JOB_W-1:0] ujob_done_job,
-    output wire [                   7:0] ujob_done_status,
-    output wire [`LG_UPD_COUNT_W-1:0]    ujob_done_count,
-    output wire [`LG_UPD_COUNT_W-1:0]    ujob_done_errors
+    output wire                       ujob_done_valid,
+    output wire [      `LG_JOB_W-1:0] ujob_done_job,
+    output wire [                7:0] ujob_done_status,
+    output wire [`LG_UPD_COUNT_W-1:0] ujob_done_count,
+    output wire [`LG_UPD_COUNT_W-1:0] ujob_done_errors
 );
 
     localparam NCTX = 4;
     localparam OUT_W = 6;
     localparam CW = `LG_UPD_COUNT_W;
 
-    reg  [       NCTX-1:0] active_reg;
-    reg  [       NCTX-1:0] fe_done_reg;
-    reg  [       NCTX-1:0] aborted_reg;
-    reg  [  `LG_JOB_W-1:0] job_reg      [0:NCTX-1];
-    reg  [      OUT_W-1:0] out_reg      [0:NCTX-1];
-    reg  [         CW-1:0] ended_reg    [0:NCTX-1];
-    reg  [         CW-1:0] errors_reg   [0:NCTX-1];
+    reg  [     NCTX-1:0] active_reg;
+    reg  [     NCTX-1:0] fe_done_reg;
+    reg  [     NCTX-1:0] aborted_reg;
+    reg  [`LG_JOB_W-1:0] job_reg                            [0:NCTX-1];
+    reg  [    OUT_W-1:0] out_reg                            [0:NCTX-1];
+    reg  [       CW-1:0] ended_reg                          [0:NCTX-1];
+    reg  [       CW-1:0] errors_reg                         [0:NCTX-1];
 
     // Record register toward lg_output
-    reg                    ue_valid_reg;
-    reg  [  `LG_JOB_W-1:0] ue_job_reg;
-    reg  [  `LG_POS_W-1:0] ue_pos_reg;
-    reg  [   `LG_EC_W-1:0] ue_cause_reg;
-    reg  [            1:0] ue_resp_reg;
-    reg  [            1:0] ue_ctx_reg;
+    reg                  ue_valid_reg;
+    reg  [`LG_JOB_W-1:0] ue_job_reg;
+    reg  [`LG_POS_W-1:0] ue_pos_reg;
+    reg  [ `LG_EC_W-1:0] ue_cause_reg;
+    reg  [          1:0] ue_resp_reg;
+    reg  [          1:0] ue_ctx_reg;
 
     // Contexts of the records whose write response is due
-    wire                   pend_ready;
-    wire                   pend_valid;
-    wire [            1:0] pend_ctx;
-    wire [            4:0] pend_count;
-    wire                   ue_take = ue_valid_reg && ue_ready;
-    wire                   rec_take = rec_valid && rec_ready;
+    wire                 pend_ready;
+    wire                 pend_valid;
+    wire [          1:0] pend_ctx;
+    wire [          4:0] pend_count;
+    wire                 ue_take = ue_valid_reg && ue_ready;
+    wire                 rec_take = rec_valid && rec_ready;
 
     assign rec_ready = (!ue_valid_reg || ue_ready) && (pend_count < 5'd15);
 
@@ -126,9 +126,9 @@ module lg_update_jobs (
     assign ue_resp  = ue_resp_reg;
 
     // Free context, lowest first
-    reg       free_found;
-    reg [1:0] free_pick;
-    integer   c;
+    reg           free_found;
+    reg     [1:0] free_pick;
+    integer       c;
 
     always @(*) begin
         free_found = 1'b0;
@@ -174,8 +174,8 @@ module lg_update_jobs (
     end
 
     always @(posedge clk) begin
-        done_job_reg    <= job_reg[done_pick];
-        done_count_reg  <= ended_reg[done_pick];
+        done_job_reg <= job_reg[done_pick];
+        done_count_reg <= ended_reg[done_pick];
         done_errors_reg <= errors_reg[done_pick];
         done_status_reg <= aborted_reg[done_pick] ? `LG_CS_ABORTED :
                            (errors_reg[done_pick] != {CW{1'b0}}) ? `LG_CS_ERRORS : `LG_CS_OK;
@@ -194,13 +194,13 @@ module lg_update_jobs (
         for (g = 0; g < NCTX; g = g + 1) begin : g_ctx
             localparam [1:0] ID = g;
 
-            wire alloc_hit = alloc_valid && (free_pick == ID);
-            wire done_hit = done_found && (done_pick == ID);
-            wire row_hit = fe_row_valid && (fe_ctx == ID);
-            wire skip_hit = fe_skip_valid && (fe_ctx == ID);
-            wire new_rec_hit = rec_take && rec_new && (rec_ctx == ID);
-            wire applied_hit = applied_valid && (applied_ctx == ID);
-            wire written_hit = ue_done_valid && pend_valid && (pend_ctx == ID);
+            wire       alloc_hit = alloc_valid && (free_pick == ID);
+            wire       done_hit = done_found && (done_pick == ID);
+            wire       row_hit = fe_row_valid && (fe_ctx == ID);
+            wire       skip_hit = fe_skip_valid && (fe_ctx == ID);
+            wire       new_rec_hit = rec_take && rec_new && (rec_ctx == ID);
+            wire       applied_hit = applied_valid && (applied_ctx == ID);
+            wire       written_hit = ue_done_valid && pend_valid && (pend_ctx == ID);
             wire [1:0] ended_add = {1'b0, skip_hit} + {1'b0, applied_hit} + {1'b0, written_hit};
             wire [1:0] out_add = {1'b0, row_hit} + {1'b0, new_rec_hit};
             wire [1:0] out_sub = {1'b0, applied_hit} + {1'b0, written_hit};
@@ -232,7 +232,7 @@ module lg_update_jobs (
                     end
                     out_reg[g]    <= out_reg[g] + {{(OUT_W - 2) {1'b0}}, out_add}
                                      - {{(OUT_W - 2) {1'b0}}, out_sub};
-                    ended_reg[g]  <= ended_reg[g] + {{(CW - 2) {1'b0}}, ended_add};
+                    ended_reg[g] <= ended_reg[g] + {{(CW - 2) {1'b0}}, ended_add};
                     errors_reg[g] <= errors_reg[g] + {{(CW - 1) {1'b0}}, written_hit};
                 end
             end

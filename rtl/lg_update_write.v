@@ -55,19 +55,19 @@ module lg_update_write (
 
     localparam BEAT_W = `LG_ADDR_W + `LG_BEATS_W + `LG_DATA_W + `LG_STRB_W + 1;
 
-    reg [          2:0] state_reg;
-    reg [`LG_USLOT_W-1:0] slot_reg;
-    reg [ `LG_ADDR_W-1:0] addr_reg;
-    reg [ `LG_ADDR_W-1:0] page_reg;
-    reg [`LG_BEATS_W-1:0] beats_reg;
-    reg [`LG_BEATS_W-1:0] first_reg;
-    reg [`LG_BEATS_W-1:0] beat_reg;
-    reg                   with_state_reg;
-    reg [ `LG_ADDR_W-1:0] state_addr_reg;
-    reg [           31:0] state_value_reg;
+    reg  [            2:0] state_reg;
+    reg  [`LG_USLOT_W-1:0] slot_reg;
+    reg  [ `LG_ADDR_W-1:0] addr_reg;
+    reg  [ `LG_ADDR_W-1:0] page_reg;
+    reg  [`LG_BEATS_W-1:0] beats_reg;
+    reg  [`LG_BEATS_W-1:0] first_reg;
+    reg  [`LG_BEATS_W-1:0] beat_reg;
+    reg                    with_state_reg;
+    reg  [ `LG_ADDR_W-1:0] state_addr_reg;
+    reg  [           31:0] state_value_reg;
 
-    wire                  skid_ready;
-    wire                  take = (state_reg == WR_IDLE) && req_valid;
+    wire                   skid_ready;
+    wire                   take = (state_reg == WR_IDLE) && req_valid;
 
     assign req_ready      = take;
     assign sd_write_valid = (state_reg == WR_START);
@@ -77,15 +77,15 @@ module lg_update_write (
     wire [`LG_BEATS_W-1:0] page_room = 7'd64 - {1'b0, addr_reg[11:6]};
 
     // Row beats and the state beat into the skid
-    wire in_second = (beat_reg >= first_reg);
-    wire row_push = (state_reg == WR_ROW) && dw_valid && skid_ready;
-    wire row_final = (beat_reg == beats_reg - 1'b1);
-    wire row_burst_end = row_final || (beat_reg == first_reg - 1'b1);
-    wire state_push = (state_reg == WR_STATE) && skid_ready;
-    wire [3:0] state_lane = state_addr_reg[5:2];
+    wire                   in_second = (beat_reg >= first_reg);
+    wire                   row_push = (state_reg == WR_ROW) && dw_valid && skid_ready;
+    wire                   row_final = (beat_reg == beats_reg - 1'b1);
+    wire                   row_burst_end = row_final || (beat_reg == first_reg - 1'b1);
+    wire                   state_push = (state_reg == WR_STATE) && skid_ready;
+    wire [            3:0] state_lane = state_addr_reg[5:2];
 
-    reg skid_valid;
-    reg [BEAT_W-1:0] skid_in;
+    reg                    skid_valid;
+    reg  [     BEAT_W-1:0] skid_in;
 
     always @(*) begin
         skid_valid = row_push || state_push;
@@ -96,7 +96,6 @@ module lg_update_write (
                 7'd1,
                 {(`LG_DATA_W / 32) {state_value_reg}},
                 {{(`LG_STRB_W - 4) {1'b0}}, 4'hF} << (state_lane * 4),
-                1'b1,
                 1'b1
             };
         end else begin
@@ -183,7 +182,7 @@ module lg_update_write (
 
     // Beat skid toward lg_output
     wire [BEAT_W-1:0] skid_out;
-    wire skid_burst_end;
+    wire              skid_burst_end;
 
     lg_skid #(
         .WIDTH(BEAT_W)
@@ -199,7 +198,7 @@ module lg_update_write (
     );
 
     assign {uw_addr, uw_beats, uw_data, uw_strb, skid_burst_end} = skid_out;
-    assign uw_last = skid_burst_end;
+    assign uw_last                                               = skid_burst_end;
 
     // Responses in burst order
     wire                   burst_push = (row_push && row_burst_end) || state_push;
@@ -245,6 +244,6 @@ module lg_update_write (
     assign bdone_slot  = bdone_slot_reg;
     assign bdone_resp  = bdone_resp_reg;
 
-    wire unused_bits = |{burst_ready, burst_count};
+    wire unused_bits = |{burst_ready, burst_count, addr_reg[5:0], state_addr_reg[1:0]};
 
 endmodule

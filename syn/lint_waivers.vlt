@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/*" -match "*job_info*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'sd_start_grad_offset'*"
 // The update arithmetic treats every chunk of a row alike, so the first-chunk flag is not needed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'cv_first'*"
+
+// lg_fetch does not take the queue of an update stream read yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'su_req_queue'*"
