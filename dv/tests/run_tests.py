@@ -43,15 +43,15 @@ def newest(paths):
     return stamp
 
 
-def build(filelist, out, rtl_root):
+def build(filelist, out, rtl_root, jobs):
     # One build per folder at a time; a second runner waits and reuses it
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(filelist, out, rtl_root)
+        return build_locked(filelist, out, rtl_root, jobs)
 
 
-def build_locked(filelist, out, rtl_root):
+def build_locked(filelist, out, rtl_root, jobs):
     # The stamp holds the newest source time seen when the last good build began
     binary = os.path.join(out, "obj", "tb")
     stamp = os.path.join(out, "obj", "sources.stamp")
@@ -63,7 +63,7 @@ def build_locked(filelist, out, rtl_root):
                 return binary, True
     os.makedirs(out, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "--assert",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2", "-j", str(os.cpu_count() or 4),
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2", "-j", str(jobs),
                "--top-module", "tb_top", "-f", filelist] + [os.path.join(ROOT, f) for f in TB_FILES] + \
               ["-Mdir", os.path.join(out, "obj"), "-o", "tb"]
     with open(os.path.join(out, "build.log"), "w") as log:
@@ -133,7 +133,7 @@ def main():
     BUILD = args.build
     out = os.path.abspath(args.out or os.path.join(ROOT, "build", "verify", args.build))
     filelist = args.filelist or os.path.join("rtl", "lg_%s.f" % args.build)
-    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root))
+    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs)
     tests = [(w[0], int(w[2])) for w in read_list(os.path.join(HERE, "tests.txt"))
              if args.set in w[1].split(",") and (args.only is None or w[0] == args.only)
              and (len(w) < 4 or args.build in w[3].split(","))]
