@@ -71,6 +71,15 @@ class Memory:
         self.lines = {}
         self.funcs = []
         self.errors = []
+        self.parent = None
+
+    def fork(self):
+        """A copy that reads through to this image until it writes a line."""
+        child = Memory()
+        child.funcs = self.funcs
+        child.errors = self.errors
+        child.parent = self
+        return child
 
     def add_func(self, low, high, seed):
         assert low % LINE == 0 and high % LINE == 0
@@ -91,6 +100,8 @@ class Memory:
     def line(self, line):
         data = self.lines.get(line)
         if data is None:
+            if getattr(self, "parent", None) is not None:
+                return self.parent.line(line)
             return self._fresh_line(line)
         return data
 
@@ -101,8 +112,24 @@ class Memory:
             a = address + i
             line = a - a % LINE
             if line not in self.lines:
-                self.lines[line] = self._fresh_line(line)
+                self.lines[line] = bytearray(self.line(line))
             self.lines[line][a % LINE] = byte
+
+    def write_kept(self, address, data):
+        """Write as the memory keeps it: a beat that answers an error keeps its old bytes.
+
+        Returns the response of the first failing beat in address order.
+        """
+        first = RESP_OKAY
+        mask = []
+        for i in range(len(data)):
+            a = address + i
+            if i == 0 or a % LINE == 0:
+                resp = self.write_resp(a - a % LINE, LINE)
+                first = first or resp
+            mask.append(not resp)
+        self.write(address, data, mask)
+        return first
 
     def read(self, address, size):
         out = bytearray()
@@ -567,21 +594,26 @@ def _sub(a, b):
     return fp.canon(fp.bits32(fp.sf.f32_sub(fp.f32(a), fp.f32(b))))
 
 
-def _to_f16(bits):
+def to_f16(bits):
+    """FP32 to FP16 with RNE, overflow to infinity; NaN is the quiet NaN 0x7E00."""
     if fp.is_nan32(bits):
         return 0x7E00
     return int.from_bytes(fp.sf.f32_to_f16(fp.f32(bits)).to_bytes(), "big")
 
 
 def encode_row(fmt, values):
+    """FP32 patterns rounded back to the row format."""
     if fmt == fp.FMT_FP32:
-        return b"".join(v.to_bytes(4, "little") for v in values)
+        return b"".join(fp.canon(v).to_bytes(4, "little") for v in values)
     if fmt == fp.FMT_BF16:
         return b"".join(fp.to_bf16(v).to_bytes(2, "little") for v in values)
-    return b"".join(_to_f16(v).to_bytes(2, "little") for v in values)
+    if fmt == fp.FMT_FP16:
+        return b"".join(to_f16(v).to_bytes(2, "little") for v in values)
+    raise ValueError("UPDATE applies to FP32, BF16 and FP16 rows only")
 
 
 def adagrad_sum(gradient):
+    """Sum of squares: 16 lane sums in increasing j, then a fixed tree."""
     partial = [None] * 16
     for j, g in enumerate(gradient):
         square = fp.mul(g, g)
@@ -597,35 +629,124 @@ def adagrad_sum(gradient):
     return fp.add(low, high)
 
 
-def apply_update(mem, job, table):
-    """Apply an UPDATE job to mem in index order; returns per-index error records."""
+OPT_SGD = 0
+OPT_ADAGRAD = 1
+
+
+@dataclass
+class UpdateIndex:
+    """What one index of an UPDATE job does.
+
+    row is the table row it names after the pad and oob rules (None when it
+    names none). records lists the error records that are legal for it; more
+    than one means the specification leaves the choice open. An index with a
+    WRITE record is still applied.
+    """
+    position: int
+    row: int = None
+    records: list = field(default_factory=list)
+    applied: bool = False
+
+    @property
+    def record(self):
+        return self.records[0] if self.records else None
+
+
+def update_gradient_address(job, table, k):
+    return job.wgt_base + 4 * table.dim * k
+
+
+def update_state_address(job, row):
+    return job.state_base + 4 * row
+
+
+def classify_update_index(mem, job, table, k):
+    """Index rules, read and write failures of index k (they do not depend on row data)."""
+    out = UpdateIndex(k)
     size = job.index_size
+    address = job.idx_base + size * k
+    resp = mem.read_resp(address, size)
+    if resp:
+        out.records = [ErrorRecord(EC_INDEX_READ, resp, 0)]
+        return out
+    index = mem.s(address, size)
+    if index == job.pad:
+        return out
+    if index < 0 or index >= table.rows:
+        if job.oob == OOB["ERROR"]:
+            out.records = [ErrorRecord(EC_OOB, 0, 0)]
+            return out
+        if job.oob == OOB["SKIP"]:
+            return out
+        index = 0 if index < 0 else table.rows - 1
+    out.row = index
+
+    adagrad = job.opt == OPT_ADAGRAD
+    gradient_resp = mem.read_resp(update_gradient_address(job, table, k), 4 * table.dim)
+    row_resp = mem.read_resp(table.row_address(index), table.row_bytes)
+    state_resp = mem.read_resp(update_state_address(job, index), 4) if adagrad else RESP_OKAY
+    # With more than one failed read the record is not pinned down, so each is legal
+    if gradient_resp:
+        out.records.append(ErrorRecord(EC_INDEX_READ, gradient_resp, 0))
+    for resp in (row_resp, state_resp):
+        if resp and all(r.resp != resp or r.cause != EC_ROW_READ for r in out.records):
+            out.records.append(ErrorRecord(EC_ROW_READ, resp, 0))
+    if out.records:
+        return out
+
+    out.applied = True
+    row_write = mem.write_resp(table.row_address(index), table.row_bytes)
+    state_write = mem.write_resp(update_state_address(job, index), 4) if adagrad else RESP_OKAY
+    for resp in (row_write, state_write):
+        if resp and all(r.resp != resp for r in out.records):
+            out.records.append(ErrorRecord(EC_WRITE, resp, 0))
+    return out
+
+
+def classify_update(mem, job, table):
+    return [classify_update_index(mem, job, table, k) for k in range(job.num_indices)]
+
+
+def update_row(mem, job, table, k, row):
+    """Apply gradient k to a row in mem; writes are kept as the memory keeps them."""
     dim = table.dim
-    errors = {}
-    for k in range(job.num_indices):
-        index = mem.s(job.idx_base + size * k, size)
-        if index == job.pad:
-            continue
-        if index < 0 or index >= table.rows:
-            if job.oob == OOB["ERROR"]:
-                errors[k] = ErrorRecord(EC_OOB, 0, 0)
-                continue
-            if job.oob == OOB["SKIP"]:
-                continue
-            index = 0 if index < 0 else table.rows - 1
-        address = table.row_address(index)
-        row = fp.decode_row(table.fmt, dim, mem.read(address, table.row_bytes))
-        gradient = [mem.u(job.wgt_base + 4 * dim * k + 4 * j, 4) for j in range(dim)]
-        if job.opt == 0:
-            step = [fp.mul(job.lr, g) for g in gradient]
-        else:
-            state_address = job.state_base + 4 * index
-            state = mem.u(state_address, 4)
-            s = adagrad_sum(gradient)
-            state = fp.add(state, fp.mul(s, fp.recip(dim)))
-            mem.write(state_address, state.to_bytes(4, "little"))
-            m = _div(job.lr, fp.add(_sqrt(state), job.eps))
-            step = [fp.mul(m, g) for g in gradient]
-        row = [_sub(w, d) for w, d in zip(row, step)]
-        mem.write(address, encode_row(table.fmt, row))
-    return errors
+    address = table.row_address(row)
+    weights = fp.decode_row(table.fmt, dim, mem.read(address, table.row_bytes))
+    base = update_gradient_address(job, table, k)
+    gradient = [mem.u(base + 4 * j, 4) for j in range(dim)]
+    if job.opt == OPT_SGD:
+        step = [fp.mul(job.lr, g) for g in gradient]
+    else:
+        state_address = update_state_address(job, row)
+        state = mem.u(state_address, 4)
+        s = adagrad_sum(gradient)
+        state = fp.add(state, fp.mul(s, fp.recip(dim)))
+        mem.write_kept(state_address, state.to_bytes(4, "little"))
+        m = _div(job.lr, fp.add(_sqrt(state), job.eps))
+        step = [fp.mul(m, g) for g in gradient]
+    weights = [_sub(w, d) for w, d in zip(weights, step)]
+    mem.write_kept(address, encode_row(table.fmt, weights))
+
+
+def apply_update(mem, job, table, not_applied=()):
+    """Apply an UPDATE job to mem in index order and return its UpdateIndex list.
+
+    Positions in not_applied (an abort before their row write) are left out.
+    """
+    indices = classify_update(mem, job, table)
+    for index in indices:
+        if index.applied and index.position not in not_applied:
+            update_row(mem, job, table, index.position, index.row)
+    return indices
+
+
+def update_completion(indices):
+    """Status, indices ended and error records of an UPDATE job that was not aborted."""
+    errored = sum(1 for index in indices if index.records)
+    return (CS_ERRORS if errored else CS_OK), len(indices), errored
+
+
+def update_completion_bytes(job, status, ended, errored, generation, slot):
+    r = bytearray(completion_bytes(job, status, errored, generation, slot))
+    r[12:16] = ended.to_bytes(4, "little")
+    return bytes(r)

@@ -2,6 +2,9 @@
 
 import struct
 
+from fractions import Fraction
+
+import numpy as np
 import pytest
 import softfloatpy as sf
 
@@ -298,49 +301,254 @@ def test_index_read_error_ends_the_bags_that_need_the_beat():
     assert [b for b, o in enumerate(out) if o.errored] == list(range(15, 32))
 
 
-def test_update_sgd_and_adagrad():
-    b = Builder(dim=4, stride=16)
+# UPDATE
+
+class UpdateBuilder:
+    """One table, its state words and one UPDATE job."""
+
+    def __init__(self, fmt=fp.FMT_FP32, dim=4, rows=16, stride=64):
+        self.mem = ref.Memory()
+        self.table = ref.Table(base=0x10000, rows=rows, dim=dim, fmt=fmt, stride=stride)
+
+    def row(self, row, raw):
+        self.mem.write(self.table.row_address(row), raw)
+
+    def job(self, indices, gradients, opt="SGD", lr=1.0, eps=0.0, oob="SKIP", pad=-1,
+            index_size=4):
+        for k, index in enumerate(indices):
+            self.mem.write(0x1000 + index_size * k,
+                           (index & (2 ** (8 * index_size) - 1)).to_bytes(index_size, "little"))
+        for k, gradient in enumerate(gradients):
+            self.mem.write(0x4000 + 4 * self.table.dim * k, fp32_row(gradient))
+        return ref.Job(queue=5, table=0, tag=0x77, bags=0, num_indices=len(indices),
+                       idx_base=0x1000, off_base=0, out_base=0, out_stride=0, err_base=0x9000,
+                       op=ref.OP_UPDATE, wgt_base=0x4000, state_base=0xA000,
+                       opt=ref.OPT_ADAGRAD if opt == "ADAGRAD" else ref.OPT_SGD,
+                       lr=f(lr), eps=f(eps), oob=ref.OOB[oob], pad=pad,
+                       flags=ref.JF_IDX64 if index_size == 8 else 0)
+
+    def fp32(self, row):
+        return list(struct.unpack("<%df" % self.table.dim,
+                                  self.mem.read(self.table.row_address(row), 4 * self.table.dim)))
+
+    def halves(self, row):
+        raw = self.mem.read(self.table.row_address(row), 2 * self.table.dim)
+        return [int.from_bytes(raw[2 * i:2 * i + 2], "little") for i in range(self.table.dim)]
+
+
+def test_update_sgd_applies_repeats_in_index_order():
+    b = UpdateBuilder()
     b.row(2, fp32_row([1.0, 2.0, 3.0, 4.0]))
-    grads = fp32_row([0.5, -1.0, 0.0, 2.0]) * 2
-    b.mem.write(0x3000, grads)
-    b.mem.write(0x1000, (2).to_bytes(4, "little") * 2)
-    job = ref.Job(queue=0, table=0, tag=1, bags=0, num_indices=2, idx_base=0x1000, off_base=0,
-                  out_base=0, out_stride=0, err_base=0x9000, op=ref.OP_UPDATE, wgt_base=0x3000,
-                  lr=f(0.5), opt=0)
+    job = b.job([2, 2], [[0.5, -1.0, 0.0, 2.0]] * 2, lr=0.5)
+    out = ref.apply_update(b.mem, job, b.table)
+    # w - 0.5 g twice
+    assert b.fp32(2) == [0.5, 3.0, 3.0, 2.0]
+    assert [i.row for i in out] == [2, 2] and all(i.applied and not i.records for i in out)
+    # SGD neither reads nor writes the state
+    assert not any(0xA000 <= line < 0xB000 for line in b.mem.lines)
+
+
+def test_update_sgd_rounds_the_product_then_the_difference():
+    b = UpdateBuilder()
+    b.row(0, fp32_row([1.0, 1.0, 2.0**24, 0.0]))
+    # lr x g = (1 + 2^-12)^2 rounds to 1 + 2^-11 before the subtraction
+    g = 1 + 2**-12
+    job = b.job([0], [[g, 0.0, -1.0, 0.0]], lr=g)
+    ref.apply_update(b.mem, job, b.table)
+    got = b.fp32(0)
+    assert got[0] == -(2**-11)
+    assert got[1] == 1.0
+    # 2^24 + (1 + 2^-12) rounds to 2^24 + 2 (the nearer of 2^24 and 2^24 + 2)
+    assert got[2] == 2.0**24 + 2
+    # +0 - (+0 x 1) is +0
+    assert struct.pack("<f", got[3]) == bytes(4)
+
+
+def test_update_adagrad_hand_worked():
+    b = UpdateBuilder()
+    b.row(3, fp32_row([10.0] * 4))
+    # s = 1 + 4 + 4 + 16 = 25, state = 0 + 25 x 0.25 = 6.25, sqrt = 2.5,
+    # m = 3 / (2.5 + 0.5) = 1, w = 10 - g
+    job = b.job([3], [[1.0, 2.0, 2.0, 4.0]], opt="ADAGRAD", lr=3.0, eps=0.5)
+    ref.apply_update(b.mem, job, b.table)
+    assert b.mem.u(0xA000 + 4 * 3, 4) == f(6.25)
+    assert b.fp32(3) == [9.0, 8.0, 8.0, 6.0]
+    # The second application starts from the new state: 6.25 + 6.25 = 12.5
+    job = b.job([3], [[1.0, 2.0, 2.0, 4.0]], opt="ADAGRAD", lr=3.0, eps=0.5)
+    ref.apply_update(b.mem, job, b.table)
+    assert b.mem.u(0xA000 + 4 * 3, 4) == f(12.5)
+    # numpy's binary32 sqrt, add, divide and subtract as an independent check
+    single = np.float32
+    m = single(3.0) / (np.sqrt(single(12.5)) + single(0.5))
+    assert b.fp32(3) == [float(single(w) - m * single(g)) for w, g in zip([9, 8, 8, 6], [1, 2, 2, 4])]
+
+
+def test_adagrad_sum_uses_the_specified_tree():
+    # g0^2 = 2^24 and fifteen ones. The tree gives (2^24 + 1) -> 2^24 (tie to
+    # even), + 2 -> 2^24 + 2, then + 4, + 4 + 4 = 2^24 + 14. A left-to-right sum
+    # would stay at 2^24, because every + 1 ties back to it.
+    gradient = [f(4096.0)] + [f(1.0)] * 15
+    assert ref.adagrad_sum(gradient) == f(2.0**24 + 14)
+    b = UpdateBuilder(dim=16)
+    b.row(1, fp32_row([0.0] * 16))
+    job = b.job([1], [[4096.0] + [1.0] * 15], opt="ADAGRAD")
+    ref.apply_update(b.mem, job, b.table)
+    # RNE(1/16) is exact and (2^24 + 14) / 16 = 2^20 + 0.875 fits in 24 bits
+    assert b.mem.u(0xA000 + 4, 4) == f(2.0**20 + 0.875)
+
+
+def test_adagrad_sum_folds_past_sixteen_in_lane_order():
+    # dim 20: j = 16 to 19 add into lanes 0 to 3 after j = 0 to 3.
+    # p0 = 1 + 2^24 -> 2^24 (tie), p1 = p2 = p3 = 2, p4 to p15 = 1,
+    # so s = (2^24 + 2 + 4) + 4 + 4 + 4 = 2^24 + 18.
+    gradient = [f(1.0)] * 16 + [f(4096.0), f(1.0), f(1.0), f(1.0)]
+    assert ref.adagrad_sum(gradient) == f(2.0**24 + 18)
+    # A lane with no product is +0: dim 4 gives p4 to p15 = +0
+    assert ref.adagrad_sum([f(3.0), 0, 0, f(-4.0)]) == f(25.0)
+
+
+def test_update_state_uses_rounded_reciprocal_of_dim():
+    b = UpdateBuilder(dim=12, stride=64)
+    b.row(0, fp32_row([1.0] * 12))
+    job = b.job([0], [[1.0] * 7 + [0.0] * 5], opt="ADAGRAD", lr=1.0, eps=0.0)
+    ref.apply_update(b.mem, job, b.table)
+    # s = 7. RNE(1/12) = 11184811 x 2^-27, and 7 times that is 78293677 x 2^-27,
+    # which rounds to 9786710 x 2^-24. RNE(7/12) would be 9786709 x 2^-24.
+    assert fp.recip(12) == 0x3DAAAAAB
+    assert fp.to_fraction(b.mem.u(0xA000, 4)) == Fraction(9786710, 2**24)
+
+
+def test_update_bf16_rounds_back_with_ties_to_even_and_overflow():
+    b = UpdateBuilder(fmt=fp.FMT_BF16, dim=4, stride=64)
+    b.row(0, bytes.fromhex("803f" "803f" "7f7f" "817f"))
+    # 1 - 2^-9 ties to 1.0 (0x3F80), 1 - 3 x 2^-9 ties to 0x3F7E,
+    # 0x7F7F0000 + 2^120 - 2^104 = 0x7F7FFFFF overflows to +inf,
+    # and the signalling NaN 0x7F81 becomes 0x7FC0
+    job = b.job([0], [[2.0**-9, 3 * 2.0**-9, -(2.0**120 - 2.0**104), 1.0]], lr=1.0)
+    ref.apply_update(b.mem, job, b.table)
+    assert b.halves(0) == [0x3F80, 0x3F7E, 0x7F80, 0x7FC0]
+
+
+def test_update_fp16_rounds_back_with_ties_to_even_and_overflow():
+    b = UpdateBuilder(fmt=fp.FMT_FP16, dim=4, stride=64)
+    b.row(0, bytes.fromhex("ff7b" "ff7b" "003c" "017c"))
+    # 65504 + 15 = 65519 rounds down, 65504 + 16 = 65520 ties to +inf (0x7C00),
+    # 1 - 2^-12 ties to 1.0 (0x3C00), and the NaN 0x7C01 becomes 0x7E00
+    job = b.job([0], [[-15.0, -16.0, 2.0**-12, 0.0]], lr=1.0)
+    ref.apply_update(b.mem, job, b.table)
+    assert b.halves(0) == [0x7BFF, 0x7C00, 0x3C00, 0x7E00]
+
+
+def test_update_fp32_nan_is_the_quiet_nan():
+    b = UpdateBuilder()
+    b.row(0, (0x7F800001).to_bytes(4, "little") + fp32_row([1.0, 1.0, 1.0]))
+    job = b.job([0], [[0.0, float("inf"), 0.0, 0.0]], lr=0.0)
+    ref.apply_update(b.mem, job, b.table)
+    # 0 x inf is NaN, and every NaN written is 0x7FC00000
+    assert b.mem.u(b.table.row_address(0), 4) == fp.QNAN32
+    assert b.mem.u(b.table.row_address(0) + 4, 4) == fp.QNAN32
+
+
+def test_update_pad_and_oob_rules():
+    grads = [[1.0] * 4] * 5
+    # rows 16: index 7 is the pad, -3 and 20 are out of bounds
+    for oob, rows, records in (
+            ("ERROR", [None, None, None, 5, None], {1: ref.EC_OOB, 2: ref.EC_OOB}),
+            ("SKIP", [None, None, None, 5, None], {}),
+            ("CLAMP", [None, 0, 15, 5, None], {})):
+        b = UpdateBuilder()
+        job = b.job([7, -3, 20, 5, 7], grads, oob=oob, pad=7)
+        out = ref.apply_update(b.mem, job, b.table)
+        assert [i.row for i in out] == rows, oob
+        assert {i.position: i.record.cause for i in out if i.records} == records, oob
+        for i in out:
+            if i.records:
+                assert i.record == ref.ErrorRecord(ref.EC_OOB, 0, 0)
+        status, ended, errored = ref.update_completion(out)
+        assert ended == 5 and errored == len(records)
+        assert status == (ref.CS_ERRORS if records else ref.CS_OK)
+    # The pad is compared after sign extension of a 32-bit index
+    b = UpdateBuilder()
+    job = b.job([0xFFFFFFFE, 1], grads[:2], oob="ERROR", pad=-2)
+    out = ref.apply_update(b.mem, job, b.table)
+    assert out[0].row is None and not out[0].records and out[1].row == 1
+
+
+def test_update_error_records_follow_the_table():
+    # Gradients and rows of one beat each, state words of rows 20 and 40 in beats of their own
+    dim = 16
+    grads = [[1.0] * dim] * 6
+    b = UpdateBuilder(dim=dim, rows=64, stride=64)
+    for r in range(64):
+        b.row(r, fp32_row([2.0] * dim))
+    job = b.job([1, 2, 3, 20, 5, 40], grads, opt="ADAGRAD")
+    # Index 1's gradient, row 3, state of row 20, row write of 5, state write of 40
+    b.mem.add_error(0x4000 + 64, 0x4000 + 128, ref.RESP_DECERR)
+    b.mem.add_error(b.table.row_address(3), b.table.row_address(3) + 64, ref.RESP_SLVERR)
+    b.mem.add_error(0xA000 + 64, 0xA000 + 128, ref.RESP_DECERR)
+    b.mem.add_error(b.table.row_address(5), b.table.row_address(5) + 64, ref.RESP_SLVERR,
+                    read=False, write=True)
+    b.mem.add_error(0xA000 + 128, 0xA000 + 192, ref.RESP_DECERR, read=False, write=True)
+    out = ref.apply_update(b.mem, job, b.table)
+    assert [i.records for i in out] == [
+        [],
+        [ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_DECERR, 0)],
+        [ref.ErrorRecord(ref.EC_ROW_READ, ref.RESP_SLVERR, 0)],
+        [ref.ErrorRecord(ref.EC_ROW_READ, ref.RESP_DECERR, 0)],
+        [ref.ErrorRecord(ref.EC_WRITE, ref.RESP_SLVERR, 0)],
+        [ref.ErrorRecord(ref.EC_WRITE, ref.RESP_DECERR, 0)],
+    ]
+    assert [i.applied for i in out] == [True, False, False, False, True, True]
+    # Failed reads leave row and state alone; a failed write keeps nothing of its beat
+    for r in (2, 3, 20, 5):
+        assert b.fp32(r) == [2.0] * dim, r
+    assert b.fp32(1) != [2.0] * dim and b.fp32(40) != [2.0] * dim
+    assert b.mem.u(0xA000 + 4 * 40, 4) == 0 and b.mem.u(0xA000 + 4, 4) != 0
+    assert b.mem.u(0xA000 + 4 * 20, 4) == 0
+    assert ref.update_completion(out) == (ref.CS_ERRORS, 6, 5)
+    # The record goes to err_base + 16 k with the index position as its bag
+    rec = ref.parse_error_record(out[2].record.encode(job, 2))
+    assert (rec["tag"], rec["bag"], rec["cause"], rec["resp"], rec["queue"], rec["position"]) == \
+        (0x77, 2, ref.EC_ROW_READ, ref.RESP_SLVERR, 5, 0)
+
+    b = UpdateBuilder()
+    job = b.job([1] * 20, [[1.0] * 4] * 20)
+    b.mem.add_error(0x1040, 0x1080, ref.RESP_SLVERR)
+    out = ref.apply_update(b.mem, job, b.table)
+    # Indices 16 to 19 sit in the failing beat
+    assert [k for k, i in enumerate(out) if i.records] == [16, 17, 18, 19]
+    assert out[16].record == ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_SLVERR, 0)
+    # SGD reads no state, so a failing state word does not matter
+    b = UpdateBuilder()
+    job = b.job([4], [[1.0] * 4])
+    b.mem.add_error(0xA000, 0xA040, ref.RESP_SLVERR)
+    assert ref.apply_update(b.mem, job, b.table)[0].applied
+
+
+def test_update_partial_row_write_is_what_the_next_update_reads():
+    # A 128-byte row whose second beat fails to write: the first half moves twice
+    b = UpdateBuilder(dim=32, stride=128)
+    b.row(0, fp32_row([1.0] * 32))
+    job = b.job([0, 0], [[0.25] * 32] * 2, lr=1.0)
+    b.mem.add_error(b.table.row_address(0) + 64, b.table.row_address(0) + 128, ref.RESP_DECERR,
+                    read=False, write=True)
+    out = ref.apply_update(b.mem, job, b.table)
+    assert b.fp32(0) == [0.5] * 16 + [1.0] * 16
+    assert [i.records for i in out] == [[ref.ErrorRecord(ref.EC_WRITE, ref.RESP_DECERR, 0)]] * 2
+
+
+def test_update_not_applied_positions_are_left_out():
+    b = UpdateBuilder()
+    b.row(1, fp32_row([1.0] * 4))
+    job = b.job([1, 1, 1], [[0.5] * 4] * 3, lr=1.0)
+    ref.apply_update(b.mem, job, b.table, not_applied={1})
+    assert b.fp32(1) == [0.0] * 4
+
+
+def test_memory_fork_leaves_the_parent_alone():
     mem = ref.Memory()
-    mem.lines = {k: bytearray(v) for k, v in b.mem.lines.items()}
-    ref.apply_update(mem, job, b.table)
-    # Applied twice in order: w - 2 * 0.5 * g
-    got = struct.unpack("<4f", mem.read(b.table.row_address(2), 16))
-    assert got == (0.5, 3.0, 3.0, 2.0)
-
-    # Row-wise Adagrad with state 0: s = 0.25 + 1 + 0 + 4 = 5.25, state = 5.25/4,
-    # m = lr / (sqrt(state) + eps), w -= m * g
-    job.opt = 1
-    job.num_indices = 1
-    job.state_base = 0xA000
-    job.eps = f(0.0)
-    mem = ref.Memory()
-    mem.lines = {k: bytearray(v) for k, v in b.mem.lines.items()}
-    ref.apply_update(mem, job, b.table)
-    state = fp.mul(f(5.25), fp.recip(4))
-    assert mem.u(0xA000 + 8, 4) == state
-    m = struct.unpack("<f", struct.pack("<I", ref._div(f(0.5), ref._sqrt(state))))[0]
-    got = struct.unpack("<4f", mem.read(b.table.row_address(2), 16))
-    want = [struct.unpack("<f", struct.pack("<I", ref._sub(f(w), fp.mul(f(m), f(g)))))[0]
-            for w, g in zip([1.0, 2.0, 3.0, 4.0], [0.5, -1.0, 0.0, 2.0])]
-    assert list(got) == want
-
-
-def test_adagrad_sum_order():
-    # 20 elements: lanes 0-3 get two products each, added in increasing j
-    gradient = [f(float(j + 1)) for j in range(20)]
-    p = []
-    for lane in range(16):
-        acc = None
-        for j in range(lane, 20, 16):
-            sq = fp.mul(gradient[j], gradient[j])
-            acc = sq if acc is None else fp.add(acc, sq)
-        p.append(acc)
-    q = [fp.add(fp.add(p[a], p[a + 1]), fp.add(p[a + 2], p[a + 3])) for a in (0, 4, 8, 12)]
-    assert ref.adagrad_sum(gradient) == fp.add(fp.add(q[0], q[1]), fp.add(q[2], q[3]))
+    mem.write(0x100, b"\x01\x02")
+    child = mem.fork()
+    child.write(0x101, b"\x09")
+    assert mem.read(0x100, 2) == b"\x01\x02" and child.read(0x100, 2) == b"\x01\x09"
+    assert child.fork().read(0x100, 2) == b"\x01\x09"

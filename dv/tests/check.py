@@ -374,7 +374,7 @@ class Checker:
             for record in self.case.jobs:
                 if record.job.op == ref.OP_UPDATE and record.expect_reject is None:
                     table = record.candidates[0][1]
-                    self._update_errors[record.job.tag] = ref.apply_update(mem, record.job, table)
+                    self._update_errors[record.job.tag] = [i for i in ref.apply_update(mem, record.job, table) if i.records]
             self._model_mem = mem
         return self._model_mem
 
