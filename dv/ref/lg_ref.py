@@ -708,12 +708,16 @@ def classify_update(mem, job, table):
 
 
 def update_row(mem, job, table, k, row):
-    """Apply gradient k to a row in mem; writes are kept as the memory keeps them."""
+    """Apply gradient k to a row in mem; writes are kept as the memory keeps them.
+
+    Returns the row bytes and the state bytes (None for SGD) as written.
+    """
     dim = table.dim
     address = table.row_address(row)
     weights = fp.decode_row(table.fmt, dim, mem.read(address, table.row_bytes))
     base = update_gradient_address(job, table, k)
     gradient = [mem.u(base + 4 * j, 4) for j in range(dim)]
+    state_bytes = None
     if job.opt == OPT_SGD:
         step = [fp.mul(job.lr, g) for g in gradient]
     else:
@@ -721,11 +725,14 @@ def update_row(mem, job, table, k, row):
         state = mem.u(state_address, 4)
         s = adagrad_sum(gradient)
         state = fp.add(state, fp.mul(s, fp.recip(dim)))
-        mem.write_kept(state_address, state.to_bytes(4, "little"))
+        state_bytes = state.to_bytes(4, "little")
+        mem.write_kept(state_address, state_bytes)
         m = _div(job.lr, fp.add(_sqrt(state), job.eps))
         step = [fp.mul(m, g) for g in gradient]
     weights = [_sub(w, d) for w, d in zip(weights, step)]
-    mem.write_kept(address, encode_row(table.fmt, weights))
+    row_bytes = encode_row(table.fmt, weights)
+    mem.write_kept(address, row_bytes)
+    return row_bytes, state_bytes
 
 
 def apply_update(mem, job, table, not_applied=()):

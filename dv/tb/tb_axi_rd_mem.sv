@@ -51,6 +51,7 @@ module tb_axi_rd_mem #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int id = 0; id < 64; id++) pending[id].delete();
+      busy_open.delete();
       current = -1;
       count = 0;
       arready <= 1'b0;
@@ -62,7 +63,7 @@ module tb_axi_rd_mem #(
       if (arvalid && arready) begin
         burst_t b;
         int latency;
-        latency   = rd_fixed != 0 ? rd_fixed_lat : pick(rd_lat_min, rd_lat_max);
+        latency   = read_latency(araddr);
         b.address = araddr & ~64'h3F;
         b.length  = int'(arlen) + 1;
         b.beat    = 0;
@@ -72,6 +73,7 @@ module tb_axi_rd_mem #(
         outstanding_reads[PORT]++;
         last_activity = cycle;
         note_read(araddr);
+        note_busy(b.address, 1);
         if (ar_log != 0) $fdisplay(dump_fd, "Y %0d %0d %0d %0h %0d", cycle, PORT, arid, araddr, b.length);
         if (araddr >= meas_lo && araddr < meas_hi && meas_on != 0 && meas_first == 0)
           meas_first = cycle;
@@ -87,6 +89,7 @@ module tb_axi_rd_mem #(
         end
         pending[rid][0].beat++;
         if (pending[rid][0].beat == pending[rid][0].length) begin
+          note_busy(pending[rid][0].address, -1);
           void'(pending[rid].pop_front());
           count--;
           outstanding_reads[PORT]--;

@@ -682,6 +682,26 @@ module tb_host (
           err_resp.delete();
           err_kind.delete();
         end
+        "lat_range": begin
+          lat_lo.push_back(arg[0]);
+          lat_hi.push_back(arg[1]);
+          lat_min.push_back(int'(arg[2]));
+          lat_max.push_back(int'(arg[3]));
+        end
+        "busy_range": begin
+          busy_lo.push_back(arg[0]);
+          busy_hi.push_back(arg[1]);
+          busy_grain.push_back(arg[2]);
+          busy_first.push_back(arg[3]);
+        end
+        "busy_start": begin
+          busy_on  = 1;
+          busy_max = busy_open.num();
+        end
+        "busy_stop": begin
+          busy_on = 0;
+          $fdisplay(dump_fd, "M busy_positions %0d", busy_max);
+        end
         "log_range": begin
           log_lo.push_back(arg[0]);
           log_hi.push_back(arg[1]);

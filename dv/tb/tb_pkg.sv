@@ -52,6 +52,21 @@ package tb_pkg;
   longint unsigned gap_max[$];
   int gap_on;
 
+  // Read latency by address range, ahead of the global knobs
+  longint unsigned lat_lo[$];
+  longint unsigned lat_hi[$];
+  int lat_min[$];
+  int lat_max[$];
+
+  // Positions with reads outstanding: key = first + (address - low) / grain
+  longint unsigned busy_lo[$];
+  longint unsigned busy_hi[$];
+  longint unsigned busy_grain[$];
+  longint unsigned busy_first[$];
+  int busy_open[longint unsigned];
+  int busy_on;
+  int busy_max;
+
   // Reads of these ranges are logged
   longint unsigned log_lo[$];
   longint unsigned log_hi[$];
@@ -144,6 +159,25 @@ package tb_pkg;
     errors++;
     $display("[%0d] ERROR: %s", cycle, message);
     if (dump_fd != 0) $fdisplay(dump_fd, "X %0d %s", cycle, message);
+  endfunction
+
+  function automatic int read_latency(longint unsigned address);
+    foreach (lat_lo[i]) if (address >= lat_lo[i] && address < lat_hi[i]) return pick(lat_min[i], lat_max[i]);
+    return rd_fixed != 0 ? rd_fixed_lat : pick(rd_lat_min, rd_lat_max);
+  endfunction
+
+  function automatic void note_busy(longint unsigned address, int change);
+    foreach (busy_lo[i]) begin
+      if (address >= busy_lo[i] && address < busy_hi[i]) begin
+        longint unsigned key;
+        key = busy_first[i] + (address - busy_lo[i]) / busy_grain[i];
+        if (!busy_open.exists(key)) busy_open[key] = 0;
+        busy_open[key] += change;
+        if (busy_open[key] <= 0) busy_open.delete(key);
+        if (busy_on != 0 && busy_open.num() > busy_max) busy_max = busy_open.num();
+        return;
+      end
+    end
   endfunction
 
   function automatic void note_read(longint unsigned address);

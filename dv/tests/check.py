@@ -85,6 +85,7 @@ class Checker:
                 if strb >> b & 1:
                     self.written[address + b].append((cycle, burst, raw[b]))
         self.claimed = set()
+        self.updates = []
 
     def fail(self, message):
         self.failures.append(message)
@@ -127,6 +128,7 @@ class Checker:
         packets = self.stream_packets()
         for record in self.case.jobs:
             self.check_job(record, records, packets)
+        self.check_update_memory()
         self.check_leftover_packets(packets)
         self.check_order()
         self.check_stray_writes()
@@ -251,9 +253,9 @@ class Checker:
             self.ignore_job(job)
             return
 
-        outcomes = ref.evaluate_job(self.case.mem, job, table)
+        outcomes = ref.evaluate_job(getattr(record, "base_mem", None) or self.case.mem, job, table)
         # Bags that may see another version of a row updated meanwhile
-        alternatives = [ref.evaluate_job(m, job, table) for m in getattr(record, "alt_mems", [])]
+        alt_mems = getattr(record, "alt_mems", [])
         size = ref.result_size(job, table)
         errored = 0
         bad_bags = []
@@ -314,8 +316,11 @@ class Checker:
                 bad_bags.append("bag %d: packet of %d bytes, expected %d" % (b, len(res_raw), size))
                 continue
             mismatch = ref.compare_result(job, outcome, res_raw)
-            for other in alternatives:
-                if mismatch and not other[b].errored and not ref.compare_result(job, other[b], res_raw):
+            for other_mem in alt_mems:
+                if not mismatch:
+                    break
+                other = ref.evaluate_bag(other_mem, job, table, b)
+                if not other.errored and not ref.compare_result(job, other, res_raw):
                     mismatch = []
             if mismatch:
                 width = 2 if job.out_bf16 else 4
@@ -364,49 +369,258 @@ class Checker:
             self._engine_mem = mem
         return self._engine_mem
 
-    def model_memory(self):
-        """Initial image with every UPDATE job applied in submission order."""
-        if not hasattr(self, "_model_mem"):
-            mem = ref.Memory()
-            mem.funcs = self.case.mem.funcs
-            mem.lines = {k: bytearray(v) for k, v in self.case.mem.lines.items()}
-            self._update_errors = {}
-            for record in self.case.jobs:
-                if record.job.op == ref.OP_UPDATE and record.expect_reject is None:
-                    table = record.candidates[0][1]
-                    self._update_errors[record.job.tag] = [i for i in ref.apply_update(mem, record.job, table) if i.records]
-            self._model_mem = mem
-        return self._model_mem
+    def awids(self, address, size):
+        """Write IDs of every burst that wrote a byte of the range."""
+        ids = set()
+        for a in range(address, address + size):
+            for _, burst, _ in self.written.get(a, []):
+                ids.add(self.dump.bursts[burst]["id"] if burst in self.dump.bursts else None)
+        return ids
+
+    def write_counts(self, address, size):
+        return {len(self.written.get(a, [])) for a in range(address, address + size)}
 
     def check_update(self, record, rec, name):
+        """Error records, counts and status of one UPDATE job; memory is judged later."""
         job = record.job
-        table = record.candidates[0][1]
-        model = self.model_memory()
-        engine = self.engine_memory()
-        errors = self._update_errors[job.tag]
-        size = job.index_size
+        table = None
+        for slot, candidate in record.candidates:
+            if candidate is not None and slot == rec["gen_slot"] and candidate.gen == rec["generation"]:
+                table = candidate
+        if not self.expect(table is not None, "%s: used generation %d in slot %d" % (
+                name, rec["generation"], rec["gen_slot"])):
+            return
+        indices = ref.classify_update(self.case.mem, job, table)
+        aborted = record.may_abort and rec["status"] == ref.CS_ABORTED
+        self.expect(aborted or not getattr(record, "must_abort", False),
+                    "%s: status %d, expected ABORTED" % (name, rec["status"]))
         bad = []
-        for k in range(job.num_indices):
-            index = self.case.mem.s(job.idx_base + size * k, size)
-            if 0 <= index < table.rows:
-                address = table.row_address(index)
-                self.claim(address, table.row_bytes)
-                if engine.read(address, table.row_bytes) != model.read(address, table.row_bytes):
-                    bad.append("row %d differs after the update" % index)
-                if job.opt == 1:
-                    state = job.state_base + 4 * index
-                    self.claim(state, 4)
-                    if engine.u(state, 4) != model.u(state, 4):
-                        bad.append("state of row %d is %08x, expected %08x"
-                                   % (index, engine.u(state, 4), model.u(state, 4)))
-            self.claim(job.err_base + 16 * k, 16)
-        for message in sorted(set(bad))[:MAX_REPORT]:
+        written = 0
+        plan = []
+        bursts = set()
+        for index in indices:
+            k = index.position
+            address = job.err_base + 16 * k
+            once, raw, err_bursts, touched = self.region(address, 16)
+            self.claim(address, 16)
+            bursts |= err_bursts
+            applied = "yes" if index.applied else "no"
+            if touched:
+                written += 1
+                parsed = ref.parse_error_record(raw)
+                header = once and parsed["tag"] == job.tag and parsed["bag"] == k \
+                    and parsed["queue"] == job.queue and parsed["reserved"] == 0
+                legal = [e for e in index.records if e.matches(parsed["cause"], parsed["resp"],
+                                                               parsed["position"])]
+                if aborted and (parsed["cause"], parsed["resp"], parsed["position"]) == \
+                        (ref.EC_ABORTED, 0, 0):
+                    legal = [True]
+                    applied = "no"
+                if not header:
+                    bad.append("index %d: error record header %s, or record written twice"
+                               % (k, raw.hex()))
+                if not legal:
+                    bad.append("index %d: error record cause %d resp %d position %d, expected %s"
+                               % (k, parsed["cause"], parsed["resp"], parsed["position"],
+                                  self.describe_update(index)))
+                ids = self.awids(address, 16)
+                if ids != {1}:
+                    bad.append("index %d: error record written with AWID %s, expected 1"
+                               % (k, sorted(ids, key=str)))
+            elif index.records:
+                if aborted:
+                    applied = "unreached" if not index.applied else "maybe"
+                else:
+                    bad.append("index %d: no error record, expected %s"
+                               % (k, self.describe_update(index)))
+            elif aborted:
+                applied = "maybe" if index.applied else "no"
+            if index.row is not None and applied in ("yes", "maybe"):
+                plan.append((k, index.row, applied == "maybe"))
+        for message in bad[:MAX_REPORT]:
             self.fail("%s: %s" % (name, message))
-        status = ref.CS_ERRORS if errors else ref.CS_OK
-        self.expect(rec["status"] == status and rec["bags"] == job.num_indices
-                    and rec["errored_bags"] == len(errors),
-                    "%s: UPDATE record status %d indices %d errored %d" % (
-                        name, rec["status"], rec["bags"], rec["errored_bags"]))
+        if len(bad) > MAX_REPORT:
+            self.fail("%s: %d more indices wrong" % (name, len(bad) - MAX_REPORT))
+        self.checks += len(indices)
+
+        status, ended, errored = ref.update_completion(indices)
+        if aborted:
+            status = ref.CS_ABORTED
+        self.expect(rec["status"] == status and rec["reject_cause"] == 0,
+                    "%s: status %d cause %d, expected %d" % (name, rec["status"],
+                                                             rec["reject_cause"], status))
+        self.expect(rec["errored_bags"] == written,
+                    "%s: record counts %d errored indices, %d error records written"
+                    % (name, rec["errored_bags"], written))
+        if aborted:
+            # Indices the abort stopped before they ended get no record and are not counted
+            open_indices = sum(1 for index in indices if not self.region(
+                job.err_base + 16 * index.position, 16)[3])
+            self.expect(written <= rec["bags"] <= written + open_indices,
+                        "%s: record counts %d indices ended, %d have records and %d have none"
+                        % (name, rec["bags"], written, open_indices))
+        else:
+            self.expect(rec["bags"] == ended and errored == written,
+                        "%s: record counts %d indices ended and %d errored, expected %d and %d"
+                        % (name, rec["bags"], rec["errored_bags"], ended, errored))
+        unreached = job.num_indices - rec["bags"] if aborted else 0
+        self.updates.append({"record": record, "name": name, "table": table, "plan": plan,
+                             "unreached": unreached, "bursts": bursts})
+
+    def describe_update(self, index):
+        if not index.records:
+            return "none"
+        return " or ".join("cause %d resp %d" % (e.cause, e.resp) for e in index.records)
+
+    def engine_memory(self):
+        """Initial image with every accepted write beat applied in order."""
+        if not hasattr(self, "_engine_mem"):
+            mem = self.case.mem.fork()
+            for cycle, burst, awid, address, strb, data in self.dump.beats:
+                if self.case.mem.write_resp(address, 64):
+                    continue
+                raw = data.to_bytes(64, "little")
+                mem.write(address, raw, [strb >> i & 1 for i in range(64)])
+            self._engine_mem = mem
+        return self._engine_mem
+
+    def check_update_memory(self):
+        """Rows and state words that UPDATE jobs wrote, against every legal order.
+
+        Each index is applied in index order within its job. Jobs that the host
+        saw complete before another was submitted come first; other jobs may
+        interleave per row in any order. An index of an aborted job with no
+        record may be applied or not.
+        """
+        if not self.updates:
+            return
+        engine = self.engine_memory()
+        steps = defaultdict(list)
+        for number, entry in enumerate(self.updates):
+            table = entry["table"]
+            for k, row, optional in entry["plan"]:
+                steps[table.row_address(row)].append((number, k, row, optional))
+        dropped_low = defaultdict(int)
+        for address, group in sorted(steps.items()):
+            entries = [self.updates[n] for n in sorted({n for n, _, _, _ in group})]
+            table = entries[0]["table"]
+            row = group[0][2]
+            size = table.row_bytes
+            self.claim(address, size)
+            # State words by address; jobs may share one state array
+            states = defaultdict(set)
+            for n in sorted({n for n, _, _, _ in group}):
+                job = self.updates[n]["record"].job
+                if job.opt == ref.OPT_ADAGRAD:
+                    states[ref.update_state_address(job, row)].add(n)
+            for a in states:
+                self.claim(a, 4)
+            row_counts = self.write_counts(address, size)
+            state_counts = {a: self.write_counts(a, 4) for a in states}
+            ids = self.awids(address, size) | set().union(*[self.awids(a, 4) for a in states])
+            self.expect(ids <= {3}, "row %d of table at %x: row or state written with AWID %s, "
+                        "expected 3" % (row, table.base, sorted(ids, key=str)))
+            want_row = engine.read(address, size)
+            want_state = {a: engine.u(a, 4) for a in states}
+            matches = []
+            tried = 0
+            for order in self.update_orders(group):
+                tried += 1
+                if tried > 5000:
+                    break
+                if len(row_counts) != 1 or row_counts != {len(order)}:
+                    continue
+                if any(state_counts[a] != {sum(1 for m, _, _, _ in order if m in jobs)}
+                       for a, jobs in states.items()):
+                    continue
+                mem = self.case.mem.fork()
+                sent = []
+                for n, k, r, _ in order:
+                    entry = self.updates[n]
+                    sent.append((n, ref.update_row(mem, entry["record"].job, entry["table"], k, r)))
+                if mem.read(address, size) != want_row:
+                    continue
+                if any(mem.u(a, 4) != want_state[a] for a in states):
+                    continue
+                # Every row and state write carries the value of its own step
+                if not self.writes_match(address, [row for _, (row, _) in sent]):
+                    continue
+                if not all(self.writes_match(a, [state for n, (_, state) in sent if n in jobs])
+                           for a, jobs in states.items()):
+                    continue
+                matches.append(order)
+            self.checks += 1
+            if tried > 5000:
+                self.fail("row %d of table at %x: more than 5000 orders of its updates, the case "
+                          "is too loose to check" % (row, table.base))
+                continue
+            if not matches:
+                names = sorted({self.updates[n]["name"] for n, _, _, _ in group})
+                self.fail("row %d of table at %x (%s): row %s and state %s after %s row writes "
+                          "match no legal order of its %d updates"
+                          % (row, table.base, ", ".join(names), want_row[:16].hex(),
+                             {"%x" % a: "%08x" % v for a, v in want_state.items()},
+                             sorted(row_counts), len(group)))
+                continue
+            for n in {n for n, _, _, _ in group}:
+                lost = [len([1 for m, _, _, o in group if m == n]) - len([1 for m, _, _, _ in o2 if m == n])
+                        for o2 in matches]
+                dropped_low[n] += min(lost)
+            # Completion only after the B responses of the job's own rows
+            if len(entries) == 1:
+                entry = entries[0]
+                for a in [address + i for i in range(size)] + \
+                        [a + i for a in states for i in range(4)]:
+                    entry["bursts"].update(b for _, b, _ in self.written.get(a, []))
+        for n, entry in enumerate(self.updates):
+            # A row that surely lost an update needs an index that the abort stopped
+            self.expect(dropped_low[n] <= entry["unreached"],
+                        "%s: %d indices not ended by the abort, but %d rows lack an update "
+                        "with no error record to say so" % (entry["name"], entry["unreached"],
+                                                            dropped_low[n]))
+            write = self.record_writes.get(entry["record"].job.tag)
+            if write is not None:
+                late = [b for b in entry["bursts"] if b not in self.dump.responses
+                        or self.dump.responses[b][0] >= write[0]]
+                self.expect(not late, "%s: completion record written at cycle %d before the B "
+                            "response of %d of its writes" % (entry["name"], write[0], len(late)))
+
+    def writes_match(self, address, values):
+        for offset in range(len(values[0]) if values else 0):
+            seen = [value for _, _, value in self.written.get(address + offset, [])]
+            if seen != [v[offset] for v in values]:
+                return False
+        return True
+
+    def update_orders(self, group):
+        """Every order of one row's updates that keeps index order and host ordering."""
+        by_job = defaultdict(list)
+        for step in group:
+            by_job[step[0]].append(step)
+        jobs = sorted(by_job)
+        tags = {n: self.updates[n]["record"].job.tag for n in jobs}
+
+        def ready(n, taken):
+            after = getattr(self.updates[n]["record"], "after", set())
+            return all(taken[m] == len(by_job[m]) for m in jobs if tags[m] in after)
+
+        def walk(taken, order):
+            if all(taken[n] == len(by_job[n]) for n in jobs):
+                yield list(order)
+                return
+            for n in jobs:
+                if taken[n] == len(by_job[n]) or not ready(n, taken):
+                    continue
+                step = by_job[n][taken[n]]
+                taken[n] += 1
+                order.append(step)
+                yield from walk(taken, order)
+                order.pop()
+                if step[3]:
+                    yield from walk(taken, order)
+                taken[n] -= 1
+
+        yield from walk({n: 0 for n in jobs}, [])
 
     def describe(self, job, outcome):
         if outcome.errored:

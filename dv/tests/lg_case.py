@@ -25,6 +25,8 @@ class JobRecord:
         self.candidates = candidates
         self.stream = stream
         self.may_abort = False
+        # Tags of jobs whose completion the host had taken before this submission
+        self.after = set()
         self.may_be_lost = False
         self.record_lost = False
         self.expect_reject = None
@@ -256,6 +258,7 @@ class Case:
         for key, value in (override or {}).items():
             setattr(job, key, value)
         record = JobRecord(job, [(self.live.get(t, 0), tbl)], stream)
+        record.after = {r.job.tag for r in self.jobs if not r.open}
         record.open = True
         self.jobs.append(record)
         self.queues[q]["jobs"] += 1
@@ -264,31 +267,41 @@ class Case:
                   job.out_stride, job.err_base, job.state_base, job.lr, job.eps)
         return record
 
-    def submit_update(self, q, t, indices, opt="SGD", lr=0x3DCCCCCD, eps=0x3727C5AC, idx64=False):
+    def submit_update(self, q, t, indices, opt="SGD", lr=0x3DCCCCCD, eps=0x3727C5AC, idx64=False,
+                      oob="SKIP", pad=-1, state_base=None, gradients=None, idx_base=None,
+                      grad_base=None):
         """Lay out an UPDATE job: indices, one FP32 gradient row each, and the state."""
         tbl = self.slots[t][self.live[t]]
         size = 8 if idx64 else 4
-        idx_base = self.alloc(size * len(indices))
+        if idx_base is None:
+            idx_base = self.alloc(size * len(indices))
+        else:
+            self.next_address = max(self.next_address, idx_base + size * len(indices))
         self.mem.write(idx_base, b"".join((i & (2 ** (8 * size) - 1)).to_bytes(size, "little")
                                           for i in indices))
-        grad_base = self.alloc(4 * tbl.dim * len(indices))
+        if grad_base is None:
+            grad_base = self.alloc(4 * tbl.dim * len(indices))
+        else:
+            self.next_address = max(self.next_address, grad_base + 4 * tbl.dim * len(indices))
         for k in range(len(indices)):
-            self.mem.write(grad_base + 4 * tbl.dim * k,
-                           b"".join(self.random_element(fp.FMT_FP32).to_bytes(4, "little")
-                                    for _ in range(tbl.dim)))
-        state_base = self.alloc(4 * tbl.rows)
-        self.mem.write(state_base, b"".join(((self.rng.randint(118, 126) << 23)
-                                             | self.rng.getrandbits(23)).to_bytes(4, "little")
-                                            for _ in range(tbl.rows)))
+            row = gradients[k] if gradients else [self.random_element(fp.FMT_FP32)
+                                                  for _ in range(tbl.dim)]
+            self.mem.write(grad_base + 4 * tbl.dim * k, b"".join(g.to_bytes(4, "little") for g in row))
+        if state_base is None:
+            state_base = self.alloc(4 * tbl.rows)
+            self.mem.write(state_base, b"".join(((self.rng.randint(118, 126) << 23)
+                                                 | self.rng.getrandbits(23)).to_bytes(4, "little")
+                                                for _ in range(tbl.rows)))
         err_base = self.alloc(16 * len(indices) + 64)
         tag = self.next_tag
         self.next_tag += 1
         job = ref.Job(queue=q, table=t, tag=tag, bags=0, num_indices=len(indices),
                       idx_base=idx_base, off_base=0, out_base=0, out_stride=0, err_base=err_base,
-                      op=ref.OP_UPDATE, flags=ref.JF_IDX64 if idx64 else 0,
-                      opt=1 if opt == "ROWWISE_ADAGRAD" else 0, wgt_base=grad_base,
+                      op=ref.OP_UPDATE, flags=ref.JF_IDX64 if idx64 else 0, oob=ref.OOB[oob],
+                      pad=pad, opt=1 if opt == "ROWWISE_ADAGRAD" else 0, wgt_base=grad_base,
                       state_base=state_base, lr=lr, eps=eps)
         record = JobRecord(job, [(self.live[t], tbl)], False)
+        record.after = {r.job.tag for r in self.jobs if not r.open}
         record.open = True
         self.jobs.append(record)
         self.queues[q]["jobs"] += 1

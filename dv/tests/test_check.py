@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "ref"))
 
 import check  # noqa: E402
 import gather  # noqa: E402
+import update  # noqa: E402
 import lg_ref as ref  # noqa: E402
 
 
@@ -20,13 +21,18 @@ class FakeDump:
         self.lines = []
         self.burst = 0
         self.cycle = 100
+        self.ring_index = {}
         for op, t, result in case.table_results:
             self.lines.append("T 1 %d %d %d %d" % (op, t, result, t))
-        ring_index = {}
+        self.mem = case.mem.fork()
         for record in case.jobs:
             job = record.job
             slot, table = record.candidates[-1]
-            outcomes = ref.evaluate_job(case.mem, job, table)
+            if job.op == ref.OP_UPDATE:
+                raw = self.update(job, table, slot)
+                self.complete(case, job, raw)
+                continue
+            outcomes = ref.evaluate_job(getattr(record, "base_mem", None) or case.mem, job, table)
             errored = 0
             for b, outcome in enumerate(outcomes):
                 if outcome.errored:
@@ -39,13 +45,31 @@ class FakeDump:
                     self.write(0, job.out_base + job.out_stride * b, data)
             status = ref.CS_ERRORS if errored else ref.CS_OK
             raw = ref.completion_bytes(job, status, errored, table.gen, slot)
-            q = job.queue
-            index = ring_index.get(q, 0)
-            ring_index[q] = index + 1
-            ring = case.queues[q]
-            self.write(2, ring["cq"] + 32 * (index % (1 << ring["cq_log"])), raw)
-            self.lines.append("C %d %d %d %x" % (self.cycle, q, index, int.from_bytes(raw, "little")))
+            self.complete(case, job, raw)
         self.lines.append("DONE %d 0" % self.cycle)
+
+    def complete(self, case, job, raw):
+        q = job.queue
+        index = self.ring_index.get(q, 0)
+        self.ring_index[q] = index + 1
+        ring = case.queues[q]
+        self.write(2, ring["cq"] + 32 * (index % (1 << ring["cq_log"])), raw)
+        self.lines.append("C %d %d %d %x" % (self.cycle, q, index, int.from_bytes(raw, "little")))
+
+    def update(self, job, table, slot):
+        """Rows, state words and error records of an UPDATE job, index by index."""
+        indices = ref.classify_update(self.mem, job, table)
+        for index in indices:
+            if index.applied:
+                row, state = ref.update_row(self.mem, job, table, index.position, index.row)
+                self.write(3, table.row_address(index.row), row)
+                if state is not None:
+                    self.write(3, ref.update_state_address(job, index.row), state)
+            if index.records:
+                self.write(1, job.err_base + 16 * index.position,
+                           index.record.encode(job, index.position))
+        status, ended, errored = ref.update_completion(indices)
+        return ref.update_completion_bytes(job, status, ended, errored, table.gen, slot)
 
     @staticmethod
     def exact(outcome):
@@ -138,3 +162,92 @@ def test_corrupted_dumps_fail(tmp_path):
 
     # No end of script
     assert judge(case, lines[:-1], tmp_path)
+
+
+UPDATE_CASES = ("update_sgd_repeated_rows", "update_adagrad_formats", "update_while_gather_in_flight",
+                "update_same_row_twice_gather_in_flight", "update_two_queues_same_rows",
+                "update_read_and_write_errors", "update_oob_modes", "update_repeated_row_order",
+                "update_gather_random_mix")
+
+
+def test_clean_update_dumps_pass(tmp_path):
+    for name in UPDATE_CASES:
+        case = update.CASES[name](3)
+        assert judge(case, FakeDump(case).lines, tmp_path) == [], name
+
+
+def replace_beat(lines, index, data=None, awid=None, strb=None):
+    words = lines[index].split()
+    if data is not None:
+        words[6] = "%x" % data
+    if awid is not None:
+        words[3] = str(awid)
+    if strb is not None:
+        words[5] = "%x" % strb
+    return lines[:index] + [" ".join(words)] + lines[index + 1:]
+
+
+def test_corrupted_update_dumps_fail(tmp_path):
+    case = update.CASES["update_read_and_write_errors"](3)
+    lines = FakeDump(case).lines
+    beats = [i for i, l in enumerate(lines) if l.startswith("W")]
+    row_beat = next(i for i in beats if lines[i].split()[3] == "3")
+    record_beat = next(i for i in beats if lines[i].split()[3] == "1")
+    words = lines[row_beat].split()
+
+    # One flipped bit of an updated row
+    assert judge(case, replace_beat(lines, row_beat, data=int(words[6], 16) ^ (1 << 9)), tmp_path)
+    # A row written with the error-record ID
+    address_line = next(i for i, l in enumerate(lines) if l.startswith("A") and l.split()[2] == words[2])
+    relabelled = list(lines)
+    a = lines[address_line].split()
+    relabelled[address_line] = " ".join(a[:3] + ["1"] + a[4:])
+    assert judge(case, replace_beat(relabelled, row_beat, awid=1), tmp_path)
+    # A row beat with a byte left out of WSTRB
+    assert judge(case, replace_beat(lines, row_beat, strb=int(words[5], 16) & ~(1 << 3)), tmp_path)
+    # A row written twice
+    assert judge(case, lines[:row_beat + 1] + [lines[row_beat]] + lines[row_beat + 1:], tmp_path)
+    # An error record with another cause
+    rec = lines[record_beat].split()
+    data = int(rec[6], 16)
+    strb = int(rec[5], 16)
+    first = (strb & -strb).bit_length() - 1
+    assert judge(case, replace_beat(lines, record_beat, data=data ^ (1 << (8 * (first + 8)))), tmp_path)
+    # A lost error record
+    assert judge(case, lines[:record_beat] + lines[record_beat + 1:], tmp_path)
+
+    # Counts and status of the completion record
+    first_record = next(i for i, l in enumerate(lines) if l.startswith("C"))
+    for byte, value in ((12, 15), (16, 4), (4, 0)):
+        w = lines[first_record].split()
+        raw = bytearray(int(w[4], 16).to_bytes(32, "little"))
+        raw[byte] = value
+        bad = list(lines)
+        bad[first_record] = " ".join(w[:4] + ["%x" % int.from_bytes(raw, "little")])
+        assert judge(case, bad, tmp_path), byte
+
+    # An SGD job that writes a state word
+    sgd = update.CASES["update_sgd_repeated_rows"](3)
+    lines = FakeDump(sgd).lines
+    job = sgd.jobs[0].job
+    stray = lines[:-1] + ["A 1 900 3 %x 1" % job.state_base,
+                          "W 2 900 3 %x f 0" % job.state_base, "B 3 900 3 0", lines[-1]]
+    assert judge(sgd, stray, tmp_path)
+
+
+def test_update_order_across_jobs_is_free_within_host_order(tmp_path):
+    case = update.CASES["update_two_queues_same_rows"](3)
+    # The fake dump applies the jobs in submission order; the second job first is legal too
+    first, second, third = case.jobs
+    swapped = list(case.jobs)
+    swapped[0], swapped[1] = second, first
+    original = case.jobs
+    case.jobs = swapped
+    lines = FakeDump(case).lines
+    case.jobs = original
+    assert judge(case, lines, tmp_path) == []
+    # The third job was submitted after both completed, so it may not come first
+    case.jobs = [third, first, second]
+    lines = FakeDump(case).lines
+    case.jobs = original
+    assert judge(case, lines, tmp_path)
