@@ -122,7 +122,7 @@ def main():
     parser.add_argument("set", nargs="?", default="quick")
     parser.add_argument("--build", default="default")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
-    parser.add_argument("--only", default=None)
+    parser.add_argument("--only", default=None, help="test names, separated by commas")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--rtl-root", default=ROOT, help="tree that holds rtl/")
     parser.add_argument("--filelist", default=None, help="file list relative to the RTL tree")
@@ -135,7 +135,7 @@ def main():
     filelist = args.filelist or os.path.join("rtl", "lg_%s.f" % args.build)
     binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs)
     tests = [(w[0], int(w[2])) for w in read_list(os.path.join(HERE, "tests.txt"))
-             if args.set in w[1].split(",") and (args.only is None or w[0] == args.only)
+             if args.set in w[1].split(",") and (args.only is None or w[0] in args.only.split(","))
              and (len(w) < 4 or args.build in w[3].split(","))]
     known = {w[0]: " ".join(w[1:]) for w in read_list(os.path.join(HERE, "known_failures.txt"))}
     if not ok:
