@@ -83,6 +83,86 @@ exact sum.
 The quick set runs in CI on the default build. The full set adds longer random
 mixes and the measurements.
 
+UPDATE tests
+~~~~~~~~~~~~
+
+UPDATE tests run in the default and no-cache builds. The no-update and minimal
+builds reject UPDATE with NO_UPDATE, which ``caps_and_update_rejects`` checks in
+every build. The checker works out from the model what each index of a job
+does (skipped, applied, or given an error record) and then compares, bit for
+bit, every error record with its write ID, the completion record's status and
+counts, the final value of every row and state word that was updated, and
+the value carried by each row and state write in the order the writes were
+made. A byte that a write strobe left out, a row written once too often or a
+state word written by SGD fails the test. Bytes outside the rows, state words,
+error records and results that the jobs may write must stay untouched.
+
+Where the specification leaves the order open, the checker tries every legal
+order and accepts a match. Two jobs that update one row may interleave per
+row, unless the host had the first job's completion record before it
+submitted the second. An index of an aborted job is applied or has an ABORTED
+record. A gather beside an update may see each row before or after any one
+update write, so in these tests a bag holds at most one updated row, and its
+result is compared with the image after each write of that row.
+
+.. list-table:: UPDATE tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``update_sgd_repeated_rows``
+     - SGD on FP32 rows, one row named three times and another twice, applied
+       in index order.
+   * - ``update_adagrad_formats``
+     - Row-wise Adagrad on FP32, BF16 and FP16 tables, with the state word and
+       the rounding back to the row format.
+   * - ``update_repeated_row_order``
+     - Adagrad with one row at positions 6, 7, 8 and 13 while the other slots
+       are busy and reads return out of order, so the released hazard must go
+       to the oldest index (DR-13).
+   * - ``update_while_gather_in_flight``
+     - A row updated twice while 40 single-row bags of it are gathered from
+       another queue.
+   * - ``update_same_row_twice_gather_in_flight``
+     - The required corner case: a gather of a row is in flight, an Adagrad
+       job updates it twice in a row, and a second gather looks it up while
+       the update holds it. The row crosses a beat and a 4 KB boundary on an
+       odd page, so its bursts use both ports, and the table is cacheable.
+       Gathers submitted after the job's completion must see both updates
+       (DR-2, DR-3).
+   * - ``update_straddle_slow_second_burst``
+     - The same row shape with a 1,500-cycle latency on the second burst. The
+       update is submitted once the gather's second burst is out, so an early
+       row write would give the gather a torn row (R2-1).
+   * - ``update_two_queues_same_rows``
+     - Adagrad jobs of two queues on the same BF16 rows and state words, in
+       any order per row, then a third job that must come after both.
+   * - ``update_abort_with_gather_waiting``
+     - The update's row reads take 500 to 600 cycles. A gather of the row from
+       another queue is submitted once the update's row read is out, and the
+       update's queue is aborted. Every index is applied or has an ABORTED
+       record, the job's record is ABORTED, the gather sees the row before or
+       after, and the queue runs another job after RESUME (R2-2).
+   * - ``update_read_and_write_errors``
+     - SLVERR and DECERR on the index beat, the gradient row, the row read,
+       the state read, the row write and the state write, one index each, with
+       the right cause and response and the row and state left as the
+       specification says. Gathers of the rows whose update failed after
+       its row read must not hang on the update's hazard and see the rows
+       unchanged (R2-2). An SGD job shows that a failing state word does not
+       matter without Adagrad.
+   * - ``update_oob_modes``
+     - Out-of-bounds and negative indices with oob ERROR, SKIP and CLAMP, the
+       pad, and 64-bit indices whose pad compare needs sign extension.
+   * - ``update_four_slots_busy``
+     - 24 distinct rows at a fixed 200-cycle latency. The testbench counts the
+       index positions of the job that have a gradient or row read
+       outstanding at one time, and at least four must be seen.
+   * - ``update_gather_random_mix``
+     - Random GATHER and UPDATE jobs from four queues on FP32, BF16 and FP16
+       tables that share rows, in every pool mode, order and output format.
+
 Checkers
 --------
 
@@ -131,16 +211,13 @@ of the repository and run against the unit test named for it.
 Not yet covered
 ---------------
 
-Coverage collection, the cache, UPDATE and abort tests, and the INT8
-throughput measurement are not built. See the known-issues list. When they
-are, the plan adds these cases from the design review:
+Coverage collection, the cache and abort tests, and the INT8 throughput
+measurement are not built. See the known-issues list. When they are, the plan
+adds these cases from the design review:
 
 * a burst of about 40 cache hits to one set followed by four misses to the
   same set, with 200-cycle memory, so a victim way still has a queued copy
   (R2-4);
-* an UPDATE of a row with a gather of it waiting, then an abort of the
-  update's queue before it writes, and a read error on the update's row
-  (R2-2);
 * eight chained updates with gathers of each row from two queues, and an
   abort of one queue just before the first release, measuring the abort
   time against 1,000 cycles (R2-6).

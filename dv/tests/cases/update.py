@@ -200,7 +200,7 @@ def update_abort_with_gather_waiting(seed):
 def update_read_and_write_errors(seed):
     # SLVERR and DECERR on each read and write of an update, one place each
     c = Case("update_read_and_write_errors", seed)
-    c.standard_start()
+    c.standard_start(queues=(0, 1))
     dim = 256
     t = c.table(0, gen=1, fmt="FP32", dim=dim, rows=2048, stride=1024, data="func")
     c.activate(0, 1)
@@ -229,6 +229,9 @@ def update_read_and_write_errors(seed):
     indices = [10, 11, 1100, 12, 13, 14, 15, 16, 17, 40, 10, 11, 20, 21, 22, 23]
     c.submit_update(0, 0, indices, opt="ROWWISE_ADAGRAD", idx64=True, state_base=states,
                     idx_base=index_page - 8 * 12, grad_base=grads)
+    # Gathers of rows whose update fails after its row read wait for the slot
+    # to give the row up, and then see it unchanged
+    c.submit(1, 0, [[1100]] * 6 + [[16]] * 6 + [[1100, 16]] * 4)
     c.wait()
 
     # SGD reads no state, so row 1100 is applied; its row read of row 11 fails
