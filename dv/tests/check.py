@@ -355,20 +355,6 @@ class Checker:
             self.expect(not late, "%s: completion record written at cycle %d before the B "
                         "response of %d result or error bursts" % (name, write[0], len(late)))
 
-    def engine_memory(self):
-        """Initial image with every accepted write beat applied in order."""
-        if not hasattr(self, "_engine_mem"):
-            mem = ref.Memory()
-            mem.funcs = self.case.mem.funcs
-            mem.lines = {k: bytearray(v) for k, v in self.case.mem.lines.items()}
-            for cycle, burst, awid, address, strb, data in self.dump.beats:
-                if self.case.mem.write_resp(address, 64):
-                    continue
-                raw = data.to_bytes(64, "little")
-                mem.write(address, raw, [strb >> i & 1 for i in range(64)])
-            self._engine_mem = mem
-        return self._engine_mem
-
     def awids(self, address, size):
         """Write IDs of every burst that wrote a byte of the range."""
         ids = set()
