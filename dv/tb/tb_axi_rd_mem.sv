@@ -23,9 +23,14 @@ module tb_axi_rd_mem #(
     int length;
     int beat;
     longint unsigned due;
+    longint unsigned serial;
   } burst_t;
 
   burst_t pending[64][$];
+
+  // With rd_early set, a burst's data is taken from the store at AR
+  bit [511:0] early[longint unsigned];
+  longint unsigned serial;
   int current;
   int count;
 
@@ -51,6 +56,8 @@ module tb_axi_rd_mem #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int id = 0; id < 64; id++) pending[id].delete();
+      early.delete();
+      serial = 0;
       current = -1;
       count = 0;
       arready <= 1'b0;
@@ -67,6 +74,10 @@ module tb_axi_rd_mem #(
         b.length  = int'(arlen) + 1;
         b.beat    = 0;
         b.due     = cycle + longint'(latency) - 1;
+        b.serial  = serial++;
+        if (rd_early != 0)
+          for (int beat = 0; beat < b.length; beat++)
+            early[b.serial*256+64'(beat)] = mem_read_line(b.address + 64'(64 * beat));
         pending[arid].push_back(b);
         count++;
         outstanding_reads[PORT]++;
@@ -103,7 +114,12 @@ module tb_axi_rd_mem #(
           beat_address = pending[id][0].address + 64'(64 * pending[id][0].beat);
           rvalid <= 1'b1;
           rid <= 6'(id);
-          rdata <= mem_read_line(beat_address);
+          if (rd_early != 0 && early.exists(pending[id][0].serial * 256 + 64'(pending[id][0].beat))) begin
+            rdata <= early[pending[id][0].serial*256+64'(pending[id][0].beat)];
+            early.delete(pending[id][0].serial * 256 + 64'(pending[id][0].beat));
+          end else begin
+            rdata <= mem_read_line(beat_address);
+          end
           rresp <= mem_resp(beat_address, 1'b0);
           rlast <= pending[id][0].beat + 1 == pending[id][0].length;
           current = pending[id][0].beat + 1 == pending[id][0].length ? -1 : id;

@@ -319,24 +319,86 @@ module tb_host (
     $fdisplay(dump_fd, "Q %0d %0d drain 0", cycle, q);
   endtask
 
-  task automatic lg_queue_abort(input int q);
-    logic [31:0] status;
+  // Abort timing: from the cycle the Q_CMD write starts to the read that
+  // shows ABORTED. The poll reads without random delays, so the figure is
+  // late by at most one read.
+  longint unsigned abort_start[16];
+  bit abort_open[16];
+
+  task automatic fast_read(input logic [15:0] address, output logic [31:0] data);
     int spent;
-    longint unsigned start;
-    start = cycle;
-    reg_write(queue_reg(q, QueueCmd), 32'd4);
-    spent = 0;
+    arvalid = 1'b1;
+    araddr  = address;
+    spent   = 0;
     forever begin
-      reg_read(queue_reg(q, QueueStatus), status);
+      bit address_hs;
+      if (++spent > 5000) stop_test($sformatf("register read %04h not accepted", address));
+      #4;
+      address_hs = arready;
+      @(negedge clk);
+      if (address_hs) break;
+    end
+    arvalid = 1'b0;
+    rready  = 1'b1;
+    spent   = 0;
+    forever begin
+      bit data_hs;
+      if (++spent > 5000) stop_test($sformatf("register read %04h got no data", address));
+      #4;
+      data_hs = rvalid;
+      data = rdata;
+      @(negedge clk);
+      if (data_hs) break;
+    end
+    rready = 1'b0;
+  endtask
+
+  task automatic lg_queue_abort_start(input int q);
+    bit others;
+    others = 0;
+    foreach (abort_open[i]) others |= abort_open[i];
+    // Bit 19 is cleared first so that each abort shows its own interrupt
+    if (!others) reg_write(RegIrqStatus, 32'h0008_0000);
+    abort_start[q] = cycle;
+    abort_open[q]  = 1;
+    reg_write(queue_reg(q, QueueCmd), 32'd4);
+    $fdisplay(dump_fd, "Q %0d %0d abort_start 0", cycle, q);
+  endtask
+
+  task automatic lg_queue_abort_wait(input int q);
+    logic [31:0] status;
+    logic [31:0] head;
+    logic [31:0] tail;
+    logic [31:0] irq_status;
+    longint unsigned spent;
+    if (!abort_open[q]) begin
+      fail($sformatf("abort wait on queue %0d without an abort", q));
+      return;
+    end
+    forever begin
+      fast_read(queue_reg(q, QueueStatus), status);
       if (status[2:0] == 3'd6) break;
-      spent++;
-      if (spent > timeout_cycles / 4) begin
-        fail($sformatf("queue %0d never ABORTED", q));
-        break;
+      spent = cycle - abort_start[q];
+      if (spent > longint'(timeout_cycles) || stop_request != 0) begin
+        fail($sformatf("queue %0d never ABORTED (state %0d after %0d cycles)", q, status[2:0],
+                       spent));
+        abort_open[q] = 0;
+        return;
       end
     end
+    spent = cycle - abort_start[q];
+    abort_open[q] = 0;
+    reg_read(queue_reg(q, QueueSqHead), head);
+    reg_read(queue_reg(q, QueueCqTail), tail);
+    reg_read(RegIrqStatus, irq_status);
     $fdisplay(dump_fd, "Q %0d %0d abort %0h", cycle, q, status);
-    $fdisplay(dump_fd, "M abort_cycles %0d", cycle - start);
+    $fdisplay(dump_fd, "AB %0d %0d %0d %0h %0h %0h %0d", cycle, q, spent, status, head[15:0],
+              tail[15:0], irq_status[19]);
+  endtask
+
+  task automatic lg_queue_abort(input int q);
+    lg_queue_abort_start(q);
+    lg_queue_abort_wait(q);
   endtask
 
   task automatic lg_set_weight(input int q, input int w);
@@ -423,6 +485,7 @@ module tb_host (
       "rd_lat_max": rd_lat_max = value;
       "rd_fixed": rd_fixed = value;
       "rd_fixed_lat": rd_fixed_lat = value;
+      "rd_early": rd_early = value;
       "ar_stall": ar_stall = value;
       "r_gap": r_gap = value;
       "r_interleave": r_interleave = value;
@@ -451,6 +514,7 @@ module tb_host (
       sq_tail[q]  = 0;
       cq_head[q]  = 0;
       consumed[q] = 0;
+      abort_open[q] = 0;
     end
     $fdisplay(dump_fd, "K %0d reset", cycle);
     rst_n = 1'b1;
@@ -512,6 +576,7 @@ module tb_host (
     longint unsigned start;
     logic [31:0] data;
     start = cycle;
+    foreach (abort_open[q]) if (abort_open[q]) fail($sformatf("abort of queue %0d never waited for", q));
     while ((outstanding_reads[0] != 0 || outstanding_reads[1] != 0 || outstanding_writes != 0)
            && cycle - start < 20000)
       @(negedge clk);
@@ -615,6 +680,12 @@ module tb_host (
             fail($sformatf("memory model line %0h differs from the case: %0h", arg[0],
                            mem_read_line(arg[0])));
         end
+        "poke_line": begin
+          bit [511:0] data;
+          void'($sscanf(line, "poke_line %h %h", arg[0], data));
+          mem_write_line(arg[0], data, '1);
+          $fdisplay(dump_fd, "K %0d poke", cycle);
+        end
         "mark": begin
           string name;
           void'($sscanf(line, "mark %s", name));
@@ -635,6 +706,8 @@ module tb_host (
         "lg_queue_resume": lg_queue_resume(int'(arg[0]));
         "lg_queue_drain": lg_queue_drain(int'(arg[0]));
         "lg_queue_abort": lg_queue_abort(int'(arg[0]));
+        "lg_queue_abort_start": lg_queue_abort_start(int'(arg[0]));
+        "lg_queue_abort_wait": lg_queue_abort_wait(int'(arg[0]));
         "lg_set_weight": lg_set_weight(int'(arg[0]), int'(arg[1]));
         "wait_cq": begin
           waiting = 1'b1;

@@ -20,6 +20,7 @@ package tb_pkg;
   int rd_lat_max = 60;
   int rd_fixed = 0;
   int rd_fixed_lat = 200;
+  int rd_early = 0;
   int ar_stall = 10;
   int r_gap = 10;
   int r_interleave = 1;

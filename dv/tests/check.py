@@ -32,6 +32,9 @@ class Dump:
         self.marks = []
         self.logged_reads = []
         self.diagnosis = []
+        self.aborts = []
+        self.read_bursts = []
+        self.submits = {}
         with open(path) as f:
             for text in f:
                 self.parse(text.split())
@@ -66,6 +69,14 @@ class Dump:
             self.marks.append((int(w[1]), w[2]))
         elif kind == "G":
             self.diagnosis.append(" ".join(w[2:]))
+        elif kind == "AB":
+            self.aborts.append({"cycle": int(w[1]), "queue": int(w[2]), "time": int(w[3]),
+                                "status": int(w[4], 16), "head": int(w[5], 16),
+                                "tail": int(w[6], 16), "irq": int(w[7])})
+        elif kind == "Y":
+            self.read_bursts.append((int(w[1]), int(w[4], 16)))
+        elif kind == "J":
+            self.submits[int(w[3], 16)] = int(w[1])
         elif kind == "DONE":
             self.done = True
 
@@ -123,11 +134,13 @@ class Checker:
             self.fail("testbench: " + message)
         self.expect(d.done, "simulation did not reach the end of its script")
         self.check_table_commands()
+        self.check_aborts()
         records = self.completion_records()
         packets = self.stream_packets()
         for record in self.case.jobs:
             self.check_job(record, records, packets)
         self.check_leftover_packets(packets)
+        self.check_identical()
         self.check_order()
         self.check_stray_writes()
         self.check_targets()
@@ -251,7 +264,8 @@ class Checker:
             self.ignore_job(job)
             return
 
-        outcomes = ref.evaluate_job(self.case.mem, job, table)
+        # A job may see memory as the host left it at its submission
+        outcomes = ref.evaluate_job(getattr(record, "mem", None) or self.case.mem, job, table)
         # Bags that may see another version of a row updated meanwhile
         alternatives = [ref.evaluate_job(m, job, table) for m in getattr(record, "alt_mems", [])]
         size = ref.result_size(job, table)
@@ -259,10 +273,28 @@ class Checker:
         bad_bags = []
         bursts = set()
         aborted = 0
+        # An aborted job ends its framed bags, which are the first ones
+        stopped = record.may_abort and rec["status"] == ref.CS_ABORTED
+        if stopped:
+            self.expect(self.abort_allowed(record),
+                        "%s: ABORTED, but it was not admitted before an abort of its queue "
+                        "(SQ_HEAD at the abort)" % name)
+            self.expect(rec["bags"] <= job.bags, "%s: ABORTED record counts %d bags of %d"
+                        % (name, rec["bags"], job.bags))
         for b, outcome in enumerate(outcomes):
             err_once, err_raw, err_bursts, err_touched = self.region(job.err_base + 16 * b, 16)
             self.claim(job.err_base + 16 * b, 16)
             bursts |= err_bursts
+            if stopped and b >= rec["bags"]:
+                if job.stream:
+                    res_touched = packets.pop((job.queue, job.tag, b), None) is not None
+                else:
+                    res_touched = self.region(job.out_base + b * job.out_stride, size)[3]
+                    self.claim(job.out_base + b * job.out_stride, size)
+                if err_touched or res_touched:
+                    bad_bags.append("bag %d: output written, but the ABORTED record counts "
+                                    "only %d ended bags" % (b, rec["bags"]))
+                continue
             if job.stream:
                 packet = packets.pop((job.queue, job.tag, b), None)
                 res_touched = packet is not None
@@ -282,6 +314,8 @@ class Checker:
                     and parsed["queue"] == job.queue and parsed["reserved"] == 0
                 legal = [e for e in outcome.errors + outcome.maybe
                          if e.matches(parsed["cause"], parsed["resp"], parsed["position"])]
+                if getattr(record, "only_aborted", False):
+                    legal = []
                 if record.may_abort and parsed["cause"] == ref.EC_ABORTED:
                     legal = [True]
                     aborted += 1
@@ -332,7 +366,7 @@ class Checker:
             self.fail("%s: %d more bags wrong" % (name, len(bad_bags) - MAX_REPORT))
 
         status = ref.CS_ERRORS if errored else ref.CS_OK
-        if record.may_abort and rec["status"] == ref.CS_ABORTED:
+        if stopped or aborted:
             status = ref.CS_ABORTED
         self.expect(rec["status"] == status and rec["reject_cause"] == 0,
                     "%s: status %d cause %d, expected %d" % (name, rec["status"], rec["reject_cause"], status))
@@ -349,6 +383,74 @@ class Checker:
                     or self.dump.responses[n][0] >= write[0]]
             self.expect(not late, "%s: completion record written at cycle %d before the B "
                         "response of %d result or error bursts" % (name, write[0], len(late)))
+
+    def epoch(self, cycle):
+        return sum(1 for c, name in self.dump.marks if name == "reset" and c <= cycle)
+
+    def abort_allowed(self, record):
+        """The job was admitted before an abort of its queue: its ring slot is below SQ_HEAD."""
+        job = record.job
+        for a in self.dump.aborts:
+            if a["queue"] == job.queue and self.epoch(a["cycle"]) == getattr(record, "epoch", 1) \
+                    and (a["head"] - getattr(record, "ring_index", 0)) % 65536 in range(1, 32768):
+                return True
+        return False
+
+    def check_aborts(self):
+        """Every abort within 1,000 cycles, leaving the queue quiet and its records written."""
+        times = []
+        for a in self.dump.aborts:
+            q = a["queue"]
+            times.append(a["time"])
+            self.expect(a["time"] <= 1000, "abort of queue %d at cycle %d took %d cycles, over "
+                        "the 1,000 allowed" % (q, a["cycle"], a["time"]))
+            self.expect(a["status"] & 0x77 == 0x16,
+                        "queue %d ABORTED with Q_STATUS %x: not quiet or a job slot busy"
+                        % (q, a["status"]))
+            self.expect(a["tail"] == a["head"],
+                        "queue %d ABORTED with SQ_HEAD %d but CQ_TAIL %d: an admitted job has "
+                        "no completion record" % (q, a["head"], a["tail"]))
+            self.expect(a["irq"] == 1, "queue %d ABORTED without IRQ_STATUS bit 19" % q)
+        if times:
+            self.dump.measures["abort_cycles_max"] = max(times)
+            self.dump.measures["aborts"] = len(times)
+
+    def check_identical(self):
+        """Pairs of jobs that ran the same bags must give the same bytes."""
+        for first, second in getattr(self.case, "identical", []):
+            a, b = first.job, second.job
+            size = ref.result_size(a, first.candidates[0][1])
+            differ = [bag for bag in range(a.bags)
+                      if self.region(a.out_base + bag * a.out_stride, size)[1]
+                      != self.region(b.out_base + bag * b.out_stride, size)[1]]
+            self.expect(not differ, "jobs %x and %x ran the same bags, results differ in bags %s"
+                        % (a.tag, b.tag, differ[:8]))
+
+    def derive_measures(self):
+        """Read counts between marks, spans to completion records, ratios."""
+        m = self.dump.measures
+        marks = {}
+        for cycle, name in self.dump.marks:
+            marks.setdefault(name, cycle)
+        for name, (low, high, start, stop) in getattr(self.case, "read_counts", {}).items():
+            if not self.expect(self.dump.read_bursts, "%s: the read address log is empty" % name):
+                continue
+            if not self.expect(start in marks and stop in marks, "%s: marks %s, %s missing"
+                               % (name, start, stop)):
+                continue
+            m[name] = sum(1 for cycle, address in self.dump.read_bursts
+                          if low <= address < high and marks[start] <= cycle < marks[stop])
+        for name, (count, lookups) in getattr(self.case, "hit_rates", {}).items():
+            if count in m and lookups > 0:
+                m[name] = 100.0 * (1 - m[count] / lookups)
+        for name, (mark, tags) in getattr(self.case, "spans", {}).items():
+            ends = [self.record_writes[t][0] for t in tags if t in self.record_writes]
+            if self.expect(mark in marks and len(ends) == len(tags),
+                           "%s: mark or completion records missing" % name):
+                m[name] = max(ends) - marks[mark]
+        for name, (slow, fast) in getattr(self.case, "ratios", {}).items():
+            if slow in m and fast in m and m[fast] > 0:
+                m[name] = 100.0 * (m[slow] - m[fast]) / m[fast]
 
     def engine_memory(self):
         """Initial image with every accepted write beat applied in order."""
@@ -460,6 +562,7 @@ class Checker:
                                                       first, written[0]))
 
     def check_targets(self):
+        self.derive_measures()
         m = self.dump.measures
         if "row_beats" in m and m.get("row_cycles", 0) > 0:
             m["row_beat_percent"] = 100.0 * m["row_beats"] / (2 * m["row_cycles"])

@@ -28,6 +28,10 @@ class JobRecord:
         self.may_be_lost = False
         self.record_lost = False
         self.expect_reject = None
+        self.mem = None
+        self.only_aborted = False
+        self.ring_index = 0
+        self.epoch = 1
 
 
 class Case:
@@ -48,6 +52,12 @@ class Case:
         self.targets = {}
         self.before = []
         self.logged = []
+        self.epoch = 0
+        self.identical = []
+        self.read_counts = {}
+        self.hit_rates = {}
+        self.spans = {}
+        self.ratios = {}
         build = os.environ.get("LG_BUILD", "default")
         self.build = {"cache": int(build in ("default", "noupdate")),
                       "update": int(build in ("default", "nocache"))}
@@ -86,6 +96,7 @@ class Case:
         else:
             self.line("reset", cycles)
         self.line("wait_init", 600)
+        self.epoch += 1
         for t in list(self.live):
             self.live[t] = 0
             self.slots[t] = [None, None]
@@ -112,6 +123,28 @@ class Case:
 
     def mark(self, name):
         self.line("mark", name)
+
+    def host_write(self, mem, address, data):
+        """Host write of memory during the run; mem is the image jobs after it see."""
+        mem.write(address, data)
+        first = address - address % 64
+        for line in range(first, address + len(data), 64):
+            raw = bytes(mem.line(line))
+            self.script.append("poke_line %x %0128x" % (line, int.from_bytes(raw, "little")))
+
+    def abort(self, q):
+        self.line("lg_queue_abort", q)
+
+    def abort_start(self, q):
+        self.line("lg_queue_abort_start", q)
+
+    def abort_wait(self, q):
+        self.line("lg_queue_abort_wait", q)
+
+    def refcounts_zero(self, t, limit=4000):
+        """Both slots of table t are released once every record is consumed."""
+        self.line("write", 0x0140, t)
+        self.line("poll", 0x0148, 0x003F003F, 0, limit)
 
     # Queues
 
@@ -257,6 +290,8 @@ class Case:
             setattr(job, key, value)
         record = JobRecord(job, [(self.live.get(t, 0), tbl)], stream)
         record.open = True
+        record.ring_index = self.queues[q]["jobs"]
+        record.epoch = self.epoch
         self.jobs.append(record)
         self.queues[q]["jobs"] += 1
         self.line("lg_submit", q, job.op, t, job.flags, job.modes, tag, pad, job.bags,
@@ -290,6 +325,8 @@ class Case:
                       state_base=state_base, lr=lr, eps=eps)
         record = JobRecord(job, [(self.live[t], tbl)], False)
         record.open = True
+        record.ring_index = self.queues[q]["jobs"]
+        record.epoch = self.epoch
         self.jobs.append(record)
         self.queues[q]["jobs"] += 1
         self.line("lg_submit", q, job.op, t, job.flags, job.modes, tag, job.pad, 0,

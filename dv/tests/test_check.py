@@ -138,3 +138,58 @@ def test_corrupted_dumps_fail(tmp_path):
 
     # No end of script
     assert judge(case, lines[:-1], tmp_path)
+
+
+def test_abort_lines(tmp_path):
+    case = gather.CASES["gather_fp32_basic"](1)
+    lines = FakeDump(case).lines
+    good = "AB 500 0 640 16 1 1 1"
+    assert judge(case, [good] + lines, tmp_path) == []
+    # Over 1,000 cycles, a busy job slot, a record missing, no interrupt
+    for bad in ("AB 500 0 1001 16 1 1 1", "AB 500 0 640 36 1 1 1", "AB 500 0 640 16 2 1 1",
+                "AB 500 0 640 16 1 1 0"):
+        assert judge(case, [bad] + lines, tmp_path), bad
+
+
+def test_aborted_job_needs_an_abort_after_its_admission(tmp_path):
+    case = gather.CASES["gather_fp32_basic"](1)
+    record = case.jobs[0]
+    record.may_abort = True
+    job = record.job
+    lines = [l for l in FakeDump(case).lines if not l.startswith(("A", "W", "B", "C"))]
+    raw = bytearray(ref.completion_bytes(job, ref.CS_ABORTED, 0, 1, 1))
+    raw[12:16] = bytes(4)
+    ring = case.queues[job.queue]
+    fake = FakeDump.__new__(FakeDump)
+    fake.lines, fake.burst, fake.cycle = [], 0, 100
+    fake.write(2, ring["cq"], raw)
+    fake.lines.append("C %d 0 0 %x" % (fake.cycle, int.from_bytes(raw, "little")))
+    marks = ["K 1 reset"]
+    # SQ_HEAD 1 at the abort: the job was admitted, no bag ended
+    assert judge(case, marks + ["AB 500 0 300 16 1 1 1"] + fake.lines + lines, tmp_path) == []
+    # SQ_HEAD 0: the job was still in the ring and must not be ABORTED
+    assert judge(case, marks + ["AB 500 0 300 16 0 0 1"] + fake.lines + lines, tmp_path)
+
+
+def test_job_memory_and_read_counts(tmp_path):
+    import copy
+    case = gather.CASES["gather_fp32_basic"](1)
+    lines = FakeDump(case).lines
+    record = case.jobs[0]
+    table = record.candidates[0][1]
+    new = copy.deepcopy(case.mem)
+    new.write(table.row_address(0), bytes(4 * table.dim))
+    record.mem = new
+    assert judge(case, lines, tmp_path)
+    record.mem = None
+    case.read_counts["reads"] = (table.base, table.base + 64 * table.stride, "go", "stop")
+    case.hit_rates["hits"] = ("reads", 4)
+    case.targets["hits"] = (">=", 50.0)
+    extra = ["K 10 go", "Y 11 0 0 %x 1" % table.base, "Y 12 0 0 %x 1" % (table.base - 64),
+             "K 20 stop", "Y 21 0 0 %x 1" % table.base]
+    assert judge(case, extra + lines, tmp_path) == []
+    extra.insert(2, "Y 11 1 0 %x 1" % table.base)
+    extra.insert(2, "Y 11 1 1 %x 1" % table.base)
+    assert judge(case, extra + lines, tmp_path)
+    # No address log at all is a failure, not a zero
+    assert judge(case, ["K 10 go", "K 20 stop"] + lines, tmp_path)

@@ -1,5 +1,7 @@
 """Abort cases."""
 
+import copy
+
 from lg_case import Case
 import lg_ref as ref
 
@@ -30,7 +32,7 @@ def abort_shared_row_slverr(seed):
     jobs[1].may_abort = True
     c.wait(queues=[0, 2])
     c.line("wait_cq", 1, 1, 100000)
-    c.targets["abort_cycles"] = ("<=", 1000)
+    c.targets["abort_cycles_max"] = ("<=", 1000)
     c.end()
     return c
 
@@ -51,5 +53,271 @@ def abort_stalled_stream(seed):
     c.line("lg_queue_resume", 0)
     c.submit(0, 0, c.random_bags(32, 5, 1, 4), stream=True)
     c.wait()
+    c.end()
+    return c
+
+
+def queue_reg(q, offset):
+    return 0x1000 + 0x40 * q + offset
+
+
+@case
+def abort_row_error_three_queues(seed):
+    # Row 9 is shared by bags of three queues and its read fails only after
+    # queue 1 has been aborted, so queues 0 and 2 get ROW_READ records and
+    # queue 1 gets ABORTED records and nothing else.
+    c = Case("abort_row_error_three_queues", seed)
+    c.cfg(rd_lat_min=300, rd_lat_max=500)
+    c.standard_start(queues=(0, 1, 2))
+    t = c.table(0, gen=1, fmt="FP32", dim=64, rows=64)
+    c.activate(0, 1)
+    c.row_error(t, 9, ref.RESP_SLVERR)
+    jobs = []
+    for q in (0, 1, 2):
+        bags = [[c.rng.randrange(10, 64) for _ in range(3)] + ([9] if b % 3 == 0 else [])
+                for b in range(24)]
+        jobs.append(c.submit(q, 0, bags))
+    row = t.row_address(9)
+    c.line("wait_ar", row - row % 64, row + t.row_bytes, 100000)
+    c.abort(1)
+    jobs[1].may_abort = True
+    jobs[1].only_aborted = True
+    c.wait(queues=[0, 2])
+    c.line("wait_cq", 1, 1, 100000)
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def abort_staged_unframed(seed):
+    # Queue 0 holds every lane with eight long bags, so queue 1's job is
+    # admitted and its index blocks are staged but none of its bags is
+    # framed. Queue 1 is aborted while the staged reads are still in flight,
+    # and queue 2 stages its own bags right after.
+    c = Case("abort_staged_unframed", seed)
+    c.cfg(rd_lat_min=300, rd_lat_max=600)
+    c.standard_start(queues=(0, 1, 2))
+    rows = 4096
+    t = c.table(0, gen=1, fmt="BF16", dim=64, rows=rows, data="func")
+    c.activate(0, 1)
+    c.submit(0, 0, [[c.rng.randrange(rows) for _ in range(400)] for _ in range(8)])
+    c.line("wait_ar", t.base, t.base + rows * t.stride, 100000)
+    victim = c.submit(1, 0, c.random_bags(rows, 24, 4, 8))
+    victim.may_abort = True
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 4 * 24 * 8, 100000)
+    c.abort(1)
+    c.submit(2, 0, c.random_bags(rows, 32, 4, 8))
+    c.wait(queues=[0, 2])
+    c.line("wait_cq", 1, 1, 100000)
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def abort_strict_landed_unlanded(seed):
+    # Latencies from 20 to 600 cycles leave each STRICT bag of queue 1 with
+    # rows that have landed behind an earlier row that has not. Half of the
+    # rows are shared with queue 0. The queue is then resumed with new work,
+    # which reuses the lanes that were draining.
+    c = Case("abort_strict_landed_unlanded", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=600)
+    c.standard_start(queues=(0, 1))
+    rows = 2048
+    c.table(0, gen=1, fmt="FP32", dim=64, rows=rows, data="func")
+    c.activate(0, 1)
+    c.submit(0, 0, [[c.rng.randrange(256) for _ in range(32)] for _ in range(48)])
+    victim = c.submit(1, 0, [[c.rng.randrange(256) if i % 2 else c.rng.randrange(256, rows)
+                              for i in range(32)] for _ in range(48)])
+    victim.may_abort = True
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
+    c.delay(600)
+    c.abort(1)
+    c.line("lg_queue_resume", 1)
+    c.submit(1, 0, [[c.rng.randrange(rows) for _ in range(32)] for _ in range(24)])
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def abort_hazard_chain(seed):
+    # Eight updates of one row in a row chain their write hazards, and
+    # single-row gathers of it from queues 0 and 1 wait behind the chain.
+    # Queue 1 is aborted right after the first update read of the row.
+    c = Case("abort_hazard_chain", seed)
+    c.cfg(rd_lat_min=150, rd_lat_max=250)
+    c.standard_start(queues=(0, 1, 2))
+    t = c.table(0, gen=1, fmt="FP32", dim=128, rows=16, stride=512)
+    c.activate(0, 1)
+    update = c.submit_update(2, 0, [4] * 8)
+    gathers = [c.submit(q, 0, [[4]] * 32) for q in (0, 1)]
+    versions = []
+    mem = copy.deepcopy(c.mem)
+    for k in range(8):
+        step = copy.deepcopy(update.job)
+        step.idx_base += 4 * k
+        step.wgt_base += 4 * t.dim * k
+        step.num_indices = 1
+        ref.apply_update(mem, step, t)
+        versions.append(copy.deepcopy(mem))
+    for record in gathers:
+        record.alt_mems = versions
+    gathers[1].may_abort = True
+    row = t.row_address(4)
+    c.line("wait_ar", row, row + t.row_bytes, 100000)
+    c.abort(1)
+    c.wait(queues=[0, 2])
+    c.line("wait_cq", 1, 1, 100000)
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.end()
+    return c
+
+
+@case
+def abort_during_activation(seed):
+    # Generation 2 goes live while queue 1 is aborting. Jobs admitted before
+    # the change use generation 1, and slot 1 retires once the last of them,
+    # aborted or not, is gone.
+    c = Case("abort_during_activation", seed)
+    c.cfg(rd_lat_min=100, rd_lat_max=300)
+    c.standard_start(queues=(0, 1))
+    rows = 1024
+    c.table(0, gen=1, fmt="BF16", dim=64, rows=rows, data="func")
+    c.activate(0, 1)
+    for q in (0, 1):
+        for _ in range(3):
+            record = c.submit(q, 0, c.random_bags(rows, 40, 4, 16))
+            record.may_abort = q == 1
+    c.table(0, gen=2, fmt="BF16", dim=64, rows=rows, data="func")
+    c.delay(800)
+    c.abort_start(1)
+    c.activate(0, 2)
+    c.abort_wait(1)
+    c.line("lg_queue_resume", 1)
+    for q in (0, 1):
+        c.submit(q, 0, c.random_bags(rows, 20, 4, 16))
+    c.wait()
+    c.line("poll", 0x0020, 1, 1, 20000)
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def abort_paused_queue(seed):
+    # Queue 1 is paused with a deep backlog, which leaves bags staged but not
+    # started, and then aborted. RESUME runs the descriptors left in its ring.
+    c = Case("abort_paused_queue", seed)
+    c.cfg(rd_lat_min=50, rd_lat_max=250)
+    c.standard_start(queues=(0, 1))
+    rows = 1024
+    c.table(0, gen=1, fmt="BF16", dim=64, rows=rows, data="func")
+    c.activate(0, 1)
+    c.submit(0, 0, c.random_bags(rows, 60, 4, 16))
+    for _ in range(4):
+        c.submit(1, 0, c.random_bags(rows, 40, 4, 16)).may_abort = True
+    c.delay(400)
+    c.line("lg_queue_pause", 1)
+    c.expect_read(queue_reg(1, 0x2C), 2, mask=7)
+    c.abort(1)
+    c.expect_read(queue_reg(1, 0x2C), 6, mask=7)
+    c.line("lg_queue_resume", 1)
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def abort_reset_mid_abort(seed):
+    # Reset lands while queue 1 is ABORTING. The first cycle after reset
+    # takes a register read, every queue is IDLE, and new work runs.
+    c = Case("abort_reset_mid_abort", seed)
+    c.cfg(rd_lat_min=100, rd_lat_max=400)
+    c.standard_start(queues=(0, 1))
+    rows = 512
+    c.table(0, gen=1, fmt="FP32", dim=64, rows=rows)
+    c.activate(0, 1)
+    for q in (0, 1):
+        c.submit(q, 0, c.random_bags(rows, 60, 8, 16)).may_abort = q == 1
+    c.delay(600)
+    c.abort_start(1)
+    c.delay(20)
+    c.reset(6)
+    for q in (0, 1):
+        c.expect_read(queue_reg(q, 0x2C), 0, mask=7)
+        c.expect_read(queue_reg(q, 0x10), 0)
+    c.queue(0)
+    c.queue(1)
+    c.table(0, gen=5, fmt="FP32", dim=64, rows=rows)
+    c.activate(0, 5)
+    for q in (0, 1):
+        c.submit(q, 0, c.random_bags(rows, 20, 1, 8))
+    c.wait()
+    c.end()
+    return c
+
+
+@case
+def abort_resume_from_head(seed):
+    # Six jobs wait in queue 0's ring when it is aborted. The jobs admitted
+    # before the abort (those below SQ_HEAD) may end ABORTED; RESUME must run
+    # every later one from SQ_HEAD to a normal completion.
+    c = Case("abort_resume_from_head", seed)
+    c.cfg(rd_lat_min=100, rd_lat_max=300)
+    c.standard_start(queues=(0, 1))
+    rows = 1024
+    c.table(0, gen=1, fmt="FP32", dim=32, rows=rows)
+    c.activate(0, 1)
+    jobs = [c.submit(0, 0, c.random_bags(rows, 24, 4, 12)) for _ in range(6)]
+    for record in jobs:
+        record.may_abort = True
+    c.submit(1, 0, c.random_bags(rows, 60, 4, 12))
+    c.line("wait_ar", jobs[0].job.idx_base, jobs[0].job.idx_base + 64, 100000)
+    c.delay(300)
+    c.abort(0)
+    c.line("lg_queue_resume", 0)
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def measure_abort_time(seed):
+    # BF16 rows of dimension 128, uniform over a million rows, 32 indices per
+    # bag, STRICT, fixed 200-cycle latency, four queues at full traffic.
+    # Queue 3 is aborted six times, resumed and refilled each time.
+    c = Case("measure_abort_time", seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=200, ar_log=0, aw_stall=0, w_stall=0, b_gap=0,
+          b_lat_min=2, b_lat_max=2, timeout=2000000)
+    c.standard_start(queues=(0, 1, 2, 3))
+    rows = 1 << 20
+    c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
+    c.activate(0, 1)
+
+    def load(bags):
+        return [[c.rng.randrange(rows) for _ in range(32)] for _ in range(bags)]
+
+    for q in (0, 1, 2):
+        for _ in range(3):
+            c.submit(q, 0, load(96))
+    for round_ in range(6):
+        for _ in range(2):
+            c.submit(3, 0, load(32)).may_abort = True
+        c.delay(1500)
+        c.abort(3)
+        c.line("lg_queue_resume", 3)
+    c.wait(limit=2000000)
+    c.targets["abort_cycles_max"] = ("<=", 1000)
     c.end()
     return c

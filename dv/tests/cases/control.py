@@ -285,3 +285,49 @@ def result_write_error(seed):
     c.wait()
     c.end()
     return c
+
+
+@case
+def pause_two_deep_backlogs(seed):
+    # Queues 2 and 3 run the same load twice: alone, and while queues 0 and 1
+    # sit PAUSED with deep backlogs admitted and staged. The paused queues must
+    # not take their rate: the second run may take at most 10 % longer than
+    # the first, measured from the submission to the last completion record
+    # write. Both runs read BF16 rows of dimension 128 uniformly over a
+    # million rows at a fixed 200-cycle latency with the cache off.
+    c = Case("pause_two_deep_backlogs", seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=200, ar_log=0, aw_stall=0, w_stall=0, b_gap=0,
+          b_lat_min=2, b_lat_max=2, timeout=2000000)
+    c.standard_start(queues=(0, 1, 2, 3))
+    rows = 1 << 20
+    c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
+    c.activate(0, 1)
+
+    def load(bags):
+        return [[c.rng.randrange(rows) for _ in range(32)] for _ in range(bags)]
+
+    work = {q: load(64) for q in (2, 3)}
+    c.mark("alone")
+    alone = [c.submit(q, 0, work[q]) for q in (2, 3)]
+    c.wait(queues=[2, 3], limit=1000000)
+
+    for q in (0, 1):
+        for _ in range(3):
+            c.submit(q, 0, load(64))
+    c.delay(300)
+    for q in (0, 1):
+        c.line("lg_queue_pause", q)
+        c.expect_read(queue_reg(q, 0x2C), 0x12, mask=0x17)
+    c.mark("beside_paused")
+    beside = [c.submit(q, 0, work[q]) for q in (2, 3)]
+    c.wait(queues=[2, 3], limit=1000000)
+    for q in (0, 1):
+        c.line("lg_queue_resume", q)
+    c.wait(limit=2000000)
+
+    c.spans["alone_cycles"] = ("alone", [r.job.tag for r in alone])
+    c.spans["beside_paused_cycles"] = ("beside_paused", [r.job.tag for r in beside])
+    c.ratios["paused_slowdown_percent"] = ("beside_paused_cycles", "alone_cycles")
+    c.targets["paused_slowdown_percent"] = ("<=", 10.0)
+    c.end()
+    return c
