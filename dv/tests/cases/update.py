@@ -118,7 +118,7 @@ def update_same_row_twice_gather_in_flight(seed):
     c.wait()
     # Once the record is in, every later gather sees both updates
     last = c.submit(1, 0, [[5]] * 8 + [[5, 2]] * 4)
-    last.base_mem = after
+    last.mem = after
     c.wait()
     c.end()
     return c
