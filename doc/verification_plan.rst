@@ -129,8 +129,10 @@ result is compared with the image after each write of that row.
        job updates it twice in a row, and a second gather looks it up while
        the update holds it. The row crosses a beat and a 4 KB boundary on an
        odd page, so its bursts use both ports, and the table is cacheable.
-       Gathers submitted after the job's completion must see both updates
-       (DR-2, DR-3).
+       A fourth queue gathers 4 KB rows of another table at the same time, so
+       landing chunks run short while the update looks its row up. Gathers
+       submitted after the job's completion must see both updates (DR-2,
+       DR-3).
    * - ``update_straddle_slow_second_burst``
      - The same row shape with a 1,500-cycle latency on the second burst. The
        update is submitted once the gather's second burst is out, so an early

@@ -104,10 +104,15 @@ def update_same_row_twice_gather_in_flight(seed):
     # its bursts use both ports, and the table may be cached.
     c = Case("update_same_row_twice_gather_in_flight", seed)
     c.cfg(rd_lat_min=60, rd_lat_max=400)
-    c.standard_start(queues=(0, 1, 2))
+    c.standard_start(queues=(0, 1, 2, 3))
     t, page = straddling_table(c, 0, dim=64, row=5, cache=1)
     c.activate(0, 1)
+    # 4 KB rows of another table keep the landing chunks short while the update
+    # looks its row up
+    c.table(1, gen=1, fmt="FP32", dim=1024, rows=48, data="func")
+    c.activate(1, 1)
     first = c.submit(1, 0, [[5]] * 24 + [[5, 2]] * 8)
+    c.submit(3, 1, [[c.rng.randrange(48) for _ in range(4)] for _ in range(24)])
     c.line("wait_ar", page, page + 64, 100000)
     update = c.submit_update(0, 0, [5, 5], opt="ROWWISE_ADAGRAD")
     # A second gather looks the row up while the update holds it
