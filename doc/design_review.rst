@@ -38,7 +38,10 @@ target, and *minor* otherwise.
      - The hazard take and the update's lookup are one tracker operation
        that stalls before the hazard is visible when it lacks an entry or
        chunks. Update lookups never merge into WAIT_WRITE entries.
-     - Tracker message model. Not tested in RTL, because lg_update is not built.
+     - Tracker message model. Top-level ``update_same_row_twice_gather_in_flight``
+       (a gather of the row in flight, an UPDATE of it, a second gather of
+       it, and 4 KB rows of another table holding landing chunks). That test
+       is listed as failing, because no UPDATE job completes yet.
    * - DR-3
      - A gather of a row that crosses 4 KB has one burst on each port. An
        update of the row writes between the two bursts, so the gather
@@ -48,7 +51,11 @@ target, and *minor* otherwise.
      - The update's row write waits for an allocation-order watermark.
        Unhashed entries never fill. The marking covers T1 and T2. The cache
        line is invalidated after the write and before the release.
-     - lg_track unit tests ``take_race`` and ``watermark``. The top-level case with the cache on is not built (lg_update and lg_cache are not built).
+     - lg_track unit tests ``take_race`` and ``watermark``. Top-level
+       ``update_same_row_twice_gather_in_flight`` (the row crosses a beat and
+       4 KB with its bursts on both ports, random latency, cacheable table)
+       and ``update_straddle_slow_second_burst``. Both are listed as failing,
+       because no UPDATE job completes yet.
    * - DR-4
      - OOB ERROR ends a bag at position 10 while positions 0 to 9 are in
        flight. The lane is framed again and its new waiters overwrite links
@@ -124,7 +131,10 @@ target, and *minor* otherwise.
        grant runs 8 before 7.
      - minor
      - A released hazard goes to the waiting slot with the oldest index.
-     - Not built (lg_update is not built).
+     - Top-level ``update_repeated_row_order`` (one row at positions 6, 7,
+       8 and 13 of an Adagrad job with the other slots busy), checked
+       against the model. It is listed as failing, because no UPDATE job
+       completes yet.
    * - DR-14
      - An eight-per-cycle abort sweep of a one-port RAM cannot be built, and
        an uncapped port could hold all 1,024 landing beats.
@@ -165,6 +175,9 @@ target, and *minor* otherwise.
      - The hazard check is repeated in T3, including takes and releases of
        that cycle, and only that result chooses WAIT_WRITE or FETCHING.
      - lg_track unit test ``take_race``. The tracker cycle model, whose run without the T3 check fails.
+       Top-level ``update_straddle_slow_second_burst`` (the update is
+       issued while the gather's slow second burst is out). It is listed as
+       failing, because no UPDATE job completes yet.
    * - R2-2
      - An aborted UPDATE keeps its hazard, so gathers of the row in other
        queues wait for ever, and the abort reports done without counting
@@ -174,7 +187,11 @@ target, and *minor* otherwise.
        and releases its hazard. A slot that has started writing finishes.
        Abort completion waits for the queue's update slots. Specified in the
        interface specification, Abort.
-     - Not built (lg_update and abort are not built). In the test plan.
+     - Top-level ``update_abort_with_gather_waiting`` (abort of an UPDATE
+       while a gather of another queue waits for its row) and
+       ``update_read_and_write_errors`` (gathers of rows whose update fails
+       after its row read). Both are listed as failing, because no UPDATE
+       job completes yet and abort is not fully built.
    * - R2-3
      - An abort finishes while staged index reads are in flight, and their
        late data lands in a block given to another queue.

@@ -40,9 +40,16 @@ These tests stay in the suite and are listed in
 
 * ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
   built.
-* ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
-  ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
-  not built.
+* ``caps_and_update_rejects`` and the UPDATE tests (``update_sgd_repeated_rows``,
+  ``update_adagrad_formats``, ``update_while_gather_in_flight``,
+  ``update_same_row_twice_gather_in_flight``,
+  ``update_straddle_slow_second_burst``, ``update_two_queues_same_rows``,
+  ``update_abort_with_gather_waiting``, ``update_read_and_write_errors``,
+  ``update_oob_modes``, ``update_repeated_row_order``,
+  ``update_four_slots_busy``, ``update_gather_random_mix``): no UPDATE job
+  completes yet. The update unit under way reads the indices, gradients and
+  rows of a job and then writes nothing, so the job and every gather waiting
+  on its rows stop.
 
 Targets and checks
 ------------------
