@@ -47,9 +47,10 @@ These tests stay in the suite and are listed in
   ``update_abort_with_gather_waiting``, ``update_read_and_write_errors``,
   ``update_oob_modes``, ``update_repeated_row_order``,
   ``update_four_slots_busy``, ``update_gather_random_mix``): no UPDATE job
-  completes yet. The update unit under way reads the indices, gradients and
-  rows of a job and then writes nothing, so the job and every gather waiting
-  on its rows stop.
+  completes yet. Without the update unit the jobs are rejected. With the
+  update unit as far as it is built, a job's indices, gradients and rows are
+  read and nothing is written, so the job and every gather waiting on its
+  rows stop.
 
 Targets and checks
 ------------------
