@@ -25,9 +25,15 @@ class JobRecord:
         self.candidates = candidates
         self.stream = stream
         self.may_abort = False
+        # Tags of jobs whose completion the host had taken before this submission
+        self.after = set()
         self.may_be_lost = False
         self.record_lost = False
         self.expect_reject = None
+        self.mem = None
+        self.only_aborted = False
+        self.ring_index = 0
+        self.epoch = 1
 
 
 class Case:
@@ -48,6 +54,12 @@ class Case:
         self.targets = {}
         self.before = []
         self.logged = []
+        self.epoch = 0
+        self.identical = []
+        self.read_counts = {}
+        self.hit_rates = {}
+        self.spans = {}
+        self.ratios = {}
         build = os.environ.get("LG_BUILD", "default")
         self.build = {"cache": int(build in ("default", "noupdate")),
                       "update": int(build in ("default", "nocache"))}
@@ -86,6 +98,7 @@ class Case:
         else:
             self.line("reset", cycles)
         self.line("wait_init", 600)
+        self.epoch += 1
         for t in list(self.live):
             self.live[t] = 0
             self.slots[t] = [None, None]
@@ -112,6 +125,28 @@ class Case:
 
     def mark(self, name):
         self.line("mark", name)
+
+    def host_write(self, mem, address, data):
+        """Host write of memory during the run; mem is the image jobs after it see."""
+        mem.write(address, data)
+        first = address - address % 64
+        for line in range(first, address + len(data), 64):
+            raw = bytes(mem.line(line))
+            self.script.append("poke_line %x %0128x" % (line, int.from_bytes(raw, "little")))
+
+    def abort(self, q):
+        self.line("lg_queue_abort", q)
+
+    def abort_start(self, q):
+        self.line("lg_queue_abort_start", q)
+
+    def abort_wait(self, q):
+        self.line("lg_queue_abort_wait", q)
+
+    def refcounts_zero(self, t, limit=4000):
+        """Both slots of table t are released once every record is consumed."""
+        self.line("write", 0x0140, t)
+        self.line("poll", 0x0148, 0x003F003F, 0, limit)
 
     # Queues
 
@@ -256,7 +291,10 @@ class Case:
         for key, value in (override or {}).items():
             setattr(job, key, value)
         record = JobRecord(job, [(self.live.get(t, 0), tbl)], stream)
+        record.after = {r.job.tag for r in self.jobs if not r.open}
         record.open = True
+        record.ring_index = self.queues[q]["jobs"]
+        record.epoch = self.epoch
         self.jobs.append(record)
         self.queues[q]["jobs"] += 1
         self.line("lg_submit", q, job.op, t, job.flags, job.modes, tag, pad, job.bags,
@@ -264,32 +302,44 @@ class Case:
                   job.out_stride, job.err_base, job.state_base, job.lr, job.eps)
         return record
 
-    def submit_update(self, q, t, indices, opt="SGD", lr=0x3DCCCCCD, eps=0x3727C5AC, idx64=False):
+    def submit_update(self, q, t, indices, opt="SGD", lr=0x3DCCCCCD, eps=0x3727C5AC, idx64=False,
+                      oob="SKIP", pad=-1, state_base=None, gradients=None, idx_base=None,
+                      grad_base=None):
         """Lay out an UPDATE job: indices, one FP32 gradient row each, and the state."""
         tbl = self.slots[t][self.live[t]]
         size = 8 if idx64 else 4
-        idx_base = self.alloc(size * len(indices))
+        if idx_base is None:
+            idx_base = self.alloc(size * len(indices))
+        else:
+            self.next_address = max(self.next_address, idx_base + size * len(indices))
         self.mem.write(idx_base, b"".join((i & (2 ** (8 * size) - 1)).to_bytes(size, "little")
                                           for i in indices))
-        grad_base = self.alloc(4 * tbl.dim * len(indices))
+        if grad_base is None:
+            grad_base = self.alloc(4 * tbl.dim * len(indices))
+        else:
+            self.next_address = max(self.next_address, grad_base + 4 * tbl.dim * len(indices))
         for k in range(len(indices)):
-            self.mem.write(grad_base + 4 * tbl.dim * k,
-                           b"".join(self.random_element(fp.FMT_FP32).to_bytes(4, "little")
-                                    for _ in range(tbl.dim)))
-        state_base = self.alloc(4 * tbl.rows)
-        self.mem.write(state_base, b"".join(((self.rng.randint(118, 126) << 23)
-                                             | self.rng.getrandbits(23)).to_bytes(4, "little")
-                                            for _ in range(tbl.rows)))
+            row = gradients[k] if gradients else [self.random_element(fp.FMT_FP32)
+                                                  for _ in range(tbl.dim)]
+            self.mem.write(grad_base + 4 * tbl.dim * k, b"".join(g.to_bytes(4, "little") for g in row))
+        if state_base is None:
+            state_base = self.alloc(4 * tbl.rows)
+            self.mem.write(state_base, b"".join(((self.rng.randint(118, 126) << 23)
+                                                 | self.rng.getrandbits(23)).to_bytes(4, "little")
+                                                for _ in range(tbl.rows)))
         err_base = self.alloc(16 * len(indices) + 64)
         tag = self.next_tag
         self.next_tag += 1
         job = ref.Job(queue=q, table=t, tag=tag, bags=0, num_indices=len(indices),
                       idx_base=idx_base, off_base=0, out_base=0, out_stride=0, err_base=err_base,
-                      op=ref.OP_UPDATE, flags=ref.JF_IDX64 if idx64 else 0,
-                      opt=1 if opt == "ROWWISE_ADAGRAD" else 0, wgt_base=grad_base,
+                      op=ref.OP_UPDATE, flags=ref.JF_IDX64 if idx64 else 0, oob=ref.OOB[oob],
+                      pad=pad, opt=1 if opt == "ROWWISE_ADAGRAD" else 0, wgt_base=grad_base,
                       state_base=state_base, lr=lr, eps=eps)
         record = JobRecord(job, [(self.live[t], tbl)], False)
+        record.after = {r.job.tag for r in self.jobs if not r.open}
         record.open = True
+        record.ring_index = self.queues[q]["jobs"]
+        record.epoch = self.epoch
         self.jobs.append(record)
         self.queues[q]["jobs"] += 1
         self.line("lg_submit", q, job.op, t, job.flags, job.modes, tag, job.pad, 0,
