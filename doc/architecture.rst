@@ -402,8 +402,8 @@ lg_reduce. Its chunks leave with ``dl_update`` and ``dl_uslot`` set, and a
 failed row leaves as one ``dl_end`` transfer with cause ROW_READ and the
 entry's response. The entry's ``dd`` is given as for a lane.
 
-The unit tests (``make -C dv/unit/update test``) see ``cv_ready_update`` low
-for at most 6 cycles in a row (seeds 1 to 3) while gradient beats of other slots arrive,
-and the assemble unit test (``make -C dv/unit/assemble test``, test
-``update``) sees an update row wait at most 359 cycles from its walk to its
-first chunk with eight lanes busy.
+The unit test (``make -C dv/unit/update test``, seeds 1 to 3) sees
+``cv_ready_update`` low for at most 6 cycles in a row while gradient beats of
+other slots arrive in 85 % of cycles. The assemble unit test (``make -C
+dv/unit/assemble test``, test ``update``) sees an update row wait at most 359
+cycles from its walk to its first chunk while the lanes deliver.

@@ -15,8 +15,7 @@ Features not built
 * lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
   and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
   lg_queue carries only a status, not the counts of indices processed and
-  errored that the completion record needs. Update waiters (512 and up) are
-  released at once by lg_assemble.
+  errored that the completion record needs.
 * Abort is built in part. The units react to the abort broadcast and
   lg_reconf waits until no unit holds resources of the queue, but the
   ABORTED records are not checked end to end, and with a stalled stream sink
@@ -31,6 +30,16 @@ Features not built
   deep backlogs can still hold all 16 and stop every other queue from
   staging until one resumes. No test covers this.
 * Timing of lg_track has not been measured.
+* The Adagrad step factor of lg_update_data is worked out for one slot at a
+  time. Its sum of squares adds one gradient word per trip through the
+  four-stage adder, so a row of dimension 1,024 takes some 300 cycles before
+  its step, and a second Adagrad slot waits for it. UPDATE has no throughput
+  target, and this has not been measured at the top level.
+* Update rows are delivered by lg_assemble through one delivery context in
+  walk order, so a long update row delays the update rows behind it. The
+  assemble unit test measures the longest wait from walk to first chunk.
+* Timing of lg_update_data and of the new update context in lg_assemble has
+  not been measured (no ``make synth`` run).
 
 Failing tests
 -------------
