@@ -31,10 +31,12 @@ Features not built
   staging until one resumes. No test covers this.
 * Timing of lg_track has not been measured.
 * The Adagrad step factor of lg_update_data is worked out for one slot at a
-  time. Its sum of squares adds one gradient word per trip through the
-  four-stage adder, so a row of dimension 1,024 takes some 300 cycles before
-  its step, and a second Adagrad slot waits for it. UPDATE has no throughput
-  target, and this has not been measured at the top level.
+  time, and its sum of squares adds one gradient word per trip through the
+  four-stage adder, so a second Adagrad slot waits for the first. In the unit
+  test (``make -C dv/unit/update test``, seeds 1 to 3) an Adagrad row of
+  dimension 1,024 waits up to 1,210 cycles from ``sd_grad_done`` to
+  ``ds_step``, which includes waiting for its state word and for other
+  slots. UPDATE has no throughput target.
 * Update rows are delivered by lg_assemble through one delivery context in
   walk order, so a long update row delays the update rows behind it. The
   assemble unit test measures the longest wait from walk to first chunk.

@@ -127,6 +127,7 @@ module tb_update;
   int next_grad[SLOTS];
   bit grad_all_sent[SLOTS];
   bit grad_done_sent[SLOTS];
+  longint grad_done_cycle[SLOTS];
   bit state_sent[SLOTS];
   int state_at[SLOTS];
   bit stepped[SLOTS];
@@ -148,6 +149,7 @@ module tb_update;
   int end_transfers = 0;
   int gather_transfers = 0;
   int beats_checked = 0;
+  longint step_wait_max = 0;
 
   function automatic int case_of_slot(int slot);
     for (int i = 0; i < n_cases; i++) if (c_slot[i] == slot) return i;
@@ -265,7 +267,11 @@ module tb_update;
         else if (stepped[i]) fail($sformatf("second step for slot %0d", ds_step_slot));
         else if (c_cancel[i] == -2 && cancelled[i]) fail("step after a cancel in the gradient");
         else if (!grad_done_sent[i]) fail($sformatf("step for slot %0d before its gradient", ds_step_slot));
-        else stepped[i] = 1;
+        else begin
+          stepped[i] = 1;
+          if (c_opt[i] == 1 && c_dim[i] == 1024 && cycle - grad_done_cycle[i] > step_wait_max)
+            step_wait_max = cycle - grad_done_cycle[i];
+        end
       end
       if (ds_done_valid) begin
         int i = case_of_slot(ds_done_slot);
@@ -354,6 +360,7 @@ module tb_update;
           sd_grad_done_valid = 1;
           sd_grad_done_slot = c_slot[i];
           grad_done_sent[i] = 1;
+          grad_done_cycle[i] = cycle;
           break;
         end
       end
@@ -514,8 +521,8 @@ module tb_update;
 
     while (read_batch(name) && errors == 0) run_batch(name);
 
-    $display("checks %0d beats %0d cv_end %0d gather %0d longest cv_ready low %0d cycles",
-             checks, beats_checked, end_transfers, gather_transfers, ready_low_max);
+    $display("checks %0d beats %0d cv_end %0d gather %0d longest cv_ready low %0d cycles, longest Adagrad dim 1024 step %0d cycles",
+             checks, beats_checked, end_transfers, gather_transfers, ready_low_max, step_wait_max);
     if (errors == 0 && checks > 0) $display("1 passed");
     else $display("FAILED with %0d errors", errors);
     $finish;
