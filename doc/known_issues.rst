@@ -12,10 +12,6 @@ Features not built
   fills, and invalidation of the cache finishes at once. CAPS bit 0 still
   reads as one in the default build. The cache findings (DR-7, DR-10 and
   second-review case R2-4) have no test.
-* lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
-  and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
-  lg_queue carries only a status, not the counts of indices processed and
-  errored that the completion record needs.
 * Abort is built in part. The units react to the abort broadcast and
   lg_reconf waits until no unit holds resources of the queue, but the
   ABORTED records are not checked end to end, and with a stalled stream sink
@@ -51,17 +47,13 @@ These tests stay in the suite and are listed in
 
 * ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
   built.
-* ``caps_and_update_rejects`` and the UPDATE tests (``update_sgd_repeated_rows``,
-  ``update_adagrad_formats``, ``update_while_gather_in_flight``,
-  ``update_same_row_twice_gather_in_flight``,
-  ``update_straddle_slow_second_burst``, ``update_two_queues_same_rows``,
-  ``update_abort_with_gather_waiting``, ``update_read_and_write_errors``,
-  ``update_oob_modes``, ``update_repeated_row_order``,
-  ``update_four_slots_busy``, ``update_gather_random_mix``): no UPDATE job
-  completes yet. Without the update unit the jobs are rejected. With the
-  update unit as far as it is built, a job's indices, gradients and rows are
-  read and nothing is written, so the job and every gather waiting on its
-  rows stop.
+* ``update_abort_with_gather_waiting``, ``update_read_and_write_errors``:
+  when a read error or an abort cancels an update slot, the slot releases a
+  write hazard it does not hold, and the bound checker of lg_update stops the
+  run.
+* ``caps_and_update_rejects`` and the other UPDATE tests pass in the default
+  build (quick set, one seed each) but stay listed, because they have not
+  been run in the nocache build since the update unit was built.
 
 Targets and checks
 ------------------
