@@ -43,10 +43,14 @@ What works in this release, each shown by the tests named in
 - Two table generations with DEFINE (refused while the slot is referenced),
   ACTIVATE between two admissions, retirement and INVALIDATE; pause, resume
   and drain; reset in mid-traffic.
+- UPDATE jobs with SGD and row-wise Adagrad on FP32, BF16 and FP16 tables,
+  with repeated rows applied in index order and gathers of the same rows in
+  flight. An UPDATE slot cancelled by a read error or an abort is not yet
+  handled correctly.
 
-Not built yet: the row cache (a pass-through in this release), the UPDATE
-unit (UPDATE jobs are rejected) and the end-to-end abort. These and every
-other open point are in `doc/known_issues.rst`.
+Not built yet: the row cache (a pass-through in this release) and the
+end-to-end abort. These and every other open point are in
+`doc/known_issues.rst`.
 
 ## Builds
 
