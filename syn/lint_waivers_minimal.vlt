@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_table'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_row'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_done_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_done_resp'*"

@@ -7,3 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uw_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uw_done_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uw_done_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_done_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_done_resp'*"
