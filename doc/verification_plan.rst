@@ -29,7 +29,8 @@ Unit tests
        and ml_dtypes: directed corners (subnormals, ties, overflow,
        infinities, NaNs, signed zeros) and about 100,000 random vectors per
        unit in ``make test``, about a million in ``make test-long``. Every
-       bf16, fp16 and e4m3 code. lg_convert on all six formats with random
+       bf16, fp16 and e4m3 code. FP32 to FP16 rounding at the normal,
+       subnormal and overflow edges. lg_convert on all six formats with random
        back-pressure, reset in mid-traffic.
    * - lg_regs, lg_reconf
      - Every register's reset value and access type, every SLVERR case,
@@ -60,6 +61,19 @@ Unit tests
    * - lg_assemble
      - STRICT and RELAXED delivery against a model of the row bytes, errors
        ending bags, lanes passed over, sustained landing and delivery rates.
+       Update waiters of FP32, BF16 and FP16 rows of several spans, merged
+       with lane waiters or alone, delivered between lane rows, and failed
+       rows that give one ROW_READ end (test ``update``).
+   * - lg_update_data
+     - SGD and row-wise Adagrad on FP32, BF16 and FP16 rows of dimension 4,
+       36, 128 and 1,024 against the reference model's arithmetic, unaligned
+       gradients and rows (65-beat rows), gradient beats out of order, NaN,
+       infinity, subnormal and signed-zero values, eight slots interleaved,
+       cv_end and gather transfers on the convert path, write back-pressure,
+       cancels during the gradient and mid-row with chunks still arriving,
+       and slots started again after a cancel. A bound checker holds the
+       port rules (one step per start, row done only after the step, the
+       strobe on row bytes only).
    * - lg_reduce
      - Interleaved lanes, back-to-back rows, FP32 half groups at full rate,
        MAX over NaN and signed zeros, empty bags in every mode, MEAN of one
