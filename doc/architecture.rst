@@ -56,8 +56,9 @@ delivered and freed in time, and a stalled lookup waits only for that.
 Delivery
 --------
 
-lg_assemble keeps a row context for each of the eight lanes, so up to eight
-rows are being delivered at once. Each cycle the issue stage picks a lane
+lg_assemble keeps a row context for each of the eight lanes and a ninth for
+update rows (see Update data path), so up to nine rows are being delivered at
+once. Each cycle the issue stage picks a lane
 whose next chunk is not flagged by ``acc_busy`` (sampled in the cycle the
 chunk is chosen, two pipeline advances before it appears on ``dl_*``), so
 chunks of different lanes interleave on ``dl_*`` while a lane's own rows stay
@@ -67,6 +68,73 @@ beats that meet on one bank take turns, and a cache beat yields. Delivery
 reads three consecutive beats per cycle, so an unaligned two-beat chunk never
 costs an extra cycle. The unit tests measure 1.965 beats per cycle delivered
 and 3.0 beats per cycle landed.
+
+Update unit
+-----------
+
+lg_update is split into a control half (lg_update_ctl) and a data half
+(lg_update_data). The control half owns jobs, slots, reads, lookups and
+writes, and the data half buffers gradients, computes the step factor and
+the new row, and streams the row back out in the table format.
+
+The index front end takes one UPDATE job at a time from lg_queue. It reads
+the index array into a 16-beat reorder ring with stream reads of up to eight
+beats that never cross a 512-byte boundary, so they never cross 4 KB either.
+Ring space is reserved when a request is made, because stream responses are
+not back-pressured. Indices are walked in order at one per cycle through the
+pad and bounds rules and a four-stage address pipeline (row times stride in
+two stages, then the base add, with the state address added in parallel).
+Each index leaves as a row, a skip or an error record, and an end entry
+closes the job. The job is followed by one of four job contexts, which count
+the indices ended and the error records written and report the job to
+lg_queue once every index has ended.
+
+Rows are taken in index order into eight update slots, across jobs as well.
+When a slot is allocated, its key (table, generation slot, row) is compared
+with the keys of the live slots, and the matches are kept as the slot's
+dependency mask. A slot is live until its hazard is released or it is
+cancelled. A slot with a live dependency may read its gradient row, but it
+waits with its state read and its lookup. A row named three times in a row is
+therefore applied in index order, and a released hazard always goes to the
+oldest waiting index. Slots with different rows run at the same time.
+
+Stream-read tags carry the requester. Bit 7 set marks an index read, and the
+low four bits name the request's first ring position. Otherwise bits 6 to 4
+name the slot and bits 3 to 0 the request, 0 to 8 for the gradient row (split
+at 512-byte boundaries) and 15 for the state word. A counter per slot and
+request gives each returned gradient beat its beat number.
+
+A slot goes through these steps:
+
+.. list-table:: Update slot steps
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Step
+     - Condition and action
+   * - Start
+     - ``sd_start`` to the data half, gradient reads begin at once.
+   * - State read
+     - Row-wise Adagrad only, once no older live slot holds the key.
+   * - Lookup
+     - After ``ds_step`` and once no older live slot holds the key. One
+       ``ul_*`` transfer takes the hazard and looks up the row in the tracker.
+   * - Write
+     - After ``ds_done``, once the hazard is taken and ``haz_write_ok`` is
+       high. One slot streams at a time, the row in one or two bursts split
+       at 4 KB, then the state word as a one-beat burst.
+   * - Invalidate
+     - After the write response of every burst, one ``uinv_*`` transfer.
+   * - Release
+     - ``haz_release_*``, then the slot ends and is free.
+
+A read error on the gradient, the state or the row, or an abort of the
+slot's queue, cancels a slot that has not started its write. The slot sends
+``sd_cancel``, releases its hazard if it took one, and stays busy until its
+stream reads and its row delivery have come back, so that no late beat can
+reach a reused slot. It then hands its error record to the job context. A
+slot whose write has started finishes both writes, and a failed write
+response gives a WRITE record after the usual release.
 
 Unit interfaces
 ---------------
@@ -277,3 +345,65 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
    * - ``trk_init_done``, ``fetch_init_done``
      - track, fetch
      - Free lists rebuilt after reset. Admission waits for both.
+
+Update data path
+----------------
+
+lg_update_data holds what each of the eight update slots knows and does the
+arithmetic of an UPDATE. lg_update_ctl starts a slot with ``sd_start``, and
+the slot takes the table format, dimension, optimizer, lr and eps from its
+job slot's record.
+
+Gradient beats go into a 32 KB gradient buffer, 4 KB per slot, kept as
+aligned words of 16 FP32 lanes (word ``w`` holds elements ``16w`` to
+``16w+15``). A beat is rotated by its row's offset as it arrives, so an
+unaligned beat lands in two neighbouring words and the 65th beat of a row
+needs no space of its own. The words sit in four one-read one-write banks by
+``w mod 4`` (128 words of 512 bits each, which map to fakeregfile_128x64
+macros), so a beat writes its two words in one cycle. Beats take no
+back-pressure and always win a bank's write port.
+
+Once every gradient beat is in, the step factor is worked out. For SGD it is
+lr. For row-wise Adagrad a sequencer reads the slot's words in order, squares
+them in a 16-lane multiplier and adds each lane into its own sum, so lane
+``l`` adds the squares of elements ``j mod 16 = l`` in increasing ``j``.
+Lanes past the row's end square as +0, which leaves the sums unchanged. The
+16 sums are folded in the balanced tree, scaled by RNE(1/dim) from
+lg_fp_recip, and kept until the state word comes. The state add, the square
+root (lg_fp_sqrt), the eps add and the divide (lg_fp_div) then give the new
+state and the step factor, and ``ds_step`` is sent. The sequencer works on
+one slot at a time and picks slots that only wait for their last phase
+first. It never waits for a state word while holding another slot's work,
+because two slots of one row depend on each other through memory.
+
+Row chunks arrive from lg_convert with ``cv_update`` set. A chunk is held in
+one register and issued as up to four words, one per cycle. Each word reads
+its gradient word (chunk word ``k`` of group ``g`` is word ``4g+k``, in bank
+``k``), multiplies it by the step factor, subtracts the product from the row
+element and writes the result over the gradient word, which is no longer
+needed. The multiply and add pipes hold while the result's bank is taken by a
+gradient beat. ``ds_done`` follows the write-back of the row's last word.
+
+On ``sd_write`` the row's words are read in order, turned into 64-byte
+vectors in the table format (one word per vector for FP32, two for BF16 and
+FP16, rounded with RNE), and memory beat ``b`` is formed from vectors ``b-1``
+and ``b`` shifted by the row's byte offset. The strobe covers the row's bytes
+only. A chunk of a cancelled slot, a chunk of a slot that has not sent its
+step, and every ``cv_end`` transfer are taken and dropped.
+
+An update row reaches lg_convert through lg_assemble like a lane's row.
+lg_assemble learns each slot's job and row offset from its ``ul_*`` lookup
+(only the low six bits of base plus row times stride are needed). Walked
+update waiters queue in a FIFO in walk order and take the ninth delivery
+context. When an update row and a lane row both wait for a context, they
+take turns, so neither starves the other. The ninth context is not held back
+by ``acc_busy`` or the spacing rule, because its chunks never enter
+lg_reduce. Its chunks leave with ``dl_update`` and ``dl_uslot`` set, and a
+failed row leaves as one ``dl_end`` transfer with cause ROW_READ and the
+entry's response. The entry's ``dd`` is given as for a lane.
+
+The unit test (``make -C dv/unit/update test``, seeds 1 to 3) sees
+``cv_ready_update`` low for at most 6 cycles in a row while gradient beats of
+other slots arrive in 85 % of cycles. The assemble unit test (``make -C
+dv/unit/assemble test``, test ``update``) sees an update row wait at most 359
+cycles from its walk to its first chunk while the lanes deliver.

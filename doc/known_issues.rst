@@ -12,11 +12,6 @@ Features not built
   fills, and invalidation of the cache finishes at once. CAPS bit 0 still
   reads as one in the default build. The cache findings (DR-7, DR-10 and
   second-review case R2-4) have no test.
-* lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
-  and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
-  lg_queue carries only a status, not the counts of indices processed and
-  errored that the completion record needs. Update waiters (512 and up) are
-  released at once by lg_assemble.
 * Abort is built in part. The units react to the abort broadcast and
   lg_reconf waits until no unit holds resources of the queue, but the
   ABORTED records are not checked end to end, and with a stalled stream sink
@@ -35,6 +30,19 @@ Features not built
   entry) feed T3 and the entry flops in the same cycle, and the watermark
   snapshot loads 4,096 flops on a take. These are the first paths to look
   at once ``make synth`` runs to completion.
+* Timing of lg_track has not been measured.
+* The Adagrad step factor of lg_update_data is worked out for one slot at a
+  time, and its sum of squares adds one gradient word per trip through the
+  four-stage adder, so a second Adagrad slot waits for the first. In the unit
+  test (``make -C dv/unit/update test``, seeds 1 to 3) an Adagrad row of
+  dimension 1,024 waits up to 1,210 cycles from ``sd_grad_done`` to
+  ``ds_step``, which includes waiting for its state word and for other
+  slots. UPDATE has no throughput target.
+* Update rows are delivered by lg_assemble through one delivery context in
+  walk order, so a long update row delays the update rows behind it. The
+  assemble unit test measures the longest wait from walk to first chunk.
+* Timing of lg_update_data and of the new update context in lg_assemble has
+  not been measured (no ``make synth`` run).
 
 Failing tests
 -------------
@@ -44,9 +52,13 @@ These tests stay in the suite and are listed in
 
 * ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
   built.
-* ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
-  ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
-  not built.
+* ``update_abort_with_gather_waiting``, ``update_read_and_write_errors``:
+  when a read error or an abort cancels an update slot, the slot releases a
+  write hazard it does not hold, and the bound checker of lg_update stops the
+  run.
+* ``caps_and_update_rejects`` and the other UPDATE tests pass in the default
+  build (quick set, one seed each) but stay listed, because they have not
+  been run in the nocache build since the update unit was built.
 
 Targets and checks
 ------------------

@@ -85,7 +85,15 @@ module lg_output (
     input  wire [             `LG_STRB_W-1:0] uw_strb,
     input  wire                               uw_last,
     output wire                               uw_done_valid,
-    output wire [                        1:0] uw_done_resp
+    output wire [                        1:0] uw_done_resp,
+    input  wire                               ue_valid,
+    output wire                               ue_ready,
+    input  wire [              `LG_JOB_W-1:0] ue_job,
+    input  wire [              `LG_POS_W-1:0] ue_pos,
+    input  wire [               `LG_EC_W-1:0] ue_cause,
+    input  wire [                        1:0] ue_resp,
+    output wire                               ue_done_valid,
+    output wire [                        1:0] ue_done_resp
 );
 
     localparam LANES = `LG_NUM_LANES;
@@ -277,6 +285,7 @@ module lg_output (
     wire [`LG_ADDR_W-1:0] rec_addr;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [`LG_ER_W-1:0] rec_data;
+    wire rec_update;
 
     lg_output_rec u_rec (
         .clk       (clk),
@@ -294,11 +303,18 @@ module lg_output (
         .werr_job  (werr_job),
         .werr_bag  (werr_bag),
         .werr_resp (werr_resp),
+        .ue_valid  (ue_valid),
+        .ue_ready  (ue_ready),
+        .ue_job    (ue_job),
+        .ue_pos    (ue_pos),
+        .ue_cause  (ue_cause),
+        .ue_resp   (ue_resp),
         .rec_valid (rec_valid),
         .rec_ready (record_push),
         .rec_job   (rec_job),
         .rec_addr  (rec_addr),
-        .rec_data  (rec_data)
+        .rec_data  (rec_data),
+        .rec_update(rec_update)
     );
 
     assign ch_request[OWN_RESULT] = (eng_state_reg == ENG_GRANT) && result_room;
@@ -657,45 +673,48 @@ module lg_output (
     end
 
     lg_output_resp u_resp (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .job_valid      (job_valid),
-        .result_aw_valid(result_aw_push),
-        .result_aw_job  (eng_job_reg),
-        .result_aw_bag  (eng_bag_reg),
-        .result_aw_last (!eng_split_reg || eng_second_reg),
-        .result_room    (result_room),
-        .record_aw_valid(record_push),
-        .record_aw_job  (rec_job),
-        .record_room    (record_room),
-        .cmp_aw_valid   (cmp_push),
-        .cmp_aw_queue   (cmp_queue),
-        .cmp_room       (cmp_room),
-        .work_valid     (work_valid),
-        .work_queue     (eng_queue),
-        .stream_last    (s_last_take),
-        .stream_job     (s_out_job),
-        .bag_advance    (stream_advance),
-        .bag_advance_job(eng_job_reg),
-        .m_axi_wr_bvalid(m_axi_wr_bvalid),
-        .m_axi_wr_bready(m_axi_wr_bready),
-        .m_axi_wr_bid   (m_axi_wr_bid),
-        .m_axi_wr_bresp (m_axi_wr_bresp),
-        .werr_valid     (werr_valid),
-        .werr_ready     (werr_ready),
-        .werr_job       (werr_job),
-        .werr_bag       (werr_bag),
-        .werr_resp      (werr_resp),
-        .bag_done_valid (bag_done_valid),
-        .bag_done_job   (bag_done_job),
-        .bag_done_err   (bag_done_err),
-        .cmp_done_valid (cmp_done_valid),
-        .cmp_done_queue (cmp_done_queue),
-        .cmp_done_resp  (cmp_done_resp),
-        .uw_done_valid  (uw_done_valid),
-        .uw_done_resp   (uw_done_resp),
-        .pend_q_busy    (pend_q_busy),
-        .next_bag       (next_bag)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .job_valid       (job_valid),
+        .result_aw_valid (result_aw_push),
+        .result_aw_job   (eng_job_reg),
+        .result_aw_bag   (eng_bag_reg),
+        .result_aw_last  (!eng_split_reg || eng_second_reg),
+        .result_room     (result_room),
+        .record_aw_valid (record_push),
+        .record_aw_job   (rec_job),
+        .record_aw_update(rec_update),
+        .record_room     (record_room),
+        .cmp_aw_valid    (cmp_push),
+        .cmp_aw_queue    (cmp_queue),
+        .cmp_room        (cmp_room),
+        .work_valid      (work_valid),
+        .work_queue      (eng_queue),
+        .stream_last     (s_last_take),
+        .stream_job      (s_out_job),
+        .bag_advance     (stream_advance),
+        .bag_advance_job (eng_job_reg),
+        .m_axi_wr_bvalid (m_axi_wr_bvalid),
+        .m_axi_wr_bready (m_axi_wr_bready),
+        .m_axi_wr_bid    (m_axi_wr_bid),
+        .m_axi_wr_bresp  (m_axi_wr_bresp),
+        .werr_valid      (werr_valid),
+        .werr_ready      (werr_ready),
+        .werr_job        (werr_job),
+        .werr_bag        (werr_bag),
+        .werr_resp       (werr_resp),
+        .bag_done_valid  (bag_done_valid),
+        .bag_done_job    (bag_done_job),
+        .bag_done_err    (bag_done_err),
+        .cmp_done_valid  (cmp_done_valid),
+        .cmp_done_queue  (cmp_done_queue),
+        .cmp_done_resp   (cmp_done_resp),
+        .uw_done_valid   (uw_done_valid),
+        .uw_done_resp    (uw_done_resp),
+        .ue_done_valid   (ue_done_valid),
+        .ue_done_resp    (ue_done_resp),
+        .pend_q_busy     (pend_q_busy),
+        .next_bag        (next_bag)
     );
 
     // Queues holding a lane, the engine or a response

@@ -7,7 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'cinv_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'su_req_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ul_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'rq_table'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'rq_gen_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'rq_fill'*"
@@ -20,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_table'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'uinv_row'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_done_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ue_done_resp'*"
