@@ -12,11 +12,19 @@ Features not built
   fills, and invalidation of the cache finishes at once. CAPS bit 0 still
   reads as one in the default build. The cache findings (DR-7, DR-10 and
   second-review case R2-4) have no test.
-* lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
-  and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
-  lg_queue carries only a status, not the counts of indices processed and
-  errored that the completion record needs. Update waiters (512 and up) are
-  released at once by lg_assemble.
+* lg_update is built in the default and no-cache builds, and CAPS bit 1
+  reads one there. UPDATE jobs have not yet been shown to run end to end at
+  the top level (see Failing tests), so the interface specification still
+  marks the Update section as not built. The update unit's checker
+  (``lg_update_chk``) is bound in the top-level testbench, and the control
+  half has no unit testbench of its own.
+* Indices of an UPDATE job that the index front end has read but not yet
+  placed in an update slot when the job's queue is aborted are dropped
+  without an error record and are not counted as ended.
+* The update unit names the queue of each of its stream reads
+  (``su_req_queue``), but lg_fetch does not take it yet, so lg_fetch's
+  per-queue busy bits do not cover update stream reads. The update unit
+  counts its own outstanding reads in its busy bits.
 * Abort is built in part. The units react to the abort broadcast and
   lg_reconf waits until no unit holds resources of the queue, but the
   ABORTED records are not checked end to end, and with a stalled stream sink
