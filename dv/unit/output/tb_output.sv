@@ -81,6 +81,15 @@ module tb_output;
     logic                                 uw_last = 1'b0;
     wire                                  uw_done_valid;
     wire  [                          1:0] uw_done_resp;
+    // No UPDATE error records in this bench
+    logic                                 ue_valid = 1'b0;
+    wire                                  ue_ready;
+    logic [                `LG_JOB_W-1:0] ue_job = '0;
+    logic [                `LG_POS_W-1:0] ue_pos = '0;
+    logic [                 `LG_EC_W-1:0] ue_cause = '0;
+    logic [                          1:0] ue_resp = 2'b00;
+    wire                                  ue_done_valid;
+    wire  [                          1:0] ue_done_resp;
 
     lg_output u_dut (.*);
 

@@ -67,6 +67,8 @@ module tb_queue;
     logic                       ujob_done_valid;
     logic [`LG_JOB_W-1:0]       ujob_done_job;
     logic [7:0]                 ujob_done_status;
+    logic [`LG_UPD_COUNT_W-1:0] ujob_done_count;
+    logic [`LG_UPD_COUNT_W-1:0] ujob_done_errors;
     logic                       sq_req_valid;
     logic                       sq_req_ready;
     logic [`LG_ADDR_W-1:0]      sq_req_addr;
@@ -136,6 +138,8 @@ module tb_queue;
         .ujob_done_valid (ujob_done_valid),
         .ujob_done_job   (ujob_done_job),
         .ujob_done_status(ujob_done_status),
+        .ujob_done_count (ujob_done_count),
+        .ujob_done_errors(ujob_done_errors),
         .sq_req_valid    (sq_req_valid),
         .sq_req_ready    (sq_req_ready),
         .sq_req_addr     (sq_req_addr),
@@ -277,6 +281,8 @@ module tb_queue;
         bit aborted;
         bit udone;
         int ustatus;
+        int ucount;
+        int uerrs;
         bit rec_seen;
         bit cmp_done_seen;
     } tjob_t;
@@ -755,6 +761,8 @@ module tb_queue;
             if (ujob_done_valid) begin
                 tj[udone_tag].udone = 1;
                 tj[udone_tag].ustatus = int'(ujob_done_status);
+                tj[udone_tag].ucount = int'(ujob_done_count);
+                tj[udone_tag].uerrs = int'(ujob_done_errors);
             end
 
             // Bag grants
@@ -812,6 +820,8 @@ module tb_queue;
                     ujob_done_valid <= 1'b1;
                     ujob_done_job <= 5'(ujobs[i].job);
                     ujob_done_status <= ($urandom_range(99, 0) < p_ustatus_err) ? `LG_CS_ERRORS : `LG_CS_OK;
+                    ujob_done_count <= `LG_UPD_COUNT_W'($urandom_range(1000, 0));
+                    ujob_done_errors <= `LG_UPD_COUNT_W'($urandom_range(20, 0));
                     udone_tag = ujobs[i].tag;
                     ujobs.delete(i);
                     break;
@@ -885,13 +895,15 @@ module tb_queue;
             if (r[`LG_CR_GEN+:16] != 16'(t.gen)) fail("record generation");
             if (r[`LG_CR_GEN_SLOT] != 1'(t.slot)) fail("record generation slot");
             if (t.aborted) begin
+                // An aborted UPDATE keeps the counts its update reported
+                // before the abort finished, or zero when none came
                 exp_status = `LG_CS_ABORTED;
-                exp_bags = (t.d.op == 0) ? t.done : 0;
-                exp_errs = t.errs;
+                exp_bags = (t.d.op == 0) ? t.done : (t.udone && (r[`LG_CR_BAGS+:32] != 0)) ? t.ucount : 0;
+                exp_errs = (t.d.op == 0) ? t.errs : (t.udone && (r[`LG_CR_BAGS+:32] != 0)) ? t.uerrs : 0;
             end else if (t.d.op == 1) begin
                 exp_status = t.ustatus;
-                exp_bags = int'(t.d.num_idx);
-                exp_errs = 0;
+                exp_bags = t.ucount;
+                exp_errs = t.uerrs;
                 if (!t.udone) fail($sformatf("UPDATE tag %0d completed before its update", tag));
             end else begin
                 exp_status = (t.errs != 0) ? `LG_CS_ERRORS : `LG_CS_OK;

@@ -44,9 +44,10 @@ What works in this release, each shown by the tests named in
   ACTIVATE between two admissions, retirement and INVALIDATE; pause, resume
   and drain; reset in mid-traffic.
 
-Not built yet: the row cache (a pass-through in this release), the UPDATE
-unit (UPDATE jobs are rejected) and the end-to-end abort. These and every
-other open point are in `doc/known_issues.rst`.
+Not built yet: the row cache (a pass-through in this release) and the
+end-to-end abort. The UPDATE unit is in the default and no-cache builds, but
+UPDATE jobs have not yet been shown to complete at the top level. These and
+every other open point are in `doc/known_issues.rst`.
 
 ## Builds
 
