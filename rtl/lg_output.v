@@ -93,7 +93,9 @@ module lg_output (
     localparam QUEUES = `LG_NUM_QUEUES;
     localparam AW_W = `LG_WR_ID_W + `LG_ADDR_W + 8;
     localparam W_W = `LG_DATA_W + `LG_STRB_W + 1;
-    localparam S_W = `LG_DATA_W + `LG_STRB_W + 1 + `LG_TUSER_W + `LG_JOB_W;
+    localparam S_W = `LG_DATA_W + `LG_STRB_W + 1 + `LG_TUSER_W;
+    localparam STREAM_DEPTH = 64;
+    localparam ROOM_W = 7;
 
     // Write channel owners
     localparam [1:0] OWN_RESULT = 2'd0;
@@ -122,6 +124,7 @@ module lg_output (
     reg  [     `LG_JOB_W-1:0] lane_job_reg     [0:LANES-1];
     reg  [     `LG_BAG_W-1:0] lane_bag_reg     [0:LANES-1];
     reg  [    `LG_ADDR_W-1:0] lane_addr_reg    [0:LANES-1];
+    reg  [        ROOM_W-1:0] lane_beats_reg   [0:LANES-1];
     wire [JOBS*`LG_BAG_W-1:0] next_bag;
 
     wire                      addr_valid;
@@ -141,29 +144,52 @@ module lg_output (
         .out_addr (addr_value)
     );
 
+    // Packet length of a framed bag in beats
+    wire [  `LG_DIM_W-1:0] frm_dim = job_info[frm_job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
+    wire                   frm_bf16 = job_info[frm_job*`LG_JI_W+`LG_JI_OUT_BF16];
+    wire [           12:0] frm_bytes = frm_bf16 ? {1'b0, frm_dim, 1'b0} : {frm_dim, 2'b00};
+    wire [     ROOM_W-1:0] frm_beats = frm_bytes[12:6] + {6'd0, |frm_bytes[5:0]};
+
     // Result engine registers
-    reg [ENG_W-1:0] eng_state_reg;
-    reg [`LG_LANE_W-1:0] eng_lane_reg;
-    reg [`LG_JOB_W-1:0] eng_job_reg;
-    reg [`LG_BAG_W-1:0] eng_bag_reg;
-    reg [`LG_ADDR_W-1:0] eng_addr_reg;
-    reg [`LG_EC_W-1:0] eng_cause_reg;
-    reg [1:0] eng_resp_reg;
-    reg [`LG_POS_W-1:0] eng_pos_reg;
-    reg [31:0] eng_tag_reg;
-    reg [`LG_DIM_W-1:0] eng_dim_reg;
-    reg eng_bf16_reg;
-    reg eng_stream_reg;
-    reg [12:0] eng_bytes_reg;
-    reg [6:0] eng_beats_reg;
-    reg [6:0] eng_first_reg;
-    reg eng_split_reg;
-    reg eng_second_reg;
+    reg  [      ENG_W-1:0] eng_state_reg;
+    reg  [ `LG_LANE_W-1:0] eng_lane_reg;
+    reg  [  `LG_JOB_W-1:0] eng_job_reg;
+    reg  [  `LG_BAG_W-1:0] eng_bag_reg;
+    reg  [ `LG_ADDR_W-1:0] eng_addr_reg;
+    reg  [   `LG_EC_W-1:0] eng_cause_reg;
+    reg  [            1:0] eng_resp_reg;
+    reg  [  `LG_POS_W-1:0] eng_pos_reg;
+    reg  [           31:0] eng_tag_reg;
+    reg  [  `LG_DIM_W-1:0] eng_dim_reg;
+    reg                    eng_bf16_reg;
+    reg                    eng_stream_reg;
+    reg  [           12:0] eng_bytes_reg;
+    reg  [            6:0] eng_beats_reg;
+    reg  [            6:0] eng_first_reg;
+    reg                    eng_split_reg;
+    reg                    eng_second_reg;
     wire [`LG_QUEUE_W-1:0] eng_queue = eng_job_reg[`LG_JOB_W-1:1];
+
+    // Stream buffer room. A stream bag that will send a packet reserves its
+    // beats when it is picked, and each beat taken by the sink gives one back.
+    reg  [     ROOM_W-1:0] stream_used_reg;
+    wire [     ROOM_W-1:0] stream_room = STREAM_DEPTH[ROOM_W-1:0] - stream_used_reg;
+    reg  [      LANES-1:0] stream_fits;
+    reg  [      LANES-1:0] lane_packet;
+
+    always @(*) begin : p_stream_fits
+        integer l;
+
+        for (l = 0; l < LANES; l = l + 1) begin
+            lane_packet[l] = lane_stream_reg[l] && !lane_abort_reg[l] &&
+                (lane_cause[l*`LG_EC_W+:`LG_EC_W] == `LG_EC_NONE);
+            stream_fits[l] = !lane_packet[l] || (lane_beats_reg[l] <= stream_room);
+        end
+    end
 
     // Dispatch of finished lanes
     wire [         LANES-1:0] eligible = lane_done & lane_busy_reg & lane_addr_ok_reg &
-                                         (~lane_stream_reg | turn_reg);
+                                         (~lane_stream_reg | turn_reg) & stream_fits;
     /* verilator lint_off UNUSEDSIGNAL */
     // The index form of the grant is enough
     wire [LANES-1:0] pick_grant;
@@ -419,21 +445,23 @@ module lg_output (
         .m_data (w_out)
     );
 
-    // Stream skid, with the job slot carried for bag_done
+    // Stream packet buffer
     wire                   s_in_ready;
     wire                   s_in_valid = (eng_state_reg == ENG_DATA) && eng_stream_reg && beat_valid;
     wire [`LG_TUSER_W-1:0] s_user = {eng_bag_reg, eng_tag_reg, 4'd0, eng_queue};
     wire                   s_out_valid;
     wire [        S_W-1:0] s_out;
 
-    lg_skid #(
-        .WIDTH(S_W)
-    ) u_s_skid (
+    lg_output_stream #(
+        .WIDTH (S_W),
+        .DEPTH (STREAM_DEPTH),
+        .ADDR_W(6)
+    ) u_stream (
         .clk    (clk),
         .rst_n  (rst_n),
         .s_valid(s_in_valid),
         .s_ready(s_in_ready),
-        .s_data ({beat_data, beat_strb, beat_final, s_user, eng_job_reg}),
+        .s_data ({beat_data, beat_strb, beat_final, s_user}),
         .m_valid(s_out_valid),
         .m_ready(m_axis_tready),
         .m_data (s_out)
@@ -442,8 +470,29 @@ module lg_output (
     assign beat_ready = (eng_state_reg == ENG_DATA) &&
                         (eng_stream_reg ? s_in_ready : (own_result && w_in_ready));
 
-    wire [`LG_JOB_W-1:0] s_out_job = s_out[`LG_JOB_W-1:0];
-    wire                 s_last_take = s_out_valid && m_axis_tready && m_axis_tlast;
+    // A stream bag ends when its last beat is in the buffer, so an abort
+    // never waits for the sink
+    wire              s_last_push = s_in_valid && s_in_ready && beat_final;
+    wire              s_beat_take = s_out_valid && m_axis_tready;
+
+    reg  [ROOM_W-1:0] eng_reserved_reg;
+    wire              reserve = pick && lane_packet[pick_lane];
+    wire              unreserve = error_done && (eng_reserved_reg != {ROOM_W{1'b0}});
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            stream_used_reg  <= {ROOM_W{1'b0}};
+            eng_reserved_reg <= {ROOM_W{1'b0}};
+        end else begin
+            stream_used_reg <= stream_used_reg
+                               + (reserve ? lane_beats_reg[pick_lane] : {ROOM_W{1'b0}})
+                               - (unreserve ? eng_reserved_reg : {ROOM_W{1'b0}})
+                               - {{(ROOM_W - 1) {1'b0}}, s_beat_take};
+            if (pick) begin
+                eng_reserved_reg <= reserve ? lane_beats_reg[pick_lane] : {ROOM_W{1'b0}};
+            end
+        end
+    end
 
     // Update write bookkeeping and release of the channel
     assign uw_ready  = uw_w_push;
@@ -636,8 +685,9 @@ module lg_output (
 
     always @(posedge clk) begin
         if (frm_valid) begin
-            lane_job_reg[frm_lane] <= frm_job;
-            lane_bag_reg[frm_lane] <= frm_bag;
+            lane_job_reg[frm_lane]   <= frm_job;
+            lane_bag_reg[frm_lane]   <= frm_bag;
+            lane_beats_reg[frm_lane] <= frm_beats;
         end
         if (addr_valid) begin
             lane_addr_reg[addr_lane] <= addr_value;
@@ -673,8 +723,8 @@ module lg_output (
         .cmp_room       (cmp_room),
         .work_valid     (work_valid),
         .work_queue     (eng_queue),
-        .stream_last    (s_last_take),
-        .stream_job     (s_out_job),
+        .stream_last    (s_last_push),
+        .stream_job     (eng_job_reg),
         .bag_advance    (stream_advance),
         .bag_advance_job(eng_job_reg),
         .m_axi_wr_bvalid(m_axi_wr_bvalid),
@@ -731,9 +781,9 @@ module lg_output (
 
     assign m_axis_tvalid    = s_out_valid;
     assign m_axis_tdata     = s_out[S_W-1-:`LG_DATA_W];
-    assign m_axis_tkeep     = s_out[`LG_JOB_W+`LG_TUSER_W+1+:`LG_STRB_W];
-    assign m_axis_tlast     = s_out[`LG_JOB_W+`LG_TUSER_W];
-    assign m_axis_tuser     = s_out[`LG_JOB_W+:`LG_TUSER_W];
+    assign m_axis_tkeep     = s_out[`LG_TUSER_W+1+:`LG_STRB_W];
+    assign m_axis_tlast     = s_out[`LG_TUSER_W];
+    assign m_axis_tuser     = s_out[`LG_TUSER_W-1:0];
 
     assign output_q_busy    = queue_busy;
     assign lane_free_valid  = lane_free_valid_reg;

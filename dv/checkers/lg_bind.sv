@@ -142,3 +142,19 @@ bind lg_fifo lg_fifo_chk #(
     .m_data (m_data),
     .count  (count)
 );
+
+bind lg_output_stream lg_output_stream_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_stream_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_valid   (s_valid),
+    .s_ready   (s_ready),
+    .s_data    (s_data),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_data    (m_data),
+    .read_valid(read_valid_reg),
+    .out_ready (out_ready)
+);

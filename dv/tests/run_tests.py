@@ -22,6 +22,7 @@ TB_FILES = [
     "dv/checkers/lg_top_inv_chk.sv",
     "dv/checkers/lg_reduce_chk.sv",
     "dv/checkers/lg_output_chk.sv",
+    "dv/checkers/lg_output_stream_chk.sv",
     "dv/checkers/lg_bind.sv",
     "dv/tb/tb_axi_rd_mem.sv",
     "dv/tb/tb_axi_wr_mem.sv",

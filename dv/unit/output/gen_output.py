@@ -87,7 +87,7 @@ class Scenario:
         self.done[job][1] += 1
         self.discard[bag_key(job, bag)] = 1 if cause != EC_WRITE else 0
 
-    def bag(self, lane, job, cause=0, resp=0, pos=0, delay=None, write_error=0):
+    def bag(self, lane, job, cause=0, resp=0, pos=0, delay=None, write_error=0, aborted=False):
         rng = self.rng
         info = self.jobs[job]
         bag = self.next_bag[job]
@@ -101,6 +101,9 @@ class Scenario:
                           " ".join(f"{w:08x}" for w in words))
         if cause != 0:
             self.record(job, bag, cause, resp, pos)
+            return bag
+        if aborted:
+            self.record(job, bag, EC_ABORTED, 0, 0)
             return bag
         if info["bf16"]:
             data = b"".join(to_bf16(w).to_bytes(2, "little") for w in words)
@@ -308,6 +311,25 @@ def build(folder):
             scn.reset(scn.rng.randint(1, 4))
         if phase < 1:
             scn.lines.append("P")
+    scenarios.append(scn)
+
+    # Abort of a stream queue with the sink stalled. Bag 0's packet fills the
+    # stream buffer, so bags 1 to 6 finish without room and must leave as
+    # ABORTED records, while a memory queue keeps writing results
+    scn = Scenario("abort_stream", 7)
+    scn.lines.append("G 0")
+    scn.job(2, 1024, False, True)
+    scn.job(5, 64, False, False)
+    scn.bag(0, 2, delay=0)
+    for lane in range(1, 7):
+        scn.bag(lane, 2, delay=0, aborted=True)
+    scn.bag(7, 5, delay=0)
+    scn.lines.append("W 400")
+    scn.lines.append("A 1 300")
+    for step in range(12):
+        scn.bag(1 + step % 6, 5, delay=scn.rng.randint(0, 20))
+    scn.lines.append("W 300")
+    scn.lines.append("G 60")
     scenarios.append(scn)
 
     for scn in scenarios:

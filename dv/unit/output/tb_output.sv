@@ -617,6 +617,28 @@ module tb_output;
                     in_reset = 1'b0;
                     checking = 1'b1;
                 end
+                "G": code = $fscanf(fd, "%d", sink_pct);
+                "W": begin
+                    code = $fscanf(fd, "%d", count);
+                    repeat (count) @(negedge clk);
+                end
+                "A": begin
+                    // Abort of a queue; its lanes and writes must be free
+                    // within the given number of cycles, whatever the sink does
+                    code = $fscanf(fd, "%d %d", queue, count);
+                    abort_valid = 1'b1;
+                    abort_queue = queue[`LG_QUEUE_W-1:0];
+                    @(negedge clk);
+                    abort_valid = 1'b0;
+                    len = 1;
+                    while (output_q_busy[queue] && len < count) begin
+                        @(negedge clk);
+                        len++;
+                    end
+                    if (output_q_busy[queue]) fail($sformatf("queue %0d still busy %0d cycles after its abort", queue, count));
+                    else $display("- abort of queue %0d: output free after %0d cycles", queue, len);
+                    last_progress = cycle;
+                end
                 "X": begin
                     code = $fscanf(fd, "%h %d %d", addr, len, resp);
                     bad_lo.push_back(addr);
@@ -701,3 +723,19 @@ module tb_output;
     end
 
 endmodule
+
+bind lg_output_stream lg_output_stream_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_stream_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_valid   (s_valid),
+    .s_ready   (s_ready),
+    .s_data    (s_data),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_data    (m_data),
+    .read_valid(read_valid_reg),
+    .out_ready (out_ready)
+);
