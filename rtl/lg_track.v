@@ -231,6 +231,7 @@ module lg_track (
     wire [             N-1:0] e_fetching;
     wire [             N-1:0] e_failed;
     wire [             N-1:0] e_waiting;
+    wire [             N-1:0] e_wait_foreign;
     wire [             N-1:0] e_mark_now;
     wire [             N-1:0] e_walk_pending;
     wire [             N-1:0] e_wake_pending;
@@ -280,6 +281,7 @@ module lg_track (
     reg fwd_hashed;
     reg fwd_open;
     reg fwd_nomerge;
+    reg fwd_foreign;
     reg hit_found;
     reg [1:0] hit_way;
     reg free_way_found;
@@ -320,8 +322,14 @@ module lg_track (
             fwd_open = (fwd_alloc || e_open[way_entry]) && !(ld_valid && (ld_entry == way_entry));
             fwd_nomerge = (fwd_alloc ? s3_update_reg : e_nomerge[way_entry]) || e_mark_now[way_entry];
 
+            // A WAIT_WRITE entry holds the waiters of one queue only, so that
+            // an abort can walk it at once. A lookup of another queue
+            // allocates an entry of its own.
+            fwd_foreign = fwd_alloc ? (alloc_wait && (s3_job_reg[`LG_JOB_W-1:1] != s2_job_reg[`LG_JOB_W-1:1]))
+                                    : e_wait_foreign[way_entry];
+
             way_match[w] = fwd_live && fwd_hashed && (way_key[w] == s2_key);
-            way_hit[w]   = way_match[w] && fwd_open && !fwd_nomerge
+            way_hit[w]   = way_match[w] && fwd_open && !fwd_nomerge && !fwd_foreign
                            && !(s2_update_reg && e_waiting[way_entry] && !fwd_alloc);
             way_free[w] = !fwd_live;
         end
@@ -535,6 +543,7 @@ module lg_track (
         .abort_valid     (abort_valid),
         .abort_queue     (abort_queue),
         .haz_release     (haz_release),
+        .probe_queue     (s2_job_reg[`LG_JOB_W-1:1]),
         .live            (e_live),
         .open            (e_open),
         .nomerge         (e_nomerge),
@@ -542,6 +551,7 @@ module lg_track (
         .fetching        (e_fetching),
         .failed          (e_failed),
         .waiting         (e_waiting),
+        .wait_foreign    (e_wait_foreign),
         .mark_now        (e_mark_now),
         .walk_pending    (e_walk_pending),
         .wake_pending    (e_wake_pending),

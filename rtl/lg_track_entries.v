@@ -42,6 +42,8 @@ module lg_track_entries (
     input  wire                          abort_valid,
     input  wire [       `LG_QUEUE_W-1:0] abort_queue,
     input  wire [    `LG_NUM_USLOTS-1:0] haz_release,
+    // Queue of the lookup in T2
+    input  wire [       `LG_QUEUE_W-1:0] probe_queue,
     // State out
     output wire [   `LG_NUM_ENTRIES-1:0] live,
     output wire [   `LG_NUM_ENTRIES-1:0] open,
@@ -50,6 +52,7 @@ module lg_track_entries (
     output wire [   `LG_NUM_ENTRIES-1:0] fetching,
     output wire [   `LG_NUM_ENTRIES-1:0] failed,
     output wire [   `LG_NUM_ENTRIES-1:0] waiting,
+    output wire [   `LG_NUM_ENTRIES-1:0] wait_foreign,
     output wire [   `LG_NUM_ENTRIES-1:0] mark_now,
     output wire [   `LG_NUM_ENTRIES-1:0] walk_pending,
     output wire [   `LG_NUM_ENTRIES-1:0] wake_pending,
@@ -82,6 +85,7 @@ module lg_track_entries (
 
     wire [`LG_NUM_QUEUES-1:0] link_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << link_queue;
     wire [`LG_NUM_QUEUES-1:0] abort_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << abort_queue;
+    wire [`LG_NUM_QUEUES-1:0] probe_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << probe_queue;
 
     wire [`LG_NUM_QUEUES-1:0] busy_bits[0:N-1];
 
@@ -211,6 +215,7 @@ module lg_track_entries (
             assign fetching[e] = (state_reg[e] == `LG_TS_FETCHING);
             assign failed[e] = (state_reg[e] == `LG_TS_ERROR);
             assign waiting[e] = is_wait;
+            assign wait_foreign[e] = is_wait && (|(qmask_reg[e] & ~probe_qbit));
             assign walk_pending[e] = walk_pending_reg[e];
             assign wake_pending[e] = wake_pending_reg[e];
             assign count[e*COUNT_W+:COUNT_W] = count_reg[e];

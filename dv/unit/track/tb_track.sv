@@ -1044,6 +1044,49 @@ module tb_track;
         check_pools("wait_orphan");
     endtask
 
+    // Queues 0 and 1 wait on a row held by an update of queue 2. Each queue
+    // gets a WAIT_WRITE entry of its own, so the abort of queue 1 walks its
+    // two waiters at once, and queue 0 still gets the row after the release.
+    task automatic test_wait_shared();
+        longint row;
+        int     walked_before;
+        int     requests_before;
+        lane_queue[0] = 0;
+        lane_queue[1] = 1;
+        rq_ready_pct = 100;
+        row = 64'h5200;
+        hold_land = 1'b1;
+        for (int i = 0; i < NE; i++) land_allowed[i] = 1'b0;
+        queue_update(3, 2, 6, 0, row, 2);
+        while (us_state[3] != U_TAKEN) @(posedge clk);
+        wait_cycles(2);
+        requests_before = rq_count;
+        queue_gather(0, 6, 0, row, 2);
+        queue_gather(1, 6, 0, row, 2);
+        queue_gather(0, 6, 0, row, 2);
+        queue_gather(1, 6, 0, row, 2);
+        wait_cycles(10);
+        walked_before = wk_count;
+        @(negedge clk);
+        abort_valid = 1'b1;
+        abort_queue = 1;
+        do_abort(1);
+        wait_cycles(20);
+        checks++;
+        if (wk_count - walked_before != 2) begin
+            fail($sformatf("abort walked %0d waiters before the release, expected the 2 of queue 1", wk_count - walked_before));
+        end
+        if (!haz_held[3]) fail("hazard released early");
+        for (int i = 0; i < NE; i++) land_allowed[i] = 1'b1;
+        drain("wait_shared");
+        end_abort(1);
+        checks++;
+        if (rq_count - requests_before != 1) begin
+            fail($sformatf("%0d fetches after the release, expected 1 for queue 0", rq_count - requests_before));
+        end
+        check_pools("wait_shared");
+    endtask
+
     // The abort of the only queue waiting in a WAIT_WRITE entry arrives
     // around the cycle in which the hazard is released.
     task automatic test_abort_release();
@@ -1326,6 +1369,7 @@ module tb_track;
             "rate":          test_rate();
             "reset":         test_reset();
             "abort_release": test_abort_release();
+            "wait_shared":   test_wait_shared();
             default: fail($sformatf("unknown test %s", test_name));
         endcase
         finish_test();
