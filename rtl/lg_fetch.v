@@ -43,16 +43,19 @@ module lg_fetch (
     input  wire [           `LG_ADDR_W-1:0] sq_req_addr,
     input  wire [          `LG_BEATS_W-1:0] sq_req_beats,
     input  wire [         `LG_SR_TAG_W-1:0] sq_req_tag,
+    input  wire [          `LG_QUEUE_W-1:0] sq_req_queue,
     input  wire                             si_req_valid,
     output wire                             si_req_ready,
     input  wire [           `LG_ADDR_W-1:0] si_req_addr,
     input  wire [          `LG_BEATS_W-1:0] si_req_beats,
     input  wire [         `LG_SR_TAG_W-1:0] si_req_tag,
+    input  wire [          `LG_QUEUE_W-1:0] si_req_queue,
     input  wire                             su_req_valid,
     output wire                             su_req_ready,
     input  wire [           `LG_ADDR_W-1:0] su_req_addr,
     input  wire [          `LG_BEATS_W-1:0] su_req_beats,
     input  wire [         `LG_SR_TAG_W-1:0] su_req_tag,
+    input  wire [          `LG_QUEUE_W-1:0] su_req_queue,
     output wire                             sr_valid,
     output wire [      `LG_SR_CLIENT_W-1:0] sr_client,
     output wire [         `LG_SR_TAG_W-1:0] sr_tag,
@@ -408,8 +411,69 @@ module lg_fetch (
 
     assign fetch_init_done = init_done_reg;
 
-    // Stream reads carry no queue, so they are not attributed
-    assign fetch_q_busy    = {`LG_NUM_QUEUES{1'b0}};
+    // Stream reads held per queue
+    //
+    // Each client's tags map to the queue of the request, written when the
+    // request is taken and read back as its last beat is passed on. A client
+    // never reuses a tag while its request is outstanding.
+    localparam TAGS = 1 << `LG_SR_TAG_W;
+    localparam SCOUNT_W = 8;
+
+    wire [2:0] stream_take = stream_valid & (stream_ready_0 | stream_ready_1);
+    wire [3*`LG_QUEUE_W-1:0] stream_queue = {su_req_queue, si_req_queue, sq_req_queue};
+    wire [`LG_SR_TAG_W-1:0] pick_tag = sr_pick_1 ? sbeat_tag_1 : sbeat_tag_0;
+    wire pick_last = (sbeat_valid_0 || sbeat_valid_1) && (sr_pick_1 ? sbeat_last_1 : sbeat_last_0);
+    wire [3*`LG_QUEUE_W-1:0] tag_queue;
+
+    genvar c;
+    generate
+        for (c = 0; c < 3; c = c + 1) begin : g_tag_queue
+            lg_ram_1r1w #(
+                .WIDTH (`LG_QUEUE_W),
+                .DEPTH (TAGS),
+                .ADDR_W(`LG_SR_TAG_W),
+                .GROUPS(1)
+            ) u_tag_queue (
+                .clk    (clk),
+                .wr_en  (stream_take[c]),
+                .wr_mask(1'b1),
+                .wr_addr(stream_tag[c*`LG_SR_TAG_W+:`LG_SR_TAG_W]),
+                .wr_data(stream_queue[c*`LG_QUEUE_W+:`LG_QUEUE_W]),
+                .rd_en  (pick_last),
+                .rd_addr(pick_tag),
+                .rd_data(tag_queue[c*`LG_QUEUE_W+:`LG_QUEUE_W])
+            );
+        end
+    endgenerate
+
+    wire [`LG_QUEUE_W-1:0] done_queue = (sr_client_reg == `LG_SR_INDEX) ? tag_queue[`LG_QUEUE_W+:`LG_QUEUE_W]
+        : (sr_client_reg == `LG_SR_UPDATE) ? tag_queue[2*`LG_QUEUE_W+:`LG_QUEUE_W] : tag_queue[`LG_QUEUE_W-1:0];
+    wire stream_done = sr_valid_reg && sr_last_reg;
+
+    wire [`LG_NUM_QUEUES-1:0] stream_busy;
+
+    generate
+        for (c = 0; c < `LG_NUM_QUEUES; c = c + 1) begin : g_stream_count
+            reg [SCOUNT_W-1:0] count_reg;
+            wire [         1:0] count_up = {1'b0, stream_take[0] && (sq_req_queue == c)}
+                                           + {1'b0, stream_take[1] && (si_req_queue == c)}
+                                           + {1'b0, stream_take[2] && (su_req_queue == c)};
+            wire count_down = stream_done && (done_queue == c);
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    count_reg <= {SCOUNT_W{1'b0}};
+                end else begin
+                    count_reg <= count_reg + {{(SCOUNT_W - 2) {1'b0}}, count_up}
+                                 - {{(SCOUNT_W - 1) {1'b0}}, count_down};
+                end
+            end
+
+            assign stream_busy[c] = (count_reg != {SCOUNT_W{1'b0}});
+        end
+    endgenerate
+
+    assign fetch_q_busy = stream_busy;
 
     /* verilator lint_off UNUSEDSIGNAL */
     // Orphan rows are fetched in full and discarded at landing, abort needs

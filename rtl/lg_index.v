@@ -18,11 +18,14 @@ module lg_index (
     input  wire [            `LG_JOB_W-1:0] bag_job,
     input  wire [            `LG_BAG_W-1:0] bag_num,
     input  wire [       `LG_NUM_QUEUES-1:0] q_frame_en,
+    input  wire                             unstage_valid,
+    input  wire [          `LG_QUEUE_W-1:0] unstage_queue,
     output wire                             si_req_valid,
     input  wire                             si_req_ready,
     output wire [           `LG_ADDR_W-1:0] si_req_addr,
     output wire [          `LG_BEATS_W-1:0] si_req_beats,
     output wire [         `LG_SR_TAG_W-1:0] si_req_tag,
+    output wire [          `LG_QUEUE_W-1:0] si_req_queue,
     input  wire                             sr_valid,
     input  wire [      `LG_SR_CLIENT_W-1:0] sr_client,
     input  wire [         `LG_SR_TAG_W-1:0] sr_tag,
@@ -71,6 +74,7 @@ module lg_index (
     localparam AGENTS = NUM_ENTRIES + LANES;
     localparam AGENT_W = 5;
     localparam JI_W = `LG_JI_W;
+    localparam ENT_Q_W = NUM_ENTRIES * `LG_QUEUE_W;
 
     // Stream-read tag kinds in tag bits 7:6
     localparam [1:0] TAG_OFF = 2'd0;
@@ -212,6 +216,8 @@ module lg_index (
     wire [             7:0] rsp_wbeat_field = 8'd3 << (2 * rsp_wbeat);
     wire [             7:0] rsp_resp_field = {6'd0, rsp_resp_reg};
 
+    wire [     ENT_Q_W-1:0] ent_req_queue;
+
     // Read requests: staged entries and lanes take turns
     wire [      AGENTS-1:0] agent_request = {lane_req_valid, ent_req_valid};
     wire [      AGENTS-1:0] agent_grant;
@@ -225,6 +231,7 @@ module lg_index (
     reg  [      BEAT_W-1:0] r1_beat_reg;
     reg  [             1:0] r1_len_reg;
     reg  [`LG_SR_TAG_W-1:0] r1_tag_reg;
+    reg  [ `LG_QUEUE_W-1:0] r1_queue_reg;
 
     wire                    r1_load = !r1_valid_reg || si_req_ready;
     wire                    req_take = r1_load && agent_any;
@@ -242,35 +249,39 @@ module lg_index (
         .grant_valid(agent_any)
     );
 
-    reg [BEAT_W-1:0] pick_beat;
-    reg [       1:0] pick_len;
-    reg              pick_off;
-    reg              pick_part;
-    reg              pick_wgt;
-    reg [ BLK_W-1:0] pick_blk;
+    reg [     BEAT_W-1:0] pick_beat;
+    reg [            1:0] pick_len;
+    reg                   pick_off;
+    reg                   pick_part;
+    reg                   pick_wgt;
+    reg [      BLK_W-1:0] pick_blk;
+    reg [`LG_QUEUE_W-1:0] pick_queue;
     always @(*) begin
-        pick_beat = {BEAT_W{1'b0}};
-        pick_len  = 2'd0;
-        pick_off  = 1'b0;
-        pick_part = 1'b0;
-        pick_wgt  = 1'b0;
-        pick_blk  = {BLK_W{1'b0}};
+        pick_beat  = {BEAT_W{1'b0}};
+        pick_len   = 2'd0;
+        pick_off   = 1'b0;
+        pick_part  = 1'b0;
+        pick_wgt   = 1'b0;
+        pick_blk   = {BLK_W{1'b0}};
+        pick_queue = {`LG_QUEUE_W{1'b0}};
         for (b = 0; b < NUM_ENTRIES; b = b + 1) begin
             if (agent_grant[b]) begin
-                pick_beat = ent_req_beat[b*BEAT_W+:BEAT_W];
-                pick_len  = ent_req_len[b*2+:2];
-                pick_off  = ent_req_off[b];
-                pick_part = ent_req_part[b];
-                pick_wgt  = ent_req_wgt[b];
-                pick_blk  = ent_req_blk[b*BLK_W+:BLK_W];
+                pick_beat  = ent_req_beat[b*BEAT_W+:BEAT_W];
+                pick_len   = ent_req_len[b*2+:2];
+                pick_off   = ent_req_off[b];
+                pick_part  = ent_req_part[b];
+                pick_wgt   = ent_req_wgt[b];
+                pick_blk   = ent_req_blk[b*BLK_W+:BLK_W];
+                pick_queue = ent_req_queue[b*`LG_QUEUE_W+:`LG_QUEUE_W];
             end
         end
         for (b = 0; b < LANES; b = b + 1) begin
             if (agent_grant[NUM_ENTRIES+b]) begin
-                pick_beat = lane_req_beat[b*BEAT_W+:BEAT_W];
-                pick_len  = lane_req_len[b*2+:2];
-                pick_wgt  = lane_req_wgt[b];
-                pick_blk  = lane_req_blk[b*BLK_W+:BLK_W];
+                pick_beat  = lane_req_beat[b*BEAT_W+:BEAT_W];
+                pick_len   = lane_req_len[b*2+:2];
+                pick_wgt   = lane_req_wgt[b];
+                pick_blk   = lane_req_blk[b*BLK_W+:BLK_W];
+                pick_queue = lane_queue[b*`LG_QUEUE_W+:`LG_QUEUE_W];
             end
         end
     end
@@ -292,9 +303,10 @@ module lg_index (
 
     always @(posedge clk) begin
         if (req_take) begin
-            r1_beat_reg <= pick_beat;
-            r1_len_reg  <= pick_len;
-            r1_tag_reg  <= pick_tag;
+            r1_beat_reg  <= pick_beat;
+            r1_len_reg   <= pick_len;
+            r1_tag_reg   <= pick_tag;
+            r1_queue_reg <= pick_queue;
         end
     end
 
@@ -302,6 +314,7 @@ module lg_index (
     assign si_req_addr  = {r1_beat_reg, 6'd0};
     assign si_req_beats = {{(`LG_BEATS_W - 2) {1'b0}}, r1_len_reg} + 1'b1;
     assign si_req_tag   = r1_tag_reg;
+    assign si_req_queue = r1_queue_reg;
 
     // Framing, first cycle: choose a free lane and the oldest staged bag
     reg                 f1_valid_reg;
@@ -590,56 +603,59 @@ module lg_index (
         .NUM_BLOCKS (NUM_BLOCKS),
         .BLK_W      (BLK_W)
     ) u_stage (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .abort_valid (abort_valid),
-        .abort_queue (abort_queue),
-        .job_info    (job_info),
-        .q_frame_en  (q_frame_en),
-        .stage_q_busy(stage_q_busy),
-        .bag_valid   (bag_valid),
-        .bag_ready   (bag_ready),
-        .bag_job     (bag_job),
-        .bag_num     (bag_num),
-        .alloc_iblk  (alloc_iblk),
-        .alloc_wblk  (alloc_wblk),
-        .iblk_empty  (iempty_reg),
-        .iblk_full   (ifull_reg),
-        .wblk_empty  (wempty_reg),
-        .wblk_full   (wfull_reg),
-        .release_iblk(stage_rel_iblk),
-        .release_wblk(stage_rel_wblk),
-        .req_valid   (ent_req_valid),
-        .req_beat    (ent_req_beat),
-        .req_len     (ent_req_len),
-        .req_off     (ent_req_off),
-        .req_part    (ent_req_part),
-        .req_wgt     (ent_req_wgt),
-        .req_blk     (ent_req_blk),
-        .req_take    (ent_req_take),
-        .off_valid   (rsp_off),
-        .off_entry   (rsp_tag_reg[ENTRY_W-1:0]),
-        .off_part    (rsp_tag_reg[5]),
-        .off_data    (rsp_data_reg),
-        .off_resp    (rsp_resp_reg),
-        .frame_avail (frame_avail),
-        .frame_entry (frame_entry),
-        .frame_job   (frame_job),
-        .sel_entry   (f1_entry_reg),
-        .sel_dead    (sel_dead),
-        .sel_bag     (sel_bag),
-        .sel_ia      (sel_ia),
-        .sel_wa      (sel_wa),
-        .sel_irl     (sel_irl),
-        .sel_ilb     (sel_ilb),
-        .sel_wrl     (sel_wrl),
-        .sel_wlb     (sel_wlb),
-        .sel_count   (sel_count),
-        .sel_cause   (sel_cause),
-        .sel_resp    (sel_resp),
-        .sel_iblk    (sel_iblk),
-        .sel_wblk    (sel_wblk),
-        .frame_done  (frame_go)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .abort_valid  (abort_valid),
+        .abort_queue  (abort_queue),
+        .unstage_valid(unstage_valid),
+        .unstage_queue(unstage_queue),
+        .job_info     (job_info),
+        .q_frame_en   (q_frame_en),
+        .stage_q_busy (stage_q_busy),
+        .bag_valid    (bag_valid),
+        .bag_ready    (bag_ready),
+        .bag_job      (bag_job),
+        .bag_num      (bag_num),
+        .alloc_iblk   (alloc_iblk),
+        .alloc_wblk   (alloc_wblk),
+        .iblk_empty   (iempty_reg),
+        .iblk_full    (ifull_reg),
+        .wblk_empty   (wempty_reg),
+        .wblk_full    (wfull_reg),
+        .release_iblk (stage_rel_iblk),
+        .release_wblk (stage_rel_wblk),
+        .req_valid    (ent_req_valid),
+        .req_beat     (ent_req_beat),
+        .req_len      (ent_req_len),
+        .req_off      (ent_req_off),
+        .req_part     (ent_req_part),
+        .req_wgt      (ent_req_wgt),
+        .req_blk      (ent_req_blk),
+        .req_queue    (ent_req_queue),
+        .req_take     (ent_req_take),
+        .off_valid    (rsp_off),
+        .off_entry    (rsp_tag_reg[ENTRY_W-1:0]),
+        .off_part     (rsp_tag_reg[5]),
+        .off_data     (rsp_data_reg),
+        .off_resp     (rsp_resp_reg),
+        .frame_avail  (frame_avail),
+        .frame_entry  (frame_entry),
+        .frame_job    (frame_job),
+        .sel_entry    (f1_entry_reg),
+        .sel_dead     (sel_dead),
+        .sel_bag      (sel_bag),
+        .sel_ia       (sel_ia),
+        .sel_wa       (sel_wa),
+        .sel_irl      (sel_irl),
+        .sel_ilb      (sel_ilb),
+        .sel_wrl      (sel_wrl),
+        .sel_wlb      (sel_wlb),
+        .sel_count    (sel_count),
+        .sel_cause    (sel_cause),
+        .sel_resp     (sel_resp),
+        .sel_iblk     (sel_iblk),
+        .sel_wblk     (sel_wblk),
+        .frame_done   (frame_go)
     );
 
     // Bag lanes

@@ -15,6 +15,8 @@ module lg_index_stage #(
     input  wire                                  rst_n,
     input  wire                                  abort_valid,
     input  wire [               `LG_QUEUE_W-1:0] abort_queue,
+    input  wire                                  unstage_valid,
+    input  wire [               `LG_QUEUE_W-1:0] unstage_queue,
     input  wire [     `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire [            `LG_NUM_QUEUES-1:0] q_frame_en,
     output wire [            `LG_NUM_QUEUES-1:0] stage_q_busy,
@@ -37,6 +39,7 @@ module lg_index_stage #(
     output wire [               NUM_ENTRIES-1:0] req_part,
     output wire [               NUM_ENTRIES-1:0] req_wgt,
     output wire [         NUM_ENTRIES*BLK_W-1:0] req_blk,
+    output wire [   NUM_ENTRIES*`LG_QUEUE_W-1:0] req_queue,
     input  wire [               NUM_ENTRIES-1:0] req_take,
     input  wire                                  off_valid,
     input  wire [                   ENTRY_W-1:0] off_entry,
@@ -124,8 +127,10 @@ module lg_index_stage #(
         end
     end
 
-    // Entries held per queue. A paused queue keeps its staged bags, so we let
-    // one queue hold at most QUEUE_CAP entries to leave room for the others.
+    // Entries held per queue. One queue holds at most QUEUE_CAP live entries,
+    // and a paused queue gives its entries back, so the pool always has room
+    // for the running queues. Dropped entries that still wait for their
+    // reads are not counted, because lg_queue no longer counts them either.
     // The flag is registered and counts entries leaving this cycle as held,
     // which only delays a grant by one cycle.
     reg  [`LG_NUM_QUEUES-1:0] queue_full_reg;
@@ -140,7 +145,7 @@ module lg_index_stage #(
             held_count[j] = {{ENTRY_W{1'b0}}, alloc && (bag_queue == j[`LG_QUEUE_W-1:0])};
             for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
                 held_count[j] = held_count[j] +
-                    {{ENTRY_W{1'b0}}, valid_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == j[`LG_QUEUE_W-1:0])};
+                    {{ENTRY_W{1'b0}}, valid_reg[e] && !dead_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == j[`LG_QUEUE_W-1:0])};
             end
         end
     end
@@ -265,6 +270,7 @@ module lg_index_stage #(
             assign req_len[g*2+:2] = (want_off0 || want_off1) ? 2'd0 :
                 want_idx ? (idx_last - ia_reg[g][7:6]) : (wgt_last - wa_reg[g][7:6]);
             assign req_blk[g*BLK_W+:BLK_W] = want_idx ? iblk_reg[g] : wblk_reg[g];
+            assign req_queue[g*`LG_QUEUE_W+:`LG_QUEUE_W] = job_reg[g][`LG_JOB_W-1:1];
             assign take_off0[g] = req_take[g] && want_off0;
             assign take_off1[g] = req_take[g] && !want_off0 && want_off1;
 
@@ -511,8 +517,11 @@ module lg_index_stage #(
                     state_reg[e] <= ES_STAGED;
                 end
 
-                // Abort
+                // Abort or give-back
                 if (abort_valid && valid_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == abort_queue)) begin
+                    dead_reg[e] <= 1'b1;
+                end
+                if (unstage_valid && valid_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == unstage_queue)) begin
                     dead_reg[e] <= 1'b1;
                 end
 

@@ -43,6 +43,8 @@ module lg_queue (
     output wire [                `LG_JOB_W-1:0] bag_job,
     output wire [                `LG_BAG_W-1:0] bag_num,
     output wire [           `LG_NUM_QUEUES-1:0] q_frame_en,
+    output wire                                 unstage_valid,
+    output wire [              `LG_QUEUE_W-1:0] unstage_queue,
     input  wire                                 frm_valid,
     input  wire [                `LG_JOB_W-1:0] frm_job,
     input  wire                                 bag_done_valid,
@@ -67,6 +69,7 @@ module lg_queue (
     output wire [               `LG_ADDR_W-1:0] sq_req_addr,
     output wire [              `LG_BEATS_W-1:0] sq_req_beats,
     output wire [             `LG_SR_TAG_W-1:0] sq_req_tag,
+    output wire [              `LG_QUEUE_W-1:0] sq_req_queue,
     input  wire                                 sr_valid,
     input  wire [          `LG_SR_CLIENT_W-1:0] sr_client,
     input  wire [             `LG_SR_TAG_W-1:0] sr_tag,
@@ -84,11 +87,15 @@ module lg_queue (
     reg  [    `LG_QS_W-1:0] state_reg                                    [0:NQ-1];
     reg  [             7:0] cause_reg                                    [0:NQ-1];
     reg  [          NQ-1:0] abort_pending_reg;
+    reg  [          NQ-1:0] unstage_pending_reg;
+    reg                     unstage_valid_reg;
+    reg  [ `LG_QUEUE_W-1:0] unstage_queue_reg;
     reg                     abort_req_valid_reg;
     reg  [ `LG_QUEUE_W-1:0] abort_req_queue_reg;
     reg                     err_pulse_reg;
 
     wire [          NQ-1:0] running;
+    wire [          NQ-1:0] paused;
     wire [          NQ-1:0] frame_en;
     wire [          NQ-1:0] fetch_en;
     wire [          NQ-1:0] keep_en;
@@ -113,6 +120,7 @@ module lg_queue (
             wire [`LG_QS_W-1:0] state = state_reg[q];
 
             assign running[q] = (state == `LG_QS_RUNNING);
+            assign paused[q] = (state == `LG_QS_PAUSED);
             assign frame_en[q] = (state == `LG_QS_RUNNING) || (state == `LG_QS_DRAINING)
                                  || (state == `LG_QS_ERROR);
             assign fetch_en[q] = running[q] && init_done;
@@ -153,9 +161,10 @@ module lg_queue (
 
             always @(posedge clk) begin
                 if (!rst_n) begin
-                    state_reg[q]         <= `LG_QS_IDLE;
-                    cause_reg[q]         <= `LG_QE_NONE;
-                    abort_pending_reg[q] <= 1'b0;
+                    state_reg[q]           <= `LG_QS_IDLE;
+                    cause_reg[q]           <= `LG_QE_NONE;
+                    abort_pending_reg[q]   <= 1'b0;
+                    unstage_pending_reg[q] <= 1'b0;
                 end else begin
                     // An abort command beats an error in the same cycle
                     if (do_abort) begin
@@ -186,6 +195,12 @@ module lg_queue (
                         abort_pending_reg[q] <= 1'b1;
                     end else if (abort_req_valid_reg && (abort_req_queue_reg == q)) begin
                         abort_pending_reg[q] <= 1'b0;
+                    end
+
+                    if (do_pause) begin
+                        unstage_pending_reg[q] <= 1'b1;
+                    end else if (!paused[q] || (unstage_valid_reg && (unstage_queue_reg == q))) begin
+                        unstage_pending_reg[q] <= 1'b0;
                     end
                 end
             end
@@ -240,6 +255,40 @@ module lg_queue (
 
     assign abort_req_valid = abort_req_valid_reg;
     assign abort_req_queue = abort_req_queue_reg;
+
+    // Give-back of a paused queue's staged bags. The bags that lg_index has
+    // staged and not framed are dropped there and granted again after
+    // RESUME, so a paused queue never holds staging entries. The request
+    // waits until no bag of the queue is in the offer register, and it is
+    // void if the queue has left PAUSED by the cycle it is sent.
+    wire [NQ-1:0] unstage_ready = unstage_pending_reg & paused & ~offer_busy
+                                  & ~({{(NQ - 1) {1'b0}}, unstage_valid_reg} << unstage_queue_reg);
+    reg [`LG_QUEUE_W-1:0] unstage_pick;
+
+    always @(*) begin
+        unstage_pick = {`LG_QUEUE_W{1'b0}};
+        for (i = NQ - 1; i >= 0; i = i - 1) begin
+            if (unstage_ready[i]) begin
+                unstage_pick = i[`LG_QUEUE_W-1:0];
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            unstage_valid_reg <= 1'b0;
+            unstage_queue_reg <= {`LG_QUEUE_W{1'b0}};
+        end else begin
+            unstage_valid_reg <= |unstage_ready;
+            unstage_queue_reg <= unstage_pick;
+        end
+    end
+
+    assign unstage_valid = unstage_valid_reg && paused[unstage_queue_reg];
+    assign unstage_queue = unstage_queue_reg;
+
+    // The descriptor read's tag is its queue
+    assign sq_req_queue  = sq_req_tag[`LG_QUEUE_W-1:0];
 
     // Ring heads and descriptor prefetch
     wire                   desc_rd_en;
@@ -356,6 +405,8 @@ module lg_queue (
         .abort_mark_queue(abort_req_queue_reg),
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
+        .unstage_valid   (unstage_valid),
+        .unstage_queue   (unstage_queue),
         .rec_take_valid  (rec_take_valid),
         .rec_take_job    (rec_take_job),
         .free_valid      (free_valid),

@@ -17,6 +17,8 @@ module lg_queue_jobs (
     input  wire [          `LG_QUEUE_W-1:0] abort_mark_queue,
     input  wire                             abort_done_valid,
     input  wire [          `LG_QUEUE_W-1:0] abort_done_queue,
+    input  wire                             unstage_valid,
+    input  wire [          `LG_QUEUE_W-1:0] unstage_queue,
     input  wire                             rec_take_valid,
     input  wire [            `LG_JOB_W-1:0] rec_take_job,
     input  wire                             free_valid,
@@ -54,33 +56,35 @@ module lg_queue_jobs (
     localparam [STAGED_W-1:0] STAGE_CAP = `LG_STAGE_PER_QUEUE;
 
     // Slot records and counters
-    wire [ NJ*INFO_W-1:0] info_flat;
-    reg  [        NJ-1:0] valid_reg;
-    reg  [        NJ-1:0] more_reg;
-    reg  [        NJ-1:0] want_reg;
-    reg  [        NJ-1:0] closed_reg;
-    reg  [        NJ-1:0] aborted_reg;
-    reg  [        NJ-1:0] update_wait_reg;
-    reg  [        NJ-1:0] update_run_reg;
-    reg  [           7:0] update_status_reg[0:NJ-1];
-    reg  [ `LG_BAG_W-1:0] next_bag_reg     [0:NJ-1];
-    reg  [ `LG_BAG_W-1:0] last_bag_reg     [0:NJ-1];
-    reg  [ `LG_BAG_W-1:0] done_bags_reg    [0:NJ-1];
-    reg  [ `LG_BAG_W-1:0] err_bags_reg     [0:NJ-1];
-    reg  [INFLIGHT_W-1:0] inflight_reg     [0:NJ-1];
-    reg  [        NQ-1:0] older_reg;
+    wire [  NJ*INFO_W-1:0] info_flat;
+    reg  [         NJ-1:0] valid_reg;
+    reg  [         NJ-1:0] more_reg;
+    reg  [         NJ-1:0] want_reg;
+    reg  [         NJ-1:0] closed_reg;
+    reg  [         NJ-1:0] aborted_reg;
+    reg  [         NJ-1:0] update_wait_reg;
+    reg  [         NJ-1:0] update_run_reg;
+    reg  [            7:0] update_status_reg[0:NJ-1];
+    reg  [  `LG_BAG_W-1:0] next_bag_reg     [0:NJ-1];
+    reg  [  `LG_BAG_W-1:0] last_bag_reg     [0:NJ-1];
+    reg  [  `LG_BAG_W-1:0] done_bags_reg    [0:NJ-1];
+    reg  [  `LG_BAG_W-1:0] err_bags_reg     [0:NJ-1];
+    reg  [ INFLIGHT_W-1:0] inflight_reg     [0:NJ-1];
+    reg  [         NQ-1:0] older_reg;
+    reg  [         NQ-1:0] last_grant_reg;
+    wire [NQ*STAGED_W-1:0] staged_count;
 
     // Offer registers
-    reg                   bag_valid_reg;
-    reg  [ `LG_JOB_W-1:0] bag_job_reg;
-    reg  [ `LG_BAG_W-1:0] bag_num_reg;
-    reg                   ujob_valid_reg;
-    reg  [ `LG_JOB_W-1:0] ujob_job_reg;
+    reg                    bag_valid_reg;
+    reg  [  `LG_JOB_W-1:0] bag_job_reg;
+    reg  [  `LG_BAG_W-1:0] bag_num_reg;
+    reg                    ujob_valid_reg;
+    reg  [  `LG_JOB_W-1:0] ujob_job_reg;
 
-    wire [        NJ-1:0] candidate;
-    wire [        NJ-1:0] update_candidate;
-    wire [        NQ-1:0] queue_request;
-    wire [        NQ-1:0] stage_room;
+    wire [         NJ-1:0] candidate;
+    wire [         NJ-1:0] update_candidate;
+    wire [         NQ-1:0] queue_request;
+    wire [         NQ-1:0] stage_room;
 
     genvar j;
     genvar q;
@@ -184,7 +188,7 @@ module lg_queue_jobs (
             always @(posedge clk) begin
                 if (!rst_n) begin
                     staged_reg <= {STAGED_W{1'b0}};
-                end else if (abort_done_valid && (abort_done_queue == q)) begin
+                end else if ((abort_done_valid && (abort_done_queue == q)) || (unstage_valid && (unstage_queue == q))) begin
                     staged_reg <= {STAGED_W{1'b0}};
                 end else if (staged_up && !staged_down) begin
                     staged_reg <= staged_reg + 1'b1;
@@ -194,6 +198,7 @@ module lg_queue_jobs (
             end
 
             assign stage_room[q] = (staged_reg + {{(STAGED_W - 1) {1'b0}}, offered}) < STAGE_CAP;
+            assign staged_count[q*STAGED_W+:STAGED_W] = staged_reg;
         end
     endgenerate
 
@@ -235,13 +240,19 @@ module lg_queue_jobs (
     assign ujob_valid = ujob_valid_reg;
     assign ujob_job   = ujob_job_reg;
 
-    // Age order within a queue
+    // Age order within a queue, and the job slot of each queue's last grant
     always @(posedge clk) begin
         if (!rst_n) begin
-            older_reg <= {NQ{1'b0}};
-        end else if (wr_valid) begin
-            older_reg[wr_job[`LG_JOB_W-1:1]] <= valid_reg[{wr_job[`LG_JOB_W-1:1], !wr_job[0]}]
-                                                ? !wr_job[0] : wr_job[0];
+            older_reg      <= {NQ{1'b0}};
+            last_grant_reg <= {NQ{1'b0}};
+        end else begin
+            if (wr_valid) begin
+                older_reg[wr_job[`LG_JOB_W-1:1]] <= valid_reg[{wr_job[`LG_JOB_W-1:1], !wr_job[0]}]
+                                                    ? !wr_job[0] : wr_job[0];
+            end
+            if (offer_load) begin
+                last_grant_reg[wrr_index] <= grant_bit;
+            end
         end
     end
 
@@ -264,6 +275,21 @@ module lg_queue_jobs (
             wire mark_hit = abort_mark_valid && (abort_mark_queue == QUEUE_ID) && valid_reg[j];
             wire abort_hit = abort_done_valid && (abort_done_queue == QUEUE_ID) && valid_reg[j];
             wire take_hit = rec_take_valid && (rec_take_job == JOB_ID);
+
+            // Give-back of staged bags. They are the queue's last grants, so
+            // they come off the job granted last first, and the rest off the
+            // other job of the queue.
+            localparam [`LG_JOB_W-1:0] PARTNER_ID = {JOB_ID[`LG_JOB_W-1:1], !JOB_ID[0]};
+            wire unstage_hit = unstage_valid && (unstage_queue == QUEUE_ID);
+            wire [STAGED_W-1:0] give_back = staged_count[QUEUE_ID*STAGED_W+:STAGED_W];
+            wire [`LG_BAG_W-1:0] give_back_wide = {{(`LG_BAG_W - STAGED_W) {1'b0}}, give_back};
+            wire granted_last = (last_grant_reg[QUEUE_ID] == JOB_ID[0]);
+            wire [`LG_BAG_W-1:0] partner_next = next_bag_reg[PARTNER_ID];
+            wire partner_short = (partner_next < give_back_wide);
+            wire [`LG_BAG_W-1:0] rewind = granted_last ?
+                ((give_back_wide < next_bag_reg[j]) ? give_back_wide : next_bag_reg[j])
+                : (partner_short ? (give_back_wide - partner_next) : {`LG_BAG_W{1'b0}});
+            wire rewind_hit = unstage_hit && (rewind != {`LG_BAG_W{1'b0}});
 
             // A job still open when its queue's abort is requested stops
             // there and reports ABORTED once the abort is done, even if its
@@ -306,6 +332,9 @@ module lg_queue_jobs (
                     // Bags
                     if (grant_hit && last_grant) begin
                         more_reg[j] <= 1'b0;
+                    end
+                    if (rewind_hit && !aborted_reg[j] && !closed_reg[j]) begin
+                        more_reg[j] <= 1'b1;
                     end
                     // Bags started in a lane and not yet ended; staged bags
                     // do not count, so a paused queue turns quiet
@@ -364,7 +393,9 @@ module lg_queue_jobs (
                     err_bags_reg[j]      <= {`LG_BAG_W{1'b0}};
                     update_status_reg[j] <= `LG_CS_OK;
                 end else begin
-                    if (grant_hit) begin
+                    if (rewind_hit) begin
+                        next_bag_reg[j] <= next_bag_reg[j] - rewind;
+                    end else if (grant_hit) begin
                         next_bag_reg[j] <= next_bag_reg[j] + 1'b1;
                     end
                     if (done_hit) begin

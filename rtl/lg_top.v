@@ -162,6 +162,8 @@ module lg_top (
     wire [                     `LG_JOB_W-1:0] bag_job;
     wire [                     `LG_BAG_W-1:0] bag_num;
     wire [                `LG_NUM_QUEUES-1:0] q_frame_en;
+    wire                                      unstage_valid;
+    wire [                   `LG_QUEUE_W-1:0] unstage_queue;
     wire                                      bag_done_valid;
     wire [                     `LG_JOB_W-1:0] bag_done_job;
     wire                                      bag_done_err;
@@ -184,16 +186,19 @@ module lg_top (
     wire [                    `LG_ADDR_W-1:0] sq_req_addr;
     wire [                   `LG_BEATS_W-1:0] sq_req_beats;
     wire [                  `LG_SR_TAG_W-1:0] sq_req_tag;
+    wire [                   `LG_QUEUE_W-1:0] sq_req_queue;
     wire                                      si_req_valid;
     wire                                      si_req_ready;
     wire [                    `LG_ADDR_W-1:0] si_req_addr;
     wire [                   `LG_BEATS_W-1:0] si_req_beats;
     wire [                  `LG_SR_TAG_W-1:0] si_req_tag;
+    wire [                   `LG_QUEUE_W-1:0] si_req_queue;
     wire                                      su_req_valid;
     wire                                      su_req_ready;
     wire [                    `LG_ADDR_W-1:0] su_req_addr;
     wire [                   `LG_BEATS_W-1:0] su_req_beats;
     wire [                  `LG_SR_TAG_W-1:0] su_req_tag;
+    wire [                   `LG_QUEUE_W-1:0] su_req_queue;
     wire                                      sr_valid;
     wire [               `LG_SR_CLIENT_W-1:0] sr_client;
     wire [                  `LG_SR_TAG_W-1:0] sr_tag;
@@ -559,6 +564,8 @@ module lg_top (
         .bag_job         (bag_job),
         .bag_num         (bag_num),
         .q_frame_en      (q_frame_en),
+        .unstage_valid   (unstage_valid),
+        .unstage_queue   (unstage_queue),
         .bag_done_valid  (bag_done_valid),
         .bag_done_job    (bag_done_job),
         .bag_done_err    (bag_done_err),
@@ -581,6 +588,7 @@ module lg_top (
         .sq_req_addr     (sq_req_addr),
         .sq_req_beats    (sq_req_beats),
         .sq_req_tag      (sq_req_tag),
+        .sq_req_queue    (sq_req_queue),
         .sr_valid        (sr_valid),
         .sr_client       (sr_client),
         .sr_tag          (sr_tag),
@@ -603,11 +611,14 @@ module lg_top (
         .bag_job        (bag_job),
         .bag_num        (bag_num),
         .q_frame_en     (q_frame_en),
+        .unstage_valid  (unstage_valid),
+        .unstage_queue  (unstage_queue),
         .si_req_valid   (si_req_valid),
         .si_req_ready   (si_req_ready),
         .si_req_addr    (si_req_addr),
         .si_req_beats   (si_req_beats),
         .si_req_tag     (si_req_tag),
+        .si_req_queue   (si_req_queue),
         .sr_valid       (sr_valid),
         .sr_client      (sr_client),
         .sr_tag         (sr_tag),
@@ -749,16 +760,19 @@ module lg_top (
         .sq_req_addr      (sq_req_addr),
         .sq_req_beats     (sq_req_beats),
         .sq_req_tag       (sq_req_tag),
+        .sq_req_queue     (sq_req_queue),
         .si_req_valid     (si_req_valid),
         .si_req_ready     (si_req_ready),
         .si_req_addr      (si_req_addr),
         .si_req_beats     (si_req_beats),
         .si_req_tag       (si_req_tag),
+        .si_req_queue     (si_req_queue),
         .su_req_valid     (su_req_valid),
         .su_req_ready     (su_req_ready),
         .su_req_addr      (su_req_addr),
         .su_req_beats     (su_req_beats),
         .su_req_tag       (su_req_tag),
+        .su_req_queue     (su_req_queue),
         .sr_valid         (sr_valid),
         .sr_client        (sr_client),
         .sr_tag           (sr_tag),
@@ -1149,6 +1163,7 @@ module lg_top (
                 .su_req_addr      (su_req_addr),
                 .su_req_beats     (su_req_beats),
                 .su_req_tag       (su_req_tag),
+                .su_req_queue     (su_req_queue),
                 .sr_valid         (sr_valid),
                 .sr_client        (sr_client),
                 .sr_tag           (sr_tag),
@@ -1209,6 +1224,7 @@ module lg_top (
             assign su_req_addr       = {(`LG_ADDR_W) {1'b0}};
             assign su_req_beats      = {(`LG_BEATS_W) {1'b0}};
             assign su_req_tag        = {(`LG_SR_TAG_W) {1'b0}};
+            assign su_req_queue      = {(`LG_QUEUE_W) {1'b0}};
             assign ul_valid          = 1'b0;
             assign ul_slot           = {(`LG_USLOT_W) {1'b0}};
             assign ul_job            = {(`LG_JOB_W) {1'b0}};

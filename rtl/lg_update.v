@@ -30,6 +30,7 @@ module lg_update (
     output wire [              `LG_ADDR_W-1:0] su_req_addr,
     output wire [             `LG_BEATS_W-1:0] su_req_beats,
     output wire [            `LG_SR_TAG_W-1:0] su_req_tag,
+    output wire [             `LG_QUEUE_W-1:0] su_req_queue,
     input  wire                                sr_valid,
     input  wire [         `LG_SR_CLIENT_W-1:0] sr_client,
     input  wire [            `LG_SR_TAG_W-1:0] sr_tag,
@@ -91,6 +92,7 @@ module lg_update (
     assign su_req_addr       = {`LG_ADDR_W{1'b0}};
     assign su_req_beats      = {`LG_BEATS_W{1'b0}};
     assign su_req_tag        = {`LG_SR_TAG_W{1'b0}};
+    assign su_req_queue      = {`LG_QUEUE_W{1'b0}};
     assign ul_valid          = 1'b0;
     assign ul_slot           = {`LG_USLOT_W{1'b0}};
     assign ul_job            = {`LG_JOB_W{1'b0}};

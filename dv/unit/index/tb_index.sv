@@ -27,6 +27,9 @@ module tb_index;
     logic [            `LG_JOB_W-1:0] bag_job = '0;
     logic [            `LG_BAG_W-1:0] bag_num = '0;
     logic [       `LG_NUM_QUEUES-1:0] q_frame_en = '1;
+    logic                             unstage_valid = 1'b0;
+    logic [          `LG_QUEUE_W-1:0] unstage_queue = '0;
+    logic [          `LG_QUEUE_W-1:0] si_req_queue;
     logic                             si_req_valid;
     logic                             si_req_ready = 1'b0;
     logic [           `LG_ADDR_W-1:0] si_req_addr;
@@ -79,11 +82,14 @@ module tb_index;
         .bag_job        (bag_job),
         .bag_num        (bag_num),
         .q_frame_en     (q_frame_en),
+        .unstage_valid  (unstage_valid),
+        .unstage_queue  (unstage_queue),
         .si_req_valid   (si_req_valid),
         .si_req_ready   (si_req_ready),
         .si_req_addr    (si_req_addr),
         .si_req_beats   (si_req_beats),
         .si_req_tag     (si_req_tag),
+        .si_req_queue   (si_req_queue),
         .sr_valid       (sr_valid),
         .sr_client      (sr_client),
         .sr_tag         (sr_tag),
@@ -135,6 +141,8 @@ module tb_index;
     logic   [LANES-1:0] stop_request = '0;
     logic   [LANES-1:0] stop_level = '0;
     bit                 abort_request = 1'b0;
+    bit                 unstage_request = 1'b0;
+    int                 unstage_request_queue = 0;
     int                 abort_request_queue = 0;
     bit                 hold_lane               [   LANES];
     bit                 hold_job                [NUM_JOBS];
@@ -729,6 +737,18 @@ module tb_index;
             abort_queue <= abort_request_queue[`LG_QUEUE_W-1:0];
             abort_request = 1'b0;
 
+            // Give-back: the queue's staged bags are dropped and granted again later
+            if (unstage_valid) begin
+                foreach (bag_state[key]) begin
+                    if (bag_state[key] == BAG_GRANTED && (int'(key >> 40) >> 1) == unstage_queue) begin
+                        bag_state.delete(key);
+                    end
+                end
+            end
+            unstage_valid <= unstage_request;
+            unstage_queue <= unstage_request_queue[`LG_QUEUE_W-1:0];
+            unstage_request = 1'b0;
+
             // Stream-read requests
             if (si_req_valid && si_req_ready) begin
                 automatic sreq_t r;
@@ -755,6 +775,10 @@ module tb_index;
                     if (sreqs[i].tag == r.tag) begin
                         fail($sformatf("tag %h reused while in flight", r.tag));
                     end
+                end
+                if (int'(si_req_queue) != owner_queue(r.addr)) begin
+                    fail($sformatf("stream read at %h names queue %0d, expected %0d", r.addr, si_req_queue,
+                                   owner_queue(r.addr)));
                 end
                 sreqs.push_back(r);
                 requested_beats[r.addr>>6] = 1;

@@ -367,6 +367,70 @@ task automatic test_pause_share();
     end
 endtask
 
+// A paused queue gives back its staged bags. They leave the pool once their
+// reads are back, two other queues then fill all 16 entries, and the bags run
+// when they are granted again after the queue resumes.
+task automatic test_pause_give_back();
+    grant_t held_back[$];
+    grant_t given[$];
+    grant_t rest     [$];
+    simple_job(0, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 40, 16, 32, 100000);
+    simple_job(4, 1'b1, `LG_POOL_WSUM, `LG_OOB_ERROR, 8, 0, 32, 100000);
+    simple_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_SKIP, 8, 0, 32, 100000);
+    hold_free = 1'b1;
+    grant_bags(0, 0, 40);
+    repeat (3000) @(posedge clk);
+    if (count_job_state(0, BAG_GRANTED) != 8) begin
+        fail($sformatf("queue 0 holds %0d staged bags, expected 8", count_job_state(0, BAG_GRANTED)));
+    end
+
+    // Pause queue 0 and give back its staged bags
+    q_frame_en[0] <= 1'b0;
+    withdraw_queue = 0;
+    foreach (grant_q[i]) begin
+        if (grant_q[i].job == 0) begin
+            held_back.push_back(grant_q[i]);
+        end else begin
+            rest.push_back(grant_q[i]);
+        end
+    end
+    grant_q = rest;
+    repeat (4) @(posedge clk);
+    withdraw_queue = -1;
+    held_back = {withdrawn_q, held_back};
+    withdrawn_q.delete();
+    for (longint unsigned b = 0; b < 40; b++) begin
+        if (bag_state.exists(bag_key(0, b)) && bag_state[bag_key(0, b)] == BAG_GRANTED) begin
+            grant_t g;
+            g.job = 0;
+            g.bag = b;
+            given.push_back(g);
+        end
+    end
+    unstage_request_queue = 0;
+    unstage_request       = 1'b1;
+    repeat (2000) @(posedge clk);
+
+    // Queues 2 and 3 now fill the whole pool while the lanes are held
+    grant_bags(4, 0, 8);
+    grant_bags(6, 0, 8);
+    repeat (3000) @(posedge clk);
+    if (count_job_state(4, BAG_GRANTED) != 8 || count_job_state(6, BAG_GRANTED) != 8) begin
+        fail($sformatf("queues 2 and 3 staged %0d and %0d of 8 bags beside paused queue 0",
+                       count_job_state(4, BAG_GRANTED), count_job_state(6, BAG_GRANTED)));
+    end
+
+    // Resume queue 0; its given-back bags are granted again in bag order
+    q_frame_en[0] <= 1'b1;
+    hold_free = 1'b0;
+    foreach (given[i]) grant_q.push_back(given[i]);
+    foreach (held_back[i]) grant_q.push_back(held_back[i]);
+    wait_settled(300000);
+    if (count_state(BAG_ENDED) != 56) begin
+        fail($sformatf("%0d of 56 bags ended", count_state(BAG_ENDED)));
+    end
+endtask
+
 // A lane whose oldest slot never retires opens exactly 64 slots
 task automatic test_window_limit();
     int     lens[$];
@@ -681,6 +745,7 @@ task automatic run_test(string name);
         "staging_one": test_staging_one();
         "staging_many": test_staging_many();
         "pause_share": test_pause_share();
+        "pause_give_back": test_pause_give_back();
         "window_limit": test_window_limit();
         "rate": test_rate();
         "lane_stop": test_lane_stop(1'b0);

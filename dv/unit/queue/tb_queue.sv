@@ -50,6 +50,8 @@ module tb_queue;
     logic [`LG_JOB_W-1:0]       bag_job;
     logic [`LG_BAG_W-1:0]       bag_num;
     logic [NQ-1:0]              q_frame_en;
+    logic                       unstage_valid;
+    logic [`LG_QUEUE_W-1:0]     unstage_queue;
     logic                       bag_done_valid;
     logic [`LG_JOB_W-1:0]       bag_done_job;
     logic                       bag_done_err;
@@ -119,6 +121,8 @@ module tb_queue;
         .bag_job         (bag_job),
         .bag_num         (bag_num),
         .q_frame_en      (q_frame_en),
+        .unstage_valid   (unstage_valid),
+        .unstage_queue   (unstage_queue),
         .bag_done_valid  (bag_done_valid),
         .bag_done_job    (bag_done_job),
         .bag_done_err    (bag_done_err),
@@ -652,6 +656,7 @@ module tb_queue;
     bit abort_active;
     longint unsigned abort_min_cycle;
     int aborts_done;
+    int unstages;
 
     function automatic int framed_of(int q);
         int n;
@@ -694,6 +699,21 @@ module tb_queue;
         for (int i = ujobs.size() - 1; i >= 0; i--) begin
             if (ujobs[i].job / 2 == q) ujobs.delete(i);
         end
+    endtask
+
+    // Give-back of a paused queue's staged bags: they are granted again
+    // later, from the lowest bag given back in each job
+    task automatic take_unstage(int q);
+        if (state_of(q) != `LG_QS_PAUSED) fail("staged bags given back by a queue not PAUSED");
+        if (bag_valid && bag_job / 2 == q) fail("staged bags given back with a bag of the queue on offer");
+        for (int i = staged.size() - 1; i >= 0; i--) begin
+            if (staged[i].job / 2 == q) begin
+                if (staged[i].bag < next_bag[staged[i].job]) next_bag[staged[i].job] = staged[i].bag;
+                grants[q]--;
+                staged.delete(i);
+            end
+        end
+        unstages++;
     endtask
 
     task automatic take_grant();
@@ -744,8 +764,9 @@ module tb_queue;
             framed.delete();
             ujobs.delete();
         end else begin
-            // Abort request, ahead of the ends taken in this cycle
+            // Abort request and give-back, ahead of the ends taken in this cycle
             if (abort_req_valid) take_abort(int'(abort_req_queue));
+            if (unstage_valid) take_unstage(int'(unstage_queue));
 
             // Ends taken by the unit in this cycle
             if (bag_done_valid) begin
@@ -1069,6 +1090,7 @@ module tb_queue;
         adm_count = 0;
         sq_requests = 0;
         aborts_done = 0;
+        unstages = 0;
         defaults();
         tick(4);
         rst_n = 1'b1;
@@ -1391,12 +1413,17 @@ module tb_queue;
         bag_lat_max = 60;
         submit(4, gather_desc(10, 40), tag);
         tick(200);
-        command(4, `LG_QC_PAUSE);
-        tick(600);
-        if (framed_of(4) != 0) fail("framed bags did not finish while PAUSED");
         if (staged_of(4) == 0) fail("test set-up left no staged bag");
-        // Started bags have finished, so quiet must be set even with bags staged
-        if (!q_quiet[4]) fail($sformatf("Q_STATUS.quiet clear while PAUSED with no framed bag (%0d staged)", staged_of(4)));
+        begin
+            int given;
+            given = unstages;
+            command(4, `LG_QC_PAUSE);
+            tick(600);
+            if (unstages != given + 1) fail("PAUSE did not give back the staged bags once");
+        end
+        if (framed_of(4) != 0) fail("framed bags did not finish while PAUSED");
+        if (staged_of(4) != 0) fail($sformatf("%0d bags still staged while PAUSED", staged_of(4)));
+        if (!q_quiet[4]) fail("Q_STATUS.quiet clear while PAUSED with no framed bag");
         command(4, `LG_QC_RESUME);
         wait_records(50000);
         final_checks();
@@ -1424,10 +1451,42 @@ module tb_queue;
         hold_index = 0;
         tick(3000);
         if (grants[5] != 30) fail($sformatf("queue 5 got %0d of 30 grants while queue 2 was paused", grants[5]));
-        if (grants[2] != 8 || staged_of(2) != 8) fail("paused queue 2 did not keep its eight staged bags");
+        if (grants[2] != 0 || staged_of(2) != 0) fail("paused queue 2 did not give back its eight staged bags");
         command(2, `LG_QC_RESUME);
         wait_records(50000);
         if (grants[2] != 40) fail($sformatf("queue 2 got %0d of 40 grants", grants[2]));
+        final_checks();
+        end_test();
+    endtask
+
+    // Staged bags given back at PAUSE span two jobs of the queue, and are
+    // granted again after RESUME in job order and bag order
+    task automatic test_pause_give_back();
+        int unsigned tag;
+        begin_test("pause_give_back");
+        define_table(12, 0, `LG_FMT_FP32, 2);
+        setup_queue(3, 4, 4, 1);
+        setup_queue(9, 4, 4, 1);
+        command(3, `LG_QC_RESUME);
+        command(9, `LG_QC_RESUME);
+        p_bag_ready = 100;
+        hold_index = 1;
+        submit(3, gather_desc(12, 3), tag);
+        submit(3, gather_desc(12, 20), tag);
+        tick(300);
+        if (staged_of(3) != 8) fail($sformatf("test set-up staged %0d bags of queue 3, expected 8", staged_of(3)));
+        command(3, `LG_QC_PAUSE);
+        tick(20);
+        if (staged_of(3) != 0) fail("PAUSE did not give back the staged bags");
+        if (unstages != 1) fail($sformatf("%0d give-backs, expected 1", unstages));
+        // Another queue stages and frames while queue 3 is paused
+        submit(9, gather_desc(12, 12), tag);
+        hold_index = 0;
+        tick(2000);
+        if (grants[9] != 12) fail($sformatf("queue 9 got %0d of 12 grants while queue 3 was paused", grants[9]));
+        if (grants[3] != 0) fail("a bag of paused queue 3 was granted");
+        command(3, `LG_QC_RESUME);
+        wait_records(50000);
         final_checks();
         end_test();
     endtask
@@ -1777,6 +1836,7 @@ module tb_queue;
         if (selected("pause_resume_drain")) test_pause_drain();
         if (selected("pause_quiet_staged")) test_pause_quiet();
         if (selected("stage_cap")) test_stage_cap();
+        if (selected("pause_give_back")) test_pause_give_back();
         if (selected("job_order")) test_job_order();
         if (selected("abort_framed_job")) test_abort_framed();
         if (selected("cq_full")) test_cq_full();
