@@ -68,6 +68,44 @@ reads three consecutive beats per cycle, so an unaligned two-beat chunk never
 costs an extra cycle. The unit tests measure 1.965 beats per cycle delivered
 and 3.0 beats per cycle landed.
 
+Abort and pause
+---------------
+
+An ABORT moves the queue to ABORTING in lg_queue, which holds the request
+back until no bag or update job of the queue is in a hand-shake and then
+passes it to lg_reconf. lg_reconf takes one abort at a time and broadcasts
+``abort_valid`` with the queue for one cycle. Every unit reacts in that cycle
+and reports the queues it still holds on its ``*_q_busy`` bits, and the abort
+is done once none of them shows the queue. lg_queue then writes the ABORTED
+completion records and sets IRQ_STATUS bit 19.
+
+In the broadcast cycle lg_index drops the queue's staged bags and stops its
+lanes, lg_track marks every unlanded entry that only the queue waits on as an
+orphan, lg_assemble and lg_reduce drop the queue's lanes, and lg_output turns
+every finished bag of the queue that has not started to leave into an
+ABORTED record. An orphan keeps its read or cache copy, discards the data as
+it lands, and is freed then. A WAIT_WRITE orphan has no read to wait for, so
+its waiters are walked at once and dropped by their draining lanes. We never
+let a WAIT_WRITE entry hold waiters of two queues (a lookup of another queue
+allocates its own entry), because the waiters of a shared entry could only
+be dropped after the update's write, and a chain of hazards on one row would
+stretch the abort far past its bound. Shared FETCHING entries keep their
+fetch and deliver to the other queues, and the aborted queue's waiters are
+dropped at the walk. lg_fetch counts each queue's outstanding stream reads,
+so the abort also waits for late descriptor, offset, index, weight and
+gradient data, which the clients discard.
+
+A stream bag is read out of its lane only when the 64-beat stream buffer in
+lg_output has room for the whole packet, and the lane is freed once the
+packet is in the buffer. A stalled sink therefore holds finished stream bags
+in their lanes before they start, where an abort can still drop them, and
+holds started packets in the buffer, where they hold nothing of the queue.
+
+A PAUSE stops framing for the queue at once. lg_queue then gives back the
+queue's staged bags with ``unstage_valid``, so the staging pool never holds
+bags of a paused queue, and grants them again after RESUME from each job's
+first unframed bag.
+
 Unit interfaces
 ---------------
 
@@ -128,13 +166,22 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
      - queue, index
      - Bag grants in weighted round robin. A grant is taken when lg_index has
        room to stage the bag. The bags of one job are granted in order. A
-       queue may hold at most eight staged bags (``LG_STAGE_PER_QUEUE``), so
-       a paused queue cannot take the whole staging pool. lg_queue counts
-       each queue's staged bags and never offers a bag that lg_index would
-       refuse, and a queue at the limit keeps its round-robin turn.
+       queue may hold at most eight staged bags (``LG_STAGE_PER_QUEUE``).
+       lg_queue counts each queue's staged bags and never offers a bag that
+       lg_index would refuse, and a queue at the limit keeps its round-robin
+       turn.
    * - ``q_frame_en``
      - queue, index
      - Per queue, staged bags may be framed into lanes (cleared by pause).
+   * - ``unstage_valid``, ``unstage_queue``
+     - queue, index
+     - A paused queue gives back its staged bags. lg_index drops every
+       staged bag of the queue (each leaves once its reads are back and no
+       longer counts against the queue's limit), and lg_queue rewinds the
+       queue's jobs to their first unframed bag and clears its staged count
+       in the same cycle. It is sent only while the queue is PAUSED and no
+       bag of the queue is on offer, so the bags are granted again after
+       RESUME in job order and bag order.
    * - ``frm_*``
      - index, assemble, reduce, output
      - A lane starts a bag (lane, job slot, bag number). It is sent once, ahead
@@ -148,7 +195,10 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
        ``sr_client`` names the requester, and responses are not
        back-pressured, so a client reserves its buffer before it asks.
        ``*_req_queue`` names the queue a request works for, so that lg_fetch
-       can report the queues whose stream reads are outstanding.
+       can report the queues whose stream reads are outstanding
+       (``fetch_q_busy``). A client never reuses a tag while its request is
+       outstanding, because lg_fetch finds the queue of a response by its
+       client and tag.
    * - ``lk_*``
      - index, track
      - One row lookup per transfer: job slot, lane, window slot, table,
@@ -227,8 +277,9 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
        ``ro_last`` on the last, MEAN already scaled.
    * - ``bag_done_*``
      - output, queue
-     - A bag's result or error record has its write response (or its stream
-       packet has left). ``bag_done_err`` marks an error record.
+     - A bag's result or error record has its write response, or its stream
+       packet is whole in the 64-beat stream buffer. ``bag_done_err`` marks
+       an error record.
    * - ``cmp_*``
      - queue, output
      - A 32-byte completion record write. ``cmp_done_*`` returns the write
@@ -277,3 +328,34 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
    * - ``trk_init_done``, ``fetch_init_done``
      - track, fetch
      - Free lists rebuilt after reset. Admission waits for both.
+
+Pool state seen by checkers
+---------------------------
+
+A checker bound to ``lg_top`` can read the pools by hierarchical name. When
+the engine is idle after reset or at the end of a test, every one of them is
+back at its reset value.
+
+.. list-table:: Pool state
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Name under ``lg_top``
+     - Idle value
+   * - ``u_track.e_live``
+     - zero (no tracker entry live)
+   * - ``u_track.free_chunks``
+     - 512 landing chunks
+   * - ``u_fetch.u_port0.node_free_reg``, ``u_fetch.u_port1.node_free_reg``
+     - all 256 read nodes free
+   * - ``u_fetch.u_port0.id_count_reg``, ``u_fetch.u_port1.id_count_reg``
+     - zero bursts on each of the 64 IDs
+   * - ``u_index.ifree_reg``, ``u_index.wfree_reg``
+     - 16 of the 32 bits set in each (the other 16 blocks belong to the
+       lanes)
+   * - ``u_index.u_stage.valid_reg``
+     - zero (no staged bag)
+   * - ``track_q_busy``, ``fetch_q_busy``, ``index_q_busy``,
+       ``assemble_q_busy``, ``reduce_q_busy``, ``output_q_busy``,
+       ``update_q_busy``
+     - zero; these are the bits lg_reconf waits on before an abort is done

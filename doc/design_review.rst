@@ -56,7 +56,7 @@ target, and *minor* otherwise.
      - serious
      - A lane that ends early is not framed again until every window slot
        is empty, its record is taken and its stream reads are back.
-     - lg_index unit tests ``oob_error_lane`` and ``lane_stop``. Top-level tests ``oob_error_mid_bag`` and ``row_read_errors``.
+     - lg_index unit tests ``oob_error_lane`` and ``lane_stop``. Top-level tests ``oob_error_mid_bag``, ``row_read_errors`` and ``abort_shared_row_slverr`` (abort with shared rows).
    * - DR-5
      - A bag of one row followed by 99 pads fills the window with skips and
        never closes. An empty or all-pad bag sends nothing and gets no
@@ -72,7 +72,7 @@ target, and *minor* otherwise.
      - serious
      - Abort marks such entries orphans, which keep their source, discard
        their data as it lands and are freed then.
-     - lg_track unit tests ``abort``, ``wait_orphan`` and ``abort_release``. lg_assemble unit test ``abort``. Top-level ``abort_shared_row_slverr``.
+     - lg_track unit tests ``abort``, ``wait_orphan``, ``wait_shared`` and ``abort_release``. lg_assemble unit test ``abort``. Top-level ``abort_shared_row_slverr``. The cache-copy half of the case needs lg_cache and is not tested here.
    * - DR-7
      - An FP32 row of dimension 124 starting at byte 48 spans nine beats and
        overflows a 512-byte cache line. Two misses in one set choose the same
@@ -131,7 +131,7 @@ target, and *minor* otherwise.
      - minor
      - Orphan marking from flops in one cycle. At most 512 outstanding row
        beats per port.
-     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). Abort timing is not measured.
+     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). The top-level abort tests measure every abort's time against 1,000 cycles (see the known issues for the figures and what is not measured).
    * - DR-15
      - With 256 chunks of four beats at most 256 of the 512 entries can be
        live.
@@ -154,8 +154,13 @@ target, and *minor* otherwise.
        abort of that queue never finishes.
      - minor
      - Abort drops the queue's finished bags that have not started. A
-       started packet completes.
-     - Not built (abort sequencing is not built).
+       started packet completes. A packet starts only when the 64-beat
+       stream buffer has room for all of it and leaves its lane for the
+       buffer at once, so a stalled sink never holds a lane of a started
+       packet.
+     - Top-level ``abort_stalled_stream``. lg_output unit test
+       ``abort_stream`` (the queue's output is free within 300 cycles of the
+       abort with the sink stalled throughout).
    * - R2-1
      - The hazard is checked in T0 and taken in T3. A gather that passed T0
        before the take allocates a FETCHING entry younger than the
@@ -181,7 +186,7 @@ target, and *minor* otherwise.
      - serious
      - Reads are counted per staged block and per lane. A block returns to
        the pool only when its count is zero, and the counts hold the abort.
-     - lg_index unit test ``abort`` (every staged block returns only after its reads are back).
+     - lg_index unit test ``abort`` (every staged block returns only after its reads are back). lg_fetch reports each queue's outstanding stream reads (``fetch_q_busy``), so the abort also waits for the reads themselves.
    * - R2-4
      - A queued cache copy reads a way that a later miss took as its victim,
        and delivers the new row as the old.
@@ -201,8 +206,9 @@ target, and *minor* otherwise.
      - Chained hazards over eight updates keep an aborted queue's waiter in
        a WAIT_WRITE entry for over 1,600 cycles.
      - serious
-     - At abort a WAIT_WRITE entry whose waiters all belong to the queue is
-       walked at once, its waiters dropped and the entry freed. The
-       watermark waits only for unlanded entries of the same row (and for
-       unhashed entries, whose keys are not at hand).
-     - lg_track unit test ``wait_orphan`` (a WAIT_WRITE entry held only by the aborted queue is walked at once). A WAIT_WRITE entry shared with another queue still keeps the aborted waiter until it lands, and the abort time is not measured, so this finding is still open.
+     - A WAIT_WRITE entry holds the waiters of one queue only, because a
+       lookup of another queue allocates an entry of its own. At abort every
+       WAIT_WRITE entry of the queue is walked at once, its waiters dropped
+       and the entry freed. The watermark waits only for unlanded entries of
+       the same row (and for unhashed entries, whose keys are not at hand).
+     - lg_track unit tests ``wait_orphan`` (a WAIT_WRITE entry of the aborted queue is walked at once) and ``wait_shared`` (two queues wait on one row, the abort of one walks its waiters at once, the other gets the row after the release). No top-level test builds a chain of update hazards.

@@ -120,6 +120,11 @@ interleave at packet boundaries in any order. A bag that ends in error sends no
 packet. TVALID may stay high for any time while TREADY is low, and the
 engine's finished bags wait for the sink.
 
+A packet is read out of its lane in full into a stream buffer of 64 beats
+before it leaves, and the bag has ended once its last beat is in the buffer.
+The job's completion record can therefore be written while some of its
+packets still wait in the buffer for the sink.
+
 Registers
 ---------
 
@@ -596,10 +601,12 @@ order.
      - slot the job used (zero when REJECTED)
    * - 12
      - 4
-     - bags ended (GATHER) or indices processed (UPDATE)
+     - bags that ended with a result or an error record (GATHER), or
+       indices processed (UPDATE); equal to the job's bag or index count
+       unless the job was aborted
    * - 16
      - 4
-     - bags or indices that got an error record
+     - bags or indices that got an error record, ABORTED records included
 
 Bytes 11 and 20 to 31 are zero.
 
@@ -829,7 +836,9 @@ Ordering
    * - Several bags or queues look up one row while it is fetched
      - The row is read once and delivered to every bag, unless its tracker
        bucket was full when it was first looked up, in which case later
-       lookups may read it again. Results are the same either way.
+       lookups may read it again. A row that waits for an UPDATE write is
+       read once for each queue that waits for it. Results are the same
+       either way.
    * - A gather and an UPDATE of the same row
      - A gather never sees a torn row. Each lookup sees the row as it was
        before or after any one update write, which of the two is free. A
@@ -910,7 +919,10 @@ Queue states
    * - 2 PAUSED
      - No admission and no new bag is started in a lane. Bags already
        started finish, after which Q_STATUS.quiet is set. Bags that were
-       staged but not started wait for RESUME.
+       staged but not started are given back, so a paused queue holds no
+       staging room, and are staged again after RESUME or DRAIN in job order
+       and bag order. Their offsets and first index blocks may then be read
+       a second time.
    * - 3 DRAINING
      - No admission. Admitted jobs run to completion, then the queue is
        IDLE.
@@ -918,9 +930,11 @@ Queue states
      - No admission. Admitted jobs run to completion, and their bags are
        still started.
    * - 5 ABORTING
-     - *Not built.* The queue's admitted jobs are being stopped.
+     - No admission and no framing. The queue's admitted jobs are being
+       stopped (see Abort).
    * - 6 ABORTED
-     - *Not built.* Every resource of the queue has been freed.
+     - Every resource of the queue has been freed. Nothing is admitted or
+       framed until RESUME.
 
 .. list-table:: Queue commands
    :header-rows: 1
@@ -945,15 +959,54 @@ Queue states
 Abort
 ~~~~~
 
-*Not built.* An abort stops the queue's admission and framing. Every framed
-and unfinished bag of the queue gets an ABORTED error record, finished bags
-whose result has not started to leave are dropped with an ABORTED record, a
-stream packet already started is completed, and each admitted job gets an
-ABORTED completion record. Fetches shared with other queues complete for them.
-The queue's late read data is discarded. The abort is done, with IRQ_STATUS
-bit 19, when the queue holds no tracker entry, read, lane, update slot or
-write, which takes at most 1,000 cycles. Descriptors not yet admitted stay in
-the ring, and RESUME continues from SQ_HEAD.
+An ABORT command stops the queue's admission and framing in the cycle it is
+taken, and the queue shows ABORTING. Bags of the queue then end as follows.
+
+.. list-table:: Bags at an abort
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Bag
+     - Outcome
+   * - Framed and not finished
+     - ABORTED error record, or the record of an error that the bag met
+       before the abort
+   * - Finished, result not started to leave
+     - ABORTED error record and no result
+   * - Finished, result write or stream packet started
+     - The result is written, or the packet is sent whole
+   * - Not framed
+     - No record
+
+A result has started to leave once the engine has begun to read it out for
+its write or its packet. A started stream packet is moved whole into the
+engine's stream buffer (see Stream port), so it never holds the abort while
+the sink is stalled.
+
+Each admitted job of the queue that has not ended when the abort is taken
+gets a completion record with status ABORTED once the abort is done, and a
+job that had already ended keeps its own status. The bags field of an
+ABORTED record counts the bags that ended with a result or an error record,
+ABORTED records included, and its errored field counts the error records, so
+bags minus errored is the number of results the job delivered. Bags that were
+never framed are in neither count. An UPDATE job
+counts its indices as given under Update. The job's slot reference is
+dropped when the record has its write response, as for any job.
+
+Fetches that the queue shares with other queues complete for them, and their
+bags get the row, or ROW_READ records when the read fails. The queue's late
+read data is discarded: rows, descriptors, offsets, indices, weights and
+gradients alike.
+
+The abort is done when the queue holds no tracker entry, no read of any kind
+in flight, no staged bag, no lane, no update slot and no write without its
+response. The state becomes ABORTED and IRQ_STATUS bit 19 is set. This takes
+at most 1,000 cycles from the write response of the Q_CMD write, with the
+other queues at full traffic and with the stream sink stalled.
+
+Descriptors not yet admitted stay in the ring. RESUME from ABORTED continues
+from SQ_HEAD, and the jobs admitted then run like any other. A reset during an
+abort ends it like any other traffic, and the queue is IDLE after the reset.
 
 Firmware calls
 --------------

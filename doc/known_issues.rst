@@ -17,19 +17,13 @@ Features not built
   lg_queue carries only a status, not the counts of indices processed and
   errored that the completion record needs. Update waiters (512 and up) are
   released at once by lg_assemble.
-* Abort is built in part. The units react to the abort broadcast and
-  lg_reconf waits until no unit holds resources of the queue, but the
-  ABORTED records are not checked end to end, and with a stalled stream sink
-  the abort takes about 165,000 cycles against 1,000 allowed
-  (``abort_stalled_stream``). A WAIT_WRITE entry shared with another queue
-  keeps the aborted queue's waiter until it lands (R2-6).
-* lg_fetch reports no per-queue busy bits, because stream reads carry no
-  queue. Queued requests of orphan entries are fetched in full and their data
-  discarded, rather than dropped before issue.
-* A paused queue keeps the bags it had staged in lg_index. Each queue may
-  hold at most eight of the 16 staging entries, but two paused queues with
-  deep backlogs can still hold all 16 and stop every other queue from
-  staging until one resumes. No test covers this.
+* Queued fetches of orphan entries are issued in full and their data
+  discarded at landing, rather than dropped before issue. The abort still
+  waits for them, so they count against its 1,000 cycles.
+* lg_reconf takes one abort at a time, and a queue's lanes keep running
+  until its own abort is broadcast. The second of two aborts written
+  together can therefore take the first one's time plus its own, which may
+  pass 1,000 cycles. No test aborts two queues at once.
 * Timing of lg_track has not been measured.
 
 Failing tests
@@ -38,8 +32,6 @@ Failing tests
 These tests stay in the suite and are listed in
 ``dv/tests/known_failures.txt``, so they do not fail CI.
 
-* ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
-  built.
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.

@@ -43,10 +43,15 @@ What works in this release, each shown by the tests named in
 - Two table generations with DEFINE (refused while the slot is referenced),
   ACTIVATE between two admissions, retirement and INVALIDATE; pause, resume
   and drain; reset in mid-traffic.
+- Queue abort with ABORTED error and completion records, shared fetches
+  that complete for the other queues, late read data discarded, and a
+  stream packet already started completed from a stream buffer. A paused
+  queue gives back its staged bags, so it never holds staging room that
+  the running queues need.
 
-Not built yet: the row cache (a pass-through in this release), the UPDATE
-unit (UPDATE jobs are rejected) and the end-to-end abort. These and every
-other open point are in `doc/known_issues.rst`.
+Not built yet: the row cache (a pass-through in this release) and the
+UPDATE unit (UPDATE jobs are rejected). These and every other open point are
+in `doc/known_issues.rst`.
 
 ## Builds
 
