@@ -22,6 +22,7 @@ module lg_queue (
     output wire [             `LG_NUM_JOBS-1:0] q_job_busy,
     output wire [           `LG_NUM_QUEUES-1:0] q_comp_pulse,
     output wire                                 q_err_pulse,
+    output wire                                 q_abort_pulse,
     output wire                                 adm_valid,
     output wire [              `LG_TABLE_W-1:0] adm_table,
     input  wire                                 adm_slot,
@@ -87,6 +88,8 @@ module lg_queue (
     reg  [    `LG_QS_W-1:0] state_reg                                    [0:NQ-1];
     reg  [             7:0] cause_reg                                    [0:NQ-1];
     reg  [          NQ-1:0] abort_pending_reg;
+    reg  [          NQ-1:0] abort_wrap_reg;
+    reg                     abort_pulse_reg;
     reg  [          NQ-1:0] unstage_pending_reg;
     reg                     unstage_valid_reg;
     reg  [ `LG_QUEUE_W-1:0] unstage_queue_reg;
@@ -140,6 +143,7 @@ module lg_queue (
 
     // State transitions
     wire [NQ-1:0] raise_err;
+    wire [NQ-1:0] abort_finish;
 
     generate
         for (q = 0; q < NQ; q = q + 1) begin : g_state
@@ -155,15 +159,23 @@ module lg_queue (
             wire do_pause = command && (q_cmd_op == `LG_QC_PAUSE) && (state == `LG_QS_RUNNING);
             wire do_drain = command && (q_cmd_op == `LG_QC_DRAIN)
                             && ((state == `LG_QS_RUNNING) || (state == `LG_QS_PAUSED));
-            wire abort_end = abort_done_valid && (abort_done_queue == q) && (state == `LG_QS_ABORTING);
+            wire abort_units = abort_done_valid && (abort_done_queue == q) && (state == `LG_QS_ABORTING);
 
-            assign raise_err[q] = fetch_fail || write_err[q];
+            // The units hold nothing of the queue once lg_reconf reports the
+            // abort done. The queue shows ABORTED only after the ABORTED
+            // completion records have their responses and both job slots are
+            // free, so that firmware finds every record written.
+            wire abort_end = abort_wrap_reg[q] && idle_jobs && (state == `LG_QS_ABORTING);
+
+            assign raise_err[q]    = fetch_fail || write_err[q];
+            assign abort_finish[q] = abort_end;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
                     state_reg[q]           <= `LG_QS_IDLE;
                     cause_reg[q]           <= `LG_QE_NONE;
                     abort_pending_reg[q]   <= 1'b0;
+                    abort_wrap_reg[q]      <= 1'b0;
                     unstage_pending_reg[q] <= 1'b0;
                 end else begin
                     // An abort command beats an error in the same cycle
@@ -197,6 +209,12 @@ module lg_queue (
                         abort_pending_reg[q] <= 1'b0;
                     end
 
+                    if (abort_end || do_abort) begin
+                        abort_wrap_reg[q] <= 1'b0;
+                    end else if (abort_units) begin
+                        abort_wrap_reg[q] <= 1'b1;
+                    end
+
                     if (do_pause) begin
                         unstage_pending_reg[q] <= 1'b1;
                     end else if (!paused[q] || (unstage_valid_reg && (unstage_queue_reg == q))) begin
@@ -209,11 +227,15 @@ module lg_queue (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            err_pulse_reg <= 1'b0;
+            err_pulse_reg   <= 1'b0;
+            abort_pulse_reg <= 1'b0;
         end else begin
-            err_pulse_reg <= |raise_err;
+            err_pulse_reg   <= |raise_err;
+            abort_pulse_reg <= |abort_finish;
         end
     end
+
+    assign q_abort_pulse = abort_pulse_reg;
 
     // Abort request, held back while an admission or an offered bag or
     // update job of the queue is still in the handshake, so that the abort

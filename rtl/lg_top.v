@@ -125,6 +125,7 @@ module lg_top (
     wire                                      abort_req_valid;
     wire [                   `LG_QUEUE_W-1:0] abort_req_queue;
     wire                                      abort_done_valid;
+    wire                                      q_abort_pulse;
     wire [                   `LG_QUEUE_W-1:0] abort_done_queue;
     wire                                      abort_valid;
     wire [                   `LG_QUEUE_W-1:0] abort_queue;
@@ -465,7 +466,7 @@ module lg_top (
         .trk_init_done   (trk_init_done),
         .fetch_init_done (fetch_init_done),
         .tbl_retiring    (tbl_retiring),
-        .abort_done_valid(abort_done_valid),
+        .abort_done_valid(q_abort_pulse),
         .upd_present     (upd_present)
     );
 
@@ -543,6 +544,7 @@ module lg_top (
         .q_job_busy      (q_job_busy),
         .q_comp_pulse    (q_comp_pulse),
         .q_err_pulse     (q_err_pulse),
+        .q_abort_pulse   (q_abort_pulse),
         .adm_valid       (adm_valid),
         .adm_table       (adm_table),
         .adm_slot        (adm_slot),

@@ -27,6 +27,7 @@ module tb_queue;
     logic [NJ-1:0]              q_job_busy;
     logic [NQ-1:0]              q_comp_pulse;
     logic                       q_err_pulse;
+    logic                       q_abort_pulse;
     logic                       adm_valid;
     logic [`LG_TABLE_W-1:0]     adm_table;
     logic                       adm_slot;
@@ -98,6 +99,7 @@ module tb_queue;
         .q_job_busy      (q_job_busy),
         .q_comp_pulse    (q_comp_pulse),
         .q_err_pulse     (q_err_pulse),
+        .q_abort_pulse   (q_abort_pulse),
         .adm_valid       (adm_valid),
         .adm_table       (adm_table),
         .adm_slot        (adm_slot),
@@ -657,6 +659,7 @@ module tb_queue;
     longint unsigned abort_min_cycle;
     int aborts_done;
     int unstages;
+    int abort_pulses;
 
     function automatic int framed_of(int q);
         int n;
@@ -966,6 +969,7 @@ module tb_queue;
     always @(posedge clk) begin
         if (rst_n) begin
             if (q_err_pulse) err_pulses++;
+            if (q_abort_pulse) abort_pulses++;
             for (int q = 0; q < NQ; q++) begin
                 if (q_comp_pulse[q]) comp_pulses[q]++;
                 if (cq_tail_of(q) != tail_model[q]) begin
@@ -1091,6 +1095,7 @@ module tb_queue;
         sq_requests = 0;
         aborts_done = 0;
         unstages = 0;
+        abort_pulses = 0;
         defaults();
         tick(4);
         rst_n = 1'b1;
@@ -1680,8 +1685,10 @@ module tb_queue;
             end
         end
         if (state_of(11) != `LG_QS_ABORTED) fail("abort did not reach ABORTED");
-        tick(200);
-        if (q_job_busy[23:22] != 0) fail("job slots of the aborted queue still busy");
+        // ABORTED shows only once the ABORTED records are written and the slots are free
+        if (q_job_busy[23:22] != 0) fail("ABORTED with a job slot of the queue still busy");
+        tick(2);
+        if (abort_pulses != 1) fail($sformatf("%0d abort-finished pulses, expected 1", abort_pulses));
         if (!tj[submitted[11][0]].aborted || !tj[submitted[11][1]].aborted) fail("test did not abort both jobs");
         // Abort of an ERROR queue and resume after ABORTED continue from SQ_HEAD
         command(11, `LG_QC_RESUME);
@@ -1698,6 +1705,7 @@ module tb_queue;
         wait_records(50000);
         final_checks();
         if (aborts_done != 2) fail($sformatf("%0d aborts completed", aborts_done));
+        if (abort_pulses != 2) fail($sformatf("%0d abort-finished pulses, expected 2", abort_pulses));
         end_test();
     endtask
 
