@@ -77,7 +77,8 @@ passes it to lg_reconf. lg_reconf takes one abort at a time and broadcasts
 ``abort_valid`` with the queue for one cycle. Every unit reacts in that cycle
 and reports the queues it still holds on its ``*_q_busy`` bits, and the abort
 is done once none of them shows the queue. lg_queue then writes the ABORTED
-completion records and sets IRQ_STATUS bit 19.
+completion records, and once both job slots of the queue are free it shows
+ABORTED and sets IRQ_STATUS bit 19.
 
 In the broadcast cycle lg_index drops the queue's staged bags and stops its
 lanes, lg_track marks every unlanded entry that only the queue waits on as an

@@ -1000,7 +1000,9 @@ gradients alike.
 
 The abort is done when the queue holds no tracker entry, no read of any kind
 in flight, no staged bag, no lane, no update slot and no write without its
-response. The state becomes ABORTED and IRQ_STATUS bit 19 is set. This takes
+response, and its ABORTED completion records have been written, so both job
+slots are free and CQ_TAIL has caught up with SQ_HEAD. The state then becomes
+ABORTED and IRQ_STATUS bit 19 is set. This takes
 at most 1,000 cycles from the write response of the Q_CMD write, with the
 other queues at full traffic and with the stream sink stalled.
 
