@@ -32,12 +32,6 @@ Failing tests
 These tests stay in the suite and are listed in
 ``dv/tests/known_failures.txt``, so they do not fail CI.
 
-* ``abort_shared_row_slverr``, ``abort_stalled_stream``: these failed
-  before abort was finished (``abort_stalled_stream`` took about 165,000
-  cycles) and have not been run against the finished abort, the stream
-  buffer and the pause give-back. The other top-level abort and pause tests
-  (``abort_*``, ``pause_two_deep_backlogs``, ``measure_abort_time``) have not
-  been run against this design either, so no abort time is measured yet.
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.
