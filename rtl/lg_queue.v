@@ -427,6 +427,7 @@ module lg_queue (
         .abort_mark_queue(abort_req_queue_reg),
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
+        .offer_cancel    (abort_pending_reg),
         .unstage_valid   (unstage_valid),
         .unstage_queue   (unstage_queue),
         .rec_take_valid  (rec_take_valid),

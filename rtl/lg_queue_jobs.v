@@ -17,6 +17,7 @@ module lg_queue_jobs (
     input  wire [          `LG_QUEUE_W-1:0] abort_mark_queue,
     input  wire                             abort_done_valid,
     input  wire [          `LG_QUEUE_W-1:0] abort_done_queue,
+    input  wire [       `LG_NUM_QUEUES-1:0] offer_cancel,
     input  wire                             unstage_valid,
     input  wire [          `LG_QUEUE_W-1:0] unstage_queue,
     input  wire                             rec_take_valid,
@@ -141,16 +142,21 @@ module lg_queue_jobs (
         .grant_valid(wrr_valid)
     );
 
-    wire                 older_bit = older_reg[wrr_index];
-    wire                 grant_bit = candidate[{wrr_index, older_bit}] ? older_bit : !older_bit;
+    wire older_bit = older_reg[wrr_index];
+    wire grant_bit = candidate[{wrr_index, older_bit}] ? older_bit : !older_bit;
     wire [`LG_JOB_W-1:0] grant_job = {wrr_index, grant_bit};
+
+    // A bag of a queue whose abort is pending is withdrawn if lg_index has
+    // not taken it, so that the abort never waits for a staging entry. Its
+    // job ends ABORTED and never frames it.
+    wire offer_withdraw = bag_valid_reg && !bag_ready && offer_cancel[bag_job_reg[`LG_JOB_W-1:1]];
 
     always @(posedge clk) begin
         if (!rst_n) begin
             bag_valid_reg <= 1'b0;
         end else if (offer_load) begin
             bag_valid_reg <= 1'b1;
-        end else if (bag_ready) begin
+        end else if (bag_ready || offer_withdraw) begin
             bag_valid_reg <= 1'b0;
         end
     end

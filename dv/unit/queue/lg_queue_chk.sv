@@ -45,7 +45,10 @@ module lg_queue_chk (
     wire [`LG_QS_W-1:0] abort_state = q_state[abort_req_queue*`LG_QS_W+:`LG_QS_W];
 
     // Offers hold until taken
-    a_bag_hold : assert property (bag_valid && !bag_ready |=> bag_valid && $stable(bag_job) && $stable(bag_num));
+    // A bag of a queue whose abort is pending may be withdrawn
+    a_bag_hold :
+    assert property (bag_valid && !bag_ready && (q_state[bag_job[`LG_JOB_W-1:1]*`LG_QS_W+:`LG_QS_W] != `LG_QS_ABORTING)
+                     |=> bag_valid && $stable(bag_job) && $stable(bag_num));
     a_cmp_hold :
     assert property (cmp_valid && !cmp_ready |=>
         cmp_valid && $stable(cmp_queue) && $stable(cmp_addr) && $stable(cmp_data));
