@@ -71,9 +71,10 @@ and 3.0 beats per cycle landed.
 Abort and pause
 ---------------
 
-An ABORT moves the queue to ABORTING in lg_queue, which holds the request
-back until no bag or update job of the queue is in a hand-shake and then
-passes it to lg_reconf. lg_reconf takes one abort at a time and broadcasts
+An ABORT moves the queue to ABORTING in lg_queue, which withdraws a bag of
+the queue that waits in its offer register, holds the request back while an
+update job of the queue is in its hand-shake, and then passes it to
+lg_reconf. lg_reconf takes one abort at a time and broadcasts
 ``abort_valid`` with the queue for one cycle. Every unit reacts in that cycle
 and reports the queues it still holds on its ``*_q_busy`` bits, and the abort
 is done once none of them shows the queue. lg_queue then writes the ABORTED
@@ -170,7 +171,9 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
        queue may hold at most eight staged bags (``LG_STAGE_PER_QUEUE``).
        lg_queue counts each queue's staged bags and never offers a bag that
        lg_index would refuse, and a queue at the limit keeps its round-robin
-       turn.
+       turn. An offered bag of a queue whose abort is pending is withdrawn
+       if lg_index has not taken it, the one exception to the hold rule
+       above, so that the abort never waits for a staging entry.
    * - ``q_frame_en``
      - queue, index
      - Per queue, staged bags may be framed into lanes (cleared by pause).
