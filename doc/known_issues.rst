@@ -20,6 +20,10 @@ Features not built
 * Queued fetches of orphan entries are issued in full and their data
   discarded at landing, rather than dropped before issue. The abort still
   waits for them, so they count against its 1,000 cycles.
+* Of the top-level abort and pause tests, ``abort_reset_mid_abort``,
+  ``abort_resume_from_head``, ``abort_hazard_chain`` and
+  ``measure_abort_time`` have not been run on this design, and neither has
+  the rest of the quick set nor any test of the minimal build.
 * lg_reconf takes one abort at a time, and a queue's lanes keep running
   until its own abort is broadcast. The second of two aborts written
   together can therefore take the first one's time plus its own, which may
