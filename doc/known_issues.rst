@@ -36,15 +36,6 @@ Failing tests
 These tests stay in the suite and are listed in
 ``dv/tests/known_failures.txt``, so they do not fail CI.
 
-* ``abort_row_error_three_queues`` (seed 40): bag 6 of the aborted queue gets
-  a ROW_READ record for a shared row whose read failed after the ABORT
-  command, where the specification asks for ABORTED. lg_queue holds the
-  abort back from lg_reconf while a bag of the queue waits in its offer
-  register, and that offer waits for a free staging entry, which can take
-  hundreds of cycles when the other queues fill the pool. Until the
-  broadcast the queue's lanes keep taking rows and errors. The same wait
-  stretched this abort to 984 cycles. The fix is to withdraw an aborting
-  queue's offer at once instead of waiting for it.
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.
