@@ -20,10 +20,9 @@ Features not built
 * Queued fetches of orphan entries are issued in full and their data
   discarded at landing, rather than dropped before issue. The abort still
   waits for them, so they count against its 1,000 cycles.
-* Of the top-level abort and pause tests, ``abort_reset_mid_abort``,
-  ``abort_resume_from_head``, ``abort_hazard_chain`` and
-  ``measure_abort_time`` have not been run on this design, and neither has
-  the rest of the quick set nor any test of the minimal build.
+* ``measure_abort_time`` (the abort time under the BF16 load) has not been
+  run on this design, and neither has most of the quick set nor any test of
+  the minimal build.
 * lg_reconf takes one abort at a time, and a queue's lanes keep running
   until its own abort is broadcast. The second of two aborts written
   together can therefore take the first one's time plus its own, which may
@@ -36,6 +35,12 @@ Failing tests
 These tests stay in the suite and are listed in
 ``dv/tests/known_failures.txt``, so they do not fail CI.
 
+* ``stalled_stream_sink``: the testbench ends the test at the last
+  completion record, while a job's packets may still wait in the 64-beat
+  stream buffer for the stalled sink after its record is written, as the
+  specification allows (Stream port). The last three packets are not seen.
+  The testbench must wait for the sink to take every packet.
+* ``abort_hazard_chain``: UPDATE is not built, so its updates are rejected.
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.
