@@ -131,7 +131,7 @@ target, and *minor* otherwise.
      - minor
      - Orphan marking from flops in one cycle. At most 512 outstanding row
        beats per port.
-     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). The top-level abort tests measure every abort's time against 1,000 cycles (see the known issues for the figures and what is not measured).
+     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). The top-level abort tests measure every abort's time against 1,000 cycles, at most 780 cycles in the quick set. The measurement under the BF16 load (``measure_abort_time``) has not been run.
    * - DR-15
      - With 256 chunks of four beats at most 256 of the 512 entries can be
        live.
@@ -160,8 +160,8 @@ target, and *minor* otherwise.
        packet.
      - lg_output unit test ``abort_stream`` (the queue's output is free 72
        cycles after the abort with the sink stalled throughout, against 300
-       allowed). Top-level ``abort_stalled_stream``, not yet run on this
-       design.
+       allowed). Top-level ``abort_stalled_stream`` (the abort takes 96
+       cycles).
    * - R2-1
      - The hazard is checked in T0 and taken in T3. A gather that passed T0
        before the take allocates a FETCHING entry younger than the
@@ -187,7 +187,7 @@ target, and *minor* otherwise.
      - serious
      - Reads are counted per staged block and per lane. A block returns to
        the pool only when its count is zero, and the counts hold the abort.
-     - lg_index unit test ``abort`` (every staged block returns only after its reads are back). lg_fetch reports each queue's outstanding stream reads (``fetch_q_busy``), so the abort also waits for the reads themselves. Top-level ``abort_staged_unframed``, not yet run on this design.
+     - lg_index unit test ``abort`` (every staged block returns only after its reads are back). lg_fetch reports each queue's outstanding stream reads (``fetch_q_busy``), so the abort also waits for the reads themselves. Top-level ``abort_staged_unframed``.
    * - R2-4
      - A queued cache copy reads a way that a later miss took as its victim,
        and delivers the new row as the old.
@@ -202,7 +202,7 @@ target, and *minor* otherwise.
      - serious
      - Only unlanded entries become orphans, and their lists are walked at
        landing to count the drops. A draining lane drops its ready slots.
-     - lg_track unit tests ``abort`` and ``wait_orphan``. lg_assemble unit test ``abort`` (a lane in drop mode drops its ready slots). Top-level ``abort_strict_landed_unlanded``, not yet run on this design (see the known issues).
+     - lg_track unit tests ``abort`` and ``wait_orphan``. lg_assemble unit test ``abort`` (a lane in drop mode drops its ready slots). Top-level ``abort_strict_landed_unlanded``.
    * - R2-6
      - Chained hazards over eight updates keep an aborted queue's waiter in
        a WAIT_WRITE entry for over 1,600 cycles.
