@@ -212,4 +212,4 @@ target, and *minor* otherwise.
        WAIT_WRITE entry of the queue is walked at once, its waiters dropped
        and the entry freed. The watermark waits only for unlanded entries of
        the same row (and for unhashed entries, whose keys are not at hand).
-     - lg_track unit tests ``wait_orphan`` (a WAIT_WRITE entry of the aborted queue is walked at once) and ``wait_shared`` (two queues wait on one row, the abort of one walks its waiters at once, the other gets the row after the release). No top-level test builds a chain of update hazards.
+     - lg_track unit tests ``wait_orphan`` (a WAIT_WRITE entry of the aborted queue is walked at once) and ``wait_shared`` (two queues wait on one row, the abort of one walks its waiters at once, the other gets the row after the release). Top-level ``abort_hazard_chain`` needs lg_update and is a known failure until it is built.
