@@ -35,6 +35,11 @@ Failing tests
 These tests stay in the suite and are listed in
 ``dv/tests/known_failures.txt``, so they do not fail CI.
 
+* The lg_queue unit test (``make -C dv/unit/queue test``) does not finish:
+  every one of its 19 cases passes when run alone (``+test=NAME``), but the
+  run of all cases in one process stops making progress after some case and
+  was stopped after 4 minutes. The case that leaves the testbench stuck has
+  not been found.
 * ``stalled_stream_sink``: the testbench ends the test at the last
   completion record, while a job's packets may still wait in the 64-beat
   stream buffer for the stalled sink after its record is written, as the
