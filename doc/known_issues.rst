@@ -43,6 +43,21 @@ Features not built
   entry) feed T3 and the entry flops in the same cycle, and the watermark
   snapshot loads 4,096 flops on a take. These are the first paths to look
   at once ``make synth`` runs to completion.
+* lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
+  and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
+  lg_queue carries only a status, not the counts of indices processed and
+  errored that the completion record needs. Update waiters (512 and up) are
+  released at once by lg_assemble.
+* Queued fetches of orphan entries are issued in full and their data
+  discarded at landing, rather than dropped before issue. The abort still
+  waits for them, so they count against its 1,000 cycles.
+* ``measure_abort_time`` (the abort time under the BF16 load) has not been
+  run on this design, and neither has most of the quick set nor any test of
+  the minimal build.
+* lg_reconf takes one abort at a time, and a queue's lanes keep running
+  until its own abort is broadcast. The second of two aborts written
+  together can therefore take the first one's time plus its own, which may
+  pass 1,000 cycles. No test aborts two queues at once.
 * Timing of lg_track has not been measured.
 * The Adagrad step factor of lg_update_data is worked out for one slot at a
   time, and its sum of squares adds one gradient word per trip through the
@@ -72,6 +87,20 @@ These tests stay in the suite and are listed in
 * ``caps_and_update_rejects`` and the other UPDATE tests pass in the default
   build (quick set, one seed each) but stay listed, because they have not
   been run in the nocache build since the update unit was built.
+* The lg_queue unit test (``make -C dv/unit/queue test``) does not finish:
+  every one of its 19 cases passes when run alone (``+test=NAME``), but the
+  run of all cases in one process stops making progress after some case and
+  was stopped after 4 minutes. The case that leaves the testbench stuck has
+  not been found.
+* ``stalled_stream_sink``: the testbench ends the test at the last
+  completion record, while a job's packets may still wait in the 64-beat
+  stream buffer for the stalled sink after its record is written, as the
+  specification allows (Stream port). The last three packets are not seen.
+  The testbench must wait for the sink to take every packet.
+* ``abort_hazard_chain``: UPDATE is not built, so its updates are rejected.
+* ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
+  ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
+  not built.
 
 Targets and checks
 ------------------

@@ -22,6 +22,7 @@ module lg_queue (
     output wire [             `LG_NUM_JOBS-1:0] q_job_busy,
     output wire [           `LG_NUM_QUEUES-1:0] q_comp_pulse,
     output wire                                 q_err_pulse,
+    output wire                                 q_abort_pulse,
     output wire                                 adm_valid,
     output wire [              `LG_TABLE_W-1:0] adm_table,
     input  wire                                 adm_slot,
@@ -43,6 +44,8 @@ module lg_queue (
     output wire [                `LG_JOB_W-1:0] bag_job,
     output wire [                `LG_BAG_W-1:0] bag_num,
     output wire [           `LG_NUM_QUEUES-1:0] q_frame_en,
+    output wire                                 unstage_valid,
+    output wire [              `LG_QUEUE_W-1:0] unstage_queue,
     input  wire                                 frm_valid,
     input  wire [                `LG_JOB_W-1:0] frm_job,
     input  wire                                 bag_done_valid,
@@ -69,6 +72,7 @@ module lg_queue (
     output wire [               `LG_ADDR_W-1:0] sq_req_addr,
     output wire [              `LG_BEATS_W-1:0] sq_req_beats,
     output wire [             `LG_SR_TAG_W-1:0] sq_req_tag,
+    output wire [              `LG_QUEUE_W-1:0] sq_req_queue,
     input  wire                                 sr_valid,
     input  wire [          `LG_SR_CLIENT_W-1:0] sr_client,
     input  wire [             `LG_SR_TAG_W-1:0] sr_tag,
@@ -86,11 +90,17 @@ module lg_queue (
     reg  [    `LG_QS_W-1:0] state_reg                                    [0:NQ-1];
     reg  [             7:0] cause_reg                                    [0:NQ-1];
     reg  [          NQ-1:0] abort_pending_reg;
+    reg  [          NQ-1:0] abort_wrap_reg;
+    reg                     abort_pulse_reg;
+    reg  [          NQ-1:0] unstage_pending_reg;
+    reg                     unstage_valid_reg;
+    reg  [ `LG_QUEUE_W-1:0] unstage_queue_reg;
     reg                     abort_req_valid_reg;
     reg  [ `LG_QUEUE_W-1:0] abort_req_queue_reg;
     reg                     err_pulse_reg;
 
     wire [          NQ-1:0] running;
+    wire [          NQ-1:0] paused;
     wire [          NQ-1:0] frame_en;
     wire [          NQ-1:0] fetch_en;
     wire [          NQ-1:0] keep_en;
@@ -115,6 +125,7 @@ module lg_queue (
             wire [`LG_QS_W-1:0] state = state_reg[q];
 
             assign running[q] = (state == `LG_QS_RUNNING);
+            assign paused[q] = (state == `LG_QS_PAUSED);
             assign frame_en[q] = (state == `LG_QS_RUNNING) || (state == `LG_QS_DRAINING)
                                  || (state == `LG_QS_ERROR);
             assign fetch_en[q] = running[q] && init_done;
@@ -134,6 +145,7 @@ module lg_queue (
 
     // State transitions
     wire [NQ-1:0] raise_err;
+    wire [NQ-1:0] abort_finish;
 
     generate
         for (q = 0; q < NQ; q = q + 1) begin : g_state
@@ -149,15 +161,24 @@ module lg_queue (
             wire do_pause = command && (q_cmd_op == `LG_QC_PAUSE) && (state == `LG_QS_RUNNING);
             wire do_drain = command && (q_cmd_op == `LG_QC_DRAIN)
                             && ((state == `LG_QS_RUNNING) || (state == `LG_QS_PAUSED));
-            wire abort_end = abort_done_valid && (abort_done_queue == q) && (state == `LG_QS_ABORTING);
+            wire abort_units = abort_done_valid && (abort_done_queue == q) && (state == `LG_QS_ABORTING);
 
-            assign raise_err[q] = fetch_fail || write_err[q];
+            // The units hold nothing of the queue once lg_reconf reports the
+            // abort done. The queue shows ABORTED only after the ABORTED
+            // completion records have their responses and both job slots are
+            // free, so that firmware finds every record written.
+            wire abort_end = abort_wrap_reg[q] && idle_jobs && (state == `LG_QS_ABORTING);
+
+            assign raise_err[q]    = fetch_fail || write_err[q];
+            assign abort_finish[q] = abort_end;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
-                    state_reg[q]         <= `LG_QS_IDLE;
-                    cause_reg[q]         <= `LG_QE_NONE;
-                    abort_pending_reg[q] <= 1'b0;
+                    state_reg[q]           <= `LG_QS_IDLE;
+                    cause_reg[q]           <= `LG_QE_NONE;
+                    abort_pending_reg[q]   <= 1'b0;
+                    abort_wrap_reg[q]      <= 1'b0;
+                    unstage_pending_reg[q] <= 1'b0;
                 end else begin
                     // An abort command beats an error in the same cycle
                     if (do_abort) begin
@@ -189,6 +210,18 @@ module lg_queue (
                     end else if (abort_req_valid_reg && (abort_req_queue_reg == q)) begin
                         abort_pending_reg[q] <= 1'b0;
                     end
+
+                    if (abort_end || do_abort) begin
+                        abort_wrap_reg[q] <= 1'b0;
+                    end else if (abort_units) begin
+                        abort_wrap_reg[q] <= 1'b1;
+                    end
+
+                    if (do_pause) begin
+                        unstage_pending_reg[q] <= 1'b1;
+                    end else if (!paused[q] || (unstage_valid_reg && (unstage_queue_reg == q))) begin
+                        unstage_pending_reg[q] <= 1'b0;
+                    end
                 end
             end
         end
@@ -196,11 +229,15 @@ module lg_queue (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            err_pulse_reg <= 1'b0;
+            err_pulse_reg   <= 1'b0;
+            abort_pulse_reg <= 1'b0;
         end else begin
-            err_pulse_reg <= |raise_err;
+            err_pulse_reg   <= |raise_err;
+            abort_pulse_reg <= |abort_finish;
         end
     end
+
+    assign q_abort_pulse = abort_pulse_reg;
 
     // Abort request, held back while an admission or an offered bag or
     // update job of the queue is still in the handshake, so that the abort
@@ -242,6 +279,40 @@ module lg_queue (
 
     assign abort_req_valid = abort_req_valid_reg;
     assign abort_req_queue = abort_req_queue_reg;
+
+    // Give-back of a paused queue's staged bags. The bags that lg_index has
+    // staged and not framed are dropped there and granted again after
+    // RESUME, so a paused queue never holds staging entries. The request
+    // waits until no bag of the queue is in the offer register, and it is
+    // void if the queue has left PAUSED by the cycle it is sent.
+    wire [NQ-1:0] unstage_ready = unstage_pending_reg & paused & ~offer_busy
+                                  & ~({{(NQ - 1) {1'b0}}, unstage_valid_reg} << unstage_queue_reg);
+    reg [`LG_QUEUE_W-1:0] unstage_pick;
+
+    always @(*) begin
+        unstage_pick = {`LG_QUEUE_W{1'b0}};
+        for (i = NQ - 1; i >= 0; i = i - 1) begin
+            if (unstage_ready[i]) begin
+                unstage_pick = i[`LG_QUEUE_W-1:0];
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            unstage_valid_reg <= 1'b0;
+            unstage_queue_reg <= {`LG_QUEUE_W{1'b0}};
+        end else begin
+            unstage_valid_reg <= |unstage_ready;
+            unstage_queue_reg <= unstage_pick;
+        end
+    end
+
+    assign unstage_valid = unstage_valid_reg && paused[unstage_queue_reg];
+    assign unstage_queue = unstage_queue_reg;
+
+    // The descriptor read's tag is its queue
+    assign sq_req_queue  = sq_req_tag[`LG_QUEUE_W-1:0];
 
     // Ring heads and descriptor prefetch
     wire                   desc_rd_en;
@@ -358,6 +429,9 @@ module lg_queue (
         .abort_mark_queue(abort_req_queue_reg),
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
+        .offer_cancel    (abort_pending_reg),
+        .unstage_valid   (unstage_valid),
+        .unstage_queue   (unstage_queue),
         .rec_take_valid  (rec_take_valid),
         .rec_take_job    (rec_take_job),
         .free_valid      (free_valid),

@@ -125,6 +125,7 @@ module lg_top (
     wire                                      abort_req_valid;
     wire [                   `LG_QUEUE_W-1:0] abort_req_queue;
     wire                                      abort_done_valid;
+    wire                                      q_abort_pulse;
     wire [                   `LG_QUEUE_W-1:0] abort_done_queue;
     wire                                      abort_valid;
     wire [                   `LG_QUEUE_W-1:0] abort_queue;
@@ -162,6 +163,8 @@ module lg_top (
     wire [                     `LG_JOB_W-1:0] bag_job;
     wire [                     `LG_BAG_W-1:0] bag_num;
     wire [                `LG_NUM_QUEUES-1:0] q_frame_en;
+    wire                                      unstage_valid;
+    wire [                   `LG_QUEUE_W-1:0] unstage_queue;
     wire                                      bag_done_valid;
     wire [                     `LG_JOB_W-1:0] bag_done_job;
     wire                                      bag_done_err;
@@ -186,11 +189,13 @@ module lg_top (
     wire [                    `LG_ADDR_W-1:0] sq_req_addr;
     wire [                   `LG_BEATS_W-1:0] sq_req_beats;
     wire [                  `LG_SR_TAG_W-1:0] sq_req_tag;
+    wire [                   `LG_QUEUE_W-1:0] sq_req_queue;
     wire                                      si_req_valid;
     wire                                      si_req_ready;
     wire [                    `LG_ADDR_W-1:0] si_req_addr;
     wire [                   `LG_BEATS_W-1:0] si_req_beats;
     wire [                  `LG_SR_TAG_W-1:0] si_req_tag;
+    wire [                   `LG_QUEUE_W-1:0] si_req_queue;
     wire                                      su_req_valid;
     wire                                      su_req_ready;
     wire [                    `LG_ADDR_W-1:0] su_req_addr;
@@ -471,7 +476,7 @@ module lg_top (
         .trk_init_done   (trk_init_done),
         .fetch_init_done (fetch_init_done),
         .tbl_retiring    (tbl_retiring),
-        .abort_done_valid(abort_done_valid),
+        .abort_done_valid(q_abort_pulse),
         .upd_present     (upd_present)
     );
 
@@ -549,6 +554,7 @@ module lg_top (
         .q_job_busy      (q_job_busy),
         .q_comp_pulse    (q_comp_pulse),
         .q_err_pulse     (q_err_pulse),
+        .q_abort_pulse   (q_abort_pulse),
         .adm_valid       (adm_valid),
         .adm_table       (adm_table),
         .adm_slot        (adm_slot),
@@ -570,6 +576,8 @@ module lg_top (
         .bag_job         (bag_job),
         .bag_num         (bag_num),
         .q_frame_en      (q_frame_en),
+        .unstage_valid   (unstage_valid),
+        .unstage_queue   (unstage_queue),
         .bag_done_valid  (bag_done_valid),
         .bag_done_job    (bag_done_job),
         .bag_done_err    (bag_done_err),
@@ -594,6 +602,7 @@ module lg_top (
         .sq_req_addr     (sq_req_addr),
         .sq_req_beats    (sq_req_beats),
         .sq_req_tag      (sq_req_tag),
+        .sq_req_queue    (sq_req_queue),
         .sr_valid        (sr_valid),
         .sr_client       (sr_client),
         .sr_tag          (sr_tag),
@@ -616,11 +625,14 @@ module lg_top (
         .bag_job        (bag_job),
         .bag_num        (bag_num),
         .q_frame_en     (q_frame_en),
+        .unstage_valid  (unstage_valid),
+        .unstage_queue  (unstage_queue),
         .si_req_valid   (si_req_valid),
         .si_req_ready   (si_req_ready),
         .si_req_addr    (si_req_addr),
         .si_req_beats   (si_req_beats),
         .si_req_tag     (si_req_tag),
+        .si_req_queue   (si_req_queue),
         .sr_valid       (sr_valid),
         .sr_client      (sr_client),
         .sr_tag         (sr_tag),
@@ -762,16 +774,19 @@ module lg_top (
         .sq_req_addr      (sq_req_addr),
         .sq_req_beats     (sq_req_beats),
         .sq_req_tag       (sq_req_tag),
+        .sq_req_queue     (sq_req_queue),
         .si_req_valid     (si_req_valid),
         .si_req_ready     (si_req_ready),
         .si_req_addr      (si_req_addr),
         .si_req_beats     (si_req_beats),
         .si_req_tag       (si_req_tag),
+        .si_req_queue     (si_req_queue),
         .su_req_valid     (su_req_valid),
         .su_req_ready     (su_req_ready),
         .su_req_addr      (su_req_addr),
         .su_req_beats     (su_req_beats),
         .su_req_tag       (su_req_tag),
+        .su_req_queue     (su_req_queue),
         .sr_valid         (sr_valid),
         .sr_client        (sr_client),
         .sr_tag           (sr_tag),

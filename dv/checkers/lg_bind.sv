@@ -205,4 +205,18 @@ bind lg_update_ctl lg_update_chk u_update_chk (
     .ujob_done_valid  (ujob_done_valid),
     .ujob_done_count  (ujob_done_count),
     .ujob_done_errors (ujob_done_errors)
+bind lg_output_stream lg_output_stream_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_stream_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_valid   (s_valid),
+    .s_ready   (s_ready),
+    .s_data    (s_data),
+    .m_valid   (m_valid),
+    .m_ready   (m_ready),
+    .m_data    (m_data),
+    .read_valid(read_valid_reg),
+    .out_ready (out_ready)
 );
