@@ -721,6 +721,10 @@ class Checker:
         return "a result"
 
     def ignore_job(self, job):
+        if job.op == ref.OP_UPDATE:
+            # The job already failed; its records are not judged a second time as strays
+            self.case.ignore.append((job.err_base, job.err_base + 16 * job.num_indices))
+            return
         self.case.ignore.append((job.out_base, job.out_base + job.out_stride * job.bags + 64))
         self.case.ignore.append((job.err_base, job.err_base + 16 * job.bags))
 
