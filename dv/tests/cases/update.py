@@ -177,6 +177,8 @@ def update_abort_with_gather_waiting(seed):
     # Each index is applied or gets an ABORTED record, the job's record is
     # ABORTED, and the gather sees the row before or after.
     c = Case("update_abort_with_gather_waiting", seed)
+    # An abort that never ends fails after 20,000 cycles rather than the default
+    c.cfg(timeout=20000)
     c.standard_start(queues=(0, 1))
     t = c.table(0, gen=1, fmt="FP32", dim=64, rows=16)
     c.activate(0, 1)
