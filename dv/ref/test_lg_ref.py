@@ -552,3 +552,17 @@ def test_memory_fork_leaves_the_parent_alone():
     child.write(0x101, b"\x09")
     assert mem.read(0x100, 2) == b"\x01\x02" and child.read(0x100, 2) == b"\x01\x09"
     assert child.fork().read(0x100, 2) == b"\x01\x09"
+
+
+def test_update_completion_record_counts_indices():
+    b = UpdateBuilder()
+    job = b.job([1, -1, 40, 2], [[1.0] * 4] * 4, oob="ERROR")
+    out = ref.apply_update(b.mem, job, b.table)
+    status, ended, errored = ref.update_completion(out)
+    raw = ref.update_completion_bytes(job, status, ended, errored, generation=9, slot=1)
+    rec = ref.parse_completion(raw)
+    # The pad ends without a record, index 40 ends with an OOB record
+    assert (rec["tag"], rec["status"], rec["queue"], rec["generation"], rec["gen_slot"]) == \
+        (0x77, ref.CS_ERRORS, 5, 9, 1)
+    assert (rec["bags"], rec["errored_bags"]) == (4, 1)
+    assert rec["reserved0"] == 0 and rec["reserved1"] == bytes(12)
