@@ -99,11 +99,15 @@ error records and results that the jobs may write must stay untouched.
 
 Where the specification leaves the order open, the checker tries every legal
 order and accepts a match. Two jobs that update one row may interleave per
-row, unless the host had the first job's completion record before it
-submitted the second. An index of an aborted job is applied or has an ABORTED
-record. A gather beside an update may see each row before or after any one
-update write, so in these tests a bag holds at most one updated row, and its
-result is compared with the image after each write of that row.
+row, unless the second was submitted after the first's completion record was
+written. An index of an aborted job is applied, has an ABORTED record, or was
+not started and is then left out of the count of ended indices. An index
+whose 4 KB page of indices, gradients or state words holds a failing beat may
+get that failure's record, because the burst that carries it may hold the
+beat, so the error tests fail whole pages. A gather beside an update may see
+each row before or after any one update write, so in these tests a bag holds
+at most one updated row, and its result is compared with the image after
+each write of that row.
 
 .. list-table:: UPDATE tests
    :header-rows: 1

@@ -646,6 +646,9 @@ class UpdateIndex:
     row: int = None
     records: list = field(default_factory=list)
     applied: bool = False
+    # Records the index may get instead of being applied, because a burst
+    # that carries its data may also carry a failing beat of its 4 KB page
+    maybe: list = field(default_factory=list)
 
     @property
     def record(self):
@@ -669,12 +672,18 @@ def classify_update_index(mem, job, table, k):
     if resp:
         out.records = [ErrorRecord(EC_INDEX_READ, resp, 0)]
         return out
+    burst_failures = []
+    resp = page_resp(mem, address, size)
+    if resp:
+        burst_failures.append(ErrorRecord(EC_INDEX_READ, resp, 0))
     index = mem.s(address, size)
+    out.maybe = burst_failures
     if index == job.pad:
         return out
     if index < 0 or index >= table.rows:
         if job.oob == OOB["ERROR"]:
-            out.records = [ErrorRecord(EC_OOB, 0, 0)]
+            out.records = [ErrorRecord(EC_OOB, 0, 0)] + burst_failures
+            out.maybe = []
             return out
         if job.oob == OOB["SKIP"]:
             return out
@@ -682,9 +691,17 @@ def classify_update_index(mem, job, table, k):
     out.row = index
 
     adagrad = job.opt == OPT_ADAGRAD
-    gradient_resp = mem.read_resp(update_gradient_address(job, table, k), 4 * table.dim)
+    gradient = update_gradient_address(job, table, k)
+    gradient_resp = mem.read_resp(gradient, 4 * table.dim)
     row_resp = mem.read_resp(table.row_address(index), table.row_bytes)
-    state_resp = mem.read_resp(update_state_address(job, index), 4) if adagrad else RESP_OKAY
+    state = update_state_address(job, index)
+    state_resp = mem.read_resp(state, 4) if adagrad else RESP_OKAY
+    resp = page_resp(mem, gradient, 4 * table.dim)
+    if resp and not gradient_resp:
+        burst_failures.append(ErrorRecord(EC_INDEX_READ, resp, 0))
+    resp = page_resp(mem, state, 4) if adagrad else RESP_OKAY
+    if resp and not state_resp:
+        burst_failures.append(ErrorRecord(EC_ROW_READ, resp, 0))
     # With more than one failed read the record is not pinned down, so each is legal
     if gradient_resp:
         out.records.append(ErrorRecord(EC_INDEX_READ, gradient_resp, 0))
@@ -692,6 +709,8 @@ def classify_update_index(mem, job, table, k):
         if resp and all(r.resp != resp or r.cause != EC_ROW_READ for r in out.records):
             out.records.append(ErrorRecord(EC_ROW_READ, resp, 0))
     if out.records:
+        out.records += [r for r in burst_failures if r not in out.records]
+        out.maybe = []
         return out
 
     out.applied = True

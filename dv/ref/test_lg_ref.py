@@ -490,15 +490,22 @@ def test_update_error_records_follow_the_table():
                     read=False, write=True)
     b.mem.add_error(0xA000 + 128, 0xA000 + 192, ref.RESP_DECERR, read=False, write=True)
     out = ref.apply_update(b.mem, job, b.table)
-    assert [i.records for i in out] == [
-        [],
-        [ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_DECERR, 0)],
-        [ref.ErrorRecord(ref.EC_ROW_READ, ref.RESP_SLVERR, 0)],
-        [ref.ErrorRecord(ref.EC_ROW_READ, ref.RESP_DECERR, 0)],
-        [ref.ErrorRecord(ref.EC_WRITE, ref.RESP_SLVERR, 0)],
-        [ref.ErrorRecord(ref.EC_WRITE, ref.RESP_DECERR, 0)],
+    assert [i.record for i in out] == [
+        None,
+        ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_DECERR, 0),
+        ref.ErrorRecord(ref.EC_ROW_READ, ref.RESP_SLVERR, 0),
+        ref.ErrorRecord(ref.EC_ROW_READ, ref.RESP_DECERR, 0),
+        ref.ErrorRecord(ref.EC_WRITE, ref.RESP_SLVERR, 0),
+        ref.ErrorRecord(ref.EC_WRITE, ref.RESP_DECERR, 0),
     ]
     assert [i.applied for i in out] == [True, False, False, False, True, True]
+    # Every gradient shares a 4 KB page with index 1's failing gradient beat, and
+    # every state word with row 20's, so a burst that carries them may fail too:
+    # index 0 may get either record instead, and index 2 may report the gradient
+    # rather than its row read
+    assert out[0].maybe == [ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_DECERR, 0),
+                            ref.ErrorRecord(ref.EC_ROW_READ, ref.RESP_DECERR, 0)]
+    assert ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_DECERR, 0) in out[2].records
     # Failed reads leave row and state alone; a failed write keeps nothing of its beat
     for r in (2, 3, 20, 5):
         assert b.fp32(r) == [2.0] * dim, r
@@ -515,9 +522,12 @@ def test_update_error_records_follow_the_table():
     job = b.job([1] * 20, [[1.0] * 4] * 20)
     b.mem.add_error(0x1040, 0x1080, ref.RESP_SLVERR)
     out = ref.apply_update(b.mem, job, b.table)
-    # Indices 16 to 19 sit in the failing beat
+    # Indices 16 to 19 sit in the failing beat; the others share its 4 KB page,
+    # so the burst that carries them may fail as well
     assert [k for k, i in enumerate(out) if i.records] == [16, 17, 18, 19]
     assert out[16].record == ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_SLVERR, 0)
+    assert all(i.maybe == [ref.ErrorRecord(ref.EC_INDEX_READ, ref.RESP_SLVERR, 0)]
+               for k, i in enumerate(out) if k not in (16, 17, 18, 19))
     # SGD reads no state, so a failing state word does not matter
     b = UpdateBuilder()
     job = b.job([4], [[1.0] * 4])

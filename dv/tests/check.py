@@ -32,9 +32,9 @@ class Dump:
         self.marks = []
         self.logged_reads = []
         self.diagnosis = []
+        self.submits = {}
         self.aborts = []
         self.read_bursts = []
-        self.submits = {}
         with open(path) as f:
             for text in f:
                 self.parse(text.split())
@@ -436,7 +436,13 @@ class Checker:
                     and parsed["queue"] == job.queue and parsed["reserved"] == 0
                 legal = [e for e in index.records if e.matches(parsed["cause"], parsed["resp"],
                                                                parsed["position"])]
-                if aborted and (parsed["cause"], parsed["resp"], parsed["position"]) == \
+                if not legal and any(e.matches(parsed["cause"], parsed["resp"], parsed["position"])
+                                     for e in index.maybe):
+                    legal = [True]
+                    applied = "no"
+                # Pad and skipped indices never get a record, not even after an abort
+                named = index.row is not None or index.records or index.maybe
+                if aborted and named and (parsed["cause"], parsed["resp"], parsed["position"]) == \
                         (ref.EC_ABORTED, 0, 0):
                     legal = [True]
                     applied = "no"
@@ -692,9 +698,16 @@ class Checker:
         jobs = sorted(by_job)
         tags = {n: self.updates[n]["record"].job.tag for n in jobs}
 
+        def before(m, n):
+            """Job m's record was written before job n was submitted."""
+            if tags[m] in getattr(self.updates[n]["record"], "after", set()):
+                return True
+            written = self.record_writes.get(tags[m])
+            submitted = self.dump.submits.get(tags[n])
+            return written is not None and submitted is not None and written[0] < submitted
+
         def ready(n, taken):
-            after = getattr(self.updates[n]["record"], "after", set())
-            return all(taken[m] == len(by_job[m]) for m in jobs if tags[m] in after)
+            return all(taken[m] == len(by_job[m]) for m in jobs if m != n and before(m, n))
 
         def walk(taken, order):
             if all(taken[n] == len(by_job[n]) for n in jobs):

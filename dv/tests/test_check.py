@@ -306,3 +306,19 @@ def test_job_memory_and_read_counts(tmp_path):
     assert judge(case, extra + lines, tmp_path)
     # No address log at all is a failure, not a zero
     assert judge(case, ["K 10 go", "K 20 stop"] + lines, tmp_path)
+
+
+def test_update_order_from_submission_and_record_cycles(tmp_path):
+    case = update.CASES["update_two_queues_same_rows"](3)
+    first, second, third = case.jobs
+    third.after = set()
+    original = case.jobs
+    case.jobs = [third, first, second]
+    lines = FakeDump(case).lines
+    case.jobs = original
+    # With no host ordering known, the third job may come first
+    assert judge(case, lines, tmp_path) == []
+    # Submitted after both records were written, it may not
+    late = max(int(l.split()[1]) for l in lines if l.startswith("W")) + 10
+    submits = ["J %d %d %x" % (late if r is third else 1, r.job.queue, r.job.tag) for r in original]
+    assert judge(case, submits + lines, tmp_path)
