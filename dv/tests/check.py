@@ -264,8 +264,7 @@ class Checker:
             self.ignore_job(job)
             return
 
-        # A job may see memory as the host left it at its submission
-        outcomes = ref.evaluate_job(getattr(record, "mem", None) or self.case.mem, job, table)
+        outcomes = ref.evaluate_job(self.job_memory(record), job, table)
         # Bags that may see another version of a row updated meanwhile
         alternatives = [ref.evaluate_job(m, job, table) for m in getattr(record, "alt_mems", [])]
         size = ref.result_size(job, table)
@@ -383,6 +382,26 @@ class Checker:
                     or self.dump.responses[n][0] >= write[0]]
             self.expect(not late, "%s: completion record written at cycle %d before the B "
                         "response of %d result or error bursts" % (name, write[0], len(late)))
+
+    def job_memory(self, record):
+        """Memory a job reads: the host's image at its submission, with its own arrays."""
+        view = getattr(record, "mem", None)
+        if view is None:
+            return self.case.mem
+        job = record.job
+        size = job.index_size
+        arrays = [(job.idx_base, size * job.num_indices), (job.off_base, size * (job.bags + 1))]
+        if job.wgt_base:
+            arrays.append((job.wgt_base, 4 * job.num_indices))
+        mem = ref.Memory()
+        mem.funcs = view.funcs
+        mem.errors = view.errors
+        mem.lines = dict(view.lines)
+        for address, length in arrays:
+            first = address - address % 64
+            for line in range(first, address + length, 64):
+                mem.lines[line] = self.case.mem.line(line)
+        return mem
 
     def epoch(self, cycle):
         return sum(1 for c, name in self.dump.marks if name == "reset" and c <= cycle)
