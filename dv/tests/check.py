@@ -326,7 +326,8 @@ class Checker:
                     bad_bags.append("bag %d: error record cause %d resp %d position %d%s, expected %s%s"
                                     % (b, parsed["cause"], parsed["resp"], parsed["position"],
                                        "" if ok else " (bad header or written twice)",
-                                       self.describe(job, outcome),
+                                       "ABORTED" if getattr(record, "only_aborted", False)
+                                       else self.describe(job, outcome),
                                        ", and a result was also sent" if res_touched else ""))
                 continue
             if write_resp and not outcome.errored:
