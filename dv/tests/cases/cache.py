@@ -259,3 +259,26 @@ def cache_abort_hit_copies(seed):
     c.refcounts_zero(0)
     c.end()
     return c
+
+
+@case
+def cache_row_spans(seed):
+    # Rows of 512 bytes or less that span nine beats (FP32 dimension 124 at
+    # byte 48 of a beat) must not fill past a 512-byte line, next to rows of
+    # exactly eight beats and rows that cross 4 KB.
+    c = Case("cache_row_spans", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=120)
+    c.standard_start(queues=(0, 1))
+    c.table(0, gen=1, fmt="FP32", dim=124, rows=96, stride=496, offset=48, cache=1)
+    c.activate(0, 1)
+    c.table(1, gen=1, fmt="FP32", dim=128, rows=96, stride=512, cache=1)
+    c.activate(1, 1)
+    c.skip_to(4096)
+    c.table(2, gen=1, fmt="BF16", dim=100, rows=96, stride=200, offset=4096 - 100, cache=1)
+    c.activate(2, 1)
+    for _ in range(3):
+        for t in (0, 1, 2):
+            c.submit(t % 2, t, c.random_bags(96, 24, 4, 12))
+        c.wait()
+    c.end()
+    return c
