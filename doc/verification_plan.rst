@@ -83,6 +83,110 @@ exact sum.
 The quick set runs in CI on the default build. The full set adds longer random
 mixes and the measurements.
 
+Cache, abort and pause
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cache cases run in the builds with the cache (default and no update).
+The cache never changes a result, so every expected value comes from the
+reference model, and ``cache_skewed_hits`` also runs the same bags on a
+twin table with the cache off and compares the bytes. A case that rewrites
+memory during the run gives each later job the image it must see. With the
+``rd_early`` knob the memory model takes a burst's data at AR, so a fill that
+started before a rewrite carries the old row.
+
+.. list-table:: Cache cases
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and check
+   * - ``cache_skewed_hits``
+     - 80 % of the indices from 64 hot rows of 4,096, on a cache-off table,
+       then twice on a cache-on table over the same rows. Results equal the
+       model and the cache-off run. Reports the hit figure below.
+   * - ``cache_set_conflict_burst``
+     - The cache is filled with 512 rows of eight beats, then each bag reads
+       one hot row 24 times, eight warm rows and eight cold rows, at a few
+       cycles of latency (second review R2-4). The set hash is not known at
+       the ports, so 512 distinct cold rows are used: by pigeonhole some set
+       of the 128 takes at least four misses while hit copies are queued.
+   * - ``cache_invalidate_in_flight``
+     - Rows 128 to 383 are cached in part and read by a running job when the
+       host rewrites them and invalidates the range. The running job may see
+       either version per bag; jobs submitted after the done status must see
+       the new rows.
+   * - ``cache_define_cached_slot``
+     - The rows of slot 1 are cached, generation 2 goes live in slot 0, the
+       host rewrites slot 1's rows and generation 3 is defined into slot 1
+       over the same base while a slot 0 job runs, then activated and read.
+   * - ``cache_gather_after_update``
+     - Rows are cached, an UPDATE of some of them completes, and gathers
+       must see the updated rows (default build).
+   * - ``cache_fill_slverr``
+     - The fills of two rows get SLVERR and DECERR, the bags that need them
+       get ROW_READ records, and after the error is cleared the rows read
+       correctly.
+   * - ``cache_abort_hit_copies``
+     - A queue is aborted while hit copies and cold fetches are in flight for
+       it, and another queue allocates entries right after (DR-6).
+   * - ``cache_row_spans``
+     - FP32 rows of dimension 124 at byte 48 (nine beats within 512 bytes),
+       rows of exactly eight beats and BF16 rows across 4 KB (DR-7).
+
+Every abort is timed at the ports from the start of the Q_CMD write to the
+register read that shows ABORTED. The poll reads without random delays, so
+the figure is late by at most one read. A test fails on any abort over 1,000
+cycles. When ABORTED is read, the testbench also requires Q_STATUS.quiet with
+both job slots free, CQ_TAIL equal to SQ_HEAD (every admitted job has its
+record) and IRQ_STATUS bit 19. For an ABORTED job, the bags with output must
+be exactly the first ones, as many as the record counts, and the job must lie
+below SQ_HEAD at the abort. Jobs above it must complete normally after
+RESUME. The three invariants are then checked as in every test, and most
+abort cases end by polling TBL_REFCNT to zero. The pools inside the engine
+(tracker entries, read IDs, chunks, staging blocks) are not visible at the
+ports, so a small leak is not caught.
+
+.. list-table:: Abort and pause cases
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and check
+   * - ``abort_shared_row_slverr``
+     - A row shared by bags of three queues fails while one queue aborts.
+   * - ``abort_row_error_three_queues``
+     - The same corner case with the failing read answered only after the
+       abort, so the other queues' bags get ROW_READ records and the aborted
+       queue's bags ABORTED records and nothing else.
+   * - ``abort_stalled_stream``
+     - Abort of a stream queue with the sink stalled (DR-18).
+   * - ``abort_staged_unframed``
+     - Another queue holds every lane, so the aborted queue has index blocks
+       staged and in flight but no bag framed (R2-3).
+   * - ``abort_strict_landed_unlanded``
+     - STRICT bags with landed and unlanded rows, half of them shared, then
+       RESUME with new work (R2-5).
+   * - ``abort_hazard_chain``
+     - Eight updates of one row chain their hazards while single-row gathers
+       of it from two queues wait, and one gather queue is aborted (R2-6,
+       default build).
+   * - ``abort_during_activation``
+     - ACTIVATE while a queue is ABORTING. The old slot must still retire.
+   * - ``abort_paused_queue``
+     - Abort of a PAUSED queue with a deep backlog, then RESUME.
+   * - ``abort_reset_mid_abort``
+     - Reset while ABORTING, with a register read in the first cycle after
+       reset. Every queue reads IDLE with SQ_HEAD zero.
+   * - ``abort_resume_from_head``
+     - Six jobs in the ring at the abort. RESUME runs those above SQ_HEAD.
+   * - ``pause_two_deep_backlogs``
+     - Two queues run a BF16 load alone, then beside two PAUSED queues with
+       deep backlogs. The second run may take at most 10 % longer, from
+       submission to the last completion record write.
+   * - ``measure_abort_time``
+     - Long set. BF16 load of the throughput case on four queues, one of
+       them aborted six times. Reports the worst abort time.
+
 Checkers
 --------
 
@@ -112,8 +216,14 @@ Measurements
 ``make test-long`` runs the BF16 dimension-128 throughput case (one million
 rows, uniform random, 32 indices per bag, STRICT, cache off, fixed 200-cycle
 latency) and reports row beats over the two ports' capacity and lane
-occupancy, and the longest queue stall caused by a table activation under
-that load.
+occupancy, the longest queue stall caused by a table activation under that
+load, and the worst abort time under it (``measure_abort_time``).
+
+``make test`` reports the cache figures of ``cache_skewed_hits``. A row read
+is an AR burst into the table's rows between two marks, and each row there is
+one aligned 256-byte burst. The hit figure is 100 x (1 - row reads / counted
+lookups) for the cache-on runs (cold, then warm), and the same ratio of the
+cache-off run shows what merges in the tracker alone save.
 
 Models and proofs
 -----------------
@@ -131,16 +241,9 @@ of the repository and run against the unit test named for it.
 Not yet covered
 ---------------
 
-Coverage collection, the cache, UPDATE and abort tests, and the INT8
-throughput measurement are not built. See the known-issues list. When they
-are, the plan adds these cases from the design review:
-
-* a burst of about 40 cache hits to one set followed by four misses to the
-  same set, with 200-cycle memory, so a victim way still has a queued copy
-  (R2-4);
-* an UPDATE of a row with a gather of it waiting, then an abort of the
-  update's queue before it writes, and a read error on the update's row
-  (R2-2);
-* eight chained updates with gathers of each row from two queues, and an
-  abort of one queue just before the first release, measuring the abort
-  time against 1,000 cycles (R2-6).
+Coverage collection and the INT8 throughput measurement are not built, so
+the INT8 dimension-256 rate with the cache on (DR-10) is not measured. See
+the known-issues list. The plan also adds this case from the design review
+once UPDATE runs: an UPDATE of a row with a gather of it waiting, then an
+abort of the update's queue before it writes, and a read error on the
+update's row (R2-2).
