@@ -10,8 +10,9 @@ Features not built
 
 * lg_cache is a pass-through. Every lookup goes to lg_fetch, nothing hits or
   fills, and invalidation of the cache finishes at once. CAPS bit 0 still
-  reads as one in the default build. The cache findings (DR-7, DR-10 and
-  second-review case R2-4) have no test.
+  reads as one in the default build. The cache cases (DR-7 and second-review
+  case R2-4 among them) therefore show only that the pass-through changes no
+  result, and the cache's effect on the INT8 rate (DR-10) is not measured.
 * lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
   and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
   lg_queue carries only a status, not the counts of indices processed and
@@ -29,7 +30,7 @@ Features not built
 * A paused queue keeps the bags it had staged in lg_index. Each queue may
   hold at most eight of the 16 staging entries, but two paused queues with
   deep backlogs can still hold all 16 and stop every other queue from
-  staging until one resumes. No test covers this.
+  staging until one resumes (``pause_two_deep_backlogs``).
 * Timing of lg_track has not been measured.
 
 Failing tests
@@ -40,6 +41,15 @@ These tests stay in the suite and are listed in
 
 * ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
   built.
+* ``abort_row_error_three_queues``, ``abort_staged_unframed``,
+  ``abort_strict_landed_unlanded``, ``abort_during_activation``,
+  ``abort_paused_queue``, ``abort_resume_from_head``,
+  ``cache_abort_hit_copies`` and ``measure_abort_time``: abort is not fully
+  built. ABORTED is read while the queue's job slots are still busy and
+  before the ABORTED completion records are written.
+* ``abort_hazard_chain``, ``cache_gather_after_update``: they need UPDATE.
+* ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
+  and the other queues stop until the watchdog ends the test.
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.
