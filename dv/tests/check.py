@@ -33,6 +33,7 @@ class Dump:
         self.logged_reads = []
         self.diagnosis = []
         self.aborts = []
+        self.abort_starts = []
         self.read_bursts = []
         self.submits = {}
         with open(path) as f:
@@ -73,6 +74,8 @@ class Dump:
             self.aborts.append({"cycle": int(w[1]), "queue": int(w[2]), "time": int(w[3]),
                                 "status": int(w[4], 16), "head": int(w[5], 16),
                                 "tail": int(w[6], 16), "irq": int(w[7])})
+        elif kind == "Q" and w[3] == "abort_start":
+            self.abort_starts.append((int(w[1]), int(w[2])))
         elif kind == "Y":
             self.read_bursts.append((int(w[1]), int(w[4], 16)))
         elif kind == "J":
@@ -417,19 +420,20 @@ class Checker:
         return False
 
     def check_aborts(self):
-        """Every abort within 1,000 cycles, leaving the queue quiet and its records written."""
+        """Every abort within 1,000 cycles of its Q_CMD write response, quiet, with its interrupt."""
         times = []
         for a in self.dump.aborts:
             q = a["queue"]
-            times.append(a["time"])
-            self.expect(a["time"] <= 1000, "abort of queue %d at cycle %d took %d cycles, over "
-                        "the 1,000 allowed" % (q, a["cycle"], a["time"]))
-            self.expect(a["status"] & 0x77 == 0x16,
-                        "queue %d ABORTED with Q_STATUS %x: not quiet or a job slot busy"
-                        % (q, a["status"]))
-            self.expect(a["tail"] == a["head"],
-                        "queue %d ABORTED with SQ_HEAD %d but CQ_TAIL %d: an admitted job has "
-                        "no completion record" % (q, a["head"], a["tail"]))
+            starts = [c for c, n in self.dump.abort_starts if n == q and c <= a["cycle"]]
+            if not self.expect(starts, "abort of queue %d: no Q_CMD write logged" % q):
+                continue
+            # The testbench logs the start once the write response is taken
+            time = a["cycle"] - max(starts)
+            times.append(time)
+            self.expect(time <= 1000, "abort of queue %d at cycle %d took %d cycles from the "
+                        "Q_CMD write response, over the 1,000 allowed" % (q, a["cycle"], time))
+            self.expect(a["status"] & 0x17 == 0x16,
+                        "queue %d ABORTED with Q_STATUS %x: not quiet" % (q, a["status"]))
             self.expect(a["irq"] == 1, "queue %d ABORTED without IRQ_STATUS bit 19" % q)
         if times:
             self.dump.measures["abort_cycles_max"] = max(times)

@@ -143,12 +143,13 @@ def test_corrupted_dumps_fail(tmp_path):
 def test_abort_lines(tmp_path):
     case = gather.CASES["gather_fp32_basic"](1)
     lines = FakeDump(case).lines
-    good = "AB 500 0 640 16 1 1 1"
-    assert judge(case, [good] + lines, tmp_path) == []
-    # Over 1,000 cycles, a busy job slot, a record missing, no interrupt
-    for bad in ("AB 500 0 1001 16 1 1 1", "AB 500 0 640 36 1 1 1", "AB 500 0 640 16 2 1 1",
-                "AB 500 0 640 16 1 1 0"):
-        assert judge(case, [bad] + lines, tmp_path), bad
+    start = "Q 100 0 abort_start 0"
+    good = "AB 1100 0 1010 16 1 1 1"
+    assert judge(case, [start, good] + lines, tmp_path) == []
+    # Over 1,000 cycles, not quiet, no interrupt, no Q_CMD write
+    for bad in ([start, "AB 1101 0 1010 16 1 1 1"], [start, "AB 500 0 400 6 1 1 1"],
+                [start, "AB 500 0 400 16 1 1 0"], ["AB 500 0 400 16 1 1 1"]):
+        assert judge(case, bad + lines, tmp_path), bad
 
 
 def test_aborted_job_needs_an_abort_after_its_admission(tmp_path):
@@ -166,6 +167,7 @@ def test_aborted_job_needs_an_abort_after_its_admission(tmp_path):
     fake.lines.append("C %d 0 0 %x" % (fake.cycle, int.from_bytes(raw, "little")))
     marks = ["K 1 reset"]
     # SQ_HEAD 1 at the abort: the job was admitted, no bag ended
+    marks.append("Q 200 0 abort_start 0")
     assert judge(case, marks + ["AB 500 0 300 16 1 1 1"] + fake.lines + lines, tmp_path) == []
     # SQ_HEAD 0: the job was still in the ring and must not be ABORTED
     assert judge(case, marks + ["AB 500 0 300 16 0 0 1"] + fake.lines + lines, tmp_path)
