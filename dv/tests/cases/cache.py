@@ -89,6 +89,8 @@ def cache_set_conflict_burst(seed):
 
     cold = list(range(1024, 2048))
     c.rng.shuffle(cold)
+    # Row reads over lookups of the burst, so merges in the tracker count as saved reads too
+    c.mark("burst_start")
     for q in (0, 1):
         bags = []
         for b in range(32):
@@ -98,6 +100,11 @@ def cache_set_conflict_burst(seed):
             bags.append([hot] * 24 + hits + misses)
         c.submit(q, 0, bags)
     c.wait()
+    c.mark("burst_stop")
+    table = c.slots[0][c.live[0]]
+    c.read_counts["burst_row_reads"] = (table.base, table.base + rows * table.stride,
+                                        "burst_start", "burst_stop")
+    c.hit_rates["burst_hit_percent"] = ("burst_row_reads", 2 * 32 * 40)
     # Everything once more, now that victims have been replaced
     c.submit(0, 0, [c.rng.sample(range(rows), 16) for _ in range(32)])
     c.wait()
