@@ -19,8 +19,8 @@ Features not built
   errored that the completion record needs. Update waiters (512 and up) are
   released at once by lg_assemble.
 * Abort is built in part. The units react to the abort broadcast and
-  lg_reconf waits until no unit holds resources of the queue, but the
-  ABORTED records are not checked end to end, and with a stalled stream sink
+  lg_reconf waits until no unit holds resources of the queue. The ABORTED
+  records are checked end to end by the abort cases, but with a stalled stream sink
   the abort takes about 165,000 cycles against 1,000 allowed
   (``abort_stalled_stream``). A WAIT_WRITE entry shared with another queue
   keeps the aborted queue's waiter until it lands (R2-6).
@@ -39,14 +39,11 @@ Failing tests
 These tests stay in the suite and are listed in
 ``dv/tests/known_failures.txt``, so they do not fail CI.
 
-* ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
-  built.
-* ``abort_row_error_three_queues``, ``abort_staged_unframed``,
-  ``abort_strict_landed_unlanded``, ``abort_during_activation``,
-  ``abort_paused_queue``, ``abort_resume_from_head``,
-  ``cache_abort_hit_copies`` and ``measure_abort_time``: abort is not fully
-  built. ABORTED is read while the queue's job slots are still busy and
-  before the ABORTED completion records are written.
+* ``abort_stalled_stream``: abort is not fully built.
+* ``abort_row_error_three_queues``: a bag of the aborted queue gets a
+  ROW_READ record for a row read that failed after the abort was taken,
+  where an ABORTED record is due.
+* ``measure_abort_time``: abort is not fully built.
 * ``abort_hazard_chain``, ``cache_gather_after_update``: they need UPDATE.
 * ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
   and the other queues stop until the watchdog ends the test.
