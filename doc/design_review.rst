@@ -72,7 +72,7 @@ target, and *minor* otherwise.
      - serious
      - Abort marks such entries orphans, which keep their source, discard
        their data as it lands and are freed then.
-     - lg_track unit tests ``abort``, ``wait_orphan`` and ``abort_release``. lg_assemble unit test ``abort``. Top-level ``abort_shared_row_slverr``.
+     - lg_track unit tests ``abort``, ``wait_orphan`` and ``abort_release``. lg_assemble unit test ``abort``. Top-level ``cache_abort_hit_copies`` (abort while hit copies and cold fetches are in flight, another queue allocating right after) and ``abort_shared_row_slverr``, both passing. The abort-progress proof is not built.
    * - DR-7
      - An FP32 row of dimension 124 starting at byte 48 spans nine beats and
        overflows a 512-byte cache line. Two misses in one set choose the same
@@ -131,7 +131,7 @@ target, and *minor* otherwise.
      - minor
      - Orphan marking from flops in one cycle. At most 512 outstanding row
        beats per port.
-     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). Abort timing is not measured.
+     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). Every top-level abort is timed against 1,000 cycles, and ``measure_abort_time`` (``make test-long``) reports the worst case under the BF16 load. It is listed as failing.
    * - DR-15
      - With 256 chunks of four beats at most 256 of the 512 entries can be
        live.
@@ -155,7 +155,8 @@ target, and *minor* otherwise.
      - minor
      - Abort drops the queue's finished bags that have not started. A
        started packet completes.
-     - Not built (abort sequencing is not built).
+     - Top-level ``abort_stalled_stream``, listed as failing (the abort
+       takes about 165,000 cycles with the sink stalled).
    * - R2-1
      - The hazard is checked in T0 and taken in T3. A gather that passed T0
        before the take allocates a FETCHING entry younger than the
@@ -181,7 +182,7 @@ target, and *minor* otherwise.
      - serious
      - Reads are counted per staged block and per lane. A block returns to
        the pool only when its count is zero, and the counts hold the abort.
-     - lg_index unit test ``abort`` (every staged block returns only after its reads are back).
+     - lg_index unit test ``abort`` (every staged block returns only after its reads are back). Top-level ``abort_staged_unframed`` (index blocks staged and in flight, no bag framed, another queue staging right after), passing.
    * - R2-4
      - A queued cache copy reads a way that a later miss took as its victim,
        and delivers the new row as the old.
@@ -196,7 +197,7 @@ target, and *minor* otherwise.
      - serious
      - Only unlanded entries become orphans, and their lists are walked at
        landing to count the drops. A draining lane drops its ready slots.
-     - lg_track unit tests ``abort`` and ``wait_orphan``. lg_assemble unit test ``abort`` (a lane in drop mode drops its ready slots). The top-level abort tests are listed in the known issues.
+     - lg_track unit tests ``abort`` and ``wait_orphan``. lg_assemble unit test ``abort`` (a lane in drop mode drops its ready slots). Top-level ``abort_strict_landed_unlanded`` (STRICT bags with landed and unlanded rows, half shared, then RESUME), passing.
    * - R2-6
      - Chained hazards over eight updates keep an aborted queue's waiter in
        a WAIT_WRITE entry for over 1,600 cycles.
@@ -205,4 +206,4 @@ target, and *minor* otherwise.
        walked at once, its waiters dropped and the entry freed. The
        watermark waits only for unlanded entries of the same row (and for
        unhashed entries, whose keys are not at hand).
-     - lg_track unit test ``wait_orphan`` (a WAIT_WRITE entry held only by the aborted queue is walked at once). A WAIT_WRITE entry shared with another queue still keeps the aborted waiter until it lands, and the abort time is not measured, so this finding is still open.
+     - lg_track unit test ``wait_orphan`` (a WAIT_WRITE entry held only by the aborted queue is walked at once). Top-level ``abort_hazard_chain`` (eight chained updates of one row, gathers of it from two queues, one of them aborted, abort time checked against 1,000 cycles), listed as failing because it needs UPDATE. A WAIT_WRITE entry shared with another queue still keeps the aborted waiter until it lands, so this finding is still open.
