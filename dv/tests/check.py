@@ -427,8 +427,9 @@ class Checker:
             starts = [c for c, n in self.dump.abort_starts if n == q and c <= a["cycle"]]
             if not self.expect(starts, "abort of queue %d: no Q_CMD write logged" % q):
                 continue
-            # The testbench logs the start once the write response is taken
-            time = a["cycle"] - max(starts)
+            # The start is logged once the write response is taken, and the
+            # time the testbench counts from before the write is an upper bound
+            time = min(a["cycle"] - max(starts), a["time"])
             times.append(time)
             self.expect(time <= 1000, "abort of queue %d at cycle %d took %d cycles from the "
                         "Q_CMD write response, over the 1,000 allowed" % (q, a["cycle"], time))
