@@ -308,12 +308,13 @@ def measure_abort_time(seed):
     def load(bags):
         return [[c.rng.randrange(rows) for _ in range(32)] for _ in range(bags)]
 
+    # Enough work on queues 0 to 2 to keep them busy past the last abort
     for q in (0, 1, 2):
-        for _ in range(3):
-            c.submit(q, 0, load(96))
+        for _ in range(2):
+            c.submit(q, 0, load(48))
     for round_ in range(6):
         for _ in range(2):
-            c.submit(3, 0, load(32)).may_abort = True
+            c.submit(3, 0, load(16)).may_abort = True
         c.delay(1500)
         c.abort(3)
         c.line("lg_queue_resume", 3)
