@@ -137,8 +137,8 @@ class Checker:
             self.fail("testbench: " + message)
         self.expect(d.done, "simulation did not reach the end of its script")
         self.check_table_commands()
-        self.check_aborts()
         records = self.completion_records()
+        self.check_aborts()
         packets = self.stream_packets()
         for record in self.case.jobs:
             self.check_job(record, records, packets)
@@ -436,6 +436,12 @@ class Checker:
             self.expect(a["status"] & 0x17 == 0x16,
                         "queue %d ABORTED with Q_STATUS %x: not quiet" % (q, a["status"]))
             self.expect(a["irq"] == 1, "queue %d ABORTED without IRQ_STATUS bit 19" % q)
+        # A measurement under load needs the load to outlast the last abort
+        loaded = getattr(self.case, "loaded_through_aborts", [])
+        if loaded and self.dump.aborts:
+            ends = [self.record_writes[t][0] for t in loaded if t in self.record_writes]
+            self.expect(ends and max(ends) > max(a["cycle"] for a in self.dump.aborts),
+                        "the other queues finished before the last abort")
         if times:
             self.dump.measures["abort_cycles_max"] = max(times)
             self.dump.measures["aborts"] = len(times)

@@ -309,9 +309,8 @@ def measure_abort_time(seed):
         return [[c.rng.randrange(rows) for _ in range(32)] for _ in range(bags)]
 
     # Enough work on queues 0 to 2 to keep them busy past the last abort
-    for q in (0, 1, 2):
-        for _ in range(2):
-            c.submit(q, 0, load(48))
+    loaded = [c.submit(q, 0, load(48)) for q in (0, 1, 2) for _ in range(2)]
+    c.loaded_through_aborts = [r.job.tag for r in loaded]
     for round_ in range(6):
         for _ in range(2):
             c.submit(3, 0, load(16)).may_abort = True
