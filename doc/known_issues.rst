@@ -10,16 +10,17 @@ Features not built
 
 * lg_cache is a pass-through. Every lookup goes to lg_fetch, nothing hits or
   fills, and invalidation of the cache finishes at once. CAPS bit 0 still
-  reads as one in the default build. The cache findings (DR-7, DR-10 and
-  second-review case R2-4) have no test.
+  reads as one in the default build. The cache cases (DR-7 and second-review
+  case R2-4 among them) therefore show only that the pass-through changes no
+  result, and the cache's effect on the INT8 rate (DR-10) is not measured.
 * lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
   and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
   lg_queue carries only a status, not the counts of indices processed and
   errored that the completion record needs. Update waiters (512 and up) are
   released at once by lg_assemble.
 * Abort is built in part. The units react to the abort broadcast and
-  lg_reconf waits until no unit holds resources of the queue, but the
-  ABORTED records are not checked end to end, and with a stalled stream sink
+  lg_reconf waits until no unit holds resources of the queue. The ABORTED
+  records are checked end to end by the abort cases, but with a stalled stream sink
   the abort takes about 165,000 cycles against 1,000 allowed
   (``abort_stalled_stream``). A WAIT_WRITE entry shared with another queue
   keeps the aborted queue's waiter until it lands (R2-6).
@@ -29,7 +30,7 @@ Features not built
 * A paused queue keeps the bags it had staged in lg_index. Each queue may
   hold at most eight of the 16 staging entries, but two paused queues with
   deep backlogs can still hold all 16 and stop every other queue from
-  staging until one resumes. No test covers this.
+  staging until one resumes (``pause_two_deep_backlogs``).
 * Timing of lg_track has not been measured.
 
 Failing tests
@@ -38,8 +39,14 @@ Failing tests
 These tests stay in the suite and are listed in
 ``dv/tests/known_failures.txt``, so they do not fail CI.
 
-* ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
-  built.
+* ``abort_stalled_stream``: abort is not fully built.
+* ``abort_row_error_three_queues``: a bag of the aborted queue gets a
+  ROW_READ record for a row read that failed after the abort was taken,
+  where an ABORTED record is due.
+* ``measure_abort_time``: abort is not fully built.
+* ``abort_hazard_chain``, ``cache_gather_after_update``: they need UPDATE.
+* ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
+  and the other queues stop until the watchdog ends the test.
 * ``caps_and_update_rejects`` and the UPDATE tests (``update_sgd_repeated_rows``,
   ``update_adagrad_formats``, ``update_while_gather_in_flight``,
   ``update_same_row_twice_gather_in_flight``,

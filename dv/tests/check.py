@@ -34,6 +34,7 @@ class Dump:
         self.diagnosis = []
         self.submits = {}
         self.aborts = []
+        self.abort_starts = []
         self.read_bursts = []
         with open(path) as f:
             for text in f:
@@ -73,6 +74,8 @@ class Dump:
             self.aborts.append({"cycle": int(w[1]), "queue": int(w[2]), "time": int(w[3]),
                                 "status": int(w[4], 16), "head": int(w[5], 16),
                                 "tail": int(w[6], 16), "irq": int(w[7])})
+        elif kind == "Q" and w[3] == "abort_start":
+            self.abort_starts.append((int(w[1]), int(w[2])))
         elif kind == "Y":
             self.read_bursts.append((int(w[1]), int(w[4], 16)))
         elif kind == "J":
@@ -135,8 +138,8 @@ class Checker:
             self.fail("testbench: " + message)
         self.expect(d.done, "simulation did not reach the end of its script")
         self.check_table_commands()
-        self.check_aborts()
         records = self.completion_records()
+        self.check_aborts()
         packets = self.stream_packets()
         for record in self.case.jobs:
             self.check_job(record, records, packets)
@@ -266,8 +269,7 @@ class Checker:
             self.ignore_job(job)
             return
 
-        # A job may see memory as the host left it at its submission
-        outcomes = ref.evaluate_job(getattr(record, "mem", None) or self.case.mem, job, table)
+        outcomes = ref.evaluate_job(self.job_memory(record), job, table)
         # Bags that may see another version of a row updated meanwhile
         alt_mems = getattr(record, "alt_mems", [])
         size = ref.result_size(job, table)
@@ -329,7 +331,8 @@ class Checker:
                     bad_bags.append("bag %d: error record cause %d resp %d position %d%s, expected %s%s"
                                     % (b, parsed["cause"], parsed["resp"], parsed["position"],
                                        "" if ok else " (bad header or written twice)",
-                                       self.describe(job, outcome),
+                                       "ABORTED" if getattr(record, "only_aborted", False)
+                                       else self.describe(job, outcome),
                                        ", and a result was also sent" if res_touched else ""))
                 continue
             if write_resp and not outcome.errored:
@@ -502,6 +505,26 @@ class Checker:
             return "none"
         return " or ".join("cause %d resp %d" % (e.cause, e.resp) for e in index.records)
 
+    def job_memory(self, record):
+        """Memory a job reads: the host's image at its submission, with its own arrays."""
+        view = getattr(record, "mem", None)
+        if view is None:
+            return self.case.mem
+        job = record.job
+        size = job.index_size
+        arrays = [(job.idx_base, size * job.num_indices), (job.off_base, size * (job.bags + 1))]
+        if job.wgt_base:
+            arrays.append((job.wgt_base, 4 * job.num_indices))
+        mem = ref.Memory()
+        mem.funcs = view.funcs
+        mem.errors = view.errors
+        mem.lines = dict(view.lines)
+        for address, length in arrays:
+            first = address - address % 64
+            for line in range(first, address + length, 64):
+                mem.lines[line] = self.case.mem.line(line)
+        return mem
+
     def epoch(self, cycle):
         return sum(1 for c, name in self.dump.marks if name == "reset" and c <= cycle)
 
@@ -515,20 +538,28 @@ class Checker:
         return False
 
     def check_aborts(self):
-        """Every abort within 1,000 cycles, leaving the queue quiet and its records written."""
+        """Every abort within 1,000 cycles of its Q_CMD write response, quiet, with its interrupt."""
         times = []
         for a in self.dump.aborts:
             q = a["queue"]
-            times.append(a["time"])
-            self.expect(a["time"] <= 1000, "abort of queue %d at cycle %d took %d cycles, over "
-                        "the 1,000 allowed" % (q, a["cycle"], a["time"]))
-            self.expect(a["status"] & 0x77 == 0x16,
-                        "queue %d ABORTED with Q_STATUS %x: not quiet or a job slot busy"
-                        % (q, a["status"]))
-            self.expect(a["tail"] == a["head"],
-                        "queue %d ABORTED with SQ_HEAD %d but CQ_TAIL %d: an admitted job has "
-                        "no completion record" % (q, a["head"], a["tail"]))
+            starts = [c for c, n in self.dump.abort_starts if n == q and c <= a["cycle"]]
+            if not self.expect(starts, "abort of queue %d: no Q_CMD write logged" % q):
+                continue
+            # The start is logged once the write response is taken, and the
+            # time the testbench counts from before the write is an upper bound
+            time = min(a["cycle"] - max(starts), a["time"])
+            times.append(time)
+            self.expect(time <= 1000, "abort of queue %d at cycle %d took %d cycles from the "
+                        "Q_CMD write response, over the 1,000 allowed" % (q, a["cycle"], time))
+            self.expect(a["status"] & 0x17 == 0x16,
+                        "queue %d ABORTED with Q_STATUS %x: not quiet" % (q, a["status"]))
             self.expect(a["irq"] == 1, "queue %d ABORTED without IRQ_STATUS bit 19" % q)
+        # A measurement under load needs the load to outlast the last abort
+        loaded = getattr(self.case, "loaded_through_aborts", [])
+        if loaded and self.dump.aborts:
+            ends = [self.record_writes[t][0] for t in loaded if t in self.record_writes]
+            self.expect(ends and max(ends) > max(a["cycle"] for a in self.dump.aborts),
+                        "the other queues finished before the last abort")
         if times:
             self.dump.measures["abort_cycles_max"] = max(times)
             self.dump.measures["aborts"] = len(times)

@@ -308,12 +308,12 @@ def measure_abort_time(seed):
     def load(bags):
         return [[c.rng.randrange(rows) for _ in range(32)] for _ in range(bags)]
 
-    for q in (0, 1, 2):
-        for _ in range(3):
-            c.submit(q, 0, load(96))
+    # Enough work on queues 0 to 2 to keep them busy past the last abort
+    loaded = [c.submit(q, 0, load(48)) for q in (0, 1, 2) for _ in range(2)]
+    c.loaded_through_aborts = [r.job.tag for r in loaded]
     for round_ in range(6):
         for _ in range(2):
-            c.submit(3, 0, load(32)).may_abort = True
+            c.submit(3, 0, load(16)).may_abort = True
         c.delay(1500)
         c.abort(3)
         c.line("lg_queue_resume", 3)

@@ -21,6 +21,20 @@ def snapshot(mem):
     return copy
 
 
+def flatten(mem):
+    """A forked image as one standalone image."""
+    out = ref.Memory()
+    out.funcs = mem.funcs
+    out.errors = mem.errors
+    chain = []
+    while mem is not None:
+        chain.append(mem)
+        mem = mem.parent
+    for image in reversed(chain):
+        out.lines.update({k: bytearray(v) for k, v in image.lines.items()})
+    return out
+
+
 def versions(c, records, table=None):
     """Images after each applied index of the UPDATE jobs, taken in the order given.
 
@@ -123,7 +137,7 @@ def update_same_row_twice_gather_in_flight(seed):
     c.wait()
     # Once the record is in, every later gather sees both updates
     last = c.submit(1, 0, [[5]] * 8 + [[5, 2]] * 4)
-    last.mem = after
+    last.mem = flatten(after)
     c.wait()
     c.end()
     return c
