@@ -40,8 +40,8 @@ target, and *minor* otherwise.
        chunks. Update lookups never merge into WAIT_WRITE entries.
      - Tracker message model. Top-level ``update_same_row_twice_gather_in_flight``
        (a gather of the row in flight, an UPDATE of it, a second gather of
-       it, and 4 KB rows of another table holding landing chunks). That test
-       is listed as failing, because no UPDATE job completes yet.
+       it, and 4 KB rows of another table holding landing chunks). It passes
+       with the update unit built.
    * - DR-3
      - A gather of a row that crosses 4 KB has one burst on each port. An
        update of the row writes between the two bursts, so the gather
@@ -54,8 +54,8 @@ target, and *minor* otherwise.
      - lg_track unit tests ``take_race`` and ``watermark``. Top-level
        ``update_same_row_twice_gather_in_flight`` (the row crosses a beat and
        4 KB with its bursts on both ports, random latency, cacheable table)
-       and ``update_straddle_slow_second_burst``. Both are listed as failing,
-       because no UPDATE job completes yet.
+       and ``update_straddle_slow_second_burst``. Both pass with the
+       update unit built.
    * - DR-4
      - OOB ERROR ends a bag at position 10 while positions 0 to 9 are in
        flight. The lane is framed again and its new waiters overwrite links
@@ -133,8 +133,7 @@ target, and *minor* otherwise.
      - A released hazard goes to the waiting slot with the oldest index.
      - Top-level ``update_repeated_row_order`` (one row at positions 6, 7,
        8 and 13 of an Adagrad job with the other slots busy), checked
-       against the model. It is listed as failing, because no UPDATE job
-       completes yet.
+       against the model. It passes with the update unit built.
    * - DR-14
      - An eight-per-cycle abort sweep of a one-port RAM cannot be built, and
        an uncapped port could hold all 1,024 landing beats.
@@ -177,8 +176,8 @@ target, and *minor* otherwise.
        that cycle, and only that result chooses WAIT_WRITE or FETCHING.
      - lg_track unit test ``take_race``. The tracker cycle model, whose run without the T3 check fails.
        Top-level ``update_straddle_slow_second_burst`` (the update is
-       issued while the gather's slow second burst is out). It is listed as
-       failing, because no UPDATE job completes yet.
+       issued while the gather's slow second burst is out). It passes with the
+       update unit built.
    * - R2-2
      - An aborted UPDATE keeps its hazard, so gathers of the row in other
        queues wait for ever, and the abort reports done without counting
@@ -191,8 +190,8 @@ target, and *minor* otherwise.
      - Top-level ``update_abort_with_gather_waiting`` (abort of an UPDATE
        while a gather of another queue waits for its row) and
        ``update_read_and_write_errors`` (gathers of rows whose update fails
-       after its row read). Both are listed as failing, because no UPDATE
-       job completes yet and abort is not fully built.
+       after its row read). Both pass with the
+       update unit built.
    * - R2-3
      - An abort finishes while staged index reads are in flight, and their
        late data lands in a block given to another queue.

@@ -47,17 +47,6 @@ These tests stay in the suite and are listed in
 * ``abort_hazard_chain``, ``cache_gather_after_update``: they need UPDATE.
 * ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
   and the other queues stop until the watchdog ends the test.
-* ``caps_and_update_rejects`` and the UPDATE tests (``update_sgd_repeated_rows``,
-  ``update_adagrad_formats``, ``update_while_gather_in_flight``,
-  ``update_same_row_twice_gather_in_flight``,
-  ``update_straddle_slow_second_burst``, ``update_two_queues_same_rows``,
-  ``update_abort_with_gather_waiting``, ``update_read_and_write_errors``,
-  ``update_oob_modes``, ``update_repeated_row_order``,
-  ``update_four_slots_busy``, ``update_gather_random_mix``): no UPDATE job
-  completes yet. Without the update unit the jobs are rejected. With the
-  update unit as far as it is built, a job's indices, gradients and rows are
-  read and nothing is written, so the job and every gather waiting on its
-  rows stop.
 
 Targets and checks
 ------------------
