@@ -25,9 +25,17 @@ Features not built
   (``su_req_queue``), but lg_fetch does not take it yet, so lg_fetch's
   per-queue busy bits do not cover update stream reads. The update unit
   counts its own outstanding reads in its busy bits.
+  reads as one in the default build. The cache cases (DR-7 and second-review
+  case R2-4 among them) therefore show only that the pass-through changes no
+  result, and the cache's effect on the INT8 rate (DR-10) is not measured.
+* lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
+  and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
+  lg_queue carries only a status, not the counts of indices processed and
+  errored that the completion record needs. Update waiters (512 and up) are
+  released at once by lg_assemble.
 * Abort is built in part. The units react to the abort broadcast and
-  lg_reconf waits until no unit holds resources of the queue, but the
-  ABORTED records are not checked end to end, and with a stalled stream sink
+  lg_reconf waits until no unit holds resources of the queue. The ABORTED
+  records are checked end to end by the abort cases, but with a stalled stream sink
   the abort takes about 165,000 cycles against 1,000 allowed
   (``abort_stalled_stream``). A WAIT_WRITE entry shared with another queue
   keeps the aborted queue's waiter until it lands (R2-6).
@@ -58,6 +66,7 @@ Features not built
   until its own abort is broadcast. The second of two aborts written
   together can therefore take the first one's time plus its own, which may
   pass 1,000 cycles. No test aborts two queues at once.
+  staging until one resumes (``pause_two_deep_backlogs``).
 * Timing of lg_track has not been measured.
 * The Adagrad step factor of lg_update_data is worked out for one slot at a
   time, and its sum of squares adds one gradient word per trip through the
@@ -101,6 +110,14 @@ These tests stay in the suite and are listed in
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.
+* ``abort_stalled_stream``: abort is not fully built.
+* ``abort_row_error_three_queues``: a bag of the aborted queue gets a
+  ROW_READ record for a row read that failed after the abort was taken,
+  where an ABORTED record is due.
+* ``measure_abort_time``: abort is not fully built.
+* ``abort_hazard_chain``, ``cache_gather_after_update``: they need UPDATE.
+* ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
+  and the other queues stop until the watchdog ends the test.
 
 Targets and checks
 ------------------

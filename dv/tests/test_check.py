@@ -256,12 +256,13 @@ def test_update_order_across_jobs_is_free_within_host_order(tmp_path):
 def test_abort_lines(tmp_path):
     case = gather.CASES["gather_fp32_basic"](1)
     lines = FakeDump(case).lines
-    good = "AB 500 0 640 16 1 1 1"
-    assert judge(case, [good] + lines, tmp_path) == []
-    # Over 1,000 cycles, a busy job slot, a record missing, no interrupt
-    for bad in ("AB 500 0 1001 16 1 1 1", "AB 500 0 640 36 1 1 1", "AB 500 0 640 16 2 1 1",
-                "AB 500 0 640 16 1 1 0"):
-        assert judge(case, [bad] + lines, tmp_path), bad
+    start = "Q 100 0 abort_start 0"
+    good = "AB 1100 0 1010 16 1 1 1"
+    assert judge(case, [start, good] + lines, tmp_path) == []
+    # Over 1,000 cycles, not quiet, no interrupt, no Q_CMD write
+    for bad in ([start, "AB 1101 0 1010 16 1 1 1"], [start, "AB 500 0 400 6 1 1 1"],
+                [start, "AB 500 0 400 16 1 1 0"], ["AB 500 0 400 16 1 1 1"]):
+        assert judge(case, bad + lines, tmp_path), bad
 
 
 def test_aborted_job_needs_an_abort_after_its_admission(tmp_path):
@@ -279,6 +280,7 @@ def test_aborted_job_needs_an_abort_after_its_admission(tmp_path):
     fake.lines.append("C %d 0 0 %x" % (fake.cycle, int.from_bytes(raw, "little")))
     marks = ["K 1 reset"]
     # SQ_HEAD 1 at the abort: the job was admitted, no bag ended
+    marks.append("Q 200 0 abort_start 0")
     assert judge(case, marks + ["AB 500 0 300 16 1 1 1"] + fake.lines + lines, tmp_path) == []
     # SQ_HEAD 0: the job was still in the ring and must not be ABORTED
     assert judge(case, marks + ["AB 500 0 300 16 0 0 1"] + fake.lines + lines, tmp_path)
@@ -306,3 +308,19 @@ def test_job_memory_and_read_counts(tmp_path):
     assert judge(case, extra + lines, tmp_path)
     # No address log at all is a failure, not a zero
     assert judge(case, ["K 10 go", "K 20 stop"] + lines, tmp_path)
+
+
+def test_update_order_from_submission_and_record_cycles(tmp_path):
+    case = update.CASES["update_two_queues_same_rows"](3)
+    first, second, third = case.jobs
+    third.after = set()
+    original = case.jobs
+    case.jobs = [third, first, second]
+    lines = FakeDump(case).lines
+    case.jobs = original
+    # With no host ordering known, the third job may come first
+    assert judge(case, lines, tmp_path) == []
+    # Submitted after both records were written, it may not
+    late = max(int(l.split()[1]) for l in lines if l.startswith("W")) + 10
+    submits = ["J %d %d %x" % (late if r is third else 1, r.job.queue, r.job.tag) for r in original]
+    assert judge(case, submits + lines, tmp_path)
