@@ -133,10 +133,11 @@ started before a rewrite carries the old row.
      - FP32 rows of dimension 124 at byte 48 (nine beats within 512 bytes),
        rows of exactly eight beats and BF16 rows across 4 KB (DR-7).
 
-Every abort is timed at the ports from the write response of the Q_CMD
-write to the register read that shows ABORTED. The poll reads without random
-delays, so the figure is late by at most one read. A test fails on any abort
-over 1,000 cycles. When ABORTED is read, the testbench also requires
+Every abort is timed at the ports from the start of the Q_CMD write to the
+register read that shows ABORTED. The specification counts from the write
+response, a few cycles later, and the poll reads without random delays, so
+the figure errs high by the write and at most one read. A test fails on any
+abort over 1,000 cycles. When ABORTED is read, the testbench also requires
 Q_STATUS.quiet and IRQ_STATUS bit 19. For an ABORTED job, the bags with output must
 be exactly the first ones, as many as the record counts, and the job must lie
 below SQ_HEAD at the abort. Jobs above it must complete normally after

@@ -427,8 +427,8 @@ class Checker:
             starts = [c for c, n in self.dump.abort_starts if n == q and c <= a["cycle"]]
             if not self.expect(starts, "abort of queue %d: no Q_CMD write logged" % q):
                 continue
-            # The start is logged once the write response is taken, and the
-            # time the testbench counts from before the write is an upper bound
+            # The testbench counts from before the write, and its log lines come
+            # a few reads after the state was seen, so both bound the time from above
             time = min(a["cycle"] - max(starts), a["time"])
             times.append(time)
             self.expect(time <= 1000, "abort of queue %d at cycle %d took %d cycles from the "
