@@ -43,7 +43,6 @@ These tests stay in the suite and are listed in
 * ``abort_row_error_three_queues``: a bag of the aborted queue gets a
   ROW_READ record for a row read that failed after the abort was taken,
   where an ABORTED record is due.
-* ``measure_abort_time``: abort is not fully built.
 * ``abort_hazard_chain``, ``cache_gather_after_update``: they need UPDATE.
 * ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
   and the other queues stop until the watchdog ends the test.

@@ -86,7 +86,8 @@ fixed 200-cycle read latency where a throughput is given.
 | BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 85.1 % (98,296 beats in 57,752 cycles) | `make test-long` (`measure_bf16_throughput`) |
 | Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 15 cycles | `make test-long` (`measure_activation_stall`) |
 | INT8 dim 256, 64-lane reduction capacity | at least 90 % | not measured | |
-| Abort frees its queue's resources | within 1,000 cycles | not met in every case (abort is not fully built) | `make test` (`abort_shared_row_slverr`, `abort_stalled_stream`) |
+| Abort frees its queue's resources, under the BF16 load above | within 1,000 cycles | 396 cycles, worst of six aborts | `make test-long` (`measure_abort_time`) |
+| Abort of a stream queue with the sink stalled | within 1,000 cycles | not met (abort is not fully built) | `make test` (`abort_stalled_stream`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
 
 The throughput figure was measured on the design before the last change to
