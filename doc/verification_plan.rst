@@ -187,6 +187,14 @@ ports, so a small leak is not caught.
      - Long set. BF16 load of the throughput case on four queues, one of
        them aborted six times. Reports the worst abort time.
 
+On the current design every cache case passes except
+``cache_gather_after_update``, which needs UPDATE. The abort and pause cases
+``abort_row_error_three_queues``, ``abort_stalled_stream``,
+``abort_hazard_chain`` and ``pause_two_deep_backlogs`` are listed as failing
+in ``dv/tests/known_failures.txt``, and the others pass. These results are
+from the default build. The cases have not yet been run in the no-cache,
+no-update and minimal builds.
+
 Checkers
 --------
 
