@@ -233,10 +233,11 @@ started before a rewrite carries the old row.
      - FP32 rows of dimension 124 at byte 48 (nine beats within 512 bytes),
        rows of exactly eight beats and BF16 rows across 4 KB (DR-7).
 
-Every abort is timed at the ports from the write response of the Q_CMD
-write to the register read that shows ABORTED. The poll reads without random
-delays, so the figure is late by at most one read. A test fails on any abort
-over 1,000 cycles. When ABORTED is read, the testbench also requires
+Every abort is timed at the ports from the start of the Q_CMD write to the
+register read that shows ABORTED. The specification counts from the write
+response, a few cycles later, and the poll reads without random delays, so
+the figure errs high by the write and at most one read. A test fails on any
+abort over 1,000 cycles. When ABORTED is read, the testbench also requires
 Q_STATUS.quiet and IRQ_STATUS bit 19. For an ABORTED job, the bags with output must
 be exactly the first ones, as many as the record counts, and the job must lie
 below SQ_HEAD at the abort. Jobs above it must complete normally after
@@ -285,6 +286,14 @@ ports, so a small leak is not caught.
    * - ``measure_abort_time``
      - Long set. BF16 load of the throughput case on four queues, one of
        them aborted six times. Reports the worst abort time.
+
+On the current design every cache case passes except
+``cache_gather_after_update``, which needs UPDATE. The abort and pause cases
+``abort_row_error_three_queues``, ``abort_stalled_stream``,
+``abort_hazard_chain`` and ``pause_two_deep_backlogs`` are listed as failing
+in ``dv/tests/known_failures.txt``, and the others pass. These results are
+from the default build. The cases have not yet been run in the no-cache,
+no-update and minimal builds.
 
 Checkers
 --------
