@@ -464,7 +464,7 @@ module lg_cache (
         end
     end
 
-    assign uinv_ready = s2_uinv;
+    assign uinv_ready = rst_n && s2_uinv;
 
     // Fill side
     wire [             1:0] wq_valid;

@@ -190,6 +190,7 @@ module lg_cache_data (
 
     // Copy beats out. The read credit keeps the FIFO from filling.
     wire [LC_W-1:0] lc_out;
+    wire            lc_fifo_valid;
     /* verilator lint_off UNUSEDSIGNAL */
     wire            lc_fifo_ready;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -204,12 +205,13 @@ module lg_cache_data (
         .s_valid(rd_valid_reg),
         .s_ready(lc_fifo_ready),
         .s_data ({rd_entry_reg, rd_addr_reg, rd_beats_reg, bank_rd[rd_bank_reg]}),
-        .m_valid(lc_valid),
+        .m_valid(lc_fifo_valid),
         .m_ready(lc_ready),
         .m_data (lc_out),
         .count  (lc_count)
     );
 
+    assign lc_valid = rst_n && lc_fifo_valid;
     assign {lc_entry, lc_addr, lc_beats, lc_data} = lc_out;
     assign lc_resp                                = `LG_AXI_RESP_OKAY;
 
