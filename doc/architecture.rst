@@ -68,6 +68,115 @@ reads three consecutive beats per cycle, so an unaligned two-beat chunk never
 costs an extra cycle. The unit tests measure 1.965 beats per cycle delivered
 and 3.0 beats per cycle landed.
 
+Row cache
+---------
+
+lg_cache sits between the tracker and lg_fetch and holds 256 KB of rows in
+128 sets of four ways, one 512-byte line per way. A request from the tracker
+uses the cache only when ``rq_fill`` is set, which the tracker does for a
+hashed entry that waits on no write, whose table has cache enable set and
+whose row spans at most eight beats (the cache also checks the span). Every
+other request goes to lg_fetch through a two-entry FIFO, one cycle later.
+
+A key ``(table, slot, row)`` maps to set ``row[6:0] ^ row[13:7] ^ {slot,
+table}``, and the tag keeps the table, the slot and ``row[31:7]``. For
+example, row 0x1234 of table 5 slot 1 goes to set ``0x34 ^ 0x24 ^ 0x45 =
+0x55``. The low row bits then spread neighbouring rows over the sets, and the
+sweep can rebuild a line's full row number from its tag and set.
+
+Lookups, sweep steps and update invalidations share a three-stage tag
+pipeline. S0 reads the four way-banks of tags (one single-port RAM each) in
+parallel. S1 compares the tags with the key, or for a sweep step rebuilds the
+four rows and subtracts the first row of the range. S2 reads the valid,
+fill-pending and pseudo-LRU flops of the set and decides:
+
+.. list-table:: Lookup outcomes in S2
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - Valid way with a matching tag
+     - Hit. A copy record (entry, first chunk, beats, set, way) is queued,
+       and the way becomes most recently used.
+   * - No hit, and a way that is not pending and has no copy queued
+     - Miss with a victim. An invalid way is preferred, then the pseudo-LRU
+       way. The way becomes invalid and fill-pending, its new tag is written
+       in the next cycle, and the request goes to lg_fetch.
+   * - No hit and no such way, or the entry is already no-fill, or its table
+       is being swept
+     - Miss without a fill. The request goes to lg_fetch.
+
+Lookups are admitted only with room in the miss FIFO and the copy queue for
+everything in the pipeline, so S2 never stalls. A miss writes the tag RAM in
+the cycle after S2, and S0 waits that cycle, so a lookup costs one parallel
+tag read and at most one write. Valid and pending bits are read in S2 only,
+so a lookup right behind a miss in the same set sees the victim as pending.
+
+Data is held in eight banks of 512 words by 512 bits (four 8 KB macros each).
+Beat ``k`` of the line in set ``s`` and way ``w`` is stored in bank
+``k ^ s[2:0]`` at word ``{s, w}``. The copy engine reads the head record one
+beat per cycle and sends beat ``k`` to landing address ``(2 * chunk + k) mod
+1024`` on ``lc_*``. lg_assemble counts these beats like fetched ones and
+reports the entry landed on ``ld_*``, so the tracker entry, and with it the
+queue's busy bit, stays live until the copy is done. A copy record keeps its
+way out of victim choice until its last beat has been read, so a later miss
+can never overwrite a line that a queued copy still has to read.
+
+Fill beats are picked off ``l0_*`` and ``l1_*`` as they land. A per-entry
+record written at the miss gives the line, and each port has an eight-deep
+write queue into the banks. Port writes take precedence over copy reads, and
+two port writes to one bank take turns, so each queue drains at least every
+other cycle. A beat with an error response, or one that finds its queue full,
+marks the line bad. When ``ld_*`` reports the entry's last beat, a validate
+record waits until both queues have written every beat queued before it, then
+clears the pending bit. The line becomes valid only if the entry was neither
+orphaned nor no-fill at ``ld_*``, ``ld_error`` was clear, the line is not
+bad, and no invalidation touched the set in between.
+
+INVALIDATE and DEFINE reach the cache on ``cinv_*`` in the same cycle as
+lg_reconf marks the tracker entries of the table. The sweep then visits the
+128 sets in order, one tag read each, taking turns with lookups, and clears
+every valid line of the table and slots whose row lies in
+``[first, first + count)``. ``cinv_done`` is a one-cycle pulse at the last
+set. From ``cinv_valid`` to ``cinv_done``, lookups of the table neither hit
+nor fill, and every validate record is failed, because its data may have
+been read before the memory changed. An update invalidation on ``uinv_*``
+runs one tag read of its set, clears a matching line, fails the validate
+records of that set and answers with ``uinv_ready`` in the same cycle.
+
+.. list-table:: Cache state
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - State
+     - Size
+     - Held in
+   * - Line data
+     - 256 KB
+     - eight single-port banks, 32 fakeram7_256x256 macros
+   * - Tags
+     - 4 x 128 x 32 bits
+     - one single-port RAM wrapper per way (4,096 bits each, so flops)
+   * - Valid, fill-pending
+     - 2 x 512 bits
+     - flops
+   * - Pseudo-LRU
+     - 128 x 3 bits
+     - flops
+   * - Fill line per entry
+     - 3 x 512 x 9 to 11 bits
+     - one-read one-write RAMs, one per port and one for ``ld_*``
+   * - Copy queue
+     - 8 records
+     - flops
+   * - Port write queues
+     - 2 x 8 beats
+     - flops
+   * - Validate queue
+     - 32 records
+     - flops
+
 Unit interfaces
 ---------------
 
@@ -259,8 +368,9 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
        response instead of the data.
    * - ``uinv_*``
      - update, cache
-     - Invalidates the cache line of one (table, slot, row). ``uinv_ready``
-       is high once no later lookup can hit the old line.
+     - Invalidates the cache line of one (table, slot, row). ``uinv_valid``
+       is held until ``uinv_ready``, which is high for one cycle once no
+       later lookup can hit the old line.
    * - ``abort_req_*``, ``abort_done_*``, ``abort_valid``, ``abort_queue``,
        ``*_q_busy``
      - queue, reconf, all
@@ -270,6 +380,8 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
      - reconf, track, cache
      - Invalidation: every tracker entry of a table's slots becomes no-merge
        and no-fill in one cycle, and the cache sweeps a row range.
+       ``cinv_valid`` rises in the cycle of ``inv_valid``, and ``cinv_done``
+       is a one-cycle pulse after the sweep's last set.
    * - ``haz_*``
      - reconf, track, update
      - The write-hazard table, its take in the tracker, the allocation-order

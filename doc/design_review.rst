@@ -80,7 +80,10 @@ target, and *minor* otherwise.
      - serious
      - A row qualifies for the cache by span (at most eight beats). The
        victim is chosen at the miss and marked fill-pending.
-     - Not built (lg_cache is not built).
+     - lg_cache unit tests ``span`` (rows of one to eight beats at every
+       landing offset, a nine-beat row that asks to fill and must not) and
+       ``same_set`` (two misses to one set in flight, then all four ways
+       pending). Top-level ``cache_set_conflict_burst``.
    * - DR-8
      - Landed and freed events routed through T3 cost three T3 cycles per
        row, capping the tracker at a third of a row per cycle against 0.425
@@ -105,7 +108,9 @@ target, and *minor* otherwise.
      - serious
      - Tags in four way-banks read in parallel, with valid, pending and LRU
        bits in flops.
-     - Not built (lg_cache is not built).
+     - Built as planned: one parallel tag read and at most one tag write per
+       lookup. The INT8 dimension-256 throughput with the cache on has not
+       been measured.
    * - DR-11
      - Bounds check, chunk allocation and address each read the descriptor
        store, 1.275 reads per cycle on one port.
@@ -188,7 +193,11 @@ target, and *minor* otherwise.
      - serious
      - A pending-copy count per way excludes the way from victim choice.
        With no way free the row is fetched without a fill.
-     - Not built (lg_cache is not built). In the test plan.
+     - Built as a compare of the set against every queued copy record,
+       which excludes the same ways as a count. lg_cache unit test ``r24``
+       (40 hits of one row with the copy output slowed, then four misses in
+       its set) and the checker assertion ``a_victim_free``. Top-level
+       ``cache_set_conflict_burst``.
    * - R2-5
      - After an abort, a landed and walked entry is orphaned and never
        freed, and the waiters of an unlanded orphan are neither delivered

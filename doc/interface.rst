@@ -395,6 +395,15 @@ Row ``r`` starts at ``base + r * stride``. Rows are little endian.
      - scale and bias as INT8, unsigned ``q_{2k}`` in bits 3:0 and
        ``q_{2k+1}`` in bits 7:4 of byte ``8+k``
 
+When cache enable is set, rows of the table may be held in the row cache and
+served from it instead of being read again. The cache never changes a result.
+It shows only on the read ports, where a cached row is not read. A row is
+never cached when its table has cache enable clear, when it spans more than
+eight 64-byte beats, when its read failed, or when it is read for an UPDATE
+or waits on one. The engine does not see host writes to memory, so a host
+that changes rows of a table with cache enable set runs INVALIDATE over those
+rows before it relies on later lookups seeing the change.
+
 Table commands
 ~~~~~~~~~~~~~~
 

@@ -211,7 +211,7 @@ module lg_cache_data (
         .count  (lc_count)
     );
 
-    assign lc_valid = rst_n && lc_fifo_valid;
+    assign lc_valid                               = rst_n && lc_fifo_valid;
     assign {lc_entry, lc_addr, lc_beats, lc_data} = lc_out;
     assign lc_resp                                = `LG_AXI_RESP_OKAY;
 
