@@ -8,10 +8,6 @@ target that measured them.
 Features not built
 ------------------
 
-* lg_cache is a pass-through. Every lookup goes to lg_fetch, nothing hits or
-  fills, and invalidation of the cache finishes at once. CAPS bit 0 still
-  reads as one in the default build. The cache findings (DR-7, DR-10 and
-  second-review case R2-4) have no test.
 * lg_update is not built. It reports itself absent, so CAPS bit 1 reads zero
   and UPDATE jobs are rejected with cause NO_UPDATE. The hand-off from
   lg_queue carries only a status, not the counts of indices processed and
@@ -43,6 +39,32 @@ These tests stay in the suite and are listed in
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.
+
+Row cache limits
+----------------
+
+* Hit copies leave the cache at one beat per cycle on ``lc_*``. With INT8
+  rows of dimension 256 (five or six beats) and nearly every lookup a hit,
+  the copy path alone gives about 0.17 to 0.2 rows per cycle against the
+  0.225 the INT8 target needs, and the read ports sit idle. The INT8
+  throughput with the cache on has not been measured.
+* A fill beat that finds its port's eight-deep bank write queue full fails
+  the fill: the row is still delivered, but its line stays invalid. The two
+  queues drain at least every other cycle, so this takes long runs of fill
+  beats from both ports into one bank. How often it happens has not been
+  measured.
+* Fills that finish while an invalidation sweep runs are dropped, for every
+  table, not only the one being swept.
+* A row looked up again after its first entry has landed, but before that
+  entry's fill is validated, misses and can fill a second way of the set.
+  Both lines hold the same row, a lookup uses the lower way, and every
+  invalidation clears both.
+* Timing of lg_cache has not been measured. The tag compare, the victim
+  choice and the flop updates sit in separate stages, and the bank read mux
+  feeds a FIFO register.
+* The fill side takes ``ld_*`` to come at least one cycle after the entry's
+  last beat on ``l0_*`` or ``l1_*``. lg_assemble's landing FIFOs give two or
+  more. The cache unit testbench keeps three.
 
 Targets and checks
 ------------------

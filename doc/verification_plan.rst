@@ -53,6 +53,15 @@ Unit tests
        in one bucket, landing in the same and adjacent cycles as a merge, 512
        small rows in flight, hazards, orphans, and each counterexample of
        the tracker models. Exactly-once delivery and pool return.
+   * - lg_cache
+     - Hits and misses over a skewed row distribution, two misses to one set
+       in flight, all four ways fill-pending, rows of one to eight beats at
+       every landing offset and a nine-beat row, 40 hits of one row followed
+       by four misses in its set (R2-4), range invalidations and a
+       define-style invalidation with lookups and fills in flight, fills that
+       land around the start of a sweep, update invalidations, SLVERR on a
+       fill, orphaned hit copies, pass-through rate. Copied beats are checked
+       against a versioned row memory.
    * - lg_fetch
      - Address and split corners, ID and node reuse under reordering and
        back-pressure, the 512-beat cap, stream reads mixed with rows, pool
@@ -103,8 +112,9 @@ Checkers
        completion record names the generation live at the job's admission,
        and the engine returns every read and goes idle at the end.
    * - Unit checkers
-     - Handshake and pool rules inside lg_fetch, lg_assemble, lg_reduce and
-       lg_output.
+     - Handshake and pool rules inside lg_fetch, lg_assemble, lg_reduce,
+       lg_output and lg_cache (victim never pending or under copy, no line
+       valid and pending, no queue overflow).
 
 Measurements
 ------------
@@ -131,13 +141,10 @@ of the repository and run against the unit test named for it.
 Not yet covered
 ---------------
 
-Coverage collection, the cache, UPDATE and abort tests, and the INT8
+Coverage collection, the UPDATE and abort tests, and the INT8
 throughput measurement are not built. See the known-issues list. When they
 are, the plan adds these cases from the design review:
 
-* a burst of about 40 cache hits to one set followed by four misses to the
-  same set, with 200-cycle memory, so a victim way still has a queued copy
-  (R2-4);
 * an UPDATE of a row with a gather of it waiting, then an abort of the
   update's queue before it writes, and a read error on the update's row
   (R2-2);

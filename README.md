@@ -44,8 +44,13 @@ What works in this release, each shown by the tests named in
   ACTIVATE between two admissions, retirement and INVALIDATE; pause, resume
   and drain; reset in mid-traffic.
 
-Not built yet: the row cache (a pass-through in this release), the UPDATE
-unit (UPDATE jobs are rejected) and the end-to-end abort. These and every
+- The 256 KB row cache (128 sets of four 512-byte ways on SRAM macros) for
+  tables with cache enable set: hits are copied into the landing buffer,
+  misses fill as their beats land, and INVALIDATE, DEFINE and update
+  invalidations drop lines by table, slot and row range.
+
+Not built yet: the UPDATE unit (UPDATE jobs are rejected) and the end-to-end
+abort. These and every
 other open point are in `doc/known_issues.rst`.
 
 ## Builds
@@ -86,6 +91,7 @@ fixed 200-cycle read latency where a throughput is given.
 | BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 85.1 % (98,296 beats in 57,752 cycles) | `make test-long` (`measure_bf16_throughput`) |
 | Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 15 cycles | `make test-long` (`measure_activation_stall`) |
 | INT8 dim 256, 64-lane reduction capacity | at least 90 % | not measured | |
+| Row cache, 1,536 lookups of a skewed distribution (80 % on 64 hot rows of 4,096), FP32 dim 64, share of lookups with no row read | no target | 77.15 % cold, 96.88 % warm, 40.49 % from tracker merges alone with the cache off | `make test` (`cache_skewed_hits`) |
 | Abort frees its queue's resources | within 1,000 cycles | not met in every case (abort is not fully built) | `make test` (`abort_shared_row_slverr`, `abort_stalled_stream`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
 
