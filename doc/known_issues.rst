@@ -25,7 +25,7 @@ Features not built
 * A paused queue keeps the bags it had staged in lg_index. Each queue may
   hold at most eight of the 16 staging entries, but two paused queues with
   deep backlogs can still hold all 16 and stop every other queue from
-  staging until one resumes. No test covers this.
+  staging until one resumes (``pause_two_deep_backlogs``).
 * Timing of lg_track has not been measured.
 
 Failing tests
@@ -36,6 +36,15 @@ These tests stay in the suite and are listed in
 
 * ``abort_shared_row_slverr``, ``abort_stalled_stream``: abort is not fully
   built.
+* ``abort_row_error_three_queues``, ``abort_staged_unframed``,
+  ``abort_strict_landed_unlanded``, ``abort_during_activation``,
+  ``abort_paused_queue``, ``abort_resume_from_head``,
+  ``cache_abort_hit_copies`` and ``measure_abort_time``: abort is not fully
+  built. ABORTED is read while the queue's job slots are still busy and
+  before the ABORTED completion records are written.
+* ``abort_hazard_chain``, ``cache_gather_after_update``: they need UPDATE.
+* ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
+  and the other queues stop until the watchdog ends the test.
 * ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
   ``update_while_gather_in_flight``, ``caps_and_update_rejects``: UPDATE is
   not built.

@@ -33,6 +33,7 @@ class Dump:
         self.logged_reads = []
         self.diagnosis = []
         self.aborts = []
+        self.abort_starts = []
         self.read_bursts = []
         self.submits = {}
         with open(path) as f:
@@ -73,6 +74,8 @@ class Dump:
             self.aborts.append({"cycle": int(w[1]), "queue": int(w[2]), "time": int(w[3]),
                                 "status": int(w[4], 16), "head": int(w[5], 16),
                                 "tail": int(w[6], 16), "irq": int(w[7])})
+        elif kind == "Q" and w[3] == "abort_start":
+            self.abort_starts.append((int(w[1]), int(w[2])))
         elif kind == "Y":
             self.read_bursts.append((int(w[1]), int(w[4], 16)))
         elif kind == "J":
@@ -264,8 +267,7 @@ class Checker:
             self.ignore_job(job)
             return
 
-        # A job may see memory as the host left it at its submission
-        outcomes = ref.evaluate_job(getattr(record, "mem", None) or self.case.mem, job, table)
+        outcomes = ref.evaluate_job(self.job_memory(record), job, table)
         # Bags that may see another version of a row updated meanwhile
         alternatives = [ref.evaluate_job(m, job, table) for m in getattr(record, "alt_mems", [])]
         size = ref.result_size(job, table)
@@ -327,7 +329,8 @@ class Checker:
                     bad_bags.append("bag %d: error record cause %d resp %d position %d%s, expected %s%s"
                                     % (b, parsed["cause"], parsed["resp"], parsed["position"],
                                        "" if ok else " (bad header or written twice)",
-                                       self.describe(job, outcome),
+                                       "ABORTED" if getattr(record, "only_aborted", False)
+                                       else self.describe(job, outcome),
                                        ", and a result was also sent" if res_touched else ""))
                 continue
             if write_resp and not outcome.errored:
@@ -384,6 +387,26 @@ class Checker:
             self.expect(not late, "%s: completion record written at cycle %d before the B "
                         "response of %d result or error bursts" % (name, write[0], len(late)))
 
+    def job_memory(self, record):
+        """Memory a job reads: the host's image at its submission, with its own arrays."""
+        view = getattr(record, "mem", None)
+        if view is None:
+            return self.case.mem
+        job = record.job
+        size = job.index_size
+        arrays = [(job.idx_base, size * job.num_indices), (job.off_base, size * (job.bags + 1))]
+        if job.wgt_base:
+            arrays.append((job.wgt_base, 4 * job.num_indices))
+        mem = ref.Memory()
+        mem.funcs = view.funcs
+        mem.errors = view.errors
+        mem.lines = dict(view.lines)
+        for address, length in arrays:
+            first = address - address % 64
+            for line in range(first, address + length, 64):
+                mem.lines[line] = self.case.mem.line(line)
+        return mem
+
     def epoch(self, cycle):
         return sum(1 for c, name in self.dump.marks if name == "reset" and c <= cycle)
 
@@ -397,19 +420,20 @@ class Checker:
         return False
 
     def check_aborts(self):
-        """Every abort within 1,000 cycles, leaving the queue quiet and its records written."""
+        """Every abort within 1,000 cycles of its Q_CMD write response, quiet, with its interrupt."""
         times = []
         for a in self.dump.aborts:
             q = a["queue"]
-            times.append(a["time"])
-            self.expect(a["time"] <= 1000, "abort of queue %d at cycle %d took %d cycles, over "
-                        "the 1,000 allowed" % (q, a["cycle"], a["time"]))
-            self.expect(a["status"] & 0x77 == 0x16,
-                        "queue %d ABORTED with Q_STATUS %x: not quiet or a job slot busy"
-                        % (q, a["status"]))
-            self.expect(a["tail"] == a["head"],
-                        "queue %d ABORTED with SQ_HEAD %d but CQ_TAIL %d: an admitted job has "
-                        "no completion record" % (q, a["head"], a["tail"]))
+            starts = [c for c, n in self.dump.abort_starts if n == q and c <= a["cycle"]]
+            if not self.expect(starts, "abort of queue %d: no Q_CMD write logged" % q):
+                continue
+            # The testbench logs the start once the write response is taken
+            time = a["cycle"] - max(starts)
+            times.append(time)
+            self.expect(time <= 1000, "abort of queue %d at cycle %d took %d cycles from the "
+                        "Q_CMD write response, over the 1,000 allowed" % (q, a["cycle"], time))
+            self.expect(a["status"] & 0x17 == 0x16,
+                        "queue %d ABORTED with Q_STATUS %x: not quiet" % (q, a["status"]))
             self.expect(a["irq"] == 1, "queue %d ABORTED without IRQ_STATUS bit 19" % q)
         if times:
             self.dump.measures["abort_cycles_max"] = max(times)

@@ -89,6 +89,8 @@ def cache_set_conflict_burst(seed):
 
     cold = list(range(1024, 2048))
     c.rng.shuffle(cold)
+    # Row reads over lookups of the burst, so merges in the tracker count as saved reads too
+    c.mark("burst_start")
     for q in (0, 1):
         bags = []
         for b in range(32):
@@ -98,6 +100,11 @@ def cache_set_conflict_burst(seed):
             bags.append([hot] * 24 + hits + misses)
         c.submit(q, 0, bags)
     c.wait()
+    c.mark("burst_stop")
+    table = c.slots[0][c.live[0]]
+    c.read_counts["burst_row_reads"] = (table.base, table.base + rows * table.stride,
+                                        "burst_start", "burst_stop")
+    c.hit_rates["burst_hit_percent"] = ("burst_row_reads", 2 * 32 * 40)
     # Everything once more, now that victims have been replaced
     c.submit(0, 0, [c.rng.sample(range(rows), 16) for _ in range(32)])
     c.wait()
@@ -257,5 +264,28 @@ def cache_abort_hit_copies(seed):
     c.line("wait_cq", 1, 1, 100000)
     c.targets["abort_cycles_max"] = ("<=", 1000)
     c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def cache_row_spans(seed):
+    # Rows of 512 bytes or less that span nine beats (FP32 dimension 124 at
+    # byte 48 of a beat) must not fill past a 512-byte line, next to rows of
+    # exactly eight beats and rows that cross 4 KB.
+    c = Case("cache_row_spans", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=120)
+    c.standard_start(queues=(0, 1))
+    c.table(0, gen=1, fmt="FP32", dim=124, rows=96, stride=496, offset=48, cache=1)
+    c.activate(0, 1)
+    c.table(1, gen=1, fmt="FP32", dim=128, rows=96, stride=512, cache=1)
+    c.activate(1, 1)
+    c.skip_to(4096)
+    c.table(2, gen=1, fmt="BF16", dim=100, rows=96, stride=200, offset=4096 - 100, cache=1)
+    c.activate(2, 1)
+    for _ in range(3):
+        for t in (0, 1, 2):
+            c.submit(t % 2, t, c.random_bags(96, 24, 4, 12))
+        c.wait()
     c.end()
     return c
