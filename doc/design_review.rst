@@ -72,7 +72,7 @@ target, and *minor* otherwise.
      - serious
      - Abort marks such entries orphans, which keep their source, discard
        their data as it lands and are freed then.
-     - lg_track unit tests ``abort``, ``wait_orphan`` and ``abort_release``. lg_assemble unit test ``abort``. Top-level ``abort_shared_row_slverr``.
+     - lg_track unit tests ``abort``, ``wait_orphan`` and ``abort_release``. lg_assemble unit test ``abort``. lg_cache unit test ``orphan`` (every beat of an orphaned hit copy still lands). Top-level ``abort_shared_row_slverr`` and ``cache_abort_hit_copies``.
    * - DR-7
      - An FP32 row of dimension 124 starting at byte 48 spans nine beats and
        overflows a 512-byte cache line. Two misses in one set choose the same
