@@ -83,7 +83,9 @@ target, and *minor* otherwise.
      - lg_cache unit tests ``span`` (rows of one to eight beats at every
        landing offset, a nine-beat row that asks to fill and must not) and
        ``same_set`` (two misses to one set in flight, then all four ways
-       pending). Top-level ``cache_set_conflict_burst``.
+       pending). Top-level ``cache_set_conflict_burst`` and
+       ``cache_row_spans`` (nine-beat FP32 rows of dimension 124 at byte 48,
+       eight-beat rows, BF16 rows across 4 KB).
    * - DR-8
      - Landed and freed events routed through T3 cost three T3 cycles per
        row, capping the tracker at a third of a row per cycle against 0.425
