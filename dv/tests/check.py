@@ -137,8 +137,8 @@ class Checker:
             self.fail("testbench: " + message)
         self.expect(d.done, "simulation did not reach the end of its script")
         self.check_table_commands()
-        self.check_aborts()
         records = self.completion_records()
+        self.check_aborts()
         packets = self.stream_packets()
         for record in self.case.jobs:
             self.check_job(record, records, packets)
@@ -427,14 +427,21 @@ class Checker:
             starts = [c for c, n in self.dump.abort_starts if n == q and c <= a["cycle"]]
             if not self.expect(starts, "abort of queue %d: no Q_CMD write logged" % q):
                 continue
-            # The testbench logs the start once the write response is taken
-            time = a["cycle"] - max(starts)
+            # The testbench counts from before the write, and its log lines come
+            # a few reads after the state was seen, so both bound the time from above
+            time = min(a["cycle"] - max(starts), a["time"])
             times.append(time)
             self.expect(time <= 1000, "abort of queue %d at cycle %d took %d cycles from the "
                         "Q_CMD write response, over the 1,000 allowed" % (q, a["cycle"], time))
             self.expect(a["status"] & 0x17 == 0x16,
                         "queue %d ABORTED with Q_STATUS %x: not quiet" % (q, a["status"]))
             self.expect(a["irq"] == 1, "queue %d ABORTED without IRQ_STATUS bit 19" % q)
+        # A measurement under load needs the load to outlast the last abort
+        loaded = getattr(self.case, "loaded_through_aborts", [])
+        if loaded and self.dump.aborts:
+            ends = [self.record_writes[t][0] for t in loaded if t in self.record_writes]
+            self.expect(ends and max(ends) > max(a["cycle"] for a in self.dump.aborts),
+                        "the other queues finished before the last abort")
         if times:
             self.dump.measures["abort_cycles_max"] = max(times)
             self.dump.measures["aborts"] = len(times)
