@@ -70,7 +70,7 @@ Row cache limits
   feeds a FIFO register.
 * The fill side takes ``ld_*`` to come at least one cycle after the entry's
   last beat on ``l0_*`` or ``l1_*``. lg_assemble's landing FIFOs give two or
-  more. The cache unit testbench keeps three.
+  more, and the cache unit testbench at least three.
 
 Targets and checks
 ------------------
