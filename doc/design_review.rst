@@ -79,7 +79,7 @@ target, and *minor* otherwise.
      - serious
      - Abort marks such entries orphans, which keep their source, discard
        their data as it lands and are freed then.
-     - lg_track unit tests ``abort``, ``wait_orphan``, ``wait_shared`` and ``abort_release``. lg_assemble unit test ``abort``. Top-level ``abort_shared_row_slverr``. The cache-copy half of the case needs lg_cache and is not tested here.
+     - lg_track unit tests ``abort``, ``wait_orphan``, ``wait_shared`` and ``abort_release``. lg_assemble unit test ``abort``. lg_cache unit test ``orphan`` (every beat of an orphaned hit copy still lands). Top-level ``cache_abort_hit_copies`` (abort while hit copies and cold fetches are in flight, another queue allocating right after) and ``abort_shared_row_slverr``, both passing. The abort-progress proof is not built.
    * - DR-7
      - An FP32 row of dimension 124 starting at byte 48 spans nine beats and
        overflows a 512-byte cache line. Two misses in one set choose the same
@@ -87,7 +87,12 @@ target, and *minor* otherwise.
      - serious
      - A row qualifies for the cache by span (at most eight beats). The
        victim is chosen at the miss and marked fill-pending.
-     - Not built (lg_cache is not built).
+     - lg_cache unit tests ``span`` (rows of one to eight beats at every
+       landing offset, a nine-beat row that asks to fill and must not) and
+       ``same_set`` (two misses to one set in flight, then all four ways
+       pending). Top-level ``cache_set_conflict_burst`` and
+       ``cache_row_spans`` (nine-beat FP32 rows of dimension 124 at byte 48,
+       eight-beat rows, BF16 rows across 4 KB).
    * - DR-8
      - Landed and freed events routed through T3 cost three T3 cycles per
        row, capping the tracker at a third of a row per cycle against 0.425
@@ -112,7 +117,9 @@ target, and *minor* otherwise.
      - serious
      - Tags in four way-banks read in parallel, with valid, pending and LRU
        bits in flops.
-     - Not built (lg_cache is not built).
+     - Built as planned: one parallel tag read and at most one tag write per
+       lookup. The INT8 dimension-256 throughput with the cache on has not
+       been measured.
    * - DR-11
      - Bounds check, chunk allocation and address each read the descriptor
        store, 1.275 reads per cycle on one port.
@@ -211,7 +218,11 @@ target, and *minor* otherwise.
      - serious
      - A pending-copy count per way excludes the way from victim choice.
        With no way free the row is fetched without a fill.
-     - Not built (lg_cache is not built). In the test plan.
+     - Built as a compare of the set against every queued copy record,
+       which excludes the same ways as a count. lg_cache unit test ``r24``
+       (40 hits of one row with the copy output slowed, then four misses in
+       its set) and the checker assertion ``a_victim_free``. Top-level
+       ``cache_set_conflict_burst``.
    * - R2-5
      - After an abort, a landed and walked entry is orphaned and never
        freed, and the waiters of an unlanded orphan are neither delivered

@@ -118,6 +118,32 @@ These tests stay in the suite and are listed in
 * ``pause_two_deep_backlogs``: two paused queues hold all 16 staging entries,
   and the other queues stop until the watchdog ends the test.
 
+Row cache limits
+----------------
+
+* Hit copies leave the cache at one beat per cycle on ``lc_*``. With INT8
+  rows of dimension 256 (five or six beats) and nearly every lookup a hit,
+  the copy path alone gives about 0.17 to 0.2 rows per cycle against the
+  0.225 the INT8 target needs, and the read ports sit idle. The INT8
+  throughput with the cache on has not been measured.
+* A fill beat that finds its port's eight-deep bank write queue full fails
+  the fill: the row is still delivered, but its line stays invalid. The two
+  queues drain at least every other cycle, so this takes long runs of fill
+  beats from both ports into one bank. How often it happens has not been
+  measured.
+* Fills that finish while an invalidation sweep runs are dropped, for every
+  table, not only the one being swept.
+* A row looked up again after its first entry has landed, but before that
+  entry's fill is validated, misses and can fill a second way of the set.
+  Both lines hold the same row, a lookup uses the lower way, and every
+  invalidation clears both.
+* Timing of lg_cache has not been measured. The tag compare, the victim
+  choice and the flop updates sit in separate stages, and the bank read mux
+  feeds a FIFO register.
+* The fill side takes ``ld_*`` to come at least one cycle after the entry's
+  last beat on ``l0_*`` or ``l1_*``. lg_assemble's landing FIFOs give two or
+  more, and the cache unit testbench at least three.
+
 Targets and checks
 ------------------
 

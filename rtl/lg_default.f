@@ -1,4 +1,6 @@
 -f rtl/lg_core.f
+rtl/lg_cache_fill.v
+rtl/lg_cache_data.v
 rtl/lg_cache.v
 rtl/lg_update_grad.v
 rtl/lg_update_alu.v
