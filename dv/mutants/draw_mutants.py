@@ -44,6 +44,7 @@ UNITS = {
     'lg_index': 'index_unit', 'lg_track': 'track_unit', 'lg_fetch': 'fetch_unit',
     'lg_assemble': 'assemble_unit', 'lg_convert': 'fp_units',
     'lg_reduce': 'reduce_unit', 'lg_output': 'output_unit', 'lg_fp': 'fp_units',
+    'lg_cache': 'cache_unit', 'lg_update': 'update_unit',
 }
 
 
@@ -125,7 +126,7 @@ def main():
     next_id = len(existing) + 1
     with open(TABLE, 'w', newline='') as handle:
         handle.write(NOTE)
-        writer = csv.DictWriter(handle, fieldnames=fields, delimiter='\t')
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter='\t', lineterminator='\n')
         writer.writeheader()
         for row in existing:
             writer.writerow(row)
