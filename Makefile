@@ -3,11 +3,10 @@ SHELL     := /bin/bash
 BUILD     := build
 BUILDS    := default nocache noupdate minimal
 JOBS      ?= $(shell nproc)
-VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-format elab test test-long model formal mutants mutants-draw synth pnr clean
+.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -21,9 +20,11 @@ lint-format:
 	        || { echo "not formatted: $$file"; status=1; }; \
 	done; exit $$status
 
+# The Verilator half is the -Wall build of the build's top-level testbench,
+# which make test then reuses (waivers in syn/lint_waivers*.vlt)
 lint-%:
-	$(VERILATOR) --lint-only -Wall syn/lint_waivers.vlt $(wildcard syn/lint_waivers_$*.vlt) -f rtl/lg_$*.f --top-module lg_top
 	$(SLANG) -q -Werror --top lg_top -f rtl/lg_$*.f
+	python3 dv/tests/run_tests.py --build $* --lint --jobs $(JOBS)
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab: $(addprefix elab-,$(BUILDS))
@@ -50,6 +51,10 @@ formal:
 # Deliberate one-line faults, each run against the test that should catch it
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+# The rows of every unit whose tests pass in CI, each ending as the table says
+mutants-ci:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --set ci --check
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py

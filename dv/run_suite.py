@@ -1,23 +1,34 @@
 #!/usr/bin/env python3
-"""Runs the test suite listed in dv/suite.txt and prints one closing count."""
+"""Runs the test suite listed in dv/suite.txt and prints one closing count.
+
+Every testbench is built first, all builds at once and the top-level ones
+started first, so that the runs that follow share the machine's cores. The
+parallelism follows the number of cores unless --jobs is given.
+"""
 import argparse
 import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+UNIT = re.compile(r'^make -C (dv/unit/[\w-]+) test$')
+TOP = re.compile(r'^bash dv/tests/run.sh (\w+) (\w+)$')
 
 
 def read_list(path):
     entries = []
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith('#'):
                 continue
-            name, sets, command = [part.strip() for part in line.split('|', 2)]
+            parts = [part.strip() for part in line.split('|', 2)]
+            if len(parts) != 3 or not all(parts):
+                raise SystemExit('dv/suite.txt line %d cannot be read: %s' % (number, line))
+            name, sets, command = parts
             entries.append((name, sets.split(','), command))
     return entries
 
@@ -34,18 +45,35 @@ def read_known(path):
     return known
 
 
-def run_one(entry, log_dir, timeout):
-    name, _, command = entry
+def build_step(command, jobs):
+    """The command that builds an entry's testbench, or None."""
+    match = UNIT.match(command)
+    if match:
+        return 'make -C %s build JOBS=%d' % (match.group(1), jobs)
+    match = TOP.match(command)
+    if match:
+        return 'python3 dv/tests/run_tests.py --build %s --build-only --jobs %d' % (
+            match.group(2), jobs)
+    return None
+
+
+def run_command(name, command, log_dir, timeout, jobs):
     log_path = os.path.join(log_dir, name + '.log')
     start = time.time()
+    environment = dict(os.environ, JOBS=str(jobs))
     with open(log_path, 'w') as log:
         try:
-            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
+            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=log, env=environment,
                                     stderr=subprocess.STDOUT, timeout=timeout)
             status = 'pass' if result.returncode == 0 else 'fail'
         except subprocess.TimeoutExpired:
             status = 'timeout'
     return name, status, time.time() - start, log_path
+
+
+def tail(path, count=30):
+    with open(path) as handle:
+        return '\n'.join('    ' + line for line in handle.read().splitlines()[-count:])
 
 
 def main():
@@ -63,11 +91,37 @@ def main():
     known = read_known(os.path.join(ROOT, 'dv', 'known_failures.txt'))
     log_dir = os.path.join(ROOT, 'build', 'suite')
     os.makedirs(log_dir, exist_ok=True)
+    if not entries:
+        print('no test selected')
+        print('0 passed, 1 failed')
+        return 1
+
+    # Builds: top-level testbenches first, since they take longest. Each run
+    # starts as soon as its own build is done, beside the builds still going.
+    per_build = max(1, args.jobs // 2)
+    steps = {}
+    for name, _, command in entries:
+        step = build_step(command, per_build)
+        if step:
+            steps[name] = step
+    order = sorted(set(steps.values()), key=lambda step: 'run_tests' not in step)
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    built = {step: builders.submit(run_command, 'build_%d' % number, step, log_dir,
+                                   args.timeout, per_build)
+             for number, step in enumerate(order)}
+
+    def run_entry(entry):
+        name, _, command = entry
+        if name in steps:
+            _, status, seconds, log = built[steps[name]].result()
+            if status != 'pass':
+                return name, 'no build', seconds, log
+        return run_command(name, command, log_dir, args.timeout, args.jobs)
 
     passed, failed, known_failed, fixed = [], [], [], []
+    runs = sorted(entries, key=lambda entry: not TOP.match(entry[2]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, status, seconds, log in pool.map(
-                lambda e: run_one(e, log_dir, args.timeout), entries):
+        for name, status, seconds, log in pool.map(run_entry, runs):
             print(f'{status:8s} {seconds:7.1f}s  {name}', flush=True)
             if status == 'pass':
                 (fixed if name in known else passed).append(name)
@@ -75,17 +129,13 @@ def main():
                 known_failed.append(name)
             else:
                 failed.append(name)
-                with open(log) as handle:
-                    tail = handle.read().splitlines()[-30:]
-                print('\n'.join('    ' + line for line in tail))
+                print(tail(log))
 
+    builders.shutdown()
     for name in known_failed:
         print(f'known failure: {name}: {known[name]}')
     for name in fixed:
         print(f'listed as a known failure but passed: {name}')
-    if not entries:
-        print('no test selected')
-        return 1
     print(f'{len(known_failed)} known failures, listed in dv/known_failures.txt')
     print(f'{len(passed) + len(fixed)} passed, {len(failed)} failed')
     return 1 if failed else 0

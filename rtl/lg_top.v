@@ -374,8 +374,9 @@ module lg_top (
     wire                                      s_axil_bvalid_unit;
     wire                                      s_axil_rvalid_unit;
     wire                                      s_axil_wready_unit;
+    wire                                      irq_unit;
 
-    // Nothing is valid or ready while in reset
+    // Nothing is valid or ready, and irq is low, while in reset
     assign m_axi_rd0_arvalid = m_axi_rd0_arvalid_unit & rst_n;
     assign m_axi_rd0_rready  = m_axi_rd0_rready_unit & rst_n;
     assign m_axi_rd1_arvalid = m_axi_rd1_arvalid_unit & rst_n;
@@ -389,6 +390,7 @@ module lg_top (
     assign s_axil_bvalid     = s_axil_bvalid_unit & rst_n;
     assign s_axil_rvalid     = s_axil_rvalid_unit & rst_n;
     assign s_axil_wready     = s_axil_wready_unit & rst_n;
+    assign irq               = irq_unit & rst_n;
 
     assign cv_ready          = cv_update ? cv_ready_update : cv_ready_reduce;
 
@@ -414,7 +416,7 @@ module lg_top (
         .s_axil_rready   (s_axil_rready),
         .s_axil_rdata    (s_axil_rdata),
         .s_axil_rresp    (s_axil_rresp),
-        .irq             (irq),
+        .irq             (irq_unit),
         .q_cfg           (q_cfg),
         .q_sq_reset      (q_sq_reset),
         .q_cq_reset      (q_cq_reset),

@@ -1,87 +1,225 @@
 #!/usr/bin/env python3
 """Applies each deliberate fault of the mutant table to a copy of the
-repository and runs the test named for it. A fault that the test catches is
-killed. A copy that does not build is reported and counts as no kill."""
+repository and runs the unit test named for it.
+
+A fault is killed when its test fails, an assertion or the testbench's cycle
+watchdog included. A copy that does not build, or a run that passes its
+wall-clock limit, is no kill. Each copy starts from a build of the unchanged
+unit testbench, so only the C++ that the fault touches is compiled again, and
+its test stops at the first failure.
+"""
 import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, 'dv', 'mutants', 'mutants.tsv')
 WORK = os.path.join(ROOT, 'build', 'mutants')
+UNIT_COMMAND = re.compile(r'^make -C (dv/unit/[\w-]+) test$')
+FAIL_LINE = re.compile(r'^\s*FAIL\b|^%Error|^%Fatal')
+COPIED = ('Makefile', 'rtl', 'dv', 'syn', 'sw')
 
 
-def suite_commands():
-    commands = {}
+def read_table():
+    with open(TABLE) as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith('#')),
+                                   delimiter='\t'))
+
+
+def suite_entries():
+    entries = {}
     with open(os.path.join(ROOT, 'dv', 'suite.txt')) as handle:
         for line in handle:
             line = line.strip()
             if line and not line.startswith('#'):
-                name, _, command = [part.strip() for part in line.split('|', 2)]
-                commands[name] = command
-    return commands
+                name, sets, command = [part.strip() for part in line.split('|', 2)]
+                entries[name] = (sets.split(','), command)
+    return entries
 
 
-def run(row, commands, timeout):
+def unit_folder(entries, test):
+    if test not in entries:
+        return None
+    match = UNIT_COMMAND.match(entries[test][1])
+    return match.group(1) if match else None
+
+
+def make(folder, target, build, cwd, log, jobs, timeout=None, environment=None):
+    command = ['make', '-C', folder, target, 'BUILD=' + build, 'JOBS=%d' % jobs]
+    with open(log, 'a') as out:
+        out.write('$ %s\n' % ' '.join(command))
+        out.flush()
+        return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                              timeout=timeout, env=environment).returncode
+
+
+def run_test(folder, build, cwd, log, jobs, timeout):
+    """Runs the unit test and stops it at its first failing line."""
+    command = ['make', '-C', folder, 'test', 'BUILD=' + build, 'JOBS=%d' % jobs]
+    deadline = time.time() + timeout
+    with open(log, 'a') as out:
+        out.write('$ %s\n' % ' '.join(command))
+        out.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        failed = False
+        try:
+            for line in process.stdout:
+                out.write(line)
+                if FAIL_LINE.search(line):
+                    failed = True
+                    break
+                if time.time() > deadline:
+                    break
+        finally:
+            if process.poll() is None:
+                os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+    if failed:
+        return 'killed'
+    if time.time() > deadline:
+        return 'timed out'
+    return 'killed' if process.returncode != 0 else 'survived'
+
+
+def locate(lines, row):
+    """The row's line number, or the one line that still holds its text."""
+    number = int(row['line'])
+    if number <= len(lines) and lines[number - 1].strip() == row['old']:
+        return number
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row['old']]
+    return hits[0] if len(hits) == 1 else None
+
+
+def default_build(folder):
+    """The build folder the unit's Makefile uses when none is given."""
+    result = subprocess.run(['make', '-s', '-C', folder, '--no-print-directory',
+                             '--eval', 'lg-build-folder: ; @echo $(BUILD)', 'lg-build-folder'],
+                            cwd=ROOT, capture_output=True, text=True)
+    lines = result.stdout.split()
+    return lines[-1] if result.returncode == 0 and lines else None
+
+
+def prepare_base(folder, jobs, timeout):
+    """The unchanged unit testbench in its usual folder, built if need be."""
+    build = default_build(folder)
+    if build is None:
+        return None
+    log = os.path.join(WORK, 'base_' + os.path.basename(folder) + '.log')
+    open(log, 'w').close()
+    status = make(folder, 'build', build, ROOT, log, jobs, timeout)
+    return build if status == 0 else None
+
+
+def run_row(row, folder, base, jobs, timeout):
     copy = os.path.join(WORK, row['id'])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns('build', '.git'))
+    os.makedirs(copy)
+    for name in COPIED:
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, name))
+        elif os.path.exists(source):
+            shutil.copy2(source, os.path.join(copy, name))
+    log = os.path.join(WORK, row['id'] + '.log')
+    open(log, 'w').close()
+
     path = os.path.join(copy, row['file'])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row['line'])
-    if number > len(lines) or lines[number - 1].strip() != row['old']:
-        return row['id'], 'line gone'
+    number = locate(lines, row)
+    if number is None:
+        return 'line gone'
     lines[number - 1] = lines[number - 1].replace(row['old'], row['new'], 1)
     with open(path, 'w') as handle:
         handle.writelines(lines)
-    command = commands.get(row['test'])
-    if command is None:
-        return row['id'], 'no such test'
-    log = os.path.join(WORK, row['id'] + '.log')
-    build = subprocess.run('verilator --lint-only -Wno-fatal -Wno-lint -Wno-style '
-                           '-f rtl/lg_default.f --top-module lg_top',
-                           shell=True, cwd=copy, capture_output=True)
-    if build.returncode != 0:
-        return row['id'], 'does not build'
-    with open(log, 'w') as out:
-        try:
-            result = subprocess.run(command, shell=True, cwd=copy, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return row['id'], 'timed out'
-    return row['id'], 'killed' if result.returncode != 0 else 'survived'
+
+    # Vectors and scenarios come from the unchanged build; Verilator's output
+    # is made anew and each object whose sources did not change is reused
+    build = os.path.join(copy, 'build', 'unit')
+    shutil.copytree(base, build, ignore=lambda folder, names: [
+        n for n in names if n.startswith('obj') and os.path.isdir(os.path.join(folder, n))])
+    environment = dict(os.environ, LG_REUSE_BASE=base, LG_REUSE_COPY=build,
+                       LG_REUSE_ROOTS=copy + os.pathsep + ROOT,
+                       OBJCACHE='python3 ' + os.path.join(ROOT, 'dv', 'mutants', 'reuse_object.py'))
+    try:
+        if make(folder, 'build', build, copy, log, jobs, timeout, environment) != 0:
+            return 'does not build'
+    except subprocess.TimeoutExpired:
+        return 'timed out'
+    return run_test(folder, build, copy, log, jobs, timeout)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
-    parser.add_argument('--timeout', type=int, default=900)
+    parser.add_argument('--timeout', type=int, default=900, help='wall-clock limit per step')
     parser.add_argument('--only', default='', help='comma-separated row ids')
+    parser.add_argument('--set', default='', help='rows whose test is in this suite set')
+    parser.add_argument('--check', action='store_true',
+                        help='fail unless every row ends as the table records')
     args = parser.parse_args()
 
-    with open(TABLE) as handle:
-        rows = list(csv.DictReader((line for line in handle if not line.startswith('#')), delimiter='\t'))
+    rows = read_table()
+    entries = suite_entries()
     if args.only:
         rows = [row for row in rows if row['id'] in args.only.split(',')]
-    commands = suite_commands()
+    if args.set:
+        rows = [row for row in rows
+                if row['test'] in entries and args.set in entries[row['test']][0]]
+    waived = [row for row in rows if row['status'].startswith(('waived', 'equivalent'))]
+    rows = [row for row in rows if row not in waived]
     os.makedirs(WORK, exist_ok=True)
 
-    results = {}
+    # One unchanged build per unit testbench, all in parallel
+    folders = {row['test']: unit_folder(entries, row['test']) for row in rows}
+    # Builds use half the cores each, as in dv/run_suite.py, so that Verilator
+    # groups its output the same way and unchanged objects match
+    per_build = max(1, args.jobs // 2)
+    bases = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for key, status in pool.map(lambda r: run(r, commands, args.timeout), rows):
-            results[key] = status
-            print(f'{key} {status}', flush=True)
+        wanted = sorted({f for f in folders.values() if f})
+        for folder, base in zip(wanted, pool.map(
+                lambda f: prepare_base(f, per_build, args.timeout), wanted)):
+            bases[folder] = base
 
-    killed = sum(1 for s in results.values() if s == 'killed')
-    survived = [k for k, s in results.items() if s != 'killed']
-    print(f'{killed} killed, {len(survived)} not killed: {" ".join(survived)}')
-    print(f'{killed} passed, {len(survived)} failed')
-    return 0 if not survived else 1
+    def one(row):
+        folder = folders[row['test']]
+        if folder is None:
+            return row, 'no unit test named %s' % row['test']
+        if bases.get(folder) is None:
+            return row, 'unchanged build failed'
+        return row, run_row(row, folder, bases[folder], per_build, args.timeout)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status in pool.map(one, rows):
+            results.append((row, status))
+            print('%s %-9s %s (%s)' % (row['id'], status, row['file'], row['test']), flush=True)
+
+    for row in waived:
+        print('%s %s' % (row['id'], row['status']))
+    killed = [row for row, status in results if status == 'killed']
+    missed = [row for row, status in results if status != 'killed']
+    unexpected = [row for row, status in results
+                  if args.check and status != row['status'] and row['status'] != 'not run']
+    for row, status in results:
+        if row in unexpected:
+            print('%s recorded as %s, ran as %s' % (row['id'], row['status'], status))
+    print('%d killed, %d waived or proved equivalent, %d not killed: %s'
+          % (len(killed), len(waived), len(missed), ' '.join(row['id'] for row in missed)))
+    if not results:
+        print('no mutant selected')
+        return 1
+    print('%d passed, %d failed' % (len(killed), len(missed)))
+    return 1 if missed else 0
 
 
 if __name__ == '__main__':

@@ -44,7 +44,6 @@ module tb_axi_wr_mem (
   int bursts;
   int beat;
   bit [1:0] burst_resp;
-  int current_number;
 
   function automatic int choose();
     int best;

@@ -385,7 +385,6 @@ module tb_host (
 
   task automatic load_memory(string path);
     int mem_fd;
-    string kind;
     longint unsigned address;
     longint unsigned high;
     bit [511:0] data;

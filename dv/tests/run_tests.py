@@ -43,31 +43,50 @@ def newest(paths):
     return stamp
 
 
-def build(filelist, out, rtl_root):
+def waivers(rtl_root, build):
+    """Lint waivers of a build: the engine's, the build's own and the testbench's."""
+    names = ["syn/lint_waivers.vlt", "syn/lint_waivers_%s.vlt" % build, "syn/lint_waivers_tb.vlt"]
+    paths = [os.path.join(rtl_root, n) for n in names]
+    return [p for p in paths if os.path.exists(p)]
+
+
+def build(filelist, out, rtl_root, jobs):
     # One build per folder at a time; a second runner waits and reuses it
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(filelist, out, rtl_root)
+        return build_locked(filelist, out, rtl_root, jobs)
 
 
-def build_locked(filelist, out, rtl_root):
+def build_locked(filelist, out, rtl_root, jobs):
     # The stamp holds the newest source time seen when the last good build began
     binary = os.path.join(out, "obj", "tb")
     stamp = os.path.join(out, "obj", "sources.stamp")
-    sources = [os.path.join(rtl_root, "rtl")] + [os.path.join(ROOT, f) for f in TB_FILES]
+    sources = [os.path.join(rtl_root, "rtl"), os.path.join(rtl_root, "syn")] + \
+              [os.path.join(ROOT, f) for f in TB_FILES]
     latest = newest(sources)
     if os.path.exists(binary) and os.path.exists(stamp):
         with open(stamp) as f:
             if float(f.read() or 0) >= latest:
                 return binary, True
     os.makedirs(out, exist_ok=True)
+    # -Wall here is also the Verilator half of make lint for this build, so
+    # the engine is elaborated once; warnings go to lint.txt and do not stop
+    # the build, and lint fails on them instead
     command = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "--assert",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2", "-j", str(os.cpu_count() or 4),
-               "--top-module", "tb_top", "-f", filelist] + [os.path.join(ROOT, f) for f in TB_FILES] + \
+               "--x-assign", "unique", "--x-initial", "unique", "-Wall", "-Wno-fatal",
+               "-O2", "-j", str(jobs), "--top-module", "tb_top"] + \
+              waivers(rtl_root, BUILD) + \
+              ["-f", filelist] + [os.path.join(ROOT, f) for f in TB_FILES] + \
               ["-Mdir", os.path.join(out, "obj"), "-o", "tb"]
     with open(os.path.join(out, "build.log"), "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
         result = subprocess.run(command, cwd=rtl_root, stdout=log, stderr=subprocess.STDOUT)
+    with open(os.path.join(out, "build.log")) as log:
+        warnings = [l for l in log.read().splitlines() if l.startswith("%Warning")]
+    with open(os.path.join(out, "lint.txt"), "w") as f:
+        f.write("".join(l + "\n" for l in warnings))
     if result.returncode == 0:
         with open(stamp, "w") as f:
             f.write(repr(latest))
@@ -101,7 +120,7 @@ def run_one(binary, out, name, seed, timeout):
         return name, seed, False, "case generation failed:\n" + gen.stdout + gen.stderr, 0
     try:
         with open(os.path.join(directory, "sim.log"), "w") as log:
-            subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed],
+            subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"],
                            stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=directory)
     except subprocess.TimeoutExpired:
         return name, seed, False, "simulation exceeded %d s" % timeout, time.time() - start
@@ -121,7 +140,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("set", nargs="?", default="quick")
     parser.add_argument("--build", default="default")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count() or 2))
+    parser.add_argument("--build-only", action="store_true", help="build the testbench and stop")
+    parser.add_argument("--lint", action="store_true",
+                        help="build, then fail on any Verilator -Wall warning of the build")
     parser.add_argument("--only", default=None)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--rtl-root", default=ROOT, help="tree that holds rtl/")
@@ -133,7 +155,18 @@ def main():
     BUILD = args.build
     out = os.path.abspath(args.out or os.path.join(ROOT, "build", "verify", args.build))
     filelist = args.filelist or os.path.join("rtl", "lg_%s.f" % args.build)
-    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root))
+    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs)
+    if args.build_only or args.lint:
+        if not ok:
+            print("build of %s failed, see %s" % (filelist, os.path.join(out, "build.log")))
+            return 1
+        if args.lint:
+            with open(os.path.join(out, "lint.txt")) as f:
+                warnings = f.read().splitlines()
+            print("".join(l + "\n" for l in warnings), end="")
+            print("Verilator -Wall on %s with its testbench: %d warnings" % (filelist, len(warnings)))
+            return 1 if warnings else 0
+        return 0
     tests = [(w[0], int(w[2])) for w in read_list(os.path.join(HERE, "tests.txt"))
              if args.set in w[1].split(",") and (args.only is None or w[0] == args.only)
              and (len(w) < 4 or args.build in w[3].split(","))]

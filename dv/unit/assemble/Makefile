@@ -10,14 +10,17 @@ CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv
 TESTS := strict relaxed errors corners abort busy busyrate reset rate landrate
 SEEDS ?= 1 2
 
-VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(RTL)
+include ../verilator.mk
+VFLAGS := $(VERILATE) -I$(RTL)
 
-.PHONY: test lint clean
+.PHONY: build test lint clean
 
-test: $(BUILD)/tb_assemble
+build: $(BUILD)/tb_assemble
+
+test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
-	    if $(BUILD)/tb_assemble +test=$$t +seed=$$s > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "1 passed" $(BUILD)/$$t.$$s.log; then \
+	    if $(BUILD)/tb_assemble +test=$$t +seed=$$s $(call seed_args,$$s) > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "1 passed" $(BUILD)/$$t.$$s.log; then \
 	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rate:\|chunks checked\|reset at' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
 	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 'ERROR\|%Error' $(BUILD)/$$t.$$s.log; \
@@ -27,7 +30,7 @@ test: $(BUILD)/tb_assemble
 
 $(BUILD)/tb_assemble: tb_assemble.sv $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_assemble -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_assemble.sv
+	$(VFLAGS) --top-module tb_assemble -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_assemble.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) --top-module lg_assemble $(SRC)

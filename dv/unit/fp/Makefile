@@ -7,7 +7,8 @@ PYTHON  ?= python3
 COUNT   ?= 100000
 LONG    ?= 1000000
 
-VFLAGS  := --binary --timing -O2 -Wno-fatal -j 8
+include ../verilator.mk
+VFLAGS  := $(VERILATE)
 LINT    := verilator --lint-only -Wall
 
 FP_SRC  := $(RTL)/lg_fp_lzc.v
@@ -22,21 +23,23 @@ CHUNKS  ?= 20000
 LONG_CHUNKS ?= 200000
 UNITS   := $(filter-out $(FP_SRC),$(sort $(wildcard $(RTL)/lg_fp_*.v)))
 GEN     := $(PYTHON) gen_vectors.py
-RUN     := +verilator+rand+reset+2 +verilator+seed+1
+RUN     := $(call seed_args,1)
 
-.PHONY: test test-long lint vectors vectors-long clean
+.PHONY: build test test-long lint vectors vectors-long clean
 
-test: $(BUILD)/tb_add $(BUILD)/tb_mul $(BUILD)/tb_add_pipe $(BUILD)/tb_mul_pipe $(BUILD)/tb_comb \
-      $(BUILD)/tb_recip $(BUILD)/tb_div $(BUILD)/tb_sqrt $(BUILD)/tb_convert vectors
+build: $(BUILD)/tb_add $(BUILD)/tb_mul $(BUILD)/tb_add_pipe $(BUILD)/tb_mul_pipe $(BUILD)/tb_comb \
+       $(BUILD)/tb_recip $(BUILD)/tb_div $(BUILD)/tb_sqrt $(BUILD)/tb_convert vectors
+
+test: build
 	$(BUILD)/tb_add $(RUN) +vectors=$(BUILD)/add.vec
 	$(BUILD)/tb_mul $(RUN) +vectors=$(BUILD)/mul.vec
 	$(BUILD)/tb_add_pipe $(RUN) +vectors=$(BUILD)/add.vec
 	$(BUILD)/tb_mul_pipe $(RUN) +vectors=$(BUILD)/mul.vec
-	$(BUILD)/tb_comb +unit=max +vectors=$(BUILD)/max.vec
-	$(BUILD)/tb_comb +unit=to_bf16 +vectors=$(BUILD)/to_bf16.vec
-	$(BUILD)/tb_comb +unit=bf16 +vectors=$(BUILD)/bf16.vec
-	$(BUILD)/tb_comb +unit=fp16 +vectors=$(BUILD)/fp16.vec
-	$(BUILD)/tb_comb +unit=e4m3 +vectors=$(BUILD)/e4m3.vec
+	$(BUILD)/tb_comb $(RUN) +unit=max +vectors=$(BUILD)/max.vec
+	$(BUILD)/tb_comb $(RUN) +unit=to_bf16 +vectors=$(BUILD)/to_bf16.vec
+	$(BUILD)/tb_comb $(RUN) +unit=bf16 +vectors=$(BUILD)/bf16.vec
+	$(BUILD)/tb_comb $(RUN) +unit=fp16 +vectors=$(BUILD)/fp16.vec
+	$(BUILD)/tb_comb $(RUN) +unit=e4m3 +vectors=$(BUILD)/e4m3.vec
 	$(BUILD)/tb_recip $(RUN) +vectors=$(BUILD)/recip.vec
 	$(BUILD)/tb_div $(RUN) +vectors=$(BUILD)/div.vec
 	$(BUILD)/tb_sqrt $(RUN) +vectors=$(BUILD)/sqrt.vec
@@ -46,8 +49,8 @@ test-long: $(BUILD)/tb_add $(BUILD)/tb_mul $(BUILD)/tb_comb $(BUILD)/tb_div $(BU
            $(BUILD)/tb_convert vectors-long
 	$(BUILD)/tb_add $(RUN) +vectors=$(BUILD)/add_long.vec
 	$(BUILD)/tb_mul $(RUN) +vectors=$(BUILD)/mul_long.vec
-	$(BUILD)/tb_comb +unit=max +vectors=$(BUILD)/max_long.vec
-	$(BUILD)/tb_comb +unit=to_bf16 +vectors=$(BUILD)/to_bf16_long.vec
+	$(BUILD)/tb_comb $(RUN) +unit=max +vectors=$(BUILD)/max_long.vec
+	$(BUILD)/tb_comb $(RUN) +unit=to_bf16 +vectors=$(BUILD)/to_bf16_long.vec
 	$(BUILD)/tb_div $(RUN) +vectors=$(BUILD)/div_long.vec
 	$(BUILD)/tb_sqrt $(RUN) +vectors=$(BUILD)/sqrt_long.vec
 	$(BUILD)/tb_convert $(RUN) +vectors=$(BUILD)/convert_long.vec
@@ -84,31 +87,31 @@ $(BUILD)/%.vec: gen_vectors.py
 
 # Testbenches
 $(BUILD)/tb_add: tb_fp_pipe.sv $(PIPE)
-	verilator $(VFLAGS) -GOP=0 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_add -o $@ $(PIPE) $<
+	$(VFLAGS) -GOP=0 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_add -o $@ $(PIPE) $<
 
 $(BUILD)/tb_mul: tb_fp_pipe.sv $(PIPE)
-	verilator $(VFLAGS) -GOP=1 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_mul -o $@ $(PIPE) $<
+	$(VFLAGS) -GOP=1 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_mul -o $@ $(PIPE) $<
 
 $(BUILD)/tb_add_pipe: tb_fp_pipe.sv $(PIPE)
-	verilator $(VFLAGS) -GOP=2 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_add_pipe -o $@ $(PIPE) $<
+	$(VFLAGS) -GOP=2 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_add_pipe -o $@ $(PIPE) $<
 
 $(BUILD)/tb_mul_pipe: tb_fp_pipe.sv $(PIPE)
-	verilator $(VFLAGS) -GOP=3 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_mul_pipe -o $@ $(PIPE) $<
+	$(VFLAGS) -GOP=3 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_mul_pipe -o $@ $(PIPE) $<
 
 $(BUILD)/tb_comb: tb_fp_comb.sv $(COMB)
-	verilator $(VFLAGS) --top-module tb_fp_comb -Mdir $(BUILD)/obj_comb -o $@ $(COMB) $<
+	$(VFLAGS) --top-module tb_fp_comb -Mdir $(BUILD)/obj_comb -o $@ $(COMB) $<
 
 $(BUILD)/tb_recip: tb_fp_iter.sv $(ITER)
-	verilator $(VFLAGS) -GOP=0 --top-module tb_fp_iter -Mdir $(BUILD)/obj_recip -o $@ $(ITER) $<
+	$(VFLAGS) -GOP=0 --top-module tb_fp_iter -Mdir $(BUILD)/obj_recip -o $@ $(ITER) $<
 
 $(BUILD)/tb_div: tb_fp_iter.sv $(ITER)
-	verilator $(VFLAGS) -GOP=1 --top-module tb_fp_iter -Mdir $(BUILD)/obj_div -o $@ $(ITER) $<
+	$(VFLAGS) -GOP=1 --top-module tb_fp_iter -Mdir $(BUILD)/obj_div -o $@ $(ITER) $<
 
 $(BUILD)/tb_sqrt: tb_fp_iter.sv $(ITER)
-	verilator $(VFLAGS) -GOP=2 --top-module tb_fp_iter -Mdir $(BUILD)/obj_sqrt -o $@ $(ITER) $<
+	$(VFLAGS) -GOP=2 --top-module tb_fp_iter -Mdir $(BUILD)/obj_sqrt -o $@ $(ITER) $<
 
 $(BUILD)/tb_convert: tb_convert.sv $(CONVERT)
-	verilator $(VFLAGS) -I$(ROOT)/rtl --top-module tb_convert -Mdir $(BUILD)/obj_convert -o $@ $(CONVERT) $<
+	$(VFLAGS) -I$(ROOT)/rtl --top-module tb_convert -Mdir $(BUILD)/obj_convert -o $@ $(CONVERT) $<
 
 clean:
 	rm -rf $(BUILD)

@@ -19,13 +19,15 @@ TESTS := basic edge_bags long_bags idx_width oob_clamp oob_skip oob_error oob_er
          lane_stop_slow queue_order abort abort_busy reset
 RANDOM_SEEDS := 1 2 3 4 5 6 7 8
 
+include ../verilator.mk
+
 .PHONY: test build lint clean
 
 build: $(SIM)
 
 $(SIM): $(RTL) $(TB)
 	mkdir -p $(OBJ)
-	verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATE) -Wno-lint -Wno-style \
 		-I$(ROOT)/rtl -I$(CURDIR) --top-module tb_index \
 		-Mdir $(OBJ) -o Vtb_index $(RTL) lg_index_checker.sv tb_index.sv > $(BUILD)/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/build.log; exit 1)
@@ -34,17 +36,17 @@ lint:
 	verilator --lint-only -Wall -I$(ROOT)/rtl --top-module lg_index $(RTL)
 	slang -q -I$(ROOT)/rtl --top lg_index $(RTL)
 
-test: $(SIM)
+test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do \
-		if $(SIM) +TEST=$$t +SEED=1 > $(BUILD)/$$t.log 2>&1 && grep -q '^PASS' $(BUILD)/$$t.log; then \
+		if $(SIM) +TEST=$$t +SEED=1 $(call seed_args,1) > $(BUILD)/$$t.log 2>&1 && grep -q '^PASS' $(BUILD)/$$t.log; then \
 			pass=$$((pass+1)); grep '^PASS' $(BUILD)/$$t.log; \
 		else \
 			fail=$$((fail+1)); echo "FAIL $$t (see $(BUILD)/$$t.log)"; grep -m5 'ERROR' $(BUILD)/$$t.log; \
 		fi; \
 	done; \
 	for s in $(RANDOM_SEEDS); do \
-		if $(SIM) +TEST=random +SEED=$$s > $(BUILD)/random_$$s.log 2>&1 && grep -q '^PASS' $(BUILD)/random_$$s.log; then \
+		if $(SIM) +TEST=random +SEED=$$s $(call seed_args,$$s) > $(BUILD)/random_$$s.log 2>&1 && grep -q '^PASS' $(BUILD)/random_$$s.log; then \
 			pass=$$((pass+1)); grep '^PASS' $(BUILD)/random_$$s.log; \
 		else \
 			fail=$$((fail+1)); echo "FAIL random seed $$s (see $(BUILD)/random_$$s.log)"; grep -m5 'ERROR' $(BUILD)/random_$$s.log; \

@@ -4,18 +4,21 @@ ROOT    := $(abspath ../../..)
 BUILD   ?= $(ROOT)/build/output
 $(shell mkdir -p $(BUILD))
 PYTHON  ?= python3
-VFLAGS  := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(ROOT)/rtl -y $(ROOT)/rtl/common
+include ../verilator.mk
+VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common
 RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v \
            $(ROOT)/rtl/lg_output_resp.v $(ROOT)/rtl/lg_output.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
 CHECKERS := $(ROOT)/dv/checkers/lg_output_chk.sv
 
-.PHONY: test vectors clean
+.PHONY: build test vectors clean
 
-test: $(BUILD)/tb_output $(BUILD)/scenarios.txt
+build: $(BUILD)/tb_output $(BUILD)/scenarios.txt
+
+test: build
 	@pass=0; fail=0; \
 	for s in $$(cat $(BUILD)/scenarios.txt); do \
-	    if $(BUILD)/tb_output +verilator+seed+1 +verilator+rand+reset+2 +name=$$s \
+	    if $(BUILD)/tb_output $(call seed_args,1) +name=$$s \
 	        +scn=$(BUILD)/$$s.scn +exp=$(BUILD)/$$s.exp > $(BUILD)/$$s.log 2>&1; then \
 	        pass=$$((pass + 1)); grep -E "^PASS" $(BUILD)/$$s.log; \
 	    else \
@@ -33,7 +36,7 @@ $(BUILD)/scenarios.txt: gen_output.py
 
 $(BUILD)/tb_output: tb_output.sv $(CHECKERS) $(RTL) $(COMMON)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_output -Mdir $(BUILD)/obj -o $@ $(RTL) $(CHECKERS) tb_output.sv
+	$(VFLAGS) --top-module tb_output -Mdir $(BUILD)/obj -o $@ $(RTL) $(CHECKERS) tb_output.sv
 
 clean:
 	rm -rf $(BUILD)

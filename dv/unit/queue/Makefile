@@ -10,14 +10,17 @@ RTL    := $(ROOT)/rtl/common/lg_rr_arb.v $(ROOT)/rtl/common/lg_wrr_arb.v \
           $(ROOT)/rtl/lg_queue_jobs.v $(ROOT)/rtl/lg_queue_cmpl.v $(ROOT)/rtl/lg_queue.v
 TB     := lg_queue_chk.sv tb_queue.sv
 
-VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -j 4 \
+include ../verilator.mk
+VFLAGS := $(VERILATE) -Wno-lint -Wno-style \
           -I$(ROOT)/rtl --top-module tb_queue -Mdir $(BUILD)/obj
 
-.PHONY: test lint clean
+.PHONY: build test lint clean
+
+build: $(BUILD)/obj/Vtb_queue
 
 # An assertion stops the run before the summary, so print one for it
-test: $(BUILD)/obj/Vtb_queue
-	@$(BUILD)/obj/Vtb_queue +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/test.log 2>&1; \
+test: build
+	@$(BUILD)/obj/Vtb_queue $(call seed_args,$(SEED)) > $(BUILD)/test.log 2>&1; \
 	    status=$$?; grep -v '^- ' $(BUILD)/test.log; \
 	    if [ $$status -ne 0 ] && ! grep -q ' passed, ' $(BUILD)/test.log; then \
 	        echo "$$(grep -c '^PASS' $(BUILD)/test.log) passed, 1 failed"; fi; \
@@ -25,7 +28,7 @@ test: $(BUILD)/obj/Vtb_queue
 
 $(BUILD)/obj/Vtb_queue: $(RTL) $(TB)
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) $(RTL) $(TB) > $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; exit 1)
+	$(VFLAGS) $(RTL) $(TB) > $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; exit 1)
 
 lint:
 	verilator --lint-only -Wall -I$(ROOT)/rtl --top-module lg_queue $(RTL)

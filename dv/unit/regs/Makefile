@@ -7,17 +7,20 @@ SEED    ?= 1
 
 SRC     := $(RTL)/lg_regs.v $(RTL)/lg_regs_tables.v $(RTL)/lg_reconf.v $(RTL)/common/lg_ram_1r1w.v
 TB      := tb_regs.sv lg_regs_chk.sv lg_reconf_chk.sv
-VFLAGS  := --binary --timing --assert -O2 -j 4 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style \
+include ../verilator.mk
+VFLAGS  := $(VERILATE) -CFLAGS -O0 -Wno-lint -Wno-style \
            -I$(RTL) -I. --top-module tb_regs
 REDUCED := +define+LG_HAS_CACHE=0 +define+LG_HAS_UPDATE=0 +define+TB_NO_CACHE
 LINT    := verilator --lint-only -Wall -I$(RTL)
 
-.PHONY: test lint clean
+.PHONY: build test lint clean
 
-test: $(BUILD)/tb_default $(BUILD)/tb_reduced
+build: $(BUILD)/tb_default $(BUILD)/tb_reduced
+
+test: build
 	@rm -f $(BUILD)/results.txt
-	@$(BUILD)/tb_default +seed=$(SEED) > $(BUILD)/default.log 2>&1; echo "default $$?" >> $(BUILD)/results.txt
-	@$(BUILD)/tb_reduced +seed=$(SEED) > $(BUILD)/reduced.log 2>&1; echo "reduced $$?" >> $(BUILD)/results.txt
+	@$(BUILD)/tb_default +seed=$(SEED) $(call seed_args,$(SEED)) > $(BUILD)/default.log 2>&1; echo "default $$?" >> $(BUILD)/results.txt
+	@$(BUILD)/tb_reduced +seed=$(SEED) $(call seed_args,$(SEED)) > $(BUILD)/reduced.log 2>&1; echo "reduced $$?" >> $(BUILD)/results.txt
 	@grep -h "^FAIL\|error in\|Assertion\|%Error" $(BUILD)/default.log $(BUILD)/reduced.log || true
 	@for log in $(BUILD)/default.log $(BUILD)/reduced.log; do \
 	    grep -h " passed, .* failed$$" $$log || echo "0 passed, 1 failed"; \
@@ -33,10 +36,10 @@ lint:
 	done
 
 $(BUILD)/tb_default: $(SRC) $(TB) tb_regs_cases.svh
-	verilator $(VFLAGS) -Mdir $(BUILD)/obj_default -o $@ $(SRC) $(TB)
+	$(VFLAGS) -Mdir $(BUILD)/obj_default -o $@ $(SRC) $(TB)
 
 $(BUILD)/tb_reduced: $(SRC) $(TB) tb_regs_cases.svh
-	verilator $(VFLAGS) $(REDUCED) -Mdir $(BUILD)/obj_reduced -o $@ $(SRC) $(TB)
+	$(VFLAGS) $(REDUCED) -Mdir $(BUILD)/obj_reduced -o $@ $(SRC) $(TB)
 
 clean:
 	rm -rf $(BUILD)

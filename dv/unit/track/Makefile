@@ -11,14 +11,17 @@ SEEDS ?= 1 2
 
 CHK   := $(ROOT)/dv/checkers/lg_track_formal_sva.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv
 
-VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 8 -I$(RTL)
+include ../verilator.mk
+VFLAGS := $(VERILATE) -I$(RTL)
 
-.PHONY: test lint clean
+.PHONY: build test lint clean
 
-test: $(BUILD)/tb_track
+build: $(BUILD)/tb_track
+
+test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
-	    if $(BUILD)/tb_track +test=$$t +seed=$$s > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "^1 passed" $(BUILD)/$$t.$$s.log; then \
+	    if $(BUILD)/tb_track +test=$$t +seed=$$s $(call seed_args,$$s) > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "^1 passed" $(BUILD)/$$t.$$s.log; then \
 	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h '^checks\|^rate' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
 	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 ERROR $(BUILD)/$$t.$$s.log; \
@@ -28,7 +31,7 @@ test: $(BUILD)/tb_track
 
 $(BUILD)/tb_track: tb_track.sv $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_track -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_track.sv
+	$(VFLAGS) --top-module tb_track -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_track.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) --top-module lg_track $(SRC)

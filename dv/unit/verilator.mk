@@ -1,0 +1,10 @@
+# Verilator settings shared by the unit testbenches
+JOBS        ?= $(shell nproc)
+VERILATOR   ?= verilator
+
+# Random initial state: every variable without a reset starts from the run's seed
+RANDOM_INIT := --x-assign unique --x-initial unique
+VERILATE    := $(VERILATOR) --binary --timing --assert -O2 -Wno-fatal $(RANDOM_INIT) -j $(JOBS)
+
+# Run-time arguments for one seed
+seed_args    = +verilator+rand+reset+2 +verilator+seed+$(1)
