@@ -50,11 +50,11 @@ formal:
 
 # Deliberate one-line faults, each run against the test that should catch it
 mutants:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --timeout 3600
 
 # The rows of every unit whose tests pass in CI, each ending as the table says
 mutants-ci:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --set ci --check
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --set ci --check --timeout 3600
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py

@@ -80,8 +80,21 @@ the case, and ``dv/tests/check.py`` compares. STRICT results must match bit
 for bit. RELAXED results must lie within ``(n-1) * 2^-24 * sum |x|`` of the
 exact sum.
 
-The quick set runs in CI on the default build. The full set adds longer random
-mixes and the measurements.
+The quick set runs in CI on the default build. The reduced builds (no cache,
+no update, minimal) run the reduced set, which holds the tests whose outcome
+or path depends on LG_HAS_CACHE or LG_HAS_UPDATE (the CAPS register, UPDATE
+jobs and their rejection, and table define and activate, which wait for the
+cache invalidation) and a smoke set: register access, start-up, one gather,
+every row format, merging, reset in mid-traffic and one random mix. The
+other quick tests exercise only units that are the same in every build, so we
+run them once. The full set adds longer random mixes and the measurements.
+
+Every testbench, unit and top level, is built with Verilator's
+``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2`` on the test's own seed, so every register without
+a reset starts from a random value and a test that depends on an initial
+value fails on some seed. Verilator keeps 2-state variables (``bit``, ``int``)
+at zero, as the language defines, so only 4-state state is randomized.
 
 Checkers
 --------
@@ -125,8 +138,20 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` lists deliberate one-line test bugs, drawn by
-``make mutants-draw`` and run by ``make mutants``. Each is applied to a copy
-of the repository and run against the unit test named for it.
+``make mutants-draw`` (``dv/mutants/draw_mutants.py``, which picks lines with
+``shuf`` and gives each the first operator of a fixed list that applies) and
+run by ``make mutants``. Each row is applied to a copy of the repository under
+``build/mutants/`` and run against the unit test named for it. A row is killed
+when its test fails, an assertion or the testbench's cycle watchdog included.
+A copy that does not build, or a run that passes its wall-clock limit, is not
+a kill. A later draw only adds rows, and a row leaves the table only when it
+does not build or its line is gone.
+
+The copies run in parallel. Each starts from the unchanged unit build, and an
+object file is compiled again only when the C++ it comes from changed, so a
+row costs one Verilator run, a few compiles and its test up to the first
+failure. ``make mutants-ci`` runs the rows of every unit whose tests pass in
+CI and fails unless each ends as the table records.
 
 Not yet covered
 ---------------

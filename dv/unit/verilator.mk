@@ -4,7 +4,10 @@ VERILATOR   ?= verilator
 
 # Random initial state: every variable without a reset starts from the run's seed
 RANDOM_INIT := --x-assign unique --x-initial unique
-VERILATE    := $(VERILATOR) --binary --timing --assert -O2 -Wno-fatal $(RANDOM_INIT) -j $(JOBS)
+# One object per generated file, so that a mutant build compiles again only
+# the files its fault changes
+VERILATE    := $(VERILATOR) --binary --timing --assert -O2 -Wno-fatal $(RANDOM_INIT) -j $(JOBS) \
+               --output-groups 0
 
 # Run-time arguments for one seed
 seed_args    = +verilator+rand+reset+2 +verilator+seed+$(1)
