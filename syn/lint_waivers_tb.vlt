@@ -50,3 +50,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/dv/checkers/lg_top_inv_chk.sv" -match "*'tu
 
 // Loop indices of int width are compared with job numbers
 lint_off -rule WIDTHEXPAND -file "*/dv/checkers/lg_output_chk.sv"
+
+// The script runner discards the result of each table command, which
+// table_command has already written to the dump for the checker
+lint_off -rule UNUSEDSIGNAL -file "*/dv/tb/tb_host.sv" -match "*'result'*"

@@ -535,6 +535,7 @@ module tb_host (
   endtask
 
   task automatic run_script(string path);
+    int result;
     int lineno;
     fd = $fopen(path, "r");
     if (fd == 0) begin
