@@ -49,6 +49,11 @@ def build_step(command, jobs):
     """The command that builds an entry's testbench, or None."""
     match = UNIT.match(command)
     if match:
+        # A Makefile without a build target builds inside its test run
+        probe = subprocess.run(['make', '-n', '-C', match.group(1), 'build'], cwd=ROOT,
+                               capture_output=True, text=True)
+        if probe.returncode != 0 and 'No rule to make target' in probe.stderr:
+            return None
         return 'make -C %s build JOBS=%d' % (match.group(1), jobs)
     match = TOP.match(command)
     if match:

@@ -108,9 +108,17 @@ def default_build(folder):
 
 
 def prepare_base(folder, jobs, timeout):
-    """The unchanged unit testbench in its usual folder, built if need be."""
+    """The unchanged unit testbench in its usual folder, built if need be.
+
+    The unit's Makefile must have a build target, so that a copy that does
+    not build is told apart from a test that fails."""
     build = default_build(folder)
     if build is None:
+        return None
+    probe = subprocess.run(['make', '-n', '-C', folder, 'build'], cwd=ROOT,
+                           capture_output=True, text=True)
+    if probe.returncode != 0:
+        print('%s has no build target' % folder)
         return None
     log = os.path.join(WORK, 'base_' + os.path.basename(folder) + '.log')
     open(log, 'w').close()

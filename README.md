@@ -60,21 +60,46 @@ other open point are in `doc/known_issues.rst`.
 ## Running
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python
-packages (numpy, ml-dtypes, softfloatpy, pytest) and runs `make lint`,
-`make test` and `make elab`. A run of `.ci/run` from a clean clone took 26
-minutes on an 8-core machine that was busy with other builds, against the
-ten minutes aimed at. The tools it expects on the machine are Verilator 5.052,
-slang and Yosys with `read_slang`.
+packages (numpy, ml-dtypes, softfloatpy, pytest), stops at once if Verilator,
+slang, Yosys or Verible is missing, and then runs `make lint`, `make test`,
+`make elab` and `make mutants-ci`. Every step runs even after an earlier one
+fails, and the run fails if any of them did. The tools it expects are
+Verilator 5.052, slang, Yosys with `read_slang` and Verible. Parallel jobs
+follow `nproc`, and `JOBS=n` overrides it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build |
+| `make lint` | Verible formatting, then Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | unit tests and the quick top-level tests |
+| `make test` | unit tests, the quick top-level set on the default build and the reduced set on the other builds |
 | `make test-long` | longer vector sets and the measurements |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur) |
 | `make mutants` | deliberate one-line faults, each against its test |
+| `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
+
+Every testbench is built with Verilator's `--x-assign unique --x-initial
+unique` and run with `+verilator+rand+reset+2` on the test's own seed, so
+registers without a reset start from random values. Verilator keeps 2-state
+variables (`bit`, `int`) at zero, and without the run-time option it starts
+everything at zero.
+
+`make lint` and `make test` share one Verilator build per configuration. The
+Verilator half of `make lint-<build>` is the `-Wall` build of that
+configuration's top-level testbench, under the engine's waivers in
+`syn/lint_waivers*.vlt` and the testbench's own in `syn/lint_waivers_tb.vlt`,
+and the top-level tests then run on that build. `dv/run_suite.py` builds every
+testbench of the suite at once, top level first, and starts each test run as
+soon as its own build is done. The reduced builds run the reduced set of
+`dv/tests/tests.txt`, which is described in the verification plan.
+
+A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
+`dv/unit/verilator.mk`, provides `build` and `test` targets, takes `BUILD` and
+`JOBS`, and ends its output with a line `N passed, N failed`. It is listed in
+`dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
+mutant runner need.
+
+CI_TIME_FIGURE
 
 ## Measured results
 
