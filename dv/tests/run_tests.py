@@ -70,12 +70,14 @@ def build_locked(filelist, out, rtl_root, jobs):
             if float(f.read() or 0) >= latest:
                 return binary, True
     os.makedirs(out, exist_ok=True)
+    # Each generated file is compiled on its own: GCC takes far longer on a
+    # few concatenated files than on the same code in many.
     # -Wall here is also the Verilator half of make lint for this build, so
     # the engine is elaborated once; warnings go to lint.txt and do not stop
     # the build, and lint fails on them instead
     command = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "--assert",
                "--x-assign", "unique", "--x-initial", "unique", "-Wall", "-Wno-fatal",
-               "-O2", "-j", str(jobs), "--top-module", "tb_top"] + \
+               "-O2", "-j", str(jobs), "--output-groups", "0", "--top-module", "tb_top"] + \
               waivers(rtl_root, BUILD) + \
               ["-f", filelist] + [os.path.join(ROOT, f) for f in TB_FILES] + \
               ["-Mdir", os.path.join(out, "obj"), "-o", "tb"]
