@@ -47,9 +47,15 @@ These tests stay in the suite and are listed in
 Targets and checks
 ------------------
 
-* CI aims at ten minutes and took 26 minutes (``.ci/run`` from a clean clone
-  on a busy 8-core machine), mostly in Verilator builds of the unit and
-  top-level testbenches.
+* CI aims at ten minutes on four cores and has no complete timed run since
+  the build changes described in the README's Running section. The one run
+  of ``.ci/run`` from a clean clone on four cores (``taskset -c 0-3``) was
+  stopped after 36 minutes, still in ``make lint``, while the machine carried
+  a load of 25 to 35 from other builds. That run compiled the top-level
+  testbench in two concatenated files per build, and each file alone took
+  over 27 minutes there; the testbench now compiles every generated file on
+  its own. The earlier figure of 26 minutes was taken before random initial
+  state and the reduced sets.
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)
   do not run in CI. The full proof of lg_fetch_port does not finish within
@@ -72,4 +78,7 @@ Targets and checks
   floorplan only. Before placement the single gate that drives the
   accumulator RAM's 1,024 write-mask pins shows a large negative slack in
   lg_reduce, because it is not yet buffered.
-* The top-level testbench builds with Verilator's ``-Wno-lint -Wno-style``.
+* The top-level testbench builds with ``-Wall``, and the warnings it still
+  gives in testbench files are waived, each with its reason, in
+  ``syn/lint_waivers_tb.vlt``. The unit testbenches of lg_index, lg_queue,
+  lg_regs and lg_reconf still build with ``-Wno-lint -Wno-style``.

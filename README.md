@@ -99,7 +99,14 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
 mutant runner need.
 
-CI_TIME_FIGURE
+CI aims at ten minutes on four cores. A timed run from a clean clone (`git
+clone` of the repository, then `time taskset -c 0-3 bash .ci/run` with an
+empty `HOME`, so `nproc` gives 4) did not finish: it was stopped after 36
+minutes, still in `make lint`, while other builds kept the machine at a load
+of 25 to 35. It compiled the top-level testbench in two concatenated files per
+build, which GCC handles far more slowly than many small ones, and the
+testbench now compiles every generated file on its own. No complete timed run
+has been made since, so the CI time is open (see `doc/known_issues.rst`).
 
 ## Measured results
 
