@@ -94,9 +94,13 @@ module lg_fetch_checker (
 
   wire port_idle = (bursts_reg == 0) && !arvalid;
 
-  // Reset
+  // Reset. There is no reset edge before the first clock, and $past has no
+  // defined value there, so the check starts at the second edge.
+  bit clocked;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) $past(!rst_n) |-> !arvalid && !rready)
+  assert property (@(posedge clk) clocked && $past(!rst_n) |-> !arvalid && !rready)
   else $error("fetch port: ARVALID or RREADY high after a reset edge");
 
   // Address channel
