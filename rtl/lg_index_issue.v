@@ -190,7 +190,7 @@ module lg_index_issue (
             p3_lane_reg   <= p2_lane_reg;
             p3_end_reg    <= p2_end_reg || r_fail;
             p3_cause_reg  <= r_fail ? `LG_EC_OOB : p2_cause_reg;
-            p3_resp_reg   <= p2_resp_reg;
+            p3_resp_reg   <= r_fail ? 2'd0 : p2_resp_reg;
             p3_pos_reg    <= r_fail ? p2_pos_reg : (p2_end_reg ? 16'd0 : p2_pos_reg);
             p3_row_reg    <= r_row;
             p3_weight_reg <= p2_weight_reg;
