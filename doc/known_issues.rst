@@ -64,10 +64,13 @@ Targets and checks
   reach a walk, so ``make formal`` fails. Abort progress has no proof. The
   Murphi runs take 5 to 11 minutes on a loaded machine, over the five-minute
   budget.
-* The mutant table holds 20 of the 30 rows, for the tracker, fetch,
-  assembly, arithmetic, reduction and output units, and none has been run to
-  completion, so mutants are not in CI. The rows for lg_regs, lg_reconf,
-  lg_queue and lg_index are not drawn yet.
+* The mutant table holds all 30 rows (``make mutants-draw`` drew the last
+  ten, for lg_regs, lg_reconf, lg_queue and lg_index), but no row has been
+  run yet, so every status reads "not run" and ``make mutants-ci``, which
+  needs each row killed, fails. Rows for lg_cache and lg_update will be drawn
+  when those units are built.
+* The reduced sets of the no-cache, no-update and minimal builds have not
+  been run since the reduced set was introduced.
 * The INT8 dimension-256 throughput target has no measurement. The BF16
   figure in the README was measured before the last change to lg_assemble.
 * The activation-stall figure compares the longest gap between one queue's
