@@ -65,10 +65,15 @@ Targets and checks
   Murphi runs take 5 to 11 minutes on a loaded machine, over the five-minute
   budget.
 * The mutant table holds all 30 rows (``make mutants-draw`` drew the last
-  ten, for lg_regs, lg_reconf, lg_queue and lg_index), but no row has been
-  run yet, so every status reads "not run" and ``make mutants-ci``, which
-  needs each row killed, fails. Rows for lg_cache and lg_update will be drawn
-  when those units are built.
+  ten, for lg_regs, lg_reconf, lg_queue and lg_index). Of the 21 rows run so
+  far with ``make mutants``, 17 are killed, M13 is waived with its reason in
+  the table, and three survive without a new test yet: M12 (lg_convert loads
+  its value registers on a take without an advance), M18 (lg_output_addr
+  stage 2 valid set in reset) and M25 (lg_queue_cmpl completion select). The
+  rows M21, M26 to M30 and those of lg_track (M01 to M03) and lg_reduce (M15
+  to M17) have not been run. ``make mutants-ci`` fails until every row is
+  killed or waived. Rows for lg_cache and lg_update will be drawn when those
+  units are built.
 * The reduced sets of the no-cache, no-update and minimal builds have not
   been run since the reduced set was introduced.
 * The INT8 dimension-256 throughput target has no measurement. The BF16
