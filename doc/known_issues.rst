@@ -65,8 +65,8 @@ Targets and checks
   Murphi runs take 5 to 11 minutes on a loaded machine, over the five-minute
   budget.
 * The mutant table holds all 30 rows (``make mutants-draw`` drew the last
-  ten, for lg_regs, lg_reconf, lg_queue and lg_index). Of the 21 rows run so
-  far with ``make mutants``, 17 are killed, M13 is waived with its reason in
+  ten, for lg_regs, lg_reconf, lg_queue and lg_index). Of the 18 rows run so
+  far with ``make mutants``, 14 are killed, M13 is waived with its reason in
   the table, and three survive without a new test yet: M12 (lg_convert loads
   its value registers on a take without an advance), M18 (lg_output_addr
   stage 2 valid set in reset) and M25 (lg_queue_cmpl completion select). The
