@@ -147,9 +147,15 @@ Row cache limits
 Targets and checks
 ------------------
 
-* CI aims at ten minutes and took 26 minutes (``.ci/run`` from a clean clone
-  on a busy 8-core machine), mostly in Verilator builds of the unit and
-  top-level testbenches.
+* CI aims at ten minutes on four cores and has no complete timed run since
+  the build changes described in the README's Running section. The one run
+  of ``.ci/run`` from a clean clone on four cores (``taskset -c 0-3``) was
+  stopped after 36 minutes, still in ``make lint``, while the machine carried
+  a load of 25 to 35 from other builds. That run compiled the top-level
+  testbench in two concatenated files per build, and each file alone took
+  over 27 minutes there; the testbench now compiles every generated file on
+  its own. The earlier figure of 26 minutes was taken before random initial
+  state and the reduced sets.
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)
   do not run in CI. The full proof of lg_fetch_port does not finish within
@@ -180,3 +186,29 @@ Targets and checks
   wrapper was elaborated with Yosys to check the connection, but the
   change has not been timed.
 * The top-level testbench builds with Verilator's ``-Wno-lint -Wno-style``.
+* The mutant table holds all 30 rows (``make mutants-draw`` drew the last
+  ten, for lg_regs, lg_reconf, lg_queue and lg_index). Of the 18 rows run so
+  far with ``make mutants``, 14 are killed, M13 is waived with its reason in
+  the table, and three survive without a new test yet: M12 (lg_convert loads
+  its value registers on a take without an advance), M18 (lg_output_addr
+  stage 2 valid set in reset) and M25 (lg_queue_cmpl completion select). The
+  rows M21, M26 to M30 and those of lg_track (M01 to M03) and lg_reduce (M15
+  to M17) have not been run. ``make mutants-ci`` fails until every row is
+  killed or waived. Rows for lg_cache and lg_update will be drawn when those
+  units are built.
+* The reduced sets of the no-cache, no-update and minimal builds have not
+  been run since the reduced set was introduced.
+* The INT8 dimension-256 throughput target has no measurement. The BF16
+  figure in the README was measured before the last change to lg_assemble.
+* The activation-stall figure compares the longest gap between one queue's
+  row reads after an activation with the same before it, so it shows only
+  that an activation adds no visible stall.
+* ``make pnr`` has been run on lg_fp_add alone, and ``make synth`` of the
+  whole engine has not been run. Other timing figures are from synthesis and
+  floorplan only. Before placement the single gate that drives the
+  accumulator RAM's 1,024 write-mask pins shows a large negative slack in
+  lg_reduce, because it is not yet buffered.
+* The top-level testbench builds with ``-Wall``, and the warnings it still
+  gives in testbench files are waived, each with its reason, in
+  ``syn/lint_waivers_tb.vlt``. The unit testbenches of lg_index, lg_queue,
+  lg_regs and lg_reconf still build with ``-Wno-lint -Wno-style``.
