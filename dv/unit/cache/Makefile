@@ -10,14 +10,17 @@ SEEDS ?= 1 2
 
 CHK   := $(ROOT)/dv/checkers/lg_cache_chk.sv $(ROOT)/dv/checkers/lg_cache_bind.sv
 
-VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 2 -I$(RTL)
+include ../verilator.mk
+VFLAGS := $(VERILATE) -I$(RTL)
 
-.PHONY: test lint clean
+.PHONY: build test lint clean
 
-test: $(BUILD)/tb_cache
+build: $(BUILD)/tb_cache
+
+test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
-	    if $(BUILD)/tb_cache +test=$$t +seed=$$s > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "^1 passed" $(BUILD)/$$t.$$s.log; then \
+	    if $(BUILD)/tb_cache +test=$$t +seed=$$s $(call seed_args,$$s) > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "^1 passed" $(BUILD)/$$t.$$s.log; then \
 	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h '^checks\|^rate\|^hit rate' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
 	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 'ERROR\|Assertion' $(BUILD)/$$t.$$s.log; \
@@ -27,7 +30,7 @@ test: $(BUILD)/tb_cache
 
 $(BUILD)/tb_cache: tb_cache.sv $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
-	verilator $(VFLAGS) --top-module tb_cache -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_cache.sv
+	$(VFLAGS) --top-module tb_cache -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_cache.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) --top-module lg_cache $(SRC)

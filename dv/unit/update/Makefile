@@ -12,15 +12,18 @@ CHK   := $(ROOT)/dv/checkers/lg_update_data_chk.sv
 SEEDS ?= 1 2 3
 PYTHON ?= python3
 
-VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j 2 -I$(RTL)
+include ../verilator.mk
+VFLAGS := $(VERILATE) -I$(RTL)
 
-.PHONY: test lint clean
+.PHONY: build test lint clean
 
-test: $(BUILD)/tb_update
+build: $(BUILD)/tb_update
+
+test: build
 	@pass=0; fail=0; \
 	for s in $(SEEDS); do \
 	    $(PYTHON) gen_update.py --seed $$s --out $(BUILD)/cases.$$s.txt || exit 1; \
-	    if $(BUILD)/tb_update +seed=$$s +vectors=$(BUILD)/cases.$$s.txt > $(BUILD)/update.$$s.log 2>&1 \
+	    if $(BUILD)/tb_update +seed=$$s $(call seed_args,$$s) +vectors=$(BUILD)/cases.$$s.txt > $(BUILD)/update.$$s.log 2>&1 \
 	        && grep -q "^1 passed" $(BUILD)/update.$$s.log; then \
 	        pass=$$((pass+1)); echo "PASS seed $$s: $$(grep -h '^checks' $(BUILD)/update.$$s.log)"; \
 	    else \
@@ -31,7 +34,7 @@ test: $(BUILD)/tb_update
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 $(BUILD)/tb_update: tb_update.sv $(SRC) $(CHK)
-	verilator $(VFLAGS) --top-module tb_update -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_update.sv
+	$(VFLAGS) --top-module tb_update -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_update.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) $(ROOT)/syn/lint_waivers.vlt --top-module lg_update_data $(SRC)
