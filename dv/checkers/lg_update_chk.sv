@@ -73,6 +73,7 @@ module lg_update_chk (
   logic [NS-1:0] busy;
   logic [NS-1:0] live;
   logic [NS-1:0] taken;
+  logic [NS-1:0] held;
   logic [NS-1:0] cancelled;
   logic [NS-1:0] delivered;
   logic [NS-1:0] written;
@@ -97,6 +98,7 @@ module lg_update_chk (
       busy       <= '0;
       live       <= '0;
       taken      <= '0;
+      held       <= '0;
       cancelled  <= '0;
       delivered  <= '0;
       written    <= '0;
@@ -109,6 +111,7 @@ module lg_update_chk (
         busy[alloc_slot]       <= 1'b1;
         live[alloc_slot]       <= 1'b1;
         taken[alloc_slot]      <= 1'b0;
+        held[alloc_slot]       <= 1'b0;
         cancelled[alloc_slot]  <= 1'b0;
         delivered[alloc_slot]  <= 1'b0;
         written[alloc_slot]    <= 1'b0;
@@ -120,8 +123,14 @@ module lg_update_chk (
         done_count[alloc_slot] <= '0;
         next_age               <= next_age + 1;
       end
-      if (haz_take_valid) taken[haz_take_slot] <= 1'b1;
-      if (haz_release_valid) live[haz_release_slot] <= 1'b0;
+      if (haz_take_valid) begin
+        taken[haz_take_slot] <= 1'b1;
+        held[haz_take_slot]  <= 1'b1;
+      end
+      if (haz_release_valid) begin
+        live[haz_release_slot] <= 1'b0;
+        held[haz_release_slot] <= 1'b0;
+      end
       if (sd_cancel_valid) begin
         live[sd_cancel_slot]      <= 1'b0;
         cancelled[sd_cancel_slot] <= 1'b1;
@@ -178,9 +187,11 @@ module lg_update_chk (
       && inv_done[haz_release_slot])
   else $error("lg_update: slot %0d released before its writes or invalidation", haz_release_slot);
 
+  // A cancelled slot leaves the row order at once but holds its hazard until
+  // it releases it, so the release is checked against the hazard alone
   ap_release_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) haz_release_valid |-> taken[haz_release_slot] && live[haz_release_slot])
-  else $error("lg_update: release of slot %0d without a live hazard", haz_release_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) haz_release_valid |-> held[haz_release_slot])
+  else $error("lg_update: release of slot %0d without a hazard", haz_release_slot);
 
   ap_cancel_before_write :
   assert property (@(posedge clk) disable iff (!rst_n)
