@@ -54,7 +54,7 @@ mutants:
 
 # The rows of every unit whose tests pass in CI, each ending as the table says
 mutants-ci:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --set ci --check --timeout 3600
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --set ci --units dv/mutants/ci_units.txt --check --timeout 3600
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py

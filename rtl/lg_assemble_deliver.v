@@ -199,9 +199,6 @@ module lg_assemble_deliver (
     wire update_grant = update_request && (!lane_any || update_turn_reg);
     wire [NUM_LANES-1:0] bag_begin;
     reg [NUM_LANES-1:0] older_reg[0:NUM_LANES-1];
-    wire issue_fire = advance && issue_any;
-    wire [NUM_LANES-1:0] bag_begin;
-    reg [NUM_LANES-1:0] older_reg[0:NUM_LANES-1];
 
     always @(*) begin : p_issue_pick
         integer a;

@@ -205,6 +205,8 @@ bind lg_update_ctl lg_update_chk u_update_chk (
     .ujob_done_valid  (ujob_done_valid),
     .ujob_done_count  (ujob_done_count),
     .ujob_done_errors (ujob_done_errors)
+);
+
 bind lg_output_stream lg_output_stream_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)

@@ -171,6 +171,8 @@ def main():
     parser.add_argument('--timeout', type=int, default=900, help='wall-clock limit per step')
     parser.add_argument('--only', default='', help='comma-separated row ids')
     parser.add_argument('--set', default='', help='rows whose test is in this suite set')
+    parser.add_argument('--units', default='',
+                        help='file that names the unit tests whose rows run, one a line')
     parser.add_argument('--check', action='store_true',
                         help='fail unless every row ends as the table records')
     args = parser.parse_args()
@@ -182,6 +184,10 @@ def main():
     if args.set:
         rows = [row for row in rows
                 if row['test'] in entries and args.set in entries[row['test']][0]]
+    if args.units:
+        with open(args.units) as f:
+            units = {line.split('#')[0].strip() for line in f} - {''}
+        rows = [row for row in rows if row['test'] in units]
     waived = [row for row in rows if row['status'].startswith(('waived', 'equivalent'))]
     rows = [row for row in rows if row not in waived]
     os.makedirs(WORK, exist_ok=True)

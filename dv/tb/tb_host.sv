@@ -585,6 +585,18 @@ module tb_host (
     if (outstanding_writes != 0)
       fail($sformatf("%0d writes still open at the end", outstanding_writes));
     wait_status(RegStatus, 32'h2, 32'h2, 20000, "engine idle at the end");
+    // A job's stream packets may still leave after its completion record, so
+    // the port must have been quiet for a while before the test ends
+    begin
+      int quiet;
+      quiet = 0;
+      start = cycle;
+      while (quiet < 64 && cycle - start < 100000) begin
+        @(negedge clk);
+        quiet = tb_top.m_axis_tvalid ? 0 : quiet + 1;
+      end
+      if (quiet < 64) fail("stream port still busy at the end");
+    end
     for (int q = 0; q < 16; q++) begin
       logic [31:0] head;
       logic [31:0] tail;
