@@ -77,8 +77,6 @@ module lg_track_entries (
     reg [N-1:0] walk_pending_reg;
     reg [N-1:0] walk_done_reg;
     reg [N-1:0] wake_pending_reg;
-    reg [COUNT_W-1:0] count_reg[0:N-1];
-    reg [`LG_NUM_QUEUES-1:0] qmask_reg[0:N-1];
     reg [`LG_TABLE_W-1:0] table_reg[0:N-1];
     reg [N-1:0] gen_slot_reg;
     reg [`LG_USLOT_W-1:0] wait_slot_reg[0:N-1];
@@ -92,6 +90,11 @@ module lg_track_entries (
     genvar e;
     generate
         for (e = 0; e < N; e = e + 1) begin : g_entry
+            // Kept per entry rather than as arrays, so that synthesis sees
+            // flops and infers no RAM for them
+            reg [COUNT_W-1:0] count_reg;
+            reg [`LG_NUM_QUEUES-1:0] qmask_reg;
+
             wire is_alloc = alloc_valid && (alloc_entry == e);
             wire is_link = link_valid && (link_entry == e);
             wire is_land = ld_valid && (ld_entry == e);
@@ -111,7 +114,7 @@ module lg_track_entries (
 
             // Abort orphans unlanded entries that only the aborted queue
             // waits on, counting a link made in the same cycle.
-            wire [`LG_NUM_QUEUES-1:0] mask_now = qmask_reg[e] | (is_link ? link_qbit : {`LG_NUM_QUEUES{1'b0}});
+            wire [`LG_NUM_QUEUES-1:0] mask_now = qmask_reg | (is_link ? link_qbit : {`LG_NUM_QUEUES{1'b0}});
             wire unlanded = (state_reg[e] == `LG_TS_FETCHING) || is_wait;
             wire orphan_hit = abort_valid && is_live && !is_alloc && unlanded && !orphan_reg[e]
                               && (mask_now == abort_qbit);
@@ -133,8 +136,8 @@ module lg_track_entries (
                     walk_pending_reg[e] <= 1'b0;
                     walk_done_reg[e]    <= 1'b0;
                     wake_pending_reg[e] <= 1'b0;
-                    count_reg[e]        <= {COUNT_W{1'b0}};
-                    qmask_reg[e]        <= {`LG_NUM_QUEUES{1'b0}};
+                    count_reg           <= {COUNT_W{1'b0}};
+                    qmask_reg           <= {`LG_NUM_QUEUES{1'b0}};
                     table_reg[e]        <= {`LG_TABLE_W{1'b0}};
                     gen_slot_reg[e]     <= 1'b0;
                     wait_slot_reg[e]    <= {`LG_USLOT_W{1'b0}};
@@ -148,8 +151,8 @@ module lg_track_entries (
                     walk_pending_reg[e] <= 1'b0;
                     walk_done_reg[e]    <= 1'b0;
                     wake_pending_reg[e] <= 1'b0;
-                    count_reg[e]        <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-                    qmask_reg[e]        <= link_qbit;
+                    count_reg           <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+                    qmask_reg           <= link_qbit;
                     table_reg[e]        <= alloc_table;
                     gen_slot_reg[e]     <= alloc_gen_slot;
                     wait_slot_reg[e]    <= alloc_wait_slot;
@@ -159,7 +162,7 @@ module lg_track_entries (
                     orphan_reg[e]       <= 1'b0;
                     walk_done_reg[e]    <= 1'b0;
                     wake_pending_reg[e] <= 1'b0;
-                    qmask_reg[e]        <= {`LG_NUM_QUEUES{1'b0}};
+                    qmask_reg           <= {`LG_NUM_QUEUES{1'b0}};
                 end else begin
                     // Landing closes the entry
                     if (is_land) begin
@@ -198,12 +201,12 @@ module lg_track_entries (
                     case ({
                         is_link, is_dd
                     })
-                        2'b10:   count_reg[e] <= count_reg[e] + 1'b1;
-                        2'b01:   count_reg[e] <= count_reg[e] - 1'b1;
-                        default: count_reg[e] <= count_reg[e];
+                        2'b10:   count_reg <= count_reg + 1'b1;
+                        2'b01:   count_reg <= count_reg - 1'b1;
+                        default: count_reg <= count_reg;
                     endcase
                     if (is_link) begin
-                        qmask_reg[e] <= mask_now;
+                        qmask_reg <= mask_now;
                     end
                 end
             end
@@ -215,16 +218,16 @@ module lg_track_entries (
             assign fetching[e] = (state_reg[e] == `LG_TS_FETCHING);
             assign failed[e] = (state_reg[e] == `LG_TS_ERROR);
             assign waiting[e] = is_wait;
-            assign wait_foreign[e] = is_wait && (|(qmask_reg[e] & ~probe_qbit));
+            assign wait_foreign[e] = is_wait && (|(qmask_reg & ~probe_qbit));
             assign walk_pending[e] = walk_pending_reg[e];
             assign wake_pending[e] = wake_pending_reg[e];
-            assign count[e*COUNT_W+:COUNT_W] = count_reg[e];
+            assign count[e*COUNT_W+:COUNT_W] = count_reg;
             assign freeable[e]     = ((state_reg[e] == `LG_TS_LANDED) || (state_reg[e] == `LG_TS_ERROR)
                                       || (is_wait && orphan_reg[e]))
-                                     && walk_done_reg[e] && (count_reg[e] == {COUNT_W{1'b0}});
+                                     && walk_done_reg[e] && (count_reg == {COUNT_W{1'b0}});
             assign entry_orphan[e] = orphan_reg[e];
             assign entry_nofill[e] = nofill_reg[e];
-            assign busy_bits[e] = is_live ? qmask_reg[e] : {`LG_NUM_QUEUES{1'b0}};
+            assign busy_bits[e] = is_live ? qmask_reg : {`LG_NUM_QUEUES{1'b0}};
         end
     endgenerate
 

@@ -8,7 +8,9 @@ export VERILOG_INCLUDE_DIRS = $(LG_ROOT)/rtl
 export VERILOG_DEFINES     = -DLG_USE_MACROS
 export SDC_FILE            = $(LG_ROOT)/syn/lg.sdc
 export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
+# Yosys's resource sharing (SHARE) did not finish on the whole engine in 77
+# minutes, so it is left out
+export SYNTH_ARGS          = -noabc -noshare
 export ADDER_MAP_FILE      =
 export CORNER              = WC
 export CORNERS             = WC BC

@@ -54,3 +54,7 @@ lint_off -rule WIDTHEXPAND -file "*/dv/checkers/lg_output_chk.sv"
 // The script runner discards the result of each table command, which
 // table_command has already written to the dump for the checker
 lint_off -rule UNUSEDSIGNAL -file "*/dv/tb/tb_host.sv" -match "*'result'*"
+
+// The update checker sees whole write addresses but checks only the page
+// offset bits that decide a 4 KB split
+lint_off -rule UNUSEDSIGNAL -file "*/dv/checkers/lg_update_chk.sv" -match "*'uw_addr'*"

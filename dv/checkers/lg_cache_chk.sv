@@ -65,10 +65,10 @@ module lg_cache_chk (
     a_miss_room :
     assert property (@(posedge clk) disable iff (!rst_n) miss |-> miss_ready);
     a_copy_room :
-    assert property (@(posedge clk) disable iff (!rst_n) copy_push |-> (copy_count < COPY_DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n) copy_push |-> (int'(copy_count) < COPY_DEPTH));
     a_lc_room :
     assert property (@(posedge clk) disable iff (!rst_n) lc_push |-> lc_room);
     a_vq_room :
-    assert property (@(posedge clk) disable iff (!rst_n) vq_push && !vq_pop |-> (vq_count < VQ_DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n) vq_push && !vq_pop |-> (int'(vq_count) < VQ_DEPTH));
 
 endmodule

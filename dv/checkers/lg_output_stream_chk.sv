@@ -40,6 +40,9 @@ module lg_output_stream_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> out_ready)
   else $error("stream buffer: a RAM read landed in a full output FIFO");
 
+  assert property (@(posedge clk) disable iff (!rst_n) shadow.size() <= DEPTH)
+  else $error("stream buffer: more beats held than it has room for");
+
   assert property (@(posedge clk) disable iff (!rst_n) !wrong_data && !underflow)
   else $error("stream buffer: beats out of order, changed or invented");
 

@@ -153,10 +153,10 @@ module lg_update_chk (
   end
 
   // A lookup goes out only when no older live slot holds the same key
-  function automatic logic older_same_key(input int s);
+  function automatic logic older_same_key(input logic [`LG_USLOT_W-1:0] s);
     older_same_key = 1'b0;
     for (int j = 0; j < NS; j++) begin
-      if ((j != s) && live[j] && (key[j] == key[s]) && (age[j] < age[s])) older_same_key = 1'b1;
+      if ((j != int'(s)) && live[j] && (key[j] == key[s]) && (age[j] < age[s])) older_same_key = 1'b1;
     end
   endfunction
 
