@@ -40,8 +40,7 @@ target, and *minor* otherwise.
        chunks. Update lookups never merge into WAIT_WRITE entries.
      - Tracker message model. Top-level ``update_same_row_twice_gather_in_flight``
        (a gather of the row in flight, an UPDATE of it, a second gather of
-       it, and 4 KB rows of another table holding landing chunks). That test
-       is listed as failing, because no UPDATE job completes yet.
+       it, and 4 KB rows of another table holding landing chunks), passing.
    * - DR-3
      - A gather of a row that crosses 4 KB has one burst on each port. An
        update of the row writes between the two bursts, so the gather
@@ -54,8 +53,7 @@ target, and *minor* otherwise.
      - lg_track unit tests ``take_race`` and ``watermark``. Top-level
        ``update_same_row_twice_gather_in_flight`` (the row crosses a beat and
        4 KB with its bursts on both ports, random latency, cacheable table)
-       and ``update_straddle_slow_second_burst``. Both are listed as failing,
-       because no UPDATE job completes yet.
+       and ``update_straddle_slow_second_burst``, both passing.
    * - DR-4
      - OOB ERROR ends a bag at position 10 while positions 0 to 9 are in
        flight. The lane is framed again and its new waiters overwrite links
@@ -140,15 +138,14 @@ target, and *minor* otherwise.
      - A released hazard goes to the waiting slot with the oldest index.
      - Top-level ``update_repeated_row_order`` (one row at positions 6, 7,
        8 and 13 of an Adagrad job with the other slots busy), checked
-       against the model. It is listed as failing, because no UPDATE job
-       completes yet.
+       against the model, passing.
    * - DR-14
      - An eight-per-cycle abort sweep of a one-port RAM cannot be built, and
        an uncapped port could hold all 1,024 landing beats.
      - minor
      - Orphan marking from flops in one cycle. At most 512 outstanding row
        beats per port.
-     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). The top-level abort tests measure every abort's time against 1,000 cycles, at most 780 cycles in the quick set. The measurement under the BF16 load (``measure_abort_time``) has not been run.
+     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). Every top-level abort is timed against 1,000 cycles (at most 625 cycles in the quick set), and ``measure_abort_time`` (``make test-long``) reports the worst case under the BF16 load.
    * - DR-15
      - With 256 chunks of four beats at most 256 of the 512 entries can be
        live.
@@ -189,8 +186,7 @@ target, and *minor* otherwise.
        that cycle, and only that result chooses WAIT_WRITE or FETCHING.
      - lg_track unit test ``take_race``. The tracker cycle model, whose run without the T3 check fails.
        Top-level ``update_straddle_slow_second_burst`` (the update is
-       issued while the gather's slow second burst is out). It is listed as
-       failing, because no UPDATE job completes yet.
+       issued while the gather's slow second burst is out), passing.
    * - R2-2
      - An aborted UPDATE keeps its hazard, so gathers of the row in other
        queues wait for ever, and the abort reports done without counting
@@ -203,8 +199,9 @@ target, and *minor* otherwise.
      - Top-level ``update_abort_with_gather_waiting`` (abort of an UPDATE
        while a gather of another queue waits for its row) and
        ``update_read_and_write_errors`` (gathers of rows whose update fails
-       after its row read). Both are listed as failing, because no UPDATE
-       job completes yet and abort is not fully built.
+       after its row read), both passing. The bound checker of lg_update
+       asserts that no slot writes before its hazard and watermark and that
+       a release follows both write responses and the invalidation.
    * - R2-3
      - An abort finishes while staged index reads are in flight, and their
        late data lands in a block given to another queue.
@@ -240,4 +237,4 @@ target, and *minor* otherwise.
        WAIT_WRITE entry of the queue is walked at once, its waiters dropped
        and the entry freed. The watermark waits only for unlanded entries of
        the same row (and for unhashed entries, whose keys are not at hand).
-     - lg_track unit tests ``wait_orphan`` (a WAIT_WRITE entry of the aborted queue is walked at once) and ``wait_shared`` (two queues wait on one row, the abort of one walks its waiters at once, the other gets the row after the release). Top-level ``abort_hazard_chain`` needs lg_update and is a known failure until it is built.
+     - lg_track unit tests ``wait_orphan`` (a WAIT_WRITE entry of the aborted queue is walked at once) and ``wait_shared`` (two queues wait on one row, the abort of one walks its waiters at once, the other gets the row after the release). Top-level ``abort_hazard_chain`` (abort behind a chain of write hazards on shared rows), passing.

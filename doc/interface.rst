@@ -8,9 +8,6 @@ reads completion records from completion rings. This document gives every
 rule that can be seen at the engine's ports and registers. The verification
 environment is written from it alone, so a number or rule appears here once.
 
-Features that are specified here but not yet built are marked *not built* and
-listed in the known-issues list.
-
 Ports
 -----
 
@@ -760,7 +757,7 @@ NaN inputs in any format become 0x7FC00000.
 Update
 ------
 
-*Not built.* An UPDATE job applies one gradient row to one table row for each
+An UPDATE job applies one gradient row to one table row for each
 of its indices, in index order. It applies to FP32, BF16 and FP16 tables.
 Index ``k`` of the job (``k`` from 0 to the index count - 1) names row ``r``,
 its gradient is the FP32 row at ``gradients + 4 * dim * k``, and the row's

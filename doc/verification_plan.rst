@@ -122,7 +122,8 @@ at zero, as the language defines, so only 4-state state is randomized.
 UPDATE tests
 ~~~~~~~~~~~~
 
-UPDATE tests run in the default and no-cache builds. The no-update and minimal
+UPDATE tests run in the default build, and four of them (the reduced set) in
+the no-cache build. The no-update and minimal
 builds reject UPDATE with NO_UPDATE, which ``caps_and_update_rejects`` checks in
 every build. The checker works out from the model what each index of a job
 does (skipped, applied, or given an error record) and then compares, bit for
@@ -309,13 +310,10 @@ ports, so a small leak is not caught.
      - Long set. BF16 load of the throughput case on four queues, one of
        them aborted six times. Reports the worst abort time.
 
-On the current design every cache case passes except
-``cache_gather_after_update``, which needs UPDATE. The abort and pause cases
-``abort_row_error_three_queues``, ``abort_stalled_stream``,
-``abort_hazard_chain`` and ``pause_two_deep_backlogs`` are listed as failing
-in ``dv/tests/known_failures.txt``, and the others pass. These results are
-from the default build. The cases have not yet been run in the no-cache,
-no-update and minimal builds.
+Every cache, abort and pause case passes in the default build. The reduced
+builds run only the cases of the reduced set (``cache_skewed_hits`` and
+``cache_invalidate_in_flight`` in the no-update build); the other cases have
+not been run there.
 
 Checkers
 --------
@@ -391,18 +389,12 @@ does not build or its line is gone.
 The copies run in parallel. Each starts from the unchanged unit build, and an
 object file is compiled again only when the C++ it comes from changed, so a
 row costs one Verilator run, a few compiles and its test up to the first
-failure. ``make mutants-ci`` runs the rows of every unit whose tests pass in
-CI and fails unless each ends as the table records.
+failure. ``make mutants-ci`` runs the rows of the units named in
+``dv/mutants/ci_units.txt``, each of which has had every one of its rows run,
+and fails unless each ends as the table records.
 
 Not yet covered
 ---------------
 
-Coverage collection and the cache, UPDATE and abort tests are not built. See the known-issues list. When they
-are, the plan adds these cases from the design review:
-Coverage collection, the cache and abort tests, and the INT8 throughput
-measurement are not built. See the known-issues list. When they are, the plan
-adds these cases from the design review:
-Coverage collection and the INT8 throughput measurement are not built, so
-the INT8 dimension-256 rate with the cache on (DR-10) is not measured. See
-the known-issues list.
-
+Coverage is not collected, and the INT8 dimension-256 rate with the cache on
+(DR-10) is not measured. See the known-issues list.

@@ -40,17 +40,19 @@ What works in this release, each shown by the tests named in
   flight across bags and queues, two read ports with 64 IDs each, rows that
   cross beats and 4 KB boundaries, and read errors that end only the bags
   that needed the data.
+- UPDATE jobs with SGD and row-wise Adagrad on FP32, BF16 and FP16 tables in
+  eight update slots, with repeated rows applied in index order through
+  memory, gathers of the same rows in flight never seeing a torn row, and
+  error records for failed reads and writes, out-of-bounds indices and aborts.
+- The 256 KB row cache (128 sets of four 512-byte lines on the ASAP7 SRAM
+  macros) for tables with cache enable set, with invalidation by table and row
+  range, on DEFINE and after every UPDATE write.
 - Two table generations with DEFINE (refused while the slot is referenced),
-  ACTIVATE between two admissions, retirement and INVALIDATE; pause, resume
-  and drain; reset in mid-traffic.
-- UPDATE jobs with SGD and row-wise Adagrad on FP32, BF16 and FP16 tables,
-  with repeated rows applied in index order and gathers of the same rows in
-  flight. An UPDATE slot cancelled by a read error or an abort is not yet
-  handled correctly.
+  ACTIVATE between two admissions, retirement and INVALIDATE; pause (a paused
+  queue gives back its staged bags), resume, drain and abort (ABORTING, then
+  ABORTED with IRQ_STATUS bit 19); reset in mid-traffic.
 
-Not built yet: the row cache (a pass-through in this release) and the
-end-to-end abort. These and every other open point are in
-`doc/known_issues.rst`.
+Open points are in `doc/known_issues.rst`.
 
 ## Builds
 
@@ -103,14 +105,11 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
 mutant runner need.
 
-CI aims at ten minutes on four cores. A timed run from a clean clone (`git
-clone` of the repository, then `time taskset -c 0-3 bash .ci/run` with an
-empty `HOME`, so `nproc` gives 4) did not finish: it was stopped after 36
-minutes, still in `make lint`, while other builds kept the machine at a load
-of 25 to 35. It compiled the top-level testbench in two concatenated files per
-build, which GCC handles far more slowly than many small ones, and the
-testbench now compiles every generated file on its own. No complete timed run
-has been made since, so the CI time is open (see `doc/known_issues.rst`).
+CI aims at ten minutes on four cores. A run of `.ci/run` on an 8-core
+machine took 38 minutes (`time bash .ci/run` in a clone, while a synthesis
+run used one more core), most of it in the four Verilator builds of the
+top-level testbench, so the ten minutes are not met (see
+`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -119,13 +118,21 @@ fixed 200-cycle read latency where a throughput is given.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.4 % (98,292 beats in 56,234 cycles) | `make test-long` (`measure_bf16_throughput`) |
-| Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 15 cycles | `make test-long` (`measure_activation_stall`) |
-| INT8 row-wise dim 256, 1M rows, 32 indices per bag: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.2 % (4,194,304 elements in 68,104 cycles) | `make test-long` (`measure_int8_reduction`) |
+| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.3 % (98,296 beats in 56,298 cycles) | `make test-long` (`measure_bf16_throughput`) |
+| Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 18 cycles | `make test-long` (`measure_activation_stall`) |
+| INT8 row-wise dim 256, 1M rows, 32 indices per bag, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.1 % | `make test-long` (`measure_int8_reduction`) |
+| Abort frees its queue's resources, BF16 load on the other queues | within 1,000 cycles | at most 417 cycles over six aborts | `make test-long` (`measure_abort_time`) |
+| Abort time in every abort test of the quick set, the stalled stream sink included | within 1,000 cycles | at most 625 cycles | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
-| Abort frees its queue's resources | within 1,000 cycles | not met in every case (abort is not fully built) | `make test` (`abort_shared_row_slverr`, `abort_stalled_stream`) |
+| Row cache, skewed indices on a cache-enabled table: lookups that needed no row read | none set | 77.2 % on a cold cache, 96.9 % on a warm one, against 41.0 % from tracker merges alone with the cache off | `make test` (`cache_skewed_hits`) |
+| At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
-| Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (synthesis did not finish) | `make synth` |
+| Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (synthesis did not finish, see below) | `make synth` |
+
+The four `make test-long` figures were measured on this design before its
+last change, which moved the tracker's per-entry waiter counts and queue
+masks out of arrays without changing their behaviour. The quick-set figures
+are from the run of `.ci/run` described under Running.
 
 `make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
 named in `SYNTH_TOPS`) and then `syn/synth_timing.tcl` in OpenROAD, which
@@ -134,8 +141,14 @@ and `syn/lg.sdc`, buffers high-fanout nets with `repair_design` and reports
 the worst setup paths and failing endpoints of each unit with ideal wires.
 The summary (cells, area, macros, slack per unit) is printed and kept in
 `build/pnr/<top>/summary.txt`, the paths in `timing_report.txt` beside it.
-A run of the whole engine on a shared 8-core machine was stopped after 77
-minutes in Yosys coarse synthesis, so the table has no figure from it yet.
+Two runs of the whole engine have not produced a netlist. The first, on a
+shared 8-core machine, was stopped after 77 minutes in Yosys's resource
+sharing pass (SHARE). The second, with SHARE left out (`-noshare`, now in
+`syn/config.mk`), finished coarse synthesis in 34 minutes and was then
+stopped by the flow's memory check, because two arrays of tracker entry state
+(8,192 and 5,120 bits) had been inferred as RAMs. Those are now kept per
+entry. Both runs were of the design before the cache and update units were
+merged, and no run has been made since.
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
