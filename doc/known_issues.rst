@@ -69,8 +69,9 @@ Checks not run or not met
   the entry flops in the same cycle and are the first paths to look at.
 * ``make pnr`` has been run on lg_fp_add alone. Other timing figures are from
   synthesis and floorplan only, one unit at a time.
-* CI aims at ten minutes on four cores. ``.ci/run`` took 38 minutes on eight
-  cores, most of it in the four Verilator builds of the top-level testbench.
+* CI aims at ten minutes on four cores. ``.ci/run`` took 27 minutes on eight
+  cores from a clean clone, most of it in the four Verilator builds of the
+  top-level testbench.
 * The pool invariant (every ID and tracker entry back in its pool) is checked
   at the ports only: every read burst answered, every write responded,
   STATUS.IDLE, the reference counts back to zero. The pool state that a bound

@@ -105,10 +105,10 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
 mutant runner need.
 
-CI aims at ten minutes on four cores. A run of `.ci/run` on an 8-core
-machine took 38 minutes (`time bash .ci/run` in a clone, while a synthesis
-run used one more core), most of it in the four Verilator builds of the
-top-level testbench, so the ten minutes are not met (see
+CI aims at ten minutes on four cores. `.ci/run` took 27 minutes on an
+8-core machine (`time bash .ci/run` in a clean clone with an empty `HOME`,
+while the machine was otherwise idle), most of it in the four Verilator
+builds of the top-level testbench, so the ten minutes are not met (see
 `doc/known_issues.rst`).
 
 ## Measured results
