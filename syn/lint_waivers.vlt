@@ -10,6 +10,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'sd_start_gra
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'cv_first'*"
 // A starting update slot reads only its own fields of the job-slot record
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'start_job_info'*"
-
-// lg_fetch does not take the queue of an update stream read yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'su_req_queue'*"
