@@ -5,7 +5,8 @@
 // invalidations share a three-stage tag pipeline: the four way tags are read,
 // compared, and then the valid, fill-pending and pseudo-LRU flops decide a hit
 // (a copy into the landing buffer), a miss with a victim (fetched and filled
-// as it lands) or a miss without one. Other requests skip the pipeline.
+// as it lands) or a fetch without a fill, which is also what a hit becomes
+// while the copy queue is backed up. Other requests skip the pipeline.
 module lg_cache (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -84,6 +85,7 @@ module lg_cache (
     localparam FQ_W = `LG_ENTRY_W + `LG_JOB_W + `LG_ROW_W + `LG_CHUNK_W + `LG_BEATS_W;
     localparam MISS_DEPTH = 8;
     localparam CQ_DEPTH = 8;
+    localparam COPY_BACKLOG = `LG_CACHE_COPY_BACKLOG;
 
     localparam OP_NONE = 2'd0;
     localparam OP_LOOK = 2'd1;
@@ -323,8 +325,14 @@ module lg_cache (
     wire blocked = sweep_busy && (s2_table == block_table) && block_mask[s2_slot];
     wire no_use = blocked || entry_nofill[s2_entry_reg];
     wire [WAYS-1:0] hit_ways = s2_match_reg & set_valid & ~set_pending;
-    wire hit = s2_look && (hit_ways != {WAYS{1'b0}}) && !no_use;
+    wire found = s2_look && (hit_ways != {WAYS{1'b0}}) && !no_use;
     wire [WAY_W-1:0] hit_way = lowest(hit_ways);
+
+    // A row found while the copy queue holds its backlog of records is read
+    // from memory instead, without a fill. The copy path gives one beat per
+    // cycle, and this lets the two read ports carry the rest of a hot stream.
+    wire backlog = (cp_count >= COPY_BACKLOG[3:0]);
+    wire hit = found && !backlog;
 
     // A victim is never pending and never has a copy queued
     wire [WAYS-1:0] cand = ~set_pending & ~copy_busy;
@@ -335,7 +343,7 @@ module lg_cache (
     ) : (cand[lru_way] ? lru_way : lowest(
         cand
     ));
-    wire fill = s2_look && !hit && !no_use && (cand != {WAYS{1'b0}});
+    wire fill = s2_look && !found && !no_use && (cand != {WAYS{1'b0}});
     wire miss = s2_look && !hit;
 
     // Sweep steps clear lines of the table in range, update invalidations the
@@ -389,7 +397,7 @@ module lg_cache (
     always @(posedge clk) begin
         if (!rst_n) begin
             lru_reg <= {(3 * SETS) {1'b0}};
-        end else if (hit) begin
+        end else if (found) begin
             lru_reg[s2_set_reg*3+:3] <= plru_touch(set_lru, hit_way);
         end else if (fill) begin
             lru_reg[s2_set_reg*3+:3] <= plru_touch(set_lru, victim);

@@ -20,6 +20,7 @@ bind lg_cache lg_cache_chk u_cache_chk (
     .victim      (victim),
     .set_pending (set_pending),
     .copy_busy   (copy_busy),
+    .found       (found),
     .hit         (hit),
     .hit_way     (hit_way),
     .set_valid   (set_valid),

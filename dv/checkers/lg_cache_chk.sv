@@ -1,3 +1,5 @@
+`include "lg_defines.vh"
+
 // Handshake and line-state rules of lg_cache, bound to the cache instance
 module lg_cache_chk (
     input logic         clk,
@@ -20,6 +22,7 @@ module lg_cache_chk (
     input logic [  1:0] victim,
     input logic [  3:0] set_pending,
     input logic [  3:0] copy_busy,
+    input logic         found,
     input logic         hit,
     input logic [  1:0] hit_way,
     input logic [  3:0] set_valid,
@@ -60,6 +63,12 @@ module lg_cache_chk (
     assert property (@(posedge clk) disable iff (!rst_n) fill |-> !set_pending[victim] && !copy_busy[victim]);
     a_hit_line :
     assert property (@(posedge clk) disable iff (!rst_n) hit |-> set_valid[hit_way] && !set_pending[hit_way]);
+
+    // A row found with the copy backlog full is fetched and never filled
+    a_copy_backlog :
+    assert property (@(posedge clk) disable iff (!rst_n) hit |-> (int'(copy_count) < `LG_CACHE_COPY_BACKLOG));
+    a_found_fetched :
+    assert property (@(posedge clk) disable iff (!rst_n) found && !hit |-> miss && !fill);
 
     // Credits keep every queue from overflowing
     a_miss_room :

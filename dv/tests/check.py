@@ -597,6 +597,14 @@ class Checker:
             if self.expect(mark in marks and len(ends) == len(tags),
                            "%s: mark or completion records missing" % name):
                 m[name] = max(ends) - marks[mark]
+        # From the first row read after a mark to the last completion record
+        for name, (low, high, mark, tags) in getattr(self.case, "read_spans", {}).items():
+            reads = [cycle for cycle, address in self.dump.read_bursts
+                     if low <= address < high and mark in marks and cycle >= marks[mark]]
+            ends = [self.record_writes[t][0] for t in tags if t in self.record_writes]
+            if self.expect(reads and len(ends) == len(tags),
+                           "%s: row reads or completion records missing" % name):
+                m[name] = max(ends) - min(reads) + 1
         for name, (slow, fast) in getattr(self.case, "ratios", {}).items():
             if slow in m and fast in m and m[fast] > 0:
                 m[name] = 100.0 * (m[slow] - m[fast]) / m[fast]
@@ -819,8 +827,9 @@ class Checker:
         if "row_beats" in m and m.get("row_cycles", 0) > 0:
             m["row_beat_percent"] = 100.0 * m["row_beats"] / (2 * m["row_cycles"])
         elements = getattr(self.case, "lane_elements", None)
-        if elements is not None and m.get("row_cycles", 0) > 0:
-            m["reduction_percent"] = 100.0 * elements / (64 * m["row_cycles"])
+        span = getattr(self.case, "lane_cycles", "row_cycles")
+        if elements is not None and m.get(span, 0) > 0:
+            m["reduction_percent"] = 100.0 * elements / (64 * m[span])
         if "gap_before" in m and "gap_during" in m:
             m["activation_stall"] = max(0, m["gap_during"] - m["gap_before"])
         marks = {name: cycle for cycle, name in self.dump.marks}

@@ -59,6 +59,7 @@ class Case:
         self.read_counts = {}
         self.hit_rates = {}
         self.spans = {}
+        self.read_spans = {}
         self.ratios = {}
         build = os.environ.get("LG_BUILD", "default")
         self.build = {"cache": int(build in ("default", "noupdate")),

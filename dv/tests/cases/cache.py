@@ -21,6 +21,15 @@ def twin(c, t, table, cache):
     return other
 
 
+def simple_start(name, seed, ar_log):
+    """Four queues with the memory at a fixed 200-cycle read latency, as the targets are measured."""
+    c = Case(name, seed)
+    c.cfg(ar_log=ar_log, rd_fixed=1, rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0,
+          b_lat_min=2, b_lat_max=2, timeout=2000000)
+    c.standard_start(queues=(0, 1, 2, 3))
+    return c
+
+
 def skewed_bags(c, rows, count, size, hot=64, share=0.8):
     """Bags whose indices come from a few hot rows most of the time."""
     return [[c.rng.randrange(hot) if c.rng.random() < share else c.rng.randrange(rows)
@@ -287,5 +296,63 @@ def cache_row_spans(seed):
         for t in (0, 1, 2):
             c.submit(t % 2, t, c.random_bags(96, 24, 4, 12))
         c.wait()
+    c.end()
+    return c
+
+
+@case
+def measure_int8_cached(seed):
+    # INT8 row-wise rows of dimension 256 (five beats each) on a table with
+    # the cache on, with nine of ten indices drawn from 256 hot rows that fit
+    # the cache. A warm-up job caches the hot rows first, so nearly every
+    # measured lookup that is not merged in the tracker finds its row.
+    #
+    # The rate is the elements of every looked-up row over 64 times the
+    # cycles from the first row read of the measured jobs to their last
+    # completion record. Hits read no row, so the last row beat on the ports
+    # would end the span too early.
+    c = simple_start("measure_int8_cached", seed, ar_log=1)
+    rows = 1 << 20
+    dim = 256
+    t = c.table(0, gen=1, fmt="INT8", dim=dim, rows=rows, data="func", cache=1)
+    c.activate(0, 1)
+    hot = 256
+    c.submit(0, 0, [list(range(first, first + 32)) for first in range(0, hot, 32)])
+    c.wait(limit=2000000)
+    c.mark("int8_start")
+    lookups = 0
+    jobs = []
+    for q in range(4):
+        bags = skewed_bags(c, rows, 128, 32, hot=hot, share=0.9)
+        lookups += sum(len(bag) for bag in bags)
+        jobs.append(c.submit(q, 0, bags))
+    c.wait(limit=2000000)
+    c.mark("int8_stop")
+    c.read_counts["row_reads"] = (t.base, t.base + rows * t.stride, "int8_start", "int8_stop")
+    c.hit_rates["read_saving_percent"] = ("row_reads", lookups)
+    c.read_spans["job_cycles"] = (t.base, t.base + rows * t.stride, "int8_start", [r.job.tag for r in jobs])
+    c.lane_elements = lookups * dim
+    c.lane_cycles = "job_cycles"
+    c.targets["reduction_percent"] = (">=", 90.0)
+    c.end()
+    return c
+
+
+@case
+def measure_bf16_cached(seed):
+    # The BF16 load of measure_bf16_throughput on a table with the cache on.
+    # Uniform indices over a million rows nearly always miss, so every lookup
+    # takes a victim and a fill, and the port figure must not drop.
+    c = simple_start("measure_bf16_cached", seed, ar_log=0)
+    rows = 1 << 20
+    t = c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func", cache=1)
+    c.activate(0, 1)
+    c.line("meas_range", t.base, t.base + rows * 256)
+    c.line("meas_start")
+    for q in range(4):
+        c.submit(q, 0, [[c.rng.randrange(rows) for _ in range(32)] for _ in range(192)])
+    c.wait(limit=2000000)
+    c.line("meas_stop")
+    c.targets["row_beat_percent"] = (">=", 85.0)
     c.end()
     return c

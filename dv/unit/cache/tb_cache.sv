@@ -901,7 +901,87 @@ module tb_cache;
         end
         drain();
         lc_ready_pct = 90;
-        foreach (ids[i]) expect_src(ids[i], 2, "copy of a cached row, orphan or not");
+        // Lookups past the copy backlog may have been fetched instead
+        for (int i = 0; i < `LG_CACHE_COPY_BACKLOG; i++) begin
+            expect_src(ids[i], 2, "copy of a cached row, orphan or not");
+        end
+        foreach (ids[i]) begin
+            checks++;
+            if (res_src[ids[i]] != 1 && res_src[ids[i]] != 2) error($sformatf("lookup %0d was never served", ids[i]));
+        end
+    endtask
+
+    // Lookups of cached rows while the copy output is stalled. Only the first
+    // backlog's worth become copies, because at most four beats of a copy
+    // wait on lc_* and a record of eight beats cannot finish. The rest are
+    // fetched, without a fill, so the rows stay cached.
+    task automatic t_backlog();
+        int n = 12;
+        int ids[$];
+        longint other_row = 9;
+        int j;
+        j = issue(10, 1'b0, 3);
+        wait_id(j);
+        j = issue(10, 1'b0, other_row);
+        wait_id(j);
+        wait_cycles(40);
+        lc_ready_pct = 0;
+        merge_on = 1'b0;
+        wait_cycles(2);
+        for (int i = 0; i < n; i++) ids.push_back(issue(10, 1'b0, 3));
+        ids.push_back(issue(10, 1'b0, other_row));
+        for (int i = `LG_CACHE_COPY_BACKLOG; i <= n; i++) begin
+            while (!res_done[ids[i]]) @(posedge clk);
+        end
+        for (int i = 0; i < `LG_CACHE_COPY_BACKLOG; i++) begin
+            checks++;
+            if (res_src[ids[i]] != 0) error($sformatf("lookup %0d was served while the copy output was stalled", ids[i]));
+        end
+        for (int i = `LG_CACHE_COPY_BACKLOG; i <= n; i++) begin
+            expect_src(ids[i], 1, "lookup of a cached row with the copy backlog full");
+        end
+        lc_ready_pct = 90;
+        drain();
+        for (int i = 0; i < `LG_CACHE_COPY_BACKLOG; i++) begin
+            expect_src(ids[i], 2, "lookup of a cached row before the copy backlog filled");
+        end
+        merge_on = 1'b1;
+        j = issue(10, 1'b0, 3);
+        wait_id(j);
+        expect_src(j, 2, "cached row after lookups that were fetched instead of copied");
+        j = issue(10, 1'b0, other_row);
+        wait_id(j);
+        expect_src(j, 2, "cached row after a lookup that was fetched instead of copied");
+        drain();
+    endtask
+
+    // Lookups of cached eight-beat rows come in at nearly one per cycle, the
+    // copy path taking what it can and the fetch path the rest
+    task automatic t_hot_rate();
+        int n = 600;
+        int copied;
+        longint start;
+        longint taken;
+        fq_ready_pct = 100;
+        lc_ready_pct = 100;
+        for (int r = 0; r < 8; r++) void'(issue(10, 1'b0, 100 + r));
+        drain();
+        copied = hits_q;
+        merge_on = 1'b0;
+        for (int i = 0; i < n; i++) void'(issue(10, 1'b0, 100 + (i % 8)));
+        start = cycle;
+        while (stim.size() > 0) @(posedge clk);
+        taken = cycle - start;
+        checks++;
+        if (taken > 2 * n) error("lookups of cached rows are held to the copy rate");
+        drain();
+        copied = hits_q - copied;
+        $display("rate %0d lookups of cached eight-beat rows in %0d cycles, %0d copied", n, taken, copied);
+        checks++;
+        if (copied < n / 16) error("lookups of cached rows were not copied while the copy path had room");
+        merge_on = 1'b1;
+        fq_ready_pct = 90;
+        lc_ready_pct = 90;
     endtask
 
     // Requests that do not qualify pass at one per cycle
@@ -945,6 +1025,8 @@ module tb_cache;
             "slverr":    t_slverr();
             "orphan":    t_orphan();
             "pass":      t_pass();
+            "backlog":   t_backlog();
+            "hot_rate":  t_hot_rate();
             default:     error($sformatf("unknown test %s", test_name));
         endcase
         check_idle();
