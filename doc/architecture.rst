@@ -202,9 +202,13 @@ fill-pending and pseudo-LRU flops of the set and decides:
 
    * - Case
      - Action
-   * - Valid way with a matching tag
+   * - Valid way with a matching tag, fewer than ``LG_CACHE_COPY_BACKLOG``
+       copy records queued
      - Hit. A copy record (entry, first chunk, beats, set, way) is queued,
        and the way becomes most recently used.
+   * - Valid way with a matching tag, the copy backlog full
+     - The request goes to lg_fetch without a fill. The line stays valid and
+       becomes most recently used.
    * - No hit, and a way that is not pending and has no copy queued
      - Miss with a victim. An invalid way is preferred, then the pseudo-LRU
        way. The way becomes invalid and fill-pending, its new tag is written
@@ -214,7 +218,14 @@ fill-pending and pseudo-LRU flops of the set and decides:
      - Miss without a fill. The request goes to lg_fetch.
 
 Lookups are admitted only with room in the miss FIFO and the copy queue for
-everything in the pipeline, so S2 never stalls. A miss writes the tag RAM in
+everything in the pipeline, so S2 never stalls. The copy queue has eight
+records, but S2 stops queueing copies at the backlog of four
+(``LG_CACHE_COPY_BACKLOG``), so it never holds more than four and the copy
+credit never holds a lookup back. We need this because the copy engine gives
+one beat per cycle, about 0.2 INT8 rows of dimension 256, while the INT8
+target needs 0.225. Sending the overflow to lg_fetch lets the two read ports
+add their two beats per cycle to the cache's one. A found row is never given
+a victim, so it cannot end up in two ways of its set. A miss writes the tag RAM in
 the cycle after S2, and S0 waits that cycle, so a lookup costs one parallel
 tag read and at most one write. Valid and pending bits are read in S2 only,
 so a lookup right behind a miss in the same set sees the victim as pending.
@@ -226,8 +237,10 @@ beat per cycle and sends beat ``k`` to landing address ``(2 * chunk + k) mod
 1024`` on ``lc_*``. lg_assemble counts these beats like fetched ones and
 reports the entry landed on ``ld_*``, so the tracker entry, and with it the
 queue's busy bit, stays live until the copy is done. A copy record keeps its
-way out of victim choice until its last beat has been read, so a later miss
-can never overwrite a line that a queued copy still has to read.
+way out of victim choice, and counts toward the backlog, until its last beat
+has been read, so a later miss can never overwrite a line that a queued copy
+still has to read. At most four read beats wait in front of ``lc_*``, so with
+``lc_ready`` low a record of more than four beats stays queued.
 
 Fill beats are picked off ``l0_*`` and ``l1_*`` as they land. A per-entry
 record written at the miss gives the line, and each port has an eight-deep

@@ -399,12 +399,20 @@ Row ``r`` starts at ``base + r * stride``. Rows are little endian.
 
 When cache enable is set, rows of the table may be held in the row cache and
 served from it instead of being read again. The cache never changes a result.
-It shows only on the read ports, where a cached row is not read. A row is
-never cached when its table has cache enable clear, when it spans more than
-eight 64-byte beats, when its read failed, or when it is read for an UPDATE
-or waits on one. The engine does not see host writes to memory, so a host
-that changes rows of a table with cache enable set runs INVALIDATE over those
-rows before it relies on later lookups seeing the change.
+It shows only on the read ports, where a cached row is normally not read. A
+row is never cached when its table has cache enable clear, when it spans more
+than eight 64-byte beats, when its read failed, or when it is read for an
+UPDATE or waits on one. The engine does not see host writes to memory, so a
+host that changes rows of a table with cache enable set runs INVALIDATE over
+those rows before it relies on later lookups seeing the change.
+
+The cache copies one 64-byte beat per cycle, which is less than a stream of
+hot rows needs. A lookup that finds its row cached while four earlier hits
+still wait for their copies is therefore read from memory like a miss, and
+the line stays as it is. A hit waits for its copy from its lookup until the
+last beat of its row has been read out of the cache. For example, INT8 rows
+of dimension 256 take five beats, so copies alone give at most 0.2 rows per
+cycle, and hits beyond that rate go to the read ports.
 
 Table commands
 ~~~~~~~~~~~~~~

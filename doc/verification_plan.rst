@@ -61,8 +61,10 @@ Unit tests
        by four misses in its set (R2-4), range invalidations and a
        define-style invalidation with lookups and fills in flight, fills that
        land around the start of a sweep, update invalidations, SLVERR on a
-       fill, orphaned hit copies, pass-through rate. Copied beats are checked
-       against a versioned row memory.
+       fill, orphaned hit copies, pass-through rate, hits with the copy
+       output stalled (only the first four copied, the rest fetched without a
+       fill) and 600 lookups of cached eight-beat rows at one per cycle.
+       Copied beats are checked against a versioned row memory.
    * - lg_fetch
      - Address and split corners, ID and node reuse under reordering and
        back-pressure, the 512-beat cap, stream reads mixed with rows, pool
@@ -337,15 +339,17 @@ Checkers
    * - Unit checkers
      - Handshake and pool rules inside lg_fetch, lg_assemble, lg_reduce,
        lg_output and lg_cache (victim never pending or under copy, no line
-       valid and pending, no queue overflow).
+       valid and pending, no queue overflow, no copy queued past the backlog,
+       a found row that is not copied fetched without a fill).
 
 Measurements
 ------------
 
 ``make test-long`` runs the BF16 dimension-128 throughput case (one million
 rows, uniform random, 32 indices per bag, STRICT, cache off, fixed 200-cycle
-latency) and reports row beats over the two ports' capacity, and the longest
-queue stall caused by a table activation under that load.
+latency) and reports row beats over the two ports' capacity, the longest
+queue stall caused by a table activation under that load, and the worst abort
+time under it (``measure_abort_time``).
 
 The INT8 case (``measure_int8_reduction``) has the same setup with INT8
 row-wise rows of dimension 256 and 128 bags per queue. The reduction capacity is 64 lanes of one
@@ -353,13 +357,17 @@ FP32 element per cycle, so the figure is the number of elements looked up
 (indices times dimension) over 64 times the cycles from the first row read to
 the last row beat.
 
+``measure_int8_cached`` runs the INT8 load on a table with the cache on.
+Nine of ten indices come from 256 hot rows, which a warm-up job caches first,
+and the rest from the million rows. Hits read no row, so the span is taken
+from the first row read to the last completion record of the measured jobs.
+``measure_bf16_cached`` is the BF16 case on a table with the cache on, where
+nearly every lookup misses and fills, and it is held to the same 85 %.
+
 ``relaxed_error_bound`` (quick set) sums long RELAXED bags of FP32 elements
 from about 2^-27 to 2^24 in magnitude, with reads reordered across IDs, and
 the checker holds each element to ``(n-1) * 2^-24 * sum |x_i|`` of the exact
 sum, which the reference model computes with Python fractions.
-latency) and reports row beats over the two ports' capacity and lane
-occupancy, the longest queue stall caused by a table activation under that
-load, and the worst abort time under it (``measure_abort_time``).
 
 ``make test`` reports the cache figures of ``cache_skewed_hits``. A row read
 is an AR burst into the table's rows between two marks, and each row there is
@@ -396,5 +404,4 @@ and fails unless each ends as the table records.
 Not yet covered
 ---------------
 
-Coverage is not collected, and the INT8 dimension-256 rate with the cache on
-(DR-10) is not measured. See the known-issues list.
+Coverage is not collected. See the known-issues list.
