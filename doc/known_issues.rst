@@ -78,8 +78,8 @@ Checks not run or not met
   checker could read is named in the architecture (Pool state seen by
   checkers), but no checker reads it yet, so a small leak of tracker entries,
   IDs, landing chunks or staging blocks would not be caught.
-* The mutant table holds 40 rows. Of the first 30, the 18 run with
-  ``make mutants``, 14 are killed, M13 is waived with its reason in the table,
+* The mutant table holds 40 rows. Of the first 30, 18 have been run with
+  ``make mutants``. 14 of them are killed, M13 is waived with its reason,
   and three survive without a new test yet: M12 (lg_convert loads its value
   registers on a take without an advance), M18 (lg_output_addr stage 2 valid
   set in reset) and M25 (lg_queue_cmpl completion select). The rows of
