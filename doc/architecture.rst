@@ -214,7 +214,7 @@ fill-pending and pseudo-LRU flops of the set and decides:
        way. The way becomes invalid and fill-pending, its new tag is written
        in the next cycle, and the request goes to lg_fetch.
    * - No hit and no such way, or the entry is already no-fill, or its table
-       is being swept
+       is being swept, or a way with the row's tag is still fill-pending
      - Miss without a fill. The request goes to lg_fetch.
 
 Lookups are admitted only with room in the miss FIFO and the copy queue for

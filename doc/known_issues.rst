@@ -41,10 +41,6 @@ Design limits
   happens has not been measured.
 * Fills that finish while an invalidation sweep runs are dropped for every
   table, not only the one being swept.
-* A row looked up again after its first entry has landed, but before that
-  entry's fill is validated, misses and can fill a second way of the set. Both
-  lines hold the same row, a lookup uses the lower way, and every invalidation
-  clears both.
 * The cache's fill side needs ``ld_*`` to come at least one cycle after the
   entry's last beat on ``l0_*`` or ``l1_*``. lg_assemble's landing FIFOs give
   two or more.

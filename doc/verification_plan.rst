@@ -63,7 +63,9 @@ Unit tests
        land around the start of a sweep, update invalidations, SLVERR on a
        fill, orphaned hit copies, pass-through rate, hits with the copy
        output stalled (only the first four copied, the rest fetched without a
-       fill) and 600 lookups of cached eight-beat rows at one per cycle.
+       fill), 600 lookups of cached eight-beat rows at one per cycle, and rows
+       looked up again while their fill is pending. At the end of every test
+       no two valid ways of a set may hold the same row.
        Copied beats are checked against a versioned row memory.
    * - lg_fetch
      - Address and split corners, ID and node reuse under reordering and

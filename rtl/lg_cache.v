@@ -343,7 +343,9 @@ module lg_cache (
     ) : (cand[lru_way] ? lru_way : lowest(
         cand
     ));
-    wire fill = s2_look && !found && !no_use && (cand != {WAYS{1'b0}});
+    // A row whose fill is still pending in another way is not filled again
+    wire refill = (s2_match_reg & set_pending) != {WAYS{1'b0}};
+    wire fill = s2_look && !found && !no_use && !refill && (cand != {WAYS{1'b0}});
     wire miss = s2_look && !hit;
 
     // Sweep steps clear lines of the table in range, update invalidations the

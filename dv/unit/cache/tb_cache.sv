@@ -636,8 +636,27 @@ module tb_cache;
         return longint'(real'(rows) * u * u * u);
     endfunction
 
+    function automatic logic [31:0] tag_at(int way, int set);
+        case (way)
+            0: return 32'(u_dut.g_tag[0].u_tags.g_flops.mem_reg[set]);
+            1: return 32'(u_dut.g_tag[1].u_tags.g_flops.mem_reg[set]);
+            2: return 32'(u_dut.g_tag[2].u_tags.g_flops.mem_reg[set]);
+            default: return 32'(u_dut.g_tag[3].u_tags.g_flops.mem_reg[set]);
+        endcase
+    endfunction
+
     // Cache state left behind
     task automatic check_idle();
+        for (int set = 0; set < `LG_CACHE_SETS; set++) begin
+            for (int a = 0; a < `LG_CACHE_WAYS; a++) begin
+                for (int b = a + 1; b < `LG_CACHE_WAYS; b++) begin
+                    if (u_dut.valid_reg[set*`LG_CACHE_WAYS+a] && u_dut.valid_reg[set*`LG_CACHE_WAYS+b]
+                        && tag_at(a, set) == tag_at(b, set)) begin
+                        error($sformatf("ways %0d and %0d of set %0d hold the same row", a, b, set));
+                    end
+                end
+            end
+        end
         checks++;
         if (u_dut.pending_reg != '0) error("a line is still fill-pending at the end");
         if (u_dut.u_data.cq_count_reg != 0) error("the copy queue is not empty at the end");
@@ -984,6 +1003,28 @@ module tb_cache;
         lc_ready_pct = 90;
     endtask
 
+    // Each row looked up again once its first entry has landed every beat,
+    // before its fill is validated, so the second lookup finds the fill
+    // still pending and must not fill a second way
+    task automatic t_refill();
+        int again = 0;
+        for (int i = 0; i < 60; i++) begin
+            longint row = longint'($urandom_range(0, 50000));
+            int j = issue(2, 1'b0, row);
+            while (res_entry.exists(j) == 0 || ents[res_entry[j]].id != j || ents[res_entry[j]].state != E_LANDING) begin
+                @(posedge clk);
+            end
+            j = issue(2, 1'b0, row);
+            wait_id(j);
+            if (res_src[j] == 1) again++;
+            wait_cycles($urandom_range(0, 20));
+        end
+        drain();
+        $display("refill %0d of 60 second lookups found the fill pending", again);
+        checks++;
+        if (again == 0) error("no second lookup came while the first fill was pending");
+    endtask
+
     // Requests that do not qualify pass at one per cycle
     task automatic t_pass();
         longint start;
@@ -1026,6 +1067,7 @@ module tb_cache;
             "orphan":    t_orphan();
             "pass":      t_pass();
             "backlog":   t_backlog();
+            "refill":    t_refill();
             "hot_rate":  t_hot_rate();
             default:     error($sformatf("unknown test %s", test_name));
         endcase
