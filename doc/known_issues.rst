@@ -96,6 +96,10 @@ Checks not run or not met
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.
+* Two rules of the row cache were added after the design review and have had
+  no review of their own: a row found while four hit copies are queued is
+  fetched without a fill, and a row whose fill is still pending in its set is
+  not filled a second time.
 * The update unit's control half has no unit testbench of its own. It is
   checked by the top-level UPDATE tests and its bound checker
   (``lg_update_chk``).
