@@ -31,11 +31,13 @@ Design limits
 * A stream job's completion record can be written while its last packets
   still wait in the 64-beat stream buffer for a stalled sink, as the
   interface specification (Stream port) allows.
-* Hit copies leave the cache at one beat per cycle on ``lc_*``. With INT8 rows
-  of dimension 256 (five or six beats) and nearly every lookup a hit, the copy
-  path alone gives about 0.17 to 0.2 rows per cycle against the 0.225 the INT8
-  target needs. The INT8 throughput with the cache on has not been measured
-  (DR-10).
+* Hit copies leave the cache at one beat per cycle on ``lc_*``, which is 0.2
+  INT8 rows of dimension 256 per cycle against the 0.225 the INT8 target
+  needs. A row found while four copies are queued is therefore read from
+  memory without a fill (DR-10). The INT8 and BF16 figures with the cache on
+  (``measure_int8_cached`` and ``measure_bf16_cached`` in ``make test-long``)
+  have not been run yet, so the INT8 target with the cache on is not shown
+  to be met.
 * A fill beat that finds its port's eight-deep bank write queue full fails the
   fill. The row is still delivered, but its line stays invalid. How often this
   happens has not been measured.
