@@ -123,6 +123,8 @@ fixed 200-cycle read latency where a throughput is given.
 | BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.3 % (98,296 beats in 56,298 cycles) | `make test-long` (`measure_bf16_throughput`) |
 | Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 18 cycles | `make test-long` (`measure_activation_stall`) |
 | INT8 row-wise dim 256, 1M rows, 32 indices per bag, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.1 % | `make test-long` (`measure_int8_reduction`) |
+| INT8 row-wise dim 256, 1M rows, 32 indices per bag, cache on, 90 % of indices from 256 hot rows on a warm cache: elements looked up over the 64-lane reduction capacity | at least 90 % | not run yet | `make test-long` (`measure_int8_cached`) |
+| BF16 load of the first row with the cache on: row beats over the two ports' capacity | at least 85 % | not run yet | `make test-long` (`measure_bf16_cached`) |
 | Abort frees its queue's resources, BF16 load on the other queues | within 1,000 cycles | at most 417 cycles over six aborts | `make test-long` (`measure_abort_time`) |
 | Abort time in every abort test of the quick set, the stalled stream sink included | within 1,000 cycles | at most 625 cycles | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
@@ -134,7 +136,9 @@ fixed 200-cycle read latency where a throughput is given.
 The four `make test-long` figures were measured on this design before its
 last change, which moved the tracker's per-entry waiter counts and queue
 masks out of arrays without changing their behaviour. The quick-set figures
-are from the run of `.ci/run` described under Running.
+are from the run of `.ci/run` described under Running. The `cache_skewed_hits`
+figure predates the copy backlog rule of the cache, which can send hits to
+memory, and has not been measured since.
 
 `make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
 named in `SYNTH_TOPS`) and then `syn/synth_timing.tcl` in OpenROAD, which
