@@ -101,7 +101,9 @@ Checks not run or not met
 * Two rules of the row cache were added after the design review and have had
   no review of their own: a row found while four hit copies are queued is
   fetched without a fill, and a row whose fill is still pending in its set is
-  not filled a second time.
+  not filled a second time. They pass the lg_cache unit test (``make -C
+  dv/unit/cache test``, seeds 1 and 2) and ``make elab-default``, but the
+  top-level cache cases have not been run on them yet.
 * The update unit's control half has no unit testbench of its own. It is
   checked by the top-level UPDATE tests and its bound checker
   (``lg_update_chk``).
