@@ -314,7 +314,9 @@ ports, so a small leak is not caught.
      - Long set. BF16 load of the throughput case on four queues, one of
        them aborted six times. Reports the worst abort time.
 
-Every cache, abort and pause case passes in the default build. The reduced
+Every abort and pause case passes in the default build. The cache cases
+passed there before the cache's copy backlog and refill rules were added and
+have not been run since. The reduced
 builds run only the cases of the reduced set (``cache_skewed_hits`` and
 ``cache_invalidate_in_flight`` in the no-update build); the other cases have
 not been run there.
