@@ -105,12 +105,70 @@ exact sum.
 
 The quick set runs in CI on the default build. The reduced builds (no cache,
 no update, minimal) run the reduced set, which holds the tests whose outcome
-or path depends on LG_HAS_CACHE or LG_HAS_UPDATE (the CAPS register, UPDATE
-jobs and their rejection, and table define and activate, which wait for the
-cache invalidation) and a smoke set: register access, start-up, one gather,
-every row format, merging, reset in mid-traffic and one random mix. The
-other quick tests exercise only units that are the same in every build, so we
-run them once. The full set adds longer random mixes and the measurements.
+or path depends on LG_HAS_CACHE or LG_HAS_UPDATE, and a smoke set that runs
+in every build: register access, start-up, one gather, every row format,
+merging, reset in mid-traffic, ``abort_shared_row_slverr`` and one random
+mix. The other quick tests exercise only units that are the same in every
+build, so we run them once. The full set adds longer random mixes and the
+measurements.
+
+The builds column of ``dv/tests/tests.txt`` keeps each reduced build to what
+differs for it. A test that needs an option runs only where the option is
+built, because its case and the reference model expect the option at work.
+A test whose path changes without an option runs in the default build and in
+the one reduced build that leaves that option out. The minimal build has no
+path that the other two lack, so it runs the smoke set and the CAPS and table
+tests.
+
+.. list-table:: Top-level tests per build
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Tests
+     - default
+     - no cache
+     - no update
+     - minimal
+   * - Smoke set, ``caps_and_update_rejects``, table define and activate
+     - yes
+     - yes
+     - yes
+     - yes
+   * - Every UPDATE test, ``abort_hazard_chain``
+     - yes
+     - yes
+     - no
+     - no
+   * - ``cache_gather_after_update``
+     - yes
+     - no
+     - no
+     - no
+   * - Other cache cases
+     - yes
+     - no
+     - yes
+     - no
+   * - Other abort cases
+     - yes
+     - yes
+     - no
+     - no
+   * - Pause cases and the other quick tests
+     - yes
+     - no
+     - no
+     - no
+
+The abort cases run in the no-cache build because every lookup of the
+default build passes through lg_cache, even for a table with cache enable
+clear, and without the cache the tracker's requests go straight to lg_fetch.
+An orphan's queued fetch therefore waits in a different place at the abort.
+A gather abort without the update unit differs only in that the unit's busy
+bits are absent, and ``abort_shared_row_slverr`` in the smoke set shows that
+the abort still finishes there (``cache_abort_hit_copies`` does the same in
+the no-update build). Pausing involves lg_queue and lg_index alone, so the
+pause cases run in the default build only.
 
 Every testbench, unit and top level, is built with Verilator's
 ``--x-assign unique --x-initial unique`` and run with
@@ -122,17 +180,19 @@ at zero, as the language defines, so only 4-state state is randomized.
 UPDATE tests
 ~~~~~~~~~~~~
 
-UPDATE tests run in the default build, and four of them (the reduced set) in
-the no-cache build. The no-update and minimal
-builds reject UPDATE with NO_UPDATE, which ``caps_and_update_rejects`` checks in
-every build. The checker works out from the model what each index of a job
-does (skipped, applied, or given an error record) and then compares, bit for
-bit, every error record with its write ID, the completion record's status and
-counts, the final value of every row and state word that was updated, and
-the value carried by each row and state write in the order the writes were
-made. A byte that a write strobe left out, a row written once too often or a
-state word written by SGD fails the test. Bytes outside the rows, state words,
-error records and results that the jobs may write must stay untouched.
+Every UPDATE test runs in the default and no-cache builds. The no-update and
+minimal builds reject UPDATE with NO_UPDATE, which ``caps_and_update_rejects``
+checks in every build. The other UPDATE cases and the reference model expect
+the update to be applied, so they do not run in those builds.
+
+The checker works out from the model what each index of a job does (skipped,
+applied, or given an error record) and then compares, bit for bit, every error
+record with its write ID, the completion record's status and counts, the final
+value of every row and state word that was updated, and the value carried by
+each row and state write in the order the writes were made. A byte that a
+write strobe left out, a row written once too often or a state word written by
+SGD fails the test. Bytes outside the rows, state words, error records and
+results that the jobs may write must stay untouched.
 
 Where the specification leaves the order open, the checker tries every legal
 order and accepts a match. Two jobs that update one row may interleave per
@@ -310,10 +370,31 @@ ports, so a small leak is not caught.
      - Long set. BF16 load of the throughput case on four queues, one of
        them aborted six times. Reports the worst abort time.
 
-Every cache, abort and pause case passes in the default build. The reduced
-builds run only the cases of the reduced set (``cache_skewed_hits`` and
-``cache_invalidate_in_flight`` in the no-update build); the other cases have
-not been run there.
+Every cache, abort and pause case passes in the default build. Outside CI,
+each case was also run on its own seed in the reduced builds where it
+applies, with ``dv/tests/run_tests.py --build BUILD --only NAMES``.
+
+.. list-table:: Cache, abort and pause cases in the reduced builds
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Build
+     - Cases run
+     - Result
+   * - no update
+     - Every cache case but ``cache_gather_after_update``, every abort case
+       but ``abort_hazard_chain``, both pause cases
+     - 19 passed (with ``caps_and_update_rejects``)
+   * - no cache
+     - Every abort and pause case but ``cache_abort_hit_copies``, and every
+       UPDATE test
+     - not run yet
+   * - minimal
+     - Every abort and pause case but ``abort_hazard_chain`` and
+       ``cache_abort_hit_copies``
+     - not run yet
+
+``measure_abort_time`` has been run in the default build only.
 
 Checkers
 --------
