@@ -127,6 +127,27 @@ bind lg_top lg_top_inv_chk u_inv_chk (
     .tuser      (m_axis_tuser)
 );
 
+// Pool state by name, checked by the host once the engine is idle. Every
+// name here is present in all four builds.
+bind lg_top lg_pool_chk u_pool_chk (
+    .track_live     (u_track.e_live),
+    .free_chunks    (u_track.free_chunks),
+    .port0_node_free(u_fetch.u_port0.node_free_reg),
+    .port1_node_free(u_fetch.u_port1.node_free_reg),
+    .port0_id_count (u_fetch.u_port0.id_count_reg),
+    .port1_id_count (u_fetch.u_port1.id_count_reg),
+    .index_free     (u_index.ifree_reg),
+    .weight_free    (u_index.wfree_reg),
+    .stage_valid    (u_index.u_stage.valid_reg),
+    .track_q_busy   (track_q_busy),
+    .fetch_q_busy   (fetch_q_busy),
+    .index_q_busy   (index_q_busy),
+    .assemble_q_busy(assemble_q_busy),
+    .reduce_q_busy  (reduce_q_busy),
+    .output_q_busy  (output_q_busy),
+    .update_q_busy  (update_q_busy)
+);
+
 bind lg_fifo lg_fifo_chk #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),

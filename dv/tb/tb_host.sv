@@ -608,6 +608,13 @@ module tb_host (
     end
     reg_read(RegIrqStatus, data);
     $fdisplay(dump_fd, "I %0d %0h %0d", cycle, data, irq);
+
+    // Every tracker entry, chunk, read node, ID and staging block is back
+    begin
+      string faults;
+      faults = tb_top.u_dut.u_pool_chk.idle_faults();
+      if (faults != "") fail({"pool not idle at the end: ", faults});
+    end
     $fdisplay(dump_fd, "DONE %0d %0d", cycle, errors);
   endtask
 
