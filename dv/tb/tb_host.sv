@@ -401,6 +401,113 @@ module tb_host (
     lg_queue_abort_wait(q);
   endtask
 
+  task automatic fast_write(input logic [15:0] address, input logic [31:0] data);
+    bit address_done;
+    bit data_done;
+    int spent;
+    address_done = 0;
+    data_done = 0;
+    awvalid = 1'b1;
+    awaddr = address;
+    wvalid = 1'b1;
+    wdata = data;
+    wstrb = 4'hF;
+    spent = 0;
+    while (!(address_done && data_done)) begin
+      bit address_hs;
+      bit data_hs;
+      if (++spent > 5000) stop_test($sformatf("register write %04h not accepted", address));
+      #4;
+      address_hs = awvalid && awready;
+      data_hs = wvalid && wready;
+      @(negedge clk);
+      if (address_hs) begin
+        awvalid = 1'b0;
+        address_done = 1;
+      end
+      if (data_hs) begin
+        wvalid = 1'b0;
+        data_done = 1;
+      end
+    end
+    bready = 1'b1;
+    spent  = 0;
+    forever begin
+      bit response_hs;
+      logic [1:0] resp;
+      if (++spent > 5000) stop_test($sformatf("register write %04h got no response", address));
+      #4;
+      response_hs = bvalid;
+      resp = bresp;
+      @(negedge clk);
+      if (response_hs) begin
+        if (resp != 2'b00) fail($sformatf("register write %04h = %08h answered %0d", address,
+                                          data, resp));
+        break;
+      end
+    end
+    bready = 1'b0;
+  endtask
+
+  // Aborts of several queues (bit q of the mask) in back-to-back Q_CMD
+  // writes without random gaps
+  task automatic lg_queue_abort_burst(input int mask);
+    bit others;
+    others = 0;
+    foreach (abort_open[i]) others |= abort_open[i];
+    if (!others) reg_write(RegIrqStatus, 32'h0008_0000);
+    for (int q = 0; q < 16; q++) begin
+      if (mask[q]) begin
+        abort_start[q] = cycle;
+        abort_open[q]  = 1;
+        fast_write(queue_reg(q, QueueCmd), 32'd4);
+        $fdisplay(dump_fd, "Q %0d %0d abort_start 0", cycle, q);
+      end
+    end
+  endtask
+
+  // Polls every open abort in turn, so each figure is late by at most one
+  // read per open abort
+  task automatic lg_queue_abort_wait_all();
+    logic [31:0] status[16];
+    logic [31:0] head;
+    logic [31:0] tail;
+    logic [31:0] irq_status;
+    longint unsigned spent[16];
+    bit done[16];
+    bit pending;
+    foreach (done[q]) done[q] = !abort_open[q];
+    pending = 1;
+    while (pending) begin
+      pending = 0;
+      for (int q = 0; q < 16; q++) begin
+        if (done[q]) continue;
+        fast_read(queue_reg(q, QueueStatus), status[q]);
+        spent[q] = cycle - abort_start[q];
+        if (status[q][2:0] == 3'd6) begin
+          done[q] = 1;
+        end else if (spent[q] > longint'(timeout_cycles) || stop_request != 0) begin
+          fail($sformatf("queue %0d never ABORTED (state %0d after %0d cycles)", q,
+                         status[q][2:0], spent[q]));
+          abort_open[q] = 0;
+          done[q] = 1;
+        end else begin
+          pending = 1;
+        end
+      end
+    end
+    for (int q = 0; q < 16; q++) begin
+      if (!abort_open[q]) continue;
+      abort_open[q] = 0;
+      reg_read(queue_reg(q, QueueSqHead), head);
+      reg_read(queue_reg(q, QueueCqTail), tail);
+      reg_read(RegIrqStatus, irq_status);
+      $fdisplay(dump_fd, "Q %0d %0d abort %0h", cycle, q, status[q]);
+      $fdisplay(dump_fd, "AB %0d %0d %0d %0h %0h %0h %0d", cycle, q, spent[q], status[q],
+                head[15:0], tail[15:0], irq_status[19]);
+    end
+  endtask
+
   task automatic lg_set_weight(input int q, input int w);
     reg_write(queue_reg(q, QueueWeight), 32'(w));
   endtask
@@ -726,6 +833,8 @@ module tb_host (
         "lg_queue_abort": lg_queue_abort(int'(arg[0]));
         "lg_queue_abort_start": lg_queue_abort_start(int'(arg[0]));
         "lg_queue_abort_wait": lg_queue_abort_wait(int'(arg[0]));
+        "lg_queue_abort_burst": lg_queue_abort_burst(int'(arg[0]));
+        "lg_queue_abort_wait_all": lg_queue_abort_wait_all();
         "lg_set_weight": lg_set_weight(int'(arg[0]), int'(arg[1]));
         "wait_cq": begin
           waiting = 1'b1;

@@ -549,6 +549,8 @@ class Checker:
             # a few reads after the state was seen, so both bound the time from above
             time = min(a["cycle"] - max(starts), a["time"])
             times.append(time)
+            key = "abort_cycles_q%d" % q
+            self.dump.measures[key] = max(time, self.dump.measures.get(key, 0))
             self.expect(time <= 1000, "abort of queue %d at cycle %d took %d cycles from the "
                         "Q_CMD write response, over the 1,000 allowed" % (q, a["cycle"], time))
             self.expect(a["status"] & 0x17 == 0x16,

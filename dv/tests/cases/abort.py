@@ -293,6 +293,40 @@ def abort_resume_from_head(seed):
 
 
 @case
+def abort_two_queues_together(seed):
+    # Queues 2 and 3 are aborted by two Q_CMD writes back to back while
+    # queues 0 and 1 carry the BF16 load of the throughput case. Each abort is
+    # timed on its own, and both queues run new work after RESUME.
+    c = Case("abort_two_queues_together", seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=200, ar_log=0, aw_stall=0, w_stall=0, b_gap=0,
+          b_lat_min=2, b_lat_max=2)
+    c.standard_start(queues=(0, 1, 2, 3))
+    rows = 1 << 20
+    c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
+    c.activate(0, 1)
+
+    def load(bags):
+        return [[c.rng.randrange(rows) for _ in range(32)] for _ in range(bags)]
+
+    loaded = [c.submit(q, 0, load(48)) for q in (0, 1)]
+    c.loaded_through_aborts = [r.job.tag for r in loaded]
+    for q in (2, 3):
+        for _ in range(2):
+            c.submit(q, 0, load(16)).may_abort = True
+    c.delay(1500)
+    c.line("lg_queue_abort_burst", 0b1100)
+    c.line("lg_queue_abort_wait_all")
+    for q in (2, 3):
+        c.line("lg_queue_resume", q)
+        c.submit(q, 0, load(8))
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
 def measure_abort_time(seed):
     # BF16 rows of dimension 128, uniform over a million rows, 32 indices per
     # bag, STRICT, fixed 200-cycle latency, four queues at full traffic.
