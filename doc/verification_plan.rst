@@ -388,11 +388,11 @@ applies, with ``dv/tests/run_tests.py --build BUILD --only NAMES``.
    * - no cache
      - Every abort and pause case but ``cache_abort_hit_copies``, and every
        UPDATE test
-     - not run yet
+     - not run
    * - minimal
      - Every abort and pause case but ``abort_hazard_chain`` and
        ``cache_abort_hit_copies``
-     - not run yet
+     - not run
 
 ``measure_abort_time`` has been run in the default build only.
 
