@@ -88,12 +88,13 @@ Checks not run or not met
   (``dv/mutants/ci_units.txt``). No rows have been drawn for lg_update and
   lg_cache.
 * The no-cache reduced set now holds every UPDATE test and the abort cases,
-  and the minimal one ``abort_shared_row_slverr``, but only four UPDATE tests
-  had been run in the no-cache build before, and no abort or pause case has
-  been run in the no-cache or minimal build. Their first CI run is the first
-  run there. In the no-update build every cache, abort and pause case that
-  applies has been run and passed, apart from ``abort_two_queues_together``
-  and ``measure_abort_time``, which have been run in the default build only.
+  and the minimal build runs ``abort_shared_row_slverr``, but only four UPDATE
+  tests had been run in the no-cache build before, and no abort or pause case
+  has been run in the no-cache or minimal build. Their first CI run is the
+  first run there. In the no-update build every cache, abort and pause case
+  that applies has been run and passed, apart from
+  ``abort_two_queues_together`` and ``measure_abort_time``, which have not
+  been run in a reduced build.
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)
   do not run in CI. The full proof of lg_fetch_port does not finish within
