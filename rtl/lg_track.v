@@ -252,7 +252,6 @@ module lg_track (
     wire                      walk_done_valid;
     wire [   `LG_ENTRY_W-1:0] walk_done_entry;
     wire                      wake_take;
-    reg  [   `LG_ENTRY_W-1:0] wake_pick;
     reg                       free_found;
     reg  [   `LG_ENTRY_W-1:0] free_pick;
 
@@ -358,16 +357,33 @@ module lg_track (
         end
     end
 
-    reg                   unhashed_found;
+    // Free entry for an unhashed allocation, picked a cycle ahead so that the
+    // 512-entry search stays out of the commit path. This cycle's allocation
+    // is masked out, and an entry freed this cycle is seen a cycle later.
+    reg unhashed_found_reg;
+    reg [`LG_ENTRY_W-1:0] unhashed_pick_reg;
+    reg unhashed_found;
     reg [`LG_ENTRY_W-1:0] unhashed_pick;
+    wire [N-1:0] alloc_bit = alloc_valid ? ({{(N - 1) {1'b0}}, 1'b1} << alloc_entry) : {N{1'b0}};
+    wire [N-1:0] unhashed_free = ~e_live & ~alloc_bit;
     always @(*) begin
         unhashed_found = 1'b0;
         unhashed_pick  = {`LG_ENTRY_W{1'b0}};
         for (i = N - 1; i >= 0; i = i - 1) begin
-            if (!e_live[i]) begin
+            if (unhashed_free[i]) begin
                 unhashed_found = 1'b1;
                 unhashed_pick  = i[`LG_ENTRY_W-1:0];
             end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            unhashed_found_reg <= 1'b0;
+            unhashed_pick_reg  <= {`LG_ENTRY_W{1'b0}};
+        end else begin
+            unhashed_found_reg <= unhashed_found;
+            unhashed_pick_reg  <= unhashed_pick;
         end
     end
 
@@ -378,12 +394,12 @@ module lg_track (
     wire                   wake_push;
 
     wire                   need_alloc = s3_valid_reg && !s3_merge_reg;
-    wire                   entry_ok = s3_hashed_reg || unhashed_found;
+    wire                   entry_ok = s3_hashed_reg || unhashed_found_reg;
     wire                   chunk_ok = ({{(`LG_CHUNK_W - 5) {1'b0}}, s3_span} <= free_chunks);
     wire                   fifo_ok = s3_hazard || (rq_fifo_ready && !wake_push);
     assign commit      = s3_valid_reg && (s3_merge_reg || (entry_ok && chunk_ok && fifo_ok));
 
-    assign s3_target   = s3_hashed_reg ? {s3_bucket_reg, s3_way_reg} : unhashed_pick;
+    assign s3_target   = s3_hashed_reg ? {s3_bucket_reg, s3_way_reg} : unhashed_pick_reg;
     assign alloc_valid = commit && need_alloc;
     assign alloc_entry = s3_target;
     assign alloc_wait  = s3_hazard;
@@ -536,7 +552,7 @@ module lg_track (
         .dd_valid        (dd_valid),
         .dd_entry        (dd_entry),
         .wake_take_valid (wake_take),
-        .wake_take_entry (wake_pick),
+        .wake_take_entry (wake_next_entry_reg),
         .inv_valid       (inv_valid),
         .inv_table       (inv_table),
         .inv_slot_mask   (inv_slot_mask),
@@ -560,8 +576,8 @@ module lg_track (
         .entry_orphan    (entry_orphan),
         .entry_nofill    (entry_nofill),
         .q_busy          (e_q_busy),
-        .free_valid      (free_found),
-        .free_entry      (free_pick)
+        .free_valid      (free_valid_reg),
+        .free_entry      (free_entry_reg)
     );
 
     // Landing chunks
@@ -579,12 +595,18 @@ module lg_track (
         .release_chunk(release_chunk)
     );
 
-    // Free one entry per cycle and return its run a cycle later
+    // Free one entry per cycle. The entry is picked a cycle ahead, with the
+    // one being freed now masked out, and its run returns a cycle after the
+    // free. A freeable entry stays freeable until it is freed.
+    reg free_valid_reg;
+    reg [`LG_ENTRY_W-1:0] free_entry_reg;
+    wire [N-1:0] free_bit = free_valid_reg ? ({{(N - 1) {1'b0}}, 1'b1} << free_entry_reg) : {N{1'b0}};
+    wire [N-1:0] free_candidates = e_freeable & ~free_bit;
     always @(*) begin
         free_found = 1'b0;
         free_pick  = {`LG_ENTRY_W{1'b0}};
         for (i = N - 1; i >= 0; i = i - 1) begin
-            if (e_freeable[i]) begin
+            if (free_candidates[i]) begin
                 free_found = 1'b1;
                 free_pick  = i[`LG_ENTRY_W-1:0];
             end
@@ -593,9 +615,13 @@ module lg_track (
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            free_valid_reg    <= 1'b0;
+            free_entry_reg    <= {`LG_ENTRY_W{1'b0}};
             release_valid_reg <= 1'b0;
         end else begin
-            release_valid_reg <= free_found;
+            free_valid_reg    <= free_found;
+            free_entry_reg    <= free_pick;
+            release_valid_reg <= free_valid_reg;
         end
     end
 
@@ -610,8 +636,8 @@ module lg_track (
         .wr_mask(1'b1),
         .wr_addr(alloc_entry),
         .wr_data(first_chunk),
-        .rd_en  (free_found),
-        .rd_addr(free_pick),
+        .rd_en  (free_valid_reg),
+        .rd_addr(free_entry_reg),
         .rd_data(release_chunk)
     );
 
@@ -648,25 +674,42 @@ module lg_track (
     );
 
     // Fetch requests of woken WAIT_WRITE entries: pick one, read its request,
-    // and push it ahead of T3, which waits that cycle.
-    reg                    wake_valid_reg;
-    reg  [`LG_ENTRY_W-1:0] wake_entry_reg;
-    reg                    wake_found;
-    wire [      REQ_W-1:0] wake_req;
+    // and push it ahead of T3, which waits that cycle. The candidate is picked
+    // a cycle ahead, with the one taken now masked out. A woken entry stays
+    // pending until it is taken.
+    reg wake_valid_reg;
+    reg [`LG_ENTRY_W-1:0] wake_entry_reg;
+    reg wake_next_valid_reg;
+    reg [`LG_ENTRY_W-1:0] wake_next_entry_reg;
+    reg wake_found;
+    reg [`LG_ENTRY_W-1:0] wake_search;
+    wire [REQ_W-1:0] wake_req;
+    wire [N-1:0] wake_bit = wake_take ? ({{(N - 1) {1'b0}}, 1'b1} << wake_next_entry_reg) : {N{1'b0}};
+    wire [N-1:0] wake_candidates = e_wake_pending & ~wake_bit;
 
     always @(*) begin
-        wake_found = 1'b0;
-        wake_pick  = {`LG_ENTRY_W{1'b0}};
+        wake_found  = 1'b0;
+        wake_search = {`LG_ENTRY_W{1'b0}};
         for (i = N - 1; i >= 0; i = i - 1) begin
-            if (e_wake_pending[i]) begin
-                wake_found = 1'b1;
-                wake_pick  = i[`LG_ENTRY_W-1:0];
+            if (wake_candidates[i]) begin
+                wake_found  = 1'b1;
+                wake_search = i[`LG_ENTRY_W-1:0];
             end
         end
     end
 
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            wake_next_valid_reg <= 1'b0;
+            wake_next_entry_reg <= {`LG_ENTRY_W{1'b0}};
+        end else begin
+            wake_next_valid_reg <= wake_found;
+            wake_next_entry_reg <= wake_search;
+        end
+    end
+
     assign wake_push = wake_valid_reg && rq_fifo_ready;
-    assign wake_take = wake_found && (!wake_valid_reg || wake_push);
+    assign wake_take = wake_next_valid_reg && (!wake_valid_reg || wake_push);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -674,7 +717,7 @@ module lg_track (
             wake_entry_reg <= {`LG_ENTRY_W{1'b0}};
         end else if (wake_take) begin
             wake_valid_reg <= 1'b1;
-            wake_entry_reg <= wake_pick;
+            wake_entry_reg <= wake_next_entry_reg;
         end else if (wake_push) begin
             wake_valid_reg <= 1'b0;
         end
@@ -694,7 +737,7 @@ module lg_track (
         .wr_addr(alloc_entry),
         .wr_data(s3_req),
         .rd_en  (wake_take),
-        .rd_addr(wake_pick),
+        .rd_addr(wake_next_entry_reg),
         .rd_data(wake_req)
     );
 

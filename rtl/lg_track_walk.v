@@ -41,37 +41,46 @@ module lg_track_walk (
     localparam N = `LG_NUM_ENTRIES;
     localparam NUM_WAITERS = `LG_NUM_LANES * `LG_WIN_SLOTS + `LG_NUM_USLOTS;
 
-    reg                        active_reg;
-    reg                        first_reg;
-    reg     [ `LG_ENTRY_W-1:0] entry_reg;
-    reg     [             9:0] remaining_reg;
-    reg     [ `LG_ENTRY_W-1:0] ptr_reg;
+    reg active_reg;
+    reg first_reg;
+    reg [`LG_ENTRY_W-1:0] entry_reg;
+    reg [9:0] remaining_reg;
+    reg [`LG_ENTRY_W-1:0] ptr_reg;
 
-    wire    [`LG_WAITER_W-1:0] head_rd;
-    wire    [`LG_WAITER_W-1:0] next_rd;
-    wire    [ `LG_CHUNK_W-1:0] chunk_rd;
-    wire    [             1:0] resp_rd;
+    wire [`LG_WAITER_W-1:0] head_rd;
+    wire [`LG_WAITER_W-1:0] next_rd;
+    wire [`LG_CHUNK_W-1:0] chunk_rd;
+    wire [1:0] resp_rd;
 
-    wire                       send = active_reg && wk_ready;
-    wire                       last = (remaining_reg == 10'd1);
-    wire    [`LG_WAITER_W-1:0] waiter = first_reg ? head_rd : next_rd;
+    wire send = active_reg && wk_ready;
+    wire last = (remaining_reg == 10'd1);
+    wire [`LG_WAITER_W-1:0] waiter = first_reg ? head_rd : next_rd;
 
-    // Pick the next landed entry, round robin from the last one
-    reg                        pick_found;
-    reg     [ `LG_ENTRY_W-1:0] pick;
-    integer                    i;
+    // Pick the next landed entry, round robin from the last one. The pick is
+    // made a cycle ahead, with the entry started now masked out, so that the
+    // 512-entry search stays out of the start path. A pending entry stays
+    // pending until its walk starts.
+    reg next_valid_reg;
+    reg [`LG_ENTRY_W-1:0] next_entry_reg;
+    reg pick_found;
+    reg [`LG_ENTRY_W-1:0] pick;
+    wire start = next_valid_reg && (!active_reg || (send && last));
+    wire [`LG_ENTRY_W-1:0] ptr_next = start ? next_entry_reg : ptr_reg;
+    wire [N-1:0] start_bit = start ? ({{(N - 1) {1'b0}}, 1'b1} << next_entry_reg) : {N{1'b0}};
+    wire [N-1:0] candidates = walk_pending & ~start_bit;
+    integer i;
     always @(*) begin
         pick_found = 1'b0;
         pick       = {`LG_ENTRY_W{1'b0}};
         for (i = N - 1; i >= 0; i = i - 1) begin
-            if (walk_pending[i] && (i > ptr_reg)) begin
+            if (candidates[i] && (i > ptr_next)) begin
                 pick_found = 1'b1;
                 pick       = i[`LG_ENTRY_W-1:0];
             end
         end
         if (!pick_found) begin
             for (i = N - 1; i >= 0; i = i - 1) begin
-                if (walk_pending[i]) begin
+                if (candidates[i]) begin
                     pick_found = 1'b1;
                     pick       = i[`LG_ENTRY_W-1:0];
                 end
@@ -79,7 +88,15 @@ module lg_track_walk (
         end
     end
 
-    wire start = pick_found && (!active_reg || (send && last));
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            next_valid_reg <= 1'b0;
+            next_entry_reg <= {`LG_ENTRY_W{1'b0}};
+        end else begin
+            next_valid_reg <= pick_found;
+            next_entry_reg <= pick;
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -91,9 +108,9 @@ module lg_track_walk (
         end else if (start) begin
             active_reg    <= 1'b1;
             first_reg     <= 1'b1;
-            entry_reg     <= pick;
-            remaining_reg <= count[pick*10+:10];
-            ptr_reg       <= pick;
+            entry_reg     <= next_entry_reg;
+            remaining_reg <= count[next_entry_reg*10+:10];
+            ptr_reg       <= next_entry_reg;
         end else if (send) begin
             first_reg     <= 1'b0;
             remaining_reg <= remaining_reg - 10'd1;
@@ -116,7 +133,7 @@ module lg_track_walk (
         .wr_addr(head_wr_entry),
         .wr_data(head_wr_waiter),
         .rd_en  (start),
-        .rd_addr(pick),
+        .rd_addr(next_entry_reg),
         .rd_data(head_rd)
     );
 
@@ -132,7 +149,7 @@ module lg_track_walk (
         .wr_addr(head_wr_entry),
         .wr_data(head_wr_chunk),
         .rd_en  (start),
-        .rd_addr(pick),
+        .rd_addr(next_entry_reg),
         .rd_data(chunk_rd)
     );
 
@@ -148,7 +165,7 @@ module lg_track_walk (
         .wr_addr(ld_entry),
         .wr_data(ld_resp),
         .rd_en  (start),
-        .rd_addr(pick),
+        .rd_addr(next_entry_reg),
         .rd_data(resp_rd)
     );
 
@@ -170,7 +187,7 @@ module lg_track_walk (
     );
 
     assign walk_start_valid = start;
-    assign walk_start_entry = pick;
+    assign walk_start_entry = next_entry_reg;
     assign walk_done_valid  = send && last;
     assign walk_done_entry  = entry_reg;
 
