@@ -39,6 +39,15 @@ realigns the row to its first byte and sends chunks of up to 64 elements down
 the arithmetic path. Each delivery or drop is reported back, and the entry and
 its chunks are freed when the last one has been.
 
+The tracker searches its 512 entries in four places: a free entry for an
+unhashed allocation, the next entry to free, the next woken WAIT_WRITE entry
+to fetch and the next landed entry to walk. Each search is made a cycle ahead
+into a register, with the entry taken in the current cycle masked out, so no
+search sits in front of T3, the entry flops or the walk start. An entry freed
+in cycle ``t`` can therefore be allocated unhashed from ``t + 2`` on, and a
+freeable entry is freed one cycle later than the search alone would allow.
+Each search still gives one entry per cycle.
+
 Landing chunks
 --------------
 

@@ -52,21 +52,27 @@ Design limits
 Checks not run or not met
 -------------------------
 
-* ``make synth`` has not produced a netlist of the whole engine, so there is
-  no cell count, area, macro count or timing of it, and lg_track, lg_cache and
-  lg_update have no timing figure. The first run was stopped after 77 minutes
-  in Yosys's resource sharing pass. The second, without resource sharing,
-  finished coarse synthesis in 34 minutes and stopped at the flow's memory
-  check on two tracker arrays (8,192 and 5,120 bits) that had been inferred as
-  RAMs. They are now kept per entry, and no run has been made since. Both runs
-  were of the design before the cache and update units were merged. The
-  timing script of ``make synth`` (``syn/synth_timing.tcl``) has only been run
-  on a netlist of one lg_reduce lane synthesized by hand. The accumulator
-  RAM's group write mask now drives the write enables of 16 tiles per half
-  instead of 1,024 mask pins, and lg_assemble_deliver serves the oldest bag
-  first; neither change has been timed. The tracker's 512-entry searches (free
-  entry for an unhashed allocation, entry to free, woken entry) feed T3 and
-  the entry flops in the same cycle and are the first paths to look at.
+* No timing figure exists yet for the whole engine or for lg_track,
+  lg_cache and lg_update. A third run of the whole engine (``make synth``),
+  the first with the cache and update units and with the tracker's entry
+  state kept per entry, was still in Yosys's coarse optimization after 80
+  minutes, and a run of lg_track alone (``make synth SYNTH_TOPS=lg_track``)
+  was still in ABC's technology mapping after 50 minutes. Both ran on a
+  shared 8-core machine under heavy load. lg_cache and lg_update have not
+  been synthesized alone. The timing script of ``make synth``
+  (``syn/synth_timing.tcl``) has only been run on a netlist of one lg_reduce
+  lane synthesized by hand.
+* The tracker's four 512-entry searches (free entry for an unhashed
+  allocation, entry to free, woken entry and entry to walk) are now made a
+  cycle ahead, so none of them feeds T3, the entry flops or the walk start in
+  the same cycle. The lg_track run above was of the design before this
+  change, and the new design has not been timed. The paths we expect to be
+  next are T2's read of the entry flops, into which the same cycle's T3
+  commit, landing, abort and invalidate marks are forwarded, and the
+  ``commit`` signal, which enables every pipeline stage and reaches
+  ``lk_ready``. The accumulator RAM's group write mask in lg_reduce and
+  lg_assemble_deliver's oldest-bag-first issue choice have not been timed
+  either.
 * ``make pnr`` has been run on lg_fp_add alone. Other timing figures are from
   synthesis and floorplan only, one unit at a time.
 * CI aims at ten minutes on four cores. ``.ci/run`` took 27 minutes on eight

@@ -13,6 +13,8 @@ units_of() {
         lg_top) echo "u_regs u_reconf u_queue u_index u_track u_fetch u_assemble u_convert" \
                      "u_reduce u_output g_cache.u_cache g_update.u_update" ;;
         lg_track) echo "u_entries u_walk u_ring" ;;
+        lg_update) echo "u_ctl u_data" ;;
+        lg_cache) echo "u_fill u_data u_miss_fifo u_bypass_fifo" ;;
         *) echo "${UNITS:-}" ;;
     esac
 }

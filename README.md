@@ -127,7 +127,7 @@ fixed 200-cycle read latency where a throughput is given.
 | Row cache, skewed indices on a cache-enabled table: lookups that needed no row read | none set | 77.2 % on a cold cache, 96.9 % on a warm one, against 41.0 % from tracker merges alone with the cache off | `make test` (`cache_skewed_hits`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
-| Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (synthesis did not finish, see below) | `make synth` |
+| Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (no run has finished, see below) | `make synth` |
 
 The four `make test-long` figures were measured on this design before its
 last change, which moved the tracker's per-entry waiter counts and queue
@@ -141,14 +141,11 @@ and `syn/lg.sdc`, buffers high-fanout nets with `repair_design` and reports
 the worst setup paths and failing endpoints of each unit with ideal wires.
 The summary (cells, area, macros, slack per unit) is printed and kept in
 `build/pnr/<top>/summary.txt`, the paths in `timing_report.txt` beside it.
-Two runs of the whole engine have not produced a netlist. The first, on a
-shared 8-core machine, was stopped after 77 minutes in Yosys's resource
-sharing pass (SHARE). The second, with SHARE left out (`-noshare`, now in
-`syn/config.mk`), finished coarse synthesis in 34 minutes and was then
-stopped by the flow's memory check, because two arrays of tracker entry state
-(8,192 and 5,120 bits) had been inferred as RAMs. Those are now kept per
-entry. Both runs were of the design before the cache and update units were
-merged, and no run has been made since.
+No run of `make synth` has finished yet, so there is no cell count, area,
+macro count or setup slack of the whole engine or of lg_track, lg_cache and
+lg_update (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
+of synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
+whole engine in 77 minutes.
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
