@@ -252,6 +252,10 @@ module lg_track (
     wire                      walk_done_valid;
     wire [   `LG_ENTRY_W-1:0] walk_done_entry;
     wire                      wake_take;
+    reg                       free_valid_reg;
+    reg  [   `LG_ENTRY_W-1:0] free_entry_reg;
+    reg                       wake_next_valid_reg;
+    reg  [   `LG_ENTRY_W-1:0] wake_next_entry_reg;
     reg                       free_found;
     reg  [   `LG_ENTRY_W-1:0] free_pick;
 
@@ -598,8 +602,6 @@ module lg_track (
     // Free one entry per cycle. The entry is picked a cycle ahead, with the
     // one being freed now masked out, and its run returns a cycle after the
     // free. A freeable entry stays freeable until it is freed.
-    reg free_valid_reg;
-    reg [`LG_ENTRY_W-1:0] free_entry_reg;
     wire [N-1:0] free_bit = free_valid_reg ? ({{(N - 1) {1'b0}}, 1'b1} << free_entry_reg) : {N{1'b0}};
     wire [N-1:0] free_candidates = e_freeable & ~free_bit;
     always @(*) begin
@@ -679,8 +681,6 @@ module lg_track (
     // pending until it is taken.
     reg wake_valid_reg;
     reg [`LG_ENTRY_W-1:0] wake_entry_reg;
-    reg wake_next_valid_reg;
-    reg [`LG_ENTRY_W-1:0] wake_next_entry_reg;
     reg wake_found;
     reg [`LG_ENTRY_W-1:0] wake_search;
     wire [REQ_W-1:0] wake_req;
