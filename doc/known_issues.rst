@@ -54,12 +54,12 @@ Checks not run or not met
 
 * No timing figure exists yet for the whole engine or for lg_track,
   lg_cache and lg_update. A third run of the whole engine (``make synth``),
-  the first with the cache and update units and with the tracker's entry
-  state kept per entry, was still in Yosys's coarse optimization after 80
-  minutes, and a run of lg_track alone (``make synth SYNTH_TOPS=lg_track``)
-  was still in ABC's technology mapping after 50 minutes. Both ran on a
-  shared 8-core machine under heavy load. lg_cache and lg_update have not
-  been synthesized alone. The timing script of ``make synth``
+  the first with the cache and update units, passed the flow's memory check
+  (no array over 4,096 bits) and was stopped after 82 minutes in the
+  technology mapping of Yosys's fine synthesis, at 13 GB, when the shared
+  8-core machine ran out of memory. A run of lg_track alone (``make synth
+  SYNTH_TOPS=lg_track``) was still in ABC after 50 minutes on the same,
+  heavily loaded machine. The timing script of ``make synth``
   (``syn/synth_timing.tcl``) has only been run on a netlist of one lg_reduce
   lane synthesized by hand.
 * The tracker's four 512-entry searches (free entry for an unhashed

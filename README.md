@@ -143,7 +143,9 @@ The summary (cells, area, macros, slack per unit) is printed and kept in
 `build/pnr/<top>/summary.txt`, the paths in `timing_report.txt` beside it.
 No run of `make synth` has finished yet, so there is no cell count, area,
 macro count or setup slack of the whole engine or of lg_track, lg_cache and
-lg_update (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
+lg_update. The last run of the whole engine passed the flow's memory check
+and was stopped after 82 minutes in Yosys's technology mapping, when the
+machine ran out of memory (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
 of synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
 whole engine in 77 minutes.
 
