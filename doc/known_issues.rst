@@ -58,8 +58,9 @@ Checks not run or not met
   (no array over 4,096 bits) and was stopped after 82 minutes in the
   technology mapping of Yosys's fine synthesis, at 13 GB, when the shared
   8-core machine ran out of memory. A run of lg_track alone (``make synth
-  SYNTH_TOPS=lg_track``) was still in ABC after 50 minutes on the same,
-  heavily loaded machine. The timing script of ``make synth``
+  SYNTH_TOPS=lg_track``), on the same heavily loaded machine, passed the
+  memory check and then spent 75 minutes in ABC's technology mapping
+  without finishing. The timing script of ``make synth``
   (``syn/synth_timing.tcl``) has only been run on a netlist of one lg_reduce
   lane synthesized by hand.
 * The tracker's four 512-entry searches (free entry for an unhashed
