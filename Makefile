@@ -42,7 +42,7 @@ test-long:
 
 # Murphi models of the tracker protocol, outside CI
 model:
-	bash dv/model/run.sh
+	JOBS=$(JOBS) bash dv/model/run.sh
 
 # SymbiYosys proofs at small sizes, outside CI
 formal:

@@ -4,6 +4,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD:-$root/build}/model
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 status=0
 
@@ -28,27 +29,37 @@ build() {
         cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 }
 
+# Start each run once a job slot is free
 pids=()
 for run in "${runs[@]}"; do
     IFS='|' read -r name src consts expect <<< "$run"
+    rm -f "$out/$name.status"
     if ! build "$name" "$src" "$consts"; then
         echo "FAIL $name: does not build (see $out/$name.rumur.log)"
         status=1
         continue
     fi
-    "$out/$name" > "$out/$name.log" 2>&1 &
-    pids+=("$!|$name|$expect")
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+        wait -n
+    done
+    ( start=$SECONDS
+      "$out/$name" > "$out/$name.log" 2>&1
+      rc=$?
+      echo "$rc $((SECONDS - start))" > "$out/$name.status" ) &
+    pids+=("$name|$expect")
 done
+wait
 
 for entry in "${pids[@]}"; do
-    IFS='|' read -r pid name expect <<< "$entry"
-    wait "$pid"
-    rc=$?
+    IFS='|' read -r name expect <<< "$entry"
+    rc=1
+    seconds=?
+    [ -e "$out/$name.status" ] && read -r rc seconds < "$out/$name.status"
     states=$(grep -o '[0-9]* states' "$out/$name.log" | tail -1)
-    if [ "$expect" = pass ] && [ $rc -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
-        echo "PASS $name ($states)"
+    if [ "$expect" = pass ] && [ "$rc" -eq 0 ] && grep -q "No error found" "$out/$name.log"; then
+        echo "PASS $name ($states, ${seconds} s)"
     elif [ "$expect" = fail ] && grep -q "error trace" "$out/$name.log"; then
-        echo "PASS $name finds: $(grep -m1 -A2 'error trace for' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//')"
+        echo "PASS $name finds: $(grep -m1 -A2 'error trace for' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//') (${seconds} s)"
     else
         echo "FAIL $name (log $out/$name.log)"
         status=1
