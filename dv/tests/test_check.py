@@ -324,3 +324,59 @@ def test_update_order_from_submission_and_record_cycles(tmp_path):
     late = max(int(l.split()[1]) for l in lines if l.startswith("W")) + 10
     submits = ["J %d %d %x" % (late if r is third else 1, r.job.queue, r.job.tag) for r in original]
     assert judge(case, submits + lines, tmp_path)
+
+
+def next_float(bits, up):
+    """FP32 neighbour of a finite pattern, toward +inf (up) or -inf."""
+    if bits & 0x7FFFFFFF == 0:
+        return 1 if up else 0x80000001
+    toward_larger_magnitude = up == (bits >> 31 == 0)
+    return bits + 1 if toward_larger_magnitude else bits - 1
+
+
+def edge_of_bound(expected, outside):
+    """The FP32 value at the upper edge of an element's RELAXED bound, just inside or outside it."""
+    import struct
+    import lg_fp as fp
+    from fractions import Fraction
+    exact, magnitude, n, _ = expected
+    limit = exact + (n - 1) * Fraction(1, 2**24) * magnitude + Fraction(1, 2**149)
+    bits = struct.unpack("<I", struct.pack("<f", float(limit)))[0]
+    while fp.to_fraction(bits) > limit:
+        bits = next_float(bits, up=False)
+    while fp.to_fraction(next_float(bits, up=True)) <= limit:
+        bits = next_float(bits, up=True)
+    return next_float(bits, up=True) if outside else bits
+
+
+class BoundDump(FakeDump):
+    """RELAXED sums placed at the edge of the bound instead of at the exact sum."""
+
+    def __init__(self, case, outside_elements):
+        self.outside_left = outside_elements
+        super().__init__(case)
+
+    def exact(self, outcome):
+        out = []
+        for expected in outcome.exact:
+            outside = self.outside_left > 0
+            self.outside_left -= outside
+            out.append(edge_of_bound(expected, outside))
+        return out
+
+
+def test_relaxed_bound_catches_wrong_sums(tmp_path, monkeypatch):
+    case = gather.CASES["relaxed_error_bound"](38)
+    assert all(record.job.relaxed for record in case.jobs)
+    assert judge(case, FakeDump(case).lines, tmp_path) == []
+
+    # Every element at the bound passes, one element a step past it fails
+    assert judge(case, BoundDump(case, 0).lines, tmp_path) == []
+    assert judge(case, BoundDump(case, 1).lines, tmp_path)
+
+    # A sum that lost the last row of every bag
+    real = ref.reduce_exact
+    monkeypatch.setattr(ref, "reduce_exact", lambda values, weights, pool: real(values[:-1], weights[:-1], pool))
+    lines = FakeDump(case).lines
+    monkeypatch.undo()
+    assert judge(case, lines, tmp_path)
