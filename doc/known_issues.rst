@@ -88,13 +88,32 @@ Checks not run or not met
   (``dv/mutants/ci_units.txt``). No rows have been drawn for lg_update and
   lg_cache.
 * Coverage is not collected.
-* The formal proofs (``make formal``) and the Murphi models (``make model``)
-  do not run in CI. The full proof of lg_fetch_port does not finish within
-  its 14-minute limit (it passes bounded to 10 cycles), and lg_track could
-  only be checked to a depth of about 10 cycles, which is too shallow to
-  reach a walk, so ``make formal`` fails. Abort progress has no proof. The
-  Murphi runs take 5 to 11 minutes on a loaded machine, over the five-minute
-  budget.
+* ``make test-long`` has not completed on the current design. Its one run
+  (``make test-long JOBS=2`` on a shared 8-core machine under heavy load)
+  failed because the top-level build of ``top_full`` passed the suite's
+  one-hour build limit (``no build``), so no long top-level test ran.
+  ``fp_units_long`` passed. The figures under Measured results in the README
+  are from runs of the single measurement tests before the last tracker
+  change.
+* The Murphi models (``make model``) do not run in CI. One run with
+  ``JOBS=2`` on the loaded machine passed every run as expected and took
+  18 minutes 44 seconds. The four passing runs took 348 to 633 seconds each,
+  over the five-minute budget (see the verification plan for the table).
+* The formal proofs (``make formal``) do not run in CI, and ``make formal``
+  has not been run as a whole on the current design. The full proof of
+  lg_fetch_port does not finish within its 14-minute limit, so
+  ``make formal`` fails. Its bounded task passed to 10 cycles in an earlier
+  run and was not run again. With
+  ``abc pdr`` in place of k-induction the run was stopped at the limit
+  before the solver started, because Yosys alone took 13 minutes. The
+  pairwise check that no two busy nodes of one ID share a sequence number
+  makes up 163,200 of the harness's 223,192 cells. With one 16-bit key per
+  node (one compare per pair) the design falls to 92,888 cells, but neither
+  ``abc pdr`` (its AIG conversion did not end in 15 minutes) nor smtbmc with
+  yices (base case and induction step both undecided after 10 minutes) gave
+  a result, so that harness was not kept. lg_track could only be checked to a
+  depth of about 10 cycles, which is too shallow to reach a walk. Abort
+  progress has no proof.
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.

@@ -370,8 +370,50 @@ cache-off run shows what merges in the tracker alone save.
 Models and proofs
 -----------------
 
-``make model`` runs the Murphi models of the tracker protocol.
-``dv/formal/`` holds SymbiYosys proofs at small sizes. Neither runs in CI.
+``make model`` runs the Murphi models of the tracker protocol, at most
+``JOBS`` runs at a time. ``dv/formal/`` holds SymbiYosys proofs at small
+sizes, run by ``make formal``. Neither runs in CI.
+
+The last ``make model`` run (``JOBS=2``, on a shared machine with a load
+average near 17) gave these results, 18 minutes 44 seconds in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Run
+     - Expected
+     - Result
+   * - ``msg_update_abort``
+     - pass
+     - passed, 2,583,247 states in 479 s
+   * - ``msg_error_host``
+     - pass
+     - passed, 1,837,960 states in 348 s
+   * - ``msg_error_abort``
+     - pass
+     - passed, 2,660,340 states in 633 s
+   * - ``pipe``
+     - pass
+     - passed, 1,032,735 states in 525 s
+   * - ``pipe_history1``
+     - fail
+     - fails as expected (one open mergeable entry per row) in 1 s
+   * - ``pipe_no_recheck``
+     - fail
+     - fails as expected (a write fell inside the read) in under 1 s
+
+The full lg_fetch_port proof has not finished within its limit with any
+engine we tried, so ``make formal`` fails. The known-issues list gives the
+runs.
+
+The RELAXED bound check is itself tested in ``dv/tests/test_check.py``
+(``test_relaxed_bound_catches_wrong_sums``, part of ``make test``). Every
+element of the ``relaxed_error_bound`` jobs is placed at the largest FP32
+value inside the bound and the scoreboard passes it, one element one step
+past the bound fails, and sums that lost the last row of each bag fail. The
+test also fails when the bound in the reference model is doubled or cut to
+``(n-2) * 2^-24 * sum |x_i|``, which we checked on a copy.
 
 Mutants
 -------

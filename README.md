@@ -131,7 +131,10 @@ fixed 200-cycle read latency where a throughput is given.
 
 The four `make test-long` figures were measured on this design before its
 last change, which moved the tracker's per-entry waiter counts and queue
-masks out of arrays without changing their behaviour. The quick-set figures
+masks out of arrays without changing their behaviour. A run of
+`make test-long` on the current design has not completed, because its
+top-level build passed the one-hour build limit on a loaded machine (see
+`doc/known_issues.rst`). The quick-set figures
 are from the run of `.ci/run` described under Running.
 
 `make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
