@@ -92,9 +92,10 @@ Checks not run or not met
   (``make test-long JOBS=2`` on a shared 8-core machine under heavy load)
   failed because the top-level build of ``top_full`` passed the suite's
   one-hour build limit (``no build``), so no long top-level test ran.
-  ``fp_units_long`` passed. The figures under Measured results in the README
-  are from runs of the single measurement tests before the last tracker
-  change.
+  ``fp_units_long`` passed. The four measurement tests and
+  ``relaxed_error_bound`` were then run on the finished build with
+  ``run_tests.py full --only`` and passed, but the rest of the full set has
+  not run on the current design.
 * The Murphi models (``make model``) do not run in CI. One run with
   ``JOBS=2`` on the loaded machine passed every run as expected and took
   18 minutes 44 seconds. The four passing runs took 348 to 633 seconds each,

@@ -129,12 +129,12 @@ fixed 200-cycle read latency where a throughput is given.
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
 | Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (synthesis did not finish, see below) | `make synth` |
 
-The four `make test-long` figures were measured on this design before its
-last change, which moved the tracker's per-entry waiter counts and queue
-masks out of arrays without changing their behaviour. A run of
-`make test-long` on the current design has not completed, because its
-top-level build passed the one-hour build limit on a loaded machine (see
-`doc/known_issues.rst`). The quick-set figures
+The four `make test-long` figures are from the current design. A run of
+`make test-long` did not complete, because its top-level build passed the
+one-hour build limit on a loaded machine (see `doc/known_issues.rst`), so the
+four measurement tests were then run on that build by
+`python3 dv/tests/run_tests.py full --only <tests>`, and each passed its
+target. The quick-set figures
 are from the run of `.ci/run` described under Running.
 
 `make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
