@@ -134,8 +134,8 @@ The four `make test-long` figures are from the current design. A run of
 one-hour build limit on a loaded machine (see `doc/known_issues.rst`), so the
 four measurement tests were then run on that build by
 `python3 dv/tests/run_tests.py full --only <tests>`, and each passed its
-target. The quick-set figures
-are from the run of `.ci/run` described under Running.
+target. The quick-set figures are from the run of `.ci/run` described under
+Running.
 
 `make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
 named in `SYNTH_TOPS`) and then `syn/synth_timing.tcl` in OpenROAD, which
