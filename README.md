@@ -139,6 +139,13 @@ masks out of arrays without changing their behaviour. The quick-set figures
 are from the run of `.ci/run` described under Running. The `cache_skewed_hits`
 figure predates the copy backlog rule of the cache, which can send hits to
 memory, and has not been measured since.
+The four `make test-long` figures are from the current design. A run of
+`make test-long` did not complete, because its top-level build passed the
+one-hour build limit on a loaded machine (see `doc/known_issues.rst`), so the
+four measurement tests were then run on that build by
+`python3 dv/tests/run_tests.py full --only <tests>`, and each passed its
+target. The quick-set figures are from the run of `.ci/run` described under
+Running.
 
 `make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
 named in `SYNTH_TOPS`) and then `syn/synth_timing.tcl` in OpenROAD, which
