@@ -84,20 +84,25 @@ class Scenario:
         data = (info["tag"].to_bytes(4, "little") + bag.to_bytes(4, "little") +
                 bytes([cause, resp, job >> 1, 0]) + pos.to_bytes(4, "little"))
         self.put(info["err"] + 16 * bag, data)
-        self.done[job][1] += 1
+        self.done.setdefault(job, [0, 0])[1] += 1
         self.discard[bag_key(job, bag)] = 1 if cause != EC_WRITE else 0
 
-    def bag(self, lane, job, cause=0, resp=0, pos=0, delay=None, write_error=0, aborted=False):
+    def bag(self, lane, job, cause=0, resp=0, pos=0, delay=None, write_error=0, aborted=False,
+            done_after=None):
         rng = self.rng
         info = self.jobs[job]
         bag = self.next_bag[job]
         self.next_bag[job] += 1
         if delay is None:
             delay = rng.randint(0, 60)
+        # Cycles from the frame to lane_done. The bags are usually given at
+        # least four, about what lg_reduce takes for an empty bag.
+        if done_after is None:
+            done_after = delay + 4
         words = []
         if cause == 0:
             words = [random_value(rng) for _ in range(info["dim"])]
-        self.lines.append(f"B {lane} {job} {bag} {cause} {resp} {pos} {delay} {len(words)} " +
+        self.lines.append(f"B {lane} {job} {bag} {cause} {resp} {pos} {done_after} {len(words)} " +
                           " ".join(f"{w:08x}" for w in words))
         if cause != 0:
             self.record(job, bag, cause, resp, pos)
@@ -112,7 +117,7 @@ class Scenario:
         if info["stream"]:
             user = (bag << 40) | (info["tag"] << 8) | (job >> 1)
             self.packets.append((job, bag, user, data))
-            self.done[job][0] += 1
+            self.done.setdefault(job, [0, 0])[0] += 1
             self.discard[bag_key(job, bag)] = 0
             return bag
         addr = info["base"] + bag * info["stride"]
@@ -122,7 +127,7 @@ class Scenario:
             self.record(job, bag, EC_WRITE, write_error, 0)
         else:
             self.put(addr, data)
-            self.done[job][0] += 1
+            self.done.setdefault(job, [0, 0])[0] += 1
             self.discard[bag_key(job, bag)] = 0
         return bag
 
@@ -330,6 +335,19 @@ def build(folder):
         scn.bag(1 + step % 6, 5, delay=scn.rng.randint(0, 20))
     scn.lines.append("W 300")
     scn.lines.append("G 60")
+    scenarios.append(scn)
+
+    # A bag framed in the first cycle after a reset whose lane is done at
+    # once. Its address is still in the four-stage address pipeline, so the
+    # result must wait for it rather than use what the pipeline held in reset.
+    scn = Scenario("reset_early_done", 8)
+    scn.lines.append("P")
+    scn.job(3, 64, False, False, stride=320, base=0x3_0000_1000)
+    scn.bag(5, 3, delay=0)
+    scn.lines.append("W 300")
+    scn.reset(4)
+    scn.bag(5, 3, done_after=0)
+    scn.bag(6, 3, done_after=1)
     scenarios.append(scn)
 
     for scn in scenarios:

@@ -555,7 +555,7 @@ module tb_output;
                     frm_bag   = bag[`LG_BAG_W-1:0];
                     @(negedge clk);
                     frm_valid = 1'b0;
-                    lane_timer[lane] = delay + 4;
+                    lane_timer[lane] = delay;
                     lane_armed[lane] = 1'b1;
                     last_progress = cycle;
                 end
