@@ -25,9 +25,9 @@ include ../verilator.mk
 
 build: $(SIM)
 
-$(SIM): $(RTL) $(TB)
+$(SIM): $(RTL) $(TB) lint_waivers.vlt
 	mkdir -p $(OBJ)
-	$(VERILATE) -Wno-lint -Wno-style \
+	$(VERILATE) -Wall lint_waivers.vlt \
 		-I$(ROOT)/rtl -I$(CURDIR) --top-module tb_index \
 		-Mdir $(OBJ) -o Vtb_index $(RTL) lg_index_checker.sv tb_index.sv > $(BUILD)/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/build.log; exit 1)

@@ -13,36 +13,40 @@ module tb_index;
     localparam int BAG_STOPPED = 4;
     localparam int BAG_DROPPED = 5;
 
-    logic clk = 1'b0;
+    logic clk;
     logic rst_n = 1'b0;
-    always #5 clk = ~clk;
+
+    initial begin
+        clk = 1'b0;
+        forever #5 clk = ~clk;
+    end
 
     // DUT ports
-    logic                             abort_valid = 1'b0;
-    logic [          `LG_QUEUE_W-1:0] abort_queue = '0;
+    logic                             abort_valid;
+    logic [          `LG_QUEUE_W-1:0] abort_queue;
     logic [       `LG_NUM_QUEUES-1:0] index_q_busy;
     logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
-    logic                             bag_valid = 1'b0;
+    logic                             bag_valid;
     logic                             bag_ready;
-    logic [            `LG_JOB_W-1:0] bag_job = '0;
-    logic [            `LG_BAG_W-1:0] bag_num = '0;
+    logic [            `LG_JOB_W-1:0] bag_job;
+    logic [            `LG_BAG_W-1:0] bag_num;
     logic [       `LG_NUM_QUEUES-1:0] q_frame_en = '1;
-    logic                             unstage_valid = 1'b0;
-    logic [          `LG_QUEUE_W-1:0] unstage_queue = '0;
+    logic                             unstage_valid;
+    logic [          `LG_QUEUE_W-1:0] unstage_queue;
     logic [          `LG_QUEUE_W-1:0] si_req_queue;
     logic                             si_req_valid;
-    logic                             si_req_ready = 1'b0;
+    logic                             si_req_ready;
     logic [           `LG_ADDR_W-1:0] si_req_addr;
     logic [          `LG_BEATS_W-1:0] si_req_beats;
     logic [         `LG_SR_TAG_W-1:0] si_req_tag;
-    logic                             sr_valid = 1'b0;
-    logic [      `LG_SR_CLIENT_W-1:0] sr_client = '0;
-    logic [         `LG_SR_TAG_W-1:0] sr_tag = '0;
-    logic [           `LG_DATA_W-1:0] sr_data = '0;
-    logic [                      1:0] sr_resp = '0;
-    logic                             sr_last = 1'b0;
+    logic                             sr_valid;
+    logic [      `LG_SR_CLIENT_W-1:0] sr_client;
+    logic [         `LG_SR_TAG_W-1:0] sr_tag;
+    logic [           `LG_DATA_W-1:0] sr_data;
+    logic [                      1:0] sr_resp;
+    logic                             sr_last;
     logic                             lk_valid;
-    logic                             lk_ready = 1'b0;
+    logic                             lk_ready;
     logic [            `LG_JOB_W-1:0] lk_job;
     logic [           `LG_LANE_W-1:0] lk_lane;
     logic [            `LG_WIN_W-1:0] lk_slot;
@@ -64,11 +68,34 @@ module tb_index;
     logic [           `LG_LANE_W-1:0] frm_lane;
     logic [            `LG_JOB_W-1:0] frm_job;
     logic [            `LG_BAG_W-1:0] frm_bag;
-    logic [        `LG_NUM_LANES-1:0] win_retire = '0;
-    logic [        `LG_NUM_LANES-1:0] lane_stop = '0;
-    logic [        `LG_NUM_LANES-1:0] lane_idle = '1;
-    logic                             lane_free_valid = 1'b0;
-    logic [           `LG_LANE_W-1:0] lane_free_lane = '0;
+    logic [        `LG_NUM_LANES-1:0] win_retire;
+    logic [        `LG_NUM_LANES-1:0] lane_stop;
+    logic [        `LG_NUM_LANES-1:0] lane_idle;
+    logic                             lane_free_valid;
+    logic [           `LG_LANE_W-1:0] lane_free_lane;
+
+    initial begin
+        abort_valid = 1'b0;
+        abort_queue = '0;
+        bag_valid = 1'b0;
+        bag_job = '0;
+        bag_num = '0;
+        unstage_valid = 1'b0;
+        unstage_queue = '0;
+        si_req_ready = 1'b0;
+        sr_valid = 1'b0;
+        sr_client = '0;
+        sr_tag = '0;
+        sr_data = '0;
+        sr_resp = '0;
+        sr_last = 1'b0;
+        lk_ready = 1'b0;
+        win_retire = '0;
+        lane_stop = '0;
+        lane_idle = '1;
+        lane_free_valid = 1'b0;
+        lane_free_lane = '0;
+    end
 
     lg_index u_dut (
         .clk            (clk),
@@ -138,19 +165,30 @@ module tb_index;
     int                 free_delay_max = 12;
     bit                 hold_free = 1'b0;
     bit                 grant_at_release = 1'b0;
-    logic   [LANES-1:0] stop_request = '0;
-    logic   [LANES-1:0] stop_level = '0;
-    bit                 abort_request = 1'b0;
-    bit                 unstage_request = 1'b0;
-    int                 unstage_request_queue = 0;
-    int                 abort_request_queue = 0;
+    logic   [LANES-1:0] stop_request;
+    logic   [LANES-1:0] stop_level;
+    bit                 abort_request;
+    bit                 unstage_request;
+    logic   [`LG_QUEUE_W-1:0] unstage_request_queue = '0;
+    logic   [`LG_QUEUE_W-1:0] abort_request_queue = '0;
     bit                 hold_lane               [   LANES];
     bit                 hold_job                [NUM_JOBS];
 
-    longint             cycle = 0;
+    initial begin
+        stop_request = '0;
+        stop_level = '0;
+        abort_request = 1'b0;
+        unstage_request = 1'b0;
+    end
+
+    longint             cycle;
     int                 errors = 0;
     bit                 debug = 1'b0;
     string              test_name;
+
+    initial begin
+        cycle = 0;
+    end
 
     function automatic void fail(string msg);
         errors++;
@@ -166,15 +204,15 @@ module tb_index;
 
     function automatic void mem_write(longint unsigned addr, longint unsigned value, int bytes);
         for (int i = 0; i < bytes; i++) begin
-            mem[addr+i] = value[8*i+:8];
+            mem[addr+longint'(i)] = value[8*i+:8];
         end
     endfunction
 
     function automatic longint unsigned mem_read(longint unsigned addr, int bytes);
         longint unsigned value = 0;
         for (int i = 0; i < bytes; i++) begin
-            if (mem.exists(addr + i)) begin
-                value[8*i+:8] = mem[addr+i];
+            if (mem.exists(addr + longint'(i))) begin
+                value[8*i+:8] = mem[addr+longint'(i)];
             end
         end
         return value;
@@ -198,8 +236,8 @@ module tb_index;
     // Jobs
     typedef struct {
         bit              idx64;
-        int              pool;
-        int              oob;
+        logic [1:0]      pool;
+        logic [1:0]      oob;
         longint unsigned pad;
         int              table_id;
         bit              gen;
@@ -219,37 +257,38 @@ module tb_index;
 
     task automatic apply_job(int j);
         int   o = j * JI_W;
-        job_t J = jobs[j];
+        job_t spec = jobs[j];
         job_info[o+`LG_JI_VALID]              = 1'b1;
         job_info[o+`LG_JI_OP]                 = `LG_OP_GATHER;
-        job_info[o+`LG_JI_TABLE+:`LG_TABLE_W] = J.table_id[`LG_TABLE_W-1:0];
-        job_info[o+`LG_JI_GEN_SLOT]           = J.gen;
-        job_info[o+`LG_JI_IDX64]              = J.idx64;
-        job_info[o+`LG_JI_POOL+:2]            = J.pool[1:0];
-        job_info[o+`LG_JI_OOB+:2]             = J.oob[1:0];
-        job_info[o+`LG_JI_PAD+:64]            = J.pad;
-        job_info[o+`LG_JI_BAGS+:32]           = J.bags[31:0];
-        job_info[o+`LG_JI_NUM_IDX+:32]        = J.num_idx[31:0];
-        job_info[o+`LG_JI_IDX_BASE+:64]       = J.idx_base;
-        job_info[o+`LG_JI_OFF_BASE+:64]       = J.off_base;
-        job_info[o+`LG_JI_WGT_BASE+:64]       = J.wgt_base;
-        job_info[o+`LG_JI_TBL_BASE+:64]       = J.tbl_base;
-        job_info[o+`LG_JI_TBL_ROWS+:33]       = J.rows[32:0];
-        job_info[o+`LG_JI_TBL_DIM+:11]        = J.dim[10:0];
-        job_info[o+`LG_JI_TBL_FMT+:3]         = J.fmt[2:0];
-        job_info[o+`LG_JI_TBL_STRIDE+:32]     = J.stride[31:0];
+        job_info[o+`LG_JI_TABLE+:`LG_TABLE_W] = spec.table_id[`LG_TABLE_W-1:0];
+        job_info[o+`LG_JI_GEN_SLOT]           = spec.gen;
+        job_info[o+`LG_JI_IDX64]              = spec.idx64;
+        job_info[o+`LG_JI_POOL+:2]            = spec.pool;
+        job_info[o+`LG_JI_OOB+:2]             = spec.oob;
+        job_info[o+`LG_JI_PAD+:64]            = spec.pad;
+        job_info[o+`LG_JI_BAGS+:32]           = spec.bags[31:0];
+        job_info[o+`LG_JI_NUM_IDX+:32]        = spec.num_idx[31:0];
+        job_info[o+`LG_JI_IDX_BASE+:64]       = spec.idx_base;
+        job_info[o+`LG_JI_OFF_BASE+:64]       = spec.off_base;
+        job_info[o+`LG_JI_WGT_BASE+:64]       = spec.wgt_base;
+        job_info[o+`LG_JI_TBL_BASE+:64]       = spec.tbl_base;
+        job_info[o+`LG_JI_TBL_ROWS+:33]       = spec.rows[32:0];
+        job_info[o+`LG_JI_TBL_DIM+:11]        = spec.dim[10:0];
+        job_info[o+`LG_JI_TBL_FMT+:3]         = spec.fmt[2:0];
+        job_info[o+`LG_JI_TBL_STRIDE+:32]     = spec.stride[31:0];
     endtask
 
     // Every array of job slot j lies in the 4 GB window (j + 1) << 32
-    task automatic new_job(int j, bit idx64, int pool, int oob, longint unsigned pad, longint unsigned rows);
-        longint unsigned window = longint'(j + 1) << 32;
+    task automatic new_job(int j, bit idx64, logic [1:0] pool, logic [1:0] oob, longint unsigned pad,
+                          longint unsigned rows);
+        longint unsigned window = (longint'(j) + 1) << 32;
         int              w = idx64 ? 8 : 4;
         jobs[j].idx64    = idx64;
         jobs[j].pool     = pool;
         jobs[j].oob      = oob;
         jobs[j].pad      = pad;
         jobs[j].table_id = $urandom_range(0, 63);
-        jobs[j].gen      = $urandom_range(0, 1);
+        jobs[j].gen      = 1'($urandom_range(0, 1));
         jobs[j].off_base = window + 64'h10000 + w * $urandom_range(0, 2047);
         jobs[j].idx_base = window + 64'h100000 + w * $urandom_range(0, 2047);
         jobs[j].wgt_base = window + 64'h1000000 + 4 * $urandom_range(0, 2047);
@@ -264,21 +303,21 @@ module tb_index;
 
     // Lays out bags from their lengths and index values, with random weights
     task automatic build_bags(int j, int lens[$], longint vals[$]);
-        job_t            J = jobs[j];
-        int              w = J.idx64 ? 8 : 4;
+        job_t            spec = jobs[j];
+        int              w = spec.idx64 ? 8 : 4;
         longint unsigned pos = 0;
         for (int b = 0; b <= lens.size(); b++) begin
-            mem_write(J.off_base + w * b, pos, w);
+            mem_write(spec.off_base + w * b, pos, w);
             if (b < lens.size()) begin
-                pos += lens[b];
+                pos += longint'(lens[b]);
             end
         end
         for (int i = 0; i < vals.size(); i++) begin
-            mem_write(J.idx_base + w * i, longint'(vals[i]), w);
-            mem_write(J.wgt_base + 4 * i, {$urandom()}, 4);
+            mem_write(spec.idx_base + w * i, longint'(vals[i]), w);
+            mem_write(spec.wgt_base + 4 * i, 64'($urandom()), 4);
         end
-        jobs[j].num_idx = vals.size();
-        jobs[j].bags    = lens.size();
+        jobs[j].num_idx = longint'(vals.size());
+        jobs[j].bags    = longint'(lens.size());
         apply_job(j);
     endtask
 
@@ -287,7 +326,7 @@ module tb_index;
     endtask
 
     function automatic int row_bytes(int fmt, int dim);
-        case (fmt)
+        case (3'(fmt))
             `LG_FMT_FP32: return 4 * dim;
             `LG_FMT_BF16, `LG_FMT_FP16: return 2 * dim;
             `LG_FMT_FP8: return dim;
@@ -304,12 +343,12 @@ module tb_index;
         bit [31:0]       weight;
         int              offset;
         int              count;
-        int              cause;
-        int              resp;
+        logic [`LG_EC_W-1:0] cause;
+        logic [1:0]      resp;
         longint          pos;
     } item_t;
 
-    function automatic item_t end_item(int count, int cause, int resp, longint pos);
+    function automatic item_t end_item(int count, logic [`LG_EC_W-1:0] cause, logic [1:0] resp, longint pos);
         item_t it;
         it.is_end = 1'b1;
         it.count  = count;
@@ -327,10 +366,10 @@ module tb_index;
 
     function automatic item_q_t expect_bag(int j, longint unsigned b);
         item_q_t               q;
-        job_t                  J = jobs[j];
-        int                    w = J.idx64 ? 8 : 4;
-        longint unsigned       a0 = J.off_base + w * b;
-        longint unsigned       a1 = a0 + w;
+        job_t                  spec = jobs[j];
+        int                    w = spec.idx64 ? 8 : 4;
+        longint unsigned       a0 = spec.off_base + w * b;
+        longint unsigned       a1 = a0 + longint'(w);
         bit              [1:0] e0 = err_at(a0);
         bit              [1:0] e1 = err_at(a1);
         longint                first;
@@ -342,13 +381,13 @@ module tb_index;
         end
         first = mem_read_signed(a0, w);
         last  = mem_read_signed(a1, w);
-        if (first < 0 || last < first || last > longint'(J.num_idx) || last - first > 65535) begin
+        if (first < 0 || last < first || last > longint'(spec.num_idx) || last - first > 65535) begin
             q.push_back(end_item(0, `LG_EC_MALFORMED, 0, 0));
             return q;
         end
         for (longint i = first; i < last; i++) begin
-            longint unsigned       ia = J.idx_base + w * i;
-            longint unsigned       wa = J.wgt_base + 4 * i;
+            longint unsigned       ia = spec.idx_base + w * i;
+            longint unsigned       wa = spec.wgt_base + 4 * i;
             bit              [1:0] ei = err_at(ia);
             bit              [1:0] ew = err_at(wa);
             longint                value;
@@ -358,29 +397,29 @@ module tb_index;
                 q.push_back(end_item(rows, `LG_EC_INDEX_READ, ei, 0));
                 return q;
             end
-            if (J.pool == `LG_POOL_WSUM && ew[1]) begin
+            if (spec.pool == `LG_POOL_WSUM && ew[1]) begin
                 q.push_back(end_item(rows, `LG_EC_INDEX_READ, ew, 0));
                 return q;
             end
             value = mem_read_signed(ia, w);
-            if ($unsigned(value) == J.pad) begin
+            if ($unsigned(value) == spec.pad) begin
                 continue;
             end
-            if (value < 0 || $unsigned(value) >= J.rows) begin
-                if (J.oob == `LG_OOB_ERROR) begin
+            if (value < 0 || $unsigned(value) >= spec.rows) begin
+                if (spec.oob == `LG_OOB_ERROR) begin
                     q.push_back(end_item(rows, `LG_EC_OOB, 0, i - first));
                     return q;
-                end else if (J.oob == `LG_OOB_SKIP) begin
+                end else if (spec.oob == `LG_OOB_SKIP) begin
                     continue;
                 end
-                value = (value < 0) ? 0 : longint'(J.rows - 1);
+                value = (value < 0) ? 0 : longint'(spec.rows - 1);
             end
             it.is_end = 1'b0;
             it.row    = $unsigned(value);
-            address   = J.tbl_base + it.row * J.stride;
+            address   = spec.tbl_base + it.row * spec.stride;
             it.offset = int'(address % 64);
-            it.beats  = (it.offset + row_bytes(J.fmt, J.dim) + 63) / 64;
-            it.weight = (J.pool == `LG_POOL_WSUM) ? mem_read(wa, 4) : 32'h3F800000;
+            it.beats  = (it.offset + row_bytes(spec.fmt, spec.dim) + 63) / 64;
+            it.weight = (spec.pool == `LG_POOL_WSUM) ? 32'(mem_read(wa, 4)) : 32'h3F800000;
             it.count  = 0;
             it.cause  = 0;
             it.resp   = 0;
@@ -424,7 +463,6 @@ module tb_index;
     bit              lane_done        [         LANES];
     bit              lane_stopped     [         LANES];
     bit              lane_freed       [         LANES];
-    longint          lane_stop_cycle  [         LANES];
     int              lane_late_rows   [         LANES];
     int              lane_job         [         LANES];
     longint unsigned lane_bag         [         LANES];
@@ -450,9 +488,15 @@ module tb_index;
     longint unsigned requested_beats      [longint unsigned];
 
     // Statistics for the rate and staging checks
-    longint          rate_cycles = 0;
-    longint          rate_lookups = 0;
-    int              max_staged_ready = 0;
+    longint          rate_cycles;
+    longint          rate_lookups;
+    int              max_staged_ready;
+
+    initial begin
+        rate_cycles = 0;
+        rate_lookups = 0;
+        max_staged_ready = 0;
+    end
 
     function automatic int owner_queue(longint unsigned addr);
         longint unsigned window = addr >> 32;
@@ -463,11 +507,10 @@ module tb_index;
     function automatic void stop_lane(int l);
         if (lane_active[l] && !lane_done[l] && !lane_stopped[l]) begin
             lane_stopped[l]                              = 1'b1;
-            lane_stop_cycle[l]                           = cycle;
             lane_late_rows[l]                            = 0;
             bag_state[bag_key(lane_job[l], lane_bag[l])] = BAG_STOPPED;
             open_q[l].delete();
-            free_at[l] = cycle + $urandom_range(1, free_delay_max);
+            free_at[l] = cycle + longint'($urandom_range(1, free_delay_max));
         end
     endfunction
 
@@ -504,7 +547,7 @@ module tb_index;
     endfunction
 
     function automatic void on_window();
-        int    l = win_lane;
+        int    l = int'(win_lane);
         item_t exp;
         if (!lane_active[l] || lane_done[l]) begin
             fail($sformatf("window message on lane %0d with no bag", l));
@@ -553,8 +596,8 @@ module tb_index;
                      exp.row
                      ));
                 lane_exp[l].delete();
-            end else if (win_count != exp.count || win_cause != exp.cause || win_resp != exp.resp ||
-                         win_pos != exp.pos) begin
+            end else if (int'(win_count) != exp.count || win_cause != exp.cause || win_resp != exp.resp ||
+                         longint'(win_pos) != exp.pos) begin
                 fail($sformatf(
                      "lane %0d job %0d bag %0d end count %0d cause %0d resp %0d pos %0d, expected %0d %0d %0d %0d",
                      l,
@@ -573,7 +616,7 @@ module tb_index;
             if (!lane_stopped[l]) begin
                 lane_done[l]                                 = 1'b1;
                 bag_state[bag_key(lane_job[l], lane_bag[l])] = BAG_ENDED;
-                free_at[l]                                   = cycle + $urandom_range(1, free_delay_max);
+                free_at[l]                                   = cycle + longint'($urandom_range(1, free_delay_max));
             end
             ends++;
         end else begin
@@ -594,8 +637,8 @@ module tb_index;
                      exp.cause
                      ));
                 lane_exp[l].push_front(exp);
-            end else if (lk_row != exp.row[31:0] || lk_beats != exp.beats || win_weight != exp.weight ||
-                         win_offset != exp.offset) begin
+            end else if (lk_row != exp.row[31:0] || int'(lk_beats) != exp.beats || win_weight != exp.weight ||
+                         int'(win_offset) != exp.offset) begin
                 fail($sformatf(
                      "lane %0d job %0d bag %0d row %0d beats %0d weight %h offset %0d, expected %0d %0d %h %0d",
                      l,
@@ -611,7 +654,7 @@ module tb_index;
                      exp.offset
                      ));
             end
-            if (lk_job != lane_job[l] || lk_table != jobs[lane_job[l]].table_id[5:0] ||
+            if (int'(lk_job) != lane_job[l] || lk_table != jobs[lane_job[l]].table_id[5:0] ||
                 lk_gen_slot != jobs[lane_job[l]].gen) begin
                 fail("lookup job, table or generation slot wrong");
             end
@@ -655,14 +698,14 @@ module tb_index;
 
             // Grants; like lg_queue, a paused queue's refused grant is taken back
             if (bag_valid && bag_ready) begin
-                automatic longint unsigned key = bag_key(bag_job, bag_num);
+                automatic longint unsigned key = bag_key(int'(bag_job), longint'(bag_num));
                 bag_state[key]   = (abort_valid && abort_queue == bag_job[4:1]) ? BAG_DROPPED : BAG_GRANTED;
                 grant_cycle[key] = cycle;
                 bag_valid <= 1'b0;
             end else if (bag_valid && withdraw_queue == int'(bag_job[4:1])) begin
                 automatic grant_t g;
-                g.job = bag_job;
-                g.bag = bag_num;
+                g.job = int'(bag_job);
+                g.bag = longint'(bag_num);
                 withdrawn_q.push_back(g);
                 bag_valid <= 1'b0;
             end
@@ -698,7 +741,7 @@ module tb_index;
 
             // Framing and window traffic
             if (frm_valid) begin
-                on_frame(frm_lane, frm_job, frm_bag);
+                on_frame(int'(frm_lane), int'(frm_job), longint'(frm_bag));
             end
             if (win_valid) begin
                 on_window();
@@ -708,23 +751,23 @@ module tb_index;
 
             // Stops and abort as the design sees them this edge
             for (int l = 0; l < LANES; l++) begin
-                if (lane_stop[l] && !(frm_valid && frm_lane == l)) begin
+                if (lane_stop[l] && !(frm_valid && int'(frm_lane) == l)) begin
                     stop_lane(l);
                 end
-                if (abort_valid && lane_active[l] && (lane_job[l] >> 1) == abort_queue) begin
+                if (abort_valid && lane_active[l] && (lane_job[l] >> 1) == int'(abort_queue)) begin
                     stop_lane(l);
                 end
             end
             if (abort_valid) begin
                 foreach (bag_state[key]) begin
-                    if (bag_state[key] == BAG_GRANTED && (int'(key >> 40) >> 1) == abort_queue) begin
+                    if (bag_state[key] == BAG_GRANTED && (int'(key >> 40) >> 1) == int'(abort_queue)) begin
                         bag_state[key] = BAG_DROPPED;
                     end
                 end
             end
             // Like lg_assemble, a stop stays up until the lane's next frame message
             for (int l = 0; l < LANES; l++) begin
-                if (frm_valid && frm_lane == l) begin
+                if (frm_valid && int'(frm_lane) == l) begin
                     stop_level[l] = 1'b0;
                 end
                 if (stop_request[l]) begin
@@ -734,32 +777,32 @@ module tb_index;
             lane_stop <= stop_level;
             stop_request = '0;
             abort_valid <= abort_request;
-            abort_queue <= abort_request_queue[`LG_QUEUE_W-1:0];
+            abort_queue <= abort_request_queue;
             abort_request = 1'b0;
 
             // Give-back: the queue's staged bags are dropped and granted again later
             if (unstage_valid) begin
                 foreach (bag_state[key]) begin
-                    if (bag_state[key] == BAG_GRANTED && (int'(key >> 40) >> 1) == unstage_queue) begin
+                    if (bag_state[key] == BAG_GRANTED && (int'(key >> 40) >> 1) == int'(unstage_queue)) begin
                         bag_state.delete(key);
                     end
                 end
             end
             unstage_valid <= unstage_request;
-            unstage_queue <= unstage_request_queue[`LG_QUEUE_W-1:0];
+            unstage_queue <= unstage_request_queue;
             unstage_request = 1'b0;
 
             // Stream-read requests
             if (si_req_valid && si_req_ready) begin
                 automatic sreq_t r;
                 r.addr     = si_req_addr;
-                r.beats    = si_req_beats;
+                r.beats    = int'(si_req_beats);
                 r.sent     = 0;
-                r.tag      = si_req_tag;
-                r.ready_at = cycle + $urandom_range(lat_min, lat_max);
+                r.tag      = int'(si_req_tag);
+                r.ready_at = cycle + longint'($urandom_range(lat_min, lat_max));
                 for (int k = 0; k < r.beats; k++) begin
-                    if (beat_delay.exists((r.addr >> 6) + k)) begin
-                        r.ready_at += beat_delay[(r.addr>>6)+k];
+                    if (beat_delay.exists((r.addr >> 6) + longint'(k))) begin
+                        r.ready_at += longint'(beat_delay[(r.addr>>6)+longint'(k)]);
                     end
                 end
                 if (r.addr[5:0] != 0) begin
@@ -813,10 +856,10 @@ module tb_index;
                 end else if ($urandom_range(1, 100) <= p_foreign) begin
                     sr_valid  <= 1'b1;
                     sr_client <= ($urandom_range(0, 1) == 0) ? `LG_SR_QUEUE : `LG_SR_UPDATE;
-                    sr_tag    <= $urandom();
+                    sr_tag    <= 8'($urandom());
                     sr_data   <= {16{$urandom()}};
-                    sr_resp   <= $urandom();
-                    sr_last   <= $urandom();
+                    sr_resp   <= 2'($urandom());
+                    sr_last   <= 1'($urandom());
                 end else begin
                     sr_valid <= 1'b0;
                 end
@@ -889,7 +932,7 @@ module tb_index;
                 foreach (bag_state[key]) begin
                     if (bag_state[key] == BAG_GRANTED) begin
                         automatic int              j = int'(key >> 40);
-                        automatic longint unsigned b = key & 40'hFF_FFFF_FFFF;
+                        automatic longint unsigned b = key & 64'hFF_FFFF_FFFF;
                         automatic int              w = jobs[j].idx64 ? 8 : 4;
                         automatic longint          first = mem_read_signed(jobs[j].off_base + w * b, w);
                         if (requested_beats.exists((jobs[j].idx_base + w * first) >> 6)) begin
@@ -947,7 +990,7 @@ module tb_index;
                 fail("timeout waiting for every bag to end");
                 foreach (bag_state[key]) begin
                     if (bag_state[key] == BAG_GRANTED || bag_state[key] == BAG_FRAMED) begin
-                        $display("  job %0d bag %0d left in state %0d", key >> 40, key & 40'hFF_FFFF_FFFF,
+                        $display("  job %0d bag %0d left in state %0d", key >> 40, key & 64'hFF_FFFF_FFFF,
                                  bag_state[key]);
                     end
                 end
@@ -1006,7 +1049,7 @@ module tb_index;
     `include "tb_index_tests.svh"
 
     initial begin
-        int seed = 1;
+        automatic int seed = 1;
         if (!$value$plusargs("TEST=%s", test_name)) begin
             test_name = "basic";
         end

@@ -20,7 +20,8 @@ task automatic wait_cycles(int n);
 endtask
 
 // A job of count bags with lengths lo..hi and indices uniform over the table
-task automatic simple_job(int j, bit idx64, int pool, int oob, int count, int lo, int hi, longint unsigned rows);
+task automatic simple_job(int j, bit idx64, logic [1:0] pool, logic [1:0] oob, int count, int lo, int hi,
+                         longint unsigned rows);
     int     lens[$];
     longint vals[$];
     new_job(j, idx64, pool, oob, 64'h8000_0000_0000_0000, rows);
@@ -47,7 +48,7 @@ task automatic test_edge_bags();
         int              lens                                                    [$];
         longint          vals                                                    [$];
         longint unsigned pad = (pool % 2 == 0) ? 64'hFFFF_FFFF_FFFF_FFFF : 64'd7;
-        new_job(j, pool[0], pool, `LG_OOB_ERROR, pad, 1000);
+        new_job(j, pool[0], 2'(pool), `LG_OOB_ERROR, pad, 1000);
         // empty
         lens.push_back(0);
         // all pad
@@ -134,7 +135,7 @@ task automatic test_idx_width();
     end
 endtask
 
-task automatic test_oob_modes(int oob);
+task automatic test_oob_modes(logic [1:0] oob);
     for (int k = 0; k < 2; k++) begin
         int              lens                                         [$];
         longint          vals                                         [$];
@@ -148,7 +149,7 @@ task automatic test_oob_modes(int oob);
                 ))
                     0: vals.push_back(-longint'($urandom_range(1, 3)));
                     1: vals.push_back(longint'(rows));
-                    2: vals.push_back(longint'(rows) + $urandom_range(1, 1000));
+                    2: vals.push_back(longint'(rows) + longint'($urandom_range(1, 1000)));
                     3: vals.push_back(longint'(rows - 1));
                     4: vals.push_back(0);
                     default: vals.push_back(longint'({$urandom(), $urandom()} % rows));
@@ -181,11 +182,11 @@ task automatic test_oob_error_lane();
         lens.push_back(30);
         for (int i = 0; i < 30; i++) begin
             if ((b == 0 && i == 10) || (b == 3 && i == 0) || (b == 5 && i == 29)) begin
-                vals.push_back(5000 + b);
+                vals.push_back(5000 + longint'(b));
             end else if (b == 6 && i == 4) begin
                 vals.push_back(-5);
             end else begin
-                vals.push_back($urandom_range(0, 4999));
+                vals.push_back(longint'($urandom_range(0, 4999)));
             end
         end
     end
@@ -195,10 +196,10 @@ task automatic test_oob_error_lane();
     while (frames - frames_before < 8) begin
         @(posedge clk);
         if (frm_valid && frm_job == 2) begin
-            if (lane_used >= 0 && lane_used != frm_lane) begin
+            if (lane_used >= 0 && lane_used != int'(frm_lane)) begin
                 fail("later bag framed on another lane");
             end
-            lane_used = frm_lane;
+            lane_used = int'(frm_lane);
         end
         if (cycle > 400000) begin
             fail("timeout");
@@ -292,12 +293,12 @@ endtask
 
 task automatic test_staging_many();
     for (int k = 0; k < 6; k++) begin
-        simple_job(2 * k + (k % 2), k[0], k % 4, `LG_OOB_SKIP, 25, 0, 50, 50000);
+        simple_job(2 * k + (k % 2), k[0], 2'(k % 4), `LG_OOB_SKIP, 25, 0, 50, 50000);
     end
     hold_free = 1'b1;
     for (int b = 0; b < 25; b++) begin
         for (int k = 0; k < 6; k++) begin
-            grant_bags(2 * k + (k % 2), b, 1);
+            grant_bags(2 * k + (k % 2), longint'(b), 1);
         end
     end
     repeat (3000) @(posedge clk);
@@ -403,7 +404,7 @@ task automatic test_pause_give_back();
         if (bag_state.exists(bag_key(0, b)) && bag_state[bag_key(0, b)] == BAG_GRANTED) begin
             grant_t g;
             g.job = 0;
-            g.bag = b;
+            g.bag = longint'(b);
             given.push_back(g);
         end
     end
@@ -485,7 +486,7 @@ task automatic test_span();
         for (int b = 0; b < 4; b++) begin
             lens.push_back(64);
             for (int i = 0; i < 64; i++) begin
-                vals.push_back(64 * b + i);
+                vals.push_back(64 * longint'(b) + longint'(i));
             end
         end
         build_bags(2 * k, lens, vals);
@@ -566,8 +567,8 @@ task automatic test_abort();
     simple_job(14, 1'b1, `LG_POOL_SUM, `LG_OOB_ERROR, 20, 5, 20, 1000);
     hold_free = 1'b1;
     for (int b = 0; b < 20; b++) begin
-        grant_bags(12, b, 1);
-        grant_bags(14, b, 1);
+        grant_bags(12, longint'(b), 1);
+        grant_bags(14, longint'(b), 1);
     end
     repeat (3000) @(posedge clk);
     if (count_state(BAG_GRANTED) != 16) begin
@@ -582,8 +583,8 @@ task automatic test_abort_busy();
     simple_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 40, 30, 200, 100000);
     simple_job(8, 1'b1, `LG_POOL_WSUM, `LG_OOB_SKIP, 40, 0, 100, 100000);
     for (int b = 0; b < 40; b++) begin
-        grant_bags(6, b, 1);
-        grant_bags(8, b, 1);
+        grant_bags(6, longint'(b), 1);
+        grant_bags(8, longint'(b), 1);
     end
     repeat (1500) @(posedge clk);
     abort_request_queue = 3;
@@ -651,7 +652,7 @@ task automatic test_random();
         int lens[$];
         longint vals[$];
         longint unsigned rows = $urandom_range(0, 3) == 0 ? 64'h1_0000_0000 : longint'($urandom_range(1, 200000));
-        bit idx64 = $urandom_range(0, 1);
+        bit idx64 = 1'($urandom_range(0, 1));
         longint unsigned pad = ($urandom_range(0, 1) == 0) ? 64'hFFFF_FFFF_FFFF_FFFF : longint'($urandom_range(0, 10));
         int nbags = $urandom_range(10, 40);
         int choice = $urandom_range(0, 19);
@@ -662,7 +663,7 @@ task automatic test_random();
         end else begin
             j = 4 * (n - 8) + 1 - first_slot[n-8];
         end
-        new_job(j, idx64, $urandom_range(0, 3), $urandom_range(0, 2), pad, rows);
+        new_job(j, idx64, 2'($urandom_range(0, 3)), 2'($urandom_range(0, 2)), pad, rows);
         for (int b = 0; b < nbags; b++) begin
             lens.push_back(($urandom_range(0, 9) == 0) ? $urandom_range(100, 400) : $urandom_range(0, 40));
             for (int i = 0; i < lens[b]; i++) begin
@@ -670,18 +671,18 @@ task automatic test_random();
                 case (choice)
                     0: vals.push_back(longint'(pad));
                     1: vals.push_back(-longint'($urandom_range(1, 9)));
-                    2: vals.push_back(longint'(rows) + $urandom_range(0, 5));
+                    2: vals.push_back(longint'(rows) + longint'($urandom_range(0, 5)));
                     default: vals.push_back(longint'({$urandom(), $urandom()} % rows));
                 endcase
             end
         end
         build_bags(j, lens, vals);
         if ($urandom_range(0, 3) == 0) begin
-            set_offset(j, $urandom_range(1, nbags - 1), -1);
+            set_offset(j, longint'($urandom_range(1, nbags - 1)), -1);
         end
         for (int e = 0; e < 3; e++) begin
             if ($urandom_range(0, 2) == 0) begin
-                beat_err[(jobs[j].idx_base+$urandom_range(0, vals.size())*(idx64?8 : 4))>>6] = $urandom_range(2, 3);
+                beat_err[(jobs[j].idx_base+$urandom_range(0, vals.size())*(idx64?8 : 4))>>6] = 2'($urandom_range(2, 3));
             end
         end
         if ($urandom_range(0, 4) == 0) begin
@@ -690,7 +691,7 @@ task automatic test_random();
         for (int b = 0; b < nbags; b++) begin
             grant_t g;
             g.job = j;
-            g.bag = b;
+            g.bag = longint'(b);
             order[n%8].push_back(g);
         end
         total += nbags;
@@ -713,7 +714,7 @@ task automatic test_random();
             end
         end
         if ($urandom_range(1, 1000) <= 5) begin
-            q_frame_en[$urandom_range(0, 15)] <= $urandom_range(0, 1);
+            q_frame_en[$urandom_range(0, 15)] <= 1'($urandom_range(0, 1));
         end
         if (t % 5000 == 4999) begin
             q_frame_en <= '1;
