@@ -192,6 +192,7 @@ module tb_queue;
     int sr_lat_max;
     int bag_lat_max;
     int cmp_lat_max;
+    bit cmp_hold;
     int lanes;
     bit hold_index;
 
@@ -965,7 +966,7 @@ module tb_queue;
                 rec_count[q]++;
             end
             cmp_done_valid <= 1'b0;
-            if (cdones.size() > 0 && cdones[0].due <= cycle) begin
+            if (!cmp_hold && cdones.size() > 0 && cdones[0].due <= cycle) begin
                 cmp_done_valid <= 1'b1;
                 cmp_done_queue <= 4'(cdones[0].queue);
                 cmp_done_resp <= 2'(cdones[0].resp);
@@ -1058,6 +1059,7 @@ module tb_queue;
         sr_lat_max = 20;
         bag_lat_max = 30;
         cmp_lat_max = 20;
+        cmp_hold = 0;
         lanes = 8;
         hold_index = 0;
     endtask
@@ -1671,6 +1673,32 @@ module tb_queue;
         end_test();
     endtask
 
+    // Write responses held back while four queues produce 48 REJECTED
+    // records, more than lg_queue can have waiting for a response. Every
+    // response must still move the tail of the queue whose record it answers.
+    task automatic test_cmp_backlog();
+        int unsigned tag;
+        int queues[4] = '{1, 2, 5, 9};
+        begin_test("completion_backlog");
+        foreach (queues[i]) begin
+            setup_queue(queues[i], 4, 4, 1);
+            command(queues[i], `LG_QC_RESUME);
+        end
+        cmp_hold = 1;
+        p_cmp_ready = 100;
+        for (int i = 0; i < 12; i++) begin
+            foreach (queues[k]) submit(queues[k], gather_desc(20, 2), tag);
+        end
+        tick(3000);
+        foreach (queues[i]) begin
+            if (cq_tail_of(queues[i]) != 0) fail($sformatf("CQ_TAIL of queue %0d moved without a write response", queues[i]));
+        end
+        cmp_hold = 0;
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
     task automatic test_abort();
         int unsigned tag;
         desc_t d;
@@ -1862,6 +1890,7 @@ module tb_queue;
         if (selected("cq_full")) test_cq_full();
         if (selected("descriptor_read_error")) test_desc_error();
         if (selected("completion_write_error")) test_cmp_error();
+        if (selected("completion_backlog")) test_cmp_backlog();
         if (selected("abort")) test_abort();
         if (selected("update_jobs")) test_update();
         if (selected("generation_capture")) test_generations();
