@@ -11,7 +11,7 @@ RTL    := $(ROOT)/rtl/common/lg_rr_arb.v $(ROOT)/rtl/common/lg_wrr_arb.v \
 TB     := lg_queue_chk.sv tb_queue.sv
 
 include ../verilator.mk
-VFLAGS := $(VERILATE) -Wno-lint -Wno-style \
+VFLAGS := $(VERILATE) -Wall lint_waivers.vlt \
           -I$(ROOT)/rtl --top-module tb_queue -Mdir $(BUILD)/obj
 
 .PHONY: build test lint clean
@@ -26,7 +26,7 @@ test: build
 	        echo "$$(grep -c '^PASS' $(BUILD)/test.log) passed, 1 failed"; fi; \
 	    exit $$status
 
-$(BUILD)/obj/Vtb_queue: $(RTL) $(TB)
+$(BUILD)/obj/Vtb_queue: $(RTL) $(TB) lint_waivers.vlt
 	mkdir -p $(BUILD)
 	$(VFLAGS) $(RTL) $(TB) > $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; exit 1)
 

@@ -8,9 +8,13 @@ module tb_queue;
     localparam int NT = `LG_NUM_TABLES;
     localparam int JI_W = `LG_JI_W;
 
-    logic clk = 1'b0;
+    logic clk;
     logic rst_n = 1'b0;
-    always #5 clk = !clk;
+
+    initial begin
+        clk = 1'b0;
+        forever #5 clk = !clk;
+    end
 
     // DUT ports
     logic [NQ*`LG_QCFG_W-1:0]   q_cfg;
@@ -77,6 +81,7 @@ module tb_queue;
     logic [`LG_ADDR_W-1:0]      sq_req_addr;
     logic [`LG_BEATS_W-1:0]     sq_req_beats;
     logic [`LG_SR_TAG_W-1:0]    sq_req_tag;
+    logic [`LG_QUEUE_W-1:0]     sq_req_queue;
     logic                       sr_valid;
     logic [`LG_SR_CLIENT_W-1:0] sr_client;
     logic [`LG_SR_TAG_W-1:0]    sr_tag;
@@ -151,6 +156,7 @@ module tb_queue;
         .sq_req_addr     (sq_req_addr),
         .sq_req_beats    (sq_req_beats),
         .sq_req_tag      (sq_req_tag),
+        .sq_req_queue    (sq_req_queue),
         .sr_valid        (sr_valid),
         .sr_client       (sr_client),
         .sr_tag          (sr_tag),
@@ -164,7 +170,6 @@ module tb_queue;
     // ------------------------------------------------------------------
     // Test bookkeeping
 
-    int errors;
     int test_errors;
     int passed;
     int failed;
@@ -233,8 +238,8 @@ module tb_queue;
         end
     end
 
-    function automatic int state_of(int q);
-        return int'(q_state[q*`LG_QS_W+:`LG_QS_W]);
+    function automatic logic [`LG_QS_W-1:0] state_of(int q);
+        return q_state[q*`LG_QS_W+:`LG_QS_W];
     endfunction
 
     function automatic int sq_head_of(int q);
@@ -245,8 +250,8 @@ module tb_queue;
         return int'(q_cq_tail[q*16+:16]);
     endfunction
 
-    function automatic int cause_of(int q);
-        return int'(q_err_cause[q*8+:8]);
+    function automatic logic [7:0] cause_of(int q);
+        return q_err_cause[q*8+:8];
     endfunction
 
     // ------------------------------------------------------------------
@@ -320,7 +325,7 @@ module tb_queue;
         v[`LG_JD_OUT_BASE+:64] = d.out_base;
         v[`LG_JD_OUT_STRIDE+:32] = d.out_stride;
         // Reserved bytes 60 to 63 and 88 to 127 carry junk, which must be ignored
-        v[`LG_JD_OUT_STRIDE+32+:32] = 32'hA5A5_0000 | d.tag[15:0];
+        v[`LG_JD_OUT_STRIDE+32+:32] = 32'hA5A5_0000 | 32'(d.tag[15:0]);
         v[`LG_JD_ERR_BASE+:64] = d.err_base;
         v[`LG_JD_STATE_BASE+:64] = d.state_base;
         v[`LG_JD_LR+:32] = d.lr;
@@ -362,27 +367,27 @@ module tb_queue;
     logic [`LG_TD_W-1:0] tdesc[NT][2];
     int refcnt[NT][2];
     int last_adm_table;
-    int last_adm_slot;
+    logic last_adm_slot;
     logic [`LG_TD_W-1:0] last_adm_desc;
     int adm_count;
 
     assign adm_slot = live[adm_table];
     assign adm_defined = defined[adm_table][live[adm_table]];
 
-    function automatic logic [`LG_TD_W-1:0] make_table(int fmt, int gen);
+    function automatic logic [`LG_TD_W-1:0] make_table(logic [`LG_FMT_W-1:0] fmt, int gen);
         logic [`LG_TD_W-1:0] t;
         t = '0;
         t[`LG_TD_BASE+:64] = {$urandom, $urandom} & ~64'h3;
         t[`LG_TD_ROWS+:`LG_ROWS_W] = 33'($urandom_range(100000, 1));
         t[`LG_TD_DIM+:`LG_DIM_W] = 11'(4 * $urandom_range(256, 1));
-        t[`LG_TD_FMT+:`LG_FMT_W] = 3'(fmt);
+        t[`LG_TD_FMT+:`LG_FMT_W] = fmt;
         t[`LG_TD_STRIDE+:32] = $urandom & ~32'h3;
         t[`LG_TD_CACHE] = 1'($urandom_range(1, 0));
         t[`LG_TD_GEN+:`LG_GEN_W] = 16'(gen);
         return t;
     endfunction
 
-    task automatic define_table(int t, int slot, int fmt, int gen);
+    task automatic define_table(int t, int slot, logic [`LG_FMT_W-1:0] fmt, int gen);
         tdesc[t][slot] = make_table(fmt, gen);
         defined[t][slot] = 1'b1;
     endtask
@@ -391,7 +396,7 @@ module tb_queue;
         if (rst_n && adm_valid) begin
             adm_count++;
             last_adm_table = int'(adm_table);
-            last_adm_slot = int'(adm_slot);
+            last_adm_slot = adm_slot;
             last_adm_desc = tdesc[adm_table][adm_slot];
             if (adm_defined) begin
                 refcnt[adm_table][adm_slot]++;
@@ -411,16 +416,16 @@ module tb_queue;
     // Expected reject cause, from the descriptor rules
 
     function automatic int expected_cause(desc_t d);
-        int size;
+        longint unsigned size;
         size = d.flags[1] ? 8 : 4;
-        if (d.op > 1 || d.tbl > 63 || d.oob == 3) return `LG_RJ_FIELD;
+        if (d.op > 1 || d.tbl > 63 || d.oob == 3) return int'(`LG_RJ_FIELD);
         if ((d.idx_base % size) != 0 || (d.off_base % size) != 0 || (d.wgt_base % 4) != 0
             || (d.out_base % 4) != 0 || (d.state_base % 4) != 0 || (d.out_stride % 4) != 0
-            || (d.err_base % 16) != 0) return `LG_RJ_ALIGN;
-        if (d.op == 1 && !upd_present) return `LG_RJ_NO_UPDATE;
-        if (!defined[d.tbl][live[d.tbl]]) return `LG_RJ_TABLE;
-        if (d.op == 1 && tdesc[d.tbl][live[d.tbl]][`LG_TD_FMT+:3] >= 3) return `LG_RJ_FORMAT;
-        return `LG_RJ_NONE;
+            || (d.err_base % 16) != 0) return int'(`LG_RJ_ALIGN);
+        if (d.op == 1 && !upd_present) return int'(`LG_RJ_NO_UPDATE);
+        if (!defined[d.tbl][live[d.tbl]]) return int'(`LG_RJ_TABLE);
+        if (d.op == 1 && tdesc[d.tbl][live[d.tbl]][`LG_TD_FMT+:3] >= 3) return int'(`LG_RJ_FORMAT);
+        return int'(`LG_RJ_NONE);
     endfunction
 
     // Submit one descriptor; waits at a negative edge for a free ring entry
@@ -428,13 +433,15 @@ module tb_queue;
         logic [1023:0] v;
         longint unsigned address;
         int size;
+        int entry;
         tjob_t t;
         size = 1 << sq_log2[q];
-        while (((sq_tail[q] - sq_head_of(q)) & 16'hFFFF) >= size) @(negedge clk);
+        while (((sq_tail[q] - sq_head_of(q)) & 32'hFFFF) >= size) @(negedge clk);
         tag = next_tag++;
         d.tag = tag;
         v = pack_desc(d);
-        address = sq_base[q] + longint'((sq_tail[q] % size) * 128);
+        entry = sq_tail[q] % size;
+        address = sq_base[q] + 128 * longint'(entry);
         for (int b = 0; b < 128; b++) begin
             mem[address + longint'(b)] = v[b*8+:8];
         end
@@ -446,7 +453,7 @@ module tb_queue;
         t.job = -1;
         tj[tag] = t;
         submitted[q].push_back(tag);
-        sq_tail[q] = (sq_tail[q] + 1) & 16'hFFFF;
+        sq_tail[q] = (sq_tail[q] + 1) & 32'hFFFF;
     endtask
 
     // ------------------------------------------------------------------
@@ -477,8 +484,11 @@ module tb_queue;
                 sreq_t r;
                 int q;
                 longint unsigned expect_addr;
+                int entry;
                 q = int'(sq_req_tag[3:0]);
-                expect_addr = sq_base[q] + longint'((sq_head_of(q) % (1 << sq_log2[q])) * 128);
+                if (sq_req_queue != 4'(q)) fail($sformatf("descriptor read of queue %0d names queue %0d", q, sq_req_queue));
+                entry = sq_head_of(q) % (1 << sq_log2[q]);
+                expect_addr = sq_base[q] + 128 * longint'(entry);
                 sq_requests++;
                 if (sq_req_addr != expect_addr) begin
                     fail($sformatf("descriptor read of queue %0d at %h, expected %h", q, sq_req_addr, expect_addr));
@@ -581,7 +591,7 @@ module tb_queue;
         if (ji[`LG_JI_LR+:32] != d.lr) fail("job_info lr");
         if (ji[`LG_JI_EPS+:32] != d.eps) fail("job_info eps");
         if (last_adm_table != int'(d.tbl)) fail("admission asked for another table");
-        if (ji[`LG_JI_GEN_SLOT] != 1'(last_adm_slot)) fail("job_info generation slot");
+        if (ji[`LG_JI_GEN_SLOT] != last_adm_slot) fail("job_info generation slot");
         if (ji[`LG_JI_GEN+:16] != last_adm_desc[`LG_TD_GEN+:16]) fail("job_info generation");
         if (ji[`LG_JI_TBL_BASE+:64] != last_adm_desc[`LG_TD_BASE+:64]) fail("job_info table base");
         if (ji[`LG_JI_TBL_ROWS+:33] != last_adm_desc[`LG_TD_ROWS+:33]) fail("job_info table rows");
@@ -715,7 +725,7 @@ module tb_queue;
     // later, from the lowest bag given back in each job
     task automatic take_unstage(int q);
         if (state_of(q) != `LG_QS_PAUSED) fail("staged bags given back by a queue not PAUSED");
-        if (bag_valid && bag_job / 2 == q) fail("staged bags given back with a bag of the queue on offer");
+        if (bag_valid && int'(bag_job) / 2 == q) fail("staged bags given back with a bag of the queue on offer");
         for (int i = staged.size() - 1; i >= 0; i--) begin
             if (staged[i].job / 2 == q) begin
                 if (staged[i].bag < next_bag[staged[i].job]) next_bag[staged[i].job] = staged[i].bag;
@@ -884,16 +894,18 @@ module tb_queue;
         int unsigned tag;
         tjob_t t;
         int size;
+        int entry;
         longint unsigned expect_addr;
-        int exp_status;
+        logic [7:0] exp_status;
         int exp_bags;
         int exp_errs;
         tag = r[`LG_CR_TAG+:32];
         size = 1 << cq_log2[q];
-        expect_addr = cq_base[q] + longint'((issue_model[q] % size) * 32);
+        entry = issue_model[q] % size;
+        expect_addr = cq_base[q] + 32 * longint'(entry);
         if (address != expect_addr) fail($sformatf("record of queue %0d at %h, expected %h", q, address, expect_addr));
-        if (((issue_model[q] - cq_head[q]) & 16'hFFFF) >= size) fail($sformatf("record of queue %0d overruns the ring", q));
-        issue_model[q] = (issue_model[q] + 1) & 16'hFFFF;
+        if (((issue_model[q] - cq_head[q]) & 32'hFFFF) >= size) fail($sformatf("record of queue %0d overruns the ring", q));
+        issue_model[q] = (issue_model[q] + 1) & 32'hFFFF;
         if (!tj.exists(tag)) begin
             fail($sformatf("record with unknown tag %0d", tag));
             return;
@@ -926,7 +938,7 @@ module tb_queue;
                 exp_bags = (t.d.op == 0) ? t.done : (t.udone && (r[`LG_CR_BAGS+:32] != 0)) ? t.ucount : 0;
                 exp_errs = (t.d.op == 0) ? t.errs : (t.udone && (r[`LG_CR_BAGS+:32] != 0)) ? t.uerrs : 0;
             end else if (t.d.op == 1) begin
-                exp_status = t.ustatus;
+                exp_status = 8'(t.ustatus);
                 exp_bags = t.ucount;
                 exp_errs = t.uerrs;
                 if (!t.udone) fail($sformatf("UPDATE tag %0d completed before its update", tag));
@@ -937,7 +949,7 @@ module tb_queue;
                 if (t.done != int'(t.d.bags)) fail($sformatf("tag %0d completed with %0d of %0d bags done", tag, t.done, t.d.bags));
             end
         end
-        if (r[`LG_CR_STATUS+:8] != 8'(exp_status)) begin
+        if (r[`LG_CR_STATUS+:8] != exp_status) begin
             fail($sformatf("tag %0d status %0d, expected %0d", tag, r[`LG_CR_STATUS+:8], exp_status));
         end
         if (r[`LG_CR_BAGS+:32] != 32'(exp_bags)) fail($sformatf("tag %0d bags %0d, expected %0d", tag, r[`LG_CR_BAGS+:32], exp_bags));
@@ -990,7 +1002,7 @@ module tb_queue;
                 end
             end
             // The tail moves one cycle after the write response
-            if (cmp_done_valid) tail_model[cmp_done_queue] = (tail_model[cmp_done_queue] + 1) & 16'hFFFF;
+            if (cmp_done_valid) tail_model[cmp_done_queue] = (tail_model[cmp_done_queue] + 1) & 32'hFFFF;
         end
     end
 
@@ -999,14 +1011,16 @@ module tb_queue;
         if (rst_n) begin
             for (int q = 0; q < NQ; q++) begin
                 if (auto_consume[q] && cq_head[q] != cq_tail_of(q) && $urandom_range(3, 0) == 0) begin
-                    cq_head[q] <= (cq_head[q] + 1) & 16'hFFFF;
+                    cq_head[q] <= (cq_head[q] + 1) & 32'hFFFF;
                 end
             end
         end
     end
 
     // Outputs in reset
-    logic rst_prev = 1'b1;
+    logic rst_prev;
+
+    initial rst_prev = 1'b1;
 
     always @(posedge clk) begin
         rst_prev <= rst_n;
@@ -1024,7 +1038,7 @@ module tb_queue;
         repeat (n) @(negedge clk);
     endtask
 
-    task automatic command(int q, int op);
+    task automatic command(int q, logic [`LG_QC_W-1:0] op);
         q_cmd_valid = 1'b1;
         q_cmd_queue = 4'(q);
         q_cmd_op = 3'(op);
@@ -1158,7 +1172,7 @@ module tb_queue;
     task automatic final_checks();
         for (int q = 0; q < NQ; q++) begin
             if (sq_head_of(q) != sq_tail[q]) fail($sformatf("SQ_HEAD of queue %0d is %0d, tail %0d", q, sq_head_of(q), sq_tail[q]));
-            if (cq_tail_of(q) != (rec_count[q] & 16'hFFFF)) fail($sformatf("CQ_TAIL of queue %0d is %0d after %0d records", q, cq_tail_of(q), rec_count[q]));
+            if (cq_tail_of(q) != (rec_count[q] & 32'hFFFF)) fail($sformatf("CQ_TAIL of queue %0d is %0d after %0d records", q, cq_tail_of(q), rec_count[q]));
             if (!q_quiet[q]) fail($sformatf("queue %0d not quiet at the end", q));
         end
         for (int t = 0; t < NT; t++) begin
@@ -1172,13 +1186,13 @@ module tb_queue;
     // Tests
 
     task automatic test_basic();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("basic");
         define_table(3, 0, `LG_FMT_FP32, 7);
         setup_queue(0, 4, 4, 1);
         command(0, `LG_QC_RESUME);
-        for (int i = 0; i < 12; i++) submit(0, gather_desc(3, $urandom_range(6, 1)), tag);
-        submit(0, gather_desc(3, 0), tag);
+        for (int i = 0; i < 12; i++) submit(0, gather_desc(3, $urandom_range(6, 1)), unused_tag);
+        submit(0, gather_desc(3, 0), unused_tag);
         wait_records(20000);
         final_checks();
         if (comp_pulses[0] != 13) fail($sformatf("%0d completion pulses, expected 13", comp_pulses[0]));
@@ -1186,7 +1200,7 @@ module tb_queue;
     endtask
 
     task automatic test_wrr();
-        int unsigned tag;
+        int unsigned unused_tag;
         int expect_share[4];
         int window;
         int counts[4];
@@ -1202,8 +1216,8 @@ module tb_queue;
         // Hold grants until every queue has two jobs admitted
         p_bag_ready = 0;
         for (int q = 0; q < 4; q++) begin
-            submit(q, gather_desc(1, 800), tag);
-            submit(q, gather_desc(1, 800), tag);
+            submit(q, gather_desc(1, 800), unused_tag);
+            submit(q, gather_desc(1, 800), unused_tag);
         end
         tick(300);
         grant_log.delete();
@@ -1226,7 +1240,7 @@ module tb_queue;
     endtask
 
     task automatic test_wrr_backpressure();
-        int unsigned tag;
+        int unsigned unused_tag;
         int counts[4];
         int window;
         begin_test("wrr_backpressure");
@@ -1237,8 +1251,8 @@ module tb_queue;
         for (int q = 0; q < 4; q++) begin
             setup_queue(q, 4, 4, (q == 0) ? 3 : (q == 1) ? 5 : (q == 2) ? 1 : 6);
             command(q, `LG_QC_RESUME);
-            submit(q, gather_desc(1, 600), tag);
-            submit(q, gather_desc(1, 600), tag);
+            submit(q, gather_desc(1, 600), unused_tag);
+            submit(q, gather_desc(1, 600), unused_tag);
         end
         tick(300);
         grant_log.delete();
@@ -1261,7 +1275,7 @@ module tb_queue;
     endtask
 
     task automatic test_ring_wrap();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("ring_wrap");
         define_table(9, 0, `LG_FMT_FP16, 3);
         setup_queue(5, 2, 2, 2);
@@ -1270,8 +1284,8 @@ module tb_queue;
         command(6, `LG_QC_RESUME);
         p_cmp_ready = 40;
         for (int i = 0; i < 25; i++) begin
-            submit(5, gather_desc(9, $urandom_range(4, 0)), tag);
-            submit(6, gather_desc(9, $urandom_range(3, 1)), tag);
+            submit(5, gather_desc(9, $urandom_range(4, 0)), unused_tag);
+            submit(6, gather_desc(9, $urandom_range(3, 1)), unused_tag);
         end
         wait_records(50000);
         final_checks();
@@ -1280,7 +1294,7 @@ module tb_queue;
     endtask
 
     task automatic test_fence();
-        int unsigned tag;
+        int unsigned unused_tag;
         desc_t d;
         begin_test("fence");
         define_table(2, 0, `LG_FMT_FP32, 5);
@@ -1290,24 +1304,24 @@ module tb_queue;
         command(2, `LG_QC_RESUME);
         bag_lat_max = 200;
         // A long job, a rejected descriptor, a short job, then a FENCE job
-        submit(1, gather_desc(2, 30), tag);
+        submit(1, gather_desc(2, 30), unused_tag);
         d = gather_desc(2, 3);
         d.oob = 3;
-        submit(1, d, tag);
-        submit(1, gather_desc(2, 2), tag);
+        submit(1, d, unused_tag);
+        submit(1, gather_desc(2, 2), unused_tag);
         d = gather_desc(2, 2);
         d.flags = d.flags | 1;
-        submit(1, d, tag);
-        submit(1, gather_desc(2, 2), tag);
+        submit(1, d, unused_tag);
+        submit(1, gather_desc(2, 2), unused_tag);
         // Another queue is not held by the fence
-        for (int i = 0; i < 6; i++) submit(2, gather_desc(2, 2), tag);
+        for (int i = 0; i < 6; i++) submit(2, gather_desc(2, 2), unused_tag);
         wait_records(100000);
         final_checks();
         end_test();
     endtask
 
     task automatic test_rejects(bit upd);
-        int unsigned tag;
+        int unsigned unused_tag;
         desc_t d;
         begin_test(upd ? "reject_causes" : "reject_no_update", upd);
         define_table(4, 0, `LG_FMT_FP32, 11);
@@ -1318,33 +1332,33 @@ module tb_queue;
         setup_queue(3, 4, 3, 1);
         command(3, `LG_QC_RESUME);
         // FIELD
-        d = gather_desc(4, 2); d.op = 2; submit(3, d, tag);
-        d = gather_desc(4, 2); d.op = 255; submit(3, d, tag);
-        d = gather_desc(4, 2); d.oob = 3; submit(3, d, tag);
+        d = gather_desc(4, 2); d.op = 2; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.op = 255; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.oob = 3; submit(3, d, unused_tag);
         // TABLE
-        d = gather_desc(20, 2); submit(3, d, tag);
-        d = gather_desc(63, 0); submit(3, d, tag);
+        d = gather_desc(20, 2); submit(3, d, unused_tag);
+        d = gather_desc(63, 0); submit(3, d, unused_tag);
         // ALIGN, one field at a time
-        d = gather_desc(4, 2); d.flags = 0; d.idx_base = 64'h1002; submit(3, d, tag);
-        d = gather_desc(4, 2); d.flags = 2; d.idx_base = 64'h1004; submit(3, d, tag);
-        d = gather_desc(4, 2); d.flags = 2; d.off_base = 64'h2004; submit(3, d, tag);
-        d = gather_desc(4, 2); d.flags = 0; d.off_base = 64'h2001; submit(3, d, tag);
-        d = gather_desc(4, 2); d.wgt_base = 64'h3002; submit(3, d, tag);
-        d = gather_desc(4, 2); d.out_base = 64'h4001; submit(3, d, tag);
-        d = gather_desc(4, 2); d.state_base = 64'h5003; submit(3, d, tag);
-        d = gather_desc(4, 2); d.out_stride = 130; submit(3, d, tag);
-        d = gather_desc(4, 2); d.err_base = 64'h6008; submit(3, d, tag);
+        d = gather_desc(4, 2); d.flags = 0; d.idx_base = 64'h1002; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.flags = 2; d.idx_base = 64'h1004; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.flags = 2; d.off_base = 64'h2004; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.flags = 0; d.off_base = 64'h2001; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.wgt_base = 64'h3002; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.out_base = 64'h4001; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.state_base = 64'h5003; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.out_stride = 130; submit(3, d, unused_tag);
+        d = gather_desc(4, 2); d.err_base = 64'h6008; submit(3, d, unused_tag);
         // Aligned cases that must pass
-        d = gather_desc(4, 1); d.flags = 0; d.idx_base = 64'h1004; d.off_base = 64'h2004; submit(3, d, tag);
+        d = gather_desc(4, 1); d.flags = 0; d.idx_base = 64'h1004; d.off_base = 64'h2004; submit(3, d, unused_tag);
         // UPDATE on formats without write support, and on ones with it
-        d = gather_desc(5, 0); d.op = 1; submit(3, d, tag);
-        d = gather_desc(6, 0); d.op = 1; submit(3, d, tag);
-        d = gather_desc(7, 0); d.op = 1; submit(3, d, tag);
-        d = gather_desc(8, 0); d.op = 1; submit(3, d, tag);
-        d = gather_desc(4, 0); d.op = 1; submit(3, d, tag);
+        d = gather_desc(5, 0); d.op = 1; submit(3, d, unused_tag);
+        d = gather_desc(6, 0); d.op = 1; submit(3, d, unused_tag);
+        d = gather_desc(7, 0); d.op = 1; submit(3, d, unused_tag);
+        d = gather_desc(8, 0); d.op = 1; submit(3, d, unused_tag);
+        d = gather_desc(4, 0); d.op = 1; submit(3, d, unused_tag);
         // Good jobs in between
-        submit(3, gather_desc(4, 3), tag);
-        submit(3, gather_desc(5, 2), tag);
+        submit(3, gather_desc(4, 3), unused_tag);
+        submit(3, gather_desc(5, 2), unused_tag);
         wait_records(50000);
         final_checks();
         foreach (tj[t]) begin
@@ -1354,7 +1368,7 @@ module tb_queue;
     endtask
 
     task automatic test_pause_drain();
-        int unsigned tag;
+        int unsigned unused_tag;
         int head;
         int taken;
         begin_test("pause_resume_drain");
@@ -1365,11 +1379,11 @@ module tb_queue;
         command(7, `LG_QC_RESUME);
         bag_lat_max = 60;
         lanes = 2;
-        submit(4, gather_desc(10, 40), tag);
-        submit(4, gather_desc(10, 40), tag);
-        submit(4, gather_desc(10, 5), tag);
-        submit(4, gather_desc(10, 5), tag);
-        for (int i = 0; i < 10; i++) submit(7, gather_desc(10, 8), tag);
+        submit(4, gather_desc(10, 40), unused_tag);
+        submit(4, gather_desc(10, 40), unused_tag);
+        submit(4, gather_desc(10, 5), unused_tag);
+        submit(4, gather_desc(10, 5), unused_tag);
+        for (int i = 0; i < 10; i++) submit(7, gather_desc(10, 8), unused_tag);
         tick(100);
 
         // Pause: no admission and no new grant once the offer in hand is taken
@@ -1394,7 +1408,7 @@ module tb_queue;
         command(4, `LG_QC_DRAIN);
         if (state_of(4) != `LG_QS_DRAINING) fail("DRAIN did not give DRAINING");
         head = sq_head_of(4);
-        for (int i = 0; i < 3; i++) submit(4, gather_desc(10, 2), tag);
+        for (int i = 0; i < 3; i++) submit(4, gather_desc(10, 2), unused_tag);
         begin
             int waited;
             waited = 0;
@@ -1422,7 +1436,7 @@ module tb_queue;
     endtask
 
     task automatic test_pause_quiet();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("pause_quiet_staged");
         define_table(10, 0, `LG_FMT_FP32, 2);
         setup_queue(4, 4, 4, 1);
@@ -1430,7 +1444,7 @@ module tb_queue;
         // Two lanes, so that granted bags wait staged in the index unit
         lanes = 2;
         bag_lat_max = 60;
-        submit(4, gather_desc(10, 40), tag);
+        submit(4, gather_desc(10, 40), unused_tag);
         tick(200);
         if (staged_of(4) == 0) fail("test set-up left no staged bag");
         begin
@@ -1452,7 +1466,7 @@ module tb_queue;
     // A queue never has more than eight bags staged, so a paused queue
     // leaves the index unit room for the others
     task automatic test_stage_cap();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("stage_cap");
         define_table(12, 0, `LG_FMT_FP32, 2);
         setup_queue(2, 4, 4, 1);
@@ -1461,12 +1475,12 @@ module tb_queue;
         command(5, `LG_QC_RESUME);
         p_bag_ready = 100;
         hold_index = 1;
-        submit(2, gather_desc(12, 40), tag);
+        submit(2, gather_desc(12, 40), unused_tag);
         tick(300);
         if (grants[2] != 8) fail($sformatf("queue 2 got %0d grants with nothing framed, expected 8", grants[2]));
         if (bag_valid) fail("a grant is offered past the staging cap");
         command(2, `LG_QC_PAUSE);
-        submit(5, gather_desc(12, 30), tag);
+        submit(5, gather_desc(12, 30), unused_tag);
         hold_index = 0;
         tick(3000);
         if (grants[5] != 30) fail($sformatf("queue 5 got %0d of 30 grants while queue 2 was paused", grants[5]));
@@ -1481,7 +1495,7 @@ module tb_queue;
     // Staged bags given back at PAUSE span two jobs of the queue, and are
     // granted again after RESUME in job order and bag order
     task automatic test_pause_give_back();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("pause_give_back");
         define_table(12, 0, `LG_FMT_FP32, 2);
         setup_queue(3, 4, 4, 1);
@@ -1490,8 +1504,8 @@ module tb_queue;
         command(9, `LG_QC_RESUME);
         p_bag_ready = 100;
         hold_index = 1;
-        submit(3, gather_desc(12, 3), tag);
-        submit(3, gather_desc(12, 20), tag);
+        submit(3, gather_desc(12, 3), unused_tag);
+        submit(3, gather_desc(12, 20), unused_tag);
         tick(300);
         if (staged_of(3) != 8) fail($sformatf("test set-up staged %0d bags of queue 3, expected 8", staged_of(3)));
         command(3, `LG_QC_PAUSE);
@@ -1499,7 +1513,7 @@ module tb_queue;
         if (staged_of(3) != 0) fail("PAUSE did not give back the staged bags");
         if (unstages != 1) fail($sformatf("%0d give-backs, expected 1", unstages));
         // Another queue stages and frames while queue 3 is paused
-        submit(9, gather_desc(12, 12), tag);
+        submit(9, gather_desc(12, 12), unused_tag);
         hold_index = 0;
         tick(2000);
         if (grants[9] != 12) fail($sformatf("queue 9 got %0d of 12 grants while queue 3 was paused", grants[9]));
@@ -1511,7 +1525,7 @@ module tb_queue;
     endtask
 
     task automatic test_job_order();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("job_order");
         define_table(11, 0, `LG_FMT_FP32, 2);
         setup_queue(6, 4, 4, 1);
@@ -1519,9 +1533,9 @@ module tb_queue;
         p_bag_ready = 0;
         // Slot 0 gets a short job and slot 1 a long one; the third job takes
         // slot 0 again and must wait behind the older job in slot 1
-        submit(6, gather_desc(11, 1), tag);
-        submit(6, gather_desc(11, 30), tag);
-        submit(6, gather_desc(11, 30), tag);
+        submit(6, gather_desc(11, 1), unused_tag);
+        submit(6, gather_desc(11, 30), unused_tag);
+        submit(6, gather_desc(11, 30), unused_tag);
         tick(100);
         p_bag_ready = 100;
         while (grants[6] == 0) tick();
@@ -1535,7 +1549,7 @@ module tb_queue;
     endtask
 
     task automatic test_abort_framed();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("abort_framed_job");
         define_table(15, 0, `LG_FMT_FP32, 6);
         setup_queue(11, 4, 4, 1);
@@ -1543,7 +1557,7 @@ module tb_queue;
         // Every bag is framed when the abort comes, and ends with its
         // abort record before the abort is done; the job is still ABORTED
         bag_lat_max = 3000;
-        submit(11, gather_desc(15, 4), tag);
+        submit(11, gather_desc(15, 4), unused_tag);
         while (framed_of(11) < 4) tick();
         command(11, `LG_QC_ABORT);
         begin
@@ -1563,13 +1577,13 @@ module tb_queue;
     endtask
 
     task automatic test_cq_full();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("cq_full");
         define_table(12, 0, `LG_FMT_FP32, 4);
         setup_queue(8, 4, 1, 1);
         auto_consume[8] = 0;
         command(8, `LG_QC_RESUME);
-        for (int i = 0; i < 6; i++) submit(8, gather_desc(12, 1), tag);
+        for (int i = 0; i < 6; i++) submit(8, gather_desc(12, 1), unused_tag);
         tick(2000);
         // Two ring entries: two jobs admitted and completed, the rest wait
         if (rec_count[8] != 2) fail($sformatf("%0d records with a two-entry ring and no consumer", rec_count[8]));
@@ -1584,7 +1598,7 @@ module tb_queue;
     endtask
 
     task automatic test_desc_error();
-        int unsigned tag;
+        int unsigned unused_tag;
         int q;
         longint unsigned a;
         begin_test("descriptor_read_error");
@@ -1592,14 +1606,14 @@ module tb_queue;
         q = 9;
         setup_queue(q, 3, 4, 1);
         command(q, `LG_QC_RESUME);
-        submit(q, gather_desc(13, 30), tag);
+        submit(q, gather_desc(13, 30), unused_tag);
         bag_lat_max = 100;
         tick(50);
         // The second descriptor fails on its second beat
         a = sq_base[q] + 128 + 64;
         rd_err_beat[a] = 1;
-        submit(q, gather_desc(13, 2), tag);
-        submit(q, gather_desc(13, 2), tag);
+        submit(q, gather_desc(13, 2), unused_tag);
+        submit(q, gather_desc(13, 2), unused_tag);
         begin
             int waited;
             waited = 0;
@@ -1624,7 +1638,7 @@ module tb_queue;
 
         // An error on the first beat of descriptor 3
         rd_err_beat[sq_base[q] + 3 * 128] = 1;
-        submit(q, gather_desc(13, 2), tag);
+        submit(q, gather_desc(13, 2), unused_tag);
         begin
             int waited;
             waited = 0;
@@ -1645,7 +1659,7 @@ module tb_queue;
     endtask
 
     task automatic test_cmp_error();
-        int unsigned tag;
+        int unsigned unused_tag;
         int q;
         begin_test("completion_write_error");
         define_table(14, 0, `LG_FMT_FP32, 4);
@@ -1653,7 +1667,7 @@ module tb_queue;
         setup_queue(q, 4, 4, 1);
         command(q, `LG_QC_RESUME);
         wr_err_addr[cq_base[q] + 32] = 1;
-        for (int i = 0; i < 4; i++) submit(q, gather_desc(14, 2), tag);
+        for (int i = 0; i < 4; i++) submit(q, gather_desc(14, 2), unused_tag);
         begin
             int waited;
             waited = 0;
@@ -1677,7 +1691,7 @@ module tb_queue;
     // records, more than lg_queue can have waiting for a response. Every
     // response must still move the tail of the queue whose record it answers.
     task automatic test_cmp_backlog();
-        int unsigned tag;
+        int unsigned unused_tag;
         int queues[4] = '{1, 2, 5, 9};
         begin_test("completion_backlog");
         foreach (queues[i]) begin
@@ -1687,7 +1701,7 @@ module tb_queue;
         cmp_hold = 1;
         p_cmp_ready = 100;
         for (int i = 0; i < 12; i++) begin
-            foreach (queues[k]) submit(queues[k], gather_desc(20, 2), tag);
+            foreach (queues[k]) submit(queues[k], gather_desc(20, 2), unused_tag);
         end
         tick(3000);
         foreach (queues[i]) begin
@@ -1700,7 +1714,7 @@ module tb_queue;
     endtask
 
     task automatic test_abort();
-        int unsigned tag;
+        int unsigned unused_tag;
         desc_t d;
         begin_test("abort");
         define_table(15, 0, `LG_FMT_FP32, 6);
@@ -1709,10 +1723,10 @@ module tb_queue;
         command(11, `LG_QC_RESUME);
         command(12, `LG_QC_RESUME);
         bag_lat_max = 80;
-        submit(11, gather_desc(15, 60), tag);
-        submit(11, gather_desc(15, 60), tag);
-        submit(11, gather_desc(15, 3), tag);
-        for (int i = 0; i < 8; i++) submit(12, gather_desc(15, 6), tag);
+        submit(11, gather_desc(15, 60), unused_tag);
+        submit(11, gather_desc(15, 60), unused_tag);
+        submit(11, gather_desc(15, 3), unused_tag);
+        for (int i = 0; i < 8; i++) submit(12, gather_desc(15, 6), unused_tag);
         tick(300);
         command(11, `LG_QC_ABORT);
         if (state_of(11) != `LG_QS_ABORTING) fail("ABORT did not give ABORTING");
@@ -1736,7 +1750,7 @@ module tb_queue;
         d = gather_desc(15, 0);
         d.op = 1;
         p_ujob_ready = 0;
-        submit(11, d, tag);
+        submit(11, d, unused_tag);
         tick(200);
         command(11, `LG_QC_ABORT);
         p_ujob_ready = 70;
@@ -1750,7 +1764,7 @@ module tb_queue;
     endtask
 
     task automatic test_update();
-        int unsigned tag;
+        int unsigned unused_tag;
         desc_t d;
         begin_test("update_jobs");
         define_table(16, 0, `LG_FMT_FP32, 1);
@@ -1759,10 +1773,10 @@ module tb_queue;
         command(13, `LG_QC_RESUME);
         p_ustatus_err = 30;
         for (int i = 0; i < 10; i++) begin
-            d = gather_desc((i % 2) ? 16 : 17, 0);
+            d = gather_desc((i % 2 != 0) ? 16 : 17, 0);
             d.op = ($urandom_range(2, 0) != 0) ? 1 : 0;
-            d.bags = d.op ? $urandom : $urandom_range(4, 0);
-            submit(13, d, tag);
+            d.bags = (d.op != 0) ? $urandom : $urandom_range(4, 0);
+            submit(13, d, unused_tag);
         end
         wait_records(50000);
         final_checks();
@@ -1770,7 +1784,7 @@ module tb_queue;
     endtask
 
     task automatic test_generations();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("generation_capture");
         define_table(20, 0, `LG_FMT_FP32, 100);
         define_table(20, 1, `LG_FMT_FP32, 101);
@@ -1781,8 +1795,8 @@ module tb_queue;
         fork
             begin
                 for (int i = 0; i < 30; i++) begin
-                    submit(14, gather_desc(20, $urandom_range(3, 0)), tag);
-                    submit(15, gather_desc(20, $urandom_range(3, 0)), tag);
+                    submit(14, gather_desc(20, $urandom_range(3, 0)), unused_tag);
+                    submit(15, gather_desc(20, $urandom_range(3, 0)), unused_tag);
                 end
             end
             begin
@@ -1799,10 +1813,10 @@ module tb_queue;
     endtask
 
     task automatic test_random();
-        int unsigned tag;
+        int unsigned unused_tag;
         desc_t d;
         begin_test("random_mix");
-        for (int t = 0; t < 8; t++) define_table(t, 0, t % 6, t);
+        for (int t = 0; t < 8; t++) define_table(t, 0, 3'(t % 6), t);
         p_bag_err = 10;
         p_ustatus_err = 20;
         p_sq_ready = 50;
@@ -1820,7 +1834,7 @@ module tb_queue;
             if ($urandom_range(19, 0) == 0) d.oob = 3;
             if ($urandom_range(19, 0) == 0) d.err_base = d.err_base | 8;
             if ($urandom_range(9, 0) == 0) d.flags = d.flags | 1;
-            submit(q, d, tag);
+            submit(q, d, unused_tag);
             if ($urandom_range(3, 0) == 0) tick();
         end
         wait_records(200000);
@@ -1829,12 +1843,12 @@ module tb_queue;
     endtask
 
     task automatic test_reset();
-        int unsigned tag;
+        int unsigned unused_tag;
         begin_test("reset_mid_traffic");
         define_table(30, 0, `LG_FMT_FP32, 9);
         setup_queue(0, 4, 4, 1);
         command(0, `LG_QC_RESUME);
-        for (int i = 0; i < 6; i++) submit(0, gather_desc(30, 20), tag);
+        for (int i = 0; i < 6; i++) submit(0, gather_desc(30, 20), unused_tag);
         tick(400);
         // Reset in mid-traffic; the peers are reset with the unit
         rst_n = 1'b0;
@@ -1851,7 +1865,7 @@ module tb_queue;
         define_table(30, 0, `LG_FMT_FP32, 9);
         setup_queue(0, 4, 4, 1);
         command(0, `LG_QC_RESUME);
-        submit(0, gather_desc(30, 2), tag);
+        submit(0, gather_desc(30, 2), unused_tag);
         tick(100);
         if (sq_requests != 0) fail("descriptor read before init done");
         if (adm_count != 0) fail("admission before init done");
@@ -1869,7 +1883,6 @@ module tb_queue;
 
     initial begin
         if (!$value$plusargs("test=%s", only)) only = "";
-        errors = 0;
         passed = 0;
         failed = 0;
         cycle = 0;
