@@ -8,7 +8,7 @@ SEED    ?= 1
 SRC     := $(RTL)/lg_regs.v $(RTL)/lg_regs_tables.v $(RTL)/lg_reconf.v $(RTL)/common/lg_ram_1r1w.v
 TB      := tb_regs.sv lg_regs_chk.sv lg_reconf_chk.sv
 include ../verilator.mk
-VFLAGS  := $(VERILATE) -CFLAGS -O0 -Wno-lint -Wno-style \
+VFLAGS  := $(VERILATE) -CFLAGS -O0 -Wall lint_waivers.vlt \
            -I$(RTL) -I. --top-module tb_regs
 REDUCED := +define+LG_HAS_CACHE=0 +define+LG_HAS_UPDATE=0 +define+TB_NO_CACHE
 LINT    := verilator --lint-only -Wall -I$(RTL)
@@ -35,10 +35,10 @@ lint:
 	    slang -q -I$(RTL) -DLG_HAS_CACHE=0 -DLG_HAS_UPDATE=0 --top $$m $(SRC) || exit 1; \
 	done
 
-$(BUILD)/tb_default: $(SRC) $(TB) tb_regs_cases.svh
+$(BUILD)/tb_default: $(SRC) $(TB) tb_regs_cases.svh lint_waivers.vlt
 	$(VFLAGS) -Mdir $(BUILD)/obj_default -o $@ $(SRC) $(TB)
 
-$(BUILD)/tb_reduced: $(SRC) $(TB) tb_regs_cases.svh
+$(BUILD)/tb_reduced: $(SRC) $(TB) tb_regs_cases.svh lint_waivers.vlt
 	$(VFLAGS) $(REDUCED) -Mdir $(BUILD)/obj_reduced -o $@ $(SRC) $(TB)
 
 clean:

@@ -11,8 +11,6 @@ module lg_regs_chk (
     input logic                                     s_axil_bvalid,
     input logic                                     s_axil_bready,
     input logic [                              1:0] s_axil_bresp,
-    input logic                                     s_axil_arvalid,
-    input logic                                     s_axil_arready,
     input logic                                     s_axil_rvalid,
     input logic                                     s_axil_rready,
     input logic [              `LG_AXIL_DATA_W-1:0] s_axil_rdata,

@@ -5,7 +5,6 @@ module tb_regs;
 
     localparam int NQ = `LG_NUM_QUEUES;
     localparam int NT = `LG_NUM_TABLES;
-    localparam int IRQ_W = `LG_IRQ_W;
     localparam logic [1:0] OKAY = `LG_AXI_RESP_OKAY;
     localparam logic [1:0] SLVERR = `LG_AXI_RESP_SLVERR;
 
@@ -24,9 +23,13 @@ module tb_regs;
     localparam logic [15:0] Q_STATUS = 16'h2C;
     localparam logic [15:0] Q_WEIGHT = 16'h30;
 
-    logic clk = 1'b0;
+    logic clk;
     logic rst_n = 1'b0;
-    always #5 clk = !clk;
+
+    initial begin
+        clk = 1'b0;
+        forever #5 clk = !clk;
+    end
 
     // AXI4-Lite
     logic                         awvalid;
@@ -70,12 +73,18 @@ module tb_regs;
     logic                         adm_slot;
     logic                         adm_defined;
     logic [`LG_TD_W-1:0]          adm_desc;
-    logic                         rel_valid = 1'b0;
-    logic [`LG_TABLE_W-1:0]       rel_table = '0;
-    logic                         rel_slot = 1'b0;
+    logic                         rel_valid;
+    logic [`LG_TABLE_W-1:0]       rel_table;
+    logic                         rel_slot;
     logic                         upd_present;
     logic                         trk_init_done;
     logic                         fetch_init_done;
+
+    initial begin
+        rel_valid = 1'b0;
+        rel_table = '0;
+        rel_slot = 1'b0;
+    end
 
     // Between the pair
     logic                         tbl_cmd_valid;
@@ -296,8 +305,10 @@ module tb_regs;
 
     int    ready_pct = 100;   // chance per cycle that BREADY and RREADY are high
     int    delay_max = 0;     // largest wait before AW, W or AR is offered
+`ifndef TB_NO_CACHE
     int    cache_ready_pct = 100;
     int    cache_delay_max = 0;
+`endif
 
     bit    bready_hold = 1'b0;
 
@@ -438,8 +449,14 @@ module tb_regs;
     assign cinv_done  = cinv_valid;
 `else
     logic cache_accept;
-    int   cache_next_delay = 0;
-    int   cache_done_wait = -1;
+    int   cache_next_delay;
+    int   cache_done_wait;
+
+    initial begin
+        cache_next_delay = 0;
+        cache_done_wait = -1;
+    end
+
     logic cache_done_now;
     always @(posedge clk) begin
         cache_accept <= ($urandom_range(99) < cache_ready_pct);
@@ -478,7 +495,9 @@ module tb_regs;
     int abort_bcast_log[$];
     int abort_done_log[$];
     longint abort_done_time[$];
-    longint cycle = 0;
+    longint cycle;
+
+    initial cycle = 0;
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -519,12 +538,14 @@ module tb_regs;
 
     // Table descriptor rules
     function automatic int row_size(input tdesc_t d);
+        int dim;
+        dim = int'(d.dim);
         case (d.fmt)
-            0: return 4 * d.dim;
-            1, 2: return 2 * d.dim;
-            3: return d.dim;
-            4: return 8 + d.dim;
-            5: return 8 + d.dim / 2;
+            0: return 4 * dim;
+            1, 2: return 2 * dim;
+            3: return dim;
+            4: return 8 + dim;
+            5: return 8 + dim / 2;
             default: return 0;
         endcase
     endfunction
@@ -543,21 +564,21 @@ module tb_regs;
         if (rows < 1 || rows > (64'd1 << 32)) return 0;
         if (d.dim < 4 || d.dim > 1024 || (d.dim % 4) != 0) return 0;
         if (d.fmt > 5) return 0;
-        if (longint'(d.stride) < row_size(d)) return 0;
-        if ((d.base % align_of(d)) != 0) return 0;
+        if (longint'(d.stride) < longint'(row_size(d))) return 0;
+        if ((d.base % 64'(align_of(d))) != 0) return 0;
         if ((d.stride % align_of(d)) != 0) return 0;
         return 1;
     endfunction
 
-    function automatic tdesc_t good_desc(input int fmt, input int gen);
+    function automatic tdesc_t good_desc(input logic [`LG_FMT_W-1:0] fmt, input int gen);
         tdesc_t d;
-        d.fmt    = 3'(fmt);
+        d.fmt    = fmt;
         d.dim    = 11'(4 * $urandom_range(1, 256));
         d.rows   = 33'($urandom_range(1, 32'h7FFF_FFFF));
         d.cache  = 1'($urandom);
         d.gen    = 16'(gen);
         d.base   = {32'($urandom), 32'($urandom)};
-        d.base   = d.base - (d.base % align_of(d));
+        d.base   = d.base - (d.base % 64'(align_of(d)));
         d.stride = 32'(row_size(d) + align_of(d) - 1);
         d.stride = d.stride - (d.stride % align_of(d)) + 32'(align_of(d) * $urandom_range(0, 64));
         return d;
@@ -575,10 +596,10 @@ module tb_regs;
     endtask
 
     // Runs one table command to its end and returns the result
-    task automatic table_cmd(input int op, input int table_id, output int result);
+    task automatic table_cmd(input logic [`LG_TC_W-1:0] op, input int table_id, output int result);
         logic [31:0] stat;
         int          polls;
-        wr(`LG_REG_TBL_CMD, 32'((op << 8) | table_id));
+        wr(`LG_REG_TBL_CMD, {22'd0, op, 8'd0} | 32'(table_id));
         polls = 0;
         do begin
             rd(`LG_REG_TBL_CMD_STAT, stat);
@@ -590,20 +611,23 @@ module tb_regs;
         result = int'(stat[7:4]);
     endtask
 
-    task automatic table_cmd_expect(input int op, input int table_id, input int expect_result);
+    task automatic table_cmd_expect(input logic [`LG_TC_W-1:0] op, input int table_id,
+                                   input logic [`LG_TR_W-1:0] expect_result);
         int result;
         table_cmd(op, table_id, result);
-        check(result == expect_result,
+        check(result == int'(expect_result),
               $sformatf("table %0d command %0d result %0d, expected %0d", table_id, op, result,
                         expect_result));
     endtask
 
-    task automatic define_table(input int table_id, input tdesc_t d, input int expect_result);
+    task automatic define_table(input int table_id, input tdesc_t d,
+                               input logic [`LG_TR_W-1:0] expect_result);
         stage(d);
         table_cmd_expect(`LG_TC_DEFINE, table_id, expect_result);
     endtask
 
-    task automatic activate_table(input int table_id, input int gen, input int expect_result);
+    task automatic activate_table(input int table_id, input int gen,
+                                 input logic [`LG_TR_W-1:0] expect_result);
         wr(`LG_REG_TBL_GEN, 32'(gen));
         table_cmd_expect(`LG_TC_ACTIVATE, table_id, expect_result);
     endtask

@@ -106,7 +106,6 @@ task automatic case_reset_values();
 endtask
 
 task automatic case_first_cycle(input int reset_cycles);
-    logic [31:0] data;
     begin_case($sformatf("access in the first cycle after a %0d-cycle reset", reset_cycles));
     rst_n <= 1'b0;
     drive_idle();
@@ -321,7 +320,7 @@ task automatic case_ring_by_state();
     q = 9;
     for (int state = 0; state <= 6; state++) begin
         state_of[q] <= 3'(state);
-        open = state inside {`LG_QS_IDLE, `LG_QS_ERROR, `LG_QS_ABORTED};
+        open = 3'(state) inside {`LG_QS_IDLE, `LG_QS_ERROR, `LG_QS_ABORTED};
         foreach (ring[i]) begin
             rd(qreg(q, ring[i]), expect_value);
             value = $urandom;
@@ -500,12 +499,12 @@ task automatic case_define_fields();
     tdesc_t d;
     tdesc_t cases[$];
     logic [31:0] info;
-    logic [31:0] refcnt;
-    logic [31:0] gens;
+    logic [31:0] unused_refcnt;
+    logic [31:0] unused_gens;
     int          earlier;
     begin_case("DEFINE field checks (directed)");
     // Each rule at and past its limit
-    d = good_desc(0, 1);
+    d = good_desc(`LG_FMT_FP32, 1);
     d.dim = 11'd128;
     d.stride = 32'd512;
     d.base = 64'h10_0000;
@@ -553,7 +552,7 @@ task automatic case_define_fields();
         cases.push_back(d);
         for (int off = 1; off < 4; off++) begin
             d.stride = 32'(row_size(d) + 4);
-            d.base = 64'h8_4000_0000 + off;
+            d.base = 64'h8_4000_0000 + 64'(off);
             cases.push_back(d);
             d.base = 64'h8_4000_0000;
             d.stride = 32'(row_size(d) + 4 + off);
@@ -572,7 +571,7 @@ task automatic case_define_fields();
             check(inv_log.size() == earlier, "no invalidation after INVALID");
         end
     end
-    read_info(60, info, refcnt, gens);
+    read_info(60, info, unused_refcnt, unused_gens);
     check(info == 32'h4, $sformatf("TBL_INFO 0x%08h", info));
     end_case();
 endtask
@@ -580,14 +579,14 @@ endtask
 task automatic case_define_random(input int count);
     tdesc_t d;
     logic [31:0] info;
-    logic [31:0] refcnt;
+    logic [31:0] unused_refcnt;
     logic [31:0] gens;
     int          valid_count = 0;
     logic [15:0] last_gen = 16'd0;
     bit          any_defined = 1'b0;
     begin_case($sformatf("DEFINE field checks (%0d random)", count));
     for (int k = 0; k < count; k++) begin
-        d = good_desc($urandom_range(7), $urandom);
+        d = good_desc(3'($urandom_range(7)), $urandom);
         case ($urandom_range(7))
             0: d.rows = 33'({$urandom_range(1), 32'($urandom_range(3))});
             1: d.dim = 11'($urandom);
@@ -603,7 +602,7 @@ task automatic case_define_random(input int count);
             any_defined = 1'b1;
         end
     end
-    read_info(61, info, refcnt, gens);
+    read_info(61, info, unused_refcnt, gens);
     check(info == (any_defined ? 32'h4 : 32'h0), "TBL_INFO after random defines");
     check(gens[31:16] == last_gen, "generation of the last valid define");
     check(valid_count > count / 4 && valid_count < count, "mix of valid and invalid cases");
@@ -771,10 +770,10 @@ task automatic case_rollback();
     tdesc_t      a;
     tdesc_t      b;
     logic [31:0] info;
-    logic [31:0] refcnt;
-    logic [31:0] gens;
+    logic [31:0] unused_refcnt;
+    logic [31:0] unused_gens;
     logic        slot;
-    logic        defined;
+    logic        unused_defined;
     logic [`LG_TD_W-1:0] desc;
     begin_case("ACTIVATE back to a retiring generation");
     clear_irq();
@@ -782,19 +781,19 @@ task automatic case_rollback();
     b = good_desc(`LG_FMT_FP32, 41);
     define_table(20, a, `LG_TR_OK);
     activate_table(20, 40, `LG_TR_OK);
-    admit(20, slot, defined, desc);
+    admit(20, slot, unused_defined, desc);
     define_table(20, b, `LG_TR_OK);
     activate_table(20, 41, `LG_TR_OK);
-    read_info(20, info, refcnt, gens);
+    read_info(20, info, unused_refcnt, unused_gens);
     check(info == 32'hE, "generation 40 retiring");
     // Generation 41 was never used, so it retires at once, and generation
     // 40 is live again without being reported
     activate_table(20, 40, `LG_TR_OK);
-    read_info(20, info, refcnt, gens);
+    read_info(20, info, unused_refcnt, unused_gens);
     check(info == 32'h7, "generation 40 live again, 41 not retiring");
     rd_expect(`LG_REG_RETIRED_LO, 32'h0010_0000);
     wr(`LG_REG_RETIRED_LO, 32'h0010_0000);
-    admit(20, slot, defined, desc);
+    admit(20, slot, unused_defined, desc);
     check(slot == 1'b1 && desc == pack_desc(a), "jobs on generation 40");
     release_job(20, 1'b1);
     release_job(20, 1'b1);
@@ -810,7 +809,7 @@ task automatic case_adjacent_admissions();
     tdesc_t      b;
     logic [31:0] refcnt;
     logic [31:0] info;
-    logic [31:0] gens;
+    logic [31:0] unused_gens;
     logic        slots[$];
     logic [`LG_TD_W-1:0] descs[$];
     int          switches;
@@ -856,7 +855,7 @@ task automatic case_adjacent_admissions();
     end
     check(slots[0] == 1'b1 && slots[slots.size()-1] == 1'b0, "old slot first, new slot last");
     check(switches == 1, $sformatf("%0d switches between slots", switches));
-    read_info(12, info, refcnt, gens);
+    read_info(12, info, refcnt, unused_gens);
     check(refcnt[21:16] == 6'(on_old) && refcnt[5:0] == 6'(on_new),
           $sformatf("counts %0d/%0d, expected %0d/%0d", refcnt[21:16], refcnt[5:0], on_old, on_new));
     check(info == 32'hE, "old slot retiring");
@@ -864,7 +863,7 @@ task automatic case_adjacent_admissions();
     for (int i = 0; i < on_new; i++) release_job(12, 1'b0);
     repeat (4) @(posedge clk);
     rd_expect(`LG_REG_RETIRED_LO, 32'h1000);
-    read_info(12, info, refcnt, gens);
+    read_info(12, info, refcnt, unused_gens);
     check(refcnt == 32'h0, "every reference released");
     clear_irq();
     end_case();
@@ -873,9 +872,9 @@ endtask
 // Releases and admissions of one slot in the same cycle
 task automatic case_count_same_cycle();
     tdesc_t      a;
-    logic [31:0] info;
+    logic [31:0] unused_info;
     logic [31:0] refcnt;
-    logic [31:0] gens;
+    logic [31:0] unused_gens;
     begin_case("admission and release of one slot in the same cycle");
     a = good_desc(`LG_FMT_FP32, 7);
     define_table(2, a, `LG_TR_OK);
@@ -898,7 +897,7 @@ task automatic case_count_same_cycle();
     end
     adm_valid <= 1'b0;
     @(posedge clk);
-    read_info(2, info, refcnt, gens);
+    read_info(2, unused_info, refcnt, unused_gens);
     check(refcnt == 32'h0003_0000, $sformatf("count 3 kept, read 0x%08h", refcnt));
     for (int i = 0; i < 3; i++) release_job(2, 1'b1);
     // Thirty-two jobs, one per job slot, fit the counter
@@ -909,18 +908,20 @@ task automatic case_count_same_cycle();
     end
     adm_valid <= 1'b0;
     @(posedge clk);
-    read_info(2, info, refcnt, gens);
+    read_info(2, unused_info, refcnt, unused_gens);
     check(refcnt == 32'h0020_0000, $sformatf("32 references, read 0x%08h", refcnt));
     for (int i = 0; i < `LG_NUM_JOBS; i++) release_job(2, 1'b1);
-    read_info(2, info, refcnt, gens);
+    read_info(2, unused_info, refcnt, unused_gens);
     check(refcnt == 32'h0, "all released");
     end_case();
 endtask
 
 task automatic case_invalidate();
-    logic [31:0] stat;
     logic [31:0] value;
+`ifndef TB_NO_CACHE
+    logic [31:0] stat;
     int          earlier;
+`endif
     begin_case("INVALIDATE ranges and the pending rule");
     clear_irq();
     inv_log.delete();
@@ -1076,11 +1077,11 @@ task automatic case_hazards();
         int release_slot;
         take_slot    = -1;
         release_slot = -1;
-        if ($urandom_range(1)) begin
+        if ($urandom_range(1) != 0) begin
             slot = $urandom_range(`LG_NUM_USLOTS - 1);
             if (!expect_valid[slot]) take_slot = slot;
         end
-        if ($urandom_range(1)) begin
+        if ($urandom_range(1) != 0) begin
             slot = $urandom_range(`LG_NUM_USLOTS - 1);
             if (expect_valid[slot]) release_slot = slot;
         end
@@ -1207,7 +1208,6 @@ endtask
 
 // AW and W offered in both orders and far apart
 task automatic case_aw_w_order();
-    logic [1:0] resp;
     int saved;
     begin_case("AW before W, W before AW, and both together");
     saved = delay_max;
@@ -1277,19 +1277,18 @@ task automatic case_aw_w_order();
 endtask
 
 task automatic case_reset_in_traffic();
-    logic [31:0] value;
     begin_case("reset in the middle of traffic");
     wr(`LG_REG_TBL_DIM, 32'h44);
     wr(qreg(8, Q_WEIGHT), 32'h5);
     fork
         forever begin
-            logic [1:0] resp;
-            axil_write(`LG_REG_TBL_STRIDE, $urandom, 4'hF, resp);
+            logic [1:0] unused_resp;
+            axil_write(`LG_REG_TBL_STRIDE, $urandom, 4'hF, unused_resp);
         end
         forever begin
-            logic [1:0] resp;
-            logic [31:0] data;
-            axil_read(`LG_REG_ID, data, resp);
+            logic [1:0] unused_resp;
+            logic [31:0] unused_data;
+            axil_read(`LG_REG_ID, unused_data, unused_resp);
         end
     join_none
     repeat ($urandom_range(20, 60)) @(posedge clk);
@@ -1325,8 +1324,10 @@ task automatic run_all();
     // Everything below runs with back-pressure and random channel delays
     ready_pct       = 60;
     delay_max       = 4;
+`ifndef TB_NO_CACHE
     cache_ready_pct = 60;
     cache_delay_max = 8;
+`endif
     case_queue_cfg_port();
     case_queue_commands();
     case_ring_by_state();
