@@ -78,14 +78,22 @@ Checks not run or not met
   checker could read is named in the architecture (Pool state seen by
   checkers), but no checker reads it yet, so a small leak of tracker entries,
   IDs, landing chunks or staging blocks would not be caught.
-* The mutant table holds the 30 rows drawn so far. Of the 18 rows run with
-  ``make mutants``, 14 are killed, M13 is waived with its reason in the table,
-  and three survive without a new test yet: M12 (lg_convert loads its value
-  registers on a take without an advance), M18 (lg_output_addr stage 2 valid
-  set in reset) and M25 (lg_queue_cmpl completion select). The rows of
-  lg_track (M01 to M03) and lg_reduce (M15 to M17), M21 and M26 to M30 have
-  not been run. ``make mutants-ci`` runs the lg_assemble and lg_fetch rows
-  (``dv/mutants/ci_units.txt``). No rows have been drawn for lg_update and
+* Of the mutant rows M01 to M30, 27 have been run with ``make mutants``. 22
+  are killed, M13 is waived and M12 is equivalent, each with its reason in the
+  table, and three survive. M26, M27 and M30 were started but not finished.
+  M26 (lg_regs never records an accepted write address) ran for over 19
+  minutes without its regs test ending, so its row would be slow in CI. M01
+  (the tracker's ``nomerge_reg`` set in reset) cannot be seen, we believe,
+  because the flag is read only for an entry that its own allocation opened
+  and wrote, but it has no eqy or mcy proof, and with M12 and M13 the table
+  already holds the two rows it may waive. M15 (lg_reduce computes a reciprocal for a lane dropped by an abort)
+  only delays the abort and other MEAN lanes by 27 cycles per dropped lane.
+  M29 (lg_index_issue forgets a lane stop after one cycle) needs a test with
+  an index item in the issue pipeline when its lane is aborted, which has not
+  been written. The rows of lg_track, lg_reduce, lg_index, lg_regs and
+  lg_queue therefore do not run in ``make mutants-ci``, and the time of
+  ``make mutants-ci`` with the fp_units and output_unit rows added has not
+  been measured. This entry does not cover rows M31 to M40 of lg_update and
   lg_cache.
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)
@@ -102,4 +110,8 @@ Checks not run or not met
   checked by the top-level UPDATE tests and its bound checker
   (``lg_update_chk``).
 * The unit testbenches of lg_index, lg_queue, lg_regs and lg_reconf build
-  with ``-Wno-lint -Wno-style``.
+  with Verilator ``-Wall`` and print no warning (their waivers, each with its
+  reason, are in ``lint_waivers.vlt`` beside each testbench). The other unit
+  testbenches build with Verilator's default warnings only, and because
+  ``dv/unit/verilator.mk`` passes ``-Wno-fatal``, a new warning in any unit
+  testbench does not fail its build.

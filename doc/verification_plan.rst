@@ -42,8 +42,10 @@ Unit tests
    * - lg_queue
      - WRR shares against the weights, ring wrap, FENCE, every reject cause,
        pause, resume and drain, a full completion ring, descriptor read and
-       completion write errors, generation capture while the live slot
-       flips, reset in mid-traffic.
+       completion write errors, 48 REJECTED records on four queues while the
+       write responses are held back (more than lg_queue keeps waiting for a
+       response), generation capture while the live slot flips, reset in
+       mid-traffic.
    * - lg_index
      - Empty, all-pad and pad-tailed bags, 65,535- and 65,536-index bags,
        I32 and I64, negative indices, CLAMP at both ends, OOB ERROR in
@@ -89,7 +91,9 @@ Unit tests
        and of 65,535 rows.
    * - lg_output
      - Unaligned strides with WSTRB, 4 KB splits, BF16 and FP32, stream
-       back-pressure and bag order, write errors, completion records.
+       back-pressure and bag order, write errors, completion records. A bag
+       framed in the first cycle after a reset whose lane is done at once
+       must still wait for its own address from the address pipeline.
 
 Top-level tests
 ---------------
@@ -392,6 +396,82 @@ row costs one Verilator run, a few compiles and its test up to the first
 failure. ``make mutants-ci`` runs the rows of the units named in
 ``dv/mutants/ci_units.txt``, each of which has had every one of its rows run,
 and fails unless each ends as the table records.
+
+The table below gives the outcome of rows M01 to M30 as last run with
+``make mutants`` (``run_mutants.py --only``). A unit joins
+``ci_units.txt`` once every one of its rows has been run and none survives.
+M26, M27 and M30 were started but had not finished when this table was
+written. With M26, lg_regs never records an accepted write address, and its
+regs test ran for over 19 minutes without ending. The testbench's 50 ms
+watchdog ends such a run, but only after many minutes of the ``-O0`` build.
+
+.. list-table:: Mutant outcomes by unit test
+   :header-rows: 1
+   :widths: 18 22 40 20
+
+   * - Unit test
+     - Rows
+     - Outcome
+     - In ``mutants-ci``
+   * - ``assemble_unit``
+     - M04, M05, M08
+     - all killed
+     - yes
+   * - ``fetch_unit``
+     - M06, M07, M13
+     - M13 waived, the rest killed
+     - yes
+   * - ``fp_units``
+     - M09 to M12, M14
+     - M12 equivalent, the rest killed
+     - yes
+   * - ``output_unit``
+     - M18 to M20
+     - all killed
+     - yes
+   * - ``index_unit``
+     - M21, M28, M29
+     - M29 survives, M21 and M28 killed
+     - no
+   * - ``regs_unit``
+     - M22 to M24, M26
+     - M22 to M24 killed, M26 not finished
+     - no
+   * - ``queue_unit``
+     - M25, M27, M30
+     - M25 killed, M27 and M30 not finished
+     - no
+   * - ``track_unit``
+     - M01 to M03
+     - M01 survives, M02 and M03 killed
+     - no
+   * - ``reduce_unit``
+     - M15 to M17
+     - M15 survives, M16 and M17 killed
+     - no
+
+M12 and M13 are the two rows the table may waive, each with its reason in
+the status column. Three rows survive:
+
+* M01 sets ``nomerge_reg`` of every tracker entry in reset. The flag is read
+  only for an open entry, and the allocation that opens an entry writes the
+  flag in the same cycle, so we believe the fault cannot be seen at any port.
+  It has not been proved with eqy or mcy, and the table already holds its two
+  waived rows.
+* M15 makes lg_reduce compute a reciprocal for every lane it drops on an
+  abort. The dropped lane's result is discarded, so only timing changes. Each
+  such lane holds the 27-cycle reciprocal unit before it reports done, which
+  delays other MEAN lanes and the abort. The specification gives no bound at
+  the unit that this would break.
+* M29 makes lg_index_issue forget a lane stop after its first cycle. A stop
+  from lg_assemble is held until the lane's next frame, so only the one-cycle
+  abort relies on ``stop_reg``, and then only for items already in the issue
+  pipeline. No unit test has yet been written for an index item of an
+  aborted lane that is one or two stages into the pipeline at the abort.
+
+M18 (stage 2 of the output address pipeline valid in reset) is killed by
+``reset_early_done`` of ``output_unit``, and M25 (the completion count
+rising without a select) by ``completion_backlog`` of ``queue_unit``.
 
 Not yet covered
 ---------------
