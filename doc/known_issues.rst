@@ -78,11 +78,15 @@ Checks not run or not met
   checker could read is named in the architecture (Pool state seen by
   checkers), but no checker reads it yet, so a small leak of tracker entries,
   IDs, landing chunks or staging blocks would not be caught.
-* Of the mutant rows M01 to M30, 27 have been run with ``make mutants``. 22
+* Of the mutant rows M01 to M30, 28 have been run with ``make mutants``. 22
   are killed, M13 is waived and M12 is equivalent, each with its reason in the
-  table, and three survive. M26, M27 and M30 were started but not finished.
-  M26 (lg_regs never records an accepted write address) ran for over 19
-  minutes without its regs test ending, so its row would be slow in CI. M01
+  table, and four survive. M26 was started but not finished: with it lg_regs
+  never records an accepted write address, and its regs test ran for over 19
+  minutes without ending, so its row would be slow in CI. The one run of M27
+  ended in a segmentation fault of the simulation, which is not a kill, and
+  its cause has not been found. M30 (lg_queue marks a freed job slot
+  aborted) cannot be seen, we believe, because every new job written into
+  the slot clears the flag first. M01
   (the tracker's ``nomerge_reg`` set in reset) cannot be seen, we believe,
   because the flag is read only for an entry that its own allocation opened
   and wrote, but it has no eqy or mcy proof, and with M12 and M13 the table

@@ -400,8 +400,9 @@ and fails unless each ends as the table records.
 The table below gives the outcome of rows M01 to M30 as last run with
 ``make mutants`` (``run_mutants.py --only``). A unit joins
 ``ci_units.txt`` once every one of its rows has been run and none survives.
-M26, M27 and M30 were started but had not finished when this table was
-written. With M26, lg_regs never records an accepted write address, and its
+M26 had not finished when this table was written, and the one run of M27
+ended in a segmentation fault of the simulation before any test result,
+which is not a kill, so M27 counts as not run. With M26, lg_regs never records an accepted write address, and its
 regs test ran for over 19 minutes without ending. The testbench's 50 ms
 watchdog ends such a run, but only after many minutes of the ``-O0`` build.
 
@@ -439,7 +440,7 @@ watchdog ends such a run, but only after many minutes of the ``-O0`` build.
      - no
    * - ``queue_unit``
      - M25, M27, M30
-     - M25 killed, M27 and M30 not finished
+     - M25 killed, M30 survives, M27 crashed
      - no
    * - ``track_unit``
      - M01 to M03
@@ -451,7 +452,7 @@ watchdog ends such a run, but only after many minutes of the ``-O0`` build.
      - no
 
 M12 and M13 are the two rows the table may waive, each with its reason in
-the status column. Three rows survive:
+the status column. Four rows survive:
 
 * M01 sets ``nomerge_reg`` of every tracker entry in reset. The flag is read
   only for an open entry, and the allocation that opens an entry writes the
@@ -468,6 +469,10 @@ the status column. Three rows survive:
   abort relies on ``stop_reg``, and then only for items already in the issue
   pipeline. No unit test has yet been written for an index item of an
   aborted lane that is one or two stages into the pipeline at the abort.
+* M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every
+  write of a new job into the slot clears the flag, and nothing reads it for
+  a free slot, so we believe the fault cannot be seen either. It has no eqy or
+  mcy proof.
 
 M18 (stage 2 of the output address pipeline valid in reset) is killed by
 ``reset_early_done`` of ``output_unit``, and M25 (the completion count
