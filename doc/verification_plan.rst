@@ -50,7 +50,8 @@ Unit tests
      - Empty, all-pad and pad-tailed bags, 65,535- and 65,536-index bags,
        I32 and I64, negative indices, CLAMP at both ends, OOB ERROR in
        mid-bag with later bags on the same lane, read errors, staging depth,
-       the window limit, lookup rate.
+       the window limit, lookup rate, an abort while one lane streams a
+       4,000-index bag with fast index reads.
    * - lg_track
      - Random lookups with heavy merging, full buckets, back-to-back lookups
        in one bucket, landing in the same and adjacent cycles as a merge, 512

@@ -16,7 +16,7 @@ TB := tb_index.sv tb_index_tests.svh lg_index_checker.sv
 
 TESTS := basic edge_bags long_bags idx_width oob_clamp oob_skip oob_error oob_error_lane \
          read_errors malformed span staging_one staging_many pause_share pause_give_back \
-         window_limit rate lane_stop lane_stop_slow queue_order abort abort_busy reset
+         window_limit rate lane_stop lane_stop_slow queue_order abort abort_busy abort_streaming reset
 RANDOM_SEEDS := 1 2 3 4 5 6 7 8
 
 include ../verilator.mk

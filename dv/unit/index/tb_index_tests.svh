@@ -595,6 +595,26 @@ task automatic test_abort_busy();
              ), count_state(BAG_DROPPED));
 endtask
 
+// An abort while one lane streams a long bag with fast index reads, so that
+// items of the lane are in the issue pipeline when the abort arrives
+task automatic test_abort_streaming();
+    longint start;
+    lat_min = 4;
+    lat_max = 8;
+    simple_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 1, 4000, 4000, 100000);
+    grant_bags(6, 0, 1);
+    start = lookups;
+    while (lookups < start + 1000) begin
+        @(posedge clk);
+    end
+    abort_request_queue = 3;
+    abort_request       = 1'b1;
+    wait_settled(400000);
+    if (count_state(BAG_STOPPED) != 1) begin
+        fail($sformatf("%0d bags stopped by the abort, expected 1", count_state(BAG_STOPPED)));
+    end
+endtask
+
 // Reset in mid-traffic, then a grant in the first cycle after reset
 task automatic test_reset();
     longint release_cycle;
@@ -755,6 +775,7 @@ task automatic run_test(string name);
         "queue_order": test_queue_order();
         "abort": test_abort();
         "abort_busy": test_abort_busy();
+        "abort_streaming": test_abort_streaming();
         "reset": test_reset();
         "random": test_random();
         default: fail({"unknown test ", name});
