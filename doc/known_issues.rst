@@ -78,9 +78,9 @@ Checks not run or not met
   checker could read is named in the architecture (Pool state seen by
   checkers), but no checker reads it yet, so a small leak of tracker entries,
   IDs, landing chunks or staging blocks would not be caught.
-* Of the mutant rows M01 to M30, 28 have been run with ``make mutants``. 22
+* Of the mutant rows M01 to M30, 28 have been run with ``make mutants``. 23
   are killed, M13 is waived and M12 is equivalent, each with its reason in the
-  table, and four survive. M26 was started but not finished: with it lg_regs
+  table, and three survive. M26 was started but not finished: with it lg_regs
   never records an accepted write address, and its regs test ran for over 19
   minutes without ending, so its row would be slow in CI. The one run of M27
   ended in a segmentation fault of the simulation, which is not a kill, and
@@ -92,12 +92,9 @@ Checks not run or not met
   and wrote, but it has no eqy or mcy proof, and with M12 and M13 the table
   already holds the two rows it may waive. M15 (lg_reduce computes a reciprocal for a lane dropped by an abort)
   only delays the abort and other MEAN lanes by 27 cycles per dropped lane.
-  M29 (lg_index_issue forgets a lane stop after one cycle) needs a test with
-  an index item in the issue pipeline when its lane is aborted, which has not
-  been written. The rows of lg_track, lg_reduce, lg_index, lg_regs and
-  lg_queue therefore do not run in ``make mutants-ci``, and the time of
-  ``make mutants-ci`` with the fp_units and output_unit rows added has not
-  been measured. This entry does not cover rows M31 to M40 of lg_update and
+  The rows of lg_track, lg_reduce, lg_regs and lg_queue therefore do not run
+  in ``make mutants-ci``, and the time of ``make mutants-ci`` with the
+  fp_units, output_unit and index_unit rows added has not been measured. This entry does not cover rows M31 to M40 of lg_update and
   lg_cache.
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)

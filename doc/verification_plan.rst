@@ -433,8 +433,8 @@ watchdog ends such a run, but only after many minutes of the ``-O0`` build.
      - yes
    * - ``index_unit``
      - M21, M28, M29
-     - M29 survives, M21 and M28 killed
-     - no
+     - all killed
+     - yes
    * - ``regs_unit``
      - M22 to M24, M26
      - M22 to M24 killed, M26 not finished
@@ -453,7 +453,7 @@ watchdog ends such a run, but only after many minutes of the ``-O0`` build.
      - no
 
 M12 and M13 are the two rows the table may waive, each with its reason in
-the status column. Four rows survive:
+the status column. Three rows survive:
 
 * M01 sets ``nomerge_reg`` of every tracker entry in reset. The flag is read
   only for an open entry, and the allocation that opens an entry writes the
@@ -465,19 +465,17 @@ the status column. Four rows survive:
   such lane holds the 27-cycle reciprocal unit before it reports done, which
   delays other MEAN lanes and the abort. The specification gives no bound at
   the unit that this would break.
-* M29 makes lg_index_issue forget a lane stop after its first cycle. A stop
-  from lg_assemble is held until the lane's next frame, so only the one-cycle
-  abort relies on ``stop_reg``, and then only for items already in the issue
-  pipeline. No unit test has yet been written for an index item of an
-  aborted lane that is one or two stages into the pipeline at the abort.
 * M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every
   write of a new job into the slot clears the flag, and nothing reads it for
   a free slot, so we believe the fault cannot be seen either. It has no eqy or
   mcy proof.
 
 M18 (stage 2 of the output address pipeline valid in reset) is killed by
-``reset_early_done`` of ``output_unit``, and M25 (the completion count
-rising without a select) by ``completion_backlog`` of ``queue_unit``.
+``reset_early_done`` of ``output_unit``, M25 (the completion count rising
+without a select) by ``completion_backlog`` of ``queue_unit``, and M29
+(lg_index_issue forgets a lane stop after one cycle, so index items already
+in the issue pipeline of an aborted lane still leave) by
+``abort_streaming`` of ``index_unit``.
 
 Not yet covered
 ---------------
