@@ -401,11 +401,12 @@ and fails unless each ends as the table records.
 The table below gives the outcome of rows M01 to M30 as last run with
 ``make mutants`` (``run_mutants.py --only``). A unit joins
 ``ci_units.txt`` once every one of its rows has been run and none survives.
-M26 had not finished when this table was written, and the one run of M27
-ended in a segmentation fault of the simulation before any test result,
-which is not a kill, so M27 counts as not run. With M26, lg_regs never records an accepted write address, and its
-regs test ran for over 19 minutes without ending. The testbench's 50 ms
-watchdog ends such a run, but only after many minutes of the ``-O0`` build.
+M26 had not finished when this table was written. With it, lg_regs never
+records an accepted write address, and the regs test ran for over 19
+minutes without ending. The testbench's 50 ms watchdog would end such a run,
+but only after many minutes of the ``-O0`` build. The one run of M27 ended
+in a segmentation fault of the simulation before any test result, which is
+not a kill, so M27 counts as not run.
 
 .. list-table:: Mutant outcomes by unit test
    :header-rows: 1
