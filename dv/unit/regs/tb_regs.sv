@@ -327,6 +327,22 @@ module tb_regs;
     // ------------------------------------------------------------------
     // AXI4-Lite host
 
+    // A response that has not come 20,000 cycles after its request has been
+    // accepted ends the run, so that a lost write or read fails quickly
+    task automatic wait_b_or_r(input bit write);
+        int waited;
+        waited = 0;
+        while (write ? !(bvalid && bready) : !(rvalid && rready)) begin
+            @(posedge clk);
+            waited++;
+            if (waited == 20000 && rst_n) begin
+                $display("FAIL no %s response within 20000 cycles", write ? "B" : "R");
+                $display("%0d passed, %0d failed", passed, failed + 1);
+                $fatal(1, "regs unit test hung");
+            end
+        end
+    endtask
+
     task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
                               input logic [3:0] strb, output logic [1:0] resp);
         fork
@@ -349,7 +365,7 @@ module tb_regs;
                 wdata  <= $urandom;
             end
         join
-        while (!(bvalid && bready)) @(posedge clk);
+        wait_b_or_r(1'b1);
         resp = bresp;
         @(posedge clk);
     endtask
@@ -363,7 +379,7 @@ module tb_regs;
         do @(posedge clk); while (!arready);
         arvalid <= 1'b0;
         araddr  <= 16'($urandom);
-        while (!(rvalid && rready)) @(posedge clk);
+        wait_b_or_r(1'b0);
         data = rdata;
         resp = rresp;
         @(posedge clk);
