@@ -78,7 +78,7 @@ Checks not run or not met
   checker could read is named in the architecture (Pool state seen by
   checkers), but no checker reads it yet, so a small leak of tracker entries,
   IDs, landing chunks or staging blocks would not be caught.
-* Of the mutant rows M01 to M30, 28 have been run with ``make mutants``. 23
+* Of the mutant rows M01 to M30, 29 have been run with ``make mutants``. 24
   are killed, M13 is waived and M12 is equivalent, each with its reason in the
   table, and three survive. M01 (the tracker's ``nomerge_reg`` set in reset)
   and M30 (lg_queue marks a freed job slot aborted) cannot be seen, we
@@ -86,14 +86,11 @@ Checks not run or not met
   that sets it again, but neither has an eqy or mcy proof, and with M12 and
   M13 the table already holds the two rows it may waive. M15 (lg_reduce
   computes a reciprocal for a lane dropped by an abort) only delays the abort
-  and other MEAN lanes by 27 cycles per dropped lane. M26 was started but not
-  finished: with it lg_regs never records an accepted write address, and its
-  regs test ran for over 19 minutes without ending, so its row would be slow
-  in CI. The one run of M27 ended in a segmentation fault of the simulation,
+  and other MEAN lanes by 27 cycles per dropped lane. The one run of M27 ended in a segmentation fault of the simulation,
   which is not a kill, and its cause has not been found. The rows of
-  lg_track, lg_reduce, lg_regs and lg_queue therefore do not run in
+  lg_track, lg_reduce and lg_queue therefore do not run in
   ``make mutants-ci``, and the time of ``make mutants-ci`` with the fp_units,
-  output_unit and index_unit rows added has not been measured. This entry
+  output_unit, index_unit and regs_unit rows added has not been measured. This entry
   does not cover rows M31 to M40 of lg_update and lg_cache.
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)

@@ -401,12 +401,8 @@ and fails unless each ends as the table records.
 The table below gives the outcome of rows M01 to M30 as last run with
 ``make mutants`` (``run_mutants.py --only``). A unit joins
 ``ci_units.txt`` once every one of its rows has been run and none survives.
-M26 had not finished when this table was written. With it, lg_regs never
-records an accepted write address, and the regs test ran for over 19
-minutes without ending. The testbench's 50 ms watchdog would end such a run,
-but only after many minutes of the ``-O0`` build. The one run of M27 ended
-in a segmentation fault of the simulation before any test result, which is
-not a kill, so M27 counts as not run.
+The one run of M27 ended in a segmentation fault of the simulation before
+any test result, which is not a kill, so M27 counts as not run.
 
 .. list-table:: Mutant outcomes by unit test
    :header-rows: 1
@@ -438,8 +434,8 @@ not a kill, so M27 counts as not run.
      - yes
    * - ``regs_unit``
      - M22 to M24, M26
-     - M22 to M24 killed, M26 not finished
-     - no
+     - all killed
+     - yes
    * - ``queue_unit``
      - M25, M27, M30
      - M25 killed, M30 survives, M27 crashed
@@ -476,7 +472,9 @@ M18 (stage 2 of the output address pipeline valid in reset) is killed by
 without a select) by ``completion_backlog`` of ``queue_unit``, and M29
 (lg_index_issue forgets a lane stop after one cycle, so index items already
 in the issue pipeline of an aborted lane still leave) by
-``abort_streaming`` of ``index_unit``.
+``abort_streaming`` of ``index_unit``. M26 (lg_regs never records an
+accepted write address) hangs the regs test, which now ends a run when a
+write or read response has not come within 20,000 cycles.
 
 Not yet covered
 ---------------
