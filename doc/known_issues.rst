@@ -105,6 +105,20 @@ Checks not run or not met
   that applies has been run and passed, apart from
   ``abort_two_queues_together`` and ``measure_abort_time``, which have not
   been run in a reduced build.
+* Of the mutant rows M01 to M30, 29 have been run with ``make mutants``. 24
+  are killed, M13 is waived and M12 is equivalent, each with its reason in the
+  table, and three survive. M01 (the tracker's ``nomerge_reg`` set in reset)
+  and M30 (lg_queue marks a freed job slot aborted) cannot be seen, we
+  believe, because the flag is read only after the allocation or job write
+  that sets it again, but neither has an eqy or mcy proof, and with M12 and
+  M13 the table already holds the two rows it may waive. M15 (lg_reduce
+  computes a reciprocal for a lane dropped by an abort) only delays the abort
+  and other MEAN lanes by 27 cycles per dropped lane. The one run of M27 ended in a segmentation fault of the simulation,
+  which is not a kill, and its cause has not been found. The rows of
+  lg_track, lg_reduce and lg_queue therefore do not run in
+  ``make mutants-ci``, and the time of ``make mutants-ci`` with the fp_units,
+  output_unit, index_unit and regs_unit rows added has not been measured. This entry
+  does not cover rows M31 to M40 of lg_update and lg_cache.
 * Coverage is not collected.
 * ``make test-long`` has not completed on the current design. Its one run
   (``make test-long JOBS=2`` on a shared 8-core machine under heavy load)
@@ -146,4 +160,8 @@ Checks not run or not met
   checked by the top-level UPDATE tests and its bound checker
   (``lg_update_chk``).
 * The unit testbenches of lg_index, lg_queue, lg_regs and lg_reconf build
-  with ``-Wno-lint -Wno-style``.
+  with Verilator ``-Wall`` and print no warning (their waivers, each with its
+  reason, are in ``lint_waivers.vlt`` beside each testbench). The other unit
+  testbenches build with Verilator's default warnings only, and because
+  ``dv/unit/verilator.mk`` passes ``-Wno-fatal``, a new warning in any unit
+  testbench does not fail its build.
