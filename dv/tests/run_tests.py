@@ -54,16 +54,23 @@ def waivers(rtl_root, build):
     return [p for p in paths if os.path.exists(p)]
 
 
-def build(filelist, out, rtl_root, jobs):
+# C++ optimization of the model per build. GCC at -Os (Verilator's default)
+# spends about six times the CPU time of -O0 on the generated code, and the
+# reduced builds run a dozen tests each, so they are compiled without it.
+CXX_OPT = {"default": "-Os", "nocache": "-O0", "noupdate": "-O0", "minimal": "-O0"}
+
+
+def build(filelist, out, rtl_root, jobs, opt):
     # One build per folder at a time; a second runner waits and reuses it
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(filelist, out, rtl_root, jobs)
+        return build_locked(filelist, out, rtl_root, jobs, opt)
 
 
-def build_locked(filelist, out, rtl_root, jobs):
-    # The stamp holds the newest source time seen when the last good build began
+def build_locked(filelist, out, rtl_root, jobs, opt):
+    # The stamp holds the newest source time seen when the last good build
+    # began, and the optimization it was compiled with
     binary = os.path.join(out, "obj", "tb")
     stamp = os.path.join(out, "obj", "sources.stamp")
     sources = [os.path.join(rtl_root, "rtl"), os.path.join(rtl_root, "syn")] + \
@@ -71,8 +78,9 @@ def build_locked(filelist, out, rtl_root, jobs):
     latest = newest(sources)
     if os.path.exists(binary) and os.path.exists(stamp):
         with open(stamp) as f:
-            if float(f.read() or 0) >= latest:
-                return binary, True
+            words = f.read().split()
+        if len(words) == 2 and float(words[0]) >= latest and words[1] == opt:
+            return binary, True
     os.makedirs(out, exist_ok=True)
     # Each generated file is compiled on its own: GCC takes far longer on a
     # few concatenated files than on the same code in many.
@@ -81,7 +89,8 @@ def build_locked(filelist, out, rtl_root, jobs):
     # the build, and lint fails on them instead
     command = ["verilator", "--binary", "--timing", "--timescale", "1ns/1ps", "--assert",
                "--x-assign", "unique", "--x-initial", "unique", "-Wall", "-Wno-fatal",
-               "-O2", "-j", str(jobs), "--output-groups", "0", "--top-module", "tb_top"] + \
+               "-O2", "-j", str(jobs), "--output-groups", "0", "--top-module", "tb_top",
+               "-MAKEFLAGS", "OPT_FAST=" + opt] + \
               waivers(rtl_root, BUILD) + \
               ["-f", filelist] + [os.path.join(ROOT, f) for f in TB_FILES] + \
               ["-Mdir", os.path.join(out, "obj"), "-o", "tb"]
@@ -95,7 +104,7 @@ def build_locked(filelist, out, rtl_root, jobs):
         f.write("".join(l + "\n" for l in warnings))
     if result.returncode == 0:
         with open(stamp, "w") as f:
-            f.write(repr(latest))
+            f.write("%r %s\n" % (latest, opt))
     return binary, result.returncode == 0
 
 
@@ -155,13 +164,16 @@ def main():
     parser.add_argument("--rtl-root", default=ROOT, help="tree that holds rtl/")
     parser.add_argument("--filelist", default=None, help="file list relative to the RTL tree")
     parser.add_argument("--out", default=None, help="build folder")
+    parser.add_argument("--opt", default=None,
+                        help="C++ optimization of the model, for example -O2 (default per build)")
     args = parser.parse_args()
 
     global BUILD
     BUILD = args.build
     out = os.path.abspath(args.out or os.path.join(ROOT, "build", "verify", args.build))
     filelist = args.filelist or os.path.join("rtl", "lg_%s.f" % args.build)
-    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs)
+    opt = args.opt or CXX_OPT.get(args.build, "-Os")
+    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs, opt)
     if args.build_only or args.lint:
         if not ok:
             print("build of %s failed, see %s" % (filelist, os.path.join(out, "build.log")))
