@@ -7,6 +7,7 @@ parallelism follows the number of cores unless --jobs is given.
 """
 import argparse
 import concurrent.futures
+import fcntl
 import os
 import re
 import subprocess
@@ -62,11 +63,24 @@ def build_step(command, jobs):
     return None
 
 
+def unit_lock(command):
+    """A lock file for a unit testbench build, shared with the mutant runner."""
+    match = re.match(r'^make -C (dv/unit/[\w-]+) build\b', command)
+    if not match:
+        return None
+    folder = os.path.join(ROOT, 'build', 'locks')
+    os.makedirs(folder, exist_ok=True)
+    return os.path.join(folder, os.path.basename(match.group(1)) + '.lock')
+
+
 def run_command(name, command, log_dir, timeout, jobs):
     log_path = os.path.join(log_dir, name + '.log')
     start = time.time()
     environment = dict(os.environ, JOBS=str(jobs))
-    with open(log_path, 'w') as log:
+    lock_path = unit_lock(command)
+    with open(log_path, 'w') as log, open(lock_path or os.devnull, 'w') as lock:
+        if lock_path:
+            fcntl.flock(lock, fcntl.LOCK_EX)
         try:
             result = subprocess.run(command, shell=True, cwd=ROOT, stdout=log, env=environment,
                                     stderr=subprocess.STDOUT, timeout=timeout)

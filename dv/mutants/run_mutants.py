@@ -11,6 +11,7 @@ its test stops at the first failure.
 import argparse
 import concurrent.futures
 import csv
+import fcntl
 import os
 import re
 import shutil
@@ -122,7 +123,13 @@ def prepare_base(folder, jobs, timeout):
         return None
     log = os.path.join(WORK, 'base_' + os.path.basename(folder) + '.log')
     open(log, 'w').close()
-    status = make(folder, 'build', build, ROOT, log, jobs, timeout)
+
+    # The suite runner may be building the same folder at the same time
+    locks = os.path.join(ROOT, 'build', 'locks')
+    os.makedirs(locks, exist_ok=True)
+    with open(os.path.join(locks, os.path.basename(folder) + '.lock'), 'w') as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        status = make(folder, 'build', build, ROOT, log, jobs, timeout)
     return build if status == 0 else None
 
 
