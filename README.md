@@ -68,8 +68,10 @@ Open points are in `doc/known_issues.rst`.
 The test command is `make test`. CI runs `.ci/run`, which installs the Python
 packages (numpy, ml-dtypes, softfloatpy, pytest), stops at once if Verilator,
 slang, Yosys or Verible is missing, and then runs `make lint`, `make test`,
-`make elab` and `make mutants-ci`. Every step runs even after an earlier one
-fails, and the run fails if any of them did. The tools it expects are
+`make elab` and `make mutants-ci` at the same time. Each step writes its own
+log under `build/ci/`, which is printed when the step ends, and the run fails
+if any of them did. Elab and the mutants run at a lower priority, so they fill
+the cores around the top-level builds and tests. The tools it expects are
 Verilator 5.052, slang, Yosys with `read_slang` and Verible. Parallel jobs
 follow `nproc`, and `JOBS=n` overrides it.
 
@@ -94,7 +96,10 @@ everything at zero.
 Verilator half of `make lint-<build>` is the `-Wall` build of that
 configuration's top-level testbench, under the engine's waivers in
 `syn/lint_waivers*.vlt` and the testbench's own in `syn/lint_waivers_tb.vlt`,
-and the top-level tests then run on that build. `dv/run_suite.py` builds every
+and the top-level tests then run on that build. The default build's model is
+compiled at GCC's `-Os`, and the reduced builds', which run few tests, at
+`-O0` to save compile time (`--opt` of `dv/tests/run_tests.py` overrides it).
+`dv/run_suite.py` builds every
 testbench of the suite at once, top level first, and starts each test run as
 soon as its own build is done. The reduced builds run the reduced set of
 `dv/tests/tests.txt`, which is described in the verification plan.
@@ -105,11 +110,12 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
 mutant runner need.
 
-CI aims at ten minutes on four cores. `.ci/run` took 27 minutes on an
+CI aims at ten minutes on four cores. Before its steps ran side by side and
+the reduced builds were compiled at `-O0`, `.ci/run` took 27 minutes on an
 8-core machine (`time bash .ci/run` in a clean clone with an empty `HOME`,
 while the machine was otherwise idle), most of it in the four Verilator
-builds of the top-level testbench, so the ten minutes are not met (see
-`doc/known_issues.rst`).
+builds of the top-level testbench. The current `.ci/run` has not been timed
+as a whole (see `doc/known_issues.rst`).
 
 ## Measured results
 
