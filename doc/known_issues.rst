@@ -71,10 +71,9 @@ Checks not run or not met
   synthesis and floorplan only, one unit at a time.
 * CI aims at ten minutes on four cores. ``.ci/run`` took 27 minutes on eight
   cores from a clean clone, most of it in the four Verilator builds of the
-  top-level testbench, before its steps ran side by side and the reduced
-  builds were compiled at ``-O0``. The current ``.ci/run`` has not been timed
-  as a whole, and the simulation time that ``-O0`` costs the reduced sets has
-  not been measured.
+  top-level testbench, before its steps ran side by side and the top-level
+  models were compiled at ``-O0``. The current ``.ci/run`` has not been timed
+  as a whole.
 * The pool invariant (every ID and tracker entry back in its pool) is checked
   at the ports only: every read burst answered, every write responded,
   STATUS.IDLE, the reference counts back to zero. The pool state that a bound

@@ -54,10 +54,10 @@ def waivers(rtl_root, build):
     return [p for p in paths if os.path.exists(p)]
 
 
-# C++ optimization of the model per build. GCC at -Os (Verilator's default)
-# spends about six times the CPU time of -O0 on the generated code, and the
-# reduced builds run a dozen tests each, so they are compiled without it.
-CXX_OPT = {"default": "-Os", "nocache": "-O0", "noupdate": "-O0", "minimal": "-O0"}
+# C++ optimization of the model. On the default build GCC at -Os (Verilator's
+# default) takes about six times the CPU time of -O0, while the quick set runs
+# only about 1.8 times slower at -O0, so every build is compiled at -O0.
+CXX_OPT = "-O0"
 
 
 def build(filelist, out, rtl_root, jobs, opt):
@@ -165,14 +165,14 @@ def main():
     parser.add_argument("--filelist", default=None, help="file list relative to the RTL tree")
     parser.add_argument("--out", default=None, help="build folder")
     parser.add_argument("--opt", default=None,
-                        help="C++ optimization of the model, for example -O2 (default per build)")
+                        help="C++ optimization of the model, for example --opt=-O2 (default -O0)")
     args = parser.parse_args()
 
     global BUILD
     BUILD = args.build
     out = os.path.abspath(args.out or os.path.join(ROOT, "build", "verify", args.build))
     filelist = args.filelist or os.path.join("rtl", "lg_%s.f" % args.build)
-    opt = args.opt or CXX_OPT.get(args.build, "-Os")
+    opt = args.opt or CXX_OPT
     binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs, opt)
     if args.build_only or args.lint:
         if not ok:

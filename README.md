@@ -96,9 +96,9 @@ everything at zero.
 Verilator half of `make lint-<build>` is the `-Wall` build of that
 configuration's top-level testbench, under the engine's waivers in
 `syn/lint_waivers*.vlt` and the testbench's own in `syn/lint_waivers_tb.vlt`,
-and the top-level tests then run on that build. The default build's model is
-compiled at GCC's `-Os`, and the reduced builds', which run few tests, at
-`-O0` to save compile time (`--opt` of `dv/tests/run_tests.py` overrides it).
+and the top-level tests then run on that build. The models are compiled at GCC's `-O0`,
+which costs far less compile time than it adds to the runs (`--opt` of
+`dv/tests/run_tests.py` overrides it, for example for `make test-long`).
 `dv/run_suite.py` builds every
 testbench of the suite at once, top level first, and starts each test run as
 soon as its own build is done. The reduced builds run the reduced set of
@@ -111,7 +111,7 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 mutant runner need.
 
 CI aims at ten minutes on four cores. Before its steps ran side by side and
-the reduced builds were compiled at `-O0`, `.ci/run` took 27 minutes on an
+the models were compiled at `-O0`, `.ci/run` took 27 minutes on an
 8-core machine (`time bash .ci/run` in a clean clone with an empty `HOME`,
 while the machine was otherwise idle), most of it in the four Verilator
 builds of the top-level testbench. The current `.ci/run` has not been timed
