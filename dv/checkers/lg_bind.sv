@@ -150,6 +150,8 @@ bind lg_update_ctl lg_update_chk u_update_chk (
     .alloc            (alloc),
     .alloc_slot       (slot_pick),
     .alloc_key        (ix_key),
+    .sd_start_valid   (sd_start_valid),
+    .sd_start_slot    (sd_start_slot),
     .haz_take_valid   (haz_take_valid),
     .haz_take_slot    (haz_take_slot),
     .haz_write_ok     (haz_write_ok),

@@ -10,6 +10,8 @@ module lg_update_chk (
     input logic                       alloc,
     input logic [  `LG_USLOT_W-1:0]   alloc_slot,
     input logic [    `LG_KEY_W-1:0]   alloc_key,
+    input logic                       sd_start_valid,
+    input logic [  `LG_USLOT_W-1:0]   sd_start_slot,
     input logic                       haz_take_valid,
     input logic [  `LG_USLOT_W-1:0]   haz_take_slot,
     input logic [`LG_NUM_USLOTS-1:0]  haz_write_ok,
@@ -163,6 +165,16 @@ module lg_update_chk (
   ap_lookup_order :
   assert property (@(posedge clk) disable iff (!rst_n) ul_take |-> !older_same_key(ul_slot))
   else $error("lg_update: slot %0d looked up a row that an older live slot holds", ul_slot);
+
+  // The data half starts a slot only in the cycle after its allocation
+  ap_start_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sd_start_valid |-> $past(alloc) && $past(rst_n) && (sd_start_slot == $past(alloc_slot)))
+  else $error("lg_update: start of slot %0d without an allocation", sd_start_slot);
+
+  ap_alloc_then_start :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> sd_start_valid)
+  else $error("lg_update: slot %0d allocated without a start", $past(alloc_slot));
 
   ap_lookup_key :
   assert property (@(posedge clk) disable iff (!rst_n) ul_take |-> busy[ul_slot] && (ul_key == key[ul_slot]))

@@ -16,7 +16,7 @@ SEEDS ?= 1 2 3
 PYTHON ?= python3
 
 include ../verilator.mk
-VFLAGS := $(VERILATE) -Wall -I$(RTL)
+VFLAGS := $(VERILATE) -Wall -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 
 .PHONY: build test lint clean
 
@@ -36,7 +36,7 @@ test: build
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_update_ctl: tb_update_ctl.sv $(SRC) $(CHK)
+$(BUILD)/tb_update_ctl: tb_update_ctl.sv tb_waivers.vlt $(SRC) $(CHK)
 	$(VFLAGS) --top-module tb_update_ctl -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_update_ctl.sv
 
 lint:

@@ -111,6 +111,8 @@ module tb_update_ctl;
       .alloc            (alloc),
       .alloc_slot       (slot_pick),
       .alloc_key        (ix_key),
+      .sd_start_valid   (sd_start_valid),
+      .sd_start_slot    (sd_start_slot),
       .haz_take_valid   (haz_take_valid),
       .haz_take_slot    (haz_take_slot),
       .haz_write_ok     (haz_write_ok),
@@ -302,7 +304,8 @@ module tb_update_ctl;
       if (code != 1) $fatal(1, "case file ends inside a batch");
       if (token == "end") return 1;
       if (token == "job") begin
-        int i = n_jobs++;
+        int i = n_jobs;
+        n_jobs++;
         code = $fscanf(fd, "%d %d %d %d %d %d %h %d %h %h %h %h %d %d %d %d %h %h %d %d", j_slot[i],
                        j_table[i], j_gen[i], j_opt[i], j_oob[i], j_idx64[i], j_pad[i], j_count[i],
                        j_idx_base[i], j_grad_base[i], j_state_base[i], j_tbl_base[i], j_rows[i],
@@ -433,7 +436,6 @@ module tb_update_ctl;
   longint s_ok_at[SLOTS];
   bit s_wrote[SLOTS];
   int s_bursts[SLOTS];
-  int s_bresp[SLOTS];
   bit s_state_written[SLOTS];
   bit s_row_final[SLOTS];
   bit s_inv[SLOTS];
@@ -459,7 +461,6 @@ module tb_update_ctl;
   int dv_dim;
   bit cv_update_pending;
   bit cv_final;
-  int cv_job_queue;
 
   // Write bursts
   bit wb_open;
@@ -475,7 +476,6 @@ module tb_update_ctl;
   int bursts_of_queue[QUEUES];
 
   // Error records
-  int ue_done_pending;
   longint ue_at[$];
   int ue_queue[$];
   int records_of_queue[QUEUES];
@@ -609,7 +609,6 @@ module tb_update_ctl;
         s_row[slot] = ul_row;
         s_wrote[slot] = 0;
         s_bursts[slot] = 0;
-        s_bresp[slot] = 0;
         s_state_written[slot] = 0;
         s_row_final[slot] = 0;
         s_inv[slot] = 0;
@@ -696,7 +695,7 @@ module tb_update_ctl;
       checks++;
       for (int s = 0; s < SLOTS; s++)
         if (s_lookup[s] && s_taken[s] && s_job[s] >= 0 && s_row[s] == uinv_row &&
-            j_table[job_index(s_job[s])] == uinv_table && s_wrote[s])
+            j_table[job_index(s_job[s])] == uinv_table && j_gen[job_index(s_job[s])] == uinv_slot && s_wrote[s])
           found = s;
       if (found < 0) begin
         fail($sformatf("invalidation of table %0d row %0d, which no slot wrote", uinv_table, uinv_row));
@@ -800,7 +799,6 @@ module tb_update_ctl;
     // FP32 rows come in half groups of 32 lanes, other formats in groups of 64
     dv_chunks = dv_fmt == `LG_FMT_FP32 ? (dv_dim + 31) / 32 : (dv_dim + 63) / 64;
     if (dv_failed) dv_chunks = 1;
-    cv_job_queue = job >> 1;
   endtask
 
   task automatic drive_chunk();
@@ -1117,7 +1115,7 @@ module tb_update_ctl;
     fd = $fopen(vectors, "r");
     if (fd == 0) $fatal(1, "cannot open %s", vectors);
 
-    job_info = '0;
+    for (int j = 0; j < JOBS; j++) job_info[j*`LG_JI_W+:`LG_JI_W] = '0;
     abort_valid = 0;
     abort_queue = 0;
     haz_valid = '0;
@@ -1179,6 +1177,6 @@ module tb_update_ctl;
     $finish;
   end
 
-  wire unused_ports = |{upd_present};
+  always @(posedge clk) if (rst_n && !upd_present) fail("upd_present is low");
 
 endmodule
