@@ -78,15 +78,14 @@ Checks not run or not met
   checker could read is named in the architecture (Pool state seen by
   checkers), but no checker reads it yet, so a small leak of tracker entries,
   IDs, landing chunks or staging blocks would not be caught.
-* The mutant table holds the 30 rows drawn so far. Of the 18 rows run with
-  ``make mutants``, 14 are killed, M13 is waived with its reason in the table,
-  and three survive without a new test yet: M12 (lg_convert loads its value
+* The mutant table holds 40 rows. Of the 24 rows run with ``make mutants``,
+  19 are killed, M13 and M35 are waived with their reasons in the table, and
+  three survive without a new test yet: M12 (lg_convert loads its value
   registers on a take without an advance), M18 (lg_output_addr stage 2 valid
   set in reset) and M25 (lg_queue_cmpl completion select). The rows of
-  lg_track (M01 to M03) and lg_reduce (M15 to M17), M21 and M26 to M30 have
-  not been run. ``make mutants-ci`` runs the lg_assemble and lg_fetch rows
-  (``dv/mutants/ci_units.txt``). No rows have been drawn for lg_update and
-  lg_cache.
+  lg_track (M01 to M03), lg_reduce (M15 to M17) and lg_cache (M37 to M40),
+  M21 and M26 to M30 have not been run. ``make mutants-ci`` runs the
+  lg_assemble, lg_fetch and lg_update rows (``dv/mutants/ci_units.txt``).
 * Coverage is not collected.
 * The formal proofs (``make formal``) and the Murphi models (``make model``)
   do not run in CI. The full proof of lg_fetch_port does not finish within
@@ -98,8 +97,5 @@ Checks not run or not met
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.
-* The update unit's control half has no unit testbench of its own. It is
-  checked by the top-level UPDATE tests and its bound checker
-  (``lg_update_chk``).
 * The unit testbenches of lg_index, lg_queue, lg_regs and lg_reconf build
   with ``-Wno-lint -Wno-style``.

@@ -83,6 +83,26 @@ Unit tests
        and slots started again after a cancel. A bound checker holds the
        port rules (one step per start, row done only after the step, the
        strobe on row bytes only).
+   * - lg_update
+     - The whole unit, with the testbench playing lg_queue, lg_fetch,
+       lg_track, lg_assemble with lg_convert, lg_cache, lg_reconf and
+       lg_output at their ports (``dv/unit/update_ctl``). Batches of UPDATE
+       jobs on FP32 and BF16 tables come from the reference model, which
+       gives the final rows and state words, the error records and the
+       processed and errored counts of each job. The batches cover eight
+       lookups in flight on distinct rows, one row at positions 6, 7, 8 and
+       13 of an Adagrad job with other slots busy, I64 indices, pads, skipped
+       indices, rows that cross 4 KB, watermarks held up to 400 cycles,
+       OOB records, gradient, state and row read errors, write errors, and
+       aborts with lookups in flight and with a row write started. At the
+       ports the testbench checks lookup order per row, that no write
+       starts before its take and watermark, that both write responses and
+       the invalidation come before the release, that a cancelled slot
+       writes nothing, that an aborted index is applied whole or not at
+       all, and that ``update_q_busy`` stays set while any read, lookup,
+       hazard, write or record of the queue is outstanding. Stream reads
+       return out of order and interleaved, and every handshake sees random
+       back-pressure.
    * - lg_reduce
      - Interleaved lanes, back-to-back rows, FP32 half groups at full rate,
        MAX over NaN and signed zeros, empty bags in every mode, MEAN of one
@@ -392,6 +412,13 @@ row costs one Verilator run, a few compiles and its test up to the first
 failure. ``make mutants-ci`` runs the rows of the units named in
 ``dv/mutants/ci_units.txt``, each of which has had every one of its rows run,
 and fails unless each ends as the table records.
+
+The rows of lg_update (M31 to M36) run against ``update_unit`` for the data
+half's arithmetic and against ``update_ctl_unit`` for the rest, because the
+data half's testbench does not contain lg_update_ctl or lg_update_write.
+M35 sets a flag in reset that the step sequencer clears in its idle state
+before it can be read, so it cannot be seen and is waived in the table with
+that reason.
 
 Not yet covered
 ---------------
