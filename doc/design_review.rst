@@ -138,7 +138,9 @@ target, and *minor* otherwise.
      - A released hazard goes to the waiting slot with the oldest index.
      - Top-level ``update_repeated_row_order`` (one row at positions 6, 7,
        8 and 13 of an Adagrad job with the other slots busy), checked
-       against the model, passing.
+       against the model, passing. The lg_update unit test (``make -C
+       dv/unit/update_ctl test``, batch ``repeat``) checks the lookup order
+       per row at the ports, passing.
    * - DR-14
      - An eight-per-cycle abort sweep of a one-port RAM cannot be built, and
        an uncapped port could hold all 1,024 landing beats.
@@ -201,7 +203,11 @@ target, and *minor* otherwise.
        ``update_read_and_write_errors`` (gathers of rows whose update fails
        after its row read), both passing. The bound checker of lg_update
        asserts that no slot writes before its hazard and watermark and that
-       a release follows both write responses and the invalidation.
+       a release follows both write responses and the invalidation. The
+       lg_update unit test (batches ``errors``, ``abort_write`` and
+       ``abort_lookup``) checks the same at the ports, and that
+       ``update_q_busy`` holds the queue while any of its transfers is
+       outstanding, passing.
    * - R2-3
      - An abort finishes while staged index reads are in flight, and their
        late data lands in a block given to another queue.
