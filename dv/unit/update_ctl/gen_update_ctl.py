@@ -207,7 +207,7 @@ def main():
         indices = rows[:6] + [rows[6]] * 3 + rows[9:13] + [-1, rows[6], 5000, rows[13], rows[14]]
         write_batch(out, "repeat", rng, [
             Spec(6, 7, fp32_table(2000, 32), ADAGRAD, indices),
-            Spec(9, 8, fp32_table(64, 128, 520, base=0xC40), SGD, [0, 7, 7, 15, 23, 31, 0, 39], idx64=True),
+            Spec(9, 8, fp32_table(64, 128, 520, base=0xC40), SGD, [1, 7, 9, 9, 17, 33, 1, 49], idx64=True),
             Spec(13, 9, bf16_table(300, 36, 72), ADAGRAD, [3, 3, 3, 3, 17, 3, 250, 17]),
         ], wm_max=30, row_latency=80)
 
