@@ -102,7 +102,8 @@ Unit tests
        all, and that ``update_q_busy`` stays set while any read, lookup,
        hazard, write or record of the queue is outstanding. Stream reads
        return out of order and interleaved, and every handshake sees random
-       back-pressure.
+       back-pressure. This testbench does not reset the unit in mid-traffic,
+       use FP16 tables or fail index reads.
    * - lg_reduce
      - Interleaved lanes, back-to-back rows, FP32 half groups at full rate,
        MAX over NaN and signed zeros, empty bags in every mode, MEAN of one
