@@ -10,8 +10,8 @@ module tb_update_ctl;
   localparam int QUEUES = `LG_NUM_QUEUES;
   localparam int MAX_READS = 64;
 
-  bit clk = 1'b0;
-  bit rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   longint cycle = 0;
   int errors = 0;
   longint checks = 0;

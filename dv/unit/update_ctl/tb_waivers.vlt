@@ -8,5 +8,7 @@ lint_off -rule WIDTHTRUNC -file "*tb_update_ctl.sv"
 lint_off -rule UNUSEDSIGNAL -file "*tb_update_ctl.sv" -match "Bits of *variable are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*tb_update_ctl.sv" -match "Bits of signal are not used*"
 
-// The clock starts low by its declaration and one always block toggles it
+// The clock and reset start low by their declarations, and one block each
+// drives them afterwards
 lint_off -rule PROCASSINIT -file "*tb_update_ctl.sv" -match "*'clk'*"
+lint_off -rule PROCASSINIT -file "*tb_update_ctl.sv" -match "*'rst_n'*"
