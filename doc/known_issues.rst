@@ -121,6 +121,14 @@ Checks not run or not met
   ``make mutants-ci``, and the time of ``make mutants-ci`` with the fp_units,
   output_unit, index_unit and regs_unit rows added has not been measured. This entry
   does not cover rows M31 to M40 of lg_update and lg_cache.
+* The mutant table holds 40 rows. Of the 24 rows run with ``make mutants``,
+  19 are killed, M13 and M35 are waived with their reasons in the table, and
+  three survive without a new test yet: M12 (lg_convert loads its value
+  registers on a take without an advance), M18 (lg_output_addr stage 2 valid
+  set in reset) and M25 (lg_queue_cmpl completion select). The rows of
+  lg_track (M01 to M03), lg_reduce (M15 to M17) and lg_cache (M37 to M40),
+  M21 and M26 to M30 have not been run. ``make mutants-ci`` runs the
+  lg_assemble, lg_fetch and lg_update rows (``dv/mutants/ci_units.txt``).
 * Coverage is not collected.
 * ``make test-long`` has not completed on the current design. Its one run
   (``make test-long JOBS=2`` on a shared 8-core machine under heavy load)

@@ -90,6 +90,27 @@ Unit tests
        and slots started again after a cancel. A bound checker holds the
        port rules (one step per start, row done only after the step, the
        strobe on row bytes only).
+   * - lg_update
+     - The whole unit, with the testbench playing lg_queue, lg_fetch,
+       lg_track, lg_assemble with lg_convert, lg_cache, lg_reconf and
+       lg_output at their ports (``dv/unit/update_ctl``). Batches of UPDATE
+       jobs on FP32 and BF16 tables come from the reference model, which
+       gives the final rows and state words, the error records and the
+       processed and errored counts of each job. The batches cover eight
+       lookups in flight on distinct rows, one row at positions 6, 7, 8 and
+       13 of an Adagrad job with other slots busy, I64 indices, pads, skipped
+       indices, rows that cross 4 KB, watermarks held up to 400 cycles,
+       OOB records, gradient, state and row read errors, write errors, and
+       aborts with lookups in flight and with a row write started. At the
+       ports the testbench checks lookup order per row, that no write
+       starts before its take and watermark, that both write responses and
+       the invalidation come before the release, that a cancelled slot
+       writes nothing, that an aborted index is applied whole or not at
+       all, and that ``update_q_busy`` stays set while any read, lookup,
+       hazard, write or record of the queue is outstanding. Stream reads
+       return out of order and interleaved, and every handshake sees random
+       back-pressure. This testbench does not reset the unit in mid-traffic,
+       use FP16 tables or fail index reads.
    * - lg_reduce
      - Interleaved lanes, back-to-back rows, FP32 half groups at full rate,
        MAX over NaN and signed zeros, empty bags in every mode, MEAN of one
@@ -614,6 +635,12 @@ in the issue pipeline of an aborted lane still leave) by
 ``abort_streaming`` of ``index_unit``. M26 (lg_regs never records an
 accepted write address) hangs the regs test, which now ends a run when a
 write or read response has not come within 20,000 cycles.
+The rows of lg_update (M31 to M36) run against ``update_unit`` for the data
+half's arithmetic and against ``update_ctl_unit`` for the rest, because the
+data half's testbench does not contain lg_update_ctl or lg_update_write.
+M35 sets a flag in reset that the step sequencer clears in its idle state
+before it can be read, so it cannot be seen and is waived in the table with
+that reason.
 
 Not yet covered
 ---------------
