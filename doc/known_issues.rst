@@ -22,9 +22,14 @@ Design limits
 * Update rows are delivered by lg_assemble through one delivery context in
   walk order, so a long update row delays the update rows behind it.
 * lg_reconf takes one abort at a time, and a queue's lanes keep running until
-  its own abort is broadcast. The second of two aborts written together can
-  therefore take the first one's time plus its own, which may pass 1,000
-  cycles. No test aborts two queues at once.
+  its own abort is broadcast. The second of two aborts written together
+  therefore takes part of the first one's time on top of its own. In
+  ``abort_two_queues_together`` (seed 79, ``make test``), two queues aborted
+  by back-to-back Q_CMD writes under the BF16 load of two other queues took
+  405 and 615 cycles, both within the 1,000 allowed. That is one seed and two
+  queues. Three or more aborts written together, or two aborts that each
+  need a full drain of a loaded port, have not been measured and may pass
+  1,000 cycles.
 * Queued fetches of orphan entries are issued in full and their data is
   discarded at landing, rather than dropped before issue. The abort waits for
   them, so they count against its 1,000 cycles.
@@ -73,11 +78,12 @@ Checks not run or not met
   cores from a clean clone, most of it in the four Verilator builds of the
   top-level testbench.
 * The pool invariant (every ID and tracker entry back in its pool) is checked
-  at the ports only: every read burst answered, every write responded,
-  STATUS.IDLE, the reference counts back to zero. The pool state that a bound
-  checker could read is named in the architecture (Pool state seen by
-  checkers), but no checker reads it yet, so a small leak of tracker entries,
-  IDs, landing chunks or staging blocks would not be caught.
+  by ``lg_pool_chk`` at the end of every top-level test, on the pools named
+  in the architecture (Pool state seen by checkers). It does not read the
+  cache's fill-pending ways, the update slots and hazard entries, the job
+  slots or the lane states, so a leak there is caught only if it later stops
+  traffic or leaves STATUS.IDLE low. The check is made once, at the end, so a
+  pool lost before a reset in mid-test is not seen.
 * The mutant table holds the 30 rows drawn so far. Of the 18 rows run with
   ``make mutants``, 14 are killed, M13 is waived with its reason in the table,
   and three survive without a new test yet: M12 (lg_convert loads its value

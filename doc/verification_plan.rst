@@ -264,10 +264,8 @@ abort over 1,000 cycles. When ABORTED is read, the testbench also requires
 Q_STATUS.quiet and IRQ_STATUS bit 19. For an ABORTED job, the bags with output must
 be exactly the first ones, as many as the record counts, and the job must lie
 below SQ_HEAD at the abort. Jobs above it must complete normally after
-RESUME. The three invariants are then checked as in every test, and most
-abort cases end by polling TBL_REFCNT to zero. The pools inside the engine
-(tracker entries, read IDs, chunks, staging blocks) are not visible at the
-ports, so a small leak is not caught.
+RESUME. The three invariants are then checked as in every test (see
+Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
 
 .. list-table:: Abort and pause cases
    :header-rows: 1
@@ -302,6 +300,11 @@ ports, so a small leak is not caught.
        reset. Every queue reads IDLE with SQ_HEAD zero.
    * - ``abort_resume_from_head``
      - Six jobs in the ring at the abort. RESUME runs those above SQ_HEAD.
+   * - ``abort_two_queues_together``
+     - Two queues aborted by back-to-back Q_CMD writes while two others carry
+       the BF16 load of the throughput case at a fixed 200-cycle latency.
+       Each abort is timed on its own (the host polls both in turn), and
+       both queues run new work after RESUME.
    * - ``pause_two_deep_backlogs``
      - Two queues run a BF16 load alone, then beside two PAUSED queues with
        deep backlogs. The second run may take at most 10 % longer, from
@@ -314,6 +317,69 @@ Every cache, abort and pause case passes in the default build. The reduced
 builds run only the cases of the reduced set (``cache_skewed_hits`` and
 ``cache_invalidate_in_flight`` in the no-update build); the other cases have
 not been run there.
+
+Invariants
+----------
+
+The three invariants of the engine are checked in every top-level test, on
+every build.
+
+.. list-table:: Invariants
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Where it is checked
+   * - Every admitted bag yields exactly one result or error record
+     - ``lg_top_inv_chk`` fails on a second result, packet or error record of
+       any bag as it is written. The scoreboard requires a result or an error
+       record for every bag the model expects, and for an ABORTED job exactly
+       the first bags, as many as the record counts.
+   * - Every job computes with the generation it captured at admission
+     - The scoreboard accepts only a generation that was live while the job
+       could be admitted, and compares the results with that generation's
+       rows.
+   * - Every ID and tracker entry returns to its pool
+     - At the ports, every read burst is answered and every write gets its
+       response (``lg_top_inv_chk`` and the host), and STATUS.IDLE is read at
+       the end. Inside the engine, ``lg_pool_chk`` reads the pool state by
+       name (below). The lg_track and lg_fetch unit tests check pool return
+       at their own ports.
+
+``lg_pool_chk`` is bound to ``lg_top`` and reads the pools listed in the
+architecture (Pool state seen by checkers). At the end of every top-level
+test, after the host has seen every read answered, every write responded,
+STATUS.IDLE and 64 quiet cycles on the stream port, it compares each pool
+with its idle value. A pool that differs, or holds an X, fails the test with
+its name and value, for example
+``u_fetch.u_port0.node_free_reg has 1 of 256 nodes taken``.
+
+.. list-table:: Pools at the end of a test
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Pool
+     - Idle value required
+   * - ``u_track.e_live``
+     - zero
+   * - ``u_track.free_chunks``
+     - 512
+   * - ``node_free_reg`` of ``u_fetch.u_port0`` and ``u_port1``
+     - all 256 bits set
+   * - ``id_count_reg`` of ``u_fetch.u_port0`` and ``u_port1``
+     - zero on each of the 64 IDs
+   * - ``u_index.ifree_reg``, ``u_index.wfree_reg``
+     - exactly 16 bits set (the lanes own the other 16 blocks, and which
+       ones changes as they swap blocks)
+   * - ``u_index.u_stage.valid_reg``
+     - zero
+   * - the seven ``*_q_busy`` vectors
+     - zero
+
+Every name is present in all four builds (``update_q_busy`` is tied to
+zero without lg_update), so the checker needs no build guard. The check
+runs only at the end, because a pool is legitimately in use at every other
+time. A test stopped by the watchdog ends without it and has failed anyway.
 
 Checkers
 --------
@@ -331,9 +397,11 @@ Checkers
    * - FIFO
      - No push when full, no pop when empty, order kept.
    * - Top-level invariants
-     - Every framed bag yields exactly one result or error record, every
-       completion record names the generation live at the job's admission,
-       and the engine returns every read and goes idle at the end.
+     - No bag ends twice, and every read burst is answered and every write
+       burst responded by the end.
+   * - Pool state
+     - Every pool inside the engine at its idle value at the end of the test
+       (``lg_pool_chk``, see Invariants).
    * - Unit checkers
      - Handshake and pool rules inside lg_fetch, lg_assemble, lg_reduce,
        lg_output and lg_cache (victim never pending or under copy, no line
