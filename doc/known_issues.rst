@@ -83,7 +83,10 @@ Checks not run or not met
   cache's fill-pending ways, the update slots and hazard entries, the job
   slots or the lane states, so a leak there is caught only if it later stops
   traffic or leaves STATUS.IDLE low. The check is made once, at the end, so a
-  pool lost before a reset in mid-test is not seen.
+  pool lost before a reset in mid-test is not seen. With the check in place,
+  the quick set of the default build and the reduced sets of the no-cache
+  and no-update builds pass. The reduced set of the minimal build has not
+  been run with it.
 * The mutant table holds the 30 rows drawn so far. Of the 18 rows run with
   ``make mutants``, 14 are killed, M13 is waived with its reason in the table,
   and three survive without a new test yet: M12 (lg_convert loads its value
