@@ -706,9 +706,59 @@ write or read response has not come within 20,000 cycles.
 The rows of lg_update (M31 to M36) run against ``update_unit`` for the data
 half's arithmetic and against ``update_ctl_unit`` for the rest, because the
 data half's testbench does not contain lg_update_ctl or lg_update_write.
-M35 sets a flag in reset that the step sequencer clears in its idle state
-before it can be read, so it cannot be seen and is waived in the table with
-that reason.
+M35 sets ``killed_reg`` of lg_update_step in reset. The step sequencer
+reads the flag only in ST_DONE and clears it in ST_IDLE, where reset leaves
+it, so the fault cannot be seen. It is proved equivalent with eqy, as below.
+M40 (the reset value of ``turn_reg`` in lg_cache_data) stays waived with its
+reason in the table. It is not equivalent at the ports of lg_cache_data,
+because at the first bank clash after reset the other fill write queue is
+popped first (``wq_pop``), so an eqy proof would have to cover the whole of
+lg_cache. No such proof has been tried.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row that cannot be seen is proved equivalent with eqy by
+``make mutants-eqy`` (``dv/mutants/run_eqy.py``). Each proof is one file,
+``dv/mutants/eqy/<row>.eqy``. The runner applies the row's fault to a copy of
+its file under ``build/mutants-eqy/<row>/``, reads the design as gold and the
+copy as gate, and fails unless eqy proves every partition. A proof that
+errors or runs past 30 minutes fails as well.
+
+A fault in a reset value is only equivalent from reset, so the module is
+placed in a small wrapper (``lg_update_step_reset.v`` for M35). Its one
+register with an initial value holds the module in reset for the first cycle,
+and the wrapper outputs are held at zero in that cycle. The wrapper register,
+the reset net, the state register and the faulty register are left unmatched,
+so the partitions that read them contain the whole sequencer from reset
+rather than cutting it. The proofs use the sby strategy with the abc pdr
+engine, which is unbounded. The floating-point units are read as black
+boxes. Their inputs are proved equal and their outputs are shared by gold
+and gate, which is sound because both sides contain the same unchanged
+units. The black boxes are given the outside reset, because a net that
+feeds a black box is always cut, and the unit reset would otherwise reach
+the sequencer as a free input. The reset input of the units is therefore not
+compared. eqy runs with x-propagation, so where the gold value is undefined
+(a data register before its first load) any gate value is accepted.
+
+.. list-table:: Equivalence proofs (``make mutants-eqy JOBS=2``)
+   :header-rows: 1
+   :widths: 12 30 20 38
+
+   * - Row
+     - Module
+     - Partitions
+     - Result
+   * - M35
+     - lg_update_step
+     - 166
+     - all proved, 3 min 49 s wall
+
+To show that the setup can fail, the M35 proof was also run once by hand on
+a copy that has the M35 fault and, in addition, keeps ``killed_reg`` in
+ST_IDLE instead of clearing it, so no result is ever reported. eqy then
+failed on exactly one partition of 166, the one that holds ``finished``.
+That copy is not part of ``make mutants-eqy``.
 
 Not yet covered
 ---------------
