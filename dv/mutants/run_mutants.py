@@ -3,10 +3,10 @@
 repository and runs the unit test named for it.
 
 A fault is killed when its test fails, an assertion or the testbench's cycle
-watchdog included. A copy that does not build, or a run that passes its
-wall-clock limit, is no kill. Each copy starts from a build of the unchanged
-unit testbench, so only the C++ that the fault touches is compiled again, and
-its test stops at the first failure.
+watchdog included. A copy that does not build, a run that passes its
+wall-clock limit and a simulation that crashes are no kill. Each copy starts
+from a build of the unchanged unit testbench, so only the C++ that the fault
+touches is compiled again, and its test stops at the first failure.
 """
 import argparse
 import concurrent.futures
@@ -24,6 +24,8 @@ TABLE = os.path.join(ROOT, 'dv', 'mutants', 'mutants.tsv')
 WORK = os.path.join(ROOT, 'build', 'mutants')
 UNIT_COMMAND = re.compile(r'^make -C (dv/unit/[\w-]+) test$')
 FAIL_LINE = re.compile(r'^\s*FAIL\b|^%Error|^%Fatal')
+# make reports a status of 128 or more when the test binary died on a signal
+CRASH_LINE = re.compile(r'Segmentation fault|core dumped|^make: \*\*\* .*Error (1[3-9]\d|12[89]|2\d\d)\b')
 COPIED = ('Makefile', 'rtl', 'dv', 'syn', 'sw')
 
 
@@ -70,9 +72,12 @@ def run_test(folder, build, cwd, log, jobs, timeout):
         process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
         failed = False
+        crashed = False
         try:
             for line in process.stdout:
                 out.write(line)
+                if CRASH_LINE.search(line):
+                    crashed = True
                 if FAIL_LINE.search(line):
                     failed = True
                     break
@@ -86,6 +91,8 @@ def run_test(folder, build, cwd, log, jobs, timeout):
         return 'killed'
     if time.time() > deadline:
         return 'timed out'
+    if crashed:
+        return 'crashed'
     return 'killed' if process.returncode != 0 else 'survived'
 
 
@@ -159,6 +166,21 @@ def run_row(row, folder, base, jobs, timeout):
                        OBJCACHE='python3 ' + os.path.join(ROOT, 'dv', 'mutants', 'reuse_object.py'))
     try:
         if make(folder, 'build', build, copy, log, jobs, timeout, environment) != 0:
+            return 'does not build'
+    except subprocess.TimeoutExpired:
+        return 'timed out'
+    status = run_test(folder, build, copy, log, jobs, timeout)
+    if status != 'crashed':
+        return status
+
+    # A binary linked from reused objects can crash before the first test
+    # (seen in the queue testbench), so a crash is built again from scratch
+    # and only that result counts. A second crash is still no kill.
+    for name in os.listdir(build):
+        if name.startswith('obj') and os.path.isdir(os.path.join(build, name)):
+            shutil.rmtree(os.path.join(build, name))
+    try:
+        if make(folder, 'build', build, copy, log, jobs, timeout) != 0:
             return 'does not build'
     except subprocess.TimeoutExpired:
         return 'timed out'
