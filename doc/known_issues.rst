@@ -112,9 +112,8 @@ Checks not run or not met
   the table, the second and last waiver the table may hold. M40 changes which
   fill write queue is popped first at the first bank clash after reset, so it
   is not equivalent at the ports of lg_cache_data, and no eqy proof over the
-  whole of lg_cache has been tried. ``make
-  mutants-ci`` runs the lg_assemble, lg_fetch and lg_cache rows
-  (``dv/mutants/ci_units.txt``).
+  whole of lg_cache has been tried. ``make mutants-ci`` runs the
+  lg_assemble, lg_fetch and lg_cache rows (``dv/mutants/ci_units.txt``).
   not been run. ``make mutants-ci`` runs the lg_assemble and lg_fetch rows
   (``dv/mutants/ci_units.txt``). No rows have been drawn for lg_update and
   lg_cache.
@@ -143,9 +142,9 @@ Checks not run or not met
 * The mutant table holds 40 rows. Of the 24 rows run with ``make mutants``,
   19 are killed, M13 is waived with its reason in the table, M35 is proved
   equivalent by ``make mutants-eqy`` (an unbounded eqy proof from reset,
-  with the floating-point units as black boxes), and three survive without a new test yet: M12 (lg_convert loads its value
-  registers on a take without an advance), M18 (lg_output_addr stage 2 valid
-  set in reset) and M25 (lg_queue_cmpl completion select). The rows of
+  with the floating-point units as black boxes), and three survive without a
+  new test yet: M12 (lg_convert loads its value registers on a take without
+  an advance), M18 (lg_output_addr stage 2 valid set in reset) and M25 (lg_queue_cmpl completion select). The rows of
   lg_track (M01 to M03), lg_reduce (M15 to M17) and lg_cache (M37 to M40),
   M21 and M26 to M30 have not been run. ``make mutants-ci`` runs the
   lg_assemble, lg_fetch and lg_update rows (``dv/mutants/ci_units.txt``).
