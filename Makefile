@@ -6,7 +6,7 @@ JOBS      ?= $(shell nproc)
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-draw synth pnr clean
+.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-prove mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -55,6 +55,10 @@ mutants:
 # The rows of every unit whose tests pass in CI, each ending as the table says
 mutants-ci:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --set ci --units dv/mutants/ci_units.txt --check --timeout 3600
+
+# eqy equivalence proofs of mutant rows
+mutants-prove:
+	python3 dv/mutants/prove_equivalent.py --jobs $(JOBS) --timeout 3600
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py

@@ -83,20 +83,6 @@ Checks not run or not met
   checker could read is named in the architecture (Pool state seen by
   checkers), but no checker reads it yet, so a small leak of tracker entries,
   IDs, landing chunks or staging blocks would not be caught.
-* The mutant table holds 40 rows. Of the first 30, 18 have been run with
-  ``make mutants``. 14 of them are killed, M13 is waived with its reason,
-  and three survive without a new test yet: M12 (lg_convert loads its value
-  registers on a take without an advance), M18 (lg_output_addr stage 2 valid
-  set in reset) and M25 (lg_queue_cmpl completion select). The rows of
-  lg_track (M01 to M03) and lg_reduce (M15 to M17), M21 and M26 to M30 have
-  not been run. The rows of lg_update (M31 to M36) have not been run. Of the
-  lg_cache rows, M37 to M39 are killed and M40 is waived with its reason in
-  the table, the second and last waiver the table may hold. ``make
-  mutants-ci`` runs the lg_assemble, lg_fetch and lg_cache rows
-  (``dv/mutants/ci_units.txt``).
-  not been run. ``make mutants-ci`` runs the lg_assemble and lg_fetch rows
-  (``dv/mutants/ci_units.txt``). No rows have been drawn for lg_update and
-  lg_cache.
 * The no-cache reduced set now holds every UPDATE test and the abort cases,
   and the minimal build runs ``abort_shared_row_slverr``, but only four UPDATE
   tests had been run in the no-cache build before, and no abort or pause case
@@ -105,20 +91,25 @@ Checks not run or not met
   that applies has been run and passed, apart from
   ``abort_two_queues_together`` and ``measure_abort_time``, which have not
   been run in a reduced build.
-* Of the mutant rows M01 to M30, 29 have been run with ``make mutants``. 24
-  are killed, M13 is waived and M12 is equivalent, each with its reason in the
-  table, and three survive. M01 (the tracker's ``nomerge_reg`` set in reset)
-  and M30 (lg_queue marks a freed job slot aborted) cannot be seen, we
-  believe, because the flag is read only after the allocation or job write
-  that sets it again, but neither has an eqy or mcy proof, and with M12 and
-  M13 the table already holds the two rows it may waive. M15 (lg_reduce
-  computes a reciprocal for a lane dropped by an abort) only delays the abort
-  and other MEAN lanes by 27 cycles per dropped lane. The one run of M27 ended in a segmentation fault of the simulation,
-  which is not a kill, and its cause has not been found. The rows of
-  lg_track, lg_reduce and lg_queue therefore do not run in
-  ``make mutants-ci``, and the time of ``make mutants-ci`` with the fp_units,
-  output_unit, index_unit and regs_unit rows added has not been measured. This entry
-  does not cover rows M31 to M40 of lg_update and lg_cache.
+* The mutant table holds 40 rows. All of M01 to M30 have been run with
+  ``make mutants``. 25 are killed, M13 is waived with its reason, and four
+  survive. M12 (lg_convert loads its stage 0 registers on every advance) is
+  equivalent, we believe, but ``make mutants-prove`` did not finish its eqy
+  proof at two lanes (the multiplier partitions that end in
+  ``s1_part_high_reg`` ran past 10 minutes). M01 (the
+  tracker's ``nomerge_reg`` set in reset) and M30 (lg_queue marks a freed job slot aborted) cannot be seen at the ports of
+  their unit, we believe, because the flag is read only after the allocation
+  or job write that sets it again, but neither has an eqy or mcy proof. M15
+  (lg_reduce computes a reciprocal for a lane dropped by an abort) only
+  delays the abort and other MEAN lanes by 27 cycles per dropped lane, and
+  the specification gives no bound at the unit that this breaks. The rows of
+  fp_units, track_unit, reduce_unit and queue_unit therefore do not run in
+  ``make mutants-ci``, and the time of ``make mutants-ci`` with the
+  output_unit, index_unit and regs_unit rows has not been measured. Of the lg_cache rows,
+  M37 to M39 are killed and M40 is waived, the second and last waiver the
+  table may hold. The rows of lg_update (M31 to M36) have not been run. Rows
+  counted as killed before the runner rebuilt crashed copies were not run
+  again, so a crash among them would have been counted as a kill.
 * Coverage is not collected.
 * ``make test-long`` has not completed on the current design. Its one run
   (``make test-long JOBS=2`` on a shared 8-core machine under heavy load)

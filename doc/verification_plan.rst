@@ -540,8 +540,11 @@ and fails unless each ends as the table records.
 The table below gives the outcome of rows M01 to M30 as last run with
 ``make mutants`` (``run_mutants.py --only``). A unit joins
 ``ci_units.txt`` once every one of its rows has been run and none survives.
-The one run of M27 ended in a segmentation fault of the simulation before
-any test result, which is not a kill, so M27 counts as not run.
+A simulation that crashes is not a kill. Because a binary linked from reused
+objects can crash before its first test, the runner builds a crashed copy
+again from scratch and counts only that second run. This is how M27 first
+showed a segmentation fault and is now killed by ``descriptor_read_error``
+of ``queue_unit``.
 
 .. list-table:: Mutant outcomes by unit test
    :header-rows: 1
@@ -561,8 +564,8 @@ any test result, which is not a kill, so M27 counts as not run.
      - yes
    * - ``fp_units``
      - M09 to M12, M14
-     - M12 equivalent, the rest killed
-     - yes
+     - M12 survives, the rest killed
+     - no
    * - ``output_unit``
      - M18 to M20
      - all killed
@@ -577,7 +580,7 @@ any test result, which is not a kill, so M27 counts as not run.
      - yes
    * - ``queue_unit``
      - M25, M27, M30
-     - M25 killed, M30 survives, M27 crashed
+     - M30 survives, the rest killed
      - no
    * - ``track_unit``
      - M01 to M03
@@ -588,23 +591,39 @@ any test result, which is not a kill, so M27 counts as not run.
      - M15 survives, M16 and M17 killed
      - no
 
-M12 and M13 are the two rows the table may waive, each with its reason in
-the status column. Three rows survive:
+M13 and M40 are the two rows the table may waive, each with its reason in
+the status column.
 
+Four rows survive:
+
+* M12 makes lg_convert load its stage 0 registers on every advance instead
+  of only on an advance that takes a chunk. The registers are read only
+  while ``valid_pipe_reg[0]`` is set, and that bit is set only after an
+  advance that took a chunk, when both versions load the same values, so we
+  believe no output changes. ``make mutants-prove``
+  (``dv/mutants/prove_equivalent.py`` with ``dv/mutants/eqy/M12.eqy``) tries
+  to prove this with eqy at two lanes. It leaves the stage 0 registers, the
+  valid bits and the take unmatched, so that the ``abc pdr`` engine has to
+  find the invariant that both versions agree whenever the valid bit is set.
+  The 255 partitions that finished were all proved, but the two that end in
+  ``s1_part_high_reg`` of the multipliers were still open after more than 10
+  minutes, and we stopped the run. The row is therefore not proved, and
+  fp_units has left ``ci_units.txt``.
 * M01 sets ``nomerge_reg`` of every tracker entry in reset. The flag is read
   only for an open entry, and the allocation that opens an entry writes the
   flag in the same cycle, so we believe the fault cannot be seen at any port.
-  It has not been proved with eqy or mcy, and the table already holds its two
-  waived rows.
+  It has no eqy or mcy proof.
 * M15 makes lg_reduce compute a reciprocal for every lane it drops on an
   abort. The dropped lane's result is discarded, so only timing changes. Each
   such lane holds the 27-cycle reciprocal unit before it reports done, which
   delays other MEAN lanes and the abort. The specification gives no bound at
   the unit that this would break.
-* M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every
-  write of a new job into the slot clears the flag, and nothing reads it for
-  a free slot, so we believe the fault cannot be seen either. It has no eqy or
-  mcy proof.
+* M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write
+  of a new job into the slot clears the flag, and no record is asked for a
+  free slot, so we believe the fault cannot be seen at the ports of lg_queue.
+  The flag does reach the ``rec_status`` port of lg_queue_jobs for a free
+  slot, so an eqy proof would have to cover the whole of lg_queue, and none
+  has been written.
 
 M18 (stage 2 of the output address pipeline valid in reset) is killed by
 ``reset_early_done`` of ``output_unit``, M25 (the completion count rising

@@ -84,6 +84,7 @@ follow `nproc`, and `JOBS=n` overrides it.
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur) |
 | `make mutants` | deliberate one-line faults, each against its test |
 | `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
+| `make mutants-prove` | eqy equivalence proofs in `dv/mutants/eqy` (the one for M12 does not finish yet) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
 
 Every testbench is built with Verilator's `--x-assign unique --x-initial
