@@ -148,6 +148,25 @@ Checks not run or not met
   lg_track (M01 to M03), lg_reduce (M15 to M17) and lg_cache (M37 to M40),
   M21 and M26 to M30 have not been run. ``make mutants-ci`` runs the
   lg_assemble, lg_fetch and lg_update rows (``dv/mutants/ci_units.txt``).
+* The mutant table holds 40 rows. All of M01 to M30 have been run with
+  ``make mutants``. 25 are killed, M13 is waived with its reason, and four
+  survive. M12 (lg_convert loads its stage 0 registers on every advance) is
+  equivalent, we believe, but ``make mutants-prove`` did not finish its eqy
+  proof at two lanes (the multiplier partitions that end in
+  ``s1_part_high_reg`` ran past 10 minutes). M01 (the
+  tracker's ``nomerge_reg`` set in reset) and M30 (lg_queue marks a freed job slot aborted) cannot be seen at the ports of
+  their unit, we believe, because the flag is read only after the allocation
+  or job write that sets it again, but neither has an eqy or mcy proof. M15
+  (lg_reduce computes a reciprocal for a lane dropped by an abort) only
+  delays the abort and other MEAN lanes by 27 cycles per dropped lane, and
+  the specification gives no bound at the unit that this breaks. The rows of
+  fp_units, track_unit, reduce_unit and queue_unit therefore do not run in
+  ``make mutants-ci``, and the time of ``make mutants-ci`` with the
+  output_unit, index_unit and regs_unit rows has not been measured. Of the lg_cache rows,
+  M37 to M39 are killed and M40 is waived, the second and last waiver the
+  table may hold. The rows of lg_update (M31 to M36) have not been run. Rows
+  counted as killed before the runner rebuilt crashed copies were not run
+  again, so a crash among them would have been counted as a kill.
 * Coverage is not collected.
 * ``make test-long`` has not completed on the current design. Its one run
   (``make test-long JOBS=2`` on a shared 8-core machine under heavy load)
