@@ -300,21 +300,11 @@ def cache_row_spans(seed):
     return c
 
 
-@case
-def measure_int8_cached(seed):
-    # INT8 row-wise rows of dimension 256 (five beats each) on a table with
-    # the cache on, with nine of ten indices drawn from 256 hot rows that fit
-    # the cache. A warm-up job caches the hot rows first, so nearly every
-    # measured lookup that is not merged in the tracker finds its row.
-    #
-    # The rate is the elements of every looked-up row over 64 times the
-    # cycles from the first row read of the measured jobs to their last
-    # completion record. Hits read no row, so the last row beat on the ports
-    # would end the span too early.
-    c = simple_start("measure_int8_cached", seed, ar_log=1)
+def int8_skewed(name, seed, cache):
+    c = simple_start(name, seed, ar_log=1)
     rows = 1 << 20
     dim = 256
-    t = c.table(0, gen=1, fmt="INT8", dim=dim, rows=rows, data="func", cache=1)
+    t = c.table(0, gen=1, fmt="INT8", dim=dim, rows=rows, data="func", cache=cache)
     c.activate(0, 1)
     hot = 256
     c.submit(0, 0, [list(range(first, first + 32)) for first in range(0, hot, 32)])
@@ -336,6 +326,27 @@ def measure_int8_cached(seed):
     c.targets["reduction_percent"] = (">=", 90.0)
     c.end()
     return c
+
+
+@case
+def measure_int8_cached(seed):
+    # INT8 row-wise rows of dimension 256 (five beats each) on a table with
+    # the cache on, with nine of ten indices drawn from 256 hot rows that fit
+    # the cache. A warm-up job caches the hot rows first, so nearly every
+    # measured lookup that is not merged in the tracker finds its row.
+    #
+    # The rate is the elements of every looked-up row over 64 times the
+    # cycles from the first row read of the measured jobs to their last
+    # completion record. Hits read no row, so the last row beat on the ports
+    # would end the span too early.
+    return int8_skewed("measure_int8_cached", seed, cache=1)
+
+
+@case
+def measure_int8_uncached(seed):
+    # The jobs of measure_int8_cached with the same seed on a table with the
+    # cache off, measured the same way. The cache must not make them slower.
+    return int8_skewed("measure_int8_uncached", seed, cache=0)
 
 
 @case
