@@ -227,16 +227,42 @@ fill-pending and pseudo-LRU flops of the set and decides:
      - Miss without a fill. The request goes to lg_fetch.
 
 Lookups are admitted only with room in the miss FIFO and the copy queue for
-everything in the pipeline, so S2 never stalls. The copy queue has eight
-records, but S2 stops queueing copies at the backlog of four
-(``LG_CACHE_COPY_BACKLOG``), so it never holds more than four and the copy
-credit never holds a lookup back. We need this because the copy engine gives
-one beat per cycle, about 0.2 INT8 rows of dimension 256, while the INT8
-target needs 0.225. Sending the overflow to lg_fetch lets the two read ports
-add their two beats per cycle to the cache's one. A found row is never given
-a victim, so it cannot end up in two ways of its set. A miss writes the tag RAM in
-the cycle after S2, and S0 waits that cycle, so a lookup costs one parallel
-tag read and at most one write. Valid and pending bits are read in S2 only,
+everything in the pipeline, so S2 never stalls. The copy engine gives one beat
+per cycle, about 0.2 INT8 rows of dimension 256, while the INT8 target needs
+0.225. The copy queue has eight records, but S2 stops queueing copies at a
+backlog of two (``LG_CACHE_COPY_BACKLOG``) and sends every further found row to
+lg_fetch without a fill. The two read ports then add their two beats per cycle
+to the cache's one, and the copy credit never holds a lookup back. Two queued
+records of five or more beats are enough to keep the copy engine busy.
+
+We chose the backlog by running ``measure_int8_cached`` (``make test-long``,
+seed 80) with each value. The same jobs on a table with the cache off are
+``measure_int8_uncached``. No value reaches the 90 % target, and the cache-off
+run misses it too, so the shortfall is not in the copy path alone.
+
+.. list-table:: INT8 rate with hot rows against the copy backlog
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Copy backlog
+     - ``reduction_percent``
+     - ``read_saving_percent``
+   * - 1
+     - 84.10
+     - 33.06
+   * - 2
+     - 87.74
+     - 37.65
+   * - 4
+     - 86.91
+     - 42.03
+   * - cache off
+     - 89.36
+     - 19.77
+
+A found row is never given a victim, so it cannot end up in two ways of its
+set. A miss writes the tag RAM in the cycle after S2, and S0 waits that cycle,
+so a lookup costs one parallel tag read and at most one write. Valid and pending bits are read in S2 only,
 so a lookup right behind a miss in the same set sees the victim as pending.
 
 Data is held in eight banks of 512 words by 512 bits (four 8 KB macros each).

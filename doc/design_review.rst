@@ -116,15 +116,18 @@ target, and *minor* otherwise.
      - Tags in four way-banks read in parallel, with valid, pending and LRU
        bits in flops. Hit copies leave the cache at one beat per cycle, which
        with nearly every lookup a hit also falls short (0.2 INT8 rows per
-       cycle), so a row found while four copies are queued is fetched
+       cycle), so a row found while two copies are queued is fetched
        without a fill and the read ports carry the rest.
      - Built as planned: one parallel tag read and at most one tag write per
        lookup. lg_cache unit tests ``backlog`` (copy output stalled, only the
-       first four hits copied, the rest fetched and the lines kept) and
+       first two hits copied, the rest fetched and the lines kept) and
        ``hot_rate`` (600 lookups of cached eight-beat rows at one per
        cycle), checker assertions ``a_copy_backlog`` and
        ``a_found_fetched``. Top-level ``measure_int8_cached``
-       (``make test-long``).
+       (``make test-long``) gives 87.74 % against the 90 % target, and
+       ``measure_int8_uncached``, the same jobs with the cache off, gives
+       89.36 %. A backlog of four gave 86.91 % and one gave 84.10 %, so the
+       INT8 target with hot rows is not met.
    * - DR-11
      - Bounds check, chunk allocation and address each read the descriptor
        store, 1.275 reads per cycle on one port.

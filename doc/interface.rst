@@ -407,7 +407,7 @@ host that changes rows of a table with cache enable set runs INVALIDATE over
 those rows before it relies on later lookups seeing the change.
 
 The cache copies one 64-byte beat per cycle, which is less than a stream of
-hot rows needs. A lookup that finds its row cached while four earlier hits
+hot rows needs. A lookup that finds its row cached while two earlier hits
 still wait for their copies is therefore read from memory like a miss, and
 the line stays as it is. A hit waits for its copy from its lookup until the
 last beat of its row has been read out of the cache. For example, INT8 rows

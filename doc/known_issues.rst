@@ -38,11 +38,12 @@ Design limits
   interface specification (Stream port) allows.
 * Hit copies leave the cache at one beat per cycle on ``lc_*``, which is 0.2
   INT8 rows of dimension 256 per cycle against the 0.225 the INT8 target
-  needs. A row found while four copies are queued is therefore read from
-  memory without a fill (DR-10). The INT8 and BF16 figures with the cache on
-  (``measure_int8_cached`` and ``measure_bf16_cached`` in ``make test-long``)
-  have not been run yet, so the INT8 target with the cache on is not shown
-  to be met.
+  needs. A row found while two copies are queued is therefore read from
+  memory without a fill (DR-10). With 90 % of the indices on 256 hot rows
+  the INT8 target is missed with the cache on (``measure_int8_cached``,
+  87.74 %) and with it off (``measure_int8_uncached``, 89.36 %), both in
+  ``make test-long``. The cache-on run is slower than the cache-off one, and
+  the cause of both shortfalls has not been found.
 * A fill beat that finds its port's eight-deep bank write queue full fails the
   fill. The row is still delivered, but its line stays invalid. How often this
   happens has not been measured.
@@ -177,11 +178,11 @@ Checks not run or not met
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.
 * Two rules of the row cache were added after the design review and have had
-  no review of their own: a row found while four hit copies are queued is
+  no review of their own: a row found while two hit copies are queued is
   fetched without a fill, and a row whose fill is still pending in its set is
   not filled a second time. They pass the lg_cache unit test (``make -C
-  dv/unit/cache test``, seeds 1 and 2) and ``make elab-default``, but the
-  top-level cache cases have not been run on them yet.
+  dv/unit/cache test``, seeds 1 and 2), ``make elab-default`` and the eight
+  top-level cache cases of the quick set.
 * The update unit's control half has no unit testbench of its own. It is
   checked by the top-level UPDATE tests and its bound checker
   (``lg_update_chk``).

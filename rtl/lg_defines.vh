@@ -53,7 +53,7 @@
 `define LG_CACHE_WAYS      4
 `define LG_CACHE_WAY_W     2
 `define LG_CACHE_LINE_BEATS 8
-`define LG_CACHE_COPY_BACKLOG 4
+`define LG_CACHE_COPY_BACKLOG 2
 
 // Update unit: one 4 KB buffer of 16-lane FP32 words per slot
 `define LG_UPD_LANES       16

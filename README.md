@@ -47,7 +47,7 @@ What works in this release, each shown by the tests named in
 - The 256 KB row cache (128 sets of four 512-byte lines on the ASAP7 SRAM
   macros) for tables with cache enable set, with invalidation by table and row
   range, on DEFINE and after every UPDATE write. A cached row is read from
-  memory instead while four hit copies are queued, so hot rows use the read
+  memory instead while two hit copies are queued, so hot rows use the read
   ports beside the cache's one beat per cycle.
 - Two table generations with DEFINE (refused while the slot is referenced),
   ACTIVATE between two admissions, retirement and INVALIDATE; pause (a paused
