@@ -253,6 +253,9 @@ run misses it too, so the shortfall is not in the copy path alone.
    * - 2
      - 87.74
      - 37.65
+   * - 3
+     - 87.56
+     - 39.86
    * - 4
      - 86.91
      - 42.03

@@ -126,8 +126,8 @@ target, and *minor* otherwise.
        ``a_found_fetched``. Top-level ``measure_int8_cached``
        (``make test-long``) gives 87.74 % against the 90 % target, and
        ``measure_int8_uncached``, the same jobs with the cache off, gives
-       89.36 %. A backlog of four gave 86.91 % and one gave 84.10 %, so the
-       INT8 target with hot rows is not met.
+       89.36 %. Backlogs of one, three and four gave 84.10 %, 87.56 % and
+       86.91 %, so the INT8 target with hot rows is not met.
    * - DR-11
      - Bounds check, chunk allocation and address each read the descriptor
        store, 1.275 reads per cycle on one port.
