@@ -3,21 +3,29 @@ Known issues
 
 Each entry is a limit of the design as built, a check that was not run, or a
 target that is missed, with its reason. Figures name the make target that
-measured them. No top-level test is listed as failing in this release
-(``dv/tests/known_failures.txt`` is empty).
+measured them. The only top-level tests listed as failing are the two
+hot-row INT8 measurements of ``make test-long`` below; no test of ``make
+test`` fails.
 
 Targets missed
 --------------
 
-* INT8 row-wise rows of dimension 256 with the cache on reach 86.9 % of the
-  64-lane reduction capacity against the 90 % required
-  (``measure_int8_cached``, seed 80, in ``make test-long``; nine of ten
-  indices from 256 hot rows on a warm cache). With the cache off the same
-  load reaches 96.1 %. Hit copies leave the cache at one beat per cycle on
-  ``lc_*``, which is about 0.2 such rows per cycle against the 0.225 the
-  target needs. The first fix sends a row found while four hit copies are
-  queued to memory without a fill (DR-10), which raised the figure but not
-  to the target.
+* The INT8 target (at least 90 % of the 64-lane reduction capacity with INT8
+  row-wise rows of dimension 256) is met on uniform indices, 96.1 %
+  (``measure_int8_reduction``), and missed on a hot-row load where nine of
+  ten indices come from 256 hot rows. On that load the engine reaches
+  89.4 % with the cache off (``measure_int8_uncached``, seed 80) and 87.7 %
+  with the cache on (``measure_int8_cached``, seed 80), both in ``make
+  test-long`` and listed in ``dv/tests/known_failures.txt``. Two fixes were
+  tried. Sending a row found while four hit copies are queued to memory
+  without a fill (DR-10) gave 86.9 %, and lowering that backlog to two gave
+  the 87.7 %, the best figure (a backlog of one gave 84.1 %, three gave
+  87.6 %). The cache therefore still costs about 1.6 points on this load,
+  against the rule that it never slows a job. We suspect the tracker: a hit
+  lands within about 20 cycles and its entry stops taking merges, so later
+  lookups of the same hot row each take a new entry and landing chunks
+  until the first is delivered, where without the cache they would merge
+  into the open fetch. This has not been measured.
 
 Design limits
 -------------
@@ -50,10 +58,10 @@ Design limits
 * A stream job's completion record can be written while its last packets
   still wait in the 64-beat stream buffer for a stalled sink, as the
   interface specification (Stream port) allows.
-* A row found in the cache while four hit copies are queued is read from
+* A row found in the cache while two hit copies are queued is read from
   memory, so on a hot workload the share of lookups served by the cache
-  falls. ``cache_skewed_hits`` gives 60.3 % cold and 66.6 % warm, where the
-  cache without this rule gave 77.2 % and 96.9 %.
+  falls. ``cache_skewed_hits`` gives 55.5 % cold and 59.6 % warm with the
+  backlog of two, where the cache without this rule gave 77.2 % and 96.9 %.
 * A fill beat that finds its port's eight-deep bank write queue full fails the
   fill. The row is still delivered, but its line stays invalid. How often this
   happens has not been measured.
