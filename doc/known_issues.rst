@@ -53,8 +53,10 @@ Design limits
 * Queued fetches of orphan entries are issued in full and their data is
   discarded at landing, rather than dropped before issue. The abort waits for
   them, so they count against its 1,000 cycles. The longest abort seen in
-  any test is 795 cycles (``abort_row_error_three_queues`` in the minimal
-  build).
+  any test is 795 cycles (``abort_row_error_three_queues`` in the no-cache
+  and minimal builds). ``cache_abort_hit_copies`` takes 770 cycles, up from
+  295 before the copy backlog went from four to two, because more of its
+  rows are then read from memory.
 * A stream job's completion record can be written while its last packets
   still wait in the 64-beat stream buffer for a stalled sink, as the
   interface specification (Stream port) allows.
@@ -88,17 +90,42 @@ Checks not run or not met
   after 35 minutes and was stopped after 82 minutes in the technology mapping
   of Yosys's fine synthesis, at 13 GB, with the machine out of memory. So
   there is no cell count, area or slack of the whole engine.
-* Of the units run alone, lg_update (``make synth SYNTH_TOPS=lg_update``)
-  gives 395,330 cells, 60,672 um^2 and 40 macros, with +469 ps worst setup
-  slack at 2.5 ns. lg_track alone spent over 75 minutes in ABC's mapping
-  without finishing, on a loaded machine. The tracker's early entry picks,
-  lg_reduce's accumulator write mask and lg_assemble_deliver's
-  oldest-bag-first issue choice have not been timed. The timing script has
-  been run on lg_update and on one lg_reduce lane.
+* lg_track does not meet 2.5 ns. Synthesized alone with ABC's area script
+  (``ABC_AREA=1 make synth SYNTH_TOPS=lg_track``, 299,356 cells,
+  44,057 um^2, 25 macros) and timed with ideal wires at the slow corner, it
+  has -8,308 ps worst setup slack and 16,857 failing endpoints. The worst
+  paths are these:
+
+  * ``wk_ready`` to ``u_walk.walk_start_entry`` (-8,308 ps). The walk start
+    still searches the 512 entries in the cycle that lg_assemble takes the
+    walk.
+  * ``haz_valid`` through T3's ``commit`` into the masks of the entries
+    picked a cycle ahead (``unhashed_pick_reg`` -6,388 ps,
+    ``wake_next_entry_reg`` -5,754 ps). The early picks mask the entry taken
+    in the same cycle, so the commit still reaches a 512-entry search.
+  * ``haz_valid`` through ``commit`` into the entry flops (``u_entries``,
+    -1,202 ps) and the chunk count (``u_ring.free_chunks``, -1,453 ps).
+
+  The area script gives slower gates than the flow's speed script, but not
+  by nanoseconds. The early picks were the first attempt at these paths and
+  were made before any timing of lg_track. The fix we plan is to mask with
+  the previous cycle's allocation and pick two cycles ahead, and to register
+  the walk start, which changes the tracker's hand-off to lg_assemble by a
+  cycle. It has not been made.
+* lg_update synthesized alone (``make synth SYNTH_TOPS=lg_update``) gives
+  395,330 cells, 60,672 um^2 and 40 macros, with +469 ps worst setup slack at
+  2.5 ns. lg_cache alone has not finished synthesis. lg_reduce's accumulator
+  write mask and lg_assemble_deliver's oldest-bag-first issue choice have not
+  been timed.
 * ``make pnr`` has been run on lg_fp_add alone. Other timing figures are from
   synthesis and floorplan only, one unit at a time.
-* CI aims at ten minutes on four cores. See the README (Running) for the last
-  measured time of ``.ci/run``.
+* CI aims at ten minutes on four cores. ``.ci/run`` took 40 minutes 33
+  seconds on four cores (``taskset -c 0-3``, from a clean clone). The
+  default build's quick set alone ran for 914 seconds, and the no-cache
+  build's reduced set, which now holds every UPDATE and abort case, for
+  653. Two attempts have been made: the parallel suite and mutant runners
+  with lint builds reused by the tests, and then the models at ``-O0`` with
+  the four steps side by side.
 * ``lg_pool_chk`` reads the pools named in the architecture (Pool state seen
   by checkers) at the end of every top-level test. It does not read the
   cache's fill-pending ways, the update slots and hazard entries, the job

@@ -403,15 +403,11 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
      - Long set. BF16 load of the throughput case on four queues, one of
        them aborted six times. Reports the worst abort time.
 
-Every abort and pause case passes in the default build. The cache cases
-passed there before the cache's copy backlog and refill rules were added and
-have not been run since. The reduced
-builds run only the cases of the reduced set (``cache_skewed_hits`` and
-``cache_invalidate_in_flight`` in the no-update build); the other cases have
-not been run there.
-Every cache, abort and pause case passes in the default build. Outside CI,
-each case was also run on its own seed in the reduced builds where it
-applies, with ``dv/tests/run_tests.py --build BUILD --only NAMES``.
+Every cache, abort and pause case passes in the default build. In CI the
+reduced builds run the cases whose path differs for them (the builds column
+of ``dv/tests/tests.txt``). Outside CI, each abort and pause case was also
+run once on its own seed in the other builds, with ``dv/tests/run_tests.py
+--build BUILD --only NAMES`` and the builds column widened in a copy.
 
 .. list-table:: Cache, abort and pause cases in the reduced builds
    :header-rows: 1
@@ -421,17 +417,17 @@ applies, with ``dv/tests/run_tests.py --build BUILD --only NAMES``.
      - Cases run
      - Result
    * - no update
-     - Every cache case but ``cache_gather_after_update``, every abort case
-       but ``abort_hazard_chain``, both pause cases
-     - 19 passed (with ``caps_and_update_rejects``)
+     - Every cache case but ``cache_gather_after_update`` (in CI), every abort
+       case but ``abort_hazard_chain``, both pause cases
+     - all passed
    * - no cache
-     - Every abort and pause case but ``cache_abort_hit_copies``, and every
-       UPDATE test
-     - not run
+     - Every UPDATE test and every abort case but ``cache_abort_hit_copies``
+       (in CI), both pause cases
+     - all passed
    * - minimal
      - Every abort and pause case but ``abort_hazard_chain`` and
        ``cache_abort_hit_copies``
-     - not run
+     - all passed
 
 ``measure_abort_time`` has been run in the default build only.
 
@@ -626,7 +622,7 @@ failure. ``make mutants-ci`` runs the rows of the units named in
 ``dv/mutants/ci_units.txt``, each of which has had every one of its rows run,
 and fails unless each ends as the table records.
 
-The table below gives the outcome of rows M01 to M30 as last run with
+The table below gives the outcome of all 40 rows as last run with
 ``make mutants`` (``run_mutants.py --only``). A unit joins
 ``ci_units.txt`` once every one of its rows has been run and none survives.
 A simulation that crashes is not a kill. Because a binary linked from reused
@@ -679,6 +675,18 @@ of ``queue_unit``.
      - M15 to M17
      - M15 survives, M16 and M17 killed
      - no
+   * - ``update_unit``
+     - M31, M32, M34
+     - all killed
+     - yes
+   * - ``update_ctl_unit``
+     - M33, M35, M36
+     - M35 proved equivalent, the rest killed
+     - yes
+   * - ``cache_unit``
+     - M37 to M40
+     - M40 waived, the rest killed
+     - yes
 
 M13 and M40 are the two rows the table may waive, each with its reason in
 the status column.

@@ -114,46 +114,46 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
 mutant runner need.
 
-CI aims at ten minutes on four cores. Before its steps ran side by side and
-the models were compiled at `-O0`, `.ci/run` took 27 minutes on an
-8-core machine (`time bash .ci/run` in a clean clone with an empty `HOME`,
-while the machine was otherwise idle), most of it in the four Verilator
-builds of the top-level testbench. The current `.ci/run` has not been timed
-as a whole (see `doc/known_issues.rst`).
+CI aims at ten minutes on four cores. `.ci/run` took 40 minutes 33 seconds
+on four cores (`time taskset -c 0-3 bash .ci/run` in a clean clone with an
+empty `HOME`, while a synthesis run used the other cores of the machine).
+The top-level quick set of the default build took 914 seconds of it, and
+the reduced sets of the other builds 260 to 653 seconds each. Before its
+steps ran side by side and the models were compiled at `-O0`, it took 27
+minutes on eight cores.
 
 ## Measured results
 
 Figures are measured by the make target named, with the memory model at a
-fixed 200-cycle read latency where a throughput is given.
+fixed 200-cycle read latency where a throughput is given. The `make
+test-long` figures were measured on the released RTL by running its
+measurement tests one by one (`python3 dv/tests/run_tests.py full --build
+default --only <test>`), because `make test-long` as a whole has not been run
+to the end (see `doc/known_issues.rst`).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.3 % (98,296 beats in 56,298 cycles) | `make test-long` (`measure_bf16_throughput`) |
-| Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 18 cycles | `make test-long` (`measure_activation_stall`) |
-| INT8 row-wise dim 256, 1M rows, 32 indices per bag, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.1 % | `make test-long` (`measure_int8_reduction`) |
-| INT8 row-wise dim 256, 1M rows, 32 indices per bag, cache on, 90 % of indices from 256 hot rows on a warm cache: elements looked up over the 64-lane reduction capacity | at least 90 % | not run yet | `make test-long` (`measure_int8_cached`) |
-| BF16 load of the first row with the cache on: row beats over the two ports' capacity | at least 85 % | not run yet | `make test-long` (`measure_bf16_cached`) |
-| Abort frees its queue's resources, BF16 load on the other queues | within 1,000 cycles | at most 417 cycles over six aborts | `make test-long` (`measure_abort_time`) |
-| Abort time in every abort test of the quick set, the stalled stream sink included | within 1,000 cycles | at most 625 cycles | `make test` |
+| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.6 % (98,296 beats in 56,130 cycles) | `make test-long` (`measure_bf16_throughput`) |
+| The same load on a table with the cache on | at least 85 % | 87.6 % | `make test-long` (`measure_bf16_cached`) |
+| Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 16 cycles | `make test-long` (`measure_activation_stall`) |
+| INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.1 % | `make test-long` (`measure_int8_reduction`) |
+| The INT8 load with nine of ten indices on 256 hot rows, cache off | at least 90 % | 89.4 % (missed) | `make test-long` (`measure_int8_uncached`) |
+| The hot-row INT8 load with the cache on, warm cache | at least 90 % | 87.7 % (missed) | `make test-long` (`measure_int8_cached`) |
+| Abort frees its queue's resources, BF16 load on the other queues | within 1,000 cycles | at most 547 cycles over six aborts | `make test-long` (`measure_abort_time`) |
+| Abort time in every abort test of the quick and reduced sets, the stalled stream sink and two aborts written together included | within 1,000 cycles | at most 795 cycles | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
-| Row cache, skewed indices on a cache-enabled table: lookups that needed no row read | none set | 77.2 % on a cold cache, 96.9 % on a warm one, against 41.0 % from tracker merges alone with the cache off | `make test` (`cache_skewed_hits`) |
+| Row cache, skewed indices on a cache-enabled table: lookups that needed no row read | none set | 55.5 % on a cold cache, 59.6 % on a warm one, against 40.6 % from tracker merges alone with the cache off | `make test` (`cache_skewed_hits`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
+| lg_update synthesized and timed at 2.5 ns | no negative slack | 395,330 cells, 60,672 um^2, 40 macros, +469 ps worst setup slack | `make synth SYNTH_TOPS=lg_update` |
+| lg_track synthesized and timed at 2.5 ns | no negative slack | 299,356 cells, 44,057 um^2, 25 macros, -8,308 ps worst setup slack (fails, see the known issues) | `ABC_AREA=1 make synth SYNTH_TOPS=lg_track` |
 | Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (no run has finished, see below) | `make synth` |
 
-The four `make test-long` figures were measured on this design before its
-last change, which moved the tracker's per-entry waiter counts and queue
-masks out of arrays without changing their behaviour. The quick-set figures
-are from the run of `.ci/run` described under Running. The `cache_skewed_hits`
-figure predates the copy backlog rule of the cache, which can send hits to
-memory, and has not been measured since.
-The four `make test-long` figures are from the current design. A run of
-`make test-long` did not complete, because its top-level build passed the
-one-hour build limit on a loaded machine (see `doc/known_issues.rst`), so the
-four measurement tests were then run on that build by
-`python3 dv/tests/run_tests.py full --only <tests>`, and each passed its
-target. The quick-set figures are from the run of `.ci/run` described under
-Running.
+The two hot-row INT8 measurements miss the INT8 target and are listed in
+`dv/tests/known_failures.txt`; the known-issues list gives the two fixes
+tried and what we suspect. A row found in the cache while two hit copies
+are queued is read from memory, which is why the hit share of
+`cache_skewed_hits` is lower than the cache's capacity would allow.
 
 `make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
 named in `SYNTH_TOPS`) and then `syn/synth_timing.tcl` in OpenROAD, which
@@ -162,11 +162,13 @@ and `syn/lg.sdc`, buffers high-fanout nets with `repair_design` and reports
 the worst setup paths and failing endpoints of each unit with ideal wires.
 The summary (cells, area, macros, slack per unit) is printed and kept in
 `build/pnr/<top>/summary.txt`, the paths in `timing_report.txt` beside it.
-No run of `make synth` has finished yet, so there is no cell count, area,
-macro count or setup slack of the whole engine or of lg_track, lg_cache and
-lg_update. The last run of the whole engine passed the flow's memory check
-and was stopped after 82 minutes in Yosys's technology mapping, when the
-machine ran out of memory (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
+No run of `make synth` on the whole engine has finished, so there is no cell
+count, area, macro count or setup slack of it. The last run passed the
+flow's memory check and was stopped after 82 minutes in Yosys's technology
+mapping, when the machine ran out of memory. lg_update and lg_track have
+been run alone, lg_track with ABC's area script (`ABC_AREA=1`) because the
+speed script had not finished its mapping after 75 minutes. lg_track fails
+its timing by up to 8.3 ns (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
 of synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
 whole engine in 77 minutes.
 
