@@ -540,6 +540,8 @@ the last row beat.
 Nine of ten indices come from 256 hot rows, which a warm-up job caches first,
 and the rest from the million rows. Hits read no row, so the span is taken
 from the first row read to the last completion record of the measured jobs.
+``measure_int8_uncached`` runs the same hot-row jobs on a table with the
+cache off, so the cost of the cache on that load can be read off the pair.
 ``measure_bf16_cached`` is the BF16 case on a table with the cache on, where
 nearly every lookup misses and fills, and it is held to the same 85 %.
 
