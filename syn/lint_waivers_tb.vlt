@@ -55,6 +55,10 @@ lint_off -rule WIDTHEXPAND -file "*/dv/checkers/lg_output_chk.sv"
 // table_command has already written to the dump for the checker
 lint_off -rule UNUSEDSIGNAL -file "*/dv/tb/tb_host.sv" -match "*'result'*"
 
+// The abort status polls read without delays and leave the read response
+// unchecked, as before they shared axil_read
+lint_off -rule UNUSEDSIGNAL -file "*/dv/tb/tb_host.sv" -match "*'poll_resp'*"
+
 // The update checker sees whole write addresses but checks only the page
 // offset bits that decide a 4 KB split
 lint_off -rule UNUSEDSIGNAL -file "*/dv/checkers/lg_update_chk.sv" -match "*'uw_addr'*"

@@ -80,7 +80,8 @@ module tb_host (
   // AXI4-Lite transfers: inputs change after the falling edge and are
   // sampled one time unit before the rising edge
   task automatic axil_write(input logic [15:0] address, input logic [31:0] data,
-                            output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
+                            output logic [1:0] resp, input logic [3:0] strobe = 4'hF,
+                            input bit quick = 1'b0);
     bit address_done;
     bit data_done;
     int address_delay;
@@ -88,8 +89,8 @@ module tb_host (
     int spent;
     address_done  = 0;
     data_done     = 0;
-    address_delay = chance(30) ? pick(1, 3) : 0;
-    data_delay    = chance(30) ? pick(1, 3) : 0;
+    address_delay = (!quick && chance(30)) ? pick(1, 3) : 0;
+    data_delay    = (!quick && chance(30)) ? pick(1, 3) : 0;
     spent         = 0;
     while (!(address_done && data_done)) begin
       bit address_hs;
@@ -119,7 +120,7 @@ module tb_host (
         data_done = 1;
       end
     end
-    if (chance(20)) repeat (pick(1, 4)) @(negedge clk);
+    if (!quick && chance(20)) repeat (pick(1, 4)) @(negedge clk);
     bready = 1'b1;
     spent  = 0;
     forever begin
@@ -135,7 +136,8 @@ module tb_host (
   endtask
 
   task automatic axil_read(input logic [15:0] address, output logic [31:0] data,
-                           output logic [1:0] resp, input bit address_taken = 1'b0);
+                           output logic [1:0] resp, input bit address_taken = 1'b0,
+                           input bit quick = 1'b0);
     int spent;
     arvalid = !address_taken;
     araddr  = address;
@@ -149,7 +151,7 @@ module tb_host (
       if (address_hs) break;
     end
     arvalid = 1'b0;
-    if (chance(20)) repeat (pick(1, 4)) @(negedge clk);
+    if (!quick && chance(20)) repeat (pick(1, 4)) @(negedge clk);
     rready = 1'b1;
     spent  = 0;
     forever begin
@@ -325,32 +327,17 @@ module tb_host (
   longint unsigned abort_start[16];
   bit abort_open[16];
 
+  // Reads and writes without random delays, for the abort figures. The
+  // response of a status poll is not checked.
   task automatic fast_read(input logic [15:0] address, output logic [31:0] data);
-    int spent;
-    arvalid = 1'b1;
-    araddr  = address;
-    spent   = 0;
-    forever begin
-      bit address_hs;
-      if (++spent > 5000) stop_test($sformatf("register read %04h not accepted", address));
-      #4;
-      address_hs = arready;
-      @(negedge clk);
-      if (address_hs) break;
-    end
-    arvalid = 1'b0;
-    rready  = 1'b1;
-    spent   = 0;
-    forever begin
-      bit data_hs;
-      if (++spent > 5000) stop_test($sformatf("register read %04h got no data", address));
-      #4;
-      data_hs = rvalid;
-      data = rdata;
-      @(negedge clk);
-      if (data_hs) break;
-    end
-    rready = 1'b0;
+    logic [1:0] poll_resp;
+    axil_read(address, data, poll_resp, 1'b0, 1'b1);
+  endtask
+
+  task automatic fast_write(input logic [15:0] address, input logic [31:0] data);
+    logic [1:0] resp;
+    axil_write(address, data, resp, 4'hF, 1'b1);
+    if (resp != 2'b00) fail($sformatf("register write %04h = %08h answered %0d", address, data, resp));
   endtask
 
   task automatic lg_queue_abort_start(input int q);
@@ -399,54 +386,6 @@ module tb_host (
   task automatic lg_queue_abort(input int q);
     lg_queue_abort_start(q);
     lg_queue_abort_wait(q);
-  endtask
-
-  task automatic fast_write(input logic [15:0] address, input logic [31:0] data);
-    bit address_done;
-    bit data_done;
-    int spent;
-    address_done = 0;
-    data_done = 0;
-    awvalid = 1'b1;
-    awaddr = address;
-    wvalid = 1'b1;
-    wdata = data;
-    wstrb = 4'hF;
-    spent = 0;
-    while (!(address_done && data_done)) begin
-      bit address_hs;
-      bit data_hs;
-      if (++spent > 5000) stop_test($sformatf("register write %04h not accepted", address));
-      #4;
-      address_hs = awvalid && awready;
-      data_hs = wvalid && wready;
-      @(negedge clk);
-      if (address_hs) begin
-        awvalid = 1'b0;
-        address_done = 1;
-      end
-      if (data_hs) begin
-        wvalid = 1'b0;
-        data_done = 1;
-      end
-    end
-    bready = 1'b1;
-    spent  = 0;
-    forever begin
-      bit response_hs;
-      logic [1:0] resp;
-      if (++spent > 5000) stop_test($sformatf("register write %04h got no response", address));
-      #4;
-      response_hs = bvalid;
-      resp = bresp;
-      @(negedge clk);
-      if (response_hs) begin
-        if (resp != 2'b00) fail($sformatf("register write %04h = %08h answered %0d", address,
-                                          data, resp));
-        break;
-      end
-    end
-    bready = 1'b0;
   endtask
 
   // Aborts of several queues (bit q of the mask) in back-to-back Q_CMD
