@@ -63,14 +63,16 @@ def build_step(command, jobs):
     return None
 
 
-def unit_lock(command):
-    """A lock file for a unit testbench build, shared with the mutant runner."""
-    match = re.match(r'^make -C (dv/unit/[\w-]+) build\b', command)
-    if not match:
-        return None
+def unit_lock_path(unit_folder):
+    """The lock file of a unit testbench build, shared with the mutant runner."""
     folder = os.path.join(ROOT, 'build', 'locks')
     os.makedirs(folder, exist_ok=True)
-    return os.path.join(folder, os.path.basename(match.group(1)) + '.lock')
+    return os.path.join(folder, os.path.basename(unit_folder) + '.lock')
+
+
+def unit_lock(command):
+    match = re.match(r'^make -C (dv/unit/[\w-]+) build\b', command)
+    return unit_lock_path(match.group(1)) if match else None
 
 
 def run_command(name, command, log_dir, timeout, jobs):

@@ -48,14 +48,8 @@ def prove(row, timeout, jobs):
     copy_rtl(gate)
 
     path = os.path.join(gate, os.path.relpath(os.path.join(ROOT, row['file']), os.path.join(ROOT, 'rtl')))
-    with open(path) as handle:
-        lines = handle.readlines()
-    number = run_mutants.locate(lines, row)
-    if number is None:
+    if not run_mutants.apply_fault(row, path, path):
         return 'line gone'
-    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'], 1)
-    with open(path, 'w') as handle:
-        handle.writelines(lines)
 
     with open(os.path.join(CONFIGS, row['id'] + '.eqy')) as handle:
         config = handle.read().replace('{gold}', gold).replace('{gate}', gate)

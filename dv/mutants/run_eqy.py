@@ -9,30 +9,17 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_mutants import ROOT, locate, read_table  # noqa: E402
+from run_mutants import ROOT, apply_fault, read_table  # noqa: E402
 
 PROOFS = os.path.join(ROOT, 'dv', 'mutants', 'eqy')
 WORK = os.path.join(ROOT, 'build', 'mutants-eqy')
 
 
-def apply_fault(row, folder):
-    with open(os.path.join(ROOT, row['file'])) as handle:
-        lines = handle.read().split('\n')
-    number = locate(lines, row)
-    if number is None:
-        return None
-    text = lines[number - 1]
-    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row['new']
-    path = os.path.join(folder, os.path.basename(row['file']))
-    with open(path, 'w') as handle:
-        handle.write('\n'.join(lines))
-    return path
-
-
 def prove(row, jobs, timeout):
     folder = os.path.join(WORK, row['id'])
     os.makedirs(folder, exist_ok=True)
-    if apply_fault(row, folder) is None:
+    if not apply_fault(row, os.path.join(ROOT, row['file']),
+                       os.path.join(folder, os.path.basename(row['file']))):
         return 'FAIL (line not found)'
     log = os.path.join(folder, 'eqy.log')
     command = ['eqy', '-f', '-j', str(jobs), '-d', os.path.join(folder, 'work'),

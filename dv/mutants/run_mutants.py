@@ -20,6 +20,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_suite import unit_lock_path  # noqa: E402
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, 'dv', 'mutants', 'mutants.tsv')
 WORK = os.path.join(ROOT, 'build', 'mutants')
@@ -106,6 +109,20 @@ def locate(lines, row):
     return hits[0] if len(hits) == 1 else None
 
 
+def apply_fault(row, source, target):
+    """Writes the source file with the row's fault applied to target (which
+    may be the source itself). False when the row's line is gone."""
+    with open(source) as handle:
+        lines = handle.readlines()
+    number = locate(lines, row)
+    if number is None:
+        return False
+    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'], 1)
+    with open(target, 'w') as handle:
+        handle.writelines(lines)
+    return True
+
+
 def default_build(folder):
     """The build folder the unit's Makefile uses when none is given."""
     result = subprocess.run(['make', '-s', '-C', folder, '--no-print-directory',
@@ -132,9 +149,7 @@ def prepare_base(folder, jobs, timeout):
     open(log, 'w').close()
 
     # The suite runner may be building the same folder at the same time
-    locks = os.path.join(ROOT, 'build', 'locks')
-    os.makedirs(locks, exist_ok=True)
-    with open(os.path.join(locks, os.path.basename(folder) + '.lock'), 'w') as lock:
+    with open(unit_lock_path(folder), 'w') as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         status = make(folder, 'build', build, ROOT, log, jobs, timeout)
     return build if status == 0 else None
@@ -154,14 +169,8 @@ def run_row(row, folder, base, jobs, timeout):
     open(log, 'w').close()
 
     path = os.path.join(copy, row['file'])
-    with open(path) as handle:
-        lines = handle.readlines()
-    number = locate(lines, row)
-    if number is None:
+    if not apply_fault(row, path, path):
         return 'line gone'
-    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'], 1)
-    with open(path, 'w') as handle:
-        handle.writelines(lines)
 
     # Vectors and scenarios come from the unchanged build; Verilator's output
     # is made anew and each object whose sources did not change is reused
