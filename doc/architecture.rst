@@ -42,8 +42,11 @@ its chunks are freed when the last one has been.
 The tracker searches its 512 entries in four places: a free entry for an
 unhashed allocation, the next entry to free, the next woken WAIT_WRITE entry
 to fetch and the next landed entry to walk. Each search is made a cycle ahead
-into a register, with the entry taken in the current cycle masked out, so no
-search sits in front of T3, the entry flops or the walk start. An entry freed
+into a register, which T3, the entry flops and the walk start read. The entry
+taken in the current cycle is masked out of the search, so the take itself
+(T3's commit, or the walk start and with it ``wk_ready``) still reaches the
+search, and these are lg_track's worst timing paths (see the known issues).
+An entry freed
 in cycle ``t`` can therefore be allocated unhashed from ``t + 2`` on, and a
 freeable entry is freed one cycle later than the search alone would allow.
 Each search still gives one entry per cycle.

@@ -361,9 +361,10 @@ module lg_track (
         end
     end
 
-    // Free entry for an unhashed allocation, picked a cycle ahead so that the
-    // 512-entry search stays out of the commit path. This cycle's allocation
-    // is masked out, and an entry freed this cycle is seen a cycle later.
+    // Free entry for an unhashed allocation, picked a cycle ahead into a
+    // register that T3 reads. This cycle's allocation is masked out, so the
+    // commit still reaches the search through the mask, and an entry freed
+    // this cycle is seen a cycle later.
     reg unhashed_found_reg;
     reg [`LG_ENTRY_W-1:0] unhashed_pick_reg;
     reg unhashed_found;

@@ -57,9 +57,10 @@ module lg_track_walk (
     wire [`LG_WAITER_W-1:0] waiter = first_reg ? head_rd : next_rd;
 
     // Pick the next landed entry, round robin from the last one. The pick is
-    // made a cycle ahead, with the entry started now masked out, so that the
-    // 512-entry search stays out of the start path. A pending entry stays
-    // pending until its walk starts.
+    // made a cycle ahead into a register that the start reads. The entry
+    // started now is masked out and sets the round-robin pointer, so
+    // wk_ready still reaches the search through the start. A pending entry
+    // stays pending until its walk starts.
     reg next_valid_reg;
     reg [`LG_ENTRY_W-1:0] next_entry_reg;
     reg pick_found;
