@@ -472,6 +472,41 @@ def build(folder):
                 Values(scn.rng), gap=0.1, reset_at=(150, 400, 401, 700))
     scenarios.append(scn)
 
+    # Abort of queue 0 with three MEAN bags open and one ended, while queue 1
+    # keeps its MEAN bags going. Lane 0 still gets its end marker after the
+    # abort, lanes 1 and 2 never do, and lane 2 is cut inside a row.
+    scn = Scenario("abort_mean", 17)
+    values = Values(scn.rng)
+    scn.job(0, POOL_MEAN, 64)
+    scn.job(1, POOL_MEAN, 132)
+    scn.job(2, POOL_MEAN, 64)
+    scn.job(3, POOL_MEAN, 100)
+    for lane in range(LANES):
+        scn.frame(lane, [0, 1, 0, 1, 2, 3, 2, 3][lane])
+    for _ in range(3):
+        for lane in range(LANES):
+            for part in scn.chunks(lane, lane % 2 == 1, values, ONE):
+                scn.chunk_line(lane, part)
+    scn.end(3)
+    scn.chunk_line(2, scn.chunks(2, True, values, ONE)[0])
+    scn.abort(0)
+    scn.end(0)
+    for lane in (1, 2):
+        scn.open.pop(lane)
+    for _ in range(2):
+        for lane in range(4, LANES):
+            for part in scn.chunks(lane, False, values, ONE):
+                scn.chunk_line(lane, part)
+    for lane in range(4, LANES):
+        scn.end(lane)
+    for lane, rows in ((0, 2), (1, 1), (2, 4), (3, 3)):
+        scn.frame(lane, 2 + lane % 2)
+        for _ in range(rows):
+            for part in scn.chunks(lane, False, values, ONE):
+                scn.chunk_line(lane, part)
+        scn.end(lane)
+    scenarios.append(scn)
+
     for scn in scenarios:
         scn.write(folder)
     with open(os.path.join(folder, "scenarios.txt"), "w") as handle:

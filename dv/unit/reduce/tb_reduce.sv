@@ -112,6 +112,9 @@ module tb_reduce;
     bit             bag_checked  [longint];
     bit             abandoned    [longint];
     bit             in_reset = 1'b0;
+    int             bag_pool     [longint];
+    int             bag_count    [longint];
+    int             recip_starts [longint];
 
     longint         lane_bag     [LANES];
     bit             lane_busy    [LANES];
@@ -208,6 +211,44 @@ module tb_reduce;
         taken_keys[0] <= rst_n ? now_keys : '0;
     end
 
+    // A bag needs the shared reciprocal unit only to scale a MEAN result, so
+    // every start must belong to a lane whose bag has ended, and with its count
+    always @(posedge clk) begin
+        if (rst_n && !in_reset && u_dut.u_recip.start && !u_dut.u_recip.busy) begin
+            int     lane;
+            longint bag;
+            lane = int'(u_dut.recip_grant_lane);
+            bag  = lane_bag[lane];
+            if (!lane_busy[lane] || lane_taken[lane] || !bag_count.exists(bag)) begin
+                fail($sformatf("reciprocal started for lane %0d without an ended bag", lane));
+            end else begin
+                if (int'(u_dut.u_recip.in_count) != bag_count[bag]) begin
+                    fail($sformatf("bag %0d reciprocal of %0d, count %0d", bag,
+                                   u_dut.u_recip.in_count, bag_count[bag]));
+                end
+                recip_starts[bag] = recip_starts.exists(bag) ? recip_starts[bag] + 1 : 1;
+            end
+        end
+    end
+
+    // One reciprocal for a MEAN result of two or more rows, none for a bag
+    // without a result. 1/1 needs no division and may be computed or not.
+    task automatic check_recip(input longint bag);
+        int  starts;
+        bit  mean;
+        bit  result;
+        starts = recip_starts.exists(bag) ? recip_starts[bag] : 0;
+        mean   = bag_pool.exists(bag) && bag_pool[bag] == int'(`LG_POOL_MEAN);
+        result = exp_cause[bag] == 0 && bag_count.exists(bag);
+        if (mean && result && bag_count[bag] > 1) begin
+            if (starts != 1) fail($sformatf("bag %0d had %0d reciprocals, expected 1", bag, starts));
+        end else if (mean && result && bag_count[bag] == 1) begin
+            if (starts > 1) fail($sformatf("bag %0d had %0d reciprocals, expected 0 or 1", bag, starts));
+        end else if (starts != 0) begin
+            fail($sformatf("bag %0d had %0d reciprocals, expected none", bag, starts));
+        end
+    endtask
+
     // One transfer on cv_*, from one falling edge to the one after acceptance
     task automatic send_cv();
         bit taken;
@@ -252,6 +293,7 @@ module tb_reduce;
                     lane_queue[lane] = job >> 1;
                     lane_busy[lane]  = 1'b1;
                     lane_taken[lane] = 1'b0;
+                    bag_pool[bag]    = int'(job_info[job*`LG_JI_W+`LG_JI_POOL+:2]);
                     frm_valid = 1'b1;
                     frm_lane  = lane[`LG_LANE_W-1:0];
                     frm_job   = job[`LG_JOB_W-1:0];
@@ -283,6 +325,7 @@ module tb_reduce;
                 "E": begin
                     code = $fscanf(fd, "%d %d %d %d %d %d", lane, count, cause, resp, pos, gap);
                     repeat (gap) @(negedge clk);
+                    bag_count[lane_bag[lane]] = count;
                     cv_lane  = lane[`LG_LANE_W-1:0];
                     cv_end   = 1'b1;
                     cv_mask  = '0;
@@ -397,6 +440,7 @@ module tb_reduce;
         end else begin
             if (bag_checked.exists(bag)) fail($sformatf("bag %0d finished twice", bag));
             bag_checked[bag] = 1'b1;
+            check_recip(bag);
             if (cause != exp_cause[bag] || resp != exp_resp[bag] || pos != exp_pos[bag]) begin
                 fail($sformatf("bag %0d cause %0d resp %0d pos %0d expected %0d %0d %0d", bag,
                                cause, resp, pos, exp_cause[bag], exp_resp[bag], exp_pos[bag]));
