@@ -651,7 +651,7 @@ of ``queue_unit``.
      - yes
    * - ``fp_units``
      - M09 to M12, M14
-     - M12 survives, the rest killed
+     - M12 proved equivalent, the rest killed
      - no
    * - ``output_unit``
      - M18 to M20
@@ -675,7 +675,7 @@ of ``queue_unit``.
      - no
    * - ``reduce_unit``
      - M15 to M17
-     - M15 survives, M16 and M17 killed
+     - all killed
      - no
    * - ``update_unit``
      - M31, M32, M34
@@ -693,36 +693,36 @@ of ``queue_unit``.
 M13 and M40 are the two rows the table may waive, each with its reason in
 the status column.
 
-Four rows survive:
+Two rows survive:
 
-* M12 makes lg_convert load its stage 0 registers on every advance instead
-  of only on an advance that takes a chunk. The registers are read only
-  while ``valid_pipe_reg[0]`` is set, and that bit is set only after an
-  advance that took a chunk, when both versions load the same values, so we
-  believe no output changes. ``make mutants-prove``
-  (``dv/mutants/prove_equivalent.py`` with ``dv/mutants/eqy/M12.eqy``) tries
-  to prove this with eqy at two lanes. It leaves the stage 0 registers, the
-  valid bits and the take unmatched, so that the ``abc pdr`` engine has to
-  find the invariant that both versions agree whenever the valid bit is set.
-  The 255 partitions that finished were all proved, but the two that end in
-  ``s1_part_high_reg`` of the multipliers were still open after more than 10
-  minutes, and we stopped the run. The row is therefore not proved, and
-  fp_units has left ``ci_units.txt``.
 * M01 sets ``nomerge_reg`` of every tracker entry in reset. The flag is read
   only for an open entry, and the allocation that opens an entry writes the
   flag in the same cycle, so we believe the fault cannot be seen at any port.
   It has no eqy or mcy proof.
-* M15 makes lg_reduce compute a reciprocal for every lane it drops on an
-  abort. The dropped lane's result is discarded, so only timing changes. Each
-  such lane holds the 27-cycle reciprocal unit before it reports done, which
-  delays other MEAN lanes and the abort. The specification gives no bound at
-  the unit that this would break.
 * M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write
   of a new job into the slot clears the flag, and no record is asked for a
   free slot, so we believe the fault cannot be seen at the ports of lg_queue.
   The flag does reach the ``rec_status`` port of lg_queue_jobs for a free
   slot, so an eqy proof would have to cover the whole of lg_queue, and none
   has been written.
+
+M12 makes lg_convert load its stage 0 registers on every advance instead
+of only on an advance that takes a chunk. The registers are read only while
+``valid_pipe_reg[0]`` is set, and that bit is set only after an advance that
+took a chunk, when both versions load the same values. It is proved
+equivalent at full size, as below.
+
+M15 makes lg_reduce ask the shared reciprocal unit for every lane it drops on
+an abort. The dropped bag has no result, so no data changes, but the lane
+holds the unit before it reports done and delays the other MEAN lanes and the
+abort. MEAN needs the reciprocal only to scale a result, so the reduce
+testbench counts the unit's starts by the bag of the started lane. It expects
+exactly one for a MEAN bag of two or more rows that ends without an error, at
+most one for a MEAN bag of one row, and none for any other bag, an aborted
+one included. Each start must also carry its bag's count. With M15 applied,
+``abort`` fails first, and ``abort_mean`` (a queue aborted with three MEAN
+bags open and one already ended, while another queue finishes its MEAN bags)
+fails as well.
 
 M18 (stage 2 of the output address pipeline valid in reset) is killed by
 ``reset_early_done`` of ``output_unit``, M25 (the completion count rising
@@ -747,12 +747,12 @@ lg_cache. No such proof has been tried.
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-A row that cannot be seen is proved equivalent with eqy by
-``make mutants-eqy`` (``dv/mutants/run_eqy.py``). Each proof is one file,
-``dv/mutants/eqy/<row>.eqy``. The runner applies the row's fault to a copy of
-its file under ``build/mutants-eqy/<row>/``, reads the design as gold and the
-copy as gate, and fails unless eqy proves every partition. A proof that
-errors or runs past 30 minutes fails as well.
+A row that cannot be seen is proved equivalent by ``make mutants-eqy``
+(``dv/mutants/run_eqy.py``). Each proof is ``dv/mutants/eqy/<row>.eqy`` for
+eqy or ``dv/mutants/eqy/<row>.ys`` for a miter proved by induction. The
+runner applies the row's fault to a copy of its file under
+``build/mutants-eqy/<row>/`` and fails unless every part of the proof passes.
+A proof that errors or runs past 30 minutes fails as well.
 
 A fault in a reset value is only equivalent from reset, so the module is
 placed in a small wrapper (``lg_update_step_reset.v`` for M35). Its one
@@ -770,17 +770,45 @@ the sequencer as a free input. The reset input of the units is therefore not
 compared. eqy runs with x-propagation, so where the gold value is undefined
 (a data register before its first load) any gate value is accepted.
 
+M12 could not be proved with eqy. The stage 0 registers of lg_convert must
+stay unmatched, and the abc pdr engine then has to find the invariant that
+both versions agree while ``valid_pipe_reg[0]`` is set, through the
+bit-blasted multipliers. At two lanes two partitions were still open after
+more than 10 minutes. We prove it with a miter instead
+(``lg_convert_miter.sv``). The runner renames the module of the faulty copy
+to ``lg_convert_gate``, ``M12.ys`` has Yosys build the miter of both versions
+on the same inputs and write it as SMT-LIB, and yosys-smtbmc with bitwuzla
+runs the base case and a one-step induction. Both must pass, so the proof is
+unbounded. It runs at the full 64 lanes.
+
+The miter asserts that every output is equal, that every register outside
+stage 0 is equal, and that the stage 0 registers are equal while
+``valid_pipe_reg[0]`` is set. Together these are inductive. Both versions
+start from the same register contents, which is assumed in the first cycle
+only, and the reset is a free input, so every reset sequence is covered. The
+24 x 12 partial products of the multipliers are replaced by one uninterpreted
+function (``lg_uf_mul.v``, declared in ``lg_uf_mul.tpl``). This is sound,
+because a proof that holds for every function holds for multiplication too,
+and it lets the solver match the two versions' products by congruence. With
+the products bit-blasted, the induction step had not finished after 10
+minutes at two lanes. sby cannot declare the function, so the runner calls
+Yosys and yosys-smtbmc itself, with the model preparation that sby uses.
+
 .. list-table:: Equivalence proofs (``make mutants-eqy JOBS=2``)
    :header-rows: 1
-   :widths: 12 30 20 38
+   :widths: 12 22 30 36
 
    * - Row
      - Module
-     - Partitions
+     - Proof
      - Result
+   * - M12
+     - lg_convert
+     - miter, base case and induction
+     - proved, 5 min 37 s wall (Yosys 1 min 45 s, induction 3 min 40 s)
    * - M35
      - lg_update_step
-     - 166
+     - eqy, 166 partitions
      - all proved, 3 min 49 s wall
 
 To show that the setup can fail, the M35 proof was also run once by hand on
@@ -788,6 +816,13 @@ a copy that has the M35 fault and, in addition, keeps ``killed_reg`` in
 ST_IDLE instead of clearing it, so no result is ever reported. eqy then
 failed on exactly one partition of 166, the one that holds ``finished``.
 That copy is not part of ``make mutants-eqy``.
+
+The M12 proof was run the same way on a copy of the table whose M12 fault
+is ``if (dl_valid) begin``, which loads stage 0 while the pipeline holds.
+The base case passed and the induction step failed on the stage 0
+invariant. At two lanes a bounded run of six steps found a trace that
+breaks the same assertion. That copy is not part of ``make mutants-eqy``
+either.
 
 Not yet covered
 ---------------
