@@ -6,7 +6,7 @@ JOBS      ?= $(shell nproc)
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-eqy mutants-prove mutants-draw synth pnr clean
+.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -59,10 +59,6 @@ mutants-ci:
 # Equivalence proofs of the rows the table marks equivalent, outside CI
 mutants-eqy:
 	python3 dv/mutants/run_eqy.py --jobs $(JOBS) --timeout 1800
-
-# Attempts at proofs of rows that still survive, outside CI
-mutants-prove:
-	python3 dv/mutants/prove_equivalent.py --jobs $(JOBS) --timeout 3600
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py

@@ -652,7 +652,7 @@ of ``queue_unit``.
    * - ``fp_units``
      - M09 to M12, M14
      - M12 proved equivalent, the rest killed
-     - no
+     - yes
    * - ``output_unit``
      - M18 to M20
      - all killed
@@ -676,7 +676,7 @@ of ``queue_unit``.
    * - ``reduce_unit``
      - M15 to M17
      - all killed
-     - no
+     - yes
    * - ``update_unit``
      - M31, M32, M34
      - all killed

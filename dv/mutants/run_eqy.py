@@ -139,16 +139,6 @@ def main():
         print('FAIL: no proof selected')
         return 1
 
-    # A row that still survives has only a proof attempt, run by
-    # prove_equivalent.py, and is named here without being counted
-    attempts = [name for name in names if name in rows and rows[name]['status'].startswith('survived')]
-    for name in attempts:
-        print(f'{name}\tnot run here: the row survives, make mutants-prove runs its attempt', flush=True)
-    names = [name for name in names if name not in attempts]
-    if not names:
-        print('FAIL: no proof selected')
-        return 1
-
     failed = 0
     for name in names:
         row = rows.get(name)

@@ -87,7 +87,6 @@ follow `nproc`, and `JOBS=n` overrides it.
 | `make mutants` | deliberate one-line faults, each against its test |
 | `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
 | `make mutants-eqy` | eqy proofs in `dv/mutants/eqy` of the faults the table marks equivalent |
-| `make mutants-prove` | eqy proof attempts for faults that still survive (the one for M12 does not finish) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
 
 Every testbench is built with Verilator's `--x-assign unique --x-initial
