@@ -41,15 +41,28 @@ its chunks are freed when the last one has been.
 
 The tracker searches its 512 entries in four places: a free entry for an
 unhashed allocation, the next entry to free, the next woken WAIT_WRITE entry
-to fetch and the next landed entry to walk. Each search is made a cycle ahead
-into a register, which T3, the entry flops and the walk start read. The entry
-taken in the current cycle is masked out of the search, so the take itself
-(T3's commit, or the walk start and with it ``wk_ready``) still reaches the
-search, and these are lg_track's worst timing paths (see the known issues).
-An entry freed
-in cycle ``t`` can therefore be allocated unhashed from ``t + 2`` on, and a
-freeable entry is freed one cycle later than the search alone would allow.
-Each search still gives one entry per cycle.
+to fetch and the next landed entry to walk. Each search keeps two picks in
+registers. The first is held until it is taken, and the second waits behind
+it and moves up in the cycle of the take. The search itself sees only
+registered state with both held picks masked out, and it is a balanced tree
+of nine levels. A take (T3's commit, or the walk start and with it
+``wk_ready``) therefore only moves the held picks and never reaches a
+search, and each search still gives one entry per cycle. For example, an
+entry freed in cycle ``t`` is free in the flops at ``t + 1``, is picked into
+a register at ``t + 2`` and can be allocated unhashed in that cycle. The
+unhashed search leaves out the way that T3 would allocate for a hashed
+lookup, and a hashed allocation of an entry that is held as an unhashed pick
+drops it from the registers. The walk picks round robin, starting above the
+last entry it picked.
+
+T3 decides on the write hazards from the hazard table of the cycle before,
+with the slot taken in that cycle added, so ``haz_valid`` never reaches the
+commit. This view can only hold a hazard longer than ``haz_valid``, by one
+cycle. A gather that meets such a hazard takes a WAIT_WRITE entry, and since
+the tracker also sees each release a cycle late, the entry sees the release
+in the cycle after its allocation and is fetched. The chunk count, T2's key
+compare with the key being written, and the entries' invalidate and abort
+matches are all formed ahead of the commit, which then only selects a result.
 
 Landing chunks
 --------------

@@ -75,6 +75,9 @@ Design limits
 * The tracker picks its free, unhashed, woken and walked entries a cycle
   ahead, so an entry freed in one cycle can be allocated for an unhashed
   lookup two cycles later, not one.
+* The tracker sees the hazard table a cycle late. A gather that reaches T3
+  in the cycle its hazard is released still takes a WAIT_WRITE entry, which
+  is released in the next cycle, so its fetch goes out a few cycles late.
 * Two rules of the row cache were added after the design review and have had
   no review of their own: the copy backlog above, and a row whose fill is
   still pending in its set is not filled a second time.
@@ -90,28 +93,25 @@ Checks not run or not met
   after 35 minutes and was stopped after 82 minutes in the technology mapping
   of Yosys's fine synthesis, at 13 GB, with the machine out of memory. So
   there is no cell count, area or slack of the whole engine.
-* lg_track does not meet 2.5 ns. Synthesized alone with ABC's area script
+* lg_track has not been timed since its searches were rebuilt. Before that,
+  synthesized alone with ABC's area script
   (``ABC_AREA=1 make synth SYNTH_TOPS=lg_track``, 299,356 cells,
   44,057 um^2, 25 macros) and timed with ideal wires at the slow corner, it
-  has -8,308 ps worst setup slack and 16,857 failing endpoints. The worst
-  paths are these:
+  had -8,308 ps worst setup slack and 16,857 failing endpoints, on these
+  paths:
 
-  * ``wk_ready`` to ``u_walk.walk_start_entry`` (-8,308 ps). The walk start
-    still searches the 512 entries in the cycle that lg_assemble takes the
-    walk.
-  * ``haz_valid`` through T3's ``commit`` into the masks of the entries
-    picked a cycle ahead (``unhashed_pick_reg`` -6,388 ps,
-    ``wake_next_entry_reg`` -5,754 ps). The early picks mask the entry taken
-    in the same cycle, so the commit still reaches a 512-entry search.
+  * ``wk_ready`` to ``u_walk.walk_start_entry`` (-8,308 ps).
+  * ``haz_valid`` through T3's ``commit`` into the entries picked a cycle
+    ahead (``unhashed_pick_reg`` -6,388 ps, ``wake_next_entry_reg``
+    -5,754 ps).
   * ``haz_valid`` through ``commit`` into the entry flops (``u_entries``,
     -1,202 ps) and the chunk count (``u_ring.free_chunks``, -1,453 ps).
 
-  The area script gives slower gates than the flow's speed script, but not
-  by nanoseconds. The early picks were the first attempt at these paths and
-  were made before any timing of lg_track. The fix we plan is to mask with
-  the previous cycle's allocation and pick two cycles ahead, and to register
-  the walk start, which changes the tracker's hand-off to lg_assemble by a
-  cycle. It has not been made.
+  Each search now holds two picks in registers and sees only registered
+  state, as a balanced tree, and T3 uses the hazard table of the cycle
+  before (Lagos-EGR architecture, ahead of Landing chunks). The hand-off to lg_assemble is
+  unchanged. No synthesis or timing run has been made of the new RTL, so
+  these paths are fixed by logic depth alone and the slack is not known.
 * lg_update synthesized alone (``make synth SYNTH_TOPS=lg_update``) gives
   395,330 cells, 60,672 um^2 and 40 macros, with +469 ps worst setup slack at
   2.5 ns. lg_cache alone has not finished synthesis. lg_reduce's accumulator

@@ -11,6 +11,7 @@ rtl/lg_index_stage.v
 rtl/lg_index_lane.v
 rtl/lg_index_issue.v
 rtl/lg_index.v
+rtl/lg_track_pick.v
 rtl/lg_track_entries.v
 rtl/lg_track_ring.v
 rtl/lg_track_walk.v

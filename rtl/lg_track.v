@@ -224,51 +224,48 @@ module lg_track (
     );
 
     // Entry flops
-    wire [             N-1:0] e_live;
-    wire [             N-1:0] e_open;
-    wire [             N-1:0] e_nomerge;
-    wire [             N-1:0] e_hashed;
-    wire [             N-1:0] e_fetching;
-    wire [             N-1:0] e_failed;
-    wire [             N-1:0] e_waiting;
-    wire [             N-1:0] e_wait_foreign;
-    wire [             N-1:0] e_mark_now;
-    wire [             N-1:0] e_walk_pending;
-    wire [             N-1:0] e_wake_pending;
-    wire [             N-1:0] e_freeable;
-    wire [          N*10-1:0] e_count;
+    wire [N-1:0] e_live;
+    wire [N-1:0] e_open;
+    wire [N-1:0] e_nomerge;
+    wire [N-1:0] e_hashed;
+    wire [N-1:0] e_fetching;
+    wire [N-1:0] e_failed;
+    wire [N-1:0] e_waiting;
+    wire [N-1:0] e_wait_foreign;
+    wire [N-1:0] e_mark_now;
+    wire [N-1:0] e_walk_pending;
+    wire [N-1:0] e_wake_pending;
+    wire [N-1:0] e_freeable;
+    wire [N*10-1:0] e_count;
     wire [`LG_NUM_QUEUES-1:0] e_q_busy;
 
-    wire                      alloc_valid;
-    wire [   `LG_ENTRY_W-1:0] alloc_entry;
-    wire                      alloc_wait;
-    reg  [   `LG_USLOT_W-1:0] alloc_wait_slot;
-    wire                      alloc_fill;
-    wire [   `LG_ENTRY_W-1:0] s3_target;
-    wire [             N-1:0] take_mask;
+    wire alloc_valid;
+    wire [`LG_ENTRY_W-1:0] alloc_entry;
+    wire alloc_wait;
+    reg [`LG_USLOT_W-1:0] alloc_wait_slot;
+    wire alloc_fill;
+    wire [`LG_ENTRY_W-1:0] s3_target;
+    wire [N-1:0] take_mask;
 
-    wire                      walk_start_valid;
-    wire [   `LG_ENTRY_W-1:0] walk_start_entry;
-    wire                      walk_done_valid;
-    wire [   `LG_ENTRY_W-1:0] walk_done_entry;
-    wire                      wake_take;
-    reg                       free_valid_reg;
-    reg  [   `LG_ENTRY_W-1:0] free_entry_reg;
-    reg                       wake_next_valid_reg;
-    reg  [   `LG_ENTRY_W-1:0] wake_next_entry_reg;
-    reg                       free_found;
-    reg  [   `LG_ENTRY_W-1:0] free_pick;
+    wire walk_start_valid;
+    wire [`LG_ENTRY_W-1:0] walk_start_entry;
+    wire walk_done_valid;
+    wire [`LG_ENTRY_W-1:0] walk_done_entry;
+    wire wake_take;
+    wire free_valid;
+    wire [`LG_ENTRY_W-1:0] free_entry;
+    wire wake_next_valid;
+    wire [`LG_ENTRY_W-1:0] wake_next_entry;
 
-    reg  [    NUM_USLOTS-1:0] haz_prev_reg;
-    wire [    NUM_USLOTS-1:0] haz_release = haz_prev_reg & ~haz_valid;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            haz_prev_reg <= {NUM_USLOTS{1'b0}};
-        end else begin
-            haz_prev_reg <= haz_valid;
-        end
-    end
+    // The hazard table is used a cycle late, so haz_valid never reaches T3's
+    // commit. The slot taken in the last cycle is added, which makes the view
+    // a superset of haz_valid. Releases are seen a cycle late as well, so a
+    // lookup that waits on a slot released in its own cycle still sees it.
+    reg [NUM_USLOTS-1:0] haz_seen_reg;
+    reg [NUM_USLOTS-1:0] haz_older_reg;
+    reg [NUM_USLOTS-1:0] haz_taken_reg;
+    wire [NUM_USLOTS-1:0] haz_view = haz_seen_reg | haz_taken_reg;
+    wire [NUM_USLOTS-1:0] haz_release = haz_older_reg & ~haz_seen_reg;
 
     // T2: compare the bucket with the write history and the entry flops,
     // forwarding this cycle's commit, landing and marks
@@ -276,6 +273,7 @@ module lg_track (
     reg [WAYS-1:0] way_match;
     reg [WAYS-1:0] way_hit;
     reg [WAYS-1:0] way_free;
+    reg [WAYS-1:0] way_key_same;
     reg [KEY_W-1:0] way_key[0:WAYS-1];
     reg [`LG_WAITER_W-1:0] way_tail[0:WAYS-1];
     reg [`LG_ENTRY_W-1:0] way_entry;
@@ -293,6 +291,7 @@ module lg_track (
 
     wire hist0_valid = commit && s3_hashed_reg;
     wire hist0_key_valid = commit && s3_hashed_reg && !s3_merge_reg;
+    wire s3_key_same = (s3_key_reg == s2_key);
 
     always @(*) begin
         hit_found      = 1'b0;
@@ -302,7 +301,9 @@ module lg_track (
         for (w = 0; w < WAYS; w = w + 1) begin
             way_entry   = {s2_bucket_reg, w[1:0]};
 
-            // Newest key and tail of the way
+            // Newest key and tail of the way. The key written by this
+            // cycle's commit is compared ahead of it, and the commit only
+            // selects the result.
             way_key[w]  = key_rd[w*KEY_W+:KEY_W];
             way_tail[w] = tail_rd[w*`LG_WAITER_W+:`LG_WAITER_W];
             if (hist_valid_reg && (hist_bucket_reg == s2_bucket_reg) && (hist_way_reg == w[1:0])) begin
@@ -311,10 +312,11 @@ module lg_track (
                     way_key[w] = hist_key_reg;
                 end
             end
+            way_key_same[w] = (way_key[w] == s2_key);
             if (hist0_valid && (s3_bucket_reg == s2_bucket_reg) && (s3_way_reg == w[1:0])) begin
                 way_tail[w] = s3_waiter_reg;
                 if (hist0_key_valid) begin
-                    way_key[w] = s3_key_reg;
+                    way_key_same[w] = s3_key_same;
                 end
             end
 
@@ -331,7 +333,7 @@ module lg_track (
             fwd_foreign = fwd_alloc ? (alloc_wait && (s3_job_reg[`LG_JOB_W-1:1] != s2_job_reg[`LG_JOB_W-1:1]))
                                     : e_wait_foreign[way_entry];
 
-            way_match[w] = fwd_live && fwd_hashed && (way_key[w] == s2_key);
+            way_match[w] = fwd_live && fwd_hashed && way_key_same[w];
             way_hit[w]   = way_match[w] && fwd_open && !fwd_nomerge && !fwd_foreign
                            && !(s2_update_reg && e_waiting[way_entry] && !fwd_alloc);
             way_free[w] = !fwd_live;
@@ -350,7 +352,7 @@ module lg_track (
 
     // T3: repeat the hazard check and commit, or stall for an entry, chunks
     // or room in the request FIFO
-    wire [NUM_USLOTS-1:0] s3_hazards = s3_match_fwd & haz_valid;
+    wire [NUM_USLOTS-1:0] s3_hazards = s3_match_fwd & haz_view;
     wire                  s3_hazard = !s3_update_reg && (|s3_hazards);
     always @(*) begin
         alloc_wait_slot = {`LG_USLOT_W{1'b0}};
@@ -361,36 +363,24 @@ module lg_track (
         end
     end
 
-    // Free entry for an unhashed allocation, picked a cycle ahead into a
-    // register that T3 reads. This cycle's allocation is masked out, so the
-    // commit still reaches the search through the mask, and an entry freed
-    // this cycle is seen a cycle later.
-    reg unhashed_found_reg;
-    reg [`LG_ENTRY_W-1:0] unhashed_pick_reg;
-    reg unhashed_found;
-    reg [`LG_ENTRY_W-1:0] unhashed_pick;
-    wire [N-1:0] alloc_bit = alloc_valid ? ({{(N - 1) {1'b0}}, 1'b1} << alloc_entry) : {N{1'b0}};
-    wire [N-1:0] unhashed_free = ~e_live & ~alloc_bit;
-    always @(*) begin
-        unhashed_found = 1'b0;
-        unhashed_pick  = {`LG_ENTRY_W{1'b0}};
-        for (i = N - 1; i >= 0; i = i - 1) begin
-            if (unhashed_free[i]) begin
-                unhashed_found = 1'b1;
-                unhashed_pick  = i[`LG_ENTRY_W-1:0];
-            end
-        end
-    end
+    // Free entry for an unhashed allocation. T3's own hashed target is left
+    // out of the search, so that a pick never collides with the allocation of
+    // its cycle, and a hashed allocation of a held pick drops it.
+    wire unhashed_valid;
+    wire [`LG_ENTRY_W-1:0] unhashed_entry;
+    wire hashed_target = s3_valid_reg && s3_hashed_reg && !s3_merge_reg;
+    wire [N-1:0] hashed_bit = hashed_target ? ({{(N - 1) {1'b0}}, 1'b1} << {s3_bucket_reg, s3_way_reg}) : {N{1'b0}};
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            unhashed_found_reg <= 1'b0;
-            unhashed_pick_reg  <= {`LG_ENTRY_W{1'b0}};
-        end else begin
-            unhashed_found_reg <= unhashed_found;
-            unhashed_pick_reg  <= unhashed_pick;
-        end
-    end
+    lg_track_pick u_unhashed_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .ready     (~e_live & ~hashed_bit),
+        .take      (alloc_valid && !s3_hashed_reg),
+        .drop_valid(alloc_valid && s3_hashed_reg),
+        .drop_entry(alloc_entry),
+        .pick_valid(unhashed_valid),
+        .pick_entry(unhashed_entry)
+    );
 
     wire [            5:0] s3_span = s3_beats_reg[6:1] + {5'b00000, s3_beats_reg[0]};
     wire [  `LG_CHUNK_W:0] free_chunks;
@@ -399,12 +389,12 @@ module lg_track (
     wire                   wake_push;
 
     wire                   need_alloc = s3_valid_reg && !s3_merge_reg;
-    wire                   entry_ok = s3_hashed_reg || unhashed_found_reg;
+    wire                   entry_ok = s3_hashed_reg || unhashed_valid;
     wire                   chunk_ok = ({{(`LG_CHUNK_W - 5) {1'b0}}, s3_span} <= free_chunks);
     wire                   fifo_ok = s3_hazard || (rq_fifo_ready && !wake_push);
     assign commit      = s3_valid_reg && (s3_merge_reg || (entry_ok && chunk_ok && fifo_ok));
 
-    assign s3_target   = s3_hashed_reg ? {s3_bucket_reg, s3_way_reg} : unhashed_pick_reg;
+    assign s3_target   = s3_hashed_reg ? {s3_bucket_reg, s3_way_reg} : unhashed_entry;
     assign alloc_valid = commit && need_alloc;
     assign alloc_entry = s3_target;
     assign alloc_wait  = s3_hazard;
@@ -557,7 +547,7 @@ module lg_track (
         .dd_valid        (dd_valid),
         .dd_entry        (dd_entry),
         .wake_take_valid (wake_take),
-        .wake_take_entry (wake_next_entry_reg),
+        .wake_take_entry (wake_next_entry),
         .inv_valid       (inv_valid),
         .inv_table       (inv_table),
         .inv_slot_mask   (inv_slot_mask),
@@ -581,8 +571,8 @@ module lg_track (
         .entry_orphan    (entry_orphan),
         .entry_nofill    (entry_nofill),
         .q_busy          (e_q_busy),
-        .free_valid      (free_valid_reg),
-        .free_entry      (free_entry_reg)
+        .free_valid      (free_valid),
+        .free_entry      (free_entry)
     );
 
     // Landing chunks
@@ -600,31 +590,24 @@ module lg_track (
         .release_chunk(release_chunk)
     );
 
-    // Free one entry per cycle. The entry is picked a cycle ahead, with the
-    // one being freed now masked out, and its run returns a cycle after the
-    // free. A freeable entry stays freeable until it is freed.
-    wire [N-1:0] free_bit = free_valid_reg ? ({{(N - 1) {1'b0}}, 1'b1} << free_entry_reg) : {N{1'b0}};
-    wire [N-1:0] free_candidates = e_freeable & ~free_bit;
-    always @(*) begin
-        free_found = 1'b0;
-        free_pick  = {`LG_ENTRY_W{1'b0}};
-        for (i = N - 1; i >= 0; i = i - 1) begin
-            if (free_candidates[i]) begin
-                free_found = 1'b1;
-                free_pick  = i[`LG_ENTRY_W-1:0];
-            end
-        end
-    end
+    // Free one entry per cycle. Its run returns a cycle after the free. A
+    // freeable entry stays freeable until it is freed.
+    lg_track_pick u_free_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .ready     (e_freeable),
+        .take      (free_valid),
+        .drop_valid(1'b0),
+        .drop_entry({`LG_ENTRY_W{1'b0}}),
+        .pick_valid(free_valid),
+        .pick_entry(free_entry)
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            free_valid_reg    <= 1'b0;
-            free_entry_reg    <= {`LG_ENTRY_W{1'b0}};
             release_valid_reg <= 1'b0;
         end else begin
-            free_valid_reg    <= free_found;
-            free_entry_reg    <= free_pick;
-            release_valid_reg <= free_valid_reg;
+            release_valid_reg <= free_valid;
         end
     end
 
@@ -639,8 +622,8 @@ module lg_track (
         .wr_mask(1'b1),
         .wr_addr(alloc_entry),
         .wr_data(first_chunk),
-        .rd_en  (free_valid_reg),
-        .rd_addr(free_entry_reg),
+        .rd_en  (free_valid),
+        .rd_addr(free_entry),
         .rd_data(release_chunk)
     );
 
@@ -677,40 +660,25 @@ module lg_track (
     );
 
     // Fetch requests of woken WAIT_WRITE entries: pick one, read its request,
-    // and push it ahead of T3, which waits that cycle. The candidate is picked
-    // a cycle ahead, with the one taken now masked out. A woken entry stays
+    // and push it ahead of T3, which waits that cycle. A woken entry stays
     // pending until it is taken.
-    reg wake_valid_reg;
-    reg [`LG_ENTRY_W-1:0] wake_entry_reg;
-    reg wake_found;
-    reg [`LG_ENTRY_W-1:0] wake_search;
-    wire [REQ_W-1:0] wake_req;
-    wire [N-1:0] wake_bit = wake_take ? ({{(N - 1) {1'b0}}, 1'b1} << wake_next_entry_reg) : {N{1'b0}};
-    wire [N-1:0] wake_candidates = e_wake_pending & ~wake_bit;
+    reg                    wake_valid_reg;
+    reg  [`LG_ENTRY_W-1:0] wake_entry_reg;
+    wire [      REQ_W-1:0] wake_req;
 
-    always @(*) begin
-        wake_found  = 1'b0;
-        wake_search = {`LG_ENTRY_W{1'b0}};
-        for (i = N - 1; i >= 0; i = i - 1) begin
-            if (wake_candidates[i]) begin
-                wake_found  = 1'b1;
-                wake_search = i[`LG_ENTRY_W-1:0];
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            wake_next_valid_reg <= 1'b0;
-            wake_next_entry_reg <= {`LG_ENTRY_W{1'b0}};
-        end else begin
-            wake_next_valid_reg <= wake_found;
-            wake_next_entry_reg <= wake_search;
-        end
-    end
+    lg_track_pick u_wake_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .ready     (e_wake_pending),
+        .take      (wake_take),
+        .drop_valid(1'b0),
+        .drop_entry({`LG_ENTRY_W{1'b0}}),
+        .pick_valid(wake_next_valid),
+        .pick_entry(wake_next_entry)
+    );
 
     assign wake_push = wake_valid_reg && rq_fifo_ready;
-    assign wake_take = wake_next_valid_reg && (!wake_valid_reg || wake_push);
+    assign wake_take = wake_next_valid && (!wake_valid_reg || wake_push);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -718,7 +686,7 @@ module lg_track (
             wake_entry_reg <= {`LG_ENTRY_W{1'b0}};
         end else if (wake_take) begin
             wake_valid_reg <= 1'b1;
-            wake_entry_reg <= wake_next_entry_reg;
+            wake_entry_reg <= wake_next_entry;
         end else if (wake_push) begin
             wake_valid_reg <= 1'b0;
         end
@@ -738,7 +706,7 @@ module lg_track (
         .wr_addr(alloc_entry),
         .wr_data(s3_req),
         .rd_en  (wake_take),
-        .rd_addr(wake_next_entry_reg),
+        .rd_addr(wake_next_entry),
         .rd_data(wake_req)
     );
 
@@ -797,6 +765,18 @@ module lg_track (
     always @(*) begin
         for (i = 0; i < NUM_USLOTS; i = i + 1) begin
             write_ok[i] = ~|wm_reg[i];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            haz_seen_reg  <= {NUM_USLOTS{1'b0}};
+            haz_older_reg <= {NUM_USLOTS{1'b0}};
+            haz_taken_reg <= {NUM_USLOTS{1'b0}};
+        end else begin
+            haz_seen_reg <= haz_valid;
+            haz_older_reg <= haz_seen_reg;
+            haz_taken_reg <= take_now ? ({{(NUM_USLOTS - 1) {1'b0}}, 1'b1} << take_slot) : {NUM_USLOTS{1'b0}};
         end
     end
 

@@ -87,6 +87,9 @@ module lg_track_entries (
 
     wire [`LG_NUM_QUEUES-1:0] busy_bits[0:N-1];
 
+    // Invalidate match of the allocation, shared by every entry
+    wire alloc_inv_match = (alloc_table == inv_table) && inv_slot_mask[alloc_gen_slot];
+
     genvar e;
     generate
         for (e = 0; e < N; e = e + 1) begin : g_entry
@@ -106,18 +109,17 @@ module lg_track_entries (
             wire is_live = (state_reg[e] != `LG_TS_FREE);
             wire is_wait = (state_reg[e] == `LG_TS_WAIT_WRITE);
 
-            // Invalidate covers an entry allocated in the same cycle
-            wire [`LG_TABLE_W-1:0] eff_table = is_alloc ? alloc_table : table_reg[e];
-            wire eff_gen = is_alloc ? alloc_gen_slot : gen_slot_reg[e];
-            wire inv_hit = inv_valid && (is_live || is_alloc) && (eff_table == inv_table)
-                           && inv_slot_mask[eff_gen];
+            // Invalidate covers an entry allocated in the same cycle. Both
+            // matches are formed ahead of T3's commit, which only selects one.
+            wire entry_inv_match = is_live && (table_reg[e] == inv_table) && inv_slot_mask[gen_slot_reg[e]];
+            wire inv_hit = inv_valid && (is_alloc ? alloc_inv_match : entry_inv_match);
 
             // Abort orphans unlanded entries that only the aborted queue
             // waits on, counting a link made in the same cycle.
             wire [`LG_NUM_QUEUES-1:0] mask_now = qmask_reg | (is_link ? link_qbit : {`LG_NUM_QUEUES{1'b0}});
+            wire sole_queue = is_link ? ((qmask_reg | link_qbit) == abort_qbit) : (qmask_reg == abort_qbit);
             wire unlanded = (state_reg[e] == `LG_TS_FETCHING) || is_wait;
-            wire orphan_hit = abort_valid && is_live && !is_alloc && unlanded && !orphan_reg[e]
-                              && (mask_now == abort_qbit);
+            wire orphan_hit = abort_valid && is_live && !is_alloc && unlanded && !orphan_reg[e] && sole_queue;
 
             // An abort in the release cycle wins, so the entry is walked and never
             // fetched.

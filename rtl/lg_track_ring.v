@@ -26,6 +26,11 @@ module lg_track_ring (
     wire step = run_done_reg[tail_reg];
     wire [`LG_CHUNK_W-1:0] tail_next = step ? tail_reg + {{(`LG_CHUNK_W - 6) {1'b0}}, tail_span} : tail_reg;
 
+    // Both counts are formed ahead of the allocation, which only selects one
+    wire [`LG_CHUNK_W:0] free_returned = free_reg + (step ? {{(`LG_CHUNK_W - 5) {1'b0}}, tail_span}
+                                                          : {(`LG_CHUNK_W + 1) {1'b0}});
+    wire [`LG_CHUNK_W:0] free_taken = free_returned - {{(`LG_CHUNK_W - 5) {1'b0}}, alloc_span};
+
     // Run length at each first chunk, read at the tail every cycle. A run is
     // freed long after its write, so the one-cycle read latency is safe.
     lg_ram_1r1w #(
@@ -55,8 +60,7 @@ module lg_track_ring (
                 head_reg <= head_reg + {{(`LG_CHUNK_W - 6) {1'b0}}, alloc_span};
             end
             tail_reg <= tail_next;
-            free_reg <= free_reg - (alloc_valid ? {{(`LG_CHUNK_W - 5) {1'b0}}, alloc_span} : {(`LG_CHUNK_W + 1) {1'b0}})
-                                 + (step ? {{(`LG_CHUNK_W - 5) {1'b0}}, tail_span} : {(`LG_CHUNK_W + 1) {1'b0}});
+            free_reg <= alloc_valid ? free_taken : free_returned;
             if (step) begin
                 run_done_reg[tail_reg] <= 1'b0;
             end

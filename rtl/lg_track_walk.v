@@ -41,63 +41,39 @@ module lg_track_walk (
     localparam N = `LG_NUM_ENTRIES;
     localparam NUM_WAITERS = `LG_NUM_LANES * `LG_WIN_SLOTS + `LG_NUM_USLOTS;
 
-    reg active_reg;
-    reg first_reg;
-    reg [`LG_ENTRY_W-1:0] entry_reg;
-    reg [9:0] remaining_reg;
-    reg [`LG_ENTRY_W-1:0] ptr_reg;
+    reg                     active_reg;
+    reg                     first_reg;
+    reg  [ `LG_ENTRY_W-1:0] entry_reg;
+    reg  [             9:0] remaining_reg;
 
     wire [`LG_WAITER_W-1:0] head_rd;
     wire [`LG_WAITER_W-1:0] next_rd;
-    wire [`LG_CHUNK_W-1:0] chunk_rd;
-    wire [1:0] resp_rd;
+    wire [ `LG_CHUNK_W-1:0] chunk_rd;
+    wire [             1:0] resp_rd;
 
-    wire send = active_reg && wk_ready;
-    wire last = (remaining_reg == 10'd1);
+    wire                    send = active_reg && wk_ready;
+    wire                    last = (remaining_reg == 10'd1);
     wire [`LG_WAITER_W-1:0] waiter = first_reg ? head_rd : next_rd;
 
-    // Pick the next landed entry, round robin from the last one. The pick is
-    // made a cycle ahead into a register that the start reads. The entry
-    // started now is masked out and sets the round-robin pointer, so
-    // wk_ready still reaches the search through the start. A pending entry
+    // Next landed entry, round robin. The pick is held in a register until
+    // its walk starts, so wk_ready only moves the held picks. A pending entry
     // stays pending until its walk starts.
-    reg next_valid_reg;
-    reg [`LG_ENTRY_W-1:0] next_entry_reg;
-    reg pick_found;
-    reg [`LG_ENTRY_W-1:0] pick;
-    wire start = next_valid_reg && (!active_reg || (send && last));
-    wire [`LG_ENTRY_W-1:0] ptr_next = start ? next_entry_reg : ptr_reg;
-    wire [N-1:0] start_bit = start ? ({{(N - 1) {1'b0}}, 1'b1} << next_entry_reg) : {N{1'b0}};
-    wire [N-1:0] candidates = walk_pending & ~start_bit;
-    integer i;
-    always @(*) begin
-        pick_found = 1'b0;
-        pick       = {`LG_ENTRY_W{1'b0}};
-        for (i = N - 1; i >= 0; i = i - 1) begin
-            if (candidates[i] && (i > ptr_next)) begin
-                pick_found = 1'b1;
-                pick       = i[`LG_ENTRY_W-1:0];
-            end
-        end
-        if (!pick_found) begin
-            for (i = N - 1; i >= 0; i = i - 1) begin
-                if (candidates[i]) begin
-                    pick_found = 1'b1;
-                    pick       = i[`LG_ENTRY_W-1:0];
-                end
-            end
-        end
-    end
+    wire                    next_valid;
+    wire [ `LG_ENTRY_W-1:0] next_entry;
+    wire                    start = next_valid && (!active_reg || (send && last));
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            next_valid_reg <= 1'b0;
-            next_entry_reg <= {`LG_ENTRY_W{1'b0}};
-        end else begin
-            next_valid_reg <= pick_found;
-            next_entry_reg <= pick;
-        end
-    end
+    lg_track_pick #(
+        .ROTATE(1)
+    ) u_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .ready     (walk_pending),
+        .take      (start),
+        .drop_valid(1'b0),
+        .drop_entry({`LG_ENTRY_W{1'b0}}),
+        .pick_valid(next_valid),
+        .pick_entry(next_entry)
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -105,13 +81,11 @@ module lg_track_walk (
             first_reg     <= 1'b0;
             entry_reg     <= {`LG_ENTRY_W{1'b0}};
             remaining_reg <= 10'd0;
-            ptr_reg       <= {`LG_ENTRY_W{1'b0}};
         end else if (start) begin
             active_reg    <= 1'b1;
             first_reg     <= 1'b1;
-            entry_reg     <= next_entry_reg;
-            remaining_reg <= count[next_entry_reg*10+:10];
-            ptr_reg       <= next_entry_reg;
+            entry_reg     <= next_entry;
+            remaining_reg <= count[next_entry*10+:10];
         end else if (send) begin
             first_reg     <= 1'b0;
             remaining_reg <= remaining_reg - 10'd1;
@@ -134,7 +108,7 @@ module lg_track_walk (
         .wr_addr(head_wr_entry),
         .wr_data(head_wr_waiter),
         .rd_en  (start),
-        .rd_addr(next_entry_reg),
+        .rd_addr(next_entry),
         .rd_data(head_rd)
     );
 
@@ -150,7 +124,7 @@ module lg_track_walk (
         .wr_addr(head_wr_entry),
         .wr_data(head_wr_chunk),
         .rd_en  (start),
-        .rd_addr(next_entry_reg),
+        .rd_addr(next_entry),
         .rd_data(chunk_rd)
     );
 
@@ -166,7 +140,7 @@ module lg_track_walk (
         .wr_addr(ld_entry),
         .wr_data(ld_resp),
         .rd_en  (start),
-        .rd_addr(next_entry_reg),
+        .rd_addr(next_entry),
         .rd_data(resp_rd)
     );
 
@@ -188,7 +162,7 @@ module lg_track_walk (
     );
 
     assign walk_start_valid = start;
-    assign walk_start_entry = next_entry_reg;
+    assign walk_start_entry = next_entry;
     assign walk_done_valid  = send && last;
     assign walk_done_entry  = entry_reg;
 

@@ -146,7 +146,7 @@ to the end (see `doc/known_issues.rst`).
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
 | lg_update synthesized and timed at 2.5 ns | no negative slack | 395,330 cells, 60,672 um^2, 40 macros, +469 ps worst setup slack | `make synth SYNTH_TOPS=lg_update` |
-| lg_track synthesized and timed at 2.5 ns | no negative slack | 299,356 cells, 44,057 um^2, 25 macros, -8,308 ps worst setup slack (fails, see the known issues) | `ABC_AREA=1 make synth SYNTH_TOPS=lg_track` |
+| lg_track synthesized and timed at 2.5 ns | no negative slack | not measured since the tracker's searches were rebuilt; before that 299,356 cells, 44,057 um^2, 25 macros, -8,308 ps worst setup slack (see the known issues) | `ABC_AREA=1 make synth SYNTH_TOPS=lg_track` |
 | Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (no run has finished, see below) | `make synth` |
 
 The two hot-row INT8 measurements miss the INT8 target and are listed in
@@ -167,8 +167,9 @@ count, area, macro count or setup slack of it. The last run passed the
 flow's memory check and was stopped after 82 minutes in Yosys's technology
 mapping, when the machine ran out of memory. lg_update and lg_track have
 been run alone, lg_track with ABC's area script (`ABC_AREA=1`) because the
-speed script had not finished its mapping after 75 minutes. lg_track fails
-its timing by up to 8.3 ns (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
+speed script had not finished its mapping after 75 minutes. lg_track failed
+its timing by up to 8.3 ns and has not been run since its searches were
+rebuilt (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
 of synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
 whole engine in 77 minutes.
 
