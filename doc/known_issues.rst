@@ -109,9 +109,10 @@ Checks not run or not met
 
   Each search now holds two picks in registers and sees only registered
   state, as a balanced tree, and T3 uses the hazard table of the cycle
-  before (Lagos-EGR architecture, ahead of Landing chunks). The hand-off to lg_assemble is
-  unchanged. No synthesis or timing run has been made of the new RTL, so
-  these paths are fixed by logic depth alone and the slack is not known.
+  before (Lagos-EGR architecture, ahead of Landing chunks). The hand-off to
+  lg_assemble is unchanged. The new RTL has not been synthesized or timed,
+  so these paths were reworked from their logic depth alone and the slack
+  is not known.
 * lg_update synthesized alone (``make synth SYNTH_TOPS=lg_update``) gives
   395,330 cells, 60,672 um^2 and 40 macros, with +469 ps worst setup slack at
   2.5 ns. lg_cache alone has not finished synthesis. lg_reduce's accumulator
