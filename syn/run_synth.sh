@@ -1,13 +1,23 @@
 #!/usr/bin/env bash
-# Synthesizes the whole engine (or the units named) and times the netlist
+# Synthesizes and times the whole engine, or each module named.
+#
+# With no arguments the engine is synthesized unit by unit: each of the
+# twelve units is one flow run of its own (SYNTH_JOBS of them at a time),
+# lg_top's own logic is one more run with the units as black boxes, and
+# the thirteen netlists are then linked into one design and timed whole in
+# OpenROAD, so paths between units are timed as they are on the chip. No
+# optimization crosses a unit boundary. SYNTH_ONLY limits the runs to the
+# modules it names and reuses the other netlists. With arguments, each
+# module named is synthesized whole and timed alone.
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 platform="$FLOW_HOME/platforms/asap7"
-tops=("${@:-lg_top}")
 
-# Instance names of the units in lg_top; a unit's own run groups by its
-# submodules instead
+# The units of lg_top, largest first so that the long runs start first
+whole_units="lg_cache lg_update lg_track lg_reduce lg_assemble lg_fetch lg_output lg_index lg_queue lg_convert lg_reconf lg_regs"
+
+# Instance names inside each design, for one path group a unit
 units_of() {
     case "$1" in
         lg_top) echo "u_regs u_reconf u_queue u_index u_track u_fetch u_assemble u_convert" \
@@ -19,44 +29,130 @@ units_of() {
     esac
 }
 
-for top in "${tops[@]}"; do
-    FLOW_TARGET=synth bash "$root/syn/run_pnr.sh" "$top"
-    dir="$root/build/pnr/$top"
-    results="$dir/results/asap7/$top/base"
-    netlist="$results/1_synth.v"
-    [ -s "$netlist" ] || netlist="$results/1_2_yosys.v"
-    [ -s "$netlist" ] || { echo "no synthesized netlist in $results"; exit 1; }
-    stat="$dir/reports/asap7/$top/base/synth_stat.txt"
-    [ -s "$stat" ] || { echo "no synthesis statistics at $stat"; exit 1; }
+# Runs the flow's Yosys synthesis of one module into build/pnr/<module>
+synth_one() {
+    local top=$1
+    shift
+    local dir="$root/build/pnr/$top"
+    local target="$dir/results/asap7/$top/base/1_2_yosys.v"
+    rm -f "$target"
+    FLOW_TARGET="$target" bash "$root/syn/run_pnr.sh" "$top" "$@"
+}
 
-    # Slow-corner Liberty of the cells and the macros that the flow used
-    libs=""
-    for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib* \
-               "$platform"/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib \
-               "$platform"/lib/NLDM/fakeregfile_128x64.lib "$platform"/lib/NLDM/fakeram7_256x256.lib; do
-        libs="$libs $lib"
-    done
-    lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
-    lefs="$lefs $platform/lef/fakeregfile_128x64.lef $platform/lef/fakeram7_256x256.lef"
+# Prints the netlist that synthesis left for a module, or fails
+netlist_of() {
+    local results="$root/build/pnr/$1/results/asap7/$1/base"
+    local netlist="$results/1_2_yosys.v"
+    [ -s "$netlist" ] || netlist="$results/1_synth.v"
+    [ -s "$netlist" ] || { echo "no synthesized netlist in $results" >&2; return 1; }
+    echo "$netlist"
+}
 
-    report="$dir/timing_report.txt"
-    rm -f "$report"
-    LG_NETLIST="$netlist" LG_TOP="$top" LG_SDC="$root/syn/lg.sdc" LG_LEFS="$lefs" LG_LIBS="$libs" \
+# Slow-corner Liberty of the cells and the macros that the flow used
+libs=""
+for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib* \
+           "$platform"/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib \
+           "$platform"/lib/NLDM/fakeregfile_128x64.lib "$platform"/lib/NLDM/fakeram7_256x256.lib; do
+    libs="$libs $lib"
+done
+lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
+lefs="$lefs $platform/lef/fakeregfile_128x64.lef $platform/lef/fakeram7_256x256.lef"
+
+# Times the netlists given (the first holds the top) and writes the summary
+time_design() {
+    local top=$1 dir=$2 netlists=$3 stats=$4 boxes=${5:-0}
+    local report="$dir/timing_report.txt"
+    rm -f "$report" "$dir/summary.txt"
+    LG_NETLIST="$netlists" LG_TOP="$top" LG_SDC="$root/syn/lg.sdc" LG_LEFS="$lefs" LG_LIBS="$libs" \
         LG_UNITS="$(units_of "$top")" LG_REPORT="$report" LG_BUFFER=1 \
+        LG_MAX_ENDPOINTS="${LG_MAX_ENDPOINTS:-100000}" \
         LG_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7*" \
         openroad -no_init -exit "$root/syn/synth_timing.tcl" > "$dir/timing.log" 2>&1 \
-        || { echo "timing failed for $top, see $dir/timing.log"; exit 1; }
-    grep -q "^end of report" "$report" || { echo "timing report of $top is incomplete"; exit 1; }
+        || { echo "timing failed for $top, see $dir/timing.log"; return 1; }
+    grep -q "^end of report" "$report" || { echo "timing report of $top is incomplete"; return 1; }
 
-    # Summary: cells, area and macros from Yosys, slack per unit from OpenROAD
-    cells=$(awk '/cells$/ && !done {print $1; done=1} /Number of cells:/ && !done {print $NF; done=1}' "$stat")
-    area=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" | tail -1)
-    macros=$(grep -cE '^\s*fake(regfile|ram)[0-9a-z_]+ ' "$netlist" || true)
-    [ -n "$cells" ] && [ -n "$area" ] || { echo "cell count or area missing in $stat"; exit 1; }
+    # Cells and area summed over the synthesis statistics of every netlist
+    local cells=0 area=0 macros=0 stat netlist c a
+    for stat in $stats; do
+        [ -s "$stat" ] || { echo "no synthesis statistics at $stat"; return 1; }
+        c=$(awk '/cells$/ && !done {print $1; done=1} /Number of cells:/ && !done {print $NF; done=1}' "$stat")
+        a=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" | tail -1)
+        [ -n "$c" ] && [ -n "$a" ] || { echo "cell count or area missing in $stat"; return 1; }
+        cells=$((cells + c))
+        area=$(python3 -c "print($area + $a)")
+    done
+    # Units linked from their own netlists are counted there, not as cells
+    cells=$((cells - boxes))
+    for netlist in $netlists; do
+        macros=$((macros + $(grep -cE '^\s*fake(regfile|ram)[0-9a-z_]+ ' "$netlist" || true)))
+    done
     {
         echo "$top: $cells cells, $area um^2 of cells and macros, $macros macros"
-        grep -E '^(group|buffered|wires)' "$report"
+        grep -E '^(unit|group|buffered|wires)' "$report"
         grep -E '^(wns|tns)' "$report"
     } | tee "$dir/summary.txt"
     echo "timing paths in $report"
-done
+}
+
+if [ $# -eq 0 ]; then
+    # Whole engine, unit by unit
+    jobs="${SYNTH_JOBS:-4}"
+    export NUM_CORES="${NUM_CORES:-2}"
+    pids=()
+    names=()
+    run_bg() {
+        local name=$1
+        shift
+        while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+            sleep 10
+        done
+        echo "synthesis of $name started $(date -u +%H:%M:%S)"
+        ( "$@" ) &
+        pids+=($!)
+        names+=("$name")
+    }
+    # SYNTH_ONLY names the runs to make again; the others' netlists are reused
+    only=" ${SYNTH_ONLY-$whole_units lg_top} "
+    for unit in $whole_units; do
+        case "$only" in *" $unit "*) run_bg "$unit" synth_one "$unit" ;; esac
+    done
+    # lg_top's own logic, with every unit a black box
+    case "$only" in *" lg_top "*) run_bg lg_top synth_one lg_top "SYNTH_BLACKBOXES=$whole_units" ;; esac
+    failed=0
+    for i in "${!pids[@]}"; do
+        if wait "${pids[$i]}"; then
+            echo "synthesis of ${names[$i]} finished $(date -u +%H:%M:%S)"
+        else
+            echo "synthesis of ${names[$i]} failed"
+            failed=1
+        fi
+    done
+    [ "$failed" -eq 0 ] || exit 1
+
+    # OpenROAD's Verilog reader takes no parameter values on an instance,
+    # and the units' netlists have none, so the values are dropped
+    dir="$root/build/pnr/whole"
+    mkdir -p "$dir"
+    python3 - "$(netlist_of lg_top)" "$dir/lg_top.v" <<'PY'
+import re
+import sys
+text = open(sys.argv[1]).read()
+text, count = re.subn(r'(\n\s*lg_\w+)\s*#\((?:[^()]|\([^()]*\))*\)', r'\1', text)
+open(sys.argv[2], 'w').write(text)
+PY
+    netlists="$dir/lg_top.v"
+    stats="$root/build/pnr/lg_top/reports/asap7/lg_top/base/synth_stat.txt"
+    for unit in $whole_units; do
+        netlists="$netlists $(netlist_of "$unit")"
+        stats="$stats $root/build/pnr/$unit/reports/asap7/$unit/base/synth_stat.txt"
+    done
+    LG_MAX_ENDPOINTS="${LG_MAX_ENDPOINTS:-10000}" \
+        time_design lg_top "$dir" "$netlists" "$stats" "$(echo $whole_units | wc -w)"
+else
+    for top in "$@"; do
+        synth_one "$top"
+        dir="$root/build/pnr/$top"
+        time_design "$top" "$dir" "$(netlist_of "$top")" \
+            "$dir/reports/asap7/$top/base/synth_stat.txt"
+    done
+fi

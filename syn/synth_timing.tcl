@@ -1,5 +1,5 @@
-# Setup timing of a synthesized netlist at the slow corner, grouped by unit
-# Environment: LG_NETLIST, LG_TOP, LG_SDC, LG_LEFS, LG_LIBS, LG_UNITS, LG_REPORT
+# Setup timing of a synthesized design at the slow corner, grouped by unit
+# Environment: LG_NETLIST (one netlist, or several that link into LG_TOP), LG_TOP, LG_SDC, LG_LEFS, LG_LIBS, LG_UNITS, LG_REPORT
 # and LG_BUFFER (1 to buffer high-fanout nets with repair_design first).
 foreach lef $::env(LG_LEFS) {
     read_lef $lef
@@ -7,7 +7,9 @@ foreach lef $::env(LG_LEFS) {
 foreach lib $::env(LG_LIBS) {
     read_liberty $lib
 }
-read_verilog $::env(LG_NETLIST)
+foreach netlist $::env(LG_NETLIST) {
+    read_verilog $netlist
+}
 link_design $::env(LG_TOP)
 read_sdc $::env(LG_SDC)
 
@@ -29,9 +31,14 @@ puts $report "buffered $::env(LG_BUFFER)"
 puts $report "wires ideal (no placement)"
 
 # One path group per unit, by the instance names that flattening keeps
+# (unit.name) or, where the units were linked from netlists of their own,
+# by the hierarchy (unit/name)
 set groups {}
 foreach unit $::env(LG_UNITS) {
     set cells [get_cells -quiet "${unit}.*"]
+    if {[llength $cells] == 0} {
+        set cells [get_cells -quiet -hierarchical "${unit}/*"]
+    }
     if {[llength $cells] == 0} {
         puts $report "unit $unit cells 0"
         continue
@@ -47,17 +54,28 @@ foreach clock [all_clocks] {
     lappend groups [get_name $clock]
 }
 
-# Worst slack and failing endpoints of each unit
+# Worst slack and failing endpoints of each unit. The count stops at
+# LG_MAX_ENDPOINTS (default 100,000) to bound memory on the whole engine,
+# and a count that reaches it is printed with a plus sign.
+set max_endpoints 100000
+if {[info exists ::env(LG_MAX_ENDPOINTS)]} {
+    set max_endpoints $::env(LG_MAX_ENDPOINTS)
+}
 foreach unit $groups {
     set paths [find_timing_paths -path_group $unit -path_delay max \
-        -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+        -group_path_count $max_endpoints -endpoint_path_count 1 -slack_max 0]
+    set failing [llength $paths]
+    if {$failing >= $max_endpoints} {
+        set failing "${failing}+"
+    }
+    unset paths
     set worst [find_timing_paths -path_group $unit -path_delay max -group_path_count 1]
     set slack "none"
     foreach path $worst {
         set slack [format "%.0f" [get_property $path slack]]
     }
     set report [open $::env(LG_REPORT) a]
-    puts $report "group $unit worst_slack_ps $slack failing_endpoints [llength $paths]"
+    puts $report "group $unit worst_slack_ps $slack failing_endpoints $failing"
     close $report
 }
 
