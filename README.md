@@ -133,7 +133,7 @@ to the end (see `doc/known_issues.rst`).
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.6 % (98,296 beats in 56,130 cycles) | `make test-long` (`measure_bf16_throughput`) |
-| The same load on a table with the cache on | at least 85 % | 87.6 % | `make test-long` (`measure_bf16_cached`) |
+| The same load on a table with the cache on | at least 85 % | 87.5 % (98,256 beats in 56,161 cycles) | `make test-long` (`measure_bf16_cached`) |
 | Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 16 cycles | `make test-long` (`measure_activation_stall`) |
 | INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.1 % | `make test-long` (`measure_int8_reduction`) |
 | The INT8 load with nine of ten indices on 256 hot rows, cache off | at least 90 % | 89.4 % (missed) | `make test-long` (`measure_int8_uncached`) |
