@@ -667,7 +667,7 @@ of ``queue_unit``.
      - yes
    * - ``queue_unit``
      - M25, M27, M30
-     - M30 survives, the rest killed
+     - M30 proved equivalent, the rest killed
      - no
    * - ``track_unit``
      - M01 to M03
@@ -693,18 +693,21 @@ of ``queue_unit``.
 M13 and M40 are the two rows the table may waive, each with its reason in
 the status column.
 
-Two rows survive:
+One row survives:
 
 * M01 sets ``nomerge_reg`` of every tracker entry in reset. The flag is read
   only for an open entry, and the allocation that opens an entry writes the
-  flag in the same cycle, so we believe the fault cannot be seen at any port.
-  It has no eqy or mcy proof.
-* M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write
-  of a new job into the slot clears the flag, and no record is asked for a
-  free slot, so we believe the fault cannot be seen at the ports of lg_queue.
-  The flag does reach the ``rec_status`` port of lg_queue_jobs for a free
-  slot, so an eqy proof would have to cover the whole of lg_queue, and none
-  has been written.
+  flag in the same cycle, so we believe the fault cannot be seen at the ports
+  of lg_track. It can be seen at the ``nomerge`` port of lg_track_entries,
+  because that port shows the flag of a free entry as well. lg_track reads
+  the port only in ``way_hit``, where it is masked by the entry's open flag,
+  but no proof covers that reader yet.
+
+M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write of
+a new job into the slot clears the flag, and the flag of a free slot reaches
+only the ``rec_status`` port of lg_queue_jobs. lg_queue_cmpl reads that port
+only for the slot it takes a record of, which has ``rec_want`` set and is
+therefore valid. It is proved equivalent under one interface rule, as below.
 
 M12 makes lg_convert load its stage 0 registers on every advance instead
 of only on an advance that takes a chunk. The registers are read only while
@@ -806,10 +809,32 @@ Yosys and yosys-smtbmc itself, with the model preparation that sby uses.
      - lg_convert
      - miter, base case and induction
      - proved, 5 min 37 s wall (Yosys 1 min 45 s, induction 3 min 40 s)
+   * - M30
+     - lg_queue_jobs with lg_queue_cmpl
+     - miter, base case and induction
+     - proved under the bag_done rule, 1 min 12 s wall
    * - M35
      - lg_update_step
      - eqy, 166 partitions
      - all proved, 3 min 49 s wall
+
+The M30 proof is compositional. The design and the faulty lg_queue_jobs
+each drive their own copy of the unchanged lg_queue_cmpl, which hands back
+``rec_take`` and ``free`` exactly as in lg_queue, and every other input of the
+pair is shared (``lg_queue_jobs_miter.sv``). No other block of lg_queue reads
+``rec_status``, so equal outputs of the pair mean equal behaviour of
+lg_queue. The miter asserts that every output of the pair is equal, that
+every register is equal except ``more_reg`` and ``aborted_reg``, and that
+those two and ``rec_status`` are equal for every valid slot. Three facts of
+the design make this inductive and are asserted with it. A free slot has no
+update waiting or running and wants no record. The pointer of the record
+arbiter stays below 33, so the arbiter grants only a requesting slot. The
+proof assumes one interface rule, that ``bag_done`` names only a valid slot,
+which the output checker's ``a_bag_done`` requires of lg_output. Without the
+rule a ``bag_done`` on a free slot at its last bag asks for a record in the
+design and not with the fault. The arrays of lg_queue_jobs are mapped to
+flops before the model is written (``memory_map``), because with SMT-LIB
+arrays the induction step had not finished after 10 minutes.
 
 To show that the setup can fail, the M35 proof was also run once by hand on
 a copy that has the M35 fault and, in addition, keeps ``killed_reg`` in
@@ -823,6 +848,10 @@ The base case passed and the induction step failed on the stage 0
 invariant. At two lanes a bounded run of six steps found a trace that
 breaks the same assertion. That copy is not part of ``make mutants-eqy``
 either.
+
+For M30 the table copy's fault also sets ``want_reg`` of the freed slot, so
+a free slot asks for a record. The base case passed and the induction step
+failed on the assertions of equal outputs and equal slot flags.
 
 Not yet covered
 ---------------
