@@ -829,9 +829,10 @@ those two and ``rec_status`` are equal for every valid slot. Three facts of
 the design make this inductive and are asserted with it. A free slot has no
 update waiting or running and wants no record. The pointer of the record
 arbiter stays below 33, so the arbiter grants only a requesting slot. The
-proof assumes one interface rule, that ``bag_done`` names only a valid slot,
-which the output checker's ``a_bag_done`` requires of lg_output. Without the
-rule a ``bag_done`` on a free slot at its last bag asks for a record in the
+proof assumes one interface rule, that ``bag_done`` names only a valid slot.
+The output checker's ``a_bag_done`` allows a ``bag_done`` only for a job with
+a bag open, but that this job's slot is always valid is not proved. Without
+the rule a ``bag_done`` on a free slot at its last bag asks for a record in the
 design and not with the fault. The arrays of lg_queue_jobs are mapped to
 flops before the model is written (``memory_map``), because with SMT-LIB
 arrays the induction step had not finished after 10 minutes.

@@ -393,8 +393,8 @@ module lg_queue_jobs_miter (
         end
     end
 
-    // Interface rule assumed here: a bag ends only for a valid job slot, as
-    // a_bag_done of the output checker requires a bag open for the job.
+    // Interface rule assumed here: a bag ends only for a valid job slot.
+    // a_bag_done of the output checker asks for a bag open for the job.
     // Without it, a bag_done on a free slot at its last bag asks for a
     // record in the design and not with the fault.
     always @(*) begin
