@@ -668,7 +668,7 @@ of ``queue_unit``.
    * - ``queue_unit``
      - M25, M27, M30
      - M30 proved equivalent, the rest killed
-     - no
+     - yes
    * - ``track_unit``
      - M01 to M03
      - M01 survives, M02 and M03 killed

@@ -2,6 +2,7 @@
 rtl/common/lg_fifo.v
 rtl/common/lg_skid.v
 rtl/common/lg_rr_arb.v
+rtl/common/lg_lowest.v
 rtl/common/lg_wrr_arb.v
 rtl/common/lg_ram_sp.v
 rtl/common/lg_ram_1r1w.v

@@ -99,31 +99,40 @@ module lg_fetch_port (
     reg     [    `LG_BEATS_W-1:0] land_beats_reg;
 
     // Free node and idle ID
-    reg     [         NODE_W-1:0] free_node;
-    reg     [    `LG_RD_ID_W-1:0] idle_id;
-    reg                           idle_found;
+    wire    [         NODE_W-1:0] free_node;
+    wire                          free_found;
+    reg     [        NUM_IDS-1:0] id_idle;
+    wire    [    `LG_RD_ID_W-1:0] idle_lowest;
+    wire                          idle_found;
+    wire    [    `LG_RD_ID_W-1:0] idle_id;
+
+    lg_lowest #(
+        .N(NUM_NODES),
+        .W(NODE_W)
+    ) u_free_node (
+        .bits (node_free_reg),
+        .found(free_found),
+        .index(free_node)
+    );
 
     always @(*) begin
-        free_node = {NODE_W{1'b0}};
-        for (i = NUM_NODES - 1; i >= 0; i = i - 1) begin
-            if (node_free_reg[i]) begin
-                free_node = i[NODE_W-1:0];
-            end
+        for (i = 0; i < NUM_IDS; i = i + 1) begin
+            id_idle[i] = (id_count_reg[i] == {ID_COUNT_W{1'b0}});
         end
     end
 
-    always @(*) begin
-        idle_id    = id_rotate_reg;
-        idle_found = 1'b0;
-        for (i = NUM_IDS - 1; i >= 0; i = i - 1) begin
-            if (id_count_reg[i] == {ID_COUNT_W{1'b0}}) begin
-                idle_id    = i[`LG_RD_ID_W-1:0];
-                idle_found = 1'b1;
-            end
-        end
-    end
+    lg_lowest #(
+        .N(NUM_IDS),
+        .W(`LG_RD_ID_W)
+    ) u_idle_id (
+        .bits (id_idle),
+        .found(idle_found),
+        .index(idle_lowest)
+    );
 
-    wire       node_available = |node_free_reg;
+    assign idle_id = idle_found ? idle_lowest : id_rotate_reg;
+
+    wire       node_available = free_found;
     wire       take_stream;
     wire       take_row;
 

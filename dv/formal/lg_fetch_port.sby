@@ -18,9 +18,9 @@ cover: depth 8
 smtbmc yices
 
 [script]
-prove: read_slang -DLG_FORMAL_INDUCTION -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_fetch_port.v lg_fetch_port_formal.sv
-bmc: read_slang -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_fetch_port.v lg_fetch_port_formal.sv
-cover: read_slang -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_fetch_port.v lg_fetch_port_formal.sv
+prove: read_slang -DLG_FORMAL_INDUCTION -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+bmc: read_slang -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+cover: read_slang -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
 prep -top lg_fetch_port_formal
 memory_map
 opt -fast
@@ -30,5 +30,6 @@ opt -fast
 ../../rtl/common/lg_fifo.v
 ../../rtl/common/lg_rr_arb.v
 ../../rtl/common/lg_ram_1r1w.v
+../../rtl/common/lg_lowest.v
 ../../rtl/lg_fetch_port.v
 lg_fetch_port_formal.sv

@@ -4,7 +4,7 @@ BUILD ?= $(ROOT)/build/fetch
 $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
-         $(RTL)/lg_fetch_port.v $(RTL)/lg_fetch.v
+         $(RTL)/common/lg_lowest.v $(RTL)/lg_fetch_port.v $(RTL)/lg_fetch.v
 CHK   := $(ROOT)/dv/checkers/lg_fetch_checker.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv \
          $(ROOT)/dv/checkers/lg_rr_arb_formal_sva.sv $(ROOT)/dv/checkers/lg_fetch_port_formal_sva.sv
 TESTS := random corners huge cap errors reset
