@@ -27,6 +27,19 @@ Targets missed
   until the first is delivered, where without the cache they would merge
   into the open fetch. This has not been measured.
 
+* The whole engine misses 2.5 ns by 82 ps at the slow corner with ideal
+  wires (``ABC_AREA=1 make synth``, 426 failing endpoints, total negative
+  slack 12,659 ps, every other unit met). The failing paths start at
+  lg_reduce's first-stage registers, go through its input stall
+  (``cv_ready_reduce``), the ready of lg_convert (``dl_ready``) and
+  lg_assemble's delivery choice, and end at the read address of the landing
+  RAM macros. No fix has been tried yet. The fix we plan is a two-entry skid
+  buffer at lg_convert's output, counted in its busy state so that an abort
+  still waits for the beat it holds, which breaks the ready chain for one
+  cycle of latency. The same run first showed lg_fetch_port at -456 ps in its
+  256-node free pick, a priority chain, which is now a balanced tree
+  (``rtl/common/lg_lowest.v``), and lg_fetch now has +788 ps.
+
 Design limits
 -------------
 
@@ -53,8 +66,8 @@ Design limits
 * Queued fetches of orphan entries are issued in full and their data is
   discarded at landing, rather than dropped before issue. The abort waits for
   them, so they count against its 1,000 cycles. The longest abort seen in
-  any test is 795 cycles (``abort_row_error_three_queues`` in the no-cache
-  and minimal builds). ``cache_abort_hit_copies`` takes 770 cycles, up from
+  any test of ``make test`` is 795 cycles (``abort_row_error_three_queues``
+  in the no-cache build). ``cache_abort_hit_copies`` takes 770 cycles, up from
   295 before the copy backlog went from four to two, because more of its
   rows are then read from memory.
 * A stream job's completion record can be written while its last packets
@@ -78,6 +91,9 @@ Design limits
 * The tracker sees the hazard table a cycle late. A gather that reaches T3
   in the cycle its hazard is released still takes a WAIT_WRITE entry, which
   is released in the next cycle, so its fetch goes out a few cycles late.
+  This is safe only because lg_update takes the same row again no sooner
+  than about three cycles after a release, which we read from lg_update_ctl
+  and which no checker asserts.
 * Two rules of the row cache were added after the design review and have had
   no review of their own: the copy backlog above, and a row whose fill is
   still pending in its set is not filled a second time.
@@ -85,39 +101,18 @@ Design limits
 Checks not run or not met
 -------------------------
 
-* ``make synth`` has not produced a netlist of the whole engine in three
-  runs. The first stopped after 77 minutes in Yosys's resource sharing, which
-  is now left out. The second stopped at the flow's memory check on two
-  tracker arrays, which are now kept per entry. The third, the first with the
-  cache and update units, passed the memory check (no array over 4,096 bits)
-  after 35 minutes and was stopped after 82 minutes in the technology mapping
-  of Yosys's fine synthesis, at 13 GB, with the machine out of memory. So
-  there is no cell count, area or slack of the whole engine.
-* lg_track has not been timed since its searches were rebuilt. Before that,
-  synthesized alone with ABC's area script
-  (``ABC_AREA=1 make synth SYNTH_TOPS=lg_track``, 299,356 cells,
-  44,057 um^2, 25 macros) and timed with ideal wires at the slow corner, it
-  had -8,308 ps worst setup slack and 16,857 failing endpoints, on these
-  paths:
-
-  * ``wk_ready`` to ``u_walk.walk_start_entry`` (-8,308 ps).
-  * ``haz_valid`` through T3's ``commit`` into the entries picked a cycle
-    ahead (``unhashed_pick_reg`` -6,388 ps, ``wake_next_entry_reg``
-    -5,754 ps).
-  * ``haz_valid`` through ``commit`` into the entry flops (``u_entries``,
-    -1,202 ps) and the chunk count (``u_ring.free_chunks``, -1,453 ps).
-
-  Each search now holds two picks in registers and sees only registered
-  state, as a balanced tree, and T3 uses the hazard table of the cycle
-  before (Lagos-EGR architecture, ahead of Landing chunks). The hand-off to
-  lg_assemble is unchanged. The new RTL has not been synthesized or timed,
-  so these paths were reworked from their logic depth alone and the slack
-  is not known.
-* lg_update synthesized alone (``make synth SYNTH_TOPS=lg_update``) gives
-  395,330 cells, 60,672 um^2 and 40 macros, with +469 ps worst setup slack at
-  2.5 ns. lg_cache alone has not finished synthesis. lg_reduce's accumulator
-  write mask and lg_assemble_deliver's oldest-bag-first issue choice have not
-  been timed.
+* The whole engine has been synthesized and timed once, unit by unit, with
+  ABC's area script and ideal wires (``ABC_AREA=1 make synth``). ABC's speed
+  script, placement, routing and the fast corner have not been run on it, and
+  no optimization crosses a unit boundary. Three earlier runs of the whole
+  engine as one Yosys design did not finish (77 minutes in resource sharing,
+  which is now left out, then the flow's memory check, then 82 minutes into
+  technology mapping at 13 GB with the machine out of memory).
+* lg_track's timing rests on this one run. Before its searches were rebuilt,
+  lg_track alone had -8,308 ps worst setup slack (``wk_ready`` into the walk
+  start, and ``haz_valid`` through T3's commit into the entries picked a
+  cycle ahead). Now each search holds two picks in registers and sees only
+  registered state, and T3 uses the hazard table of the cycle before.
 * ``make pnr`` has been run on lg_fp_add alone. Other timing figures are from
   synthesis and floorplan only, one unit at a time.
 * CI aims at ten minutes on four cores. ``.ci/run`` took 40 minutes 33
@@ -133,27 +128,21 @@ Checks not run or not met
   slots or the lane states, so a leak there is caught only if it later stops
   traffic or leaves STATUS.IDLE low. A pool lost before a reset in mid-test
   is not seen.
-* Of the 40 mutant rows, 33 are killed, M35 is proved equivalent with eqy
-  (``make mutants-eqy``), M13 and M40 are waived with their reasons in the
-  table, and four survive:
-
-  * M01 (the tracker's ``nomerge_reg`` set in reset). The flag is written by
-    every allocation before it is read, so we believe it cannot be seen. It
-    has no test and no proof.
-  * M12 (lg_convert loads its stage 0 registers on a take without an
-    advance). The eqy attempt at two lanes (``make mutants-prove``) proved
-    255 partitions and did not finish the two multiplier partitions, so it
-    is no proof.
-  * M15 (lg_reduce computes a reciprocal for a lane dropped by an abort). It
-    only delays the abort and other MEAN lanes by 27 cycles per dropped lane,
-    and no bound at the unit is broken.
-  * M30 (lg_queue marks a freed job slot aborted). It reaches the record
-    status of a free slot inside lg_queue; no test or proof shows it at the
-    unit's ports.
-
-  The rows of lg_track, lg_reduce, lg_queue and the FP units therefore do
-  not run in ``make mutants-ci``. Rows counted as killed before the mutant
-  runner learned to tell a crash from a kill were not run again.
+* Of the 40 mutant rows, 34 are killed, M12, M30 and M35 are proved
+  equivalent (``make mutants-eqy``), M13 and M40 are waived with their
+  reasons in the table, and M01 (the tracker's ``nomerge_reg`` set in reset)
+  survives. M01 can be seen at the ``nomerge`` port of lg_track_entries,
+  which shows the flag of a free entry too. A miter of lg_track_entries at
+  512 entries, comparing the flag only where the entry is open, passed its
+  base case and induction step in 5 minutes 41 seconds, but it is not
+  committed, because the proof that lg_track reads the port only for an
+  open entry (in ``way_hit``) has not been written. The tracker's rows
+  therefore do not run in ``make mutants-ci``.
+* The M30 proof assumes that ``bag_done`` names only a valid job slot. No
+  proof shows that lg_output keeps this rule. Its checker asserts only that
+  a bag of the job is open (``a_bag_done``).
+* Rows counted as killed before the mutant runner learned to tell a crash
+  from a kill were not run again.
 * Coverage is not collected.
 * ``make test-long`` has not completed as a whole on the current design. Its
   measurement tests were run one by one with ``dv/tests/run_tests.py full
@@ -166,7 +155,11 @@ Checks not run or not met
   fails: the full proof of lg_fetch_port does not finish within its limit
   with k-induction, ``abc pdr`` or smtbmc with yices (see the verification
   plan), and lg_track could be checked only to a depth of about 10 cycles,
-  which is too shallow to reach a walk. Abort progress has no proof.
+  which is too shallow to reach a walk. With the rebuilt searches the
+  bounded check and the cover of lg_track both reached step 9 of 12 in their
+  14-minute limit on a loaded machine, as did the earlier design run beside
+  them. lg_fetch_port's proof has not been run since its free pick became a
+  tree. Abort progress has no proof.
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.

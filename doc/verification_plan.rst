@@ -701,7 +701,14 @@ One row survives:
   of lg_track. It can be seen at the ``nomerge`` port of lg_track_entries,
   because that port shows the flag of a free entry as well. lg_track reads
   the port only in ``way_hit``, where it is masked by the entry's open flag,
-  but no proof covers that reader yet.
+  but no proof covers that reader yet. A miter of lg_track_entries alone at
+  512 entries, like the one for M30, asserted every output and register
+  equal except the flag, which it compared only where ``open_reg`` is set.
+  Read with ``--no-implicit-memories``, its base case and induction step
+  passed in 5 minutes 41 seconds (2.6 GB), and a copy whose fault also reset
+  ``open_reg`` to one failed the induction step. It is not committed,
+  because ``make mutants-eqy`` runs only the proofs of rows marked
+  equivalent, and this half alone does not make M01 equivalent.
 
 M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write of
 a new job into the slot clears the flag, and the flag of a free slot reaches

@@ -125,10 +125,12 @@ minutes on eight cores.
 
 Figures are measured by the make target named, with the memory model at a
 fixed 200-cycle read latency where a throughput is given. The `make
-test-long` figures were measured on the released RTL by running its
-measurement tests one by one (`python3 dv/tests/run_tests.py full --build
-default --only <test>`), because `make test-long` as a whole has not been run
-to the end (see `doc/known_issues.rst`).
+test-long` figures were measured by running its measurement tests on their
+own (`python3 dv/tests/run_tests.py full --build default --opt=-O2 --only
+<tests>`), because `make test-long` as a whole has not been run to the end
+(see `doc/known_issues.rst`). They were measured on the RTL before
+lg_fetch_port's free-node pick became a tree, which picks the same node in
+every cycle as the chain it replaced.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -144,9 +146,9 @@ to the end (see `doc/known_issues.rst`).
 | Row cache, skewed indices on a cache-enabled table: lookups that needed no row read | none set | 55.5 % on a cold cache, 59.6 % on a warm one, against 40.6 % from tracker merges alone with the cache off | `make test` (`cache_skewed_hits`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
-| lg_update synthesized and timed at 2.5 ns | no negative slack | 395,330 cells, 60,672 um^2, 40 macros, +469 ps worst setup slack | `make synth SYNTH_TOPS=lg_update` |
-| lg_track synthesized and timed at 2.5 ns | no negative slack | not measured since the tracker's searches were rebuilt; before that 299,356 cells, 44,057 um^2, 25 macros, -8,308 ps worst setup slack (see the known issues) | `ABC_AREA=1 make synth SYNTH_TOPS=lg_track` |
-| Whole engine synthesized, timed per unit at 2.5 ns | no negative slack | not measured (no run has finished, see below) | `make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,861,227 cells, 499,947 um^2 of cells and macros, 255 macros; -82 ps worst setup slack, 426 failing endpoints, all in lg_assemble (fails, see the known issues) | `ABC_AREA=1 make synth` |
+| Worst setup slack of each unit in that run | no negative slack | lg_regs +1,304 ps, lg_reconf +1,104, lg_queue +517, lg_index +536, lg_track +1,025, lg_fetch +788, lg_assemble -82, lg_convert +1,192, lg_reduce +982, lg_output +1,031, lg_cache +957, lg_update +266 | `ABC_AREA=1 make synth` |
+| lg_update synthesized alone with the flow's speed script | no negative slack | 395,330 cells, 60,672 um^2, 40 macros, +469 ps worst setup slack | `make synth SYNTH_TOPS=lg_update` |
 
 The two hot-row INT8 measurements miss the INT8 target and are listed in
 `dv/tests/known_failures.txt`; the known-issues list gives the two fixes
@@ -154,23 +156,31 @@ tried and what we suspect. A row found in the cache while two hit copies
 are queued is read from memory, which is why the hit share of
 `cache_skewed_hits` is lower than the cache's capacity would allow.
 
-`make synth` runs the flow's Yosys synthesis on lg_top (or on the modules
-named in `SYNTH_TOPS`) and then `syn/synth_timing.tcl` in OpenROAD, which
-reads the slow-corner Liberty files of the cells and macros, the netlist
-and `syn/lg.sdc`, buffers high-fanout nets with `repair_design` and reports
-the worst setup paths and failing endpoints of each unit with ideal wires.
+`make synth` synthesizes the engine unit by unit. Each of the twelve units
+is one run of the flow's Yosys synthesis (four at a time, `SYNTH_JOBS`),
+lg_top's own logic is one more with the units as black boxes, and
+`syn/synth_timing.tcl` then links the thirteen netlists in OpenROAD, reads
+the slow-corner Liberty files of the cells and macros and `syn/lg.sdc`,
+buffers high-fanout nets with `repair_design` and reports the worst setup
+paths and failing endpoints of each unit with ideal wires. Paths between
+units are timed as they are on the chip, but no optimization crosses a unit
+boundary. `SYNTH_ONLY` names the runs to make again and reuses the other
+netlists, and `SYNTH_TOPS` synthesizes and times the modules it names alone.
 The summary (cells, area, macros, slack per unit) is printed and kept in
-`build/pnr/<top>/summary.txt`, the paths in `timing_report.txt` beside it.
-No run of `make synth` on the whole engine has finished, so there is no cell
-count, area, macro count or setup slack of it. The last run passed the
-flow's memory check and was stopped after 82 minutes in Yosys's technology
-mapping, when the machine ran out of memory. lg_update and lg_track have
-been run alone, lg_track with ABC's area script (`ABC_AREA=1`) because the
-speed script had not finished its mapping after 75 minutes. lg_track failed
-its timing by up to 8.3 ns and has not been run since its searches were
-rebuilt (see `doc/known_issues.rst`). Resource sharing (SHARE) is left out
-of synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
-whole engine in 77 minutes.
+`build/pnr/whole/summary.txt` (or `build/pnr/<module>/`), the paths in
+`timing_report.txt` beside it. The figures above are from one such run with
+ABC's area script (`ABC_AREA=1`), lg_track and lg_fetch synthesized again
+after their last changes. The units took 5 seconds (lg_top's logic) to
+52 minutes (lg_track) each, and the linked timing needs about 13 GB. Two
+units run side by side ran out of memory in ABC, and so did the linked
+timing twice while other jobs ran, so these steps were run again alone.
+Timed alone, lg_track's netlist of that run has +950 ps worst setup slack
+(`syn/synth_timing.tcl` run by hand on it, as `make synth SYNTH_TOPS=lg_track`
+does). The one failing path runs from lg_reduce's input stall through the
+ready of lg_convert into lg_assemble's delivery choice and the read address
+of a landing RAM macro (see `doc/known_issues.rst`). Resource sharing (SHARE)
+is left out of synthesis (`-noshare` in `syn/config.mk`) because it did not
+finish on the whole engine in one Yosys run of 77 minutes.
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
@@ -178,5 +188,6 @@ lg_fetch_port +864 ps, lg_assemble_window +244 ps, lg_assemble_deliver
 +369 ps, lg_assemble_land +540 ps, lg_reduce_lane +765 ps, lg_reduce_readout
 +486 ps, lg_output +891 ps, lg_regs +708 ps, lg_reconf +1,156 ps, lg_index
 +552 ps, lg_queue +327 ps. These runs used the flow configuration in
-`syn/` by hand, one unit at a time, and the lg_assemble_deliver figure
-predates its oldest-bag-first issue choice.
+`syn/` by hand, one unit at a time. The lg_assemble_deliver figure
+predates its oldest-bag-first issue choice, and the lg_fetch_port figure
+its tree search for a free node.
