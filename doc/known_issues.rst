@@ -115,13 +115,13 @@ Checks not run or not met
   registered state, and T3 uses the hazard table of the cycle before.
 * ``make pnr`` has been run on lg_fp_add alone. Other timing figures are from
   synthesis and floorplan only, one unit at a time.
-* CI aims at ten minutes on four cores. ``.ci/run`` took 40 minutes 33
+* CI aims at ten minutes on four cores. ``.ci/run`` took 28 minutes 57
   seconds on four cores (``taskset -c 0-3``, from a clean clone). The
-  default build's quick set alone ran for 914 seconds, and the no-cache
-  build's reduced set, which now holds every UPDATE and abort case, for
-  653. Two attempts have been made: the parallel suite and mutant runners
-  with lint builds reused by the tests, and then the models at ``-O0`` with
-  the four steps side by side.
+  default build's quick set alone ran for 682 seconds, and the no-cache
+  build's reduced set, which holds every UPDATE and abort case, for 534.
+  Two attempts have been made: the parallel suite and mutant runners with
+  lint builds reused by the tests, and then the models at ``-O0`` with the
+  four steps side by side.
 * ``lg_pool_chk`` reads the pools named in the architecture (Pool state seen
   by checkers) at the end of every top-level test. It does not read the
   cache's fill-pending ways, the update slots and hazard entries, the job

@@ -113,13 +113,11 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
 mutant runner need.
 
-CI aims at ten minutes on four cores. `.ci/run` took 40 minutes 33 seconds
-on four cores (`time taskset -c 0-3 bash .ci/run` in a clean clone with an
-empty `HOME`, while a synthesis run used the other cores of the machine).
-The top-level quick set of the default build took 914 seconds of it, and
-the reduced sets of the other builds 260 to 653 seconds each. Before its
-steps ran side by side and the models were compiled at `-O0`, it took 27
-minutes on eight cores.
+CI aims at ten minutes on four cores. `.ci/run` took 28 minutes 57 seconds
+on four cores (`taskset -c 0-3 bash .ci/run` in a clean clone with an empty
+`HOME`, while an equivalence proof used two of the other cores). The
+top-level quick set of the default build took 682 seconds of it, and the
+reduced sets of the other builds 128 to 534 seconds each.
 
 ## Measured results
 
