@@ -102,17 +102,15 @@ def prove(row, jobs, timeout, kind):
     command = ['eqy', '-f', '-j', str(jobs), '-d', os.path.join(folder, 'work'),
                os.path.join(PROOFS, row['id'] + '.eqy')]
     try:
-        with open(log, 'w') as handle:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return f'FAIL (not finished in {timeout} s)'
+        status = run_logged(command, log, timeout)
     except OSError as error:
         return f'FAIL ({error})'
+    if status is None:
+        return f'FAIL (not finished in {timeout} s)'
     with open(log, errors='replace') as handle:
         passed = any('DONE (PASS, rc=0)' in line for line in handle)
-    if result.returncode != 0 or not passed:
-        return f'FAIL (eqy rc={result.returncode}, see {os.path.relpath(log, ROOT)})'
+    if status != 0 or not passed:
+        return f'FAIL (eqy rc={status}, see {os.path.relpath(log, ROOT)})'
     return 'PASS'
 
 
