@@ -20,35 +20,25 @@ module lg_track_pick #(
     localparam N = `LG_NUM_ENTRIES;
     localparam W = `LG_ENTRY_W;
 
-    reg         first_valid_reg;
+    reg first_valid_reg;
     reg [W-1:0] first_entry_reg;
-    reg         second_valid_reg;
+    reg second_valid_reg;
     reg [W-1:0] second_entry_reg;
-
-    // Lowest set bit, as a balanced tree rather than a 512-long chain
-    function [W:0] lowest;
-        input [N-1:0] bits;
-        reg     [  2*N-1:1] any;
-        reg     [2*N*W-1:W] place;
-        integer             node;
-        begin
-            for (node = 0; node < N; node = node + 1) begin
-                any[N+node]          = bits[node];
-                place[(N+node)*W+:W] = node[W-1:0];
-            end
-            for (node = N - 1; node >= 1; node = node - 1) begin
-                any[node]        = any[2*node] || any[2*node+1];
-                place[node*W+:W] = any[2*node] ? place[2*node*W+:W] : place[(2*node+1)*W+:W];
-            end
-            lowest = {any[1], place[W+:W]};
-        end
-    endfunction
 
     // Search without the held picks
     wire [N-1:0] first_bit = first_valid_reg ? ({{(N - 1) {1'b0}}, 1'b1} << first_entry_reg) : {N{1'b0}};
     wire [N-1:0] second_bit = second_valid_reg ? ({{(N - 1) {1'b0}}, 1'b1} << second_entry_reg) : {N{1'b0}};
     wire [N-1:0] candidates = ready & ~first_bit & ~second_bit;
-    wire [W:0] low_search = lowest(candidates);
+    wire [W:0] low_search;
+
+    lg_lowest #(
+        .N(N),
+        .W(W)
+    ) u_low (
+        .bits (candidates),
+        .found(low_search[W]),
+        .index(low_search[W-1:0])
+    );
     wire [W:0] search;
     wire found = search[W];
     wire [W-1:0] found_entry = search[W-1:0];
@@ -69,7 +59,16 @@ module lg_track_pick #(
                     above[k] = (k[W-1:0] > last_reg);
                 end
             end
-            wire [W:0] high_search = lowest(candidates & above);
+            wire [W:0] high_search;
+
+            lg_lowest #(
+                .N(N),
+                .W(W)
+            ) u_high (
+                .bits (candidates & above),
+                .found(high_search[W]),
+                .index(high_search[W-1:0])
+            );
             assign search = high_search[W] ? high_search : low_search;
 
             always @(posedge clk) begin

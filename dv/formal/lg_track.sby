@@ -15,13 +15,14 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top lg_track_formal lg_fifo.v lg_ram_1r1w.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track.v lg_track_formal.sv
+read_slang -I . --top lg_track_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track.v lg_track_formal.sv
 prep -top lg_track_formal
 
 [files]
 ../../rtl/lg_defines.vh
 ../../rtl/common/lg_fifo.v
 ../../rtl/common/lg_ram_1r1w.v
+../../rtl/common/lg_lowest.v
 ../../rtl/lg_track_pick.v
 ../../rtl/lg_track_ring.v
 ../../rtl/lg_track_walk.v

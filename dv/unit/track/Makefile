@@ -3,7 +3,7 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/track/unit
 $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
-SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v \
+SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_lowest.v \
          $(RTL)/lg_track_pick.v $(RTL)/lg_track_entries.v $(RTL)/lg_track_ring.v $(RTL)/lg_track_walk.v $(RTL)/lg_track.v
 TESTS := random bucket landmerge full512 hazard take_race release_stall abort cancel \
          wait_orphan take_merge back_to_back invalidate watermark rate reset abort_release \

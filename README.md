@@ -168,7 +168,10 @@ The summary (cells, area, macros, slack per unit) is printed and kept in
 `build/pnr/whole/summary.txt` (or `build/pnr/<module>/`), the paths in
 `timing_report.txt` beside it. The figures above are from one such run with
 ABC's area script (`ABC_AREA=1`), lg_track and lg_fetch synthesized again
-after their last changes. The units took 5 seconds (lg_top's logic) to
+after their last changes. lg_track_pick has since taken its tree search from
+`rtl/common/lg_lowest.v` instead of a copy of its own, and Yosys's
+`equiv_induct` proved the two versions equal at both of its settings, so
+its netlist was not made again. The units took 5 seconds (lg_top's logic) to
 52 minutes (lg_track) each, and the linked timing needs about 13 GB. Two
 units run side by side ran out of memory in ABC, and so did the linked
 timing twice while other jobs ran, so these steps were run again alone.
