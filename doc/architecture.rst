@@ -166,12 +166,15 @@ Abort and pause
 An ABORT moves the queue to ABORTING in lg_queue, which withdraws a bag of
 the queue that waits in its offer register, holds the request back while an
 update job of the queue is in its hand-shake, and then passes it to
-lg_reconf. lg_reconf takes one abort at a time and broadcasts
-``abort_valid`` with the queue for one cycle. Every unit reacts in that cycle
-and reports the queues it still holds on its ``*_q_busy`` bits, and the abort
-is done once none of them shows the queue. lg_queue then writes the ABORTED
-completion records, and once both job slots of the queue are free it shows
-ABORTED and sets IRQ_STATUS bit 19.
+lg_reconf. lg_reconf broadcasts the request in the next cycle as
+``abort_valid`` with the queue's bit in ``abort_mask``, and keeps the bit in
+``abort_active`` until that queue's abort is done. It never waits for one
+abort before sending the next, so aborts written together run together.
+Every unit reacts in the broadcast cycle and reports the queues it still
+holds on its ``*_q_busy`` bits, and a queue's abort is done once none of them
+shows the queue, whatever the other aborting queues still hold. lg_queue
+then writes the ABORTED completion records, and once both job slots of the
+queue are free it shows ABORTED and sets IRQ_STATUS bit 19.
 
 In the broadcast cycle lg_index drops the queue's staged bags and stops its
 lanes, lg_track marks every unlanded entry that only the queue waits on as an
@@ -363,7 +366,9 @@ in every cycle in which its valid is high.
 
 Job slots are numbered ``queue * 2 + k`` with ``k`` in 0 and 1, so the queue
 of a job slot is its number shifted right by one. A waiter is a window slot of
-a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
+a bag lane in one of the lane's two banks (``lane * 128 + bank * 64 +
+slot``, 0 to 1,023) or an update slot (``1024 + slot``). A lane changes bank
+each time it is framed.
 
 .. list-table:: Interfaces between units
    :header-rows: 1
@@ -559,11 +564,14 @@ a bag lane (``lane * 64 + slot``, 0 to 511) or an update slot (``512 + slot``).
      - Invalidates the cache line of one (table, slot, row). ``uinv_valid``
        is held until ``uinv_ready``, which is high for one cycle once no
        later lookup can hit the old line.
-   * - ``abort_req_*``, ``abort_done_*``, ``abort_valid``, ``abort_queue``,
-       ``*_q_busy``
+   * - ``abort_req_*``, ``abort_done_*``, ``abort_valid``, ``abort_mask``,
+       ``abort_active``, ``*_q_busy``
      - queue, reconf, all
-     - Abort request and completion, the one-cycle abort broadcast, and per
-       unit the queues that still hold resources in it.
+     - Abort request and completion (one queue per transfer), the one-cycle
+       broadcast of the newly aborted queues (``abort_mask``), the queues
+       whose abort has been broadcast and is not yet done
+       (``abort_active``, which includes the ``abort_mask`` bits in the
+       broadcast cycle), and per unit the queues that still hold resources.
    * - ``inv_*``, ``cinv_*``
      - reconf, track, cache
      - Invalidation: every tracker entry of a table's slots becomes no-merge

@@ -12,7 +12,7 @@ module lg_assemble_window (
     input  wire                             clk,
     input  wire                             rst_n,
     input  wire                             abort_valid,
-    input  wire [          `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [       `LG_NUM_QUEUES-1:0] assemble_q_busy,
     input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire                             frm_valid,
@@ -326,7 +326,7 @@ module lg_assemble_window (
     // Lanes
     wire [`LG_NUM_QUEUES-1:0] lane_queue_busy[0:`LG_NUM_LANES-1];
     wire [`LG_QUEUE_W-1:0] frm_queue = frm_job[`LG_JOB_W-1:1];
-    wire frm_aborted = abort_valid && frm_queue == abort_queue;
+    wire frm_aborted = abort_valid && abort_mask[frm_queue];
 
     genvar l;
     generate
@@ -432,7 +432,7 @@ module lg_assemble_window (
             wire frm_hit = frm_valid && frm_lane == l;
             wire win_hit = win_valid && win_lane == l;
             wire sel_hit = sel_fire && lane_pick == l;
-            wire abort_hit = abort_valid && lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue;
+            wire abort_hit = abort_valid && abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]];
             wire retire = lane_states[3*lane_head_reg[l]+:3] == ST_DONE;
 
             assign lane_retire[l] = retire;

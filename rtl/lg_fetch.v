@@ -34,7 +34,7 @@ module lg_fetch (
     input  wire [                      1:0] m_axi_rd1_rresp,
     input  wire                             m_axi_rd1_rlast,
     input  wire                             abort_valid,
-    input  wire [          `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [       `LG_NUM_QUEUES-1:0] fetch_q_busy,
     input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     output wire                             fetch_init_done,
@@ -478,7 +478,7 @@ module lg_fetch (
     /* verilator lint_off UNUSEDSIGNAL */
     // Orphan rows are fetched in full and discarded at landing, abort needs
     // nothing here, and stream addresses are beat aligned.
-    wire unused_fetch = abort_valid ^ (^abort_queue) ^ (^entry_orphan) ^ (^entry_nofill) ^ (^job_info)
+    wire unused_fetch = abort_valid ^ (^abort_mask) ^ (^entry_orphan) ^ (^entry_nofill) ^ (^job_info)
                         ^ (^sq_req_addr[5:0]) ^ (^si_req_addr[5:0]) ^ (^su_req_addr[5:0]);
     /* verilator lint_on UNUSEDSIGNAL */
 

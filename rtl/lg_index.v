@@ -10,7 +10,7 @@ module lg_index (
     input  wire                             clk,
     input  wire                             rst_n,
     input  wire                             abort_valid,
-    input  wire [          `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [       `LG_NUM_QUEUES-1:0] index_q_busy,
     input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire                             bag_valid,
@@ -355,7 +355,7 @@ module lg_index (
 
     // Framing, second cycle: load the lane unless the bag was aborted or paused
     wire [`LG_QUEUE_W-1:0] f1_queue = f1_job_reg[`LG_JOB_W-1:1];
-    wire                   f1_cancel = sel_dead || (abort_valid && (abort_queue == f1_queue)) || !q_frame_en[f1_queue];
+    wire f1_cancel = sel_dead || (abort_valid && abort_mask[f1_queue]) || !q_frame_en[f1_queue];
     wire frame_go = f1_valid_reg && !f1_cancel;
 
     wire [2*BLK_W-1:0] f1_lane_iptr = lane_iptr[f1_lane_reg*2*BLK_W+:2*BLK_W];
@@ -606,7 +606,7 @@ module lg_index (
         .clk          (clk),
         .rst_n        (rst_n),
         .abort_valid  (abort_valid),
-        .abort_queue  (abort_queue),
+        .abort_mask   (abort_mask),
         .unstage_valid(unstage_valid),
         .unstage_queue(unstage_queue),
         .job_info     (job_info),
@@ -665,7 +665,7 @@ module lg_index (
             wire stop_seen = lane_stop[g] && !(frm_valid_reg && (frm_lane_reg == g[LANE_W-1:0]));
 
             assign lane_kill[g] = lane_busy[g] && (stop_seen ||
-                (abort_valid && (lane_queue[g*`LG_QUEUE_W+:`LG_QUEUE_W] == abort_queue)));
+                (abort_valid && abort_mask[lane_queue[g*`LG_QUEUE_W+:`LG_QUEUE_W]]));
 
             lg_index_lane #(
                 .LANE      (g),

@@ -14,7 +14,7 @@ module lg_index_stage #(
     input  wire                                  clk,
     input  wire                                  rst_n,
     input  wire                                  abort_valid,
-    input  wire [               `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [            `LG_NUM_QUEUES-1:0] abort_mask,
     input  wire                                  unstage_valid,
     input  wire [               `LG_QUEUE_W-1:0] unstage_queue,
     input  wire [     `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
@@ -160,7 +160,7 @@ module lg_index_stage #(
         end
     end
 
-    wire                 grant_dead = abort_valid && (abort_queue == bag_job[`LG_JOB_W-1:1]);
+    wire                 grant_dead = abort_valid && abort_mask[bag_job[`LG_JOB_W-1:1]];
 
     // Offsets address, one cycle after the grant
     reg                  address_valid_reg;
@@ -518,7 +518,7 @@ module lg_index_stage #(
                 end
 
                 // Abort or give-back
-                if (abort_valid && valid_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == abort_queue)) begin
+                if (abort_valid && valid_reg[e] && abort_mask[job_reg[e][`LG_JOB_W-1:1]]) begin
                     dead_reg[e] <= 1'b1;
                 end
                 if (unstage_valid && valid_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == unstage_queue)) begin

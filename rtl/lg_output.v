@@ -33,7 +33,7 @@ module lg_output (
     output wire                               m_axis_tlast,
     output wire [            `LG_TUSER_W-1:0] m_axis_tuser,
     input  wire                               abort_valid,
-    input  wire [            `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [         `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [         `LG_NUM_QUEUES-1:0] output_q_busy,
     input  wire [  `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     output wire                               bag_done_valid,
@@ -679,7 +679,7 @@ module lg_output (
             for (l = 0; l < LANES; l = l + 1) begin
                 turn_reg[l] <= (next_bag[lane_job_reg[l]*`LG_BAG_W+:`LG_BAG_W] == lane_bag_reg[l]);
                 if (abort_valid && lane_busy_reg[l] &&
-                    (lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue)) begin
+                    abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]]) begin
                     lane_abort_reg[l] <= 1'b1;
                 end
             end

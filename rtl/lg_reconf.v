@@ -4,9 +4,10 @@
 // table command runs at a time: a define writes the pending slot and
 // invalidates it in the tracker and the cache, an activate flips the live
 // slot in one cycle, and an invalidate sweeps a row range. The old slot of an
-// activation retires once its reference count reaches zero. Aborts are taken
-// one at a time, broadcast for one cycle, and finish once no unit holds
-// anything of the queue.
+// activation retires once its reference count reaches zero. Aborts are
+// broadcast as a queue mask in the cycle after their request, so any number
+// of them run together, and each queue's abort finishes on its own once no
+// unit holds anything of that queue.
 module lg_reconf (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -36,7 +37,8 @@ module lg_reconf (
     output wire                                     abort_done_valid,
     output wire [                  `LG_QUEUE_W-1:0] abort_done_queue,
     output wire                                     abort_valid,
-    output wire [                  `LG_QUEUE_W-1:0] abort_queue,
+    output wire [               `LG_NUM_QUEUES-1:0] abort_mask,
+    output wire [               `LG_NUM_QUEUES-1:0] abort_active,
     input  wire [               `LG_NUM_QUEUES-1:0] track_q_busy,
     input  wire [               `LG_NUM_QUEUES-1:0] fetch_q_busy,
     input  wire [               `LG_NUM_QUEUES-1:0] index_q_busy,
@@ -74,11 +76,6 @@ module lg_reconf (
     localparam [2:0] CMD_CINV = 3'd4;
     localparam [2:0] CMD_CWAIT = 3'd5;
 
-    localparam [1:0] ABORT_IDLE = 2'd0;
-    localparam [1:0] ABORT_SEND = 2'd1;
-    localparam [1:0] ABORT_SETTLE = 2'd2;
-    localparam [1:0] ABORT_WAIT = 2'd3;
-
     // Command state
     reg [2:0] cmd_state_reg;
     reg [2:0] cmd_state_next;
@@ -108,12 +105,15 @@ module lg_reconf (
     reg retire_valid_reg;
     reg [`LG_TABLE_W-1:0] retire_table_reg;
 
-    // Abort state
-    reg [1:0] abort_state_reg;
+    // Abort state, one bit per queue
     reg [NQ-1:0] abort_pending_reg;
     reg abort_valid_reg;
-    reg [`LG_QUEUE_W-1:0] abort_queue_reg;
+    reg [NQ-1:0] abort_mask_reg;
+    reg [NQ-1:0] abort_active_reg;
+    reg [NQ-1:0] abort_settle_reg;
+    reg [NQ-1:0] abort_wait_reg;
     reg abort_done_reg;
+    reg [`LG_QUEUE_W-1:0] abort_done_queue_reg;
 
     // Hazard table
     reg [`LG_NUM_USLOTS-1:0] haz_valid_reg;
@@ -397,62 +397,54 @@ module lg_reconf (
     wire [NQ-1:0] queue_busy = track_q_busy | fetch_q_busy | index_q_busy | assemble_q_busy |
         reduce_q_busy | output_q_busy | update_q_busy;
 
+    // Busy flags are sampled from the second cycle after the broadcast, so
+    // a unit may register its flag once. Finished aborts are reported one
+    // per cycle, lowest queue first.
+    wire [NQ-1:0] abort_finished = abort_wait_reg & ~queue_busy;
+
     reg [`LG_QUEUE_W-1:0] abort_pick;
     always @(*) begin
         abort_pick = {`LG_QUEUE_W{1'b0}};
         for (j = NQ - 1; j >= 0; j = j - 1) begin
-            if (abort_pending_reg[j]) begin
+            if (abort_finished[j]) begin
                 abort_pick = j[`LG_QUEUE_W-1:0];
             end
         end
     end
 
-    wire abort_begin = (abort_state_reg == ABORT_IDLE) && (|abort_pending_reg);
     wire [NQ-1:0] abort_set =
         abort_req_valid ? ({{(NQ - 1) {1'b0}}, 1'b1} << abort_req_queue) : {NQ{1'b0}};
+    wire [NQ-1:0] abort_sent = abort_valid_reg ? abort_mask_reg : {NQ{1'b0}};
     wire [NQ-1:0] abort_clear =
-        abort_begin ? ({{(NQ - 1) {1'b0}}, 1'b1} << abort_pick) : {NQ{1'b0}};
+        (|abort_finished) ? ({{(NQ - 1) {1'b0}}, 1'b1} << abort_pick) : {NQ{1'b0}};
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            abort_state_reg   <= ABORT_IDLE;
-            abort_pending_reg <= {NQ{1'b0}};
-            abort_valid_reg   <= 1'b0;
-            abort_queue_reg   <= {`LG_QUEUE_W{1'b0}};
-            abort_done_reg    <= 1'b0;
+            abort_pending_reg    <= {NQ{1'b0}};
+            abort_valid_reg      <= 1'b0;
+            abort_mask_reg       <= {NQ{1'b0}};
+            abort_active_reg     <= {NQ{1'b0}};
+            abort_settle_reg     <= {NQ{1'b0}};
+            abort_wait_reg       <= {NQ{1'b0}};
+            abort_done_reg       <= 1'b0;
+            abort_done_queue_reg <= {`LG_QUEUE_W{1'b0}};
         end else begin
-            abort_pending_reg <= (abort_pending_reg & ~abort_clear) | abort_set;
-            abort_valid_reg   <= abort_begin;
-            abort_done_reg    <= 1'b0;
-            case (abort_state_reg)
-                ABORT_IDLE: begin
-                    if (abort_begin) begin
-                        abort_queue_reg <= abort_pick;
-                        abort_state_reg <= ABORT_SEND;
-                    end
-                end
-                ABORT_SEND: begin
-                    abort_state_reg <= ABORT_SETTLE;
-                end
-                // Busy flags are sampled from the second cycle after the
-                // broadcast, so a unit may register its flag once.
-                ABORT_SETTLE: begin
-                    abort_state_reg <= ABORT_WAIT;
-                end
-                default: begin
-                    if (!queue_busy[abort_queue_reg]) begin
-                        abort_done_reg  <= 1'b1;
-                        abort_state_reg <= ABORT_IDLE;
-                    end
-                end
-            endcase
+            abort_pending_reg    <= abort_set;
+            abort_valid_reg      <= |abort_pending_reg;
+            abort_mask_reg       <= abort_pending_reg;
+            abort_active_reg     <= (abort_active_reg | abort_pending_reg) & ~abort_clear;
+            abort_settle_reg     <= abort_sent;
+            abort_wait_reg       <= (abort_wait_reg | abort_settle_reg) & ~abort_clear;
+            abort_done_reg       <= |abort_finished;
+            abort_done_queue_reg <= abort_pick;
         end
     end
 
     assign abort_valid      = abort_valid_reg;
-    assign abort_queue      = abort_queue_reg;
+    assign abort_mask       = abort_mask_reg;
+    assign abort_active     = abort_active_reg;
     assign abort_done_valid = abort_done_reg;
-    assign abort_done_queue = abort_queue_reg;
+    assign abort_done_queue = abort_done_queue_reg;
 
     // Write-hazard table
     always @(posedge clk) begin

@@ -10,7 +10,7 @@ module lg_reduce (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      abort_valid,
-    input  wire [                   `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [                `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [                `LG_NUM_QUEUES-1:0] reduce_q_busy,
     input  wire [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire                                      frm_valid,
@@ -423,7 +423,7 @@ module lg_reduce (
                 for (l = 0; l < LANES; l = l + 1) begin
                     if (lane_active_reg[l] && !lane_drop_reg[l] && !lane_closing_reg[l] &&
                         !lane_done_reg[l] &&
-                        (lane_job_reg[l][`LG_JOB_W-1:1] == abort_queue)) begin
+                        abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]]) begin
                         lane_drop_reg[l]    <= 1'b1;
                         lane_closing_reg[l] <= 1'b1;
                         lane_count_reg[l]   <= {`LG_BAGLEN_W{1'b0}};

@@ -128,7 +128,8 @@ module lg_top (
     wire                                      q_abort_pulse;
     wire [                   `LG_QUEUE_W-1:0] abort_done_queue;
     wire                                      abort_valid;
-    wire [                   `LG_QUEUE_W-1:0] abort_queue;
+    wire [                `LG_NUM_QUEUES-1:0] abort_mask;
+    wire [                `LG_NUM_QUEUES-1:0] abort_active;
     wire [                `LG_NUM_QUEUES-1:0] track_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] fetch_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] index_q_busy;
@@ -510,7 +511,8 @@ module lg_top (
         .abort_done_valid (abort_done_valid),
         .abort_done_queue (abort_done_queue),
         .abort_valid      (abort_valid),
-        .abort_queue      (abort_queue),
+        .abort_mask       (abort_mask),
+        .abort_active     (abort_active),
         .track_q_busy     (track_q_busy),
         .fetch_q_busy     (fetch_q_busy),
         .index_q_busy     (index_q_busy),
@@ -619,7 +621,7 @@ module lg_top (
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_queue    (abort_queue),
+        .abort_mask     (abort_mask),
         .index_q_busy   (index_q_busy),
         .job_info       (job_info),
         .bag_valid      (bag_valid),
@@ -675,7 +677,8 @@ module lg_top (
         .clk           (clk),
         .rst_n         (rst_n),
         .abort_valid   (abort_valid),
-        .abort_queue   (abort_queue),
+        .abort_mask    (abort_mask),
+        .abort_active  (abort_active),
         .track_q_busy  (track_q_busy),
         .inv_valid     (inv_valid),
         .inv_table     (inv_table),
@@ -767,7 +770,7 @@ module lg_top (
         .m_axi_rd1_rresp  (m_axi_rd1_rresp),
         .m_axi_rd1_rlast  (m_axi_rd1_rlast),
         .abort_valid      (abort_valid),
-        .abort_queue      (abort_queue),
+        .abort_mask       (abort_mask),
         .fetch_q_busy     (fetch_q_busy),
         .job_info         (job_info),
         .fetch_init_done  (fetch_init_done),
@@ -824,7 +827,7 @@ module lg_top (
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_queue    (abort_queue),
+        .abort_mask     (abort_mask),
         .assemble_q_busy(assemble_q_busy),
         .job_info       (job_info),
         .entry_orphan   (entry_orphan),
@@ -958,7 +961,7 @@ module lg_top (
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_queue    (abort_queue),
+        .abort_mask     (abort_mask),
         .reduce_q_busy  (reduce_q_busy),
         .job_info       (job_info),
         .frm_valid      (frm_valid),
@@ -1028,7 +1031,7 @@ module lg_top (
         .m_axis_tlast    (m_axis_tlast),
         .m_axis_tuser    (m_axis_tuser),
         .abort_valid     (abort_valid),
-        .abort_queue     (abort_queue),
+        .abort_mask      (abort_mask),
         .output_q_busy   (output_q_busy),
         .job_info        (job_info),
         .bag_done_valid  (bag_done_valid),
@@ -1169,7 +1172,7 @@ module lg_top (
                 .clk              (clk),
                 .rst_n            (rst_n),
                 .abort_valid      (abort_valid),
-                .abort_queue      (abort_queue),
+                .abort_mask       (abort_mask),
                 .update_q_busy    (update_q_busy),
                 .haz_valid        (haz_valid),
                 .haz_key          (haz_key),

@@ -40,7 +40,8 @@ module lg_track_entries (
     input  wire [       `LG_TABLE_W-1:0] inv_table,
     input  wire [                   1:0] inv_slot_mask,
     input  wire                          abort_valid,
-    input  wire [       `LG_QUEUE_W-1:0] abort_queue,
+    input  wire [    `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [    `LG_NUM_QUEUES-1:0] abort_active,
     input  wire [    `LG_NUM_USLOTS-1:0] haz_release,
     // Queue of the lookup in T2
     input  wire [       `LG_QUEUE_W-1:0] probe_queue,
@@ -82,7 +83,6 @@ module lg_track_entries (
     reg [`LG_USLOT_W-1:0] wait_slot_reg[0:N-1];
 
     wire [`LG_NUM_QUEUES-1:0] link_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << link_queue;
-    wire [`LG_NUM_QUEUES-1:0] abort_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << abort_queue;
     wire [`LG_NUM_QUEUES-1:0] probe_qbit = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1} << probe_queue;
 
     wire [`LG_NUM_QUEUES-1:0] busy_bits[0:N-1];
@@ -114,10 +114,11 @@ module lg_track_entries (
             wire entry_inv_match = is_live && (table_reg[e] == inv_table) && inv_slot_mask[gen_slot_reg[e]];
             wire inv_hit = inv_valid && (is_alloc ? alloc_inv_match : entry_inv_match);
 
-            // Abort orphans unlanded entries that only the aborted queue
-            // waits on, counting a link made in the same cycle.
+            // Abort orphans unlanded entries of a newly aborted queue that
+            // no running queue waits on, counting a link made in the same
+            // cycle.
             wire [`LG_NUM_QUEUES-1:0] mask_now = qmask_reg | (is_link ? link_qbit : {`LG_NUM_QUEUES{1'b0}});
-            wire sole_queue = is_link ? ((qmask_reg | link_qbit) == abort_qbit) : (qmask_reg == abort_qbit);
+            wire sole_queue = (|(mask_now & abort_mask)) && !(|(mask_now & ~abort_active));
             wire unlanded = (state_reg[e] == `LG_TS_FETCHING) || is_wait;
             wire orphan_hit = abort_valid && is_live && !is_alloc && unlanded && !orphan_reg[e] && sole_queue;
 

@@ -128,7 +128,7 @@ module tb_assemble;
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_queue    (abort_queue),
+        .abort_mask   (`LG_NUM_QUEUES'(1) << abort_queue),
         .assemble_q_busy(assemble_q_busy),
         .job_info       (job_info),
         .entry_orphan   (entry_orphan),

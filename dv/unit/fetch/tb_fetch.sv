@@ -111,7 +111,7 @@ module tb_fetch;
         .m_axi_rd1_rresp  (rresp[1]),
         .m_axi_rd1_rlast  (rlast[1]),
         .abort_valid      (abort_valid),
-        .abort_queue      (abort_queue),
+        .abort_mask     (`LG_NUM_QUEUES'(1) << abort_queue),
         .fetch_q_busy     (fetch_q_busy),
         .job_info         (job_info),
         .fetch_init_done  (fetch_init_done),

@@ -101,7 +101,7 @@ module tb_index;
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_queue    (abort_queue),
+        .abort_mask   (`LG_NUM_QUEUES'(1) << abort_queue),
         .index_q_busy   (index_q_busy),
         .job_info       (job_info),
         .bag_valid      (bag_valid),

@@ -38,6 +38,7 @@ module tb_output;
     wire  [              `LG_TUSER_W-1:0] m_axis_tuser;
     logic                                 abort_valid = 1'b0;
     logic [              `LG_QUEUE_W-1:0] abort_queue = '0;
+    wire  [           `LG_NUM_QUEUES-1:0] abort_mask = `LG_NUM_QUEUES'(1) << abort_queue;
     wire  [           `LG_NUM_QUEUES-1:0] output_q_busy;
     logic [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
     wire                                  bag_done_valid;

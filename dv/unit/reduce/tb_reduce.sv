@@ -60,7 +60,7 @@ module tb_reduce;
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_queue    (abort_queue),
+        .abort_mask   (`LG_NUM_QUEUES'(1) << abort_queue),
         .reduce_q_busy  (reduce_q_busy),
         .job_info       (job_info),
         .frm_valid      (frm_valid),

@@ -18,7 +18,10 @@ module lg_reconf_chk (
     input logic                                     retire_valid,
     input logic [                  `LG_TABLE_W-1:0] retire_table,
     input logic                                     abort_valid,
+    input logic [               `LG_NUM_QUEUES-1:0] abort_mask,
+    input logic [               `LG_NUM_QUEUES-1:0] abort_active,
     input logic                                     abort_done_valid,
+    input logic [                  `LG_QUEUE_W-1:0] abort_done_queue,
     input logic                                     cinv_valid,
     input logic                                     cinv_ready,
     input logic [                  `LG_TABLE_W-1:0] cinv_table,
@@ -59,9 +62,25 @@ module lg_reconf_chk (
     assert property (cinv_valid && !cinv_ready |=> cinv_valid && $stable(cinv_table) &&
         $stable(cinv_slot_mask) && $stable(cinv_first) && $stable(cinv_count));
 
-    // Abort broadcast is one cycle and never overlaps its completion
-    a_abort_pulse : assert property (abort_valid |=> !abort_valid);
-    a_abort_apart : assert property (abort_valid |-> !abort_done_valid);
+    // A queue is broadcast once per abort, stays active until its own
+    // abort is done, and is done at most once
+    logic [`LG_NUM_QUEUES-1:0] active_d1;
+    logic [`LG_NUM_QUEUES-1:0] sent_d1;
+    logic [`LG_NUM_QUEUES-1:0] sent_d2;
+
+    always_ff @(posedge clk) begin
+        active_d1 <= abort_active;
+        sent_d1   <= abort_valid ? abort_mask : '0;
+        sent_d2   <= sent_d1;
+    end
+
+    a_abort_new : assert property (abort_valid |-> abort_mask != '0 && (abort_mask & active_d1) == '0);
+    a_abort_active : assert property (abort_valid |-> (abort_mask & ~abort_active) == '0);
+    a_abort_done :
+    assert property (abort_done_valid |-> active_d1[abort_done_queue] &&
+        !abort_active[abort_done_queue] && !sent_d1[abort_done_queue] && !sent_d2[abort_done_queue]);
+
+    c_abort_overlap : cover property (abort_valid && (active_d1 & ~abort_mask) != '0);
 
     // A hazard is taken free and released held
     a_haz_take :

@@ -115,7 +115,8 @@ module tb_regs;
     logic                         abort_done_valid;
     logic [`LG_QUEUE_W-1:0]       abort_done_queue;
     logic                         abort_valid;
-    logic [`LG_QUEUE_W-1:0]       abort_queue;
+    logic [`LG_NUM_QUEUES-1:0]    abort_mask;
+    logic [`LG_NUM_QUEUES-1:0]    abort_active;
     logic [NQ-1:0]                busy [7];
     logic                         inv_valid;
     logic [`LG_TABLE_W-1:0]       inv_table;
@@ -237,7 +238,8 @@ module tb_regs;
         .abort_done_valid (abort_done_valid),
         .abort_done_queue (abort_done_queue),
         .abort_valid      (abort_valid),
-        .abort_queue      (abort_queue),
+        .abort_mask       (abort_mask),
+        .abort_active     (abort_active),
         .track_q_busy     (busy[0]),
         .fetch_q_busy     (busy[1]),
         .index_q_busy     (busy[2]),
@@ -518,7 +520,11 @@ module tb_regs;
     always @(posedge clk) begin
         cycle <= cycle + 1;
         if (rst_n) begin
-            if (abort_valid) abort_bcast_log.push_back(int'(abort_queue));
+            if (abort_valid) begin
+                for (int q = 0; q < `LG_NUM_QUEUES; q++) begin
+                    if (abort_mask[q]) abort_bcast_log.push_back(q);
+                end
+            end
             if (abort_done_valid) begin
                 abort_done_log.push_back(int'(abort_done_queue));
                 abort_done_time.push_back(cycle);

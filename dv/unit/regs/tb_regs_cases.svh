@@ -994,7 +994,7 @@ endtask
 task automatic case_abort();
     logic [31:0] value;
     longint      start;
-    begin_case("abort broadcast, wait on busy, one at a time");
+    begin_case("abort broadcast, aborts together, each done on its own");
     clear_irq();
     abort_bcast_log.delete();
     abort_done_log.delete();
@@ -1010,7 +1010,8 @@ task automatic case_abort();
     rd(`LG_REG_IRQ_STATUS, value);
     check(value == 32'h8_0000, "ABORT_DONE interrupt");
     clear_irq();
-    // Busy units hold the abort; other queues do not
+    // Three aborts written back to back are all broadcast at once, and
+    // each finishes as soon as its own queue is free
     abort_bcast_log.delete();
     abort_done_log.delete();
     abort_done_time.delete();
@@ -1028,25 +1029,45 @@ task automatic case_abort();
     @(posedge clk);
     abort_req_valid <= 1'b0;
     repeat (30) @(posedge clk);
-    check(abort_bcast_log.size() == 1 && abort_bcast_log[0] == 6, "only queue 6 broadcast so far");
-    check(abort_done_log.size() == 0, "queue 6 still busy");
+    check(abort_bcast_log.size() == 3 && abort_bcast_log[0] == 6 && abort_bcast_log[1] == 12 &&
+          abort_bcast_log[2] == 1, $sformatf("every abort broadcast in request order: %p", abort_bcast_log));
+    check(abort_done_log.size() == 1 && abort_done_log[0] == 1, "queue 1 done while 6 and 12 are busy");
     busy[0] <= 16'h0000;
     repeat (10) @(posedge clk);
-    check(abort_done_log.size() == 0, "queue 6 still busy in output");
+    check(abort_done_log.size() == 1, "queue 6 still busy in output");
     start = cycle;
     busy[5] <= 16'h0000;
     repeat (20) @(posedge clk);
-    check(abort_done_log.size() >= 1 && abort_done_log[0] == 6, "queue 6 done");
-    if (abort_done_time.size() >= 1) begin
-        check(abort_done_time[0] - start <= 3, "done soon after busy clears");
+    check(abort_done_log.size() == 2 && abort_done_log[1] == 6, "queue 6 done, 12 waits for fetch");
+    if (abort_done_time.size() == 2) begin
+        check(abort_done_time[1] - start <= 3, "done soon after busy clears");
     end
-    check(abort_bcast_log.size() == 3 && abort_bcast_log[1] == 1 && abort_bcast_log[2] == 12,
-          $sformatf("queue 1 next, lowest first, then 12: %p", abort_bcast_log));
-    check(abort_done_log.size() == 2 && abort_done_log[1] == 1, "queue 1 done, 12 waits for fetch");
     busy[1] <= 16'h0000;
     repeat (10) @(posedge clk);
-    check(abort_bcast_log.size() == 3, "queue 12 broadcast once");
+    check(abort_bcast_log.size() == 3, "no queue broadcast twice");
     check(abort_done_log.size() == 3 && abort_done_log[2] == 12, "queue 12 done");
+    // Sixteen aborts on consecutive cycles, all released in one cycle, are
+    // reported one per cycle with no queue lost
+    abort_bcast_log.delete();
+    abort_done_log.delete();
+    abort_done_time.delete();
+    busy[2] <= 16'hFFFF;
+    for (int q = 0; q < `LG_NUM_QUEUES; q++) begin
+        abort_req_valid <= 1'b1;
+        abort_req_queue <= 4'(15 - q);
+        @(posedge clk);
+    end
+    abort_req_valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    check(abort_bcast_log.size() == `LG_NUM_QUEUES && abort_done_log.size() == 0,
+          "sixteen broadcasts and no done while busy");
+    busy[2] <= 16'h0000;
+    repeat (30) @(posedge clk);
+    check(abort_done_log.size() == `LG_NUM_QUEUES, "sixteen aborts done");
+    for (int q = 0; q < `LG_NUM_QUEUES && q < abort_done_log.size(); q++) begin
+        check(abort_done_log[q] == q, $sformatf("done order lowest first: %p", abort_done_log));
+    end
+    clear_irq();
     // Every busy source holds the abort
     for (int k = 0; k < 7; k++) begin
         abort_done_log.delete();

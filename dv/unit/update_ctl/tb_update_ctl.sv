@@ -24,6 +24,7 @@ module tb_update_ctl;
   // Unit ports
   logic                                 abort_valid;
   logic [              `LG_QUEUE_W-1:0] abort_queue;
+  wire  [           `LG_NUM_QUEUES-1:0] abort_mask = `LG_NUM_QUEUES'(1) << abort_queue;
   wire  [           `LG_NUM_QUEUES-1:0] update_q_busy;
   logic [           `LG_NUM_USLOTS-1:0] haz_valid;
   logic [ `LG_NUM_USLOTS*`LG_KEY_W-1:0] haz_key;
