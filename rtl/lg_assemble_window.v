@@ -144,10 +144,11 @@ module lg_assemble_window (
     );
 
     // Walk
-    wire update_in_ready;
-    wire wk_update = wk_waiter[`LG_WAITER_W-1];
-    wire wk_take = wk_valid && (update_in_ready || !wk_update);
-    wire wk_slot_take = wk_take && !wk_update;
+    wire                 update_in_ready;
+    wire                 wk_update = wk_waiter[`LG_WAITER_W-1];
+    wire [SLOT_ID_W-1:0] wk_id = {wk_waiter[`LG_WAITER_W-2-:`LG_LANE_W], wk_waiter[`LG_WIN_W-1:0]};
+    wire                 wk_take = wk_valid && (update_in_ready || !wk_update);
+    wire                 wk_slot_take = wk_take && !wk_update;
 
     assign wk_ready = update_in_ready || !wk_update;
 
@@ -276,7 +277,7 @@ module lg_assemble_window (
         .clk    (clk),
         .wr_en  (wk_slot_take),
         .wr_mask(1'b1),
-        .wr_addr(wk_waiter[SLOT_ID_W-1:0]),
+        .wr_addr(wk_id),
         .wr_data({wk_entry, wk_chunk, wk_resp}),
         .rd_en  (sel_fire),
         .rd_addr({lane_pick, cand_slot_reg[lane_pick]}),
@@ -291,7 +292,6 @@ module lg_assemble_window (
 
     // Slot state updates
     wire [SLOT_ID_W-1:0] win_id = {win_lane, win_slot};
-    wire [SLOT_ID_W-1:0] wk_id = wk_waiter[SLOT_ID_W-1:0];
     wire [SLOT_ID_W-1:0] sel_id = {lane_pick, cand_slot_reg[lane_pick]};
     wire [SLOT_ID_W-1:0] done_id = {done_lane, done_slot};
 
@@ -581,7 +581,7 @@ module lg_assemble_window (
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The FIFO level is for checkers, and the lane grant is used by its index
-    wire unused_window = (^update_count) ^ (^lane_grant) ^ (^job_info);
+    wire unused_window = (^update_count) ^ (^lane_grant) ^ (^job_info) ^ wk_waiter[`LG_WIN_W];
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -30,7 +30,7 @@
 `define LG_CHUNK_W         9
 `define LG_LAND_BEATS      1024
 `define LG_LAND_ADDR_W     10
-`define LG_WAITER_W        10
+`define LG_WAITER_W        11
 `define LG_NUM_USLOTS      8
 `define LG_USLOT_W         3
 `define LG_ROW_W           32

@@ -213,6 +213,7 @@ module lg_top (
     wire                                      lk_ready;
     wire [                     `LG_JOB_W-1:0] lk_job;
     wire [                    `LG_LANE_W-1:0] lk_lane;
+    wire                                      lk_bank;
     wire [                     `LG_WIN_W-1:0] lk_slot;
     wire [                   `LG_TABLE_W-1:0] lk_table;
     wire                                      lk_gen_slot;
@@ -673,6 +674,9 @@ module lg_top (
         .lane_free_lane (lane_free_lane)
     );
 
+    // The lane's waiter bank; lg_index does not switch banks yet
+    assign lk_bank = 1'b0;
+
     lg_track u_track (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -695,6 +699,7 @@ module lg_top (
         .lk_ready      (lk_ready),
         .lk_job        (lk_job),
         .lk_lane       (lk_lane),
+        .lk_bank       (lk_bank),
         .lk_slot       (lk_slot),
         .lk_table      (lk_table),
         .lk_gen_slot   (lk_gen_slot),

@@ -27,6 +27,7 @@ module lg_track (
     output wire                                lk_ready,
     input  wire [               `LG_JOB_W-1:0] lk_job,
     input  wire [              `LG_LANE_W-1:0] lk_lane,
+    input  wire                                lk_bank,
     input  wire [               `LG_WIN_W-1:0] lk_slot,
     input  wire [             `LG_TABLE_W-1:0] lk_table,
     input  wire                                lk_gen_slot,
@@ -458,7 +459,7 @@ module lg_track (
                 s0_update_reg <= 1'b0;
                 s0_uslot_reg  <= {`LG_USLOT_W{1'b0}};
                 s0_job_reg    <= lk_job;
-                s0_waiter_reg <= {1'b0, lk_lane, lk_slot};
+                s0_waiter_reg <= {1'b0, lk_lane, lk_bank, lk_slot};
                 s0_table_reg  <= lk_table;
                 s0_gen_reg    <= lk_gen_slot;
                 s0_row_reg    <= lk_row;

@@ -39,7 +39,7 @@ module lg_track_walk (
 );
 
     localparam N = `LG_NUM_ENTRIES;
-    localparam NUM_WAITERS = `LG_NUM_LANES * `LG_WIN_SLOTS + `LG_NUM_USLOTS;
+    localparam NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS;
 
     reg                     active_reg;
     reg                     first_reg;

@@ -9,7 +9,7 @@ module lg_assemble_checker (
     input logic [   5:0] win_slot,
     input logic          wk_valid,
     input logic          wk_ready,
-    input logic [   9:0] wk_waiter,
+    input logic [  10:0] wk_waiter,
     input logic [   8:0] wk_entry,
     input logic          dd_valid,
     input logic [   8:0] dd_entry,

@@ -1002,7 +1002,9 @@ module tb_assemble;
         wk_valid = walk_q.size() > 0;
         if (wk_valid) begin
             int e = walk_q[0].entry;
-            wk_waiter = walk_q[0].waiter;
+            // The testbench numbers waiters lane * 64 + slot or 512 + slot
+            wk_waiter = walk_q[0].waiter >= 512 ? `LG_WAITER_W'(1024 + walk_q[0].waiter - 512)
+                                                : `LG_WAITER_W'((walk_q[0].waiter / 64) * 128 + walk_q[0].waiter % 64);
             wk_entry  = e;
             wk_chunk  = entries[e].chunk;
             wk_error  = entries[e].bad;

@@ -52,6 +52,7 @@ module tb_track;
     logic [               `LG_JOB_W-1:0] lk_job = '0;
     logic [              `LG_LANE_W-1:0] lk_lane = '0;
     logic [               `LG_WIN_W-1:0] lk_slot = '0;
+    logic                                lk_bank = 1'b0;
     logic [             `LG_TABLE_W-1:0] lk_table = '0;
     logic                                lk_gen_slot = 1'b0;
     logic [               `LG_ROW_W-1:0] lk_row = '0;
@@ -113,6 +114,7 @@ module tb_track;
         .lk_ready      (lk_ready),
         .lk_job        (lk_job),
         .lk_lane       (lk_lane),
+        .lk_bank       (lk_bank),
         .lk_slot       (lk_slot),
         .lk_table      (lk_table),
         .lk_gen_slot   (lk_gen_slot),
@@ -515,7 +517,8 @@ module tb_track;
 
         // Walk
         if (wk_valid && wk_ready) begin
-            w = wk_waiter;
+            // Back to the testbench's numbering, lane * 64 + slot or 512 + slot
+            w = wk_waiter[10] ? 512 + wk_waiter[2:0] : wk_waiter[9:7] * 64 + wk_waiter[5:0];
             e = wk_entry;
             wk_count++;
             checks++;
