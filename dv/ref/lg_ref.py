@@ -613,13 +613,18 @@ def encode_row(fmt, values):
 
 
 def adagrad_sum(gradient):
-    """Sum of squares: 16 lane sums in increasing j, then a fixed tree."""
-    partial = [None] * 16
+    """Sum of squares: four partial sums per lane, folded in pairs, then the lane tree."""
+    partial = [[None] * 4 for _ in range(16)]
     for j, g in enumerate(gradient):
         square = fp.mul(g, g)
-        lane = j % 16
-        partial[lane] = square if partial[lane] is None else fp.add(partial[lane], square)
-    p = [0 if x is None else x for x in partial]
+        lane, k = j % 16, (j // 16) % 4
+        before = partial[lane][k]
+        partial[lane][k] = square if before is None else fp.add(before, square)
+
+    def pair(a, b):
+        return fp.add(0 if a is None else a, 0 if b is None else b)
+
+    p = [fp.add(pair(q[0], q[1]), pair(q[2], q[3])) for q in partial]
 
     def quad(a):
         return fp.add(fp.add(p[a], p[a + 1]), fp.add(p[a + 2], p[a + 3]))

@@ -398,13 +398,85 @@ def test_adagrad_sum_uses_the_specified_tree():
 
 
 def test_adagrad_sum_folds_past_sixteen_in_lane_order():
-    # dim 20: j = 16 to 19 add into lanes 0 to 3 after j = 0 to 3.
-    # p0 = 1 + 2^24 -> 2^24 (tie), p1 = p2 = p3 = 2, p4 to p15 = 1,
+    # dim 20: j = 16 to 19 go into the second partial sums of lanes 0 to 3.
+    # p0 = (1 + 2^24) + (0 + 0) -> 2^24 (tie), p1 = p2 = p3 = 2, p4 to p15 = 1,
     # so s = (2^24 + 2 + 4) + 4 + 4 + 4 = 2^24 + 18.
     gradient = [f(1.0)] * 16 + [f(4096.0), f(1.0), f(1.0), f(1.0)]
     assert ref.adagrad_sum(gradient) == f(2.0**24 + 18)
     # A lane with no product is +0: dim 4 gives p4 to p15 = +0
     assert ref.adagrad_sum([f(3.0), 0, 0, f(-4.0)]) == f(25.0)
+
+
+def lane_tree(p):
+    quads = [(p[a] + p[a + 1]) + (p[a + 2] + p[a + 3]) for a in range(0, 16, 4)]
+    return (quads[0] + quads[1]) + (quads[2] + quads[3])
+
+
+def squares(gradient):
+    return [np.float32(g) * np.float32(g) for g in gradient]
+
+
+def sum_one_per_lane(gradient):
+    """The earlier order: one running sum per lane, j mod 16, then the lane tree."""
+    p = [np.float32(0)] * 16
+    for j, square in enumerate(squares(gradient)):
+        p[j % 16] = p[j % 16] + square
+    return lane_tree(p)
+
+
+def sum_four_per_lane(gradient):
+    """The specified order, in numpy binary32: q(j mod 16, j / 16 mod 4), folded in pairs."""
+    q = [[np.float32(0)] * 4 for _ in range(16)]
+    for j, square in enumerate(squares(gradient)):
+        lane, k = j % 16, (j // 16) % 4
+        q[lane][k] = q[lane][k] + square
+    return lane_tree([(a + b) + (c + d) for a, b, c, d in q])
+
+
+def bits_of(value):
+    return int(np.float32(value).view(np.uint32))
+
+
+def test_adagrad_sum_uses_four_partial_sums_per_lane():
+    # dim 128, lane 0 only: g0 = 4096 and g64 = 1 share q(0,0), g16 = g80 = 1
+    # share q(0,1). q(0,0) = 2^24 + 1 -> 2^24 (tie), q(0,1) = 2, so
+    # s = 2^24 + 2. One running sum per lane adds each 1 to 2^24 alone and
+    # stays at 2^24.
+    values = [0.0] * 128
+    values[0] = 4096.0
+    values[16] = values[64] = values[80] = 1.0
+    assert bits_of(sum_one_per_lane(values)) == f(2.0**24)
+    assert bits_of(sum_four_per_lane(values)) == f(2.0**24 + 2)
+    assert ref.adagrad_sum([f(v) for v in values]) == f(2.0**24 + 2)
+
+    # The pair fold: (q0 + q1) + (q2 + q3) with q = 2^24, 0, 1, 1 gives
+    # 2^24 + 2, where ((q0 + q1) + q2) + q3 would give 2^24
+    values = [0.0] * 64
+    values[0] = 4096.0
+    values[32] = values[48] = 1.0
+    assert bits_of(sum_one_per_lane(values)) == f(2.0**24)
+    assert ref.adagrad_sum([f(v) for v in values]) == f(2.0**24 + 2)
+
+    # The order reaches the state word of an update
+    b = UpdateBuilder(dim=128, stride=512)
+    b.row(1, fp32_row([0.0] * 128))
+    job = b.job([1], [values + [0.0] * 64], opt="ADAGRAD")
+    ref.apply_update(b.mem, job, b.table)
+    # RNE(1/128) is exact, so the state is (2^24 + 2) / 128
+    assert b.mem.u(0xA000 + 4, 4) == f((2.0**24 + 2) / 128)
+
+
+@pytest.mark.parametrize("dim", [4, 20, 64, 100, 128, 256, 1024])
+@pytest.mark.parametrize("lanes", [16, 1])
+def test_adagrad_sum_matches_numpy_in_specified_order(dim, lanes):
+    # With one lane in use, its partial sums reach s unchanged and any other
+    # order shows in the result
+    rng = np.random.default_rng(dim)
+    bits = [int(x) for x in (rng.integers(0, 2, dim) << 31)
+            | (rng.integers(124, 130, dim) << 23) | rng.integers(0, 1 << 23, dim)]
+    bits = [b if j % 16 < lanes else 0 for j, b in enumerate(bits)]
+    values = [np.uint32(b).view(np.float32) for b in bits]
+    assert ref.adagrad_sum(bits) == bits_of(sum_four_per_lane(values))
 
 
 def test_update_state_uses_rounded_reciprocal_of_dim():
