@@ -121,6 +121,19 @@ Unit tests
        framed in the first cycle after a reset whose lane is done at once
        must still wait for its own address from the address pipeline.
 
+Reference model
+---------------
+
+``dv/ref/lg_ref.py`` gives every expected result at the top level, and its
+own pytest (``python3 -m pytest -q dv/ref``) checks it against hand-worked
+values and against numpy and softfloatpy. The order of the Adagrad sum of
+squares is checked there in two ways. A crafted dimension-128 gradient sums
+to 2^24 + 2 in the specified order (four interleaved partial sums per lane,
+folded in pairs) and to 2^24 with one running sum per lane. Random gradients
+of dimension 4 to 1,024 are also summed in numpy in the specified order and
+compared bit for bit. When only one lane holds nonzero elements, the other
+lanes add zeros, so any other order of that lane's sums shows in the result.
+
 Top-level tests
 ---------------
 
@@ -345,6 +358,14 @@ started before a rewrite carries the old row.
    * - ``cache_row_spans``
      - FP32 rows of dimension 124 at byte 48 (nine beats within 512 bytes),
        rows of exactly eight beats and BF16 rows across 4 KB (DR-7).
+   * - ``hot_rows_oob_and_abort``
+     - Queues 0 and 1 share six hot rows of 64, so most lookups merge into
+       entries that have already landed. With oob ERROR, a fifth of the bags
+       end early on an out-of-bounds index while their later lookups still
+       merge. This runs once on a cache-off table, and once on a cached twin
+       while queue 1 is aborted in mid-job, after which both queues run again.
+       Results and records come from the model, and the pool checker must
+       find every tracker entry and chunk free at the end (R3-2, R3-4).
 
 Every abort is timed at the ports from the start of the Q_CMD write to the
 register read that shows ABORTED. The specification counts from the write
@@ -536,14 +557,42 @@ FP32 element per cycle, so the figure is the number of elements looked up
 (indices times dimension) over 64 times the cycles from the first row read to
 the last row beat.
 
-``measure_int8_cached`` runs the INT8 load on a table with the cache on.
-Nine of ten indices come from 256 hot rows, which a warm-up job caches first,
-and the rest from the million rows. Hits read no row, so the span is taken
-from the first row read to the last completion record of the measured jobs.
-``measure_int8_uncached`` runs the same hot-row jobs on a table with the
-cache off, so the cost of the cache on that load can be read off the pair.
+The hot-row INT8 cases run one set of bags twice, on a table with the cache
+on and on a twin over the same rows with the cache off. Nine of ten indices
+come from 256 hot rows and the rest from the million rows, and a warm-up job
+caches the hot rows before the cached run. Hits read no row, so each run is
+timed from its first row read to its last completion record.
+``measure_int8_cached`` measures the cached run second and holds it to 90 %,
+and ``measure_int8_uncached`` measures the cache-off run second and holds
+that one to 90 %. Both report the two figures and fail when the cached figure
+is below the cache-off one (``cached_minus_uncached_percent`` under zero),
+because the cache must never cost throughput.
 ``measure_bf16_cached`` is the BF16 case on a table with the cache on, where
 nearly every lookup misses and fills, and it is held to the same 85 %.
+
+``measure_update_throughput`` runs four UPDATE jobs one after the other on
+queue 0, each on its own FP32 table at the fixed 200-cycle latency: SGD and
+row-wise Adagrad at dimension 128 (512 indices over 1,024 rows) and at
+dimension 1,024 (128 indices over 256 rows). Indices are drawn at random
+with repeats, and eight of them repeat the index before. It reports rows per
+1,000 cycles for each job, from the job's first row read to its completion
+record. There is no target, but every row and state word written is compared
+with the reference model as in the UPDATE tests, so a mismatch fails it.
+
+.. list-table:: Update throughput figures
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Job
+   * - ``sgd_dim128_rows_per_1000_cycles``
+     - SGD, dimension 128
+   * - ``adagrad_dim128_rows_per_1000_cycles``
+     - Row-wise Adagrad, dimension 128
+   * - ``sgd_dim1024_rows_per_1000_cycles``
+     - SGD, dimension 1,024
+   * - ``adagrad_dim1024_rows_per_1000_cycles``
+     - Row-wise Adagrad, dimension 1,024
 
 ``relaxed_error_bound`` (quick set) sums long RELAXED bags of FP32 elements
 from about 2^-27 to 2^24 in magnitude, with reads reordered across IDs, and

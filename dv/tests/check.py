@@ -610,6 +610,16 @@ class Checker:
         for name, (slow, fast) in getattr(self.case, "ratios", {}).items():
             if slow in m and fast in m and m[fast] > 0:
                 m[name] = 100.0 * (m[slow] - m[fast]) / m[fast]
+        for name, (count, span) in getattr(self.case, "rates", {}).items():
+            if self.expect(m.get(span, 0) > 0, "%s: span %s missing" % (name, span)):
+                m[name] = 1000.0 * count / m[span]
+        # Elements looked up over the 64 lanes' capacity in a span
+        for name, (elements, span) in getattr(self.case, "lane_rates", {}).items():
+            if self.expect(m.get(span, 0) > 0, "%s: span %s missing" % (name, span)):
+                m[name] = 100.0 * elements / (64 * m[span])
+        for name, (first, second) in getattr(self.case, "differences", {}).items():
+            if self.expect(first in m and second in m, "%s: %s or %s missing" % (name, first, second)):
+                m[name] = m[first] - m[second]
 
     def engine_memory(self):
         """Initial image with every accepted write beat applied in order."""

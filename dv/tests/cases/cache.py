@@ -300,53 +300,114 @@ def cache_row_spans(seed):
     return c
 
 
-def int8_skewed(name, seed, cache):
+def hot_bags(c, hot, count, rows, oob_share):
+    """Bags of six hot rows, some with an out-of-bounds index partway in."""
+    bags = []
+    for _ in range(count):
+        bag = [c.rng.randrange(hot) for _ in range(c.rng.randint(8, 24))]
+        if c.rng.random() < oob_share:
+            bag[c.rng.randrange(2, len(bag))] = c.rng.choice([rows, rows + 7, -2])
+        bags.append(bag)
+    return bags
+
+
+@case
+def hot_rows_oob_and_abort(seed):
+    # Two queues share six hot rows, so most lookups merge into entries that
+    # have already landed. Bags end early on out-of-bounds indices while the
+    # rest of their lookups are still merging, first with the cache off, then
+    # on a cached twin while queue 1 is aborted. The pool checker at the end
+    # finds any entry or chunk left behind by a merge that was never walked.
+    c = Case("hot_rows_oob_and_abort", seed)
+    c.cfg(rd_lat_min=100, rd_lat_max=300, timeout=400000)
+    c.standard_start(queues=(0, 1))
+    rows = 64
+    hot = 6
+    cached = c.table(0, gen=1, fmt="FP32", dim=64, rows=rows, cache=1)
+    c.activate(0, 1)
+    twin(c, 1, cached, cache=0)
+
+    # Early ends on the cache-off table
+    for q in (0, 1):
+        c.submit(q, 1, hot_bags(c, hot, 48, rows, 0.3), oob="ERROR",
+                 order="RELAXED" if q else "STRICT")
+    c.wait()
+
+    # Abort of queue 1 with its hot-row bags in flight on the cached table
+    c.submit(0, 0, hot_bags(c, hot, 64, rows, 0.2), oob="ERROR")
+    victim = c.submit(1, 0, hot_bags(c, hot, 64, rows, 0.2), oob="ERROR")
+    victim.may_abort = True
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
+    c.delay(2000)
+    c.abort(1)
+    c.wait(queues=[0])
+    c.wait(queues=[1], limit=100000)
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+
+    # Both queues again after RESUME
+    c.line("lg_queue_resume", 1)
+    for q in (0, 1):
+        c.submit(q, q, hot_bags(c, hot, 32, rows, 0.2), oob="ERROR")
+    c.wait()
+    c.refcounts_zero(0)
+    c.refcounts_zero(1)
+    c.end()
+    return c
+
+
+def int8_skewed(name, seed, measured):
+    # The same hot-row bags run twice, on a table with the cache on and on a
+    # twin over the same rows with the cache off, and the measured table goes
+    # second. Each run is timed from its first row read to its last
+    # completion record, because hits read no row and the last row beat on
+    # the ports would end the span too early.
     c = simple_start(name, seed, ar_log=1)
     rows = 1 << 20
     dim = 256
-    t = c.table(0, gen=1, fmt="INT8", dim=dim, rows=rows, data="func", cache=cache)
-    c.activate(0, 1)
     hot = 256
-    c.submit(0, 0, [list(range(first, first + 32)) for first in range(0, hot, 32)])
-    c.wait(limit=2000000)
-    c.mark("int8_start")
-    lookups = 0
-    jobs = []
-    for q in range(4):
-        bags = skewed_bags(c, rows, 128, 32, hot=hot, share=0.9)
-        lookups += sum(len(bag) for bag in bags)
-        jobs.append(c.submit(q, 0, bags))
-    c.wait(limit=2000000)
-    c.mark("int8_stop")
-    c.read_counts["row_reads"] = (t.base, t.base + rows * t.stride, "int8_start", "int8_stop")
-    c.hit_rates["read_saving_percent"] = ("row_reads", lookups)
-    c.read_spans["job_cycles"] = (t.base, t.base + rows * t.stride, "int8_start", [r.job.tag for r in jobs])
-    c.lane_elements = lookups * dim
-    c.lane_cycles = "job_cycles"
-    c.targets["reduction_percent"] = (">=", 90.0)
+    cached = c.table(0, gen=1, fmt="INT8", dim=dim, rows=rows, data="func", cache=1)
+    c.activate(0, 1)
+    twin(c, 1, cached, cache=0)
+    load = [skewed_bags(c, rows, 128, 32, hot=hot, share=0.9) for _ in range(4)]
+    order = ["uncached", "cached"] if measured == "cached" else ["cached", "uncached"]
+    span = (cached.base, cached.base + rows * cached.stride)
+    c.lane_rates = {}
+    for kind in order:
+        t = 0 if kind == "cached" else 1
+        if kind == "cached":
+            # Warm-up: every hot row is cached before the measured jobs start
+            c.submit(0, t, [list(range(first, first + 32)) for first in range(0, hot, 32)])
+            c.wait(limit=2000000)
+        c.mark(kind + "_start")
+        jobs = [c.submit(q, t, bags) for q, bags in enumerate(load)]
+        c.wait(limit=2000000)
+        c.mark(kind + "_stop")
+        lookups = sum(len(bag) for bags in load for bag in bags)
+        c.read_counts[kind + "_row_reads"] = span + (kind + "_start", kind + "_stop")
+        c.hit_rates[kind + "_read_saving_percent"] = (kind + "_row_reads", lookups)
+        c.read_spans[kind + "_cycles"] = span + (kind + "_start", [r.job.tag for r in jobs])
+        c.lane_rates[kind + "_reduction_percent"] = (lookups * dim, kind + "_cycles")
+    c.differences = {"cached_minus_uncached_percent": ("cached_reduction_percent",
+                                                       "uncached_reduction_percent")}
+    c.targets[measured + "_reduction_percent"] = (">=", 90.0)
+    c.targets["cached_minus_uncached_percent"] = (">=", 0.0)
     c.end()
     return c
 
 
 @case
 def measure_int8_cached(seed):
-    # INT8 row-wise rows of dimension 256 (five beats each) on a table with
-    # the cache on, with nine of ten indices drawn from 256 hot rows that fit
-    # the cache. A warm-up job caches the hot rows first, so nearly every
-    # measured lookup that is not merged in the tracker finds its row.
-    #
-    # The rate is the elements of every looked-up row over 64 times the
-    # cycles from the first row read of the measured jobs to their last
-    # completion record. Hits read no row, so the last row beat on the ports
-    # would end the span too early.
-    return int8_skewed("measure_int8_cached", seed, cache=1)
+    # INT8 row-wise rows of dimension 256 (five beats each), nine of ten
+    # indices drawn from 256 hot rows that fit the cache. The cached run must
+    # reach 90 % and must not be slower than the same jobs without the cache.
+    return int8_skewed("measure_int8_cached", seed, "cached")
 
 
 @case
 def measure_int8_uncached(seed):
-    # The jobs of measure_int8_cached with the same seed on a table with the
-    # cache off, measured the same way. The cache must not make them slower.
-    return int8_skewed("measure_int8_uncached", seed, cache=0)
+    # The same two runs in the other order, so the cache-off run is the one
+    # held to 90 %. The cached run must still not be slower.
+    return int8_skewed("measure_int8_uncached", seed, "uncached")
 
 
 @case

@@ -360,3 +360,36 @@ def update_gather_random_mix(seed):
     c.wait()
     c.end()
     return c
+
+
+@case
+def measure_update_throughput(seed):
+    # Rows per 1,000 cycles for SGD and row-wise Adagrad on FP32 tables of
+    # dimension 128 and 1,024, one job after the other, each on its own table.
+    # Indices are drawn with repeats, so some rows wait for their own hazard.
+    # A job's span runs from its first row read to its completion record.
+    c = Case("measure_update_throughput", seed)
+    c.cfg(ar_log=1, rd_fixed=1, rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0,
+          b_lat_min=2, b_lat_max=2, timeout=2000000)
+    c.standard_start()
+    plans = [("sgd_dim128", "SGD", 128, 1024, 512),
+             ("adagrad_dim128", "ROWWISE_ADAGRAD", 128, 1024, 512),
+             ("sgd_dim1024", "SGD", 1024, 256, 128),
+             ("adagrad_dim1024", "ROWWISE_ADAGRAD", 1024, 256, 128)]
+    c.rates = {}
+    for t, (name, opt, dim, rows, count) in enumerate(plans):
+        table = c.table(t, gen=1, fmt="FP32", dim=dim, rows=rows, data="func")
+        c.activate(t, 1)
+        indices = [c.rng.randrange(rows) for _ in range(count)]
+        # A few back-to-back repeats on top of the chance ones
+        for k in range(8, count, count // 8):
+            indices[k] = indices[k - 1]
+        c.mark(name + "_start")
+        record = c.submit_update(0, t, indices, opt=opt, lr=0x3C23D70A)
+        c.wait(limit=2000000)
+        span = name + "_cycles"
+        c.read_spans[span] = (table.base, table.base + rows * table.stride, name + "_start",
+                              [record.job.tag])
+        c.rates[name + "_rows_per_1000_cycles"] = (count, span)
+    c.end()
+    return c
