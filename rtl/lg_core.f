@@ -10,6 +10,8 @@ rtl/lg_queue.v
 rtl/lg_index_stage.v
 rtl/lg_index_lane.v
 rtl/lg_index_issue.v
+rtl/lg_index_blocks.v
+rtl/lg_index_frame.v
 rtl/lg_index.v
 rtl/lg_track_pick.v
 rtl/lg_track_entries.v

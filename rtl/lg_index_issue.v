@@ -22,6 +22,7 @@ module lg_index_issue (
     input  wire [              5:0] frame_stride_low,
     input  wire [             12:0] frame_row_bytes,
     input  wire [`LG_NUM_LANES-1:0] kill,
+    input  wire [`LG_NUM_LANES-1:0] lane_bank,
     output wire                     advance,
     input  wire                     s0_valid,
     input  wire [   `LG_LANE_W-1:0] s0_lane,
@@ -42,6 +43,7 @@ module lg_index_issue (
     input  wire                     lk_ready,
     output wire [    `LG_JOB_W-1:0] lk_job,
     output wire [   `LG_LANE_W-1:0] lk_lane,
+    output wire                     lk_bank,
     output wire [    `LG_WIN_W-1:0] lk_slot,
     output wire [  `LG_TABLE_W-1:0] lk_table,
     output wire                     lk_gen_slot,
@@ -214,6 +216,7 @@ module lg_index_issue (
     assign lk_valid    = p4_valid_reg && !p4_end_reg;
     assign lk_job      = job_reg[p4_lane_reg];
     assign lk_lane     = p4_lane_reg;
+    assign lk_bank     = lane_bank[p4_lane_reg];
     assign lk_slot     = slot_reg[p4_lane_reg];
     assign lk_table    = table_reg[p4_lane_reg];
     assign lk_gen_slot = gen_reg[p4_lane_reg];

@@ -4,7 +4,8 @@
 // blocks per stream, asks for the next block while it reads the current one,
 // and offers one item at a time to the issue pipeline: a row to look up or
 // the end-of-bag marker. The lane is framed again only after its bag has
-// ended, its record has been taken, its window is empty and no read is out.
+// ended, its record has been taken, no read is out and the waiter bank it
+// moves to has no waiters left.
 module lg_index_lane #(
     parameter LANE       = 0,
     parameter NUM_BLOCKS = 32,
@@ -27,8 +28,8 @@ module lg_index_lane #(
     input  wire [             1:0] frame_resp,
     input  wire [       BLK_W-1:0] frame_iblk,
     input  wire [       BLK_W-1:0] frame_wblk,
-    output wire                    idle,
     output wire                    busy,
+    output wire                    bank,
     output wire [ `LG_QUEUE_W-1:0] queue,
     output wire [     2*BLK_W-1:0] iptr,
     output wire [     2*BLK_W-1:0] wptr,
@@ -65,7 +66,7 @@ module lg_index_lane #(
     input  wire                    emit_end,
     input  wire [             1:0] drop,
     input  wire                    retire,
-    input  wire                    lane_idle,
+    input  wire                    return_idle,
     input  wire                    lane_free
 );
 
@@ -75,6 +76,7 @@ module lg_index_lane #(
     localparam [BLK_W-1:0] HOME1 = HOME0 + 1'b1;
 
     reg                    busy_reg;
+    reg                    bank_reg;
     reg [ `LG_QUEUE_W-1:0] queue_reg;
     reg                    idx64_reg;
     reg                    wsum_reg;
@@ -98,7 +100,7 @@ module lg_index_lane #(
     reg [       BLK_W-1:0] wptr_reg     [0:1];
 
     assign busy  = busy_reg;
-    assign idle  = !busy_reg;
+    assign bank  = bank_reg;
     assign queue = queue_reg;
     assign iptr  = {iptr_reg[1], iptr_reg[0]};
     assign wptr  = {wptr_reg[1], wptr_reg[0]};
@@ -180,7 +182,9 @@ module lg_index_lane #(
         !(wblk_empty[wptr_reg[0]] || wblk_full[wptr_reg[0]]) ||
         !(wblk_empty[wptr_reg[1]] || wblk_full[wptr_reg[1]]);
 
-    wire release_lane = busy_reg && (ended_reg || stopped_reg) && freed_reg && lane_idle &&
+    // Waiters of the bank we leave may still be linked in shared entries. They
+    // are dropped when walked, so only the bank we return to must be empty.
+    wire release_lane = busy_reg && (ended_reg || stopped_reg) && freed_reg && return_idle &&
         (inflight_reg == 3'd0) && !pending;
 
     // Window and pipeline counts
@@ -190,6 +194,7 @@ module lg_index_lane #(
     always @(posedge clk) begin
         if (!rst_n) begin
             busy_reg     <= 1'b0;
+            bank_reg     <= 1'b0;
             done_reg     <= 1'b0;
             ended_reg    <= 1'b0;
             stopped_reg  <= 1'b0;
@@ -202,6 +207,7 @@ module lg_index_lane #(
             wptr_reg[1]  <= HOME1;
         end else if (frame) begin
             busy_reg              <= 1'b1;
+            bank_reg              <= !bank_reg;
             done_reg              <= 1'b0;
             ended_reg             <= 1'b0;
             stopped_reg           <= 1'b0;

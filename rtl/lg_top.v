@@ -293,9 +293,14 @@ module lg_top (
     wire [                    `LG_LANE_W-1:0] frm_lane;
     wire [                     `LG_JOB_W-1:0] frm_job;
     wire [                     `LG_BAG_W-1:0] frm_bag;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // lg_assemble does not read the bank yet
+    wire                                      frm_bank;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [                 `LG_NUM_LANES-1:0] win_retire;
     wire [                 `LG_NUM_LANES-1:0] lane_stop;
     wire [                 `LG_NUM_LANES-1:0] lane_idle;
+    wire [               2*`LG_NUM_LANES-1:0] lane_bank_idle;
     wire                                      lane_free_valid;
     wire [                    `LG_LANE_W-1:0] lane_free_lane;
     wire                                      dl_valid;
@@ -648,6 +653,7 @@ module lg_top (
         .lk_ready       (lk_ready),
         .lk_job         (lk_job),
         .lk_lane        (lk_lane),
+        .lk_bank        (lk_bank),
         .lk_slot        (lk_slot),
         .lk_table       (lk_table),
         .lk_gen_slot    (lk_gen_slot),
@@ -667,15 +673,22 @@ module lg_top (
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
         .frm_bag        (frm_bag),
+        .frm_bank       (frm_bank),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
-        .lane_idle      (lane_idle),
+        .lane_bank_idle (lane_bank_idle),
         .lane_free_valid(lane_free_valid),
         .lane_free_lane (lane_free_lane)
     );
 
-    // The lane's waiter bank; lg_index does not switch banks yet
-    assign lk_bank = 1'b0;
+    // Conservative until lg_assemble counts waiters per bank: a lane's banks
+    // are idle only when its whole window is empty.
+    genvar lane;
+    generate
+        for (lane = 0; lane < `LG_NUM_LANES; lane = lane + 1) begin : g_lane_bank_idle
+            assign lane_bank_idle[2*lane+:2] = {lane_idle[lane], lane_idle[lane]};
+        end
+    endgenerate
 
     lg_track u_track (
         .clk           (clk),

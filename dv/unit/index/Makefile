@@ -10,13 +10,16 @@ RTL := $(ROOT)/rtl/common/lg_rr_arb.v \
        $(ROOT)/rtl/lg_index_stage.v \
        $(ROOT)/rtl/lg_index_lane.v \
        $(ROOT)/rtl/lg_index_issue.v \
+       $(ROOT)/rtl/lg_index_blocks.v \
+       $(ROOT)/rtl/lg_index_frame.v \
        $(ROOT)/rtl/lg_index.v
 
 TB := tb_index.sv tb_index_tests.svh lg_index_checker.sv
 
 TESTS := basic edge_bags long_bags idx_width oob_clamp oob_skip oob_error oob_error_lane \
          read_errors malformed span staging_one staging_many pause_share pause_give_back \
-         window_limit rate lane_stop lane_stop_slow queue_order abort abort_busy abort_streaming reset
+         window_limit rate lane_stop lane_stop_slow queue_order abort abort_busy abort_streaming \
+         abort_together abort_bank reset
 RANDOM_SEEDS := 1 2 3 4 5 6 7 8
 
 include ../verilator.mk

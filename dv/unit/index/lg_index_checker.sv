@@ -34,7 +34,9 @@ module lg_index_checker (
     input logic                     rsp_wgt,
     input logic [              4:0] rsp_blk,
     input logic [             31:0] wempty,
-    input logic [             31:0] wfull
+    input logic [             31:0] wfull,
+    input logic                     frm_bank,
+    input logic [`LG_NUM_LANES*2-1:0] lane_bank_idle
 );
 
     default clocking cb @(posedge clk);
@@ -65,6 +67,12 @@ module lg_index_checker (
     always_ff @(posedge clk) lane_busy_before <= lane_busy;
     a_frame_free_lane :
     assert property (frm_valid |-> !lane_busy_before[frm_lane]);
+
+    // A lane moves only into a bank with no waiters outstanding
+    logic [`LG_NUM_LANES*2-1:0] bank_idle_before;
+    always_ff @(posedge clk) bank_idle_before <= lane_bank_idle;
+    a_frame_bank_idle :
+    assert property (frm_valid |-> bank_idle_before[{frm_lane, frm_bank}]);
 
     // Free blocks match free pool entries, so a grant always finds its blocks
     a_pool_count :
@@ -116,12 +124,14 @@ bind lg_index lg_index_checker u_checker (
     .lane_busy   (lane_busy),
     .ifree       (ifree_reg),
     .wfree       (wfree_reg),
-    .iempty      (iempty_reg),
-    .ifull       (ifull_reg),
+    .iempty      (u_blocks.iempty_reg),
+    .ifull       (u_blocks.ifull_reg),
     .entry_valid (u_stage.valid_reg),
-    .rsp_idx     (rsp_idx),
-    .rsp_wgt     (rsp_wgt),
-    .rsp_blk     (rsp_blk),
-    .wempty      (wempty_reg),
-    .wfull       (wfull_reg)
+    .rsp_idx     (u_blocks.rsp_idx),
+    .rsp_wgt     (u_blocks.rsp_wgt),
+    .rsp_blk     (u_blocks.rsp_blk),
+    .wempty      (u_blocks.wempty_reg),
+    .wfull       (u_blocks.wfull_reg),
+    .frm_bank    (frm_bank),
+    .lane_bank_idle(lane_bank_idle)
 );

@@ -23,7 +23,7 @@ module tb_index;
 
     // DUT ports
     logic                             abort_valid;
-    logic [          `LG_QUEUE_W-1:0] abort_queue;
+    logic [       `LG_NUM_QUEUES-1:0] abort_mask;
     logic [       `LG_NUM_QUEUES-1:0] index_q_busy;
     logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
     logic                             bag_valid;
@@ -49,6 +49,7 @@ module tb_index;
     logic                             lk_ready;
     logic [            `LG_JOB_W-1:0] lk_job;
     logic [           `LG_LANE_W-1:0] lk_lane;
+    logic                             lk_bank;
     logic [            `LG_WIN_W-1:0] lk_slot;
     logic [          `LG_TABLE_W-1:0] lk_table;
     logic                             lk_gen_slot;
@@ -68,15 +69,16 @@ module tb_index;
     logic [           `LG_LANE_W-1:0] frm_lane;
     logic [            `LG_JOB_W-1:0] frm_job;
     logic [            `LG_BAG_W-1:0] frm_bag;
+    logic                             frm_bank;
     logic [        `LG_NUM_LANES-1:0] win_retire;
     logic [        `LG_NUM_LANES-1:0] lane_stop;
-    logic [        `LG_NUM_LANES-1:0] lane_idle;
+    logic [      2*`LG_NUM_LANES-1:0] lane_bank_idle;
     logic                             lane_free_valid;
     logic [           `LG_LANE_W-1:0] lane_free_lane;
 
     initial begin
         abort_valid = 1'b0;
-        abort_queue = '0;
+        abort_mask = '0;
         bag_valid = 1'b0;
         bag_job = '0;
         bag_num = '0;
@@ -92,7 +94,7 @@ module tb_index;
         lk_ready = 1'b0;
         win_retire = '0;
         lane_stop = '0;
-        lane_idle = '1;
+        lane_bank_idle = '1;
         lane_free_valid = 1'b0;
         lane_free_lane = '0;
     end
@@ -101,7 +103,7 @@ module tb_index;
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_mask   (`LG_NUM_QUEUES'(1) << abort_queue),
+        .abort_mask     (abort_mask),
         .index_q_busy   (index_q_busy),
         .job_info       (job_info),
         .bag_valid      (bag_valid),
@@ -127,6 +129,7 @@ module tb_index;
         .lk_ready       (lk_ready),
         .lk_job         (lk_job),
         .lk_lane        (lk_lane),
+        .lk_bank        (lk_bank),
         .lk_slot        (lk_slot),
         .lk_table       (lk_table),
         .lk_gen_slot    (lk_gen_slot),
@@ -146,9 +149,10 @@ module tb_index;
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
         .frm_bag        (frm_bag),
+        .frm_bank       (frm_bank),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
-        .lane_idle      (lane_idle),
+        .lane_bank_idle (lane_bank_idle),
         .lane_free_valid(lane_free_valid),
         .lane_free_lane (lane_free_lane)
     );
@@ -167,17 +171,16 @@ module tb_index;
     bit                 grant_at_release = 1'b0;
     logic   [LANES-1:0] stop_request;
     logic   [LANES-1:0] stop_level;
-    bit                 abort_request;
+    logic   [`LG_NUM_QUEUES-1:0] abort_request;
     bit                 unstage_request;
     logic   [`LG_QUEUE_W-1:0] unstage_request_queue = '0;
-    logic   [`LG_QUEUE_W-1:0] abort_request_queue = '0;
     bit                 hold_lane               [   LANES];
     bit                 hold_job                [NUM_JOBS];
 
     initial begin
         stop_request = '0;
         stop_level = '0;
-        abort_request = 1'b0;
+        abort_request = '0;
         unstage_request = 1'b0;
     end
 
@@ -463,6 +466,10 @@ module tb_index;
     bit              lane_done        [         LANES];
     bit              lane_stopped     [         LANES];
     bit              lane_freed       [         LANES];
+    bit              lane_bank        [         LANES];
+    int              left_waiters     [         LANES] [2];
+    bit              hold_bank        [         LANES] [2];
+    int              frames_over_waiters = 0;
     int              lane_late_rows   [         LANES];
     int              lane_job         [         LANES];
     longint unsigned lane_bag         [         LANES];
@@ -504,12 +511,23 @@ module tb_index;
         return job / 2;
     endfunction
 
+    // Rows still open when the lane leaves its window stay waiters of the
+    // lane's bank until the walk drops them
+    function automatic void leave_window(int l);
+        foreach (open_q[l][i]) begin
+            if (open_q[l][i] >= 256) begin
+                left_waiters[l][lane_bank[l]]++;
+            end
+        end
+        open_q[l].delete();
+    endfunction
+
     function automatic void stop_lane(int l);
         if (lane_active[l] && !lane_done[l] && !lane_stopped[l]) begin
             lane_stopped[l]                              = 1'b1;
             lane_late_rows[l]                            = 0;
             bag_state[bag_key(lane_job[l], lane_bag[l])] = BAG_STOPPED;
-            open_q[l].delete();
+            leave_window(l);
             free_at[l] = cycle + longint'($urandom_range(1, free_delay_max));
         end
     endfunction
@@ -520,8 +538,19 @@ module tb_index;
             fail($sformatf("lane %0d framed while its bag runs", l));
         end
         if (lane_active[l] && (!lane_freed[l] || open_q[l].size() != 0)) begin
-            fail($sformatf("lane %0d framed before it was freed and idle", l));
+            fail($sformatf("lane %0d framed before it was freed", l));
         end
+        if (frm_bank == lane_bank[l]) begin
+            fail($sformatf("lane %0d framed again in bank %0d", l, frm_bank));
+        end
+        if (left_waiters[l][frm_bank] != 0) begin
+            fail($sformatf("lane %0d framed into bank %0d with %0d waiters outstanding", l, frm_bank,
+                           left_waiters[l][frm_bank]));
+        end
+        if (left_waiters[l][!frm_bank] != 0) begin
+            frames_over_waiters++;
+        end
+        lane_bank[l] = frm_bank;
         if (!bag_state.exists(key)) begin
             fail($sformatf("frame of bag %0d of job %0d that was never granted", b, j));
         end else if (bag_state[key] != BAG_GRANTED) begin
@@ -561,6 +590,7 @@ module tb_index;
             if (win_end) begin
                 fail($sformatf("end marker on lane %0d after its stop", l));
             end else begin
+                left_waiters[l][lane_bank[l]]++;
                 lane_late_rows[l]++;
                 if (lane_late_rows[l] > 1) begin
                     fail($sformatf("lane %0d issued %0d rows after its stop", l, lane_late_rows[l]));
@@ -570,7 +600,7 @@ module tb_index;
             if (open_q[l].size() >= 64) begin
                 fail($sformatf("lane %0d opened a 65th window slot", l));
             end
-            open_q[l].push_back(int'(win_slot));
+            open_q[l].push_back(int'(win_slot) | (win_end ? 0 : 256));
             if (open_q[l].size() > max_open[l]) begin
                 max_open[l] = open_q[l].size();
             end
@@ -626,6 +656,9 @@ module tb_index;
             if (lk_lane != win_lane || lk_slot != win_slot) begin
                 fail("lookup and window name different slots");
             end
+            if (lk_bank != lane_bank[l]) begin
+                fail($sformatf("lane %0d lookup in bank %0d, framed in bank %0d", l, lk_bank, lane_bank[l]));
+            end
             if (exp.is_end) begin
                 fail($sformatf(
                      "lane %0d job %0d bag %0d issued row %0d past its end (expected end count %0d cause %0d)",
@@ -672,7 +705,7 @@ module tb_index;
             si_req_ready    <= 1'b0;
             lk_ready        <= 1'b0;
             win_retire      <= '0;
-            lane_idle       <= '1;
+            lane_bank_idle  <= '1;
             lane_free_valid <= 1'b0;
             lane_stop       <= '0;
             stop_level = '0;
@@ -699,7 +732,7 @@ module tb_index;
             // Grants; like lg_queue, a paused queue's refused grant is taken back
             if (bag_valid && bag_ready) begin
                 automatic longint unsigned key = bag_key(int'(bag_job), longint'(bag_num));
-                bag_state[key]   = (abort_valid && abort_queue == bag_job[4:1]) ? BAG_DROPPED : BAG_GRANTED;
+                bag_state[key]   = (abort_valid && abort_mask[bag_job[4:1]]) ? BAG_DROPPED : BAG_GRANTED;
                 grant_cycle[key] = cycle;
                 bag_valid <= 1'b0;
             end else if (bag_valid && withdraw_queue == int'(bag_job[4:1])) begin
@@ -754,13 +787,13 @@ module tb_index;
                 if (lane_stop[l] && !(frm_valid && int'(frm_lane) == l)) begin
                     stop_lane(l);
                 end
-                if (abort_valid && lane_active[l] && (lane_job[l] >> 1) == int'(abort_queue)) begin
+                if (abort_valid && lane_active[l] && abort_mask[lane_job[l]>>1]) begin
                     stop_lane(l);
                 end
             end
             if (abort_valid) begin
                 foreach (bag_state[key]) begin
-                    if (bag_state[key] == BAG_GRANTED && (int'(key >> 40) >> 1) == int'(abort_queue)) begin
+                    if (bag_state[key] == BAG_GRANTED && abort_mask[int'(key>>40)>>1]) begin
                         bag_state[key] = BAG_DROPPED;
                     end
                 end
@@ -776,9 +809,9 @@ module tb_index;
             end
             lane_stop <= stop_level;
             stop_request = '0;
-            abort_valid <= abort_request;
-            abort_queue <= abort_request_queue;
-            abort_request = 1'b0;
+            abort_valid <= (abort_request != 0);
+            abort_mask  <= abort_request;
+            abort_request = '0;
 
             // Give-back: the queue's staged bags are dropped and granted again later
             if (unstage_valid) begin
@@ -879,19 +912,40 @@ module tb_index;
             // Window retirement in slot order
             begin
                 automatic logic [LANES-1:0] retire;
-                automatic logic [LANES-1:0] idle;
+                automatic logic [2*LANES-1:0] bank_idle;
                 for (int l = 0; l < LANES; l++) begin
                     automatic bit held = hold_lane[l] || (lane_active[l] && hold_job[lane_job[l]]);
                     automatic int draw = $urandom_range(1, 100);
                     retire[l] = 1'b0;
-                    if (open_q[l].size() != 0 && !held && draw <= p_retire) begin
+                    if (open_q[l].size() != 0 && !held && !hold_bank[l][lane_bank[l]] && draw <= p_retire) begin
                         void'(open_q[l].pop_front());
                         retire[l] = 1'b1;
                     end
-                    idle[l] = (open_q[l].size() == 0);
                 end
                 win_retire <= retire;
-                lane_idle  <= idle;
+
+                // Left waiters come back as drops, one per lane and bank at most
+                for (int l = 0; l < LANES; l++) begin
+                    for (int k = 0; k < 2; k++) begin
+                        if (left_waiters[l][k] != 0 && !hold_bank[l][k] && $urandom_range(1, 100) <= p_retire) begin
+                            left_waiters[l][k]--;
+                        end
+                    end
+                end
+                for (int l = 0; l < LANES; l++) begin
+                    for (int k = 0; k < 2; k++) begin
+                        automatic bit live_rows = 1'b0;
+                        if (k == int'(lane_bank[l])) begin
+                            foreach (open_q[l][i]) begin
+                                if (open_q[l][i] >= 256) begin
+                                    live_rows = 1'b1;
+                                end
+                            end
+                        end
+                        bank_idle[2*l+k] = (left_waiters[l][k] == 0) && !live_rows;
+                    end
+                end
+                lane_bank_idle <= bank_idle;
             end
 
             // Result taken, lane handed back
@@ -908,6 +962,7 @@ module tb_index;
                 lane_free_lane  <= free_pick[`LG_LANE_W-1:0];
                 free_at[free_pick]    = -1;
                 lane_freed[free_pick] = 1'b1;
+                leave_window(free_pick);
             end else begin
                 lane_free_valid <= 1'b0;
             end
@@ -960,6 +1015,8 @@ module tb_index;
             lane_done[l]    = 1'b0;
             lane_stopped[l] = 1'b0;
             lane_freed[l]   = 1'b1;
+            lane_bank[l]    = 1'b0;
+            left_waiters[l] = '{0, 0};
             free_at[l]      = -1;
             max_open[l]     = 0;
         end
@@ -976,6 +1033,9 @@ module tb_index;
         end
         for (int l = 0; l < LANES; l++) begin
             if (lane_active[l] && (free_at[l] >= 0 || open_q[l].size() != 0)) begin
+                return 1'b0;
+            end
+            if (left_waiters[l][0] != 0 || left_waiters[l][1] != 0) begin
                 return 1'b0;
             end
         end
@@ -1057,7 +1117,9 @@ module tb_index;
         debug = $test$plusargs("DEBUG");
         void'($urandom(seed));
         for (int l = 0; l < LANES; l++) begin
-            hold_lane[l] = 1'b0;
+            hold_lane[l]    = 1'b0;
+            hold_bank[l][0] = 1'b0;
+            hold_bank[l][1] = 1'b0;
         end
         for (int j = 0; j < NUM_JOBS; j++) begin
             hold_job[j] = 1'b0;

@@ -548,8 +548,7 @@ task automatic test_abort();
             end
         end
     end
-    abort_request_queue = 3;
-    abort_request       = 1'b1;
+    abort_request[3] = 1'b1;
     drop_grants(6);
     @(posedge clk);
     grant_bags(10, 8, 52);
@@ -571,7 +570,13 @@ task automatic test_abort();
         grant_bags(14, longint'(b), 1);
     end
     repeat (3000) @(posedge clk);
-    if (count_state(BAG_GRANTED) != 16) begin
+    // Every staging entry is back: each holds a staged bag, and a grant
+    // waits only at a queue's limit of eight
+    if ($countones(u_dut.u_stage.valid_reg) != count_state(BAG_GRANTED)) begin
+        fail($sformatf("%0d staging entries for %0d staged bags", $countones(u_dut.u_stage.valid_reg),
+                       count_state(BAG_GRANTED)));
+    end
+    if (count_state(BAG_GRANTED) != 16 && !(grant_q.size() != 0 && queue_staged(grant_q[0].job / 2) >= 8)) begin
         fail($sformatf("%0d bags staged after the abort, expected 16", count_state(BAG_GRANTED)));
     end
     hold_free = 1'b0;
@@ -587,8 +592,7 @@ task automatic test_abort_busy();
         grant_bags(8, longint'(b), 1);
     end
     repeat (1500) @(posedge clk);
-    abort_request_queue = 3;
-    abort_request       = 1'b1;
+    abort_request[3] = 1'b1;
     drop_grants(6);
     wait_settled(400000);
     $display("queue 3 bags: %0d ended, %0d stopped, %0d dropped", count_state(BAG_ENDED) - 40, count_state(BAG_STOPPED
@@ -607,11 +611,153 @@ task automatic test_abort_streaming();
     while (lookups < start + 1000) begin
         @(posedge clk);
     end
-    abort_request_queue = 3;
-    abort_request       = 1'b1;
+    abort_request[3] = 1'b1;
     wait_settled(400000);
     if (count_state(BAG_STOPPED) != 1) begin
         fail($sformatf("%0d bags stopped by the abort, expected 1", count_state(BAG_STOPPED)));
+    end
+endtask
+
+// Waits until the bag on offer belongs to none of the queues first to last
+task automatic wait_offer_clear(int first, int last);
+    while (bag_valid && int'(bag_job) / 2 >= first && int'(bag_job) / 2 <= last) begin
+        @(posedge clk);
+    end
+endtask
+
+// Waits up to limit cycles for index_q_busy of queue q to clear
+task automatic wait_queue_free(int q, int limit, string what);
+    int waited = 0;
+    while (index_q_busy[q] && waited < limit) begin
+        @(posedge clk);
+        waited++;
+    end
+    if (index_q_busy[q]) begin
+        fail($sformatf("queue %0d still busy %0d cycles after its abort (%s)", q, limit, what));
+    end else begin
+        $display("queue %0d free %0d cycles after its abort", q, waited);
+    end
+endtask
+
+// Aborts of two queues in one cycle, a third in the next cycle and a fourth
+// while the staged reads of the first three are still out, with a fifth queue
+// running throughout
+task automatic test_abort_together();
+    lat_min = 150;
+    lat_max = 300;
+    for (int q = 3; q <= 7; q++) begin
+        simple_job(2 * q, q[0], (q[0] ? `LG_POOL_WSUM : `LG_POOL_SUM), `LG_OOB_ERROR, 12, 20, 120, 100000);
+    end
+    for (int b = 0; b < 12; b++) begin
+        for (int q = 3; q <= 7; q++) begin
+            grant_bags(2 * q, longint'(b), 1);
+        end
+    end
+    while (frames < 8) begin
+        @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    for (int q = 3; q <= 6; q++) begin
+        drop_grants(2 * q);
+    end
+    wait_offer_clear(3, 6);
+    abort_request[3] = 1'b1;
+    abort_request[4] = 1'b1;
+    @(posedge clk);
+    abort_request[5] = 1'b1;
+    repeat (40) @(posedge clk);
+    if (count_job_state(6, BAG_DROPPED) + count_job_state(8, BAG_DROPPED) + count_job_state(10, BAG_DROPPED) == 0) begin
+        fail("no staged bag of queues 3 to 5 was dropped");
+    end
+    if (index_q_busy[5:3] == 3'b000) begin
+        fail("queues 3 to 5 free 40 cycles after their aborts, with their staged reads still out");
+    end
+    abort_request[6] = 1'b1;
+    @(posedge clk);
+    for (int q = 3; q <= 6; q++) begin
+        wait_queue_free(q, 1000, "together");
+    end
+    wait_settled(400000);
+    for (int q = 3; q <= 6; q++) begin
+        int granted = 0;
+        foreach (bag_state[key]) begin
+            if (int'(key >> 40) == 2 * q) begin
+                granted++;
+            end
+        end
+        if (count_job_state(2 * q, BAG_ENDED) + count_job_state(2 * q, BAG_STOPPED) +
+            count_job_state(2 * q, BAG_DROPPED) != granted) begin
+            fail($sformatf("queue %0d: not all of its %0d granted bags ended, stopped or dropped", q, granted));
+        end
+        if (count_job_state(2 * q, BAG_STOPPED) + count_job_state(2 * q, BAG_DROPPED) == 0) begin
+            fail($sformatf("queue %0d lost nothing to its abort", q));
+        end
+        $display("queue %0d: %0d granted, %0d ended, %0d stopped, %0d dropped", q, granted,
+                 count_job_state(2 * q, BAG_ENDED), count_job_state(2 * q, BAG_STOPPED),
+                 count_job_state(2 * q, BAG_DROPPED));
+    end
+    if (count_job_state(14, BAG_ENDED) != 12) begin
+        fail($sformatf("%0d of queue 7's 12 bags ended", count_job_state(14, BAG_ENDED)));
+    end
+endtask
+
+// A lane aborted with waiters outstanding in its bank is framed again at once
+// in its other bank, and is not framed a third time while the first bank
+// still has waiters
+task automatic test_abort_bank();
+    longint start_frames;
+    int left;
+    for (int l = 0; l < LANES; l++) begin
+        hold_bank[l][1] = 1'b1;
+    end
+    simple_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 8, 150, 200, 100000);
+    grant_bags(6, 0, 8);
+    while (frames < 8 || lookups < 8 * 40) begin
+        @(posedge clk);
+    end
+    abort_request[3] = 1'b1;
+    @(posedge clk);
+    wait_queue_free(3, 500, "waiters held");
+    left = 0;
+    for (int l = 0; l < LANES; l++) begin
+        left += left_waiters[l][1];
+    end
+    if (left == 0) begin
+        fail("no waiter of the aborted lanes was held");
+    end
+
+    // The freed lanes move to bank 0 and take new bags at once
+    start_frames = frames;
+    simple_job(8, 1'b1, `LG_POOL_WSUM, `LG_OOB_ERROR, 16, 1, 4, 100000);
+    grant_bags(8, 0, 16);
+    for (int t = 0; t < 3000 && frames < start_frames + 8; t++) begin
+        @(posedge clk);
+    end
+    if (frames != start_frames + 8) begin
+        fail($sformatf("%0d frames after the abort, expected 8", frames - start_frames));
+    end
+    if (frames_over_waiters < 8) begin
+        fail($sformatf("%0d lanes framed while their left bank had waiters, expected 8", frames_over_waiters));
+    end
+
+    // Bank 1 is still held, so no lane may come back to it
+    repeat (2000) @(posedge clk);
+    if (frames != start_frames + 8) begin
+        fail($sformatf("%0d frames while every lane's other bank was held, expected 8", frames - start_frames));
+    end
+    if (count_job_state(8, BAG_GRANTED) != 8 || count_job_state(8, BAG_ENDED) != 8) begin
+        fail($sformatf("job 8: %0d staged and %0d ended, expected 8 and 8", count_job_state(8, BAG_GRANTED),
+                       count_job_state(8, BAG_ENDED)));
+    end
+    if (!index_q_busy[4]) begin
+        fail("queue 4 not busy with staged bags");
+    end
+    for (int l = 0; l < LANES; l++) begin
+        hold_bank[l][1] = 1'b0;
+    end
+    wait_settled(200000);
+    if (count_job_state(8, BAG_ENDED) != 16) begin
+        fail($sformatf("%0d of job 8's 16 bags ended", count_job_state(8, BAG_ENDED)));
     end
 endtask
 
@@ -776,6 +922,8 @@ task automatic run_test(string name);
         "abort": test_abort();
         "abort_busy": test_abort_busy();
         "abort_streaming": test_abort_streaming();
+        "abort_together": test_abort_together();
+        "abort_bank": test_abort_bank();
         "reset": test_reset();
         "random": test_random();
         default: fail({"unknown test ", name});
