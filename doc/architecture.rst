@@ -164,9 +164,12 @@ Abort and pause
 ---------------
 
 An ABORT moves the queue to ABORTING in lg_queue, which withdraws a bag of
-the queue that waits in its offer register, holds the request back while an
-update job of the queue is in its hand-shake, and then passes it to
-lg_reconf. lg_reconf broadcasts the request in the next cycle as
+the queue that waits in its offer register and then passes the request to
+lg_reconf. An update job of the queue that is on offer to lg_update stays on
+offer until lg_update takes it, because lg_update may have no free job
+context for a long time. lg_update takes a job of an aborting queue and
+cancels it, and lg_queue shows the queue on ``queue_q_busy`` while the job is
+on offer, so the abort cannot be done before the take. lg_reconf broadcasts the request in the next cycle as
 ``abort_valid`` with the queue's bit in ``abort_mask``, and keeps the bit in
 ``abort_active`` until that queue's abort is done. It never waits for one
 abort before sending the next, so aborts written together run together.
@@ -177,7 +180,7 @@ then writes the ABORTED completion records, and once both job slots of the
 queue are free it shows ABORTED and sets IRQ_STATUS bit 19.
 
 In the broadcast cycle lg_index drops the queue's staged bags and stops its
-lanes, lg_track marks every unlanded entry that only the queue waits on as an
+lanes (see Lane banks below), lg_track marks every unlanded entry that only the queue waits on as an
 orphan, lg_assemble and lg_reduce drop the queue's lanes, and lg_output turns
 every finished bag of the queue that has not started to leave into an
 ABORTED record. An orphan keeps its read or cache copy, discards the data as
@@ -202,6 +205,32 @@ A PAUSE stops framing for the queue at once. lg_queue then gives back the
 queue's staged bags with ``unstage_valid``, so the staging pool never holds
 bags of a paused queue, and grants them again after RESUME from each job's
 first unframed bag.
+Lane banks
+----------
+
+Each bag lane owns two banks of 64 waiter numbers, and lg_index moves the
+lane to its other bank every time it frames a bag. The bank goes with every
+lookup on ``lk_bank`` and with the frame message on ``frm_bank``, and the
+waiter number is ``lane * 128 + bank * 64 + slot``. A lane is in bank 0 after
+reset, so its first bag uses bank 1.
+
+A lane is framed again once its bag has ended or was stopped, its record has
+been taken (``lane_free``), none of its index or weight reads is out, no item
+of it is left in the issue pipeline, and the bank it moves to is idle on
+``lane_bank_idle``. We do not wait for the bank the lane leaves. Its waiters
+may sit in entries that other queues share, such as a WAIT_WRITE entry
+behind an update, and lg_assemble drops them when they are walked. For
+example, lane 2 aborted in bank 1 with 40 waiters still linked is framed in
+bank 0 as soon as its ABORTED record is taken, but it cannot go back to bank
+1 before those 40 waiters are dropped.
+
+``index_q_busy`` shows a queue while lg_index holds a staged bag of it or a
+lane of it that cannot be framed again yet, so each aborting queue clears
+its bit on its own. lg_top drives both bank bits of a lane from
+lg_assemble's ``lane_idle`` (the whole window is empty) until lg_assemble
+counts waiters per bank. That is safe, but a lane then still waits for its
+old bank.
+
 Row cache
 ---------
 
@@ -420,7 +449,8 @@ each time it is framed.
        lg_index would refuse, and a queue at the limit keeps its round-robin
        turn. An offered bag of a queue whose abort is pending is withdrawn
        if lg_index has not taken it, the one exception to the hold rule
-       above, so that the abort never waits for a staging entry.
+       above, so that the abort never waits for a staging entry. An offered
+       update job (``ujob_*``) is never withdrawn.
    * - ``q_frame_en``
      - queue, index
      - Per queue, staged bags may be framed into lanes (cleared by pause).
@@ -435,8 +465,9 @@ each time it is framed.
        RESUME in job order and bag order.
    * - ``frm_*``
      - index, assemble, reduce, output
-     - A lane starts a bag (lane, job slot, bag number). It is sent once, ahead
-       of every window message of that bag.
+     - A lane starts a bag (lane, job slot, bag number, waiter bank). It is
+       sent once, ahead of every window message of that bag. ``frm_bank`` is
+       the lane's new bank, the other one from its previous bag.
    * - ``sq_req_*``, ``si_req_*``, ``su_req_*``, ``sr_*``
      - queue, index, update, fetch
      - Stream reads. A request names a 64-byte aligned address, 1 to 8 beats
@@ -452,23 +483,27 @@ each time it is framed.
        client and tag.
    * - ``lk_*``
      - index, track
-     - One row lookup per transfer: job slot, lane, window slot, table,
-       generation slot, row and the row's span in beats.
+     - One row lookup per transfer: job slot, lane, waiter bank
+       (``lk_bank``), window slot, table, generation slot, row and the row's
+       span in beats.
    * - ``win_*``
      - index, assemble
      - Opens a window slot. A row slot is opened in the cycle its lookup is
        taken, with its weight and the row's byte offset in its first beat. An
        end slot (``win_end``) follows the bag's last row and carries the row
        count, or the error cause, AXI response and position.
-   * - ``win_retire``, ``lane_stop``, ``lane_idle``
+   * - ``win_retire``, ``lane_stop``, ``lane_bank_idle``
      - assemble, index
-     - Per lane: one window slot emptied this cycle; the bag ended early at a
-       row error, so the lane must issue nothing more for it; every window
-       slot is empty.
+     - Per lane: one window slot of the lane's current bag emptied this
+       cycle (never a slot of a bank the lane has left); the bag ended early
+       at a row error, so the lane must issue nothing more for it. Per lane
+       and bank (bit ``lane * 2 + bank``): every row slot opened in that bank
+       has had its ready or error, or was dropped.
    * - ``lane_free_*``
      - output, index
      - The lane's result or error record has been taken, so lg_index may frame
-       it again once it is idle and has no stream read outstanding.
+       it again once it has no stream read outstanding and the bank it moves
+       to is idle.
    * - ``ul_*``
      - update, track
      - The update's single lookup that takes the write hazard.
@@ -537,7 +572,9 @@ each time it is framed.
        responses in request order.
    * - ``ujob_*``, ``upd_present``
      - queue, update
-     - An admitted UPDATE job is handed to lg_update by job slot. When every
+     - An admitted UPDATE job is handed to lg_update by job slot. The job is
+       held on offer until ``ujob_ready``, also when its queue is aborting,
+       and a checker asserts that valid and job stay stable. When every
        index of the job has ended, ``ujob_done_*`` returns the job slot, the
        status and the counts of indices ended and error records written for
        the completion record. ``upd_present`` is low in a build without
@@ -572,6 +609,7 @@ each time it is framed.
        whose abort has been broadcast and is not yet done
        (``abort_active``, which includes the ``abort_mask`` bits in the
        broadcast cycle), and per unit the queues that still hold resources.
+       lg_queue's own bits (``queue_q_busy``) show an update job on offer.
    * - ``inv_*``, ``cinv_*``
      - reconf, track, cache
      - Invalidation: every tracker entry of a table's slots becomes no-merge
@@ -673,7 +711,7 @@ back at its reset value.
        lanes)
    * - ``u_index.u_stage.valid_reg``
      - zero (no staged bag)
-   * - ``track_q_busy``, ``fetch_q_busy``, ``index_q_busy``,
-       ``assemble_q_busy``, ``reduce_q_busy``, ``output_q_busy``,
-       ``update_q_busy``
+   * - ``queue_q_busy``, ``track_q_busy``, ``fetch_q_busy``,
+       ``index_q_busy``, ``assemble_q_busy``, ``reduce_q_busy``,
+       ``output_q_busy``, ``update_q_busy``
      - zero; these are the bits lg_reconf waits on before an abort is done

@@ -43,10 +43,6 @@ Targets missed
 Design limits
 -------------
 
-* lg_queue withdraws an UPDATE job it has offered to lg_update when the job's
-  queue is being aborted, so ``ujob_valid`` can fall without ``ujob_ready``.
-  This breaks the valid and ready rule of the unit interfaces on purpose, for
-  the abort alone.
 * lg_update works out the Adagrad step factor for one slot at a time, and its
   sum of squares adds one gradient word per trip through the four-stage
   adder, so a second Adagrad slot waits for the first. In the unit test
@@ -55,14 +51,16 @@ Design limits
   factor. UPDATE has no throughput target.
 * Update rows are delivered by lg_assemble through one delivery context in
   walk order, so a long update row delays the update rows behind it.
-* lg_reconf takes one abort at a time, and a queue's lanes keep running until
-  its own abort is broadcast, so the second of two aborts written together
-  takes part of the first one's time on top of its own. In
-  ``abort_two_queues_together`` (seed 79, ``make test``) two queues aborted
-  by back-to-back Q_CMD writes under the BF16 load of two other queues took
-  411 and 618 cycles in the default build and at most 615 in the minimal
-  build. Three or more aborts written together have not been measured and
-  may pass 1,000 cycles.
+* Aborts written together now run together. In ``abort_two_queues_together``
+  (seed 79, default build) the two queues took 411 and 420 cycles. The
+  minimal build and three or more aborts written together have not been
+  measured at the top level. The unit tests of lg_reconf, lg_queue and
+  lg_index run up to sixteen aborts together but do not measure the
+  engine's abort time.
+* lg_top drives both waiter-bank bits of a lane from lg_assemble's
+  ``lane_idle`` until lg_assemble counts waiters per bank, so at the top level
+  a stopped lane still waits for its whole window and an abort can still wait
+  for a WAIT_WRITE entry that another queue shares.
 * Queued fetches of orphan entries are issued in full and their data is
   discarded at landing, rather than dropped before issue. The abort waits for
   them, so they count against its 1,000 cycles. The longest abort seen in

@@ -45,13 +45,21 @@ Unit tests
        completion write errors, 48 REJECTED records on four queues while the
        write responses are held back (more than lg_queue keeps waiting for a
        response), generation capture while the live slot flips, reset in
-       mid-traffic.
+       mid-traffic. Aborts of three queues in consecutive cycles and a fourth
+       while they run, each done on its own, and an UPDATE job held on offer
+       through its queue's abort until lg_update takes it (``lg_ujob_chk``
+       bound as at the top level).
    * - lg_index
      - Empty, all-pad and pad-tailed bags, 65,535- and 65,536-index bags,
        I32 and I64, negative indices, CLAMP at both ends, OOB ERROR in
        mid-bag with later bags on the same lane, read errors, staging depth,
        the window limit, lookup rate, an abort while one lane streams a
-       4,000-index bag with fast index reads.
+       4,000-index bag with fast index reads. Aborts of two queues in one
+       cycle, a third in the next and a fourth while the first ones still
+       have staged reads out. Lanes aborted with waiters held in their bank,
+       which are framed again at once in the other bank and not a third time
+       while the held bank still has waiters. ``lk_bank`` and ``frm_bank``
+       against the testbench's own bank of each lane.
    * - lg_track
      - Random lookups with heavy merging, full buckets, back-to-back lookups
        in one bucket, landing in the same and adjacent cycles as a merge, 512

@@ -35,6 +35,7 @@ module lg_queue (
     output wire [              `LG_QUEUE_W-1:0] abort_req_queue,
     input  wire                                 abort_done_valid,
     input  wire [              `LG_QUEUE_W-1:0] abort_done_queue,
+    output wire [           `LG_NUM_QUEUES-1:0] queue_q_busy,
     output wire [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire                                 trk_init_done,
     input  wire                                 fetch_init_done,
@@ -107,6 +108,7 @@ module lg_queue (
     wire [          NQ-1:0] desc_err;
     wire [          NQ-1:0] write_err;
     wire [          NQ-1:0] offer_busy;
+    wire [          NQ-1:0] update_offered;
     wire [          NQ-1:0] queue_quiet;
     wire [          NQ-1:0] cq_room;
     wire [          NQ-1:0] cq_settled;
@@ -239,9 +241,12 @@ module lg_queue (
 
     assign q_abort_pulse = abort_pulse_reg;
 
-    // Abort request, held back while an admission or an offered bag or
-    // update job of the queue is still in the handshake, so that the abort
-    // broadcast sees every piece of work the queue has handed out.
+    // Abort request, held back while an admission or an offered bag of the
+    // queue is still in the handshake, so that the abort broadcast sees every
+    // bag the queue has handed out. An offered update job does not hold it
+    // back, because lg_update may be full for a long time. The job stays on
+    // offer and keeps the queue busy, so the abort cannot finish before
+    // lg_update has taken and cancelled it.
     wire [NQ-1:0] abort_ready;
 
     generate
@@ -279,6 +284,7 @@ module lg_queue (
 
     assign abort_req_valid = abort_req_valid_reg;
     assign abort_req_queue = abort_req_queue_reg;
+    assign queue_q_busy    = update_offered;
 
     // Give-back of a paused queue's staged bags. The bags that lg_index has
     // staged and not framed are dropped there and granted again after
@@ -443,6 +449,7 @@ module lg_queue (
         .rec_bags        (rec_bags),
         .rec_err_bags    (rec_err_bags),
         .offer_busy      (offer_busy),
+        .update_offered  (update_offered),
         .queue_quiet     (queue_quiet),
         .bag_valid       (bag_valid),
         .bag_ready       (bag_ready),

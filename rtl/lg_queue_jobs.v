@@ -31,6 +31,7 @@ module lg_queue_jobs (
     output wire [      `LG_NUM_JOBS*32-1:0] rec_bags,
     output wire [      `LG_NUM_JOBS*32-1:0] rec_err_bags,
     output wire [       `LG_NUM_QUEUES-1:0] offer_busy,
+    output wire [       `LG_NUM_QUEUES-1:0] update_offered,
     output wire [       `LG_NUM_QUEUES-1:0] queue_quiet,
     output wire                             bag_valid,
     input  wire                             bag_ready,
@@ -114,8 +115,8 @@ module lg_queue_jobs (
             assign queue_request[q] = frame_en[q] && (candidate[2*q] || candidate[2*q+1]);
             assign queue_quiet[q]   = (inflight_reg[2*q] == {INFLIGHT_W{1'b0}})
                                       && (inflight_reg[2*q+1] == {INFLIGHT_W{1'b0}});
-            assign offer_busy[q]    = (bag_valid_reg && (bag_job_reg[`LG_JOB_W-1:1] == q))
-                                      || (ujob_valid_reg && (ujob_job_reg[`LG_JOB_W-1:1] == q));
+            assign offer_busy[q] = bag_valid_reg && (bag_job_reg[`LG_JOB_W-1:1] == q);
+            assign update_offered[q] = ujob_valid_reg && (ujob_job_reg[`LG_JOB_W-1:1] == q);
         end
     endgenerate
 
@@ -210,13 +211,12 @@ module lg_queue_jobs (
     endgenerate
 
     // Update hand-off
-    wire [NJ-1:0] update_grant;
+    wire [       NJ-1:0] update_grant;
     wire [`LG_JOB_W-1:0] update_index;
-    wire update_any;
-    // An offer never starts or stays for a queue whose abort is requested
-    wire update_marked = abort_mark_valid && (update_index[`LG_JOB_W-1:1] == abort_mark_queue);
-    wire offer_marked = abort_mark_valid && (ujob_job_reg[`LG_JOB_W-1:1] == abort_mark_queue);
-    wire update_load = update_any && !update_marked && (!ujob_valid_reg || ujob_ready);
+    wire                 update_any;
+    // An offered job stays until lg_update takes it, even once its queue is
+    // aborting. lg_update then cancels it, and the abort waits for the take.
+    wire                 update_load = update_any && (!ujob_valid_reg || ujob_ready);
 
     lg_rr_arb #(
         .N    (NJ),
@@ -236,7 +236,7 @@ module lg_queue_jobs (
             ujob_valid_reg <= 1'b0;
         end else if (update_load) begin
             ujob_valid_reg <= 1'b1;
-        end else if (ujob_ready || offer_marked) begin
+        end else if (ujob_ready) begin
             ujob_valid_reg <= 1'b0;
         end
     end

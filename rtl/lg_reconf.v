@@ -39,6 +39,7 @@ module lg_reconf (
     output wire                                     abort_valid,
     output wire [               `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [               `LG_NUM_QUEUES-1:0] abort_active,
+    input  wire [               `LG_NUM_QUEUES-1:0] queue_q_busy,
     input  wire [               `LG_NUM_QUEUES-1:0] track_q_busy,
     input  wire [               `LG_NUM_QUEUES-1:0] fetch_q_busy,
     input  wire [               `LG_NUM_QUEUES-1:0] index_q_busy,
@@ -394,8 +395,8 @@ module lg_reconf (
     assign retire_table = retire_table_reg;
 
     // Abort sequencer
-    wire [NQ-1:0] queue_busy = track_q_busy | fetch_q_busy | index_q_busy | assemble_q_busy |
-        reduce_q_busy | output_q_busy | update_q_busy;
+    wire [NQ-1:0] queue_busy = queue_q_busy | track_q_busy | fetch_q_busy | index_q_busy |
+        assemble_q_busy | reduce_q_busy | output_q_busy | update_q_busy;
 
     // Busy flags are sampled from the second cycle after the broadcast, so
     // a unit may register its flag once. Finished aborts are reported one

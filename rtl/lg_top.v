@@ -130,6 +130,7 @@ module lg_top (
     wire                                      abort_valid;
     wire [                `LG_NUM_QUEUES-1:0] abort_mask;
     wire [                `LG_NUM_QUEUES-1:0] abort_active;
+    wire [                `LG_NUM_QUEUES-1:0] queue_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] track_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] fetch_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] index_q_busy;
@@ -519,6 +520,7 @@ module lg_top (
         .abort_valid      (abort_valid),
         .abort_mask       (abort_mask),
         .abort_active     (abort_active),
+        .queue_q_busy     (queue_q_busy),
         .track_q_busy     (track_q_busy),
         .fetch_q_busy     (fetch_q_busy),
         .index_q_busy     (index_q_busy),
@@ -577,6 +579,7 @@ module lg_top (
         .abort_req_queue (abort_req_queue),
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
+        .queue_q_busy    (queue_q_busy),
         .job_info        (job_info),
         .trk_init_done   (trk_init_done),
         .fetch_init_done (fetch_init_done),

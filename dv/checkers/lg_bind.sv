@@ -245,3 +245,11 @@ bind lg_output_stream lg_output_stream_chk #(
     .read_valid(read_valid_reg),
     .out_ready (out_ready)
 );
+
+bind lg_queue lg_ujob_chk u_ujob_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ujob_valid(ujob_valid),
+    .ujob_ready(ujob_ready),
+    .ujob_job  (ujob_job)
+);

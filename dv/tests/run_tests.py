@@ -26,6 +26,7 @@ TB_FILES = [
     "dv/checkers/lg_update_chk.sv",
     "dv/checkers/lg_output_stream_chk.sv",
     "dv/checkers/lg_cache_chk.sv",
+    "dv/checkers/lg_ujob_chk.sv",
     "dv/checkers/lg_bind.sv",
     "dv/checkers/lg_cache_bind.sv",
     "dv/tb/tb_axi_rd_mem.sv",

@@ -44,6 +44,7 @@ module tb_queue;
     logic [`LG_QUEUE_W-1:0]     abort_req_queue;
     logic                       abort_done_valid;
     logic [`LG_QUEUE_W-1:0]     abort_done_queue;
+    logic [NQ-1:0]              queue_q_busy;
     logic [NJ*JI_W-1:0]         job_info;
     logic                       trk_init_done;
     logic                       fetch_init_done;
@@ -119,6 +120,7 @@ module tb_queue;
         .abort_req_queue (abort_req_queue),
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
+        .queue_q_busy    (queue_q_busy),
         .job_info        (job_info),
         .trk_init_done   (trk_init_done),
         .fetch_init_done (fetch_init_done),
@@ -166,6 +168,7 @@ module tb_queue;
     );
 
     bind lg_queue lg_queue_chk u_chk (.*);
+    bind lg_queue lg_ujob_chk u_ujob_chk (.*);
 
     // ------------------------------------------------------------------
     // Test bookkeeping
@@ -671,9 +674,9 @@ module tb_queue;
     bit aborting[NQ];
     int unsigned done_tag;
     int unsigned udone_tag;
-    int abort_wait_queue;
-    bit abort_active;
-    longint unsigned abort_min_cycle;
+    longint unsigned abort_min_cycle[NQ];
+    int abort_overlap;
+    int update_cancels;
     int aborts_done;
     int unstages;
     int abort_pulses;
@@ -692,12 +695,13 @@ module tb_queue;
         return n;
     endfunction
 
+    // Like lg_reconf, every queue's abort runs on its own, and a request may
+    // come while aborts of other queues are still running
     task automatic take_abort(int q);
-        if (abort_active) fail("second abort request while one runs");
+        if (aborting[q]) fail($sformatf("second abort request for queue %0d while its abort runs", q));
         if (state_of(q) != `LG_QS_ABORTING) fail("abort request for a queue not ABORTING");
-        abort_active = 1;
-        abort_wait_queue = q;
-        abort_min_cycle = cycle + 20;
+        foreach (aborting[k]) if (aborting[k]) abort_overlap++;
+        abort_min_cycle[q] = cycle + 20;
         aborting[q] = 1;
         // Jobs still open at the request end ABORTED
         for (int k = 0; k < 2; k++) begin
@@ -779,7 +783,7 @@ module tb_queue;
             ujob_ready <= 1'b0;
             ujob_done_valid <= 1'b0;
             abort_done_valid <= 1'b0;
-            abort_active = 0;
+            foreach (aborting[k]) aborting[k] = 0;
             staged.delete();
             framed.delete();
             ujobs.delete();
@@ -843,11 +847,12 @@ module tb_queue;
                 if (!info_of(j)[`LG_JI_VALID] || info_of(j)[`LG_JI_OP] != `LG_OP_UPDATE) begin
                     fail($sformatf("update hand-off of job slot %0d that is not an UPDATE job", j));
                 end
-                if (aborting[j/2]) fail("update hand-off after the queue's abort request");
                 u.job = j;
                 u.tag = info_of(j)[`LG_JI_TAG+:32];
                 u.due = cycle + longint'($urandom_range(40, 2));
-                ujobs.push_back(u);
+                // lg_update takes a job of an aborting queue and cancels it
+                if (aborting[j/2]) update_cancels++;
+                else ujobs.push_back(u);
             end
             ujob_done_valid <= 1'b0;
             for (int i = 0; i < ujobs.size(); i++) begin
@@ -863,15 +868,19 @@ module tb_queue;
                 end
             end
 
-            // Abort done once the queue's framed bags have ended
+            // A queue's abort is done once its framed bags have ended and no
+            // update job of it is on offer, one queue per cycle, lowest first
             abort_done_valid <= 1'b0;
-            if (abort_active && !abort_req_valid && cycle >= abort_min_cycle
-                && framed_of(abort_wait_queue) == 0 && !bag_done_valid) begin
-                abort_done_valid <= 1'b1;
-                abort_done_queue <= 4'(abort_wait_queue);
-                aborting[abort_wait_queue] = 0;
-                abort_active = 0;
-                aborts_done++;
+            for (int q = 0; q < NQ; q++) begin
+                if (aborting[q] && !(abort_req_valid && int'(abort_req_queue) == q)
+                    && cycle >= abort_min_cycle[q] && framed_of(q) == 0 && !queue_q_busy[q]
+                    && !(bag_done_valid && int'(bag_done_job) / 2 == q)) begin
+                    abort_done_valid <= 1'b1;
+                    abort_done_queue <= 4'(q);
+                    aborting[q] = 0;
+                    aborts_done++;
+                    break;
+                end
             end
         end
     end
@@ -1122,6 +1131,8 @@ module tb_queue;
         adm_count = 0;
         sq_requests = 0;
         aborts_done = 0;
+        abort_overlap = 0;
+        update_cancels = 0;
         unstages = 0;
         abort_pulses = 0;
         defaults();
@@ -1763,6 +1774,95 @@ module tb_queue;
         end_test();
     endtask
 
+    task automatic wait_state(int q, logic [`LG_QS_W-1:0] state, int limit);
+        int waited;
+        waited = 0;
+        while (state_of(q) != state && waited < limit) begin
+            tick();
+            waited++;
+        end
+        if (state_of(q) != state) fail($sformatf("queue %0d did not reach state %0d", q, state));
+    endtask
+
+    // Aborts of three queues in consecutive cycles, and one more while
+    // those still run, each finishing on its own
+    task automatic test_abort_together();
+        int unsigned unused_tag;
+        begin_test("abort_together");
+        define_table(15, 0, `LG_FMT_FP32, 6);
+        for (int q = 2; q <= 8; q++) begin
+            setup_queue(q, 4, 4, 1);
+            command(q, `LG_QC_RESUME);
+        end
+        bag_lat_max = 600;
+        for (int q = 2; q <= 8; q++) begin
+            submit(q, gather_desc(15, 40), unused_tag);
+            submit(q, gather_desc(15, 10), unused_tag);
+        end
+        while (framed.size() < lanes) tick();
+        tick(50);
+        command(3, `LG_QC_ABORT);
+        command(4, `LG_QC_ABORT);
+        command(5, `LG_QC_ABORT);
+        tick(30);
+        if (state_of(3) != `LG_QS_ABORTING || state_of(5) != `LG_QS_ABORTING) begin
+            fail("first aborts finished before their framed bags ended");
+        end
+        command(7, `LG_QC_ABORT);
+        for (int q = 3; q <= 7; q += 2) wait_state(q, `LG_QS_ABORTED, 20000);
+        wait_state(4, `LG_QS_ABORTED, 20000);
+        if (aborts_done != 4) fail($sformatf("%0d aborts completed, expected 4", aborts_done));
+        if (abort_overlap == 0) fail("no abort request came while another abort ran");
+        for (int q = 3; q <= 7; q++) begin
+            if (q != 6 && (!tj[submitted[q][0]].aborted || !tj[submitted[q][1]].aborted)) begin
+                fail($sformatf("queue %0d jobs not both aborted", q));
+            end
+        end
+        tick(2);
+        if (abort_pulses != 4) fail($sformatf("%0d abort-finished pulses, expected 4", abort_pulses));
+        for (int q = 3; q <= 7; q++) if (q != 6) command(q, `LG_QC_RESUME);
+        wait_records(100000);
+        final_checks();
+        end_test();
+    endtask
+
+    // An update job on offer while its queue is aborted stays on offer until
+    // lg_update takes it, and the abort waits for the take
+    task automatic test_abort_update_offer();
+        int unsigned unused_tag;
+        desc_t d;
+        begin_test("abort_update_offer");
+        define_table(15, 0, `LG_FMT_FP32, 6);
+        setup_queue(9, 4, 4, 1);
+        setup_queue(10, 4, 4, 1);
+        command(9, `LG_QC_RESUME);
+        command(10, `LG_QC_RESUME);
+        d = gather_desc(15, 0);
+        d.op = 1;
+        p_ujob_ready = 0;
+        submit(9, d, unused_tag);
+        while (!ujob_valid) tick();
+        bag_lat_max = 300;
+        submit(10, gather_desc(15, 20), unused_tag);
+        tick(20);
+        command(9, `LG_QC_ABORT);
+        command(10, `LG_QC_ABORT);
+        tick(400);
+        if (!ujob_valid || int'(ujob_job) / 2 != 9) fail("update job of the aborted queue left the offer untaken");
+        if (state_of(9) != `LG_QS_ABORTING) fail("abort finished with its update job still on offer");
+        wait_state(10, `LG_QS_ABORTED, 20000);
+        p_ujob_ready = 70;
+        wait_state(9, `LG_QS_ABORTED, 2000);
+        if (update_cancels != 1) fail($sformatf("%0d update jobs cancelled, expected 1", update_cancels));
+        if (!tj[submitted[9][0]].aborted) fail("update job not aborted");
+        command(9, `LG_QC_RESUME);
+        command(10, `LG_QC_RESUME);
+        wait_records(50000);
+        final_checks();
+        if (aborts_done != 2) fail($sformatf("%0d aborts completed, expected 2", aborts_done));
+        end_test();
+    endtask
+
     task automatic test_update();
         int unsigned unused_tag;
         desc_t d;
@@ -1905,6 +2005,8 @@ module tb_queue;
         if (selected("completion_write_error")) test_cmp_error();
         if (selected("completion_backlog")) test_cmp_backlog();
         if (selected("abort")) test_abort();
+        if (selected("abort_together")) test_abort_together();
+        if (selected("abort_update_offer")) test_abort_update_offer();
         if (selected("update_jobs")) test_update();
         if (selected("generation_capture")) test_generations();
         if (selected("random_mix")) test_random();

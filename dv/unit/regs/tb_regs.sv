@@ -117,7 +117,7 @@ module tb_regs;
     logic                         abort_valid;
     logic [`LG_NUM_QUEUES-1:0]    abort_mask;
     logic [`LG_NUM_QUEUES-1:0]    abort_active;
-    logic [NQ-1:0]                busy [7];
+    logic [NQ-1:0]                busy [8];
     logic                         inv_valid;
     logic [`LG_TABLE_W-1:0]       inv_table;
     logic [1:0]                   inv_slot_mask;
@@ -247,6 +247,7 @@ module tb_regs;
         .reduce_q_busy    (busy[4]),
         .output_q_busy    (busy[5]),
         .update_q_busy    (busy[6]),
+        .queue_q_busy     (busy[7]),
         .inv_valid        (inv_valid),
         .inv_table        (inv_table),
         .inv_slot_mask    (inv_slot_mask),
@@ -739,7 +740,7 @@ module tb_regs;
         haz_write_ok      <= '0;
         haz_release_valid <= 1'b0;
         haz_release_slot  <= '0;
-        for (int k = 0; k < 7; k++) busy[k] <= '0;
+        for (int k = 0; k < 8; k++) busy[k] <= '0;
         for (int q = 0; q < NQ; q++) state_of[q] <= `LG_QS_IDLE;
     endtask
 

@@ -1069,7 +1069,7 @@ task automatic case_abort();
     end
     clear_irq();
     // Every busy source holds the abort
-    for (int k = 0; k < 7; k++) begin
+    for (int k = 0; k < 8; k++) begin
         abort_done_log.delete();
         busy[k] <= 16'h0001;
         abort_req_valid <= 1'b1;
