@@ -169,10 +169,11 @@ lg_reconf. An update job of the queue that is on offer to lg_update stays on
 offer until lg_update takes it, because lg_update may have no free job
 context for a long time. lg_update takes a job of an aborting queue and
 cancels it, and lg_queue shows the queue on ``queue_q_busy`` while the job is
-on offer, so the abort cannot be done before the take. lg_reconf broadcasts the request in the next cycle as
-``abort_valid`` with the queue's bit in ``abort_mask``, and keeps the bit in
-``abort_active`` until that queue's abort is done. It never waits for one
-abort before sending the next, so aborts written together run together.
+on offer, so the abort cannot be done before the take. lg_reconf broadcasts
+the request in the next cycle as ``abort_valid`` with the queue's bit in
+``abort_mask``, and keeps the bit in ``abort_active`` until that queue's abort
+is done. It never waits for one abort before sending the next, so aborts
+written together run together.
 Every unit reacts in the broadcast cycle and reports the queues it still
 holds on its ``*_q_busy`` bits, and a queue's abort is done once none of them
 shows the queue, whatever the other aborting queues still hold. lg_queue
@@ -180,11 +181,11 @@ then writes the ABORTED completion records, and once both job slots of the
 queue are free it shows ABORTED and sets IRQ_STATUS bit 19.
 
 In the broadcast cycle lg_index drops the queue's staged bags and stops its
-lanes (see Lane banks below), lg_track marks every unlanded entry that only the queue waits on as an
-orphan, lg_assemble and lg_reduce drop the queue's lanes, and lg_output turns
-every finished bag of the queue that has not started to leave into an
-ABORTED record. An orphan keeps its read or cache copy, discards the data as
-it lands, and is freed then. A WAIT_WRITE orphan has no read to wait for, so
+lanes (see Lane banks below), lg_track marks every unlanded entry that only
+the queue waits on as an orphan, lg_assemble and lg_reduce drop the queue's
+lanes, and lg_output turns every finished bag of the queue that has not
+started to leave into an ABORTED record. An orphan keeps its read or cache
+copy, discards the data as it lands, and is freed then. A WAIT_WRITE orphan has no read to wait for, so
 its waiters are walked at once and dropped by their draining lanes. We never
 let a WAIT_WRITE entry hold waiters of two queues (a lookup of another queue
 allocates its own entry), because the waiters of a shared entry could only
@@ -205,6 +206,7 @@ A PAUSE stops framing for the queue at once. lg_queue then gives back the
 queue's staged bags with ``unstage_valid``, so the staging pool never holds
 bags of a paused queue, and grants them again after RESUME from each job's
 first unframed bag.
+
 Lane banks
 ----------
 
