@@ -783,15 +783,23 @@ that is not applied. Weights ``w_j`` are converted to FP32 exactly.
      - ``w_j = RNE(w_j - RNE(lr * g_j))``. The state is neither read nor
        written.
    * - ROWWISE_ADAGRAD
-     - ``p_l`` for l = 0 to 15 is the sum, in increasing ``j``, of
-       ``RNE(g_j * g_j)`` over every ``j`` with ``j mod 16 = l``, starting
-       from the first product (``p_l = +0`` when there is none). Then
-       ``s = ((p0+p1)+(p2+p3)) + ((p4+p5)+(p6+p7))`` plus the same over
-       ``p8`` to ``p15``, added as
-       ``(((p0+p1)+(p2+p3))+((p4+p5)+(p6+p7)))+(((p8+p9)+(p10+p11))+((p12+p13)+(p14+p15)))``
+     - Gradient element ``j`` (``j`` from 0 to dim - 1) goes into the partial
+       sum ``q(l, k)`` with ``l = j mod 16`` and ``k = floor(j / 16) mod 4``.
+       ``q(l, k)`` is the sum, in increasing ``j``, of ``RNE(g_j * g_j)`` over
+       the elements of that partial sum, starting from the first product
+       (``q(l, k) = +0`` when there is none). The four partial sums of lane
+       ``l`` are folded as ``p_l = (q(l,0)+q(l,1)) + (q(l,2)+q(l,3))``, and
+       the lanes are added as
+       ``s = (((p0+p1)+(p2+p3))+((p4+p5)+(p6+p7)))+(((p8+p9)+(p10+p11))+((p12+p13)+(p14+p15)))``,
        with every add rounded. ``state = RNE(state + RNE(s * RNE(1/dim)))``,
        ``m = RNE(lr / RNE(RNE(sqrt(state)) + eps))``, and
        ``w_j = RNE(w_j - RNE(m * g_j))``.
+
+For example, a row of dimension 128 gives lane 3 the partial sums
+``q(3,0) = RNE(g3*g3) + RNE(g67*g67)``, ``q(3,1)`` from ``g19`` and ``g83``,
+``q(3,2)`` from ``g35`` and ``g99`` and ``q(3,3)`` from ``g51`` and ``g115``.
+A row of dimension 4 has ``q(l,0) = RNE(g_l*g_l)`` for ``l`` below 4, and
+every other partial sum is +0.
 
 BF16 and FP16 results are rounded back to the row's format with RNE
 (overflow gives infinity, and a NaN is written as 0x7FC0 in BF16 and 0x7E00
