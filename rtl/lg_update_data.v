@@ -210,25 +210,31 @@ module lg_update_data (
 
     wire [4*`LG_DATA_W-1:0] rd_data;
 
+    lg_update_sum u_sum (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .sum_request    (sum_request),
+        .slot_dim       (dim_reg),
+        .kill_mask      (kill_mask),
+        .rd_valid       (step_rd_valid),
+        .rd_bank        (step_rd_bank),
+        .rd_addr        (step_rd_addr),
+        .rd_grant       (step_rd_grant),
+        .rd_data        (rd_data),
+        .sum_done_valid (sum_done_valid),
+        .sum_done_slot  (sum_done_slot),
+        .sum_done_scaled(sum_done_scaled)
+    );
+
     lg_update_step u_step (
         .clk             (clk),
         .rst_n           (rst_n),
-        .sum_request     (sum_request),
         .step_request    (factor_request),
-        .slot_dim        (dim_reg),
         .slot_lr         (lr_reg),
         .slot_eps        (eps_reg),
         .slot_scaled     (scaled_reg),
         .slot_state      (state_reg),
         .kill_mask       (kill_mask),
-        .rd_valid        (step_rd_valid),
-        .rd_bank         (step_rd_bank),
-        .rd_addr         (step_rd_addr),
-        .rd_grant        (step_rd_grant),
-        .rd_data         (rd_data),
-        .sum_done_valid  (sum_done_valid),
-        .sum_done_slot   (sum_done_slot),
-        .sum_done_scaled (sum_done_scaled),
         .step_done_valid (step_done_valid),
         .step_done_slot  (step_done_slot),
         .step_done_state (step_done_state),

@@ -2,7 +2,9 @@
 """Stimulus and expected rows for the lg_update_data unit test.
 
 Expected values come from the reference model's binary32 arithmetic
-(dv/ref/lg_fp.py) and its update formulas (dv/ref/lg_ref.py).
+(dv/ref/lg_fp.py) and its update formulas (dv/ref/lg_ref.py), except the
+Adagrad sum of squares, which is worked out here from the order given in the
+specification (Update, ROWWISE_ADAGRAD).
 """
 
 import argparse
@@ -62,6 +64,23 @@ def row_values(rng, fmt, dim, special):
     return fp.decode_row(fmt, dim, raw)
 
 
+def sum_of_squares(gradient):
+    """Four partial sums per lane, folded pairwise, then the lane tree."""
+    partial = [[None] * 4 for _ in range(16)]
+    for j, g in enumerate(gradient):
+        lane, k = j % 16, (j // 16) % 4
+        square = fp.mul(g, g)
+        old = partial[lane][k]
+        partial[lane][k] = square if old is None else fp.add(old, square)
+    q = [[0 if x is None else x for x in lane] for lane in partial]
+    p = [fp.add(fp.add(q[l][0], q[l][1]), fp.add(q[l][2], q[l][3])) for l in range(16)]
+
+    def quad(a):
+        return fp.add(fp.add(p[a], p[a + 1]), fp.add(p[a + 2], p[a + 3]))
+
+    return fp.add(fp.add(quad(0), quad(4)), fp.add(quad(8), quad(12)))
+
+
 def expected_row(opt, lr, eps, state, gradient, row):
     """Updated row and state, by the formulas of the reference model."""
     dim = len(gradient)
@@ -69,7 +88,7 @@ def expected_row(opt, lr, eps, state, gradient, row):
         step = [fp.mul(lr, g) for g in gradient]
         new_state = 0
     else:
-        s = ref.adagrad_sum(gradient)
+        s = sum_of_squares(gradient)
         new_state = fp.add(state, fp.mul(s, fp.recip(dim)))
         factor = ref._div(lr, fp.add(ref._sqrt(new_state), eps))
         step = [fp.mul(factor, g) for g in gradient]
