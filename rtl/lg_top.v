@@ -1178,6 +1178,7 @@ module lg_top (
                 .rst_n            (rst_n),
                 .abort_valid      (abort_valid),
                 .abort_mask       (abort_mask),
+                .abort_active     (abort_active),
                 .update_q_busy    (update_q_busy),
                 .haz_valid        (haz_valid),
                 .haz_key          (haz_key),

@@ -12,6 +12,7 @@ module lg_update_ctl (
     input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire                             abort_valid,
     input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [       `LG_NUM_QUEUES-1:0] abort_active,
     output wire [       `LG_NUM_QUEUES-1:0] update_q_busy,
     // Write hazards
     input  wire                             haz_take_valid,
@@ -197,6 +198,7 @@ module lg_update_ctl (
         .job_info     (job_info),
         .abort_valid  (abort_valid),
         .abort_mask   (abort_mask),
+        .abort_active (abort_active),
         .ujob_valid   (ujob_valid),
         .ujob_ready   (ujob_ready),
         .ujob_job     (ujob_job),
@@ -261,7 +263,8 @@ module lg_update_ctl (
     wire [NS-1:0] live = busy_reg & ~released_reg & ~cancelled_reg;
 
     // Front end head
-    wire head_dropped = ctx_aborted[ix_ctx] || (abort_valid && abort_mask[ix_job[`LG_JOB_W-1:1]]);
+    wire head_dropped = ctx_aborted[ix_ctx] || abort_active[ix_job[`LG_JOB_W-1:1]] ||
+        (abort_valid && abort_mask[ix_job[`LG_JOB_W-1:1]]);
     wire head_row = ix_valid && (ix_kind == KIND_ROW) && !head_dropped;
     wire head_record = ix_valid && (ix_kind == KIND_RECORD) && !head_dropped;
 
@@ -330,6 +333,7 @@ module lg_update_ctl (
         .rst_n           (rst_n),
         .abort_valid     (abort_valid),
         .abort_mask      (abort_mask),
+        .abort_active    (abort_active),
         .alloc_valid     (ujob_ready),
         .alloc_job       (ujob_job),
         .free_any        (ctx_free),
@@ -830,7 +834,8 @@ module lg_update_ctl (
             wire inv_take_hit = inv_take && (uinv_uslot_reg == ID);
             wire cancel_hit = cancel_any && (cancel_index == ID);
             wire release_hit = release_any && (release_index == ID);
-            wire abort_hit = abort_valid && busy_reg[g] && abort_mask[job_reg[g][`LG_JOB_W-1:1]];
+            wire abort_hit = busy_reg[g] && ((abort_valid && abort_mask[job_reg[g][`LG_JOB_W-1:1]]) ||
+                abort_active[job_reg[g][`LG_JOB_W-1:1]]);
             wire grad_failed = grad_hit && beat_bad;
             wire state_failed = state_hit && beat_bad;
             wire new_error = (grad_failed || state_failed || row_failed) && !cancelled_reg[g] && !aborted_reg[g];

@@ -11,6 +11,7 @@ module lg_update_index (
     input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire                             abort_valid,
     input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [       `LG_NUM_QUEUES-1:0] abort_active,
     // Job intake
     input  wire                             ujob_valid,
     output wire                             ujob_ready,
@@ -104,29 +105,31 @@ module lg_update_index (
         end
     end
 
-    wire [           63:0] idx_base = fields_reg[FIELD_W-1-:64];
-    wire [           31:0] num_idx = fields_reg[FIELD_W-65-:32];
-    wire                   idx64 = fields_reg[FIELD_W-97];
-    wire [           63:0] pad = fields_reg[FIELD_W-98-:64];
-    wire [            1:0] oob = fields_reg[FIELD_W-162-:2];
-    wire                   adagrad = fields_reg[FIELD_W-164];
-    wire [           63:0] grad_base = fields_reg[FIELD_W-165-:64];
-    wire [           63:0] state_base = fields_reg[FIELD_W-229-:64];
-    wire [           63:0] tbl_base = fields_reg[FIELD_W-293-:64];
-    wire [ `LG_ROWS_W-1:0] rows = fields_reg[FIELD_W-357-:`LG_ROWS_W];
-    wire [  `LG_DIM_W-1:0] dim = fields_reg[`LG_FMT_W+32+`LG_TABLE_W+1+:`LG_DIM_W];
-    wire [  `LG_FMT_W-1:0] fmt = fields_reg[32+`LG_TABLE_W+1+:`LG_FMT_W];
-    wire [           31:0] stride = fields_reg[`LG_TABLE_W+1+:32];
+    wire [63:0] idx_base = fields_reg[FIELD_W-1-:64];
+    wire [31:0] num_idx = fields_reg[FIELD_W-65-:32];
+    wire idx64 = fields_reg[FIELD_W-97];
+    wire [63:0] pad = fields_reg[FIELD_W-98-:64];
+    wire [1:0] oob = fields_reg[FIELD_W-162-:2];
+    wire adagrad = fields_reg[FIELD_W-164];
+    wire [63:0] grad_base = fields_reg[FIELD_W-165-:64];
+    wire [63:0] state_base = fields_reg[FIELD_W-229-:64];
+    wire [63:0] tbl_base = fields_reg[FIELD_W-293-:64];
+    wire [`LG_ROWS_W-1:0] rows = fields_reg[FIELD_W-357-:`LG_ROWS_W];
+    wire [`LG_DIM_W-1:0] dim = fields_reg[`LG_FMT_W+32+`LG_TABLE_W+1+:`LG_DIM_W];
+    wire [`LG_FMT_W-1:0] fmt = fields_reg[32+`LG_TABLE_W+1+:`LG_FMT_W];
+    wire [31:0] stride = fields_reg[`LG_TABLE_W+1+:32];
     wire [`LG_TABLE_W-1:0] table_id = fields_reg[1+:`LG_TABLE_W];
-    wire                   gen_slot = fields_reg[0];
+    wire gen_slot = fields_reg[0];
     wire [`LG_QUEUE_W-1:0] queue = job_reg[`LG_JOB_W-1:1];
 
-    // Abort of the job's queue
-    reg                    aborting_reg;
-    wire                   abort_hit = abort_valid && abort_mask[queue] && (state_reg != FE_IDLE);
+    // Abort of the job's queue. A job taken while its queue is aborting is
+    // cancelled here, since lg_queue holds such a job until it is taken.
+    reg aborting_reg;
+    wire                   abort_hit = ((abort_valid && abort_mask[queue]) || abort_active[queue])
+        && (state_reg != FE_IDLE);
 
     // Intake
-    wire                   take_job = (state_reg == FE_IDLE) && ujob_valid && ctx_free;
+    wire take_job = (state_reg == FE_IDLE) && ujob_valid && ctx_free;
 
     assign ujob_ready = take_job;
 

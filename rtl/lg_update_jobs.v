@@ -10,6 +10,7 @@ module lg_update_jobs (
     input  wire                       rst_n,
     input  wire                       abort_valid,
     input  wire [ `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [ `LG_NUM_QUEUES-1:0] abort_active,
     // Context allocation at intake
     input  wire                       alloc_valid,
     input  wire [      `LG_JOB_W-1:0] alloc_job,
@@ -214,12 +215,13 @@ module lg_update_jobs (
                     ended_reg[g]   <= {CW{1'b0}};
                     errors_reg[g]  <= {CW{1'b0}};
                 end else if (alloc_hit) begin
-                    active_reg[g]  <= 1'b1;
+                    active_reg[g] <= 1'b1;
                     fe_done_reg[g] <= 1'b0;
-                    aborted_reg[g] <= abort_valid && abort_mask[alloc_job[`LG_JOB_W-1:1]];
-                    out_reg[g]     <= {OUT_W{1'b0}};
-                    ended_reg[g]   <= {CW{1'b0}};
-                    errors_reg[g]  <= {CW{1'b0}};
+                    aborted_reg[g] <= (abort_valid && abort_mask[alloc_job[`LG_JOB_W-1:1]]) ||
+                        abort_active[alloc_job[`LG_JOB_W-1:1]];
+                    out_reg[g] <= {OUT_W{1'b0}};
+                    ended_reg[g] <= {CW{1'b0}};
+                    errors_reg[g] <= {CW{1'b0}};
                 end else begin
                     if (done_hit) begin
                         active_reg[g] <= 1'b0;
@@ -227,7 +229,8 @@ module lg_update_jobs (
                     if (fe_end_valid && (fe_ctx == ID)) begin
                         fe_done_reg[g] <= 1'b1;
                     end
-                    if (abort_valid && active_reg[g] && abort_mask[job_reg[g][`LG_JOB_W-1:1]]) begin
+                    if (active_reg[g] && ((abort_valid && abort_mask[job_reg[g][`LG_JOB_W-1:1]]) ||
+                            abort_active[job_reg[g][`LG_JOB_W-1:1]])) begin
                         aborted_reg[g] <= 1'b1;
                     end
                     out_reg[g]    <= out_reg[g] + {{(OUT_W - 2) {1'b0}}, out_add}

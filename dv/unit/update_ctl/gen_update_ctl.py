@@ -23,6 +23,8 @@ DECERR = ref.RESP_DECERR
 NO_ABORT = 0
 ABORT_AT_LOOKUP = 1
 ABORT_AT_WRITE = 2
+# Offered only while its queue aborts, so it ends at once with no index started
+OFFERED_ABORTING = 3
 
 
 def rand_f32(rng):
@@ -145,7 +147,7 @@ def write_batch(out, name, rng, specs, errors=(), wm_max=40, row_latency=60, nee
     # Lines that an aborted job may or may not have written are checked per index
     loose = set()
     for spec, job, indices, after in expect:
-        if spec.abort == NO_ABORT:
+        if spec.abort in (NO_ABORT, OFFERED_ABORTING):
             continue
         t = spec.table
         for index in indices:
@@ -164,6 +166,8 @@ def write_batch(out, name, rng, specs, errors=(), wm_max=40, row_latency=60, nee
             out.write("x %x %s\n" % (line, hex_le(final.line(line))))
 
     for spec, job, indices, after in expect:
+        if spec.abort == OFFERED_ABORTING:
+            out.write("done %d %d 0 0\n" % (spec.job_slot, ref.CS_ABORTED))
         if spec.abort != NO_ABORT:
             continue
         status, ended, errored = ref.update_completion(indices)
@@ -244,6 +248,16 @@ def main():
                  abort_count=4),
             Spec(22, 18, fp32_table(500, 16), ADAGRAD, distinct(rng, 12, 500)),
         ], wm_max=20, row_latency=120)
+
+        # Abort of an UPDATE queue whose lookups are still out: the hazards
+        # must go at once although the rows land late, as for orphan entries,
+        # and a job of the queue offered during the abort ends as ABORTED
+        write_batch(out, "abort_orphan", rng, [
+            Spec(24, 19, fp32_table(3000, 16), SGD, distinct(rng, 30, 3000), abort=ABORT_AT_LOOKUP,
+                 abort_count=6),
+            Spec(26, 20, fp32_table(500, 16), ADAGRAD, distinct(rng, 12, 500)),
+            Spec(25, 21, fp32_table(500, 16), SGD, distinct(rng, 8, 500), abort=OFFERED_ABORTING),
+        ], wm_max=20, row_latency=200)
 
 
 if __name__ == "__main__":

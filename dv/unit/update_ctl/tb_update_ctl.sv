@@ -25,6 +25,7 @@ module tb_update_ctl;
   logic                                 abort_valid;
   logic [              `LG_QUEUE_W-1:0] abort_queue;
   wire  [           `LG_NUM_QUEUES-1:0] abort_mask = `LG_NUM_QUEUES'(1) << abort_queue;
+  logic [           `LG_NUM_QUEUES-1:0] abort_active;
   wire  [           `LG_NUM_QUEUES-1:0] update_q_busy;
   logic [           `LG_NUM_USLOTS-1:0] haz_valid;
   logic [ `LG_NUM_USLOTS*`LG_KEY_W-1:0] haz_key;
@@ -499,7 +500,12 @@ module tb_update_ctl;
   longint abort_done_cycle;
   int abort_trigger_count;
   int stall_writes;
+  bit orphan_rows;
   longint abort_cycles_max = 0;
+  // Slots of the aborted queue holding a hazard with nothing written at the abort
+  bit s_abort_held[SLOTS];
+  longint release_wait_max = 0;
+  int orphan_deliveries = 0;
 
   // Figures
   int wm_held_max = 0;
@@ -535,6 +541,13 @@ module tb_update_ctl;
     for (int r = 0; r < rd_count; r++) if (rd_queue[r] == q) n++;
     for (int s = 0; s < SLOTS; s++) if ((s_pending[s] || s_taken[s]) && (s_job[s] >> 1) == q) n++;
     return n;
+  endfunction
+
+  // A job offered to an aborting queue holds the abort until it is taken
+  function automatic bit offer_held(int q);
+    for (int i = 0; i < n_jobs; i++)
+      if (j_abort[i] == 3 && (j_slot[i] >> 1) == q && !job_taken[j_slot[i]]) return 1;
+    return 0;
   endfunction
 
   // ------------------------------------------------------------------
@@ -600,6 +613,7 @@ module tb_update_ctl;
         if (ul_beats != ((row_address(i, row) & 63) + row_bytes(i) + 63) / 64)
           fail($sformatf("lookup of slot %0d spans %0d beats", slot, ul_beats));
         if (s_lookup[slot]) fail($sformatf("second lookup of slot %0d", slot));
+        if (s_pending[slot]) fail($sformatf("slot %0d looks up again before its last row was delivered", slot));
         key = (longint'(ul_job) << 40) | longint'(ul_row);
         if (last_position.exists(key) && last_position[key] >= s_position[slot])
           fail($sformatf("row %0d looked up for position %0d after position %0d", ul_row, s_position[slot],
@@ -766,6 +780,13 @@ module tb_update_ctl;
         if (!s_row_final[slot] || (j_opt[i] == 1 && !s_state_written[slot]) || s_bursts[slot] != 0 || !s_inv[slot])
           fail($sformatf("slot %0d released before its writes, responses and invalidation", slot));
       end
+      if (s_abort_held[slot] && !s_wrote[slot]) begin
+        if (cycle - abort_cycle > release_wait_max) release_wait_max = cycle - abort_cycle;
+        if (cycle - abort_cycle > 64)
+          fail($sformatf("slot %0d of the aborted queue released its hazard %0d cycles after the abort", slot,
+                         cycle - abort_cycle));
+      end
+      s_abort_held[slot] = 0;
       s_taken[slot] = 0;
       s_lookup[slot] = 0;
     end
@@ -844,7 +865,8 @@ module tb_update_ctl;
     // Job offers, in batch order
     if (!ujob_valid || ujob_ready) begin
       ujob_valid = 0;
-      if (offer_next < n_jobs && !job_taken[j_slot[offer_next]] && $urandom_range(0, 99) < 20) begin
+      if (offer_next < n_jobs && !job_taken[j_slot[offer_next]] && $urandom_range(0, 99) < 20 &&
+          (j_abort[offer_next] != 3 || abort_sent)) begin
         ujob_valid = 1;
         ujob_job = j_slot[offer_next][`LG_JOB_W-1:0];
       end
@@ -972,9 +994,42 @@ module tb_update_ctl;
     if (abort_job >= 0 && !abort_sent && abort_trigger_count >= j_abort_count[abort_job]) begin
       abort_valid = 1;
       abort_queue = j_slot[abort_job][`LG_JOB_W-1:1];
+      abort_active[j_slot[abort_job][`LG_JOB_W-1:1]] = 1'b1;
       abort_sent = 1;
       abort_cycle = cycle;
       if (j_abort[abort_job] == 2) stall_writes = 40;
+      for (int s = 0; s < SLOTS; s++)
+        s_abort_held[s] = s_taken[s] && !s_wrote[s] && (s_job[s] >> 1) == abort_queue;
+      // The aborted queue's entries are orphans and land late, behind every other row
+      if (orphan_rows) begin
+        int keep_slot[$];
+        longint keep_at[$];
+        int keep_job[$];
+        int late_slot[$];
+        int late_job[$];
+        while (dl_slot.size() > 0) begin
+          int slot = dl_slot.pop_front();
+          longint at = dl_at.pop_front();
+          int job = dl_job.pop_front();
+          if ((job >> 1) == abort_queue) begin
+            late_slot.push_back(slot);
+            late_job.push_back(job);
+          end else begin
+            keep_slot.push_back(slot);
+            keep_at.push_back(at);
+            keep_job.push_back(job);
+          end
+        end
+        dl_slot = keep_slot;
+        dl_at = keep_at;
+        dl_job = keep_job;
+        foreach (late_slot[k]) begin
+          dl_slot.push_back(late_slot[k]);
+          dl_at.push_back(cycle + 400);
+          dl_job.push_back(late_job[k]);
+          orphan_deliveries++;
+        end
+      end
     end
   endtask
 
@@ -1062,7 +1117,10 @@ module tb_update_ctl;
     abort_sent = 0;
     abort_trigger_count = 0;
     abort_done_cycle = 0;
-    for (int i = 0; i < n_jobs; i++) if (j_abort[i] != 0) abort_job = i;
+    for (int i = 0; i < n_jobs; i++) if (j_abort[i] == 1 || j_abort[i] == 2) abort_job = i;
+    orphan_rows = 0;
+    for (int i = 0; i < n_jobs; i++) if (j_abort[i] == 3) orphan_rows = 1;
+    for (int s = 0; s < SLOTS; s++) s_abort_held[s] = 0;
 
     forever begin
       @(negedge clk);
@@ -1074,8 +1132,10 @@ module tb_update_ctl;
         end
       end
       observe();
-      if (abort_sent && abort_done_cycle == 0 && cycle > abort_cycle && !update_q_busy[abort_queue]) begin
+      if (abort_sent && abort_done_cycle == 0 && cycle > abort_cycle + 1 && !update_q_busy[abort_queue] &&
+          jobs_open_of_queue[abort_queue] == 0 && !offer_held(abort_queue)) begin
         abort_done_cycle = cycle;
+        abort_active[abort_queue] = 1'b0;
         if (cycle - abort_cycle > abort_cycles_max) abort_cycles_max = cycle - abort_cycle;
       end
 
@@ -1119,6 +1179,7 @@ module tb_update_ctl;
     for (int j = 0; j < JOBS; j++) job_info[j*`LG_JI_W+:`LG_JI_W] = '0;
     abort_valid = 0;
     abort_queue = 0;
+    abort_active = '0;
     haz_valid = '0;
     haz_key = '0;
     haz_take_valid = 0;
@@ -1171,8 +1232,9 @@ module tb_update_ctl;
 
     while (errors == 0 && read_batch()) run_batch();
 
-    $display("checks %0d lookups %0d bursts %0d, up to %0d lookups in flight, watermark held up to %0d cycles, abort done after %0d cycles at most",
-             checks, lookups_total, bursts_total, live_max_all, wm_held_max, abort_cycles_max);
+    $display("checks %0d lookups %0d bursts %0d, up to %0d lookups in flight, watermark held up to %0d cycles, abort done after %0d cycles at most, unwritten slots released %0d cycles after an abort at most, %0d late orphan rows",
+             checks, lookups_total, bursts_total, live_max_all, wm_held_max, abort_cycles_max, release_wait_max,
+             orphan_deliveries);
     if (errors == 0 && checks > 0) $display("1 passed");
     else $display("FAILED with %0d errors", errors);
     $finish;
