@@ -9,5 +9,6 @@ rtl/lg_update_data.v
 rtl/lg_update_index.v
 rtl/lg_update_jobs.v
 rtl/lg_update_write.v
+rtl/lg_update_slots.v
 rtl/lg_update_ctl.v
 rtl/lg_update.v

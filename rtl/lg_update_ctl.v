@@ -1,11 +1,11 @@
 `include "lg_defines.vh"
 
 // Control half of the update unit. Indices from the front end are taken in
-// order into eight update slots, and each slot reads its gradient row (and
-// for row-wise Adagrad its state word), makes its one tracker lookup, writes
-// the row and the state, invalidates the cache line and releases its write
-// hazard. A slot waits for its state read and lookup until no older live slot
-// holds the same row, so a repeated row is applied in index order.
+// order into eight update slots (lg_update_slots), and each slot reads its
+// gradient row (and for row-wise Adagrad its state word), makes its one
+// tracker lookup, writes the row and the state, invalidates the cache line and
+// releases its write hazard. This module holds the arbiters and the output
+// registers that the slots share.
 module lg_update_ctl (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -124,12 +124,6 @@ module lg_update_ctl (
     localparam [1:0] KIND_RECORD = 2'd2;
     localparam [1:0] KIND_END = 2'd3;
 
-    // Stream-read request number of the state word
-    localparam [3:0] REQ_STATE = 4'hF;
-
-    integer i;
-    genvar g;
-
     // ------------------------------------------------------------------
     // Stream-read responses of this unit, registered
 
@@ -154,13 +148,10 @@ module lg_update_ctl (
         sr_last_reg <= sr_last;
     end
 
+
     wire                      index_beat = sr_valid_reg && sr_tag_reg[`LG_SR_TAG_W-1];
     wire                      slot_beat = sr_valid_reg && !sr_tag_reg[`LG_SR_TAG_W-1];
-    wire [            SW-1:0] beat_slot = sr_tag_reg[6:4];
-    wire [               3:0] beat_req = sr_tag_reg[3:0];
-    wire                      beat_state = slot_beat && (beat_req == REQ_STATE);
-    wire                      beat_grad = slot_beat && (beat_req != REQ_STATE);
-    wire                      beat_bad = sr_resp_reg[1];
+
 
     // ------------------------------------------------------------------
     // Front end and job contexts
@@ -233,34 +224,35 @@ module lg_update_ctl (
         .ix_resp      (ix_resp)
     );
 
-    // Slot table, declared ahead of the arbiters that read it
-    reg [NS-1:0] busy_reg;
-    reg [NS-1:0] released_reg;
-    reg [NS-1:0] cancelled_reg;
-    reg [1:0] ctx_reg[0:NS-1];
-    reg [`LG_JOB_W-1:0] job_reg[0:NS-1];
-    reg [`LG_POS_W-1:0] pos_reg[0:NS-1];
-    reg [`LG_KEY_W-1:0] key_reg[0:NS-1];
-    reg [`LG_ADDR_W-1:0] row_addr_reg[0:NS-1];
-    reg [`LG_ADDR_W-1:0] state_addr_reg[0:NS-1];
-    reg [`LG_ADDR_W-1:0] grad_addr_reg[0:NS-1];
-    reg [`LG_BEATS_W-1:0] row_beats_reg[0:NS-1];
-    reg [`LG_BEATS_W-1:0] grad_left_reg[0:NS-1];
-    reg [`LG_BEATS_W-1:0] grad_total_reg[0:NS-1];
-    reg [`LG_BEATS_W-1:0] grad_recv_reg[0:NS-1];
-    reg [2:0] grad_phase_reg[0:NS-1];
-    reg [3:0] grad_req_reg[0:NS-1];
-    reg [26:0] grad_count_reg[0:NS-1];
-    reg [NS-1:0] adagrad_reg;
-    reg [NS-1:0] err_reg;
-    reg [NS-1:0] aborted_reg;
-    reg [`LG_EC_W-1:0] err_cause_reg[0:NS-1];
-    reg [1:0] err_resp_reg[0:NS-1];
-    reg [NS-1:0] werr_reg;
-    reg [1:0] wresp_reg[0:NS-1];
-    reg [31:0] state_val_reg[0:NS-1];
-
-    wire [NS-1:0] live = busy_reg & ~released_reg & ~cancelled_reg;
+    // Slot table outputs
+    wire slot_free;
+    wire [SW-1:0] slot_pick;
+    wire [NS-1:0] want_grad;
+    wire [NS-1:0] want_state;
+    wire [NS-1:0] want_lookup;
+    wire [NS-1:0] want_write;
+    wire [NS-1:0] want_inv;
+    wire [NS-1:0] want_cancel;
+    wire [NS-1:0] want_release;
+    wire [`LG_ADDR_W-1:0] su_slot_addr;
+    wire [`LG_BEATS_W-1:0] su_slot_beats;
+    wire [`LG_SR_TAG_W-1:0] su_slot_tag;
+    wire [`LG_QUEUE_W-1:0] su_slot_queue;
+    wire [`LG_JOB_W-1:0] lookup_job;
+    wire [`LG_KEY_W-1:0] lookup_key;
+    wire [`LG_BEATS_W-1:0] lookup_beats;
+    wire [`LG_ADDR_W-1:0] write_addr;
+    wire [`LG_BEATS_W-1:0] write_beats;
+    wire write_state;
+    wire [`LG_ADDR_W-1:0] write_state_addr;
+    wire [31:0] write_state_value;
+    wire [`LG_KEY_W-1:0] inv_key;
+    wire [1:0] end_ctx;
+    wire [`LG_JOB_W-1:0] end_job;
+    wire [`LG_POS_W-1:0] end_pos;
+    wire [`LG_EC_W-1:0] end_cause;
+    wire [1:0] end_resp;
+    wire [`LG_NUM_QUEUES-1:0] slot_q_busy;
 
     // Front end head
     wire head_dropped = ctx_aborted[ix_ctx] || abort_active[ix_job[`LG_JOB_W-1:1]] ||
@@ -268,42 +260,18 @@ module lg_update_ctl (
     wire head_row = ix_valid && (ix_kind == KIND_ROW) && !head_dropped;
     wire head_record = ix_valid && (ix_kind == KIND_RECORD) && !head_dropped;
 
-    // Lowest free slot
-    reg slot_free;
-    reg [SW-1:0] slot_pick;
-
-    always @(*) begin
-        slot_free = 1'b0;
-        slot_pick = {SW{1'b0}};
-        for (i = NS - 1; i >= 0; i = i - 1) begin
-            if (!busy_reg[i]) begin
-                slot_free = 1'b1;
-                slot_pick = i[SW-1:0];
-            end
-        end
-    end
-
-    wire          alloc = head_row && slot_free;
-
-    // Older live slots with the same key
-    reg  [NS-1:0] key_match;
-
-    always @(*) begin
-        for (i = 0; i < NS; i = i + 1) begin
-            key_match[i] = live[i] && (key_reg[i] == ix_key);
-        end
-    end
+    wire alloc = head_row && slot_free;
 
     // Slot ends and records
     wire [NS-1:0] end_request;
     wire [NS-1:0] end_record;
     wire [NS-1:0] end_grant;
     wire [SW-1:0] end_index;
-    wire          end_any;
-    wire          rec_ready;
-    wire          end_needs_record = end_record[end_index];
-    wire          end_go = end_any && (!end_needs_record || rec_ready);
-    wire          fe_record_go = head_record && !(end_any && end_needs_record) && rec_ready;
+    wire end_any;
+    wire rec_ready;
+    wire end_needs_record = end_record[end_index];
+    wire end_go = end_any && (!end_needs_record || rec_ready);
+    wire fe_record_go = head_record && !(end_any && end_needs_record) && rec_ready;
 
     lg_rr_arb #(
         .N    (NS),
@@ -323,10 +291,6 @@ module lg_update_ctl (
     assign ix_ready = alloc || fe_record_go || head_pass;
 
     wire rec_from_slot = end_any && end_needs_record;
-    wire [`LG_EC_W-1:0] slot_cause = cancelled_reg[end_index] ?
-        (err_reg[end_index] ? err_cause_reg[end_index] : `LG_EC_ABORTED) : `LG_EC_WRITE;
-    wire [1:0] slot_resp = cancelled_reg[end_index] ?
-        (err_reg[end_index] ? err_resp_reg[end_index] : 2'b00) : wresp_reg[end_index];
 
     lg_update_jobs u_jobs (
         .clk             (clk),
@@ -345,15 +309,15 @@ module lg_update_ctl (
         .fe_end_valid    (ix_valid && (ix_kind == KIND_END)),
         .fe_ctx          (ix_ctx),
         .applied_valid   (end_go && !end_needs_record),
-        .applied_ctx     (ctx_reg[end_index]),
+        .applied_ctx     (end_ctx),
         .rec_valid       (rec_from_slot || head_record),
         .rec_ready       (rec_ready),
         .rec_new         (!rec_from_slot),
-        .rec_ctx         (rec_from_slot ? ctx_reg[end_index] : ix_ctx),
-        .rec_job         (rec_from_slot ? job_reg[end_index] : ix_job),
-        .rec_pos         (rec_from_slot ? pos_reg[end_index] : ix_pos),
-        .rec_cause       (rec_from_slot ? slot_cause : ix_cause),
-        .rec_resp        (rec_from_slot ? slot_resp : ix_resp),
+        .rec_ctx         (rec_from_slot ? end_ctx : ix_ctx),
+        .rec_job         (rec_from_slot ? end_job : ix_job),
+        .rec_pos         (rec_from_slot ? end_pos : ix_pos),
+        .rec_cause       (rec_from_slot ? end_cause : ix_cause),
+        .rec_resp        (rec_from_slot ? end_resp : ix_resp),
         .ue_valid        (ue_valid),
         .ue_ready        (ue_ready),
         .ue_job          (ue_job),
@@ -368,65 +332,6 @@ module lg_update_ctl (
         .ujob_done_count (ujob_done_count),
         .ujob_done_errors(ujob_done_errors)
     );
-
-    // ------------------------------------------------------------------
-    // Per-slot requests
-
-    reg  [NS-1:0] stepped_reg;
-    reg  [NS-1:0] state_sent_reg;
-    reg  [NS-1:0] state_out_reg;
-    reg  [NS-1:0] lookup_sent_reg;
-    reg  [NS-1:0] taken_reg;
-    reg  [NS-1:0] delivered_reg;
-    reg  [NS-1:0] computed_reg;
-    reg  [NS-1:0] write_started_reg;
-    reg  [NS-1:0] write_sent_reg;
-    reg  [NS-1:0] inv_sent_reg;
-    reg  [NS-1:0] inv_done_reg;
-    reg  [   3:0] grad_out_reg      [0:NS-1];
-    reg  [   1:0] bursts_out_reg    [0:NS-1];
-    reg  [NS-1:0] dep_reg           [0:NS-1];
-
-    wire [NS-1:0] eligible;
-    wire [NS-1:0] stop;
-    wire [NS-1:0] want_grad;
-    wire [NS-1:0] want_state;
-    wire [NS-1:0] want_lookup;
-    wire [NS-1:0] want_write;
-    wire [NS-1:0] want_cancel;
-    wire [NS-1:0] want_inv;
-    wire [NS-1:0] want_release;
-    wire [NS-1:0] write_done;
-    wire [NS-1:0] drained;
-    wire [   3:0] grad_next         [0:NS-1];
-
-    generate
-        for (g = 0; g < NS; g = g + 1) begin : g_want
-            wire [3:0] block_room = 4'd8 - {1'b0, grad_addr_reg[g][8:6]};
-
-            assign grad_next[g]    = (grad_left_reg[g] < {3'd0, block_room}) ? grad_left_reg[g][3:0] : block_room;
-            assign eligible[g] = busy_reg[g] && ((dep_reg[g] & live) == {NS{1'b0}});
-            assign stop[g] = cancelled_reg[g] || err_reg[g] || aborted_reg[g];
-            assign want_grad[g]    = busy_reg[g] && !stop[g] && (grad_left_reg[g] != {`LG_BEATS_W{1'b0}})
-                                     && (grad_out_reg[g] != 4'hF);
-            assign want_state[g]   = busy_reg[g] && adagrad_reg[g] && eligible[g] && !state_sent_reg[g] && !stop[g];
-            assign want_lookup[g]  = busy_reg[g] && stepped_reg[g] && eligible[g] && !lookup_sent_reg[g]
-                                     && !stop[g];
-            assign want_write[g]   = busy_reg[g] && computed_reg[g] && taken_reg[g] && haz_write_ok[g]
-                                     && !write_started_reg[g] && !stop[g];
-            assign want_cancel[g]  = busy_reg[g] && (err_reg[g] || aborted_reg[g]) && !write_started_reg[g]
-                                     && !cancelled_reg[g];
-            assign write_done[g] = write_sent_reg[g] && (bursts_out_reg[g] == 2'd0);
-            assign want_inv[g]     = busy_reg[g] && !cancelled_reg[g] && write_done[g] && !inv_sent_reg[g];
-            assign want_release[g] = busy_reg[g] && taken_reg[g] && !released_reg[g]
-                                     && (cancelled_reg[g] || (write_done[g] && inv_done_reg[g]));
-            assign drained[g]      = (grad_out_reg[g] == 4'd0) && !state_out_reg[g]
-                                     && (!lookup_sent_reg[g] || delivered_reg[g]);
-            assign end_request[g]  = busy_reg[g] && (cancelled_reg[g] ?
-                                     (drained[g] && (!taken_reg[g] || released_reg[g])) : released_reg[g]);
-            assign end_record[g] = cancelled_reg[g] || werr_reg[g];
-        end
-    endgenerate
 
     // ------------------------------------------------------------------
     // Stream-read requests: the front end and the slots' gradient and state
@@ -481,16 +386,11 @@ module lg_update_ctl (
                 su_beats_reg <= fe_req_beats;
                 su_tag_reg   <= fe_req_tag;
                 su_queue_reg <= fe_queue;
-            end else if (su_is_state) begin
-                su_addr_reg  <= {state_addr_reg[su_slot][`LG_ADDR_W-1:6], 6'd0};
-                su_beats_reg <= 7'd1;
-                su_tag_reg   <= {1'b0, su_slot, REQ_STATE};
-                su_queue_reg <= job_reg[su_slot][`LG_JOB_W-1:1];
             end else begin
-                su_addr_reg  <= {grad_addr_reg[su_slot][`LG_ADDR_W-1:6], 6'd0};
-                su_beats_reg <= {3'd0, grad_next[su_slot]};
-                su_tag_reg   <= {1'b0, su_slot, grad_req_reg[su_slot]};
-                su_queue_reg <= job_reg[su_slot][`LG_JOB_W-1:1];
+                su_addr_reg  <= su_slot_addr;
+                su_beats_reg <= su_slot_beats;
+                su_tag_reg   <= su_slot_tag;
+                su_queue_reg <= su_slot_queue;
             end
         end
     end
@@ -501,88 +401,6 @@ module lg_update_ctl (
     assign su_req_tag   = su_tag_reg;
     assign su_req_queue = su_queue_reg;
 
-    // ------------------------------------------------------------------
-    // Gradient beats and the state word to the data half
-
-    wire [2:0] beat_count = grad_count_reg[beat_slot][beat_req*3+:3];
-    wire [`LG_BEATS_W-1:0] beat_base = (beat_req == 4'd0) ? {`LG_BEATS_W{1'b0}} :
-                                       ({beat_req, 3'b000} - {4'd0, grad_phase_reg[beat_slot]});
-    wire beat_final = ((grad_recv_reg[beat_slot] + 1'b1) == grad_total_reg[beat_slot]);
-    wire beat_forward = beat_grad && busy_reg[beat_slot] && !cancelled_reg[beat_slot];
-
-    reg sd_grad_valid_reg;
-    reg sd_grad_final_reg;
-    reg [SW-1:0] sd_grad_slot_reg;
-    reg [`LG_BEATS_W-1:0] sd_grad_beat_reg;
-    reg [`LG_DATA_W-1:0] sd_grad_data_reg;
-    reg sd_grad_done_reg;
-    reg [SW-1:0] sd_grad_done_slot_reg;
-    reg sd_state_valid_reg;
-    reg [SW-1:0] sd_state_slot_reg;
-    reg [31:0] sd_state_value_reg;
-
-    wire [3:0] state_lane = state_addr_reg[beat_slot][5:2];
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            sd_grad_valid_reg  <= 1'b0;
-            sd_grad_done_reg   <= 1'b0;
-            sd_state_valid_reg <= 1'b0;
-        end else begin
-            sd_grad_valid_reg <= beat_forward;
-            sd_grad_done_reg   <= sd_grad_valid_reg && sd_grad_final_reg && !cancelled_reg[sd_grad_slot_reg]
-                                  && !err_reg[sd_grad_slot_reg];
-            sd_state_valid_reg <= beat_state && busy_reg[beat_slot] && !cancelled_reg[beat_slot] && !beat_bad;
-        end
-    end
-
-    always @(posedge clk) begin
-        sd_grad_final_reg     <= beat_final && !beat_bad;
-        sd_grad_slot_reg      <= beat_slot;
-        sd_grad_beat_reg      <= beat_base + {4'd0, beat_count};
-        sd_grad_data_reg      <= sr_data_reg;
-        sd_grad_done_slot_reg <= sd_grad_slot_reg;
-        sd_state_slot_reg     <= beat_slot;
-        sd_state_value_reg    <= sr_data_reg[state_lane*32+:32];
-    end
-
-    assign sd_grad_valid      = sd_grad_valid_reg;
-    assign sd_grad_slot       = sd_grad_slot_reg;
-    assign sd_grad_beat       = sd_grad_beat_reg;
-    assign sd_grad_data       = sd_grad_data_reg;
-    assign sd_grad_done_valid = sd_grad_done_reg;
-    assign sd_grad_done_slot  = sd_grad_done_slot_reg;
-    assign sd_state_valid     = sd_state_valid_reg;
-    assign sd_state_slot      = sd_state_slot_reg;
-    assign sd_state_value     = sd_state_value_reg;
-
-    // Slot start
-    reg                 sd_start_valid_reg;
-    reg [       SW-1:0] sd_start_slot_reg;
-    reg [`LG_JOB_W-1:0] sd_start_job_reg;
-    reg [          5:0] sd_start_grad_reg;
-    reg [          5:0] sd_start_row_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            sd_start_valid_reg <= 1'b0;
-        end else begin
-            sd_start_valid_reg <= alloc;
-        end
-    end
-
-    always @(posedge clk) begin
-        sd_start_slot_reg <= slot_pick;
-        sd_start_job_reg  <= ix_job;
-        sd_start_grad_reg <= ix_grad_addr[5:0];
-        sd_start_row_reg  <= ix_row_addr[5:0];
-    end
-
-    assign sd_start_valid       = sd_start_valid_reg;
-    assign sd_start_slot        = sd_start_slot_reg;
-    assign sd_start_job         = sd_start_job_reg;
-    assign sd_start_grad_offset = sd_start_grad_reg;
-    assign sd_start_row_offset  = sd_start_row_reg;
 
     // ------------------------------------------------------------------
     // Row lookup
@@ -624,9 +442,9 @@ module lg_update_ctl (
     always @(posedge clk) begin
         if (ul_load) begin
             ul_slot_reg  <= ul_index;
-            ul_job_reg   <= job_reg[ul_index];
-            ul_key_reg   <= key_reg[ul_index];
-            ul_beats_reg <= row_beats_reg[ul_index];
+            ul_job_reg   <= lookup_job;
+            ul_key_reg   <= lookup_key;
+            ul_beats_reg <= lookup_beats;
         end
     end
 
@@ -635,6 +453,7 @@ module lg_update_ctl (
     assign ul_job                          = ul_job_reg;
     assign {ul_table, ul_gen_slot, ul_row} = ul_key_reg;
     assign ul_beats                        = ul_beats_reg;
+
 
     // ------------------------------------------------------------------
     // Write-out
@@ -669,11 +488,11 @@ module lg_update_ctl (
         .req_valid      (wr_any),
         .req_ready      (wr_take),
         .req_slot       (wr_index),
-        .req_addr       (row_addr_reg[wr_index]),
-        .req_beats      (row_beats_reg[wr_index]),
-        .req_state      (adagrad_reg[wr_index]),
-        .req_state_addr (state_addr_reg[wr_index]),
-        .req_state_value(state_val_reg[wr_index]),
+        .req_addr       (write_addr),
+        .req_beats      (write_beats),
+        .req_state      (write_state),
+        .req_state_addr (write_state_addr),
+        .req_state_value(write_state_value),
         .sd_write_valid (sd_write_valid),
         .sd_write_ready (sd_write_ready),
         .sd_write_slot  (sd_write_slot),
@@ -698,6 +517,7 @@ module lg_update_ctl (
         .bdone_slot     (bdone_slot),
         .bdone_resp     (bdone_resp)
     );
+
 
     // ------------------------------------------------------------------
     // Cache line invalidation
@@ -738,12 +558,13 @@ module lg_update_ctl (
     always @(posedge clk) begin
         if (inv_load) begin
             uinv_uslot_reg <= inv_index;
-            uinv_key_reg   <= key_reg[inv_index];
+            uinv_key_reg   <= inv_key;
         end
     end
 
     assign uinv_valid                        = uinv_valid_reg;
     assign {uinv_table, uinv_slot, uinv_row} = uinv_key_reg;
+
 
     // ------------------------------------------------------------------
     // Cancel and hazard release
@@ -806,205 +627,129 @@ module lg_update_ctl (
     assign haz_release_valid = haz_release_valid_reg;
     assign haz_release_slot  = haz_release_slot_reg;
 
+
     // ------------------------------------------------------------------
-    // Slot state
+    // Slot table
 
-    wire cv_take = cv_valid && cv_update && cv_ready_update;
-
-    generate
-        for (g = 0; g < NS; g = g + 1) begin : g_slot
-            localparam [SW-1:0] ID = g;
-
-            wire alloc_hit = alloc && (slot_pick == ID);
-            wire end_hit = end_go && (end_index == ID);
-            wire grad_issue = su_grad_load && (su_slot == ID);
-            wire state_issue = su_state_load && (su_slot == ID);
-            wire grad_hit = beat_grad && (beat_slot == ID);
-            wire state_hit = beat_state && (beat_slot == ID);
-            wire step_hit = ds_step_valid && (ds_step_slot == ID);
-            wire done_hit = ds_done_valid && (ds_done_slot == ID);
-            wire lookup_hit = ul_load && (ul_index == ID);
-            wire take_hit = haz_take_valid && (haz_take_slot == ID);
-            wire cv_hit = cv_take && (cv_uslot == ID) && (cv_last || cv_end);
-            wire row_failed = cv_take && (cv_uslot == ID) && cv_end;
-            wire write_hit = wr_take && (wr_index == ID);
-            wire sent_hit = sent_valid && (sent_slot == ID);
-            wire bdone_hit = bdone_valid && (bdone_slot == ID);
-            wire inv_load_hit = inv_load && (inv_index == ID);
-            wire inv_take_hit = inv_take && (uinv_uslot_reg == ID);
-            wire cancel_hit = cancel_any && (cancel_index == ID);
-            wire release_hit = release_any && (release_index == ID);
-            wire abort_hit = busy_reg[g] && ((abort_valid && abort_mask[job_reg[g][`LG_JOB_W-1:1]]) ||
-                abort_active[job_reg[g][`LG_JOB_W-1:1]]);
-            wire grad_failed = grad_hit && beat_bad;
-            wire state_failed = state_hit && beat_bad;
-            wire new_error = (grad_failed || state_failed || row_failed) && !cancelled_reg[g] && !aborted_reg[g];
-
-            always @(posedge clk) begin
-                if (!rst_n) begin
-                    busy_reg[g]          <= 1'b0;
-                    released_reg[g]      <= 1'b0;
-                    cancelled_reg[g]     <= 1'b0;
-                    err_reg[g]           <= 1'b0;
-                    aborted_reg[g]       <= 1'b0;
-                    werr_reg[g]          <= 1'b0;
-                    stepped_reg[g]       <= 1'b0;
-                    state_sent_reg[g]    <= 1'b0;
-                    state_out_reg[g]     <= 1'b0;
-                    lookup_sent_reg[g]   <= 1'b0;
-                    taken_reg[g]         <= 1'b0;
-                    delivered_reg[g]     <= 1'b0;
-                    computed_reg[g]      <= 1'b0;
-                    write_started_reg[g] <= 1'b0;
-                    write_sent_reg[g]    <= 1'b0;
-                    inv_sent_reg[g]      <= 1'b0;
-                    inv_done_reg[g]      <= 1'b0;
-                    grad_out_reg[g]      <= 4'd0;
-                    bursts_out_reg[g]    <= 2'd0;
-                    grad_left_reg[g]     <= {`LG_BEATS_W{1'b0}};
-                    dep_reg[g]           <= {NS{1'b0}};
-                end else if (alloc_hit) begin
-                    busy_reg[g]          <= 1'b1;
-                    released_reg[g]      <= 1'b0;
-                    cancelled_reg[g]     <= 1'b0;
-                    err_reg[g]           <= 1'b0;
-                    aborted_reg[g]       <= 1'b0;
-                    werr_reg[g]          <= 1'b0;
-                    stepped_reg[g]       <= 1'b0;
-                    state_sent_reg[g]    <= 1'b0;
-                    state_out_reg[g]     <= 1'b0;
-                    lookup_sent_reg[g]   <= 1'b0;
-                    taken_reg[g]         <= 1'b0;
-                    delivered_reg[g]     <= 1'b0;
-                    computed_reg[g]      <= 1'b0;
-                    write_started_reg[g] <= 1'b0;
-                    write_sent_reg[g]    <= 1'b0;
-                    inv_sent_reg[g]      <= 1'b0;
-                    inv_done_reg[g]      <= 1'b0;
-                    grad_out_reg[g]      <= 4'd0;
-                    bursts_out_reg[g]    <= 2'd0;
-                    grad_left_reg[g]     <= ix_grad_beats;
-                    dep_reg[g]           <= key_match;
-                end else begin
-                    if (end_hit) begin
-                        busy_reg[g] <= 1'b0;
-                    end
-                    if (release_hit) begin
-                        released_reg[g] <= 1'b1;
-                    end
-                    if (cancel_hit) begin
-                        cancelled_reg[g] <= 1'b1;
-                    end
-                    if (new_error && !err_reg[g]) begin
-                        err_reg[g] <= 1'b1;
-                    end
-                    if (abort_hit) begin
-                        aborted_reg[g] <= 1'b1;
-                    end
-                    if (bdone_hit && bdone_resp[1]) begin
-                        werr_reg[g] <= 1'b1;
-                    end
-                    if (step_hit && !cancelled_reg[g]) begin
-                        stepped_reg[g] <= 1'b1;
-                    end
-                    if (state_issue) begin
-                        state_sent_reg[g] <= 1'b1;
-                        state_out_reg[g]  <= 1'b1;
-                    end else if (state_hit) begin
-                        state_out_reg[g] <= 1'b0;
-                    end
-                    if (lookup_hit) begin
-                        lookup_sent_reg[g] <= 1'b1;
-                    end
-                    if (take_hit) begin
-                        taken_reg[g] <= 1'b1;
-                    end
-                    if (cv_hit) begin
-                        delivered_reg[g] <= 1'b1;
-                    end
-                    if (done_hit && !cancelled_reg[g]) begin
-                        computed_reg[g] <= 1'b1;
-                    end
-                    if (write_hit) begin
-                        write_started_reg[g] <= 1'b1;
-                    end
-                    if (sent_hit && sent_final) begin
-                        write_sent_reg[g] <= 1'b1;
-                    end
-                    if (inv_load_hit) begin
-                        inv_sent_reg[g] <= 1'b1;
-                    end
-                    if (inv_take_hit) begin
-                        inv_done_reg[g] <= 1'b1;
-                    end
-                    grad_out_reg[g] <= grad_out_reg[g] + {3'd0, grad_issue} - {3'd0, grad_hit && sr_last_reg};
-                    bursts_out_reg[g] <= bursts_out_reg[g] + {1'b0, sent_hit} - {1'b0, bdone_hit};
-                    if (grad_issue) begin
-                        grad_left_reg[g] <= grad_left_reg[g] - {3'd0, grad_next[g]};
-                    end
-                    dep_reg[g] <= dep_reg[g] & live;
-                end
-            end
-
-            always @(posedge clk) begin
-                if (alloc_hit) begin
-                    ctx_reg[g]        <= ix_ctx;
-                    job_reg[g]        <= ix_job;
-                    pos_reg[g]        <= ix_pos;
-                    key_reg[g]        <= ix_key;
-                    row_addr_reg[g]   <= ix_row_addr;
-                    state_addr_reg[g] <= ix_state_addr;
-                    grad_addr_reg[g]  <= {ix_grad_addr[`LG_ADDR_W-1:6], 6'd0};
-                    grad_phase_reg[g] <= ix_grad_addr[8:6];
-                    grad_req_reg[g]   <= 4'd0;
-                    grad_total_reg[g] <= ix_grad_beats;
-                    grad_recv_reg[g]  <= {`LG_BEATS_W{1'b0}};
-                    grad_count_reg[g] <= 27'd0;
-                    row_beats_reg[g]  <= ix_row_beats;
-                    adagrad_reg[g]    <= ix_adagrad;
-                end else begin
-                    if (grad_issue) begin
-                        grad_addr_reg[g] <= {grad_addr_reg[g][`LG_ADDR_W-1:9] + 1'b1, 9'd0};
-                        grad_req_reg[g]  <= grad_req_reg[g] + 4'd1;
-                    end
-                    if (grad_hit) begin
-                        grad_recv_reg[g]                 <= grad_recv_reg[g] + 1'b1;
-                        grad_count_reg[g][beat_req*3+:3] <= beat_count + 3'd1;
-                    end
-                end
-                if (new_error && !err_reg[g]) begin
-                    err_cause_reg[g] <= (grad_failed) ? `LG_EC_INDEX_READ : `LG_EC_ROW_READ;
-                    err_resp_reg[g]  <= row_failed ? cv_resp : sr_resp_reg;
-                end
-                if (bdone_hit && bdone_resp[1] && !werr_reg[g]) begin
-                    wresp_reg[g] <= bdone_resp;
-                end
-                if (done_hit) begin
-                    state_val_reg[g] <= ds_done_state;
-                end
-            end
-        end
-    endgenerate
+    lg_update_slots u_slots (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .abort_valid         (abort_valid),
+        .abort_mask          (abort_mask),
+        .abort_active        (abort_active),
+        .slot_q_busy         (slot_q_busy),
+        .alloc               (alloc),
+        .ix_ctx              (ix_ctx),
+        .ix_job              (ix_job),
+        .ix_pos              (ix_pos),
+        .ix_key              (ix_key),
+        .ix_row_addr         (ix_row_addr),
+        .ix_grad_addr        (ix_grad_addr),
+        .ix_state_addr       (ix_state_addr),
+        .ix_row_beats        (ix_row_beats),
+        .ix_grad_beats       (ix_grad_beats),
+        .ix_adagrad          (ix_adagrad),
+        .slot_free           (slot_free),
+        .slot_pick           (slot_pick),
+        .want_grad           (want_grad),
+        .want_state          (want_state),
+        .su_grad_load        (su_grad_load),
+        .su_state_load       (su_state_load),
+        .su_slot             (su_slot),
+        .su_slot_addr        (su_slot_addr),
+        .su_slot_beats       (su_slot_beats),
+        .su_slot_tag         (su_slot_tag),
+        .su_slot_queue       (su_slot_queue),
+        .beat_valid          (slot_beat),
+        .beat_tag            (sr_tag_reg[`LG_SR_TAG_W-2:0]),
+        .beat_data           (sr_data_reg),
+        .beat_resp           (sr_resp_reg),
+        .beat_last           (sr_last_reg),
+        .want_lookup         (want_lookup),
+        .ul_load             (ul_load),
+        .ul_index            (ul_index),
+        .lookup_job          (lookup_job),
+        .lookup_key          (lookup_key),
+        .lookup_beats        (lookup_beats),
+        .haz_take_valid      (haz_take_valid),
+        .haz_take_slot       (haz_take_slot),
+        .haz_write_ok        (haz_write_ok),
+        .cv_take             (cv_valid && cv_update && cv_ready_update),
+        .cv_uslot            (cv_uslot),
+        .cv_last             (cv_last),
+        .cv_end              (cv_end),
+        .cv_resp             (cv_resp),
+        .want_write          (want_write),
+        .wr_take             (wr_take),
+        .wr_index            (wr_index),
+        .write_addr          (write_addr),
+        .write_beats         (write_beats),
+        .write_state         (write_state),
+        .write_state_addr    (write_state_addr),
+        .write_state_value   (write_state_value),
+        .sent_valid          (sent_valid),
+        .sent_slot           (sent_slot),
+        .sent_final          (sent_final),
+        .bdone_valid         (bdone_valid),
+        .bdone_slot          (bdone_slot),
+        .bdone_resp          (bdone_resp),
+        .want_inv            (want_inv),
+        .inv_load            (inv_load),
+        .inv_index           (inv_index),
+        .inv_take            (inv_take),
+        .inv_take_slot       (uinv_uslot_reg),
+        .inv_key             (inv_key),
+        .want_cancel         (want_cancel),
+        .want_release        (want_release),
+        .cancel_any          (cancel_any),
+        .cancel_index        (cancel_index),
+        .release_any         (release_any),
+        .release_index       (release_index),
+        .end_request         (end_request),
+        .end_record          (end_record),
+        .end_go              (end_go),
+        .end_index           (end_index),
+        .end_ctx             (end_ctx),
+        .end_job             (end_job),
+        .end_pos             (end_pos),
+        .end_cause           (end_cause),
+        .end_resp            (end_resp),
+        .sd_start_valid      (sd_start_valid),
+        .sd_start_slot       (sd_start_slot),
+        .sd_start_job        (sd_start_job),
+        .sd_start_grad_offset(sd_start_grad_offset),
+        .sd_start_row_offset (sd_start_row_offset),
+        .sd_grad_valid       (sd_grad_valid),
+        .sd_grad_slot        (sd_grad_slot),
+        .sd_grad_beat        (sd_grad_beat),
+        .sd_grad_data        (sd_grad_data),
+        .sd_grad_done_valid  (sd_grad_done_valid),
+        .sd_grad_done_slot   (sd_grad_done_slot),
+        .sd_state_valid      (sd_state_valid),
+        .sd_state_slot       (sd_state_slot),
+        .sd_state_value      (sd_state_value),
+        .ds_step_valid       (ds_step_valid),
+        .ds_step_slot        (ds_step_slot),
+        .ds_done_valid       (ds_done_valid),
+        .ds_done_slot        (ds_done_slot),
+        .ds_done_state       (ds_done_state)
+    );
 
     // ------------------------------------------------------------------
     // Queues held by the unit
 
-    reg [`LG_NUM_QUEUES-1:0] slot_q_busy;
+    reg [`LG_NUM_QUEUES-1:0] fe_q_busy;
 
     always @(*) begin
-        slot_q_busy = {`LG_NUM_QUEUES{1'b0}};
-        for (i = 0; i < NS; i = i + 1) begin
-            if (busy_reg[i]) begin
-                slot_q_busy[job_reg[i][`LG_JOB_W-1:1]] = 1'b1;
-            end
-        end
+        fe_q_busy = {`LG_NUM_QUEUES{1'b0}};
         if (fe_busy) begin
-            slot_q_busy[fe_queue] = 1'b1;
+            fe_q_busy[fe_queue] = 1'b1;
         end
     end
 
-    assign update_q_busy = slot_q_busy | ctx_q_busy;
+    assign update_q_busy = slot_q_busy | fe_q_busy | ctx_q_busy;
 
-    wire unused_bits = |{su_grant, ul_grant, wr_grant, inv_grant, cancel_grant, release_grant, end_grant};
+    // slot_pick is read by the bound checker only
+    wire unused_bits = |{su_grant, ul_grant, wr_grant, inv_grant, cancel_grant, release_grant, end_grant, slot_pick};
 
 endmodule
