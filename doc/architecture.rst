@@ -100,7 +100,10 @@ Update unit
 lg_update is split into a control half (lg_update_ctl) and a data half
 (lg_update_data). The control half owns jobs, slots, reads, lookups and
 writes, and the data half buffers gradients, computes the step factor and
-the new row, and streams the row back out in the table format.
+the new row, and streams the row back out in the table format. Inside the
+control half, lg_update_slots keeps the slot table and feeds the data half,
+and lg_update_ctl holds the front end, the job contexts and the arbiters and
+output registers that the slots share.
 
 The index front end takes one UPDATE job at a time from lg_queue. It reads
 the index array into a 16-beat reorder ring with stream reads of up to eight
@@ -117,8 +120,10 @@ lg_queue once every index has ended.
 Rows are taken in index order into eight update slots, across jobs as well.
 When a slot is allocated, its key (table, generation slot, row) is compared
 with the keys of the live slots, and the matches are kept as the slot's
-dependency mask. A slot is live until its hazard is released or it is
-cancelled. A slot with a live dependency may read its gradient row, but it
+dependency mask. A slot is live until its hazard is released, or until it is
+cancelled if it never sent its lookup. A cancelled slot whose lookup is out
+stays live until its release, because its take can still reach the hazard
+table after the lookup of a younger slot of the same row. A slot with a live dependency may read its gradient row, but it
 waits with its state read and its lookup. A row named three times in a row is
 therefore applied in index order, and a released hazard always goes to the
 oldest waiting index. Slots with different rows run at the same time.
@@ -155,11 +160,27 @@ A slot goes through these steps:
 
 A read error on the gradient, the state or the row, or an abort of the
 slot's queue, cancels a slot that has not started its write. The slot sends
-``sd_cancel``, releases its hazard if it took one, and stays busy until its
-stream reads and its row delivery have come back, so that no late beat can
-reach a reused slot. It then hands its error record to the job context. A
-slot whose write has started finishes both writes, and a failed write
-response gives a WRITE record after the usual release.
+``sd_cancel``, releases its hazard if it took one (or as soon as its take
+arrives), and stays busy until its stream reads and its row delivery have
+come back, so that no late beat can reach a reused slot. It then hands its
+error record to the job context. A slot whose write has started finishes
+both writes, and a failed write response gives a WRITE record after the
+usual release.
+
+The release of a cancelled slot never waits for its row. This matters when
+the slot's own tracker entry is an orphan of the abort: the entry keeps its
+read, its waiter is walked only when the data lands, and gathers of the row
+from other queues wait behind the hazard in WAIT_WRITE entries. With the
+release first, those gathers fetch at once, and only the slot itself waits
+for the late delivery before it can be reused.
+
+A queue counts as aborted in the unit while its bit of ``abort_active`` is
+set, not only in the ``abort_valid`` cycle. lg_queue holds an UPDATE job on
+``ujob_*`` until it is taken, also when its queue is aborted, so the front end
+takes such a job as usual, sees the queue aborting, reads no index and closes
+the job. The job context reports it with status ABORTED and no index ended.
+Rows of the queue that reach the head of the front end while it aborts are
+dropped and allocate no slot.
 Abort and pause
 ---------------
 
@@ -604,17 +625,30 @@ macros), so a beat writes its two words in one cycle. Beats take no
 back-pressure and always win a bank's write port.
 
 Once every gradient beat is in, the step factor is worked out. For SGD it is
-lr. For row-wise Adagrad a sequencer reads the slot's words in order, squares
-them in a 16-lane multiplier and adds each lane into its own sum, so lane
-``l`` adds the squares of elements ``j mod 16 = l`` in increasing ``j``.
-Lanes past the row's end square as +0, which leaves the sums unchanged. The
-16 sums are folded in the balanced tree, scaled by RNE(1/dim) from
-lg_fp_recip, and kept until the state word comes. The state add, the square
-root (lg_fp_sqrt), the eps add and the divide (lg_fp_div) then give the new
-state and the step factor, and ``ds_step`` is sent. The sequencer works on
-one slot at a time and picks slots that only wait for their last phase
-first. It never waits for a state word while holding another slot's work,
-because two slots of one row depend on each other through memory.
+lr. For row-wise Adagrad two units share the work, and a slot moves from the
+first to the second, so the second can finish one slot while the first sums
+the next.
+
+lg_update_sum reads the slot's words in order at one word per cycle, squares
+them in a 16-lane multiplier and adds them into four partial sums per lane.
+The partial sums circulate in the lane's four-stage adder, which moves only
+when a square arrives. Word ``w`` therefore always meets the partial sum of
+word ``w - 4`` at the adder output and goes into partial sum ``w mod 4``,
+which is the order the specification gives, whatever gaps the buffer's read
+port leaves. The first four words add to +0, and after the last word the
+adder moves with +0 until the word count is a multiple of four. Lanes past
+the row's end square as +0, which leaves the sums unchanged. The four partial
+sums of each lane are then drained into registers, folded as
+``(q0 + q1) + (q2 + q3)``, and the 16 lane sums are added in the balanced
+tree and scaled by RNE(1/dim) from lg_fp_recip. For a row of dimension 1,024
+(64 words) the unit is busy for about 64 cycles of reads and 45 cycles of
+fold, tree and scale.
+
+lg_update_step takes a slot once it has its scaled sum and its state word.
+Its own adder, the square root (lg_fp_sqrt) and the divide (lg_fp_div) give
+the new state and the step factor, and ``ds_step`` is sent. Both units pick
+slots in round robin and hold one slot each, so neither waits for a state
+word while holding another slot's work.
 
 Row chunks arrive from lg_convert with ``cv_update`` set. A chunk is held in
 one register and issued as up to four words, one per cycle. Each word reads
@@ -643,8 +677,12 @@ failed row leaves as one ``dl_end`` transfer with cause ROW_READ and the
 entry's response. The entry's ``dd`` is given as for a lane.
 
 The unit test (``make -C dv/unit/update test``, seeds 1 to 3) sees
-``cv_ready_update`` low for at most 6 cycles in a row while gradient beats of
-other slots arrive in 85 % of cycles. The assemble unit test (``make -C
+``cv_ready_update`` low for at most 5 cycles in a row while gradient beats of
+other slots arrive in 85 % of cycles. An Adagrad row of dimension 1,024 waits
+at most 492 cycles from the cycle its last gradient beat is reported to its
+``ds_step``, with up to eight slots of rows between 4 and 1,024 elements
+working at once. With one slot summed at a time in lane sums that took a word
+every fourth cycle, the same test measured up to 1,210 cycles. The assemble unit test (``make -C
 dv/unit/assemble test``, test ``update``) sees an update row wait at most 359
 cycles from its walk to its first chunk while the lanes deliver.
 Pool state seen by checkers

@@ -47,12 +47,14 @@ Design limits
   queue is being aborted, so ``ujob_valid`` can fall without ``ujob_ready``.
   This breaks the valid and ready rule of the unit interfaces on purpose, for
   the abort alone.
-* lg_update works out the Adagrad step factor for one slot at a time, and its
-  sum of squares adds one gradient word per trip through the four-stage
-  adder, so a second Adagrad slot waits for the first. In the unit test
-  (``make -C dv/unit/update test``, seeds 1 to 3) an Adagrad row of dimension
-  1,024 waited up to 1,210 cycles from its last gradient beat to its step
-  factor. UPDATE has no throughput target.
+* lg_update sums the Adagrad squares of one slot at a time, at one gradient
+  word per cycle, and starts a slot only once its last gradient beat is in.
+  The fold, tree and scale of a slot (about 45 cycles) do not overlap the
+  words of the next slot, so a row of dimension 1,024 keeps the sum unit for
+  about 110 cycles. In the unit test (``make -C dv/unit/update test``, seeds
+  1 to 3) an Adagrad row of dimension 1,024 waited up to 492 cycles from its
+  last gradient beat to its step factor, with up to eight slots queued for
+  the sum unit. UPDATE has no throughput target.
 * Update rows are delivered by lg_assemble through one delivery context in
   walk order, so a long update row delays the update rows behind it.
 * lg_reconf takes one abort at a time, and a queue's lanes keep running until
