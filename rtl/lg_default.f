@@ -4,11 +4,13 @@ rtl/lg_cache_data.v
 rtl/lg_cache.v
 rtl/lg_update_grad.v
 rtl/lg_update_alu.v
+rtl/lg_update_sum.v
 rtl/lg_update_step.v
 rtl/lg_update_pack.v
 rtl/lg_update_data.v
 rtl/lg_update_index.v
 rtl/lg_update_jobs.v
 rtl/lg_update_write.v
+rtl/lg_update_slots.v
 rtl/lg_update_ctl.v
 rtl/lg_update.v
