@@ -130,6 +130,7 @@ module lg_top (
     wire                                      abort_valid;
     wire [                `LG_NUM_QUEUES-1:0] abort_mask;
     wire [                `LG_NUM_QUEUES-1:0] abort_active;
+    wire [                `LG_NUM_QUEUES-1:0] queue_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] track_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] fetch_q_busy;
     wire [                `LG_NUM_QUEUES-1:0] index_q_busy;
@@ -293,9 +294,14 @@ module lg_top (
     wire [                    `LG_LANE_W-1:0] frm_lane;
     wire [                     `LG_JOB_W-1:0] frm_job;
     wire [                     `LG_BAG_W-1:0] frm_bag;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // lg_assemble does not read the bank yet
+    wire                                      frm_bank;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [                 `LG_NUM_LANES-1:0] win_retire;
     wire [                 `LG_NUM_LANES-1:0] lane_stop;
     wire [                 `LG_NUM_LANES-1:0] lane_idle;
+    wire [               2*`LG_NUM_LANES-1:0] lane_bank_idle;
     wire                                      lane_free_valid;
     wire [                    `LG_LANE_W-1:0] lane_free_lane;
     wire                                      dl_valid;
@@ -514,6 +520,7 @@ module lg_top (
         .abort_valid      (abort_valid),
         .abort_mask       (abort_mask),
         .abort_active     (abort_active),
+        .queue_q_busy     (queue_q_busy),
         .track_q_busy     (track_q_busy),
         .fetch_q_busy     (fetch_q_busy),
         .index_q_busy     (index_q_busy),
@@ -572,6 +579,7 @@ module lg_top (
         .abort_req_queue (abort_req_queue),
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
+        .queue_q_busy    (queue_q_busy),
         .job_info        (job_info),
         .trk_init_done   (trk_init_done),
         .fetch_init_done (fetch_init_done),
@@ -648,6 +656,7 @@ module lg_top (
         .lk_ready       (lk_ready),
         .lk_job         (lk_job),
         .lk_lane        (lk_lane),
+        .lk_bank        (lk_bank),
         .lk_slot        (lk_slot),
         .lk_table       (lk_table),
         .lk_gen_slot    (lk_gen_slot),
@@ -667,15 +676,22 @@ module lg_top (
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
         .frm_bag        (frm_bag),
+        .frm_bank       (frm_bank),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
-        .lane_idle      (lane_idle),
+        .lane_bank_idle (lane_bank_idle),
         .lane_free_valid(lane_free_valid),
         .lane_free_lane (lane_free_lane)
     );
 
-    // The lane's waiter bank; lg_index does not switch banks yet
-    assign lk_bank = 1'b0;
+    // Conservative until lg_assemble counts waiters per bank: a lane's banks
+    // are idle only when its whole window is empty.
+    genvar lane;
+    generate
+        for (lane = 0; lane < `LG_NUM_LANES; lane = lane + 1) begin : g_lane_bank_idle
+            assign lane_bank_idle[2*lane+:2] = {lane_idle[lane], lane_idle[lane]};
+        end
+    endgenerate
 
     lg_track u_track (
         .clk           (clk),
@@ -1178,6 +1194,7 @@ module lg_top (
                 .rst_n            (rst_n),
                 .abort_valid      (abort_valid),
                 .abort_mask       (abort_mask),
+                .abort_active     (abort_active),
                 .update_q_busy    (update_q_busy),
                 .haz_valid        (haz_valid),
                 .haz_key          (haz_key),
