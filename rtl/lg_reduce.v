@@ -263,21 +263,39 @@ module lg_reduce (
         end
     end
 
-    // Busy (lane, group, half) for delivery
-    reg [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] busy;
+    // Busy (lane, group, half) for delivery. The register holds what stages 1
+    // to 3 will hold in the next cycle, so acc_busy leaves a flop and the
+    // input stall never reaches the delivery choice in lg_assemble.
+    localparam BUSY_W = `LG_NUM_LANES * `LG_NUM_GROUPS * 2;
+
+    reg [BUSY_W-1:0] busy_reg;
+    reg [BUSY_W-1:0] busy_next;
+
     always @(*) begin : p_busy
         integer s;
 
-        busy = {(`LG_NUM_LANES * `LG_NUM_GROUPS * 2) {1'b0}};
-        for (s = 1; s <= STAGE_OPERAND; s = s + 1) begin
+        busy_next = {BUSY_W{1'b0}};
+        if (in_op) begin
+            busy_next[{in_fields[F_W-1:F_GROUP], 1'b0}] = in_fields[F_LO];
+            busy_next[{in_fields[F_W-1:F_GROUP], 1'b1}] = in_fields[F_HI];
+        end
+        for (s = 1; s < STAGE_OPERAND; s = s + 1) begin
             if (stage_valid_reg[s]) begin
-                busy[{
+                busy_next[{
                     stage_reg[s][F_W-1:F_GROUP], 1'b0
-                }] = busy[{stage_reg[s][F_W-1:F_GROUP], 1'b0}] | stage_reg[s][F_LO];
-                busy[{
+                }] = busy_next[{stage_reg[s][F_W-1:F_GROUP], 1'b0}] | stage_reg[s][F_LO];
+                busy_next[{
                     stage_reg[s][F_W-1:F_GROUP], 1'b1
-                }] = busy[{stage_reg[s][F_W-1:F_GROUP], 1'b1}] | stage_reg[s][F_HI];
+                }] = busy_next[{stage_reg[s][F_W-1:F_GROUP], 1'b1}] | stage_reg[s][F_HI];
             end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            busy_reg <= {BUSY_W{1'b0}};
+        end else begin
+            busy_reg <= busy_next;
         end
     end
 
@@ -490,7 +508,7 @@ module lg_reduce (
     end
 
     assign reduce_q_busy = queue_busy;
-    assign acc_busy      = busy;
+    assign acc_busy      = busy_reg;
     assign lane_done     = lane_done_reg;
     assign lane_cause    = cause_flat;
     assign lane_resp     = resp_flat;

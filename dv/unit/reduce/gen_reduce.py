@@ -187,10 +187,11 @@ class Scenario:
             words = " ".join(f"{d:08x}" for d in data)
             self.expect.append(f"G {group} {mask:016x} {words}")
 
-    def abort(self, queue):
-        self.lines.append(f"A {queue}")
+    def abort(self, *queues):
+        mask = sum(1 << queue for queue in queues)
+        self.lines.append(f"A {mask:x}")
         for lane, bag in self.open.items():
-            if bag["job"] >> 1 == queue and not bag["aborted"]:
+            if bag["job"] >> 1 in queues and not bag["aborted"]:
                 bag["aborted"] = True
                 self.expect.append(f"B {bag['bag']} 6 0 0")
 
@@ -505,6 +506,38 @@ def build(folder):
             for part in scn.chunks(lane, False, values, ONE):
                 scn.chunk_line(lane, part)
         scn.end(lane)
+    scenarios.append(scn)
+
+    # Queues 0 and 2 aborted in one cycle and queue 1 in the next, while the
+    # chunks of the first two are still in the pipeline. Queue 3 runs on and
+    # its lanes take new bags of queue 3 afterwards.
+    scn = Scenario("abort_together", 18)
+    values = Values(scn.rng)
+    for job in range(8):
+        scn.job(job, [POOL_SUM, POOL_MEAN, POOL_WSUM, POOL_MAX][job % 4], [64, 132, 100, 32][job % 4])
+    for lane in range(LANES):
+        scn.frame(lane, lane)
+    for _ in range(2):
+        for lane in range(LANES):
+            for part in scn.chunks(lane, lane % 2 == 1, values, values.get()):
+                scn.chunk_line(lane, part)
+    scn.abort(0, 2)
+    scn.abort(1)
+    for lane in range(6):
+        scn.open.pop(lane)
+    for lane in (6, 7):
+        for part in scn.chunks(lane, False, values, values.get()):
+            scn.chunk_line(lane, part)
+        scn.end(lane)
+    for lane in range(6):
+        scn.frame(lane, 6 + lane % 2)
+        for _ in range(2):
+            for part in scn.chunks(lane, False, values, values.get()):
+                scn.chunk_line(lane, part)
+    # A fourth abort while the lanes of the first three may still drain
+    scn.abort(3)
+    for lane in range(6):
+        scn.open.pop(lane)
     scenarios.append(scn)
 
     for scn in scenarios:

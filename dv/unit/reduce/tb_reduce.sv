@@ -13,7 +13,7 @@ module tb_reduce;
 
     // Stimulus
     logic                                 abort_valid = 1'b0;
-    logic [              `LG_QUEUE_W-1:0] abort_queue = '0;
+    logic [           `LG_NUM_QUEUES-1:0] abort_mask = '0;
     logic [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
     logic                                 frm_valid = 1'b0;
     logic [               `LG_LANE_W-1:0] frm_lane = '0;
@@ -60,7 +60,7 @@ module tb_reduce;
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_mask   (`LG_NUM_QUEUES'(1) << abort_queue),
+        .abort_mask     (abort_mask),
         .reduce_q_busy  (reduce_q_busy),
         .job_info       (job_info),
         .frm_valid      (frm_valid),
@@ -337,10 +337,10 @@ module tb_reduce;
                     cv_end = 1'b0;
                 end
                 "A": begin
-                    code = $fscanf(fd, "%d", queue);
+                    code = $fscanf(fd, "%h", queue);
                     aborted     = 1'b1;
                     abort_valid = 1'b1;
-                    abort_queue = queue[`LG_QUEUE_W-1:0];
+                    abort_mask  = queue[`LG_NUM_QUEUES-1:0];
                     @(negedge clk);
                     abort_valid = 1'b0;
                 end
