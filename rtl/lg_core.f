@@ -31,5 +31,6 @@ rtl/lg_output_pack.v
 rtl/lg_output_rec.v
 rtl/lg_output_resp.v
 rtl/lg_output_stream.v
+rtl/lg_output_write.v
 rtl/lg_output.v
 rtl/lg_top.v

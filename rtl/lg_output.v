@@ -42,10 +42,7 @@ module lg_output (
     input  wire                               cmp_valid,
     output wire                               cmp_ready,
     input  wire [            `LG_QUEUE_W-1:0] cmp_queue,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Completion records are 32-byte aligned
     input  wire [             `LG_ADDR_W-1:0] cmp_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [               `LG_CR_W-1:0] cmp_data,
     output wire                               cmp_done_valid,
     output wire [            `LG_QUEUE_W-1:0] cmp_done_queue,
@@ -76,10 +73,7 @@ module lg_output (
     input  wire                               ro_last,
     input  wire                               uw_valid,
     output wire                               uw_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Update bursts start on a beat, WSTRB marks their bytes
     input  wire [             `LG_ADDR_W-1:0] uw_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [            `LG_BEATS_W-1:0] uw_beats,
     input  wire [             `LG_DATA_W-1:0] uw_data,
     input  wire [             `LG_STRB_W-1:0] uw_strb,
@@ -99,17 +93,9 @@ module lg_output (
     localparam LANES = `LG_NUM_LANES;
     localparam JOBS = `LG_NUM_JOBS;
     localparam QUEUES = `LG_NUM_QUEUES;
-    localparam AW_W = `LG_WR_ID_W + `LG_ADDR_W + 8;
-    localparam W_W = `LG_DATA_W + `LG_STRB_W + 1;
     localparam S_W = `LG_DATA_W + `LG_STRB_W + 1 + `LG_TUSER_W;
     localparam STREAM_DEPTH = 64;
     localparam ROOM_W = 7;
-
-    // Write channel owners
-    localparam [1:0] OWN_RESULT = 2'd0;
-    localparam [1:0] OWN_RECORD = 2'd1;
-    localparam [1:0] OWN_CMP = 2'd2;
-    localparam [1:0] OWN_UPDATE = 2'd3;
 
     // Result engine states
     localparam ENG_W = 3;
@@ -274,22 +260,11 @@ module lg_output (
     wire [6:0] page_beats = 7'd64 - {1'b0, eng_addr_reg[11:6]};
     wire plan_split = !eng_stream_reg && (plan_beats > page_beats);
 
-    // Write channel ownership
-    reg ch_busy_reg;
-    reg [1:0] ch_owner_reg;
-    reg ch_aw_done_reg;
-    wire [3:0] ch_request;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The index form of the grant is enough
-    wire [3:0] ch_grant;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [1:0] ch_grant_index;
-    wire ch_grant_valid;
-    wire ch_take = !ch_busy_reg && ch_grant_valid;
-    wire own_result = ch_busy_reg && (ch_owner_reg == OWN_RESULT);
-    wire own_record = ch_busy_reg && (ch_owner_reg == OWN_RECORD);
-    wire own_cmp = ch_busy_reg && (ch_owner_reg == OWN_CMP);
-    wire own_update = ch_busy_reg && (ch_owner_reg == OWN_UPDATE);
+    // Write port
+    wire result_grant;
+    wire result_aw_push;
+    wire result_w_ready;
+    wire cmp_push;
 
     // Response bookkeeping
     wire result_room;
@@ -306,10 +281,7 @@ module lg_output (
     wire record_push;
     wire rec_valid;
     wire [`LG_JOB_W-1:0] rec_job;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Error records are 16-byte aligned
     wire [`LG_ADDR_W-1:0] rec_addr;
-    /* verilator lint_on UNUSEDSIGNAL */
     wire [`LG_ER_W-1:0] rec_data;
     wire rec_update;
 
@@ -343,122 +315,56 @@ module lg_output (
         .rec_update(rec_update)
     );
 
-    assign ch_request[OWN_RESULT] = (eng_state_reg == ENG_GRANT) && result_room;
-    assign ch_request[OWN_RECORD] = rec_valid && record_room;
-    assign ch_request[OWN_CMP]    = cmp_valid && cmp_room;
-    assign ch_request[OWN_UPDATE] = uw_valid;
-
-    lg_rr_arb #(
-        .N    (4),
-        .IDX_W(2)
-    ) u_ch_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (ch_busy_reg ? 4'd0 : ch_request),
-        .advance    (ch_take),
-        .grant      (ch_grant),
-        .grant_index(ch_grant_index),
-        .grant_valid(ch_grant_valid)
-    );
-
-    // AW and W skids
-    wire            aw_in_ready;
-    wire            w_in_ready;
-    reg             aw_in_valid;
-    reg  [AW_W-1:0] aw_in;
-    reg             w_in_valid;
-    reg  [ W_W-1:0] w_in;
-    wire            aw_out_valid;
-    wire [AW_W-1:0] aw_out;
-    wire            w_out_valid;
-    wire [ W_W-1:0] w_out;
-    wire            single_ready = aw_in_ready && w_in_ready;
-    assign record_push = own_record && single_ready;
-    wire                  cmp_push = own_cmp && single_ready;
-    wire                  uw_aw_push = own_update && !ch_aw_done_reg && aw_in_ready;
-    wire                  uw_w_push = own_update && ch_aw_done_reg && w_in_ready && uw_valid;
-    wire                  result_aw_push = own_result && (eng_state_reg == ENG_ADDR) && aw_in_ready;
-
-    // Records sit at their offset in the beat
-    reg  [`LG_DATA_W-1:0] record_beat;
-    reg  [`LG_STRB_W-1:0] record_strb;
-    reg  [`LG_DATA_W-1:0] cmp_beat;
-    reg  [`LG_STRB_W-1:0] cmp_strb;
-
-    always @(*) begin
-        record_beat                                   = {`LG_DATA_W{1'b0}};
-        record_strb                                   = {`LG_STRB_W{1'b0}};
-        record_beat[rec_addr[5:4]*`LG_ER_W+:`LG_ER_W] = rec_data;
-        record_strb[rec_addr[5:4]*16+:16]             = 16'hFFFF;
-        cmp_beat                                      = {`LG_DATA_W{1'b0}};
-        cmp_strb                                      = {`LG_STRB_W{1'b0}};
-        cmp_beat[cmp_addr[5]*`LG_CR_W+:`LG_CR_W]      = cmp_data;
-        cmp_strb[cmp_addr[5]*32+:32]                  = 32'hFFFFFFFF;
-    end
-
     wire [`LG_ADDR_W-1:0] result_aw_addr = eng_second_reg ?
                                            {eng_addr_reg[`LG_ADDR_W-1:12] + 1'b1, 12'd0} :
                                            {eng_addr_reg[`LG_ADDR_W-1:6], 6'd0};
     wire [6:0] result_aw_beats = eng_second_reg ? (eng_beats_reg - eng_first_reg) : eng_first_reg;
     wire result_wlast = beat_final || (eng_split_reg && (beat_index == eng_first_reg - 1'b1));
 
-    always @(*) begin
-        aw_in_valid = 1'b0;
-        aw_in       = {AW_W{1'b0}};
-        w_in_valid  = 1'b0;
-        w_in        = {W_W{1'b0}};
-        case (ch_owner_reg)
-            OWN_RESULT: begin
-                aw_in_valid = result_aw_push;
-                aw_in = {`LG_WID_RESULT, result_aw_addr, 1'b0, result_aw_beats - 1'b1};
-                w_in_valid  = own_result && (eng_state_reg == ENG_DATA) && !eng_stream_reg && beat_valid;
-                w_in = {beat_data, beat_strb, result_wlast};
-            end
-            OWN_RECORD: begin
-                aw_in_valid = record_push;
-                aw_in       = {`LG_WID_ERROR, rec_addr[`LG_ADDR_W-1:6], 6'd0, 8'd0};
-                w_in_valid  = record_push;
-                w_in        = {record_beat, record_strb, 1'b1};
-            end
-            OWN_CMP: begin
-                aw_in_valid = cmp_push;
-                aw_in       = {`LG_WID_COMPLETION, cmp_addr[`LG_ADDR_W-1:6], 6'd0, 8'd0};
-                w_in_valid  = cmp_push;
-                w_in        = {cmp_beat, cmp_strb, 1'b1};
-            end
-            default: begin
-                aw_in_valid = uw_aw_push;
-                aw_in = {`LG_WID_UPDATE, uw_addr[`LG_ADDR_W-1:6], 6'd0, 1'b0, uw_beats - 1'b1};
-                w_in_valid = uw_w_push;
-                w_in = {uw_data, uw_strb, uw_last};
-            end
-        endcase
-    end
-
-    lg_skid #(
-        .WIDTH(AW_W)
-    ) u_aw_skid (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(aw_in_valid),
-        .s_ready(aw_in_ready),
-        .s_data (aw_in),
-        .m_valid(aw_out_valid),
-        .m_ready(m_axi_wr_awready),
-        .m_data (aw_out)
-    );
-
-    lg_skid #(
-        .WIDTH(W_W)
-    ) u_w_skid (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(w_in_valid),
-        .s_ready(w_in_ready),
-        .s_data (w_in),
-        .m_valid(w_out_valid),
-        .m_ready(m_axi_wr_wready),
-        .m_data (w_out)
+    lg_output_write u_write (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .m_axi_wr_awvalid(m_axi_wr_awvalid),
+        .m_axi_wr_awready(m_axi_wr_awready),
+        .m_axi_wr_awid   (m_axi_wr_awid),
+        .m_axi_wr_awaddr (m_axi_wr_awaddr),
+        .m_axi_wr_awlen  (m_axi_wr_awlen),
+        .m_axi_wr_awsize (m_axi_wr_awsize),
+        .m_axi_wr_awburst(m_axi_wr_awburst),
+        .m_axi_wr_awcache(m_axi_wr_awcache),
+        .m_axi_wr_awprot (m_axi_wr_awprot),
+        .m_axi_wr_wvalid (m_axi_wr_wvalid),
+        .m_axi_wr_wready (m_axi_wr_wready),
+        .m_axi_wr_wdata  (m_axi_wr_wdata),
+        .m_axi_wr_wstrb  (m_axi_wr_wstrb),
+        .m_axi_wr_wlast  (m_axi_wr_wlast),
+        .result_request  ((eng_state_reg == ENG_GRANT) && result_room),
+        .result_grant    (result_grant),
+        .result_aw_valid (eng_state_reg == ENG_ADDR),
+        .result_aw_push  (result_aw_push),
+        .result_aw_addr  (result_aw_addr),
+        .result_aw_beats (result_aw_beats),
+        .result_w_valid  ((eng_state_reg == ENG_DATA) && !eng_stream_reg && beat_valid),
+        .result_w_ready  (result_w_ready),
+        .result_w_data   (beat_data),
+        .result_w_strb   (beat_strb),
+        .result_w_last   (result_wlast),
+        .result_done     (result_done),
+        .record_request  (rec_valid && record_room),
+        .record_push     (record_push),
+        .record_addr     (rec_addr),
+        .cmp_addr        (cmp_addr),
+        .uw_addr         (uw_addr),
+        .record_data     (rec_data),
+        .cmp_request     (cmp_valid && cmp_room),
+        .cmp_push        (cmp_push),
+        .cmp_data        (cmp_data),
+        .uw_valid        (uw_valid),
+        .uw_ready        (uw_ready),
+        .uw_beats        (uw_beats),
+        .uw_data         (uw_data),
+        .uw_strb         (uw_strb),
+        .uw_last         (uw_last)
     );
 
     // Stream packet buffer
@@ -484,7 +390,7 @@ module lg_output (
     );
 
     assign beat_ready = (eng_state_reg == ENG_DATA) &&
-                        (eng_stream_reg ? s_in_ready : (own_result && w_in_ready));
+                        (eng_stream_reg ? s_in_ready : result_w_ready);
 
     // A stream bag ends when its last beat is in the buffer, so an abort
     // never waits for the sink
@@ -510,31 +416,7 @@ module lg_output (
         end
     end
 
-    // Update write bookkeeping and release of the channel
-    assign uw_ready  = uw_w_push;
     assign cmp_ready = cmp_push;
-
-    wire ch_release = (own_result && result_done) || record_push || cmp_push ||
-                      (uw_w_push && uw_last);
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            ch_busy_reg    <= 1'b0;
-            ch_owner_reg   <= OWN_RESULT;
-            ch_aw_done_reg <= 1'b0;
-        end else begin
-            if (ch_take) begin
-                ch_busy_reg    <= 1'b1;
-                ch_owner_reg   <= ch_grant_index;
-                ch_aw_done_reg <= 1'b0;
-            end else if (ch_release) begin
-                ch_busy_reg <= 1'b0;
-            end
-            if (uw_aw_push) begin
-                ch_aw_done_reg <= 1'b1;
-            end
-        end
-    end
 
     // Result engine
     always @(posedge clk) begin
@@ -567,7 +449,7 @@ module lg_output (
                     end
                 end
                 ENG_GRANT: begin
-                    if (ch_take && (ch_grant_index == OWN_RESULT)) begin
+                    if (result_grant) begin
                         eng_state_reg <= ENG_ADDR;
                     end
                 end
@@ -785,27 +667,14 @@ module lg_output (
     end
 
     // Outputs
-    assign m_axi_wr_awvalid = aw_out_valid;
-    assign m_axi_wr_awid    = aw_out[AW_W-1-:`LG_WR_ID_W];
-    assign m_axi_wr_awaddr  = aw_out[8+:`LG_ADDR_W];
-    assign m_axi_wr_awlen   = aw_out[7:0];
-    assign m_axi_wr_awsize  = `LG_AXI_SIZE_64B;
-    assign m_axi_wr_awburst = `LG_AXI_BURST_INCR;
-    assign m_axi_wr_awcache = 4'b0011;
-    assign m_axi_wr_awprot  = 3'b000;
-    assign m_axi_wr_wvalid  = w_out_valid;
-    assign m_axi_wr_wdata   = w_out[W_W-1-:`LG_DATA_W];
-    assign m_axi_wr_wstrb   = w_out[1+:`LG_STRB_W];
-    assign m_axi_wr_wlast   = w_out[0];
+    assign m_axis_tvalid   = s_out_valid;
+    assign m_axis_tdata    = s_out[S_W-1-:`LG_DATA_W];
+    assign m_axis_tkeep    = s_out[`LG_TUSER_W+1+:`LG_STRB_W];
+    assign m_axis_tlast    = s_out[`LG_TUSER_W];
+    assign m_axis_tuser    = s_out[`LG_TUSER_W-1:0];
 
-    assign m_axis_tvalid    = s_out_valid;
-    assign m_axis_tdata     = s_out[S_W-1-:`LG_DATA_W];
-    assign m_axis_tkeep     = s_out[`LG_TUSER_W+1+:`LG_STRB_W];
-    assign m_axis_tlast     = s_out[`LG_TUSER_W];
-    assign m_axis_tuser     = s_out[`LG_TUSER_W-1:0];
-
-    assign output_q_busy    = queue_busy;
-    assign lane_free_valid  = lane_free_valid_reg;
-    assign lane_free_lane   = lane_free_lane_reg;
+    assign output_q_busy   = queue_busy;
+    assign lane_free_valid = lane_free_valid_reg;
+    assign lane_free_lane  = lane_free_lane_reg;
 
 endmodule

@@ -7,7 +7,8 @@ PYTHON  ?= python3
 include ../verilator.mk
 VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common
 RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v \
-           $(ROOT)/rtl/lg_output_resp.v $(ROOT)/rtl/lg_output_stream.v $(ROOT)/rtl/lg_output.v
+           $(ROOT)/rtl/lg_output_resp.v $(ROOT)/rtl/lg_output_stream.v $(ROOT)/rtl/lg_output_write.v \
+           $(ROOT)/rtl/lg_output.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
 CHECKERS := $(ROOT)/dv/checkers/lg_output_chk.sv $(ROOT)/dv/checkers/lg_output_stream_chk.sv
 

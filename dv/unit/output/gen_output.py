@@ -330,9 +330,32 @@ def build(folder):
         scn.bag(lane, 2, delay=0, aborted=True)
     scn.bag(7, 5, delay=0)
     scn.lines.append("W 400")
-    scn.lines.append("A 1 300")
+    scn.lines.append("A 2 300")
     for step in range(12):
         scn.bag(1 + step % 6, 5, delay=scn.rng.randint(0, 20))
+    scn.lines.append("W 300")
+    scn.lines.append("G 60")
+    scenarios.append(scn)
+
+    # Stream queues 1 and 3 aborted in one cycle and queue 4 in the next,
+    # each with finished bags held by a stalled sink, while memory queue 5
+    # keeps writing results. Queue 4's abort arrives while the ABORTED
+    # records of the first two are still being written.
+    scn = Scenario("abort_together", 9)
+    scn.lines.append("G 0")
+    scn.job(2, 1024, False, True)
+    scn.job(6, 32, True, True)
+    scn.job(8, 64, False, True)
+    scn.job(10, 64, False, False)
+    scn.bag(0, 2, delay=0)
+    for lane, job in ((1, 2), (2, 6), (3, 6), (4, 8), (5, 8), (6, 2)):
+        scn.bag(lane, job, delay=0, aborted=True)
+    scn.bag(7, 10, delay=0)
+    scn.lines.append("W 400")
+    scn.lines.append("N a")
+    scn.lines.append("A 10 300")
+    for step in range(12):
+        scn.bag(1 + step % 6, 10, delay=scn.rng.randint(0, 20))
     scn.lines.append("W 300")
     scn.lines.append("G 60")
     scenarios.append(scn)

@@ -37,8 +37,8 @@ module tb_output;
     wire                                  m_axis_tlast;
     wire  [              `LG_TUSER_W-1:0] m_axis_tuser;
     logic                                 abort_valid = 1'b0;
-    logic [              `LG_QUEUE_W-1:0] abort_queue = '0;
-    wire  [           `LG_NUM_QUEUES-1:0] abort_mask = `LG_NUM_QUEUES'(1) << abort_queue;
+    logic [           `LG_NUM_QUEUES-1:0] abort_mask = '0;
+    logic [           `LG_NUM_QUEUES-1:0] abort_waiting = '0;
     wire  [           `LG_NUM_QUEUES-1:0] output_q_busy;
     logic [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
     wire                                  bag_done_valid;
@@ -632,21 +632,34 @@ module tb_output;
                     code = $fscanf(fd, "%d", count);
                     repeat (count) @(negedge clk);
                 end
+                "N": begin
+                    // Abort of a queue mask for one cycle, checked by the next A
+                    code = $fscanf(fd, "%h", queue);
+                    abort_valid   = 1'b1;
+                    abort_mask    = queue[`LG_NUM_QUEUES-1:0];
+                    abort_waiting = abort_waiting | abort_mask;
+                    @(negedge clk);
+                    abort_valid = 1'b0;
+                end
                 "A": begin
-                    // Abort of a queue; its lanes and writes must be free
-                    // within the given number of cycles, whatever the sink does
-                    code = $fscanf(fd, "%d %d", queue, count);
-                    abort_valid = 1'b1;
-                    abort_queue = queue[`LG_QUEUE_W-1:0];
+                    // Abort of a queue mask; these queues and those of earlier
+                    // N lines must be free within the given number of cycles,
+                    // whatever the sink does
+                    code = $fscanf(fd, "%h %d", queue, count);
+                    abort_valid   = 1'b1;
+                    abort_mask    = queue[`LG_NUM_QUEUES-1:0];
+                    abort_waiting = abort_waiting | abort_mask;
                     @(negedge clk);
                     abort_valid = 1'b0;
                     len = 1;
-                    while (output_q_busy[queue] && len < count) begin
+                    while (|(output_q_busy & abort_waiting) && len < count) begin
                         @(negedge clk);
                         len++;
                     end
-                    if (output_q_busy[queue]) fail($sformatf("queue %0d still busy %0d cycles after its abort", queue, count));
-                    else $display("- abort of queue %0d: output free after %0d cycles", queue, len);
+                    if (|(output_q_busy & abort_waiting))
+                        fail($sformatf("queues %h still busy %0d cycles after their abort", output_q_busy & abort_waiting, count));
+                    else $display("- abort of queues %h: output free after %0d cycles", abort_waiting, len);
+                    abort_waiting = '0;
                     last_progress = cycle;
                 end
                 "X": begin
