@@ -94,6 +94,26 @@ reads three consecutive beats per cycle, so an unaligned two-beat chunk never
 costs an extra cycle. The unit tests measure 1.965 beats per cycle delivered
 and 3.0 beats per cycle landed.
 
+lg_reduce registers ``acc_busy`` from the stages its chunks will occupy in
+the next cycle, so the flag means the same as before but leaves a flop. This
+keeps lg_reduce's input stall out of the delivery choice and the landing RAM
+read address, which were one combinational path before.
+
+Each lane remembers the waiter bank it was framed on. A walked waiter whose
+bank is not its lane's bank belongs to a bag the lane has left, and a walked
+waiter of a lane that is draining belongs to a bag that has ended early. We
+drop both without touching the window slot, which the new bag may already
+use, and queue the entry in a four-deep drop FIFO. The FIFO gives its
+``dd`` in any cycle in which delivery releases nothing, and ``wk_ready`` for
+lane waiters comes from a register that says the FIFO has room. Per lane and
+bank we count the row slots opened and not yet walked, which gives
+``lane_bank_idle``. A frame empties the whole window of its lane, so the bit
+of the bank the lane is leaving also waits until nothing of the old bag is
+ready, in delivery or waiting in the output register. For example, lane 2
+aborted on bank 0 with slot 7 waiting for a WAIT_WRITE entry can be framed
+on bank 1 at once, and when slot 7's waiter is walked 1,000 cycles later it
+is dropped with its ``dd``. Bank 0 shows idle again only after that walk.
+
 Update unit
 -----------
 
@@ -188,7 +208,14 @@ allocates its own entry), because the waiters of a shared entry could only
 be dropped after the update's write, and a chain of hazards on one row would
 stretch the abort far past its bound. Shared FETCHING entries keep their
 fetch and deliver to the other queues, and the aborted queue's waiters are
-dropped at the walk. lg_fetch counts each queue's outstanding stream reads,
+dropped at the walk. In lg_assemble a lane of an aborted queue holds the
+queue's ``assemble_q_busy`` bit only while it still has ready slots to drop
+or a row in delivery. Its slots that wait for a walk do not count, because
+those waiters are dropped on arrival, so an abort never waits for a shared
+entry or a WAIT_WRITE entry behind an update. Aborts of several queues in
+one cycle, or of a queue while others still drain, need nothing more,
+since every lane checks its own queue against ``abort_mask``. lg_fetch
+counts each queue's outstanding stream reads,
 so the abort also waits for late descriptor, offset, index, weight and
 gradient data, which the clients discard.
 
@@ -435,8 +462,9 @@ each time it is framed.
        RESUME in job order and bag order.
    * - ``frm_*``
      - index, assemble, reduce, output
-     - A lane starts a bag (lane, job slot, bag number). It is sent once, ahead
-       of every window message of that bag.
+     - A lane starts a bag (lane, job slot, bag number, and in ``frm_bank``
+       the waiter bank it moves to). It is sent once, ahead of every window
+       message of that bag.
    * - ``sq_req_*``, ``si_req_*``, ``su_req_*``, ``sr_*``
      - queue, index, update, fetch
      - Stream reads. A request names a 64-byte aligned address, 1 to 8 beats
@@ -460,11 +488,15 @@ each time it is framed.
        taken, with its weight and the row's byte offset in its first beat. An
        end slot (``win_end``) follows the bag's last row and carries the row
        count, or the error cause, AXI response and position.
-   * - ``win_retire``, ``lane_stop``, ``lane_idle``
+   * - ``win_retire``, ``lane_stop``, ``lane_bank_idle``
      - assemble, index
-     - Per lane: one window slot emptied this cycle; the bag ended early at a
-       row error, so the lane must issue nothing more for it; every window
-       slot is empty.
+     - Per lane: one window slot emptied this cycle (never sent once the
+       bag has ended early); the bag ended early at a row error, so the
+       lane must issue nothing more for it. ``lane_bank_idle`` has bit
+       ``lane * 2 + bank``, set when every row slot opened in that bank has
+       had its walk. The bit of the bank the lane is not on also waits
+       until the lane's window holds nothing to deliver or drop, because
+       the next frame empties the window.
    * - ``lane_free_*``
      - output, index
      - The lane's result or error record has been taken, so lg_index may frame
@@ -500,7 +532,9 @@ each time it is framed.
      - assemble, track
      - Each walked waiter ends in exactly one ``dd`` for its entry, when its
        row has been read out of the landing buffer or when it is dropped. At
-       most one per cycle.
+       most one per cycle. A walked waiter may come a few cycles after its
+       window slot opened (a merge into a LANDED entry) and is handled like
+       any other.
    * - ``dl_*``
      - assemble, convert
      - Delivery of one chunk of at most 64 elements of a row: lane, job slot,
@@ -514,7 +548,7 @@ each time it is framed.
        ``cv_ready`` comes from lg_reduce or lg_update as ``cv_update``
        selects.
    * - ``acc_busy``
-     - reduce, assemble
+     - reduce, assemble (from a register)
      - Per (lane, group, half) at bit ``(lane * 16 + group) * 2 + half``: a
        chunk for it is inside the accumulate loop. Delivery passes over such a
        chunk. lg_reduce still stalls on a hazard it is given.

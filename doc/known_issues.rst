@@ -27,17 +27,18 @@ Targets missed
   until the first is delivered, where without the cache they would merge
   into the open fetch. This has not been measured.
 
-* The whole engine misses 2.5 ns by 82 ps at the slow corner with ideal
-  wires (``ABC_AREA=1 make synth``, 426 failing endpoints, total negative
-  slack 12,659 ps, every other unit met). The failing paths start at
-  lg_reduce's first-stage registers, go through its input stall
-  (``cv_ready_reduce``), the ready of lg_convert (``dl_ready``) and
-  lg_assemble's delivery choice, and end at the read address of the landing
-  RAM macros. No fix has been tried yet. The fix we plan is a two-entry skid
-  buffer at lg_convert's output, counted in its busy state so that an abort
-  still waits for the beat it holds, which breaks the ready chain for one
-  cycle of latency. The same run first showed lg_fetch_port at -456 ps in its
-  256-node free pick, a priority chain, which is now a balanced tree
+* The whole engine missed 2.5 ns by 82 ps at the slow corner with ideal
+  wires in its last synthesis (``ABC_AREA=1 make synth``, 426 failing
+  endpoints, total negative slack 12,659 ps, every other unit met). The
+  failing paths started at lg_reduce's first-stage registers and ended at
+  the read address of the landing RAM macros, through lg_assemble's
+  delivery choice. lg_convert's ``dl_ready`` already comes from its output
+  skid buffer, so in the RTL the only such path ran through ``acc_busy``,
+  which lg_reduce now drives from a register that holds the next cycle's
+  busy keys. The unit tests of lg_reduce and lg_assemble pass with it, but
+  the engine has not been synthesized again, so the fix is not confirmed.
+  The same run first showed lg_fetch_port at -456 ps in its 256-node free
+  pick, a priority chain, which is now a balanced tree
   (``rtl/common/lg_lowest.v``), and lg_fetch now has +788 ps.
 
 Design limits
@@ -53,6 +54,10 @@ Design limits
   (``make -C dv/unit/update test``, seeds 1 to 3) an Adagrad row of dimension
   1,024 waited up to 1,210 cycles from its last gradient beat to its step
   factor. UPDATE has no throughput target.
+* The ``lane_bank_idle`` bit of the bank a lane is not on also waits until
+  the lane's window has nothing left to deliver or drop, because a frame
+  empties the window. A draining lane therefore waits for up to 64 drops and
+  the row in delivery before it can be framed again, but never for a walk.
 * Update rows are delivered by lg_assemble through one delivery context in
   walk order, so a long update row delays the update rows behind it.
 * lg_reconf takes one abort at a time, and a queue's lanes keep running until

@@ -79,7 +79,14 @@ Unit tests
        ending bags, lanes passed over, sustained landing and delivery rates.
        Update waiters of FP32, BF16 and FP16 rows of several spans, merged
        with lane waiters or alone, delivered between lane rows, and failed
-       rows that give one ROW_READ end (test ``update``).
+       rows that give one ROW_READ end (test ``update``). Lanes that end
+       early are framed again on their other bank while rows of the bank
+       they left still wait about 1,200 cycles, and those waiters are
+       dropped with their ``dd`` (test ``banks``). Queues aborted together,
+       in consecutive cycles and while others drain must clear
+       ``assemble_q_busy`` within 400 cycles (test ``aborts``). Lookups
+       merged into landed entries reach the walk one to four cycles after
+       their slot opens in every random test.
    * - lg_update_data
      - SGD and row-wise Adagrad on FP32, BF16 and FP16 rows of dimension 4,
        36, 128 and 1,024 against the reference model's arithmetic, unaligned
@@ -114,12 +121,17 @@ Unit tests
    * - lg_reduce
      - Interleaved lanes, back-to-back rows, FP32 half groups at full rate,
        MAX over NaN and signed zeros, empty bags in every mode, MEAN of one
-       and of 65,535 rows.
+       and of 65,535 rows. Two queues aborted in one cycle and a third in
+       the next, with their chunks still in the pipeline, then a fourth
+       after their lanes took new bags (scenario ``abort_together``).
    * - lg_output
      - Unaligned strides with WSTRB, 4 KB splits, BF16 and FP32, stream
        back-pressure and bag order, write errors, completion records. A bag
        framed in the first cycle after a reset whose lane is done at once
-       must still wait for its own address from the address pipeline.
+       must still wait for its own address from the address pipeline. Two
+       stream queues aborted in one cycle and a third in the next, all with
+       finished bags held by a stalled sink, must give ABORTED records and
+       be free within 300 cycles (scenario ``abort_together``).
 
 Top-level tests
 ---------------

@@ -60,10 +60,11 @@ module lg_assemble (
     input  wire                                      frm_valid,
     input  wire [                    `LG_LANE_W-1:0] frm_lane,
     input  wire [                     `LG_JOB_W-1:0] frm_job,
+    input  wire                                      frm_bank,
     input  wire [                     `LG_BAG_W-1:0] frm_bag,
     output wire [                 `LG_NUM_LANES-1:0] win_retire,
     output wire [                 `LG_NUM_LANES-1:0] lane_stop,
-    output wire [                 `LG_NUM_LANES-1:0] lane_idle,
+    output wire [               2*`LG_NUM_LANES-1:0] lane_bank_idle,
     output wire                                      dl_valid,
     input  wire                                      dl_ready,
     output wire [                    `LG_LANE_W-1:0] dl_lane,
@@ -117,6 +118,9 @@ module lg_assemble (
     wire [             31:0] slot_weight;
     wire [              5:0] slot_offset;
     wire                     done_valid;
+    wire                     drop_valid;
+    wire                     drop_ready;
+    wire [  `LG_ENTRY_W-1:0] drop_entry;
     wire [   `LG_LANE_W-1:0] done_lane;
     wire [    `LG_WIN_W-1:0] done_slot;
 
@@ -165,6 +169,7 @@ module lg_assemble (
         .frm_valid      (frm_valid),
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
+        .frm_bank       (frm_bank),
         .win_valid      (win_valid),
         .win_lane       (win_lane),
         .win_slot       (win_slot),
@@ -189,9 +194,10 @@ module lg_assemble (
         .wk_resp        (wk_resp),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
-        .lane_idle      (lane_idle),
+        .lane_bank_idle (lane_bank_idle),
         .out_valid      (dl_valid),
         .out_lane       (dl_lane),
+        .out_update     (dl_update),
         .lane_ready     (lane_ready),
         .update_ready   (update_ready),
         .sel_valid      (sel_valid),
@@ -200,6 +206,9 @@ module lg_assemble (
         .sel_kind       (sel_kind),
         .sel_lane       (sel_lane),
         .sel_slot       (sel_slot),
+        .drop_valid     (drop_valid),
+        .drop_ready     (drop_ready),
+        .drop_entry     (drop_entry),
         .sel_job        (sel_job),
         .sel_fmt        (sel_fmt),
         .sel_dim        (sel_dim),
@@ -272,6 +281,9 @@ module lg_assemble (
         .dl_cause     (dl_cause),
         .dl_resp      (dl_resp),
         .dl_pos       (dl_pos),
+        .drop_valid   (drop_valid),
+        .drop_ready   (drop_ready),
+        .drop_entry   (drop_entry),
         .dd_valid     (dd_valid),
         .dd_entry     (dd_entry)
     );

@@ -61,6 +61,9 @@ module lg_assemble_deliver (
     output wire [                      `LG_EC_W-1:0] dl_cause,
     output wire [                               1:0] dl_resp,
     output wire [                     `LG_POS_W-1:0] dl_pos,
+    input  wire                                      drop_valid,
+    output wire                                      drop_ready,
+    input  wire [                   `LG_ENTRY_W-1:0] drop_entry,
     output wire                                      dd_valid,
     output wire [                   `LG_ENTRY_W-1:0] dd_entry
 );
@@ -510,13 +513,18 @@ module lg_assemble_deliver (
             if (advance) begin
                 dl_valid_reg <= s3_out;
             end
-            dd_valid_reg <= pipe_release;
+            dd_valid_reg <= pipe_release || drop_valid;
         end
     end
+
+    // Dropped waiters from the window take dd when delivery has none
+    assign drop_ready = !pipe_release;
 
     always @(posedge clk) begin
         if (pipe_release) begin
             dd_entry_reg <= s3_entry_reg;
+        end else if (drop_valid) begin
+            dd_entry_reg <= drop_entry;
         end
     end
 

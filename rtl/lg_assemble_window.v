@@ -7,7 +7,9 @@
 // delivery is free, so a candidate is never used one cycle stale. Slots leave
 // in issue order, which keeps the open-slot count in lg_index a correct bound.
 // Walked update waiters queue in a FIFO of their own and take turns with the
-// lanes for the update context in delivery.
+// lanes for the update context in delivery. A walked waiter of a draining lane
+// or of a bank its lane has left never touches a slot and goes straight to a
+// small drop FIFO, which gives its dd.
 module lg_assemble_window (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -18,6 +20,7 @@ module lg_assemble_window (
     input  wire                             frm_valid,
     input  wire [           `LG_LANE_W-1:0] frm_lane,
     input  wire [            `LG_JOB_W-1:0] frm_job,
+    input  wire                             frm_bank,
     input  wire                             win_valid,
     input  wire [           `LG_LANE_W-1:0] win_lane,
     input  wire [            `LG_WIN_W-1:0] win_slot,
@@ -42,9 +45,10 @@ module lg_assemble_window (
     input  wire [                      1:0] wk_resp,
     output wire [        `LG_NUM_LANES-1:0] win_retire,
     output wire [        `LG_NUM_LANES-1:0] lane_stop,
-    output wire [        `LG_NUM_LANES-1:0] lane_idle,
+    output wire [      2*`LG_NUM_LANES-1:0] lane_bank_idle,
     input  wire                             out_valid,
     input  wire [           `LG_LANE_W-1:0] out_lane,
+    input  wire                             out_update,
     input  wire [        `LG_NUM_LANES-1:0] lane_ready,
     input  wire                             update_ready,
     output wire                             sel_valid,
@@ -53,6 +57,9 @@ module lg_assemble_window (
     output wire [                      1:0] sel_kind,
     output wire [           `LG_LANE_W-1:0] sel_lane,
     output wire [            `LG_WIN_W-1:0] sel_slot,
+    output wire                             drop_valid,
+    input  wire                             drop_ready,
+    output wire [          `LG_ENTRY_W-1:0] drop_entry,
     output wire [            `LG_JOB_W-1:0] sel_job,
     output wire [            `LG_FMT_W-1:0] sel_fmt,
     output wire [            `LG_DIM_W-1:0] sel_dim,
@@ -144,13 +151,56 @@ module lg_assemble_window (
     );
 
     // Walk
-    wire                 update_in_ready;
-    wire                 wk_update = wk_waiter[`LG_WAITER_W-1];
-    wire [SLOT_ID_W-1:0] wk_id = {wk_waiter[`LG_WAITER_W-2-:`LG_LANE_W], wk_waiter[`LG_WIN_W-1:0]};
-    wire                 wk_take = wk_valid && (update_in_ready || !wk_update);
-    wire                 wk_slot_take = wk_take && !wk_update;
+    reg [`LG_NUM_LANES-1:0] lane_bank_reg;
+    reg drop_room_reg;
+    wire update_in_ready;
+    wire wk_update = wk_waiter[`LG_WAITER_W-1];
+    wire [`LG_LANE_W-1:0] wk_lane = wk_waiter[`LG_WAITER_W-2-:`LG_LANE_W];
+    wire wk_bank = wk_waiter[`LG_WIN_W];
+    wire [SLOT_ID_W-1:0] wk_id = {wk_lane, wk_waiter[`LG_WIN_W-1:0]};
+    wire wk_framed = frm_valid && frm_lane == wk_lane;
+    wire wk_left = lane_drop_reg[wk_lane] || wk_bank != lane_bank_reg[wk_lane] || wk_framed;
+    wire wk_take = wk_valid && (wk_update ? update_in_ready : drop_room_reg);
+    wire wk_lane_take = wk_take && !wk_update;
+    wire wk_slot_take = wk_lane_take && !wk_left;
+    wire wk_drop = wk_lane_take && wk_left;
 
-    assign wk_ready = update_in_ready || !wk_update;
+    // Lane waiters never wait on the lane state, only on the drop FIFO's
+    // registered room, so wk_ready stays off the tracker's walk start path.
+    assign wk_ready = wk_update ? update_in_ready : drop_room_reg;
+
+    // Dropped lane waiters, released on dd when delivery has none
+    localparam DROP_DEPTH = 4;
+
+    wire [2:0] drop_count;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Room is kept by drop_room_reg
+    wire       drop_in_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lg_fifo #(
+        .WIDTH (`LG_ENTRY_W),
+        .DEPTH (DROP_DEPTH),
+        .ADDR_W(2)
+    ) u_drop_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(wk_drop),
+        .s_ready(drop_in_ready),
+        .s_data (wk_entry),
+        .m_valid(drop_valid),
+        .m_ready(drop_ready),
+        .m_data (drop_entry),
+        .count  (drop_count)
+    );
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            drop_room_reg <= 1'b0;
+        end else begin
+            drop_room_reg <= drop_count <= DROP_DEPTH[2:0] - 3'd2;
+        end
+    end
 
     // Row offset and job of each update slot, taken from its lookup. Only the
     // low six bits of base + row * stride matter for the offset.
@@ -308,6 +358,8 @@ module lg_assemble_window (
                     state_reg <= ST_EMPTY;
                 end else if (win_valid && win_id == ID) begin
                     state_reg <= win_end ? ST_END : ST_OPEN;
+                end else if (frm_valid && frm_lane == ID[SLOT_ID_W-1-:`LG_LANE_W]) begin
+                    state_reg <= ST_EMPTY;
                 end else if (wk_slot_take && wk_id == ID) begin
                     state_reg <= wk_error ? ST_ERROR : ST_READY;
                 end else if (sel_fire && sel_id == ID) begin
@@ -334,12 +386,14 @@ module lg_assemble_window (
             wire [`LG_WIN_SLOTS-1:0] ready_vec;
             wire [`LG_WIN_SLOTS-1:0] error_vec;
             wire [`LG_WIN_SLOTS-1:0] end_vec;
+            wire [`LG_WIN_SLOTS-1:0] busy_vec;
 
             genvar s;
             for (s = 0; s < `LG_WIN_SLOTS; s = s + 1) begin : g_slot
                 assign ready_vec[s] = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_READY;
                 assign error_vec[s] = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_ERROR;
                 assign end_vec[s]   = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_END;
+                assign busy_vec[s]  = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_BUSY;
             end
 
             // Oldest candidate from the head
@@ -434,8 +488,27 @@ module lg_assemble_window (
             wire sel_hit = sel_fire && lane_pick == l;
             wire abort_hit = abort_valid && abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]];
             wire retire = lane_states[3*lane_head_reg[l]+:3] == ST_DONE;
+            wire win_bank = frm_hit ? frm_bank : lane_bank_reg[l];
 
             assign lane_retire[l] = retire;
+
+            // Row slots of each bank still waiting for their walk
+            reg [COUNT_W-1:0] walk_count_reg[0:1];
+
+            genvar k;
+            for (k = 0; k < 2; k = k + 1) begin : g_bank
+                wire opened = win_hit && !win_end && win_bank == k;
+                wire walked = wk_lane_take && wk_lane == l && wk_bank == k;
+
+                always @(posedge clk) begin
+                    if (!rst_n) begin
+                        walk_count_reg[k] <= {COUNT_W{1'b0}};
+                    end else begin
+                        walk_count_reg[k] <= walk_count_reg[k] + {{(COUNT_W - 1) {1'b0}}, opened}
+                                             - {{(COUNT_W - 1) {1'b0}}, walked};
+                    end
+                end
+            end
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -445,6 +518,7 @@ module lg_assemble_window (
                     lane_first_reg[l]     <= 1'b0;
                     lane_end_valid_reg[l] <= 1'b0;
                     lane_relaxed_reg[l]   <= 1'b0;
+                    lane_bank_reg[l]      <= 1'b0;
                     lane_job_reg[l]       <= {`LG_JOB_W{1'b0}};
                     lane_head_reg[l]      <= {`LG_WIN_W{1'b0}};
                     lane_next_reg[l]      <= {`LG_WIN_W{1'b0}};
@@ -454,6 +528,7 @@ module lg_assemble_window (
                 end else begin
                     // Frame
                     if (frm_hit) begin
+                        lane_bank_reg[l]    <= frm_bank;
                         lane_job_reg[l]     <= frm_job;
                         lane_relaxed_reg[l] <= job_info[frm_job*`LG_JI_W+`LG_JI_RELAXED];
                     end
@@ -494,12 +569,17 @@ module lg_assemble_window (
                         end
                     end
 
-                    // Counts
-                    lane_pending_reg[l] <= lane_pending_reg[l]
-                                           + {{(COUNT_W - 1) {1'b0}}, win_hit && !win_end}
-                                           - {{(COUNT_W - 1) {1'b0}}, sel_hit && cand_pending_reg[l]};
-                    lane_count_reg[l] <= lane_count_reg[l] + {{(COUNT_W - 1) {1'b0}}, win_hit}
-                                         - {{(COUNT_W - 1) {1'b0}}, retire};
+                    // Counts, restarted by a frame because it empties the window
+                    if (frm_hit) begin
+                        lane_pending_reg[l] <= {{(COUNT_W - 1) {1'b0}}, win_hit && !win_end};
+                        lane_count_reg[l]   <= {{(COUNT_W - 1) {1'b0}}, win_hit};
+                    end else begin
+                        lane_pending_reg[l] <= lane_pending_reg[l]
+                                               + {{(COUNT_W - 1) {1'b0}}, win_hit && !win_end}
+                                               - {{(COUNT_W - 1) {1'b0}}, sel_hit && cand_pending_reg[l]};
+                        lane_count_reg[l] <= lane_count_reg[l] + {{(COUNT_W - 1) {1'b0}}, win_hit}
+                                             - {{(COUNT_W - 1) {1'b0}}, retire};
+                    end
 
                     // End marker
                     if (frm_hit) begin
@@ -527,14 +607,28 @@ module lg_assemble_window (
                 end
             end
 
-            assign win_retire[l] = retire;
-            assign lane_stop[l] = lane_stop_reg[l];
-            // The last item of a bag may still wait in the output register
-            assign lane_idle[l]  = (lane_count_reg[l] == {COUNT_W{1'b0}}) && !(out_valid && out_lane == l);
+            // Idle banks. The last item of a bag may still wait in the output
+            // register. A draining lane's open slots may never be walked, so
+            // it is clear once nothing of it is left to drop or deliver.
+            wire lane_quiet = !(|(ready_vec | error_vec | end_vec | busy_vec)) && !(out_valid && !out_update && out_lane == l);
+            wire lane_empty = lane_count_reg[l] == {COUNT_W{1'b0}};
+            wire lane_clear = lane_quiet && (lane_empty || lane_drop_reg[l]);
+            wire lane_busy = !lane_quiet || (!lane_drop_reg[l] && !lane_empty);
+
+            // The bank the lane is not on is idle only with the window clear,
+            // because the next frame empties it.
+            for (k = 0; k < 2; k = k + 1) begin : g_idle
+                assign lane_bank_idle[2*l+k] = (walk_count_reg[k] == {COUNT_W{1'b0}}) &&
+                    (lane_clear || lane_bank_reg[l] == k);
+            end
+
+            // lg_index stops counting slots once the bag has ended early
+            assign win_retire[l] = retire && !lane_drop_reg[l];
+            assign lane_stop[l]  = lane_stop_reg[l];
 
             genvar q;
             for (q = 0; q < `LG_NUM_QUEUES; q = q + 1) begin : g_queue
-                assign lane_queue_busy[l][q] = !lane_idle[l] && lane_job_reg[l][`LG_JOB_W-1:1] == q;
+                assign lane_queue_busy[l][q] = lane_busy && lane_job_reg[l][`LG_JOB_W-1:1] == q;
             end
         end
     endgenerate

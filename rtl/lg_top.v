@@ -296,6 +296,8 @@ module lg_top (
     wire [                 `LG_NUM_LANES-1:0] win_retire;
     wire [                 `LG_NUM_LANES-1:0] lane_stop;
     wire [                 `LG_NUM_LANES-1:0] lane_idle;
+    wire                                      frm_bank;
+    wire [               2*`LG_NUM_LANES-1:0] lane_bank_idle;
     wire                                      lane_free_valid;
     wire [                    `LG_LANE_W-1:0] lane_free_lane;
     wire                                      dl_valid;
@@ -675,7 +677,18 @@ module lg_top (
     );
 
     // The lane's waiter bank; lg_index does not switch banks yet
-    assign lk_bank = 1'b0;
+    assign lk_bank  = 1'b0;
+    assign frm_bank = 1'b0;
+
+    // lg_index still takes one idle bit per lane, both banks idle
+    genvar lane_index;
+    generate
+        for (
+            lane_index = 0; lane_index < `LG_NUM_LANES; lane_index = lane_index + 1
+        ) begin : g_lane_idle
+            assign lane_idle[lane_index] = lane_bank_idle[2*lane_index] && lane_bank_idle[2*lane_index+1];
+        end
+    endgenerate
 
     lg_track u_track (
         .clk           (clk),
@@ -889,9 +902,10 @@ module lg_top (
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
         .frm_bag        (frm_bag),
+        .frm_bank       (frm_bank),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
-        .lane_idle      (lane_idle),
+        .lane_bank_idle (lane_bank_idle),
         .dl_valid       (dl_valid),
         .dl_ready       (dl_ready),
         .dl_lane        (dl_lane),

@@ -4,9 +4,11 @@ module lg_assemble_checker (
     input logic          rst_n,
     input logic          frm_valid,
     input logic [   2:0] frm_lane,
+    input logic          frm_bank,
     input logic          win_valid,
     input logic [   2:0] win_lane,
     input logic [   5:0] win_slot,
+    input logic          win_end,
     input logic          wk_valid,
     input logic          wk_ready,
     input logic [  10:0] wk_waiter,
@@ -16,7 +18,9 @@ module lg_assemble_checker (
     input logic          upd_pending,
     input logic [   7:0] win_retire,
     input logic [   7:0] lane_stop,
-    input logic [   7:0] lane_idle,
+    input logic [  15:0] lane_bank_idle,
+    input logic          drop_pending,
+    input logic [   7:0] lane_drop,
     input logic          ld_valid,
     input logic          ld_ready,
     input logic [  11:0] ld_payload,
@@ -50,6 +54,8 @@ module lg_assemble_checker (
   longint last_use[256];
   longint cycle;
   bit     ended[8];
+  bit     bank[8];
+  int     unwalked[8][2];
 
   int     walked_total_reg;
   int     released_total_reg;
@@ -59,6 +65,8 @@ module lg_assemble_checker (
   bit     over_released_reg;
   bit     after_end_reg;
   bit     too_close_reg;
+  bit     walk_unopened_reg;
+  int     unwalked_reg[8][2];
 
   wire    dl_take = dl_valid && dl_ready;
 
@@ -70,6 +78,7 @@ module lg_assemble_checker (
     bit over_released;
     bit after_end;
     bit too_close;
+    bit walk_unopened;
     int key;
 
     walked_total = walked_total_reg;
@@ -79,11 +88,15 @@ module lg_assemble_checker (
     over_released = 1'b0;
     after_end = 1'b0;
     too_close = 1'b0;
+    walk_unopened = 1'b0;
     cycle++;
     if (!rst_n) begin
       for (int l = 0; l < 8; l++) begin
         open_slots[l].delete();
         ended[l] = 1'b0;
+        bank[l] = 1'b0;
+        unwalked[l][0] = 0;
+        unwalked[l][1] = 0;
       end
       for (int e = 0; e < 512; e++) begin
         walked[e]   = 0;
@@ -93,12 +106,21 @@ module lg_assemble_checker (
       walked_total = 0;
       released_total = 0;
     end else begin
-      // Retire before open, as the window does
+      // Retire before open, as the window does. A frame empties the window.
       for (int l = 0; l < 8; l++) begin
         if (win_retire[l]) begin
           if (open_slots[l].size() == 0) over_retired = 1'b1;
           else void'(open_slots[l].pop_front());
         end
+      end
+      if (frm_valid) begin
+        open_slots[frm_lane].delete();
+        bank[frm_lane] = frm_bank;
+      end
+      if (win_valid && !win_end) unwalked[win_lane][bank[win_lane]]++;
+      if (wk_valid && wk_ready && !wk_waiter[10]) begin
+        if (unwalked[wk_waiter[9:7]][wk_waiter[6]] == 0) walk_unopened = 1'b1;
+        else unwalked[wk_waiter[9:7]][wk_waiter[6]]--;
       end
       if (win_valid) begin
         foreach (open_slots[win_lane][k]) begin
@@ -137,9 +159,11 @@ module lg_assemble_checker (
     over_released_reg <= over_released;
     after_end_reg <= after_end;
     too_close_reg <= too_close;
+    walk_unopened_reg <= walk_unopened;
+    unwalked_reg <= unwalked;
   end
 
-  wire quiet = (&lane_idle) && !upd_pending && !dd_valid && !wk_valid;
+  wire quiet = (&lane_bank_idle) && !upd_pending && !drop_pending && !dd_valid && !wk_valid;
 
   // Handshakes
   a_dl_stable :
@@ -171,10 +195,24 @@ module lg_assemble_checker (
 
   generate
     for (genvar l = 0; l < 8; l++) begin : g_lane
+      for (genvar k = 0; k < 2; k++) begin : g_bank
+        a_bank_idle :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          lane_bank_idle[2*l+k] |-> unwalked_reg[l][k] == 0)
+        else $error("assemble: lane %0d bank %0d idle with %0d waiters unwalked", l, k, unwalked_reg[l][k]);
+      end
+
+      // A draining lane leaves slots open whose walks are dropped later
       a_idle_empty :
       assert property (@(posedge clk) disable iff (!rst_n)
-        lane_idle[l] |-> open_count_reg[l] == 0)
+        lane_bank_idle[2*l] && lane_bank_idle[2*l+1] |-> open_count_reg[l] == 0 || lane_drop[l])
       else $error("assemble: lane %0d idle with open slots", l);
+
+      // A lane is never framed onto a bank with waiters still to be walked
+      a_frame_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        frm_valid && frm_lane == l |-> unwalked_reg[l][frm_bank] == 0)
+      else $error("assemble: lane %0d framed onto bank %0d before it was idle", l, frm_bank);
 
       a_window_size :
       assert property (@(posedge clk) disable iff (!rst_n) open_count_reg[l] <= 64)
@@ -182,7 +220,7 @@ module lg_assemble_checker (
 
       a_stop_rise :
       assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(lane_stop[l]) |-> !lane_idle[l])
+        $rose(lane_stop[l]) |-> !(lane_bank_idle[2*l] && lane_bank_idle[2*l+1]))
       else $error("assemble: lane %0d stopped while idle", l);
 
       a_stop_hold :
@@ -217,6 +255,10 @@ module lg_assemble_checker (
   else $error("assemble: chunk issued for a busy (lane, group, half) %0d", issue_key);
 
   // Releases
+  a_walk_opened :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_unopened_reg)
+  else $error("assemble: lane waiter walked with no slot of its bank open");
+
   a_release_walked :
   assert property (@(posedge clk) disable iff (!rst_n) !over_released_reg)
   else $error("assemble: dd for an entry beyond its walked waiters");
@@ -233,9 +275,11 @@ bind lg_assemble lg_assemble_checker u_assemble_checker (
     .rst_n      (rst_n),
     .frm_valid  (frm_valid),
     .frm_lane   (frm_lane),
+    .frm_bank   (frm_bank),
     .win_valid  (win_valid),
     .win_lane   (win_lane),
     .win_slot   (win_slot),
+    .win_end    (win_end),
     .wk_valid   (wk_valid),
     .wk_ready   (wk_ready),
     .wk_waiter  (wk_waiter),
@@ -246,7 +290,9 @@ bind lg_assemble lg_assemble_checker u_assemble_checker (
                  || (u_deliver.s3_valid_reg && u_deliver.s3_update)),
     .win_retire (win_retire),
     .lane_stop  (lane_stop),
-    .lane_idle  (lane_idle),
+    .lane_bank_idle(lane_bank_idle),
+    .drop_pending(u_window.drop_valid),
+    .lane_drop  (u_window.lane_drop_reg),
     .ld_valid   (ld_valid),
     .ld_ready   (ld_ready),
     .ld_payload ({ld_entry, ld_error, ld_resp}),

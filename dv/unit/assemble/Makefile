@@ -7,7 +7,7 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_
          $(RTL)/lg_assemble_land.v $(RTL)/lg_assemble_window.v $(RTL)/lg_assemble_deliver.v \
          $(RTL)/lg_assemble.v
 CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv
-TESTS := strict relaxed errors corners abort busy busyrate reset rate landrate update
+TESTS := strict relaxed errors corners abort aborts banks busy busyrate reset rate landrate update
 SEEDS ?= 1 2
 
 include ../verilator.mk
@@ -21,7 +21,7 @@ test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
 	    if $(BUILD)/tb_assemble +test=$$t +seed=$$s $(call seed_args,$$s) > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "1 passed" $(BUILD)/$$t.$$s.log; then \
-	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rate:\|chunks checked\|reset at' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rate:\|chunks checked\|reset at\|walks:\|abort:' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
 	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 'ERROR\|%Error' $(BUILD)/$$t.$$s.log; \
 	    fi; \

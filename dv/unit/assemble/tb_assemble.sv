@@ -25,7 +25,9 @@ module tb_assemble;
     int     busy_len;
     int     busy_turn_from;
     int     busy_turn_to;
-    bit     do_abort;
+    int     slow_pct;
+    int     slow_lat;
+    int     landed_merge_pct;
     int     reset_at;
     int     max_cycles;
 
@@ -39,7 +41,7 @@ module tb_assemble;
 
     // DUT ports
     logic                                      abort_valid;
-    logic [                   `LG_QUEUE_W-1:0] abort_queue;
+    logic [                `LG_NUM_QUEUES-1:0] abort_mask;
     wire  [                `LG_NUM_QUEUES-1:0] assemble_q_busy;
     logic [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
     logic [               `LG_NUM_ENTRIES-1:0] entry_orphan;
@@ -98,7 +100,8 @@ module tb_assemble;
     logic [                     `LG_BAG_W-1:0] frm_bag;
     wire  [                 `LG_NUM_LANES-1:0] win_retire;
     wire  [                 `LG_NUM_LANES-1:0] lane_stop;
-    wire  [                 `LG_NUM_LANES-1:0] lane_idle;
+    logic                                      frm_bank;
+    wire  [               2*`LG_NUM_LANES-1:0] lane_bank_idle;
     wire                                       dl_valid;
     logic                                      dl_ready;
     wire  [                    `LG_LANE_W-1:0] dl_lane;
@@ -128,7 +131,7 @@ module tb_assemble;
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
-        .abort_mask   (`LG_NUM_QUEUES'(1) << abort_queue),
+        .abort_mask     (abort_mask),
         .assemble_q_busy(assemble_q_busy),
         .job_info       (job_info),
         .entry_orphan   (entry_orphan),
@@ -185,9 +188,10 @@ module tb_assemble;
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
         .frm_bag        (frm_bag),
+        .frm_bank       (frm_bank),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
-        .lane_idle      (lane_idle),
+        .lane_bank_idle (lane_bank_idle),
         .dl_valid       (dl_valid),
         .dl_ready       (dl_ready),
         .dl_lane        (dl_lane),
@@ -331,6 +335,7 @@ module tb_assemble;
     bit     chunk_used[`LG_NUM_CHUNKS];
     int     ring_head = 0;
     int     open_key[string];
+    int     landed_key[string];
     int     entries_live = 0;
 
     typedef struct {
@@ -348,6 +353,26 @@ module tb_assemble;
 
     walk_t  walk_q[$];
 
+    // Lookups merged into a landed entry reach the walk a few cycles later,
+    // as T3 sends them
+    typedef struct {
+        int     waiter;
+        int     entry;
+        longint at;
+    } late_t;
+
+    late_t  late_q[$];
+    int     late_walks = 0;
+    int     left_drops = 0;
+
+    function automatic void add_waiter(int e, int waiter);
+        entries[e].waiters.push_back(waiter);
+        if (entries[e].landed) begin
+            late_q.push_back('{waiter: waiter, entry: e, at: cycle + 1 + $urandom_range(3)});
+            late_walks++;
+        end
+    endfunction
+
     // Slot records
     typedef struct {
         int bag;
@@ -356,10 +381,10 @@ module tb_assemble;
         bit walked;
     } slot_t;
 
-    slot_t  slots[`LG_NUM_LANES][`LG_WIN_SLOTS];
+    slot_t  slots[1024];
 
     // Update slots: each waits for one row, looked up with ul_* and linked
-    // as waiter 512 + slot
+    // as waiter 1024 + slot
     typedef struct {
         bit     busy;
         int     job;
@@ -396,6 +421,8 @@ module tb_assemble;
         int src = ($urandom_range(99) < cache_pct) ? 2 : $urandom_range(1);
         int split = $urandom_range(entries[e].beats);
         longint at = cycle + random_latency();
+        // A few entries stand for rows that wait on an update's write
+        if ($urandom_range(99) < slow_pct) at += slow_lat;
         if (force_src >= 0) src = force_src;
         for (int k = 0; k < entries[e].beats; k++) begin
             beat_t b;
@@ -434,6 +461,7 @@ module tb_assemble;
         int    beats;
         int    n;
         int    e;
+        if (landed_key.exists(key) && $urandom_range(99) < landed_merge_pct) return landed_key[key];
         if (open_key.exists(key) && (entries[open_key[key]].prefetch || $urandom_range(99) < merge_pct))
             return open_key[key];
         beats = row_beats(job, row);
@@ -467,6 +495,8 @@ module tb_assemble;
     endfunction
 
     function automatic void free_entry(int e);
+        string key = key_of(entries[e].job, entries[e].row);
+        if (landed_key.exists(key) && landed_key[key] == e) landed_key.delete(key);
         for (int k = 0; k < entries[e].chunks; k++) chunk_used[(entries[e].chunk + k) % `LG_NUM_CHUNKS] = 0;
         if (entries[e].orphan) entry_orphan[e] = 1'b0;
         entries[e].busy = 0;
@@ -486,7 +516,8 @@ module tb_assemble;
     bit s_hold1 [0:2];
     logic [`LG_NUM_LANES-1:0] s_retire;
     logic [`LG_NUM_LANES-1:0] s_stop;
-    logic [`LG_NUM_LANES-1:0] s_idle;
+    logic [2*`LG_NUM_LANES-1:0] s_idle;
+    logic [`LG_NUM_QUEUES-1:0] s_q_busy;
     logic [`LG_ENTRY_W-1:0] s_ld_entry;
     bit s_ld_error;
     logic [1:0] s_ld_resp;
@@ -506,7 +537,8 @@ module tb_assemble;
         s_dl       = rst_n && dl_valid && dl_ready;
         s_retire   = win_retire;
         s_stop     = lane_stop;
-        s_idle     = lane_idle;
+        s_idle     = lane_bank_idle;
+        s_q_busy   = assemble_q_busy;
         s_ld_entry = ld_entry;
         s_ld_error = ld_error;
         s_ld_resp  = ld_resp;
@@ -783,6 +815,7 @@ module tb_assemble;
     int  lane_bag_id [`LG_NUM_LANES];
     int  lane_open   [`LG_NUM_LANES];
     int  lane_slot   [`LG_NUM_LANES];
+    longint lane_last_win[`LG_NUM_LANES];
     int  issue_turn = 0;
 
     function automatic bit bag_finished_issuing(int b);
@@ -820,7 +853,7 @@ module tb_assemble;
         end
         e = lookup(job, row);
         if (e < 0) return;
-        entries[e].waiters.push_back(512 + free_slot);
+        add_waiter(e, 1024 + free_slot);
         uslots[free_slot] = '{busy: 1, job: job, row: row, entry: e, walked: 0, chunk: 0, walked_cycle: 0};
         updates_issued++;
         ul_valid = 1'b1;
@@ -830,8 +863,17 @@ module tb_assemble;
     endtask
 
     // Drive at the falling edge
-    int abort_at = -1;
-    int abort_job = -1;
+    typedef struct {
+        longint at;
+        int     mask;
+    } abort_t;
+
+    localparam ABORT_BOUND = 400;
+
+    abort_t abort_plan[$];
+    longint queue_abort_at[`LG_NUM_QUEUES];
+    longint abort_clear_max = 0;
+    bit     lane_bank[`LG_NUM_LANES];
     int updates_walked = 0;
     int updates_released = 0;
     int dds_total = 0;
@@ -855,6 +897,7 @@ module tb_assemble;
             if (!entries[e].orphan) begin
                 string key = key_of(entries[e].job, entries[e].row);
                 if (open_key.exists(key) && open_key[key] == e) open_key.delete(key);
+                if (!entries[e].bad && entries[e].waiters.size() > 0) landed_key[key] = e;
                 foreach (entries[e].waiters[w]) walk_q.push_back('{waiter: entries[e].waiters[w], entry: e});
                 // A fetch started ahead of its lookup may find no waiter
                 if (entries[e].waiters.size() == 0) free_entry(e);
@@ -868,11 +911,13 @@ module tb_assemble;
             walk_t w = walk_q.pop_front();
             entries[w.entry].walked++;
             walked_total++;
-            if (w.waiter < 512) slots[w.waiter / 64][w.waiter % 64].walked = 1;
-            else begin
+            if (w.waiter < 1024) begin
+                slots[w.waiter].walked = 1;
+                if ((w.waiter / 64) % 2 != lane_bank[w.waiter / 128]) left_drops++;
+            end else begin
                 updates_walked++;
-                uslots[w.waiter - 512].walked = 1;
-                uslots[w.waiter - 512].walked_cycle = cycle;
+                uslots[w.waiter - 1024].walked = 1;
+                uslots[w.waiter - 1024].walked_cycle = cycle;
             end
         end
 
@@ -889,19 +934,38 @@ module tb_assemble;
             end
         end
 
-        // Window retire and stop
+        // Late walks that are due
+        while (late_q.size() > 0 && late_q[0].at <= cycle) begin
+            late_t t = late_q.pop_front();
+            walk_q.push_back('{waiter: t.waiter, entry: t.entry});
+        end
+
+        // Aborted queues must let go within the bound, whatever their lanes
+        // still wait for
+        for (int q = 0; q < `LG_NUM_QUEUES; q++) begin
+            if (queue_abort_at[q] >= 0 && s_q_busy[q]) begin
+                if (cycle - queue_abort_at[q] > abort_clear_max) abort_clear_max = cycle - queue_abort_at[q];
+                if (cycle - queue_abort_at[q] == ABORT_BOUND)
+                    fail($sformatf("queue %0d still busy %0d cycles after its abort", q, ABORT_BOUND));
+            end
+        end
+
+        // Window retire and stop. A lane is free for its next bag once its
+        // bag is over and the bank it would move to is idle.
         for (int l = 0; l < `LG_NUM_LANES; l++) begin
             if (s_retire[l]) lane_open[l]--;
             if (lane_open[l] < 0) fail($sformatf("lane %0d retired more slots than were opened", l));
             if (lane_bag_id[l] >= 0) begin
                 int b = lane_bag_id[l];
                 if (s_stop[l] && cycle > bags[b].framed_cycle + 1 && !bags[b].stopped) bags[b].stopped = 1;
-                if (bag_finished_issuing(b) && s_idle[l] && lane_open[l] == 0 && cycle > bags[b].framed_cycle + 1) begin
+                if (bag_finished_issuing(b) && s_idle[2*l+1-lane_bank[l]] && cycle > lane_last_win[l] + 1) begin
                     // Lane done: every slot back
                     if (!bags[b].ended && !bags[b].stopped && !bags[b].aborted)
                         fail($sformatf("lane %0d idle before bag %0d ended", l, b));
                     if (bags[b].stopped && !bags[b].ended && !bags[b].aborted)
                         fail($sformatf("bag %0d stopped without an error end", b));
+                    // A bag that ended early retires no more slots
+                    if (bags[b].stopped || bags[b].aborted) lane_open[l] = 0;
                     lane_bag_id[l] = -1;
                 end
             end
@@ -912,14 +976,22 @@ module tb_assemble;
         win_valid   = 1'b0;
         abort_valid = 1'b0;
 
-        // Abort
-        if (do_abort && cycle == abort_at) begin
+        // Aborts, possibly of several queues at once
+        if (abort_plan.size() > 0 && abort_plan[0].at == cycle) begin
+            abort_t a = abort_plan.pop_front();
             abort_valid = 1'b1;
-            abort_queue = abort_job >> 1;
+            abort_mask  = a.mask[`LG_NUM_QUEUES-1:0];
+            for (int q = 0; q < `LG_NUM_QUEUES; q++) if (a.mask[q]) queue_abort_at[q] = cycle;
             for (int l = 0; l < `LG_NUM_LANES; l++) begin
-                if (lane_bag_id[l] >= 0 && (bags[lane_bag_id[l]].job >> 1) == (abort_job >> 1))
+                if (lane_bag_id[l] >= 0 && a.mask[bags[lane_bag_id[l]].job >> 1])
                     bags[lane_bag_id[l]].aborted = 1;
             end
+        end
+
+        // Bags of an aborted queue are never framed
+        while (next_bag < bags.size() && queue_abort_at[bags[next_bag].job >> 1] >= 0) begin
+            bags[next_bag].aborted = 1;
+            next_bag++;
         end
 
         // Frame one lane or issue one slot
@@ -928,8 +1000,12 @@ module tb_assemble;
             for (int k = 0; k < `LG_NUM_LANES && !done; k++) begin
                 int l = (issue_turn + k) % `LG_NUM_LANES;
                 if (lane_bag_id[l] < 0) begin
-                    if (next_bag < bags.size() && s_idle[l] && lane_open[l] == 0) begin
+                    if (next_bag < bags.size() && s_idle[2*l+1-lane_bank[l]]) begin
                         int b = next_bag++;
+                        lane_bank[l] = !lane_bank[l];
+                        lane_open[l] = 0;
+                        frm_bank     = lane_bank[l];
+                        lane_last_win[l] = cycle;
                         bags[b].lane         = l;
                         bags[b].framed_cycle = cycle;
                         lane_bag_id[l]       = b;
@@ -948,9 +1024,10 @@ module tb_assemble;
                         int ord = bags[b].issued;
                         int e = lookup(bags[b].job, bags[b].rows[ord]);
                         int s = lane_slot[l];
+                        int w = l * 128 + lane_bank[l] * 64 + s;
                         if (e < 0) continue;
-                        entries[e].waiters.push_back(l * 64 + s);
-                        slots[l][s] = '{bag: b, ordinal: ord, entry: e, walked: 0};
+                        add_waiter(e, w);
+                        slots[w] = '{bag: b, ordinal: ord, entry: e, walked: 0};
                         win_valid  = 1'b1;
                         win_lane   = l[`LG_LANE_W-1:0];
                         win_slot   = s[`LG_WIN_W-1:0];
@@ -971,6 +1048,7 @@ module tb_assemble;
                         bags[b].end_sent = 1;
                     end
                     lane_open[l]++;
+                    lane_last_win[l] = cycle;
                     lane_slot[l] = (lane_slot[l] + 1) % `LG_WIN_SLOTS;
                     done = 1;
                 end
@@ -1002,9 +1080,7 @@ module tb_assemble;
         wk_valid = walk_q.size() > 0;
         if (wk_valid) begin
             int e = walk_q[0].entry;
-            // The testbench numbers waiters lane * 64 + slot or 512 + slot
-            wk_waiter = walk_q[0].waiter >= 512 ? `LG_WAITER_W'(1024 + walk_q[0].waiter - 512)
-                                                : `LG_WAITER_W'((walk_q[0].waiter / 64) * 128 + walk_q[0].waiter % 64);
+            wk_waiter = walk_q[0].waiter;
             wk_entry  = e;
             wk_chunk  = entries[e].chunk;
             wk_error  = entries[e].bad;
@@ -1111,12 +1187,14 @@ module tb_assemble;
         b.framed_cycle = -1;
         for (int k = 0; k < n; k++) begin
             int row = $urandom_range(jobs[job].rows / 64);
+            // Some rows are hot, so lookups meet entries that have landed
+            if (landed_merge_pct > 0 && $urandom_range(3) == 0) row = $urandom_range(63);
             // Rows in one bag are distinct, so a chunk names its row
             while (1) begin
                 bit dup = 0;
                 foreach (b.rows[m]) if (b.rows[m] == row) dup = 1;
                 if (!dup) break;
-                row = $urandom_range(jobs[job].rows / 64);
+                row = (landed_merge_pct > 0 && $urandom_range(3) == 0) ? $urandom_range(63) : $urandom_range(jobs[job].rows / 64);
             end
             b.rows.push_back(row);
             b.weights.push_back($urandom);
@@ -1146,14 +1224,17 @@ module tb_assemble;
         busy_len     = 12;
         busy_turn_from = -1;
         busy_turn_to   = -1;
-        do_abort     = 0;
+        slow_pct     = 0;
+        slow_lat     = 0;
+        landed_merge_pct = 10;
+        abort_plan.delete();
         reset_at     = -1;
         max_cycles   = 400000;
         job_info     = '0;
         bad_resp.delete();
 
         case (test_name)
-            "strict", "relaxed", "errors", "abort", "busy", "reset": begin
+            "strict", "relaxed", "errors", "abort", "aborts", "banks", "busy", "reset": begin
                 bit relaxed = (test_name == "relaxed");
                 njobs = 12;
                 if (test_name == "errors") bad_pct = 40;
@@ -1177,11 +1258,30 @@ module tb_assemble;
                     set_job(j, fmt, jobs[j].dim, rel, jobs[j].base, stride);
                 end
                 if (test_name == "abort") begin
-                    do_abort  = 1;
-                    abort_at  = 3000;
-                    abort_job = 3;
-                    bad_pct   = 10;
-                    lat_max   = 200;
+                    abort_plan.push_back('{at: 3000, mask: 1 << 1});
+                    bad_pct = 10;
+                    lat_max = 200;
+                end
+                // Several queues at once, one more in the next cycle and one
+                // while the others still drain, with rows that wait long
+                if (test_name == "aborts") begin
+                    abort_plan.push_back('{at: 2500, mask: (1 << 1) | (1 << 3)});
+                    abort_plan.push_back('{at: 2501, mask: 1 << 4});
+                    abort_plan.push_back('{at: 2600, mask: (1 << 5) | (1 << 0)});
+                    lat_max          = 200;
+                    slow_pct         = 4;
+                    slow_lat         = 1500;
+                    landed_merge_pct = 20;
+                end
+                // Lanes that end early move to their other bank while rows of
+                // the bank they left are still to be walked
+                if (test_name == "banks") begin
+                    abort_plan.push_back('{at: 2000, mask: 1 << 2});
+                    bad_pct          = 15;
+                    lat_max          = 100;
+                    slow_pct         = 6;
+                    slow_lat         = 1200;
+                    landed_merge_pct = 20;
                 end
                 for (int k = 0; k < num_bags; k++) add_bag($urandom_range(njobs - 1), $urandom_range(rows_max, rows_min));
                 // Empty and single-row bags
@@ -1233,6 +1333,7 @@ module tb_assemble;
                 lat_max      = 0;
                 cache_pct    = 34;
                 merge_pct    = 0;
+                landed_merge_pct = 0;
                 update_pct   = 0;
                 orphan_pct   = 0;
                 busy_pct     = 0;
@@ -1248,6 +1349,7 @@ module tb_assemble;
                 lat_max         = 0;
                 cache_pct       = 34;
                 merge_pct       = 0;
+                landed_merge_pct = 0;
                 update_pct      = 0;
                 orphan_pct      = 0;
                 busy_pct        = 0;
@@ -1264,6 +1366,7 @@ module tb_assemble;
                 lat_max      = 0;
                 cache_pct    = 34;
                 merge_pct    = 0;
+                landed_merge_pct = 0;
                 update_pct   = 0;
                 orphan_pct   = 0;
                 busy_pct     = 0;
@@ -1281,7 +1384,8 @@ module tb_assemble;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         void'($urandom(seed));
         abort_valid  = 1'b0;
-        abort_queue  = '0;
+        abort_mask   = '0;
+        frm_bank     = 1'b0;
         entry_orphan = '0;
         entry_nofill = '0;
         l0_valid     = 1'b0;
@@ -1304,7 +1408,9 @@ module tb_assemble;
             lane_open[l]   = 0;
             lane_slot[l]   = $urandom_range(63);
             cur_bag[l]     = -1;
+            lane_bank[l]   = 1'b0;
         end
+        foreach (queue_abort_at[q]) queue_abort_at[q] = -1;
         for (int u = 0; u < `LG_NUM_USLOTS; u++) uslots[u].busy = 0;
         foreach (busy_until[k]) busy_until[k] = 0;
         setup();
@@ -1327,6 +1433,7 @@ module tb_assemble;
             drive();
             if (stop_at >= 0 && cycle >= stop_at) break;
             if (stop_at < 0 && next_bag == bags.size() && bags_done() && entries_live == 0 && walk_q.size() == 0
+                && late_q.size() == 0
                 && updates_idle()) break;
         end
     endtask
@@ -1387,11 +1494,15 @@ module tb_assemble;
         open_key.delete();
         for (int k = 0; k < 3; k++) port_q[k].delete();
         walk_q.delete();
+        late_q.delete();
+        landed_key.delete();
+        foreach (queue_abort_at[q]) queue_abort_at[q] = -1;
         for (int l = 0; l < `LG_NUM_LANES; l++) begin
             lane_bag_id[l] = -1;
             lane_open[l]   = 0;
             lane_slot[l]   = $urandom_range(63);
             cur_bag[l]     = -1;
+            lane_bank[l]   = 1'b0;
         end
         last_use.delete();
         foreach (busy_until[k]) busy_until[k] = 0;
@@ -1441,7 +1552,7 @@ module tb_assemble;
             if (!bags[b].ended && !bags[b].aborted) fail($sformatf("bag %0d never ended", b));
         end
         if (entries_live != 0) fail($sformatf("%0d entries still live", entries_live));
-        if (lane_idle !== {`LG_NUM_LANES{1'b1}}) fail("lanes not idle at the end");
+        if (lane_bank_idle !== {(2 * `LG_NUM_LANES) {1'b1}}) fail("lane banks not idle at the end");
         if (assemble_q_busy !== '0) fail("queues still busy at the end");
         for (int l = 0; l < `LG_NUM_LANES; l++) if (lane_open[l] != 0) fail($sformatf("lane %0d holds %0d slots", l, lane_open[l]));
         if (dds_total != walked_total) fail($sformatf("%0d releases for %0d walked waiters", dds_total, walked_total));
@@ -1450,6 +1561,15 @@ module tb_assemble;
             $display("update: %0d lookups, %0d rows and %0d failed rows delivered, longest wait from walk to delivery %0d cycles",
                      updates_issued, update_rows, update_fails, update_wait_max);
         if (test_name == "update" && (update_rows == 0 || update_fails == 0)) fail("update test delivered no good or no failed update row");
+        $display("walks: %0d after landing, %0d dropped for a left bank", late_walks, left_drops);
+        if ((test_name == "banks" || test_name == "aborts") && left_drops == 0) fail("no waiter of a left bank was walked");
+        if (landed_merge_pct > 0 && late_walks == 0) fail("no lookup merged into a landed entry");
+        foreach (queue_abort_at[q]) begin
+            if (queue_abort_at[q] >= 0) begin
+                $display("abort: longest time to clear a queue's busy bit %0d cycles", abort_clear_max);
+                break;
+            end
+        end
         $display("%s: %0d bags, %0d chunks checked, %0d cycles, %0d waiters walked (%0d update)",
                  test_name, bags.size(), chunks_seen, cycle, walked_total, updates_walked);
         if (test_name == "rate") begin
