@@ -1188,13 +1188,13 @@ module tb_assemble;
         for (int k = 0; k < n; k++) begin
             int row = $urandom_range(jobs[job].rows / 64);
             // Some rows are hot, so lookups meet entries that have landed
-            if (landed_merge_pct > 0 && $urandom_range(3) == 0) row = $urandom_range(63);
+            if (landed_merge_pct > 0 && $urandom_range(2) == 0) row = $urandom_range(15);
             // Rows in one bag are distinct, so a chunk names its row
             while (1) begin
                 bit dup = 0;
                 foreach (b.rows[m]) if (b.rows[m] == row) dup = 1;
                 if (!dup) break;
-                row = (landed_merge_pct > 0 && $urandom_range(3) == 0) ? $urandom_range(63) : $urandom_range(jobs[job].rows / 64);
+                row = (landed_merge_pct > 0 && $urandom_range(2) == 0) ? $urandom_range(15) : $urandom_range(jobs[job].rows / 64);
             end
             b.rows.push_back(row);
             b.weights.push_back($urandom);
@@ -1271,7 +1271,7 @@ module tb_assemble;
                     lat_max          = 200;
                     slow_pct         = 4;
                     slow_lat         = 1500;
-                    landed_merge_pct = 20;
+                    landed_merge_pct = 60;
                 end
                 // Lanes that end early move to their other bank while rows of
                 // the bank they left are still to be walked
