@@ -27,17 +27,18 @@ Targets missed
   until the first is delivered, where without the cache they would merge
   into the open fetch. This has not been measured.
 
-* The whole engine misses 2.5 ns by 82 ps at the slow corner with ideal
-  wires (``ABC_AREA=1 make synth``, 426 failing endpoints, total negative
-  slack 12,659 ps, every other unit met). The failing paths start at
-  lg_reduce's first-stage registers, go through its input stall
-  (``cv_ready_reduce``), the ready of lg_convert (``dl_ready``) and
-  lg_assemble's delivery choice, and end at the read address of the landing
-  RAM macros. No fix has been tried yet. The fix we plan is a two-entry skid
-  buffer at lg_convert's output, counted in its busy state so that an abort
-  still waits for the beat it holds, which breaks the ready chain for one
-  cycle of latency. The same run first showed lg_fetch_port at -456 ps in its
-  256-node free pick, a priority chain, which is now a balanced tree
+* The whole engine missed 2.5 ns by 82 ps at the slow corner with ideal
+  wires in its last synthesis (``ABC_AREA=1 make synth``, 426 failing
+  endpoints, total negative slack 12,659 ps, every other unit met). The
+  failing paths started at lg_reduce's first-stage registers and ended at
+  the read address of the landing RAM macros, through lg_assemble's
+  delivery choice. lg_convert's ``dl_ready`` already comes from its output
+  skid buffer, so in the RTL the only such path ran through ``acc_busy``,
+  which lg_reduce now drives from a register that holds the next cycle's
+  busy keys. The unit tests of lg_reduce and lg_assemble pass with it, but
+  the engine has not been synthesized again, so the fix is not confirmed.
+  The same run first showed lg_fetch_port at -456 ps in its 256-node free
+  pick, a priority chain, which is now a balanced tree
   (``rtl/common/lg_lowest.v``), and lg_fetch now has +788 ps.
 
 Design limits
@@ -51,6 +52,10 @@ Design limits
   1 to 3) an Adagrad row of dimension 1,024 waited up to 492 cycles from its
   last gradient beat to its step factor, with up to eight slots queued for
   the sum unit. UPDATE has no throughput target.
+* The ``lane_bank_idle`` bit of the bank a lane is not on also waits until
+  the lane's window has nothing left to deliver or drop, because a frame
+  empties the window. A draining lane therefore waits for up to 64 drops and
+  the row in delivery before it can be framed again, but never for a walk.
 * Update rows are delivered by lg_assemble through one delivery context in
   walk order, so a long update row delays the update rows behind it.
 * Aborts written together now run together. In ``abort_two_queues_together``
@@ -59,10 +64,6 @@ Design limits
   measured at the top level. The unit tests of lg_reconf, lg_queue and
   lg_index run up to sixteen aborts together but do not measure the
   engine's abort time.
-* lg_top drives both waiter-bank bits of a lane from lg_assemble's
-  ``lane_idle`` until lg_assemble counts waiters per bank, so at the top level
-  a stopped lane still waits for its whole window and an abort can still wait
-  for a WAIT_WRITE entry that another queue shares.
 * Queued fetches of orphan entries are issued in full and their data is
   discarded at landing, rather than dropped before issue. The abort waits for
   them, so they count against its 1,000 cycles. The longest abort seen in
