@@ -145,7 +145,9 @@ bind lg_top lg_pool_chk u_pool_chk (
     .assemble_q_busy(assemble_q_busy),
     .reduce_q_busy  (reduce_q_busy),
     .output_q_busy  (output_q_busy),
-    .update_q_busy  (update_q_busy)
+    .update_q_busy  (update_q_busy),
+    .hazard_valid   (haz_valid),
+    .job_busy       (q_job_busy)
 );
 
 bind lg_fifo lg_fifo_chk #(

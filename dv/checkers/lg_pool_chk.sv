@@ -24,7 +24,9 @@ module lg_pool_chk #(
     input logic [ `LG_NUM_QUEUES-1:0] assemble_q_busy,
     input logic [ `LG_NUM_QUEUES-1:0] reduce_q_busy,
     input logic [ `LG_NUM_QUEUES-1:0] output_q_busy,
-    input logic [ `LG_NUM_QUEUES-1:0] update_q_busy
+    input logic [ `LG_NUM_QUEUES-1:0] update_q_busy,
+    input logic [ `LG_NUM_USLOTS-1:0] hazard_valid,
+    input logic [   `LG_NUM_JOBS-1:0] job_busy
 );
 
   function automatic string id_counts(input logic [ID_COUNT_W-1:0] count[NUM_IDS]);
@@ -82,6 +84,14 @@ module lg_pool_chk #(
             busy("index_q_busy", index_q_busy), busy("assemble_q_busy", assemble_q_busy),
             busy("reduce_q_busy", reduce_q_busy), busy("output_q_busy", output_q_busy),
             busy("update_q_busy", update_q_busy)};
+
+    // Hazards and job slots
+    if (hazard_valid !== '0)
+      text = {text, $sformatf("haz_valid = %02h, %0d write hazards held; ", hazard_valid,
+                              $countones(hazard_valid))};
+    if (job_busy !== '0)
+      text = {text, $sformatf("q_job_busy = %08h, %0d job slots taken; ", job_busy,
+                              $countones(job_busy))};
     return text;
   endfunction
 

@@ -327,6 +327,9 @@ module tb_host (
   longint unsigned abort_start[16];
   bit abort_open[16];
 
+  // Worst abort time since the last abort_report line
+  longint unsigned abort_worst;
+
   // Reads and writes without random delays, for the abort figures. The
   // response of a status poll is not checked.
   task automatic fast_read(input logic [15:0] address, output logic [31:0] data);
@@ -375,6 +378,7 @@ module tb_host (
     end
     spent = cycle - abort_start[q];
     abort_open[q] = 0;
+    if (spent > abort_worst) abort_worst = spent;
     reg_read(queue_reg(q, QueueSqHead), head);
     reg_read(queue_reg(q, QueueCqTail), tail);
     reg_read(RegIrqStatus, irq_status);
@@ -438,6 +442,7 @@ module tb_host (
     for (int q = 0; q < 16; q++) begin
       if (!abort_open[q]) continue;
       abort_open[q] = 0;
+      if (spent[q] > abort_worst) abort_worst = spent[q];
       reg_read(queue_reg(q, QueueSqHead), head);
       reg_read(queue_reg(q, QueueCqTail), tail);
       reg_read(RegIrqStatus, irq_status);
@@ -774,6 +779,12 @@ module tb_host (
         "lg_queue_abort_wait": lg_queue_abort_wait(int'(arg[0]));
         "lg_queue_abort_burst": lg_queue_abort_burst(int'(arg[0]));
         "lg_queue_abort_wait_all": lg_queue_abort_wait_all();
+        "abort_report": begin
+          string name;
+          void'($sscanf(line, "abort_report %s", name));
+          $fdisplay(dump_fd, "M %s %0d", name, abort_worst);
+          abort_worst = 0;
+        end
         "lg_set_weight": lg_set_weight(int'(arg[0]), int'(arg[1]));
         "wait_cq": begin
           waiting = 1'b1;

@@ -4,6 +4,7 @@ import copy
 
 from lg_case import Case
 import lg_ref as ref
+from update import flatten, versions
 
 CASES = {}
 
@@ -326,31 +327,225 @@ def abort_two_queues_together(seed):
     return c
 
 
+FULL_PORTS = dict(rd_fixed=1, rd_fixed_lat=200, ar_log=0, aw_stall=0, w_stall=0, b_gap=0,
+                  b_lat_min=2, b_lat_max=2)
+LOAD_ROWS = 1 << 20
+
+
+def load_table(c, t):
+    """The BF16 table of the throughput case, dimension 128 over a million rows."""
+    c.table(t, gen=1, fmt="BF16", dim=128, rows=LOAD_ROWS, stride=256, data="func")
+    c.activate(t, 1)
+
+
+def load(c, bags, rows=LOAD_ROWS, indices=32):
+    return [[c.rng.randrange(rows) for _ in range(indices)] for _ in range(bags)]
+
+
+def wait_write_phase(c, t, gather_queues, update_queue):
+    """Abort one of two queues whose lanes wait for row 7 behind UPDATE writes.
+
+    Row 7 of table t is written three times in a row, so it stays under a
+    hazard for about three read round trips. The update's read of row 40
+    shows that the first lookup of row 7 has taken its hazard.
+    """
+    table = c.slots[t][c.live[t]]
+    aborted, other = gather_queues
+    for q in gather_queues:
+        c.weight(q, 2)
+    shared = [c.submit(q, t, [[7] + [c.rng.randrange(8, 40) for _ in range(3)] for _ in range(64)])
+              for q in gather_queues]
+    c.delay(1000)
+    update = c.submit_update(update_queue, t, [7, 40, 7, 7])
+    images, _ = versions(c, [update])
+    for record in shared:
+        record.alt_mems = images
+    shared[0].may_abort = True
+    c.line("wait_ar", table.row_address(40), table.row_address(40) + table.row_bytes, 100000)
+    c.delay(600)
+    c.abort_start(aborted)
+    # Looked up once the first write is pending, so the original row is wrong
+    later = c.submit(other, t, [[7] + [c.rng.randrange(8, 40) for _ in range(3)] for _ in range(16)])
+    later.mem = flatten(images[0])
+    later.alt_mems = images[1:]
+    c.abort_wait(aborted)
+    for q in gather_queues:
+        c.weight(q, 1)
+    return shared, later
+
+
+def straddle_table(c, t):
+    """FP32 rows of 512 bytes at a 576-byte stride, so about one in seven crosses 4 KB."""
+    table = c.table(t, gen=1, fmt="FP32", dim=128, rows=32, stride=576)
+    c.activate(t, 1)
+    return table
+
+
+def update_abort_phase(c, t, gather_queues, update_queue):
+    """Abort an UPDATE while gathers of two other queues wait for its rows.
+
+    The update names rows 0 to 23 of table t once each, and every bag holds
+    one of them, so each bag must see its row wholly old or wholly new.
+    """
+    for q in gather_queues:
+        c.weight(q, 2)
+    gathers = [c.submit(q, t, [[c.rng.randrange(24)] + [c.rng.randrange(24, 32) for _ in range(2)]
+                               for _ in range(64)])
+               for q in gather_queues]
+    c.delay(800)
+    rows = list(range(24))
+    c.rng.shuffle(rows)
+    update = c.submit_update(update_queue, t, rows)
+    update.may_abort = True
+    update.must_abort = True
+    images, _ = versions(c, [update])
+    for record in gathers:
+        record.alt_mems = images
+    c.line("wait_ar", update.job.wgt_base, update.job.wgt_base + 512, 100000)
+    c.delay(600)
+    c.abort(update_queue)
+    for q in gather_queues:
+        c.weight(q, 1)
+    return gathers, update
+
+
+def all_queues_phase(c, gather_table, cached_table, update_table):
+    """Load every queue, then abort all 16 with back-to-back Q_CMD writes.
+
+    Queues 0 to 11 share 2,048 rows of the BF16 table and queues 12 and 13
+    share 256 rows of the cached one. Queue 14 gathers rows that queue 15
+    updates.
+    """
+    records = []
+    for q in range(12):
+        for _ in range(2):
+            records.append(c.submit(q, gather_table, load(c, 12, 2048)))
+    for q in (12, 13):
+        for _ in range(2):
+            records.append(c.submit(q, cached_table, [[c.rng.randrange(256) for _ in range(16)]
+                                                      for _ in range(12)]))
+    gathers = c.submit(14, update_table, [[c.rng.randrange(16)] + [c.rng.randrange(16, 64)
+                                                                   for _ in range(3)]
+                                          for _ in range(40)])
+    update = c.submit_update(15, update_table, c.rng.sample(range(16), 16))
+    images, _ = versions(c, [update])
+    gathers.alt_mems = images
+    records += [gathers, update]
+    for record in records:
+        record.may_abort = True
+    c.delay(1500)
+    c.line("lg_queue_abort_burst", 0xFFFF)
+    c.line("lg_queue_abort_wait_all")
+    for q in range(16):
+        c.line("lg_queue_resume", q)
+    return records
+
+
+@case
+def abort_all_queues(seed):
+    # Each queue's abort is timed from its own Q_CMD write, and every queue
+    # frames new bags after RESUME.
+    c = Case("abort_all_queues", seed)
+    c.cfg(**FULL_PORTS)
+    c.standard_start(queues=range(16))
+    load_table(c, 0)
+    c.table(1, gen=1, fmt="BF16", dim=64, rows=1024, cache=1, data="func")
+    c.activate(1, 1)
+    c.table(2, gen=1, fmt="FP32", dim=64, rows=64)
+    c.activate(2, 1)
+    all_queues_phase(c, 0, 1, 2)
+    for q in range(12):
+        c.submit(q, 0, load(c, 2, 2048))
+    for q in (12, 13):
+        c.submit(q, 1, [[c.rng.randrange(256) for _ in range(16)] for _ in range(4)])
+    c.wait()
+    c.line("abort_report", "abort_all_cycles")
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    for t in (0, 1, 2):
+        c.refcounts_zero(t)
+    c.end()
+    return c
+
+
+@case
+def abort_wait_write_shared(seed):
+    # Design review case R3-5. Four queues of 64-index bags keep both read
+    # ports full, so every read of row 7 queues behind the load.
+    c = Case("abort_wait_write_shared", seed)
+    c.cfg(**FULL_PORTS)
+    c.standard_start(queues=(0, 1, 2, 3, 4, 5, 9))
+    load_table(c, 0)
+    c.table(1, gen=1, fmt="FP32", dim=64, rows=64)
+    c.activate(1, 1)
+    loaded = [c.submit(q, 0, load(c, 12, indices=64)) for q in (0, 1, 2, 4)]
+    c.loaded_through_aborts = [r.job.tag for r in loaded]
+    wait_write_phase(c, 1, (3, 5), 9)
+    c.wait(queues=[0, 1, 2, 4, 5, 9])
+    c.line("wait_cq", 3, 1, 100000)
+    c.line("abort_report", "abort_wait_write_cycles")
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(1)
+    c.end()
+    return c
+
+
+@case
+def abort_update_gathers_waiting(seed):
+    # Design review case R3-3, with both read ports full
+    c = Case("abort_update_gathers_waiting", seed)
+    c.cfg(**FULL_PORTS)
+    c.standard_start(queues=(0, 1, 2, 3, 4, 6, 9))
+    load_table(c, 0)
+    straddle_table(c, 1)
+    loaded = [c.submit(q, 0, load(c, 12, indices=64)) for q in (0, 1, 2, 3)]
+    c.loaded_through_aborts = [r.job.tag for r in loaded]
+    update_abort_phase(c, 1, (4, 6), 9)
+    c.wait(queues=[0, 1, 2, 3, 4, 6])
+    c.line("wait_cq", 9, 1, 100000)
+    c.line("abort_report", "abort_update_cycles")
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(1)
+    c.end()
+    return c
+
+
 @case
 def measure_abort_time(seed):
     # BF16 rows of dimension 128, uniform over a million rows, 32 indices per
-    # bag, STRICT, fixed 200-cycle latency, four queues at full traffic.
-    # Queue 3 is aborted six times, resumed and refilled each time.
+    # bag, STRICT, fixed 200-cycle latency. All 16 queues are aborted
+    # together first. Then queues 0 to 2 carry the load while queue 3 is
+    # aborted six times, and the wait-write and update abort phases follow.
     c = Case("measure_abort_time", seed)
-    c.cfg(rd_fixed=1, rd_fixed_lat=200, ar_log=0, aw_stall=0, w_stall=0, b_gap=0,
-          b_lat_min=2, b_lat_max=2, timeout=2000000)
-    c.standard_start(queues=(0, 1, 2, 3))
-    rows = 1 << 20
-    c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
-    c.activate(0, 1)
+    c.cfg(timeout=2000000, **FULL_PORTS)
+    c.standard_start(queues=range(16))
+    load_table(c, 0)
+    c.table(1, gen=1, fmt="BF16", dim=64, rows=1024, cache=1, data="func")
+    c.activate(1, 1)
+    c.table(2, gen=1, fmt="FP32", dim=64, rows=64)
+    c.activate(2, 1)
+    straddle_table(c, 3)
+    c.table(4, gen=1, fmt="FP32", dim=64, rows=64)
+    c.activate(4, 1)
 
-    def load(bags):
-        return [[c.rng.randrange(rows) for _ in range(32)] for _ in range(bags)]
+    all_queues_phase(c, 0, 1, 2)
+    c.line("abort_report", "abort_all_cycles")
 
     # Enough work on queues 0 to 2 to keep them busy past the last abort
-    loaded = [c.submit(q, 0, load(48)) for q in (0, 1, 2) for _ in range(2)]
+    loaded = [c.submit(q, 0, load(c, 48)) for q in (0, 1, 2) for _ in range(3)]
     c.loaded_through_aborts = [r.job.tag for r in loaded]
     for round_ in range(6):
         for _ in range(2):
-            c.submit(3, 0, load(16)).may_abort = True
+            c.submit(3, 0, load(c, 16)).may_abort = True
         c.delay(1500)
         c.abort(3)
         c.line("lg_queue_resume", 3)
+    c.line("abort_report", "abort_alone_cycles")
+
+    wait_write_phase(c, 4, (5, 6), 9)
+    c.line("abort_report", "abort_wait_write_cycles")
+    update_abort_phase(c, 3, (11, 12), 10)
+    c.line("abort_report", "abort_update_cycles")
+
     c.wait(limit=2000000)
     c.targets["abort_cycles_max"] = ("<=", 1000)
     c.end()
