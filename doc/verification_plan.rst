@@ -395,13 +395,43 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        the BF16 load of the throughput case at a fixed 200-cycle latency.
        Each abort is timed on its own (the host polls both in turn), and
        both queues run new work after RESUME.
+   * - ``abort_all_queues``
+     - All 16 queues are loaded at a fixed 200-cycle latency. Queues 0 to 11
+       gather BF16 rows from 2,048 shared rows, queues 12 and 13 share 256
+       rows of a table with the cache on, and queue 14 gathers rows that an
+       UPDATE of queue 15 writes. All 16 are aborted by back-to-back Q_CMD
+       writes and polled in turn, so each abort is timed from its own write.
+       Every queue then runs new work after RESUME.
+   * - ``abort_wait_write_shared``
+     - Design review R3-5. Four queues of 64-index BF16 bags keep both read
+       ports full. Queues 3 and 5 keep looking up row 7 of an FP32 table
+       while an UPDATE writes it three times in a row, and queue 3 is aborted
+       while its lanes wait on the row's hazard. A job of queue 5 submitted
+       at the abort must see row 7 with at least one of the writes applied.
+   * - ``abort_update_gathers_waiting``
+     - Design review R3-3. Under the same load an UPDATE of 24 FP32 rows,
+       about one in seven crossing 4 KB, is aborted while gathers of two
+       other queues wait for its rows. Every bag holds one of the rows and
+       must see it wholly old or wholly new.
    * - ``pause_two_deep_backlogs``
      - Two queues run a BF16 load alone, then beside two PAUSED queues with
        deep backlogs. The second run may take at most 10 % longer, from
        submission to the last completion record write.
    * - ``measure_abort_time``
-     - Long set. BF16 load of the throughput case on four queues, one of
-       them aborted six times. Reports the worst abort time.
+     - Long set, at the throughput case's fixed 200-cycle latency. The 16
+       queues are first loaded and aborted together as in
+       ``abort_all_queues``. Then queues 0 to 2 carry the BF16 load of the
+       throughput case while queue 3 is aborted six times, and the stimulus
+       of ``abort_wait_write_shared`` and ``abort_update_gathers_waiting``
+       follows under the same load. Reports the worst abort time of each
+       phase and overall (see Measurements).
+
+The job of queue 5 in ``abort_wait_write_shared`` is submitted after the
+update's first lookup of row 7 has taken its hazard, which the update's read
+of row 40 shows at the ports. Every lookup after the take waits for a write
+(Reconfiguration, ordering and abort in the architecture), so the test
+rejects the original row. This is stricter than the before-or-after rule of
+the interface specification (Ordering), which alone would accept it.
 
 Every cache, abort and pause case passes in the default build. In CI the
 reduced builds run the cases whose path differs for them (the builds column
@@ -429,7 +459,9 @@ run once on its own seed in the other builds, with ``dv/tests/run_tests.py
        ``cache_abort_hit_copies``
      - all passed
 
-``measure_abort_time`` has been run in the default build only.
+``measure_abort_time``, ``abort_all_queues``, ``abort_wait_write_shared``
+and ``abort_update_gathers_waiting`` have been run in the default build
+only.
 
 Invariants
 ----------
@@ -488,11 +520,20 @@ its name and value, for example
      - zero
    * - the seven ``*_q_busy`` vectors
      - zero
+   * - ``haz_valid``
+     - zero (no write hazard held)
+   * - ``q_job_busy``
+     - zero (all 32 job slots free)
 
 Every name is present in all four builds (``update_q_busy`` is tied to
 zero without lg_update), so the checker needs no build guard. The check
 runs only at the end, because a pool is legitimately in use at every other
 time. A test stopped by the watchdog ends without it and has failed anyway.
+
+The cache's fill-pending ways, the update slots and the bag lanes are not
+read yet, because the architecture (Pool state seen by checkers) names no
+signal for them. The update slots are covered in part by ``update_q_busy``
+and ``haz_valid``.
 
 Checkers
 --------
@@ -529,6 +570,26 @@ rows, uniform random, 32 indices per bag, STRICT, cache off, fixed 200-cycle
 latency) and reports row beats over the two ports' capacity, the longest
 queue stall caused by a table activation under that load, and the worst abort
 time under it (``measure_abort_time``).
+
+``measure_abort_time`` gives the worst abort of each of its phases and the
+worst of all of them:
+
+.. list-table:: Abort figures
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Figure
+     - Aborts it covers
+   * - ``abort_all_cycles``
+     - the 16 queues aborted together
+   * - ``abort_alone_cycles``
+     - queue 3 aborted six times beside the load
+   * - ``abort_wait_write_cycles``
+     - the gather queue waiting on row 7 behind the UPDATE writes
+   * - ``abort_update_cycles``
+     - the UPDATE aborted with gathers waiting for its rows
+   * - ``abort_cycles_max``
+     - every abort of the test, against the 1,000-cycle target
 
 The INT8 case (``measure_int8_reduction``) has the same setup with INT8
 row-wise rows of dimension 256 and 128 bags per queue. The reduction capacity is 64 lanes of one
