@@ -535,6 +535,14 @@ read yet, because the architecture (Pool state seen by checkers) names no
 signal for them. The update slots are covered in part by ``update_q_busy``
 and ``haz_valid``.
 
+Both new pools were shown to take part with an uncommitted copy of the
+checker. With bit 2 of ``haz_valid`` forced high, ``gather_fp32_basic``,
+``update_sgd_repeated_rows`` and ``abort_all_queues`` failed with
+``haz_valid = 04, 1 write hazards held``. The same copy recorded every bit
+seen set after reset. In ``abort_all_queues`` that was all eight hazard
+entries and every job slot in use (30 of 32, since queues 14 and 15 hold one
+job each), and in ``gather_fp32_basic`` job slot 0 and no hazard.
+
 Checkers
 --------
 
