@@ -459,9 +459,10 @@ run once on its own seed in the other builds, with ``dv/tests/run_tests.py
        ``cache_abort_hit_copies``
      - all passed
 
-``measure_abort_time``, ``abort_all_queues``, ``abort_wait_write_shared``
-and ``abort_update_gathers_waiting`` have been run in the default build
-only.
+``measure_abort_time`` has been run in the default build only.
+``abort_all_queues``, ``abort_wait_write_shared`` and
+``abort_update_gathers_waiting`` have been run in the default and no-cache
+builds, and not yet in the others.
 
 Invariants
 ----------
