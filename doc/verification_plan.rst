@@ -527,24 +527,26 @@ its name and value, for example
        ones changes as they swap blocks)
    * - ``u_index.u_stage.valid_reg``
      - zero
-   * - the seven ``*_q_busy`` vectors
+   * - the eight ``*_q_busy`` vectors, ``queue_q_busy`` included
      - zero
    * - ``haz_valid``
      - zero (no write hazard held)
    * - ``q_job_busy``
      - zero (all 32 job slots free)
+   * - ``lane_bank_idle``
+     - all 16 bits set (no waiter outstanding in either bank of any lane)
 
 Every name is present in all four builds (``update_q_busy`` is tied to
 zero without lg_update), so the checker needs no build guard. The check
 runs only at the end, because a pool is legitimately in use at every other
 time. A test stopped by the watchdog ends without it and has failed anyway.
 
-The cache's fill-pending ways, the update slots and the bag lanes are not
-read yet, because the architecture (Pool state seen by checkers) names no
-signal for them. The update slots are covered in part by ``update_q_busy``
-and ``haz_valid``.
+The cache's fill-pending ways, the update slots and the lane states of
+lg_index are not read yet, because the architecture (Pool state seen by
+checkers) names no signal for them. The update slots are covered in part by
+``update_q_busy`` and ``haz_valid``, and the lanes by ``lane_bank_idle``.
 
-Both new pools were shown to take part with an uncommitted copy of the
+``haz_valid`` and ``q_job_busy`` were shown to take part with an uncommitted copy of the
 checker. With bit 2 of ``haz_valid`` forced high, ``gather_fp32_basic``,
 ``update_sgd_repeated_rows`` and ``abort_all_queues`` failed with
 ``haz_valid = 04, 1 write hazards held``. The same copy recorded every bit

@@ -146,8 +146,10 @@ bind lg_top lg_pool_chk u_pool_chk (
     .reduce_q_busy  (reduce_q_busy),
     .output_q_busy  (output_q_busy),
     .update_q_busy  (update_q_busy),
+    .queue_q_busy   (queue_q_busy),
     .hazard_valid   (haz_valid),
-    .job_busy       (q_job_busy)
+    .job_busy       (q_job_busy),
+    .lane_bank_idle (lane_bank_idle)
 );
 
 bind lg_fifo lg_fifo_chk #(

@@ -25,8 +25,10 @@ module lg_pool_chk #(
     input logic [ `LG_NUM_QUEUES-1:0] reduce_q_busy,
     input logic [ `LG_NUM_QUEUES-1:0] output_q_busy,
     input logic [ `LG_NUM_QUEUES-1:0] update_q_busy,
+    input logic [ `LG_NUM_QUEUES-1:0] queue_q_busy,
     input logic [ `LG_NUM_USLOTS-1:0] hazard_valid,
-    input logic [   `LG_NUM_JOBS-1:0] job_busy
+    input logic [   `LG_NUM_JOBS-1:0] job_busy,
+    input logic [`LG_NUM_LANES*2-1:0] lane_bank_idle
 );
 
   function automatic string id_counts(input logic [ID_COUNT_W-1:0] count[NUM_IDS]);
@@ -80,18 +82,24 @@ module lg_pool_chk #(
     if (stage_valid !== '0)
       text = {text, $sformatf("u_index.u_stage.valid_reg = %04h; ", stage_valid)};
 
-    text = {text, busy("track_q_busy", track_q_busy), busy("fetch_q_busy", fetch_q_busy),
+    text = {text, busy("queue_q_busy", queue_q_busy), busy("track_q_busy", track_q_busy),
+            busy("fetch_q_busy", fetch_q_busy),
             busy("index_q_busy", index_q_busy), busy("assemble_q_busy", assemble_q_busy),
             busy("reduce_q_busy", reduce_q_busy), busy("output_q_busy", output_q_busy),
             busy("update_q_busy", update_q_busy)};
 
-    // Hazards and job slots
+    // Hazards, job slots and lane banks
     if (hazard_valid !== '0)
       text = {text, $sformatf("haz_valid = %02h, %0d write hazards held; ", hazard_valid,
                               $countones(hazard_valid))};
     if (job_busy !== '0)
       text = {text, $sformatf("q_job_busy = %08h, %0d job slots taken; ", job_busy,
                               $countones(job_busy))};
+
+    // Bit lane * 2 + bank
+    if (lane_bank_idle !== '1)
+      text = {text, $sformatf("lane_bank_idle = %04h, waiters outstanding in %0d banks; ",
+                              lane_bank_idle, 2 * `LG_NUM_LANES - $countones(lane_bank_idle))};
     return text;
   endfunction
 
