@@ -573,7 +573,12 @@ checker. With bit 2 of ``haz_valid`` forced high, ``gather_fp32_basic``,
 ``haz_valid = 04, 1 write hazards held``. The same copy recorded every bit
 seen set after reset. In ``abort_all_queues`` that was all eight hazard
 entries and every job slot in use (30 of 32, since queues 14 and 15 hold one
-job each), and in ``gather_fp32_basic`` job slot 0 and no hazard.
+job each), and in ``gather_fp32_basic`` job slot 0 and no hazard. A second
+copy, with bit 3 of ``queue_q_busy`` forced high and bit 5 of
+``lane_bank_idle`` forced low, failed ``gather_fp32_basic`` and
+``abort_all_queues`` naming both. In ``abort_all_queues`` it saw every lane
+bank busy at some time and queue 15 on ``queue_q_busy`` (its UPDATE job on
+offer).
 
 Checkers
 --------
