@@ -55,14 +55,37 @@ lookup, and a hashed allocation of an entry that is held as an unhashed pick
 drops it from the registers. The walk picks round robin, starting above the
 last entry it picked.
 
-T3 decides on the write hazards from the hazard table of the cycle before,
-with the slot taken in that cycle added, so ``haz_valid`` never reaches the
-commit. This view can only hold a hazard longer than ``haz_valid``, by one
-cycle. A gather that meets such a hazard takes a WAIT_WRITE entry, and since
-the tracker also sees each release a cycle late, the entry sees the release
-in the cycle after its allocation and is fetched. The chunk count, T2's key
+T3 decides on the write hazards from the hazard table as it stands in its own
+cycle. T0 compares the key with all eight hazard keys, and T1 and T2 redo the
+compare for a slot that T3 takes while the lookup is in flight, so T3 holds a
+ready match vector. In T3 the vector is masked with ``haz_valid`` and with the
+release on ``haz_release_*`` of the same cycle, which comes straight from a
+register in lg_update. A gather in T3 in the cycle of a release therefore
+fetches at once, and a gather in T3 in the cycle after a take waits, whatever
+lg_update does next with the slot. A WAIT_WRITE entry watches the same
+release, so it is fetched from the cycle of the release on. A take in that
+same cycle counts such an entry as unlanded in its allocation-order watermark,
+because its read starts after the take. ``lg_track_chk`` asserts both
+directions of this rule at every gather commit. The chunk count, T2's key
 compare with the key being written, and the entries' invalidate and abort
 matches are all formed ahead of the commit, which then only selects a result.
+
+An entry stays open for merges after it lands, until it is freed, unless
+it is no-merge or failed. T2 sees that its hit is landed, or lands in that
+cycle, and T3 then sends the lookup's ready on ``wk_*`` at once instead of
+linking it. These readies wait in a four-deep FIFO and take turns with the
+walk, and T3 stalls while the FIFO is full. The merge counts as a waiter of
+the entry, with its queue bit, from its T3 cycle on. The walk therefore
+takes the length of a landed entry's list from the count at landing (kept in
+a small RAM), not from the live count. Two rules keep a free from meeting
+such a merge. T2 never merges into an entry that is freeable, and the free
+search leaves out the entry that T3 merges into. For example, if the last
+delivery report of entry 37 arrives in the cycle that a merge into it is in
+T2, T2 still merges, entry 37 becomes freeable in the next cycle, the free
+search skips it while the merge is in T3, and from then on the merge's count
+holds it. Waiters of draining lanes and of banks a lane has left get their
+ready like any other and are dropped by lg_assemble, which reports them on
+``dd_*``.
 
 Landing chunks
 --------------
@@ -71,12 +94,16 @@ The landing buffer holds 1,024 beats in 512 chunks of two beats. An entry
 takes a contiguous run of chunks, modulo 512, from a ring in lookup order, so
 beat ``k`` of an entry sits at ``(2 * first_chunk + k) mod 1024`` and neither
 the landing nor the delivery side follows a chain. Entries free in any order,
-and the ring's tail moves over each run as it is freed. A run that is still
-held stops the tail, and the space behind it waits. This cannot deadlock.
-Every entry that holds chunks already has its read under way, and a window
-slot waits only for the slots before it in its lane, whose lookups were all
-issued before it and so have their entries. Every held run is therefore
-delivered and freed in time, and a stalled lookup waits only for that.
+and the ring's tail moves over each run as it is freed. A landed entry of a
+hot row could keep taking merges and so hold the tail for good. T2 therefore
+stops merging into an entry once the ring's head is 256 chunks (half the ring)
+past the entry's first chunk, the entry drains and frees, and the next lookup
+of the row allocates afresh. A run that is still held stops the tail, and the
+space behind it waits. This cannot deadlock. Every entry that holds chunks
+already has its read under way, and a window slot waits only for the slots
+before it in its lane, whose lookups were all issued before it and so have
+their entries. Every held run is therefore delivered and freed in time, and a
+stalled lookup waits only for that.
 
 Delivery
 --------
@@ -177,18 +204,30 @@ then writes the ABORTED completion records, and once both job slots of the
 queue are free it shows ABORTED and sets IRQ_STATUS bit 19.
 
 In the broadcast cycle lg_index drops the queue's staged bags and stops its
-lanes, lg_track marks every unlanded entry that only the queue waits on as an
-orphan, lg_assemble and lg_reduce drop the queue's lanes, and lg_output turns
-every finished bag of the queue that has not started to leave into an
-ABORTED record. An orphan keeps its read or cache copy, discards the data as
-it lands, and is freed then. A WAIT_WRITE orphan has no read to wait for, so
-its waiters are walked at once and dropped by their draining lanes. We never
-let a WAIT_WRITE entry hold waiters of two queues (a lookup of another queue
-allocates its own entry), because the waiters of a shared entry could only
-be dropped after the update's write, and a chain of hazards on one row would
-stretch the abort far past its bound. Shared FETCHING entries keep their
-fetch and deliver to the other queues, and the aborted queue's waiters are
-dropped at the walk. lg_fetch counts each queue's outstanding stream reads,
+lanes, lg_track marks every unlanded entry whose waiters all belong to queues
+in ``abort_active`` as an orphan, lg_assemble and lg_reduce drop the queue's
+lanes, and lg_output turns every finished bag of the queue that has not
+started to leave into an ABORTED record. An orphan keeps its read or cache
+copy, discards the data as it lands, and is freed then. A WAIT_WRITE orphan
+has no read to wait for, so its waiters are walked at once and dropped by
+their draining lanes. We never let a WAIT_WRITE entry hold waiters of two
+queues (a lookup of another queue allocates its own entry), because the
+waiters of a shared entry could only be dropped after the update's write, and
+a chain of hazards on one row would stretch the abort far past its bound.
+Shared FETCHING entries keep their fetch and deliver to the other queues, and
+the aborted queue's waiters are dropped by lg_assemble.
+
+Because ``abort_active`` holds every abort still running, an entry shared
+by queues 3 and 5 becomes an orphan when queue 5 is aborted while the abort
+of queue 3 is still going, and stays shared if queue 3 has finished. A
+lookup of an aborting queue that is still in T0 to T3 at the broadcast and
+then allocates gets an orphan at once, since the marking has passed it. A
+merge in T3 counts in the marking of its own cycle, so an entry that a
+running queue has just joined is never made an orphan. ``track_q_busy``
+shows a queue for its lookups in T0 to T3 and for its orphans that still
+wait for their read or cache copy. Shared entries and landed entries never
+hold an abort, because their waiters of the queue are dropped in
+lg_assemble. lg_fetch counts each queue's outstanding stream reads,
 so the abort also waits for late descriptor, offset, index, weight and
 gradient data, which the clients discard.
 
@@ -452,8 +491,10 @@ each time it is framed.
        client and tag.
    * - ``lk_*``
      - index, track
-     - One row lookup per transfer: job slot, lane, window slot, table,
-       generation slot, row and the row's span in beats.
+     - One row lookup per transfer: job slot, lane, the lane's waiter bank
+       (``lk_bank``), window slot, table, generation slot, row and the row's
+       span in beats. The tracker numbers the waiter ``lane * 128 + bank *
+       64 + slot``, and an update slot's waiter is ``1024 + slot``.
    * - ``win_*``
      - index, assemble
      - Opens a window slot. A row slot is opened in the cycle its lookup is
@@ -494,13 +535,16 @@ each time it is framed.
        its beats had an error response, and ``ld_resp`` holds the first one.
    * - ``wk_*``
      - track, assemble
-     - The waiter walk: one waiter of a landed or failed entry per transfer,
-       with the entry's first chunk.
+     - One transfer per lookup: a waiter of a landed or failed entry, with
+       the entry's first chunk, from the walk or, for a lookup that merged
+       into a landed entry, straight from T3. The second kind can arrive a
+       few cycles after its window slot opened, between other walks, and
+       never has an error.
    * - ``dd_*``
      - assemble, track
-     - Each walked waiter ends in exactly one ``dd`` for its entry, when its
-       row has been read out of the landing buffer or when it is dropped. At
-       most one per cycle.
+     - Each waiter sent on ``wk_*`` ends in exactly one ``dd`` for its entry,
+       when its row has been read out of the landing buffer or when it
+       is dropped. At most one per cycle.
    * - ``dl_*``
      - assemble, convert
      - Delivery of one chunk of at most 64 elements of a row: lane, job slot,
@@ -581,7 +625,9 @@ each time it is framed.
    * - ``haz_*``
      - reconf, track, update
      - The write-hazard table, its take in the tracker, the allocation-order
-       watermark per update slot and its release.
+       watermark per update slot and its release. The tracker sees
+       ``haz_release_*`` in the cycle lg_update raises it, one cycle before
+       ``haz_valid`` falls.
    * - ``trk_init_done``, ``fetch_init_done``
      - track, fetch
      - Free lists rebuilt after reset. Admission waits for both.

@@ -21,11 +21,10 @@ Targets missed
   without a fill (DR-10) gave 86.9 %, and lowering that backlog to two gave
   the 87.7 %, the best figure (a backlog of one gave 84.1 %, three gave
   87.6 %). The cache therefore still costs about 1.6 points on this load,
-  against the rule that it never slows a job. We suspect the tracker: a hit
-  lands within about 20 cycles and its entry stops taking merges, so later
-  lookups of the same hot row each take a new entry and landing chunks
-  until the first is delivered, where without the cache they would merge
-  into the open fetch. This has not been measured.
+  against the rule that it never slows a job. We suspected the tracker,
+  whose entries stopped taking merges when they landed. Landed entries now
+  take merges, but these figures were measured before that change and have
+  not been measured again.
 
 * The whole engine misses 2.5 ns by 82 ps at the slow corner with ideal
   wires (``ABC_AREA=1 make synth``, 426 failing endpoints, total negative
@@ -88,12 +87,6 @@ Design limits
 * The tracker picks its free, unhashed, woken and walked entries a cycle
   ahead, so an entry freed in one cycle can be allocated for an unhashed
   lookup two cycles later, not one.
-* The tracker sees the hazard table a cycle late. A gather that reaches T3
-  in the cycle its hazard is released still takes a WAIT_WRITE entry, which
-  is released in the next cycle, so its fetch goes out a few cycles late.
-  This is safe only because lg_update takes the same row again no sooner
-  than about three cycles after a release, which we read from lg_update_ctl
-  and which no checker asserts.
 * Two rules of the row cache were added after the design review and have had
   no review of their own: the copy backlog above, and a row whose fill is
   still pending in its set is not filled a second time.

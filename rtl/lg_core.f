@@ -15,6 +15,7 @@ rtl/lg_track_pick.v
 rtl/lg_track_entries.v
 rtl/lg_track_ring.v
 rtl/lg_track_walk.v
+rtl/lg_track_front.v
 rtl/lg_track.v
 rtl/lg_fetch_port.v
 rtl/lg_fetch.v

@@ -4,7 +4,8 @@
 // count of all 512 entries. Every event writes these flops directly in the
 // cycle it arrives (allocation and link from T3, landing, walk, delivery
 // reports, invalidate, abort and hazard release), and the same-cycle marks
-// are given out so that T2 can forward them into its decision.
+// are given out so that T2 can forward them into its decision. The count
+// holds linked waiters and merges into the landed entry alike.
 module lg_track_entries (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -12,6 +13,7 @@ module lg_track_entries (
     input  wire                          alloc_valid,
     input  wire [       `LG_ENTRY_W-1:0] alloc_entry,
     input  wire                          alloc_wait,
+    input  wire                          alloc_orphan,
     input  wire                          alloc_hashed,
     input  wire                          alloc_update,
     input  wire                          alloc_fill,
@@ -51,12 +53,14 @@ module lg_track_entries (
     output wire [   `LG_NUM_ENTRIES-1:0] nomerge,
     output wire [   `LG_NUM_ENTRIES-1:0] hashed,
     output wire [   `LG_NUM_ENTRIES-1:0] fetching,
+    output wire [   `LG_NUM_ENTRIES-1:0] landed,
     output wire [   `LG_NUM_ENTRIES-1:0] failed,
     output wire [   `LG_NUM_ENTRIES-1:0] waiting,
     output wire [   `LG_NUM_ENTRIES-1:0] wait_foreign,
     output wire [   `LG_NUM_ENTRIES-1:0] mark_now,
     output wire [   `LG_NUM_ENTRIES-1:0] walk_pending,
     output wire [   `LG_NUM_ENTRIES-1:0] wake_pending,
+    output wire [   `LG_NUM_ENTRIES-1:0] releasing,
     output wire [   `LG_NUM_ENTRIES-1:0] freeable,
     output wire [`LG_NUM_ENTRIES*10-1:0] count,
     output wire [   `LG_NUM_ENTRIES-1:0] entry_orphan,
@@ -122,8 +126,8 @@ module lg_track_entries (
             wire unlanded = (state_reg[e] == `LG_TS_FETCHING) || is_wait;
             wire orphan_hit = abort_valid && is_live && !is_alloc && unlanded && !orphan_reg[e] && sole_queue;
 
-            // An abort in the release cycle wins, so the entry is walked and never
-            // fetched.
+            // An abort in the release cycle wins, so the entry is walked and
+            // never fetched.
             wire release_hit = is_wait && !orphan_reg[e] && !orphan_hit && haz_release[wait_slot_reg[e]];
 
             assign mark_now[e] = inv_hit || orphan_hit || (take_valid && take_mask[e]);
@@ -146,12 +150,12 @@ module lg_track_entries (
                     wait_slot_reg[e]    <= {`LG_USLOT_W{1'b0}};
                 end else if (is_alloc) begin
                     state_reg[e]        <= alloc_wait ? `LG_TS_WAIT_WRITE : `LG_TS_FETCHING;
-                    open_reg[e]         <= 1'b1;
-                    nomerge_reg[e]      <= alloc_update || inv_hit;
-                    nofill_reg[e]       <= alloc_update || inv_hit || !alloc_fill;
-                    orphan_reg[e]       <= 1'b0;
+                    open_reg[e]         <= !alloc_orphan;
+                    nomerge_reg[e]      <= alloc_update || inv_hit || alloc_orphan;
+                    nofill_reg[e]       <= alloc_update || inv_hit || !alloc_fill || alloc_orphan;
+                    orphan_reg[e]       <= alloc_orphan;
                     hashed_reg[e]       <= alloc_hashed;
-                    walk_pending_reg[e] <= 1'b0;
+                    walk_pending_reg[e] <= alloc_orphan && alloc_wait;
                     walk_done_reg[e]    <= 1'b0;
                     wake_pending_reg[e] <= 1'b0;
                     count_reg           <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
@@ -167,10 +171,13 @@ module lg_track_entries (
                     wake_pending_reg[e] <= 1'b0;
                     qmask_reg           <= {`LG_NUM_QUEUES{1'b0}};
                 end else begin
-                    // Landing closes the entry
+                    // A landed entry stays open until it is freed, and a
+                    // failed one takes no more merges
                     if (is_land) begin
-                        state_reg[e]        <= ld_error ? `LG_TS_ERROR : `LG_TS_LANDED;
-                        open_reg[e]         <= 1'b0;
+                        state_reg[e] <= ld_error ? `LG_TS_ERROR : `LG_TS_LANDED;
+                        if (ld_error) begin
+                            open_reg[e] <= 1'b0;
+                        end
                         walk_pending_reg[e] <= 1'b1;
                         wake_pending_reg[e] <= 1'b0;
                     end else if (release_hit) begin
@@ -224,17 +231,24 @@ module lg_track_entries (
             assign wait_foreign[e] = is_wait && (|(qmask_reg & ~probe_qbit));
             assign walk_pending[e] = walk_pending_reg[e];
             assign wake_pending[e] = wake_pending_reg[e];
+            assign releasing[e] = release_hit;
             assign count[e*COUNT_W+:COUNT_W] = count_reg;
             assign freeable[e]     = ((state_reg[e] == `LG_TS_LANDED) || (state_reg[e] == `LG_TS_ERROR)
                                       || (is_wait && orphan_reg[e]))
                                      && walk_done_reg[e] && (count_reg == {COUNT_W{1'b0}});
             assign entry_orphan[e] = orphan_reg[e];
             assign entry_nofill[e] = nofill_reg[e];
-            assign busy_bits[e] = is_live ? qmask_reg : {`LG_NUM_QUEUES{1'b0}};
+            assign landed[e] = (state_reg[e] == `LG_TS_LANDED);
+
+            // After an abort only orphans that still wait for their read
+            // keep the queue busy. Shared entries deliver to the other
+            // queues, and the aborted queue's waiters are dropped later.
+            assign busy_bits[e] = (orphan_reg[e] && (state_reg[e] == `LG_TS_FETCHING)) ? qmask_reg
+                                                                                    : {`LG_NUM_QUEUES{1'b0}};
         end
     endgenerate
 
-    // Queues holding an entry
+    // Queues with an orphan being read
     reg     [`LG_NUM_QUEUES-1:0] busy_any;
     integer                      i;
     always @(*) begin

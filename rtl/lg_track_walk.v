@@ -19,6 +19,7 @@ module lg_track_walk (
     input  wire                          ld_valid,
     input  wire [       `LG_ENTRY_W-1:0] ld_entry,
     input  wire [                   1:0] ld_resp,
+    input  wire [                   9:0] ld_length,
     // Entry flops
     input  wire [   `LG_NUM_ENTRIES-1:0] walk_pending,
     input  wire [   `LG_NUM_ENTRIES-1:0] failed,
@@ -45,14 +46,20 @@ module lg_track_walk (
     reg                     first_reg;
     reg  [ `LG_ENTRY_W-1:0] entry_reg;
     reg  [             9:0] remaining_reg;
+    reg                     use_length_reg;
 
     wire [`LG_WAITER_W-1:0] head_rd;
     wire [`LG_WAITER_W-1:0] next_rd;
     wire [ `LG_CHUNK_W-1:0] chunk_rd;
     wire [             1:0] resp_rd;
+    wire [             9:0] length_rd;
 
+    // A landed entry's list is as long as its count at landing, because later
+    // merges are not linked. An orphan walked without landing has no such
+    // merges, so its count is used.
+    wire [             9:0] remaining = (first_reg && use_length_reg) ? length_rd : remaining_reg;
     wire                    send = active_reg && wk_ready;
-    wire                    last = (remaining_reg == 10'd1);
+    wire                    last = (remaining == 10'd1);
     wire [`LG_WAITER_W-1:0] waiter = first_reg ? head_rd : next_rd;
 
     // Next landed entry, round robin. The pick is held in a register until
@@ -77,18 +84,20 @@ module lg_track_walk (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            active_reg    <= 1'b0;
-            first_reg     <= 1'b0;
-            entry_reg     <= {`LG_ENTRY_W{1'b0}};
-            remaining_reg <= 10'd0;
+            active_reg     <= 1'b0;
+            first_reg      <= 1'b0;
+            entry_reg      <= {`LG_ENTRY_W{1'b0}};
+            remaining_reg  <= 10'd0;
+            use_length_reg <= 1'b0;
         end else if (start) begin
-            active_reg    <= 1'b1;
-            first_reg     <= 1'b1;
-            entry_reg     <= next_entry;
-            remaining_reg <= count[next_entry*10+:10];
+            active_reg     <= 1'b1;
+            first_reg      <= 1'b1;
+            entry_reg      <= next_entry;
+            remaining_reg  <= count[next_entry*10+:10];
+            use_length_reg <= !waiting[next_entry];
         end else if (send) begin
             first_reg     <= 1'b0;
-            remaining_reg <= remaining_reg - 10'd1;
+            remaining_reg <= remaining - 10'd1;
             if (last) begin
                 active_reg <= 1'b0;
             end
@@ -142,6 +151,22 @@ module lg_track_walk (
         .rd_en  (start),
         .rd_addr(next_entry),
         .rd_data(resp_rd)
+    );
+
+    lg_ram_1r1w #(
+        .WIDTH (10),
+        .DEPTH (N),
+        .ADDR_W(`LG_ENTRY_W),
+        .GROUPS(1)
+    ) u_length_ram (
+        .clk    (clk),
+        .wr_en  (ld_valid),
+        .wr_mask(1'b1),
+        .wr_addr(ld_entry),
+        .wr_data(ld_length),
+        .rd_en  (start),
+        .rd_addr(next_entry),
+        .rd_data(length_rd)
     );
 
     // The next waiter is read as the current one is sent

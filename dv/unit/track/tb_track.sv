@@ -22,6 +22,7 @@ module tb_track;
     bit     hold_write = 1'b0;
     int     next_t0 = -1;
     int     next_t1 = -1;
+    int     dd_fixed = 0;
     longint max_cycles = 400000;
 
     bit clk = 1'b0;
@@ -34,7 +35,8 @@ module tb_track;
 
     // DUT ports
     logic                                abort_valid = 1'b0;
-    logic [             `LG_QUEUE_W-1:0] abort_queue = '0;
+    logic [          `LG_NUM_QUEUES-1:0] abort_mask = '0;
+    logic [          `LG_NUM_QUEUES-1:0] abort_active = '0;
     wire  [          `LG_NUM_QUEUES-1:0] track_q_busy;
     logic                                inv_valid = 1'b0;
     logic [             `LG_TABLE_W-1:0] inv_table = '0;
@@ -45,6 +47,8 @@ module tb_track;
     wire  [             `LG_USLOT_W-1:0] haz_take_slot;
     wire  [               `LG_KEY_W-1:0] haz_take_key;
     wire  [          `LG_NUM_USLOTS-1:0] haz_write_ok;
+    logic                                haz_release_valid = 1'b0;
+    logic [             `LG_USLOT_W-1:0] haz_release_slot = '0;
     logic [   `LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
     wire                                 trk_init_done;
     logic                                lk_valid = 1'b0;
@@ -96,8 +100,8 @@ module tb_track;
         .clk           (clk),
         .rst_n         (rst_n),
         .abort_valid   (abort_valid),
-        .abort_mask  (`LG_NUM_QUEUES'(1) << abort_queue),
-        .abort_active(abort_valid ? `LG_NUM_QUEUES'(1) << abort_queue : '0),
+        .abort_mask    (abort_valid ? abort_mask : '0),
+        .abort_active  (abort_active),
         .track_q_busy  (track_q_busy),
         .inv_valid     (inv_valid),
         .inv_table     (inv_table),
@@ -108,6 +112,8 @@ module tb_track;
         .haz_take_slot (haz_take_slot),
         .haz_take_key  (haz_take_key),
         .haz_write_ok  (haz_write_ok),
+        .haz_release_valid(haz_release_valid),
+        .haz_release_slot(haz_release_slot),
         .job_info      (job_info),
         .trk_init_done (trk_init_done),
         .lk_valid      (lk_valid),
@@ -181,6 +187,15 @@ module tb_track;
     bit     haz_held[8];
     longint haz_key_of[8];
 
+    // lg_reconf's table: a take sets a slot at once, a release on
+    // haz_release_* clears it a cycle later, one release per cycle
+    bit     haz_table[8];
+    int     release_q[$];
+    bit     retake[8];
+    longint release_at[8];
+    longint t_release[8];
+    int     gap_seen[8];
+
     typedef enum int {U_IDLE, U_QUEUED, U_TAKEN, U_HAVE, U_CANCEL} ustate_e;
     ustate_e us_state[8];
     longint  us_key[8];
@@ -217,10 +232,12 @@ module tb_track;
         bit     awaits;
         bit     walked;
         bit     dropped;
+        bit     bank;
     } waiter_t;
 
     waiter_t wt[NUM_WAITERS];
     bit      lane_drain[8];
+    bit      lane_bank[8];
     int      lane_queue[8];
     bit      queue_aborted[16];
     longint  t_abort[16];
@@ -264,6 +281,7 @@ module tb_track;
         wt[w].dropped = 1'b0;
         wt[w].key     = make_key(table_id, gen, row);
         wt[w].queue   = lane_queue[lane];
+        wt[w].bank    = lane_bank[lane];
         l.upd      = 1'b0;
         l.uslot    = 0;
         l.waiter   = w;
@@ -383,6 +401,35 @@ module tb_track;
         bit     found;
         int     pick;
 
+        // Release seen by the tracker in this cycle
+        if (haz_release_valid) begin
+            haz_table[haz_release_slot] = 1'b0;
+            t_release[haz_release_slot] = cycle;
+        end
+
+        // Hazard take, ahead of the lookups taken in the same cycle, which
+        // enter T0 behind it
+        if (haz_take_valid) begin
+            int s;
+            s = haz_take_slot;
+            checks++;
+            if (us_state[s] != U_QUEUED && !retake[s]) fail($sformatf("take for update slot %0d that has no lookup", s));
+            retake[s] = 1'b0;
+            if (haz_take_key != us_key[s][38:0]) fail($sformatf("take for slot %0d with the wrong key", s));
+            if (key_hazard(us_key[s])) fail("take of a row that already has a hazard");
+            if (t_release[s] >= 0) begin
+                int gap;
+                gap = int'(cycle - t_release[s]);
+                if (gap >= 0 && gap < 8) gap_seen[gap]++;
+                t_release[s] = -1;
+            end
+            us_state[s]  = U_TAKEN;
+            us_t_take[s] = cycle;
+            us_ver[s]    = mem_ver.exists(us_key[s]) ? mem_ver[us_key[s]] : 0;
+            haz_held[s]  = 1'b1;
+            haz_key_of[s] = us_key[s];
+        end
+
         // Lookup handshakes
         if (ul_valid && ul_ready) begin
             look_t l;
@@ -401,21 +448,6 @@ module tb_track;
             wt[l.waiter].req_ver  = mem_ver.exists(key) ? mem_ver[key] : 0;
             wt[l.waiter].awaits   = key_hazard(key);
             issued_count++;
-        end
-
-        // Hazard take
-        if (haz_take_valid) begin
-            int s;
-            s = haz_take_slot;
-            checks++;
-            if (us_state[s] != U_QUEUED) fail($sformatf("take for update slot %0d that has no lookup", s));
-            if (haz_take_key != us_key[s][38:0]) fail($sformatf("take for slot %0d with the wrong key", s));
-            if (key_hazard(us_key[s])) fail("take of a row that already has a hazard");
-            us_state[s]  = U_TAKEN;
-            us_t_take[s] = cycle;
-            us_ver[s]    = mem_ver.exists(us_key[s]) ? mem_ver[us_key[s]] : 0;
-            haz_held[s]  = 1'b1;
-            haz_key_of[s] = us_key[s];
         end
 
         // Fetch requests
@@ -532,7 +564,8 @@ module tb_track;
 
         // Update slots write once their row is in and the watermark allows
         for (int s = 0; s < 8; s++) begin
-            if (us_state[s] == U_HAVE && haz_write_ok[s] && !hold_write && cycle > us_t_take[s] + 1) begin
+            if (us_state[s] == U_HAVE && haz_write_ok[s] && (!hold_write || cycle == release_at[s])
+                && cycle > us_t_take[s] + 1) begin
                 mem_ver[us_key[s]] = (mem_ver.exists(us_key[s]) ? mem_ver[us_key[s]] : 0) + 1;
                 for (int i = 0; i < NUM_WAITERS; i++) begin
                     if (wt[i].busy && wt[i].issued && wt[i].awaits && wt[i].key == us_key[s]) begin
@@ -555,6 +588,7 @@ module tb_track;
             end
         end
         haz_held[s] = 1'b0;
+        release_q.push_back(s);
         us_state[s] = (cancel && !wt[512+s].walked) ? U_CANCEL : U_IDLE;
     endtask
 
@@ -569,6 +603,7 @@ module tb_track;
             return;
         end
         wt[w].walked = 1'b1;
+        if (w < 512 && wk_waiter[6] != wt[w].bank) fail($sformatf("waiter %0d walked with bank %0d", w, wk_waiter[6]));
         drop = (w < 512) ? lane_drain[w / 64] : (us_state[w-512] == U_CANCEL);
 
         // Orphans only hold waiters of the aborted queue
@@ -638,7 +673,7 @@ module tb_track;
 
         begin
             dd_t d;
-            d.t      = cycle + $urandom_range(dd_max, 1);
+            d.t      = cycle + ((dd_fixed > 0) ? dd_fixed : $urandom_range(dd_max, 1));
             d.entry  = e;
             d.waiter = w;
             ddq.push_back(d);
@@ -666,6 +701,7 @@ module tb_track;
             lk_job      <= issue_q[0].job;
             lk_lane     <= issue_q[0].waiter / 64;
             lk_slot     <= issue_q[0].waiter % 64;
+            lk_bank     <= wt[issue_q[0].waiter].bank;
             lk_table    <= issue_q[0].table_id;
             lk_gen_slot <= issue_q[0].gen[0];
             lk_row      <= issue_q[0].row[31:0];
@@ -676,8 +712,15 @@ module tb_track;
 
         // hazard table as lg_reconf registers it
         for (int s = 0; s < 8; s++) begin
-            haz_valid[s] <= haz_held[s];
+            if (haz_held[s]) haz_table[s] = 1'b1;
+            haz_valid[s] <= haz_table[s];
             haz_key[s*`LG_KEY_W+:`LG_KEY_W] <= haz_key_of[s][38:0];
+        end
+        if (release_q.size() > 0) begin
+            haz_release_valid <= 1'b1;
+            haz_release_slot  <= release_q.pop_front();
+        end else begin
+            haz_release_valid <= 1'b0;
         end
 
         rq_ready <= ($urandom_range(99, 0) < rq_ready_pct);
@@ -947,10 +990,7 @@ module tb_track;
             random_traffic(1500, 12, 6, 8, 5, 0);
             begin
                 wait_cycles(800);
-                @(negedge clk);
-                abort_valid = 1'b1;
-                abort_queue = 1;
-                do_abort(1);
+                abort_queues(16'h0002);
             end
         join
         drain("abort");
@@ -958,8 +998,19 @@ module tb_track;
         check_pools("abort");
     endtask
 
+    // Broadcast an abort of the queues in mask at the next clock edge
+    task automatic abort_queues(bit [15:0] mask);
+        @(negedge clk);
+        abort_valid = 1'b1;
+        abort_mask  = mask;
+        for (int q = 0; q < 16; q++) begin
+            if (mask[q]) do_abort(q);
+        end
+    endtask
+
     task automatic do_abort(int q);
         queue_aborted[q] = 1'b1;
+        abort_active[q] = 1'b1;
         t_abort[q] = cycle + 1;
         for (int l = 0; l < 8; l++) begin
             if (lane_queue[l] == q) lane_drain[l] = 1'b1;
@@ -979,10 +1030,15 @@ module tb_track;
         end
     endtask
 
+    // The lanes of the queue are framed again, in their other bank
     task automatic end_abort(int q);
         queue_aborted[q] = 1'b0;
+        abort_active[q] = 1'b0;
         for (int l = 0; l < 8; l++) begin
-            if (lane_queue[l] == q) lane_drain[l] = 1'b0;
+            if (lane_queue[l] == q) begin
+                lane_drain[l] = 1'b0;
+                lane_bank[l]  = !lane_bank[l];
+            end
         end
     endtask
 
@@ -1003,10 +1059,7 @@ module tb_track;
             wait_cycles(3);
             queue_gather(0, 5, 0, row, 2);
             wait_cycles(10 + rep);
-            @(negedge clk);
-            abort_valid = 1'b1;
-            abort_queue = 1;
-            do_abort(1);
+            abort_queues(16'h0002);
             wait_cycles(2);
             drain("cancel");
             end_abort(1);
@@ -1034,10 +1087,7 @@ module tb_track;
         queue_gather(1, 6, 0, row, 2);
         wait_cycles(10);
         walked_before = wk_count;
-        @(negedge clk);
-        abort_valid = 1'b1;
-        abort_queue = 1;
-        do_abort(1);
+        abort_queues(16'h0002);
         wait_cycles(20);
         checks++;
         if (wk_count - walked_before != 2) fail($sformatf("WAIT_WRITE orphan walked %0d of 2 waiters rq_start the release", wk_count - walked_before));
@@ -1071,10 +1121,7 @@ module tb_track;
         queue_gather(1, 6, 0, row, 2);
         wait_cycles(10);
         walked_before = wk_count;
-        @(negedge clk);
-        abort_valid = 1'b1;
-        abort_queue = 1;
-        do_abort(1);
+        abort_queues(16'h0002);
         wait_cycles(20);
         checks++;
         if (wk_count - walked_before != 2) begin
@@ -1105,19 +1152,13 @@ module tb_track;
             queue_gather(1, 6, 0, row, 2);
             wait_cycles(10);
             if (d < 0) begin
-                @(negedge clk);
-                abort_valid = 1'b1;
-                abort_queue = 1;
-                do_abort(1);
+                abort_queues(16'h0002);
                 wait_cycles(-d);
                 hold_write = 1'b0;
             end else begin
                 hold_write = 1'b0;
                 wait_cycles(d);
-                @(negedge clk);
-                abort_valid = 1'b1;
-                abort_queue = 1;
-                do_abort(1);
+                abort_queues(16'h0002);
             end
             drain("abort_release");
             end_abort(1);
@@ -1295,9 +1336,13 @@ module tb_track;
         for (int i = 0; i < NE; i++) inc[i].valid = 1'b0;
         for (int i = 0; i < 512; i++) chunk_owner[i] = -1;
         for (int s = 0; s < 8; s++) begin
-            us_state[s] = U_IDLE;
-            haz_held[s] = 1'b0;
+            us_state[s]  = U_IDLE;
+            haz_held[s]  = 1'b0;
+            haz_table[s] = 1'b0;
+            t_release[s] = -1;
+            retake[s]    = 1'b0;
         end
+        release_q.delete();
         for (int l = 0; l < 8; l++) lane_next[l] = 0;
         issue_q.delete();
         ul_q.delete();
@@ -1309,6 +1354,245 @@ module tb_track;
     task automatic test_invalidate();
         random_traffic(2000, 12, 4, 8, 0, 15);
         check_pools("invalidate");
+    endtask
+
+    // Release one update slot's hazard and take it again on the same row
+    // gap cycles later, for gaps 0 to 4, while gathers of the row pass every
+    // stage. A lookup taken in cycle k takes the hazard in T3 five cycles
+    // later, so the retake is queued gap - 5 cycles from the release.
+    task automatic queue_retake(int s, int queue, int table_id, longint row);
+        look_t l;
+        while (wt[512+s].busy) @(posedge clk);
+        wt[512+s].busy    = 1'b1;
+        wt[512+s].issued  = 1'b0;
+        wt[512+s].walked  = 1'b0;
+        wt[512+s].dropped = 1'b0;
+        wt[512+s].key     = make_key(table_id, 0, row);
+        wt[512+s].queue   = queue;
+        retake[s]         = 1'b1;
+        l.upd      = 1'b1;
+        l.uslot    = s;
+        l.waiter   = 512 + s;
+        l.job      = queue * 2;
+        l.table_id = table_id;
+        l.gen      = 0;
+        l.row      = row;
+        l.beats    = 2;
+        ul_q.push_back(l);
+    endtask
+
+    task automatic test_haz_gap();
+        rq_ready_pct = 100;
+        lat_min = 2;
+        lat_max = 30;
+        for (int g = 0; g <= 4; g++) begin
+            for (int rep = 0; rep < 4; rep++) begin
+                longint row;
+                longint r;
+                row = 64'hA000 + longint'(g * 8 + rep);
+                hold_write = 1'b1;
+                queue_update(6, 14, 12, 0, row, 2);
+                while (us_state[6] != U_HAVE || !haz_write_ok[6]) @(posedge clk);
+                @(negedge clk);
+                r = cycle + 12;
+                release_at[6] = r;
+                for (int k = 0; k < 16; k++) queue_gather(k % 8, 12, 0, row, 2);
+                while (cycle < r + g - 5) @(negedge clk);
+                us_key[6] = make_key(12, 0, row);
+                queue_retake(6, 14, 12, row);
+                while (us_state[6] != U_TAKEN && us_state[6] != U_HAVE) @(posedge clk);
+                for (int k = 0; k < 8; k++) queue_gather(k, 12, 0, row, 2);
+                wait_cycles(10);
+                hold_write = 1'b0;
+                release_at[6] = -1;
+                drain("haz_gap");
+            end
+        end
+        for (int g = 0; g <= 4; g++) begin
+            checks++;
+            $display("gap %0d: %0d retakes", g, gap_seen[g]);
+            if (gap_seen[g] == 0) fail($sformatf("no retake %0d cycles after a release", g));
+        end
+        check_pools("haz_gap");
+    endtask
+
+    // Merges into landed entries that reach T3 while the entry's count is
+    // zero, so that the entry is freeable, seen from the testbench
+    int direct_at_zero = 0;
+    int direct_with_abort = 0;
+    always @(posedge clk) begin
+        if (rst_n && dut.s3_valid_reg && dut.s3_merge_reg && dut.s3_direct_reg) begin
+            if (dut.e_count[{dut.s3_bucket_reg, dut.s3_way_reg}*10+:10] == 0) direct_at_zero++;
+            if (abort_valid) direct_with_abort++;
+        end
+    end
+
+    // A lookup merges into a landed entry in the cycle its last waiter is
+    // reported and the entry could be freed, at every offset around it, half
+    // of the time with an abort of the merging queue in the same cycle. Then
+    // a merge into an unlanded entry of an aborting queue keeps it from
+    // becoming an orphan.
+    task automatic test_landfree();
+        rq_ready_pct = 100;
+        wk_ready_pct = 100;
+        lat_min = 4;
+        lat_max = 6;
+        dd_fixed = 3;
+        lane_queue[0] = 0;
+        lane_queue[1] = 1;
+        for (int d = 0; d <= 8; d++) begin
+            for (int rep = 0; rep < 6; rep++) begin
+                longint row;
+                row = 64'hB000 + longint'(d * 8 + rep);
+                queue_gather(0, 13, 0, row, 2);
+                while (open_entry_of(make_key(13, 0, row)) < 0) @(posedge clk);
+                while (open_entry_of(make_key(13, 0, row)) >= 0) @(posedge clk);
+                wait_cycles(d);
+                @(negedge clk);
+                queue_gather(1, 13, 0, row, 2);
+                if (rep % 2 == 1) begin
+                    // the abort meets the lookup in T2, T3 or the cycle after
+                    wait_cycles(4 + d % 3);
+                    abort_queues(16'h0002);
+                end
+                drain("landfree");
+                if (rep % 2 == 1) end_abort(1);
+            end
+        end
+        checks++;
+        $display("merges into landed entries at count zero: %0d, with an abort: %0d", direct_at_zero, direct_with_abort);
+        if (direct_at_zero == 0 || direct_with_abort == 0) fail("no merge into a landed entry met a free or an abort");
+
+        hold_land = 1'b1;
+        for (int d = 0; d <= 6; d++) begin
+            longint row;
+            row = 64'hB800 + longint'(d);
+            for (int i = 0; i < NE; i++) land_allowed[i] = 1'b0;
+            queue_gather(1, 13, 0, row, 2);
+            while (issue_q.size() != 0) @(posedge clk);
+            wait_cycles(8);
+            @(negedge clk);
+            queue_gather(0, 13, 0, row, 2);
+            wait_cycles(d);
+            abort_queues(16'h0002);
+            wait_cycles(10);
+            for (int i = 0; i < NE; i++) land_allowed[i] = 1'b1;
+            drain("landfree");
+            end_abort(1);
+            hold_land = 1'b1;
+        end
+        hold_land = 1'b0;
+        check_pools("landfree");
+    endtask
+
+    // A hot row looked up in every other lookup for thousands of cycles,
+    // between rows that are new. Merges into the hot entry stop once the
+    // ring has moved half its length past it, so it is freed and fetched again
+    // and the ring never stalls on it.
+    task automatic test_hot();
+        longint hot;
+        longint start;
+        int     n;
+        rq_ready_pct = 100;
+        wk_ready_pct = 100;
+        lat_min = 4;
+        lat_max = 40;
+        hot = 64'h0C0F_FEE0;
+        rq_per_key.delete();
+        n = issued_count;
+        start = cycle;
+        for (int i = 0; i < 6000; i++) begin
+            while (issue_q.size() > 8) @(posedge clk);
+            if (i % 2 == 0) queue_gather(i % 8, 14, 0, hot, 2);
+            else queue_gather(i % 8, 14, 0, 64'h20000 + longint'(i) * 13, $urandom_range(6, 1));
+        end
+        while (issue_q.size() != 0) @(posedge clk);
+        checks++;
+        $display("rate: hot row, %0d lookups in %0d cycles, hot row fetched %0d times", issued_count - n,
+                 cycle - start, rq_per_key[make_key(14, 0, hot)]);
+        if ((issued_count - n) * 100 < (cycle - start) * 90) begin
+            fail($sformatf("lookup rate below 0.9 per cycle with a hot row (%0d in %0d cycles)", issued_count - n, cycle - start));
+        end
+        if (rq_per_key[make_key(14, 0, hot)] < 2) fail("the hot row's entry was never freed");
+        check_pools("hot");
+    endtask
+
+    function automatic int open_entry_of(longint key);
+        for (int e = 0; e < NE; e++) begin
+            if (inc[e].valid && inc[e].key == key && !inc[e].landed) return e;
+        end
+        return -1;
+    endfunction
+
+    task automatic expect_busy(string what, bit [15:0] expected);
+        checks++;
+        if ((track_q_busy & 16'h000F) != expected) begin
+            fail($sformatf("%s: queues %04h busy, expected %04h", what, track_q_busy & 16'h000F, expected));
+        end
+    endtask
+
+    // Queues 1 and 2 are aborted in one cycle and queue 3 in the next. Row A
+    // has waiters of queues 1 and 2, row B of 1 and 0, row C of 2 and 3, and
+    // every read is held. A is an orphan at once, B stays shared with queue
+    // 0, and C becomes an orphan with the second abort. A queue stays busy
+    // only while one of its orphans is being read.
+    task automatic test_abort_multi();
+        longint ra;
+        longint rb;
+        longint rc;
+        int     ea;
+        int     eb;
+        int     ec;
+        rq_ready_pct = 100;
+        for (int rep = 0; rep < 3; rep++) begin
+            ra = 64'hC000 + longint'(rep) * 16;
+            rb = ra + 1;
+            rc = ra + 2;
+            for (int l = 0; l < 8; l++) lane_queue[l] = l % 4;
+            hold_land = 1'b1;
+            for (int i = 0; i < NE; i++) land_allowed[i] = 1'b0;
+            queue_gather(1, 15, 0, ra, 2);
+            queue_gather(2, 15, 0, ra, 2);
+            queue_gather(5, 15, 0, rb, 2);
+            queue_gather(0, 15, 0, rb, 2);
+            queue_gather(2, 15, 0, rc, 2);
+            queue_gather(3, 15, 0, rc, 2);
+            while (issue_q.size() != 0) @(posedge clk);
+            wait_cycles(12);
+            ea = open_entry_of(make_key(15, 0, ra));
+            eb = open_entry_of(make_key(15, 0, rb));
+            ec = open_entry_of(make_key(15, 0, rc));
+            checks++;
+            if (ea < 0 || eb < 0 || ec < 0) fail("rows of the abort test were not fetched");
+            for (int i = 0; i < NE; i++) land_allowed[i] = (i != ea && i != eb && i != ec);
+
+            // Lookups of the aborted queues still in the pipeline get orphans
+            // of their own, which land on their own
+            queue_gather(1, 15, 0, ra + 3, 2);
+            queue_gather(6, 15, 0, ra + 4, 2);
+            queue_gather(3, 15, 0, ra + 5, 2);
+            wait_cycles(rep);
+            abort_queues(16'h0006);
+            abort_queues(16'h0008);
+            wait_cycles(40);
+            expect_busy("orphans A and C held", 16'h000E);
+            checks++;
+            if (!entry_orphan[ea] || entry_orphan[eb] || !entry_orphan[ec]) begin
+                fail($sformatf("orphan flags A %0d B %0d C %0d, expected 1 0 1", entry_orphan[ea], entry_orphan[eb],
+                               entry_orphan[ec]));
+            end
+            land_allowed[ea] = 1'b1;
+            wait_cycles(30);
+            expect_busy("orphan C held, shared B held", 16'h000C);
+            land_allowed[ec] = 1'b1;
+            wait_cycles(30);
+            expect_busy("shared B held", 16'h0000);
+            land_allowed[eb] = 1'b1;
+            drain("abort_multi");
+            for (int q = 1; q <= 3; q++) end_abort(q);
+        end
+        hold_land = 1'b0;
+        check_pools("abort_multi");
     endtask
 
     task automatic finish_test();
@@ -1335,6 +1619,7 @@ module tb_track;
         for (int l = 0; l < 8; l++) begin
             lane_queue[l] = l % 4;
             lane_drain[l] = 1'b0;
+            lane_bank[l] = 1'b0;
             lane_next[l] = 0;
         end
         for (int s = 0; s < 8; s++) begin
@@ -1342,6 +1627,9 @@ module tb_track;
             haz_held[s] = 1'b0;
             haz_key_of[s] = 0;
             us_queue[s] = 15;
+            t_release[s] = -1;
+            release_at[s] = -1;
+            retake[s] = 1'b0;
         end
         for (int q = 0; q < 16; q++) queue_aborted[q] = 1'b0;
         for (int t = 0; t < 64; t++) begin
@@ -1374,9 +1662,36 @@ module tb_track;
             "reset":         test_reset();
             "abort_release": test_abort_release();
             "wait_shared":   test_wait_shared();
+            "haz_gap":       test_haz_gap();
+            "landfree":      test_landfree();
+            "hot":           test_hot();
+            "abort_multi":   test_abort_multi();
             default: fail($sformatf("unknown test %s", test_name));
         endcase
         finish_test();
     end
 
 endmodule
+
+bind lg_track lg_track_chk u_track_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .commit           (commit),
+    .t3_update        (s3_update_reg),
+    .t3_merge         (s3_merge_reg),
+    .t3_direct        (s3_direct_reg),
+    .t3_key           (s3_key_reg),
+    .t3_target        (s3_target),
+    .t3_way_entry     ({s3_bucket_reg, s3_way_reg}),
+    .t3_valid         (s3_valid_reg),
+    .haz_valid        (haz_valid),
+    .haz_key          (haz_key),
+    .haz_release_valid(haz_release_valid),
+    .haz_release_slot (haz_release_slot),
+    .waiting          (e_waiting),
+    .landed           (e_landed),
+    .orphan           (entry_orphan),
+    .count            (e_count),
+    .free_valid       (free_valid),
+    .free_entry       (free_entry)
+);
