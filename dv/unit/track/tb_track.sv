@@ -1430,8 +1430,8 @@ module tb_track;
     // A lookup merges into a landed entry in the cycle its last waiter is
     // reported and the entry could be freed, at every offset around it, half
     // of the time with an abort of the merging queue in the same cycle. Then
-    // a merge into an unlanded entry of an aborting queue keeps it from
-    // becoming an orphan.
+    // a running queue merges into an unlanded entry of the aborting queue
+    // around the abort, and the entry must not become an orphan.
     task automatic test_landfree();
         rq_ready_pct = 100;
         wk_ready_pct = 100;
