@@ -105,7 +105,12 @@ Checks not run or not met
   lg_track alone had -8,308 ps worst setup slack (``wk_ready`` into the walk
   start, and ``haz_valid`` through T3's commit into the entries picked a
   cycle ahead). Now each search holds two picks in registers and sees only
-  registered state, and T3 uses the hazard table of the cycle before.
+  registered state. Since that run, T3's commit again depends on
+  ``haz_valid`` and ``haz_release_*`` of its own cycle, through an
+  eight-bit mask of a registered match vector, and on the room in the FIFO
+  of merges into landed entries. Both hazard signals come straight from
+  registers in lg_reconf and lg_update. The split design has not been
+  synthesized.
 * ``make pnr`` has been run on lg_fp_add alone. Other timing figures are from
   synthesis and floorplan only, one unit at a time.
 * CI aims at ten minutes on four cores. ``.ci/run`` took 28 minutes 57
