@@ -161,10 +161,11 @@ Checks not run or not met
 * ``lg_track_formal_sva``, the concurrent form of the tracker's proof
   properties that the lg_track unit testbench binds, still numbers a lane's
   waiter ``lane * 64 + slot`` and takes a one-queue abort port. With the bank
-  bit in the waiter number, ``a_track_walk_once`` fails at the first walk of
-  a lane above 0, so every case of ``make -C dv/unit/track test`` fails while
-  it is bound. The proof harness of lg_track does not drive
-  ``haz_release_*`` yet.
+  bit in the waiter number, ``a_track_walk_once`` or ``a_track_walk_key``
+  fails at the first walk of a lane above 0, so all 44 runs of ``make -C
+  dv/unit/track test`` fail while it is bound. Built with ``CHK`` naming only
+  ``lg_track_chk`` and ``lg_fifo_formal_sva``, the same 44 runs pass. The
+  proof harness of lg_track does not drive ``haz_release_*`` yet.
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.
