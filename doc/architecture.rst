@@ -229,18 +229,18 @@ then writes the ABORTED completion records, and once both job slots of the
 queue are free it shows ABORTED and sets IRQ_STATUS bit 19.
 
 In the broadcast cycle lg_index drops the queue's staged bags and stops its
-lanes (see Lane banks below), lg_track marks every unlanded entry whose waiters all belong to queues
-in ``abort_active`` as an orphan, lg_assemble and lg_reduce drop the queue's
-lanes, and lg_output turns every finished bag of the queue that has not
-started to leave into an ABORTED record. An orphan keeps its read or cache
-copy, discards the data as it lands, and is freed then. A WAIT_WRITE orphan
-has no read to wait for, so its waiters are walked at once and dropped by
-their draining lanes. We never let a WAIT_WRITE entry hold waiters of two
-queues (a lookup of another queue allocates its own entry), because the
-waiters of a shared entry could only be dropped after the update's write, and
-a chain of hazards on one row would stretch the abort far past its bound.
-Shared FETCHING entries keep their fetch and deliver to the other queues, and
-the aborted queue's waiters are dropped by lg_assemble.
+lanes (see Lane banks below), lg_track marks every unlanded entry whose
+waiters all belong to queues in ``abort_active`` as an orphan, lg_assemble and
+lg_reduce drop the queue's lanes, and lg_output turns every finished bag of
+the queue that has not started to leave into an ABORTED record. An orphan
+keeps its read or cache copy, discards the data as it lands, and is freed
+then. A WAIT_WRITE orphan has no read to wait for, so its waiters are walked
+at once and dropped by their draining lanes. We never let a WAIT_WRITE entry
+hold waiters of two queues (a lookup of another queue allocates its own
+entry), because the waiters of a shared entry could only be dropped after the
+update's write, and a chain of hazards on one row would stretch the abort far
+past its bound. Shared FETCHING entries keep their fetch and deliver to the
+other queues, and the aborted queue's waiters are dropped by lg_assemble.
 
 Because ``abort_active`` holds every abort still running, an entry shared
 by queues 3 and 5 becomes an orphan when queue 5 is aborted while the abort
