@@ -21,11 +21,10 @@ Targets missed
   without a fill (DR-10) gave 86.9 %, and lowering that backlog to two gave
   the 87.7 %, the best figure (a backlog of one gave 84.1 %, three gave
   87.6 %). The cache therefore still costs about 1.6 points on this load,
-  against the rule that it never slows a job. We suspect the tracker: a hit
-  lands within about 20 cycles and its entry stops taking merges, so later
-  lookups of the same hot row each take a new entry and landing chunks
-  until the first is delivered, where without the cache they would merge
-  into the open fetch. This has not been measured.
+  against the rule that it never slows a job. We suspected the tracker,
+  whose entries stopped taking merges when they landed. Landed entries now
+  take merges, but these figures were measured before that change and have
+  not been measured again.
 
 * The whole engine missed 2.5 ns by 82 ps at the slow corner with ideal
   wires in its last synthesis (``ABC_AREA=1 make synth``, 426 failing
@@ -89,12 +88,6 @@ Design limits
 * The tracker picks its free, unhashed, woken and walked entries a cycle
   ahead, so an entry freed in one cycle can be allocated for an unhashed
   lookup two cycles later, not one.
-* The tracker sees the hazard table a cycle late. A gather that reaches T3
-  in the cycle its hazard is released still takes a WAIT_WRITE entry, which
-  is released in the next cycle, so its fetch goes out a few cycles late.
-  This is safe only because lg_update takes the same row again no sooner
-  than about three cycles after a release, which we read from lg_update_ctl
-  and which no checker asserts.
 * Two rules of the row cache were added after the design review and have had
   no review of their own: the copy backlog above, and a row whose fill is
   still pending in its set is not filled a second time.
@@ -113,7 +106,12 @@ Checks not run or not met
   lg_track alone had -8,308 ps worst setup slack (``wk_ready`` into the walk
   start, and ``haz_valid`` through T3's commit into the entries picked a
   cycle ahead). Now each search holds two picks in registers and sees only
-  registered state, and T3 uses the hazard table of the cycle before.
+  registered state. Since that run, T3's commit again depends on
+  ``haz_valid`` and ``haz_release_*`` of its own cycle, through an
+  eight-bit mask of a registered match vector, and on the room in the FIFO
+  of merges into landed entries. Both hazard signals come straight from
+  registers in lg_reconf and lg_update. The split design has not been
+  synthesized.
 * ``make pnr`` has been run on lg_fp_add alone. Other timing figures are from
   synthesis and floorplan only, one unit at a time.
 * CI aims at ten minutes on four cores. ``.ci/run`` took 28 minutes 57
