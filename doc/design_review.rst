@@ -4,8 +4,11 @@ Design review
 The plan of record was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below was shown with a concrete
 failing case and the plan was changed. A second review of the plan added
-findings R2-1 to R2-6. The last column names the test or run that covers the
-finding and says where that check has not been built yet.
+findings R2-1 to R2-6, and a review of the later plan changes (merges into
+landed entries, cache copies at two beats per cycle, hazard decisions in T3,
+aborts together, Adagrad at beat rate) added R3-1 to R3-5. The last column
+names the test or run that covers the finding and says where that check has
+not been built yet.
 
 Severity is *serious* when the case corrupts data, hangs or misses a stated
 target, and *minor* otherwise.
@@ -254,3 +257,69 @@ target, and *minor* otherwise.
        and the entry freed. The watermark waits only for unlanded entries of
        the same row (and for unhashed entries, whose keys are not at hand).
      - lg_track unit tests ``wait_orphan`` (a WAIT_WRITE entry of the aborted queue is walked at once) and ``wait_shared`` (two queues wait on one row, the abort of one walks its waiters at once, the other gets the row after the release). Top-level ``abort_hazard_chain`` (abort behind a chain of write hazards on shared rows), passing.
+   * - R3-1
+     - Update U takes the hazard of row R while gather G of R is in T2. G
+       allocates a FETCHING entry the cycle after the take, so U's watermark
+       does not wait for it, and a row that crosses 4 KB returns half old,
+       half new. A release during G's T1 leaves a WAIT_WRITE entry that
+       never fetches.
+     - serious
+     - T3 decides between WAIT_WRITE and FETCHING against the hazard table
+       of its own cycle, that cycle's take and release included. The key
+       compare is made a stage early into a match vector per slot. A release
+       and a retake of one slot in the same cycle count the woken entries in
+       the retake's watermark (a fault the gap test found).
+     - lg_track unit test ``haz_gap`` (release and retake of one key at gaps
+       0 to 4 with gathers in every stage, every gap seen). Checker
+       ``lg_track_chk`` asserts the ordering both ways.
+   * - R3-2
+     - The last waiter of a LANDED entry is delivered while lookup G merges
+       in T2. The free is decided on a count of zero while G is in T3, so the
+       chunks are reused and G's bag reads another row. An abort in the same
+       cycle orphans the entry while G's queue bit is being written.
+     - serious
+     - A merge in T3 counts as a waiter, with its queue bit, in the free and
+       orphan decisions of its cycle. T2 never merges into an entry that is
+       about to be freed, and the free search skips the entry T3 merges into.
+     - lg_track unit test ``landfree`` (merge, free and abort in one cycle)
+       and ``hot`` (one row looked up in most of 6,000 cycles). Checker
+       ``lg_track_chk``. Pool checker at the end of every top-level test.
+   * - R3-3
+     - Update slot U of queue 9 holds the hazard of row R and its own lookup
+       entry is an orphan after an abort of queue 9, so U never writes or
+       releases, and every later gather of R waits for ever.
+     - serious
+     - An abort ends its queue's update slots. A slot that has not issued
+       its row write releases its hazard at once, a slot that has issued it
+       releases after its B responses, and a slot is reused only after its
+       own lookup's waiter is delivered or dropped.
+     - Top-level ``abort_update_gathers_waiting`` (368 cycles) and the R3-3
+       phase of ``measure_abort_time``. lg_update unit batch ``abort_orphan``
+       (unwritten slots release within 10 cycles while the aborted queue's
+       rows come 400 cycles late).
+   * - R3-4
+     - A lookup of a draining lane merges into a LANDED entry after the lane
+       was flushed. The waiter is never walked or counted, so the entry and
+       its chunks leak and lookups stall for good.
+     - serious
+     - Every lookup ends in exactly one ``wk`` transfer, a merge into a
+       LANDED entry straight from T3. lg_assemble drops a waiter of a
+       draining lane or of a bank its lane has left and sends its ``dd``.
+     - Top-level ``hot_rows_oob_and_abort`` (OOB early ends and an abort on
+       six rows shared by two queues). lg_assemble unit tests ``banks`` and
+       ``aborts``. Pool checker.
+   * - R3-5
+     - Queues 3 and 5 wait on one row behind an update whose watermark waits
+       about 720 cycles, then its write and B, then the row's read. Queue 3
+       is aborted, and its lane cannot drain until the row is walked, well
+       past 1,000 cycles.
+     - serious
+     - Two banks of 64 waiter numbers per lane, changed at each framing. A
+       lane is framed again once the bank it moves to has no outstanding
+       waiters, and waiters of a bank the lane has left are dropped on
+       arrival, so an abort never waits for an entry that another queue
+       shares. A WAIT_WRITE entry still holds the waiters of one queue only
+       (R2-6).
+     - Top-level ``abort_wait_write_shared`` (280 cycles) and the R3-5 phase
+       of ``measure_abort_time``. lg_index unit test ``abort_bank`` and
+       lg_assemble unit test ``banks``.
