@@ -2,16 +2,16 @@
 [options]
 
 [gold]
-read_verilog -Irtl rtl/lg_update_step.v dv/mutants/eqy/lg_update_step_reset.v
-read_verilog -lib rtl/common/lg_fp_mul_pipe.v rtl/common/lg_fp_add_pipe.v rtl/common/lg_fp_recip.v rtl/common/lg_fp_sqrt.v rtl/common/lg_fp_div.v
+read_verilog -Irtl rtl/lg_update_step.v rtl/common/lg_rr_arb.v dv/mutants/eqy/lg_update_step_reset.v
+read_verilog -lib rtl/common/lg_fp_add_pipe.v rtl/common/lg_fp_sqrt.v rtl/common/lg_fp_div.v
 prep -top lg_update_step_reset
 flatten
 script dv/mutants/eqy/lg_update_step_units.ys
 opt_clean
 
 [gate]
-read_verilog -Irtl build/mutants-eqy/M35/lg_update_step.v dv/mutants/eqy/lg_update_step_reset.v
-read_verilog -lib rtl/common/lg_fp_mul_pipe.v rtl/common/lg_fp_add_pipe.v rtl/common/lg_fp_recip.v rtl/common/lg_fp_sqrt.v rtl/common/lg_fp_div.v
+read_verilog -Irtl build/mutants-eqy/M35/lg_update_step.v rtl/common/lg_rr_arb.v dv/mutants/eqy/lg_update_step_reset.v
+read_verilog -lib rtl/common/lg_fp_add_pipe.v rtl/common/lg_fp_sqrt.v rtl/common/lg_fp_div.v
 prep -top lg_update_step_reset
 flatten
 script dv/mutants/eqy/lg_update_step_units.ys
@@ -28,28 +28,18 @@ gate-nomatch u_step.state_reg
 gold-nomatch u_step.killed_reg
 gate-nomatch u_step.killed_reg
 # Port copies of the wrapper inputs
-gold-nomatch u_step.rd_data
-gate-nomatch u_step.rd_data
-gold-nomatch u_step.rd_grant
-gate-nomatch u_step.rd_grant
 gold-nomatch u_step.slot_*
 gate-nomatch u_step.slot_*
-gold-nomatch u_step.sum_request
-gate-nomatch u_step.sum_request
 gold-nomatch u_step.step_request
 gate-nomatch u_step.step_request
 gold-nomatch u_step.kill_mask
 gate-nomatch u_step.kill_mask
-gold-nomatch u_step.i
-gate-nomatch u_step.i
 gold-nomatch u_step.clk
 gate-nomatch u_step.clk
 
 [collect lg_update_step_reset]
 # A few wide partitions instead of one per bit
-group u_step.g_lane.*
 group *done*
-group *rd_*
 
 [strategy pdr]
 use sby
