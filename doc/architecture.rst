@@ -176,11 +176,17 @@ for the late delivery before it can be reused.
 
 A queue counts as aborted in the unit while its bit of ``abort_active`` is
 set, not only in the ``abort_valid`` cycle. lg_queue holds an UPDATE job on
-``ujob_*`` until it is taken, also when its queue is aborted, so the front end
-takes such a job as usual, sees the queue aborting, reads no index and closes
-the job. The job context reports it with status ABORTED and no index ended.
-Rows of the queue that reach the head of the front end while it aborts are
-dropped and allocate no slot.
+``ujob_*`` until it is taken, also when its queue is aborted, and its abort
+cannot finish before the take. We therefore take a job of an aborting queue
+in the cycle it is offered, even while the front end walks another job or
+every job context is busy, and report it on ``ujob_done_*`` in the next
+cycle with status ABORTED, count 0 and errors 0. Such a job never reaches
+the front end or a context. If a context finishes in the same cycle, its
+completion waits a cycle behind the cancelled job. The queue stays on
+``update_q_busy`` until the completion has been sent. A job whose queue is
+aborted after the take is closed by the front end, which then reads no more
+indices. Rows of the queue that reach the head of the front end while it
+aborts are dropped and allocate no slot.
 Abort and pause
 ---------------
 

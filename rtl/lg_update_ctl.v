@@ -182,6 +182,18 @@ module lg_update_ctl (
     wire [               1:0] ctx_free_id;
     wire [               3:0] ctx_aborted;
     wire [`LG_NUM_QUEUES-1:0] ctx_q_busy;
+    wire [   `LG_QUEUE_W-1:0] ujob_queue;
+    wire                      ujob_aborting;
+    wire                      job_cancel;
+    wire                      fe_take;
+
+    // Job intake. A job of an aborting queue is taken at once and ended
+    // without a context, because the front end may be walking another job for
+    // far longer than the abort may last.
+    assign ujob_queue    = ujob_job[`LG_JOB_W-1:1];
+    assign ujob_aborting = abort_active[ujob_queue] || (abort_valid && abort_mask[ujob_queue]);
+    assign job_cancel    = ujob_valid && ujob_aborting;
+    assign ujob_ready    = fe_take || job_cancel;
 
     lg_update_index u_index (
         .clk          (clk),
@@ -190,8 +202,8 @@ module lg_update_ctl (
         .abort_valid  (abort_valid),
         .abort_mask   (abort_mask),
         .abort_active (abort_active),
-        .ujob_valid   (ujob_valid),
-        .ujob_ready   (ujob_ready),
+        .ujob_valid   (ujob_valid && !ujob_aborting),
+        .ujob_ready   (fe_take),
         .ujob_job     (ujob_job),
         .ctx_free     (ctx_free),
         .ctx_free_id  (ctx_free_id),
@@ -298,8 +310,9 @@ module lg_update_ctl (
         .abort_valid     (abort_valid),
         .abort_mask      (abort_mask),
         .abort_active    (abort_active),
-        .alloc_valid     (ujob_ready),
+        .alloc_valid     (fe_take),
         .alloc_job       (ujob_job),
+        .cancel_valid    (job_cancel),
         .free_any        (ctx_free),
         .free_id         (ctx_free_id),
         .ctx_aborted     (ctx_aborted),

@@ -14,6 +14,8 @@ module lg_update_jobs (
     // Context allocation at intake
     input  wire                       alloc_valid,
     input  wire [      `LG_JOB_W-1:0] alloc_job,
+    // A job of an aborting queue, taken without a context
+    input  wire                       cancel_valid,
     output wire                       free_any,
     output wire [                1:0] free_id,
     output wire [                3:0] ctx_aborted,
@@ -160,26 +162,37 @@ module lg_update_jobs (
         end
     end
 
-    reg                 done_valid_reg;
-    reg [`LG_JOB_W-1:0] done_job_reg;
-    reg [          7:0] done_status_reg;
-    reg [       CW-1:0] done_count_reg;
-    reg [       CW-1:0] done_errors_reg;
+    reg                  done_valid_reg;
+    reg  [`LG_JOB_W-1:0] done_job_reg;
+    reg  [          7:0] done_status_reg;
+    reg  [       CW-1:0] done_count_reg;
+    reg  [       CW-1:0] done_errors_reg;
+
+    // A cancelled job goes first and a finished context waits. Each cancel
+    // uses up one offered job, so a context is never held back for long.
+    wire                 done_take = done_found && !cancel_valid;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             done_valid_reg <= 1'b0;
         end else begin
-            done_valid_reg <= done_found;
+            done_valid_reg <= done_found || cancel_valid;
         end
     end
 
     always @(posedge clk) begin
-        done_job_reg <= job_reg[done_pick];
-        done_count_reg <= ended_reg[done_pick];
-        done_errors_reg <= errors_reg[done_pick];
-        done_status_reg <= aborted_reg[done_pick] ? `LG_CS_ABORTED :
-                           (errors_reg[done_pick] != {CW{1'b0}}) ? `LG_CS_ERRORS : `LG_CS_OK;
+        if (cancel_valid) begin
+            done_job_reg    <= alloc_job;
+            done_count_reg  <= {CW{1'b0}};
+            done_errors_reg <= {CW{1'b0}};
+            done_status_reg <= `LG_CS_ABORTED;
+        end else begin
+            done_job_reg <= job_reg[done_pick];
+            done_count_reg <= ended_reg[done_pick];
+            done_errors_reg <= errors_reg[done_pick];
+            done_status_reg <= aborted_reg[done_pick] ? `LG_CS_ABORTED :
+                               (errors_reg[done_pick] != {CW{1'b0}}) ? `LG_CS_ERRORS : `LG_CS_OK;
+        end
     end
 
     assign ujob_done_valid  = done_valid_reg;
@@ -196,7 +209,7 @@ module lg_update_jobs (
             localparam [1:0] ID = g;
 
             wire       alloc_hit = alloc_valid && (free_pick == ID);
-            wire       done_hit = done_found && (done_pick == ID);
+            wire       done_hit = done_take && (done_pick == ID);
             wire       row_hit = fe_row_valid && (fe_ctx == ID);
             wire       skip_hit = fe_skip_valid && (fe_ctx == ID);
             wire       new_rec_hit = rec_take && rec_new && (rec_ctx == ID);
@@ -248,11 +261,14 @@ module lg_update_jobs (
         end
     endgenerate
 
-    // Queues with a context
+    // Queues with a context or a completion on its way
     reg [`LG_NUM_QUEUES-1:0] q_busy;
 
     always @(*) begin
         q_busy = {`LG_NUM_QUEUES{1'b0}};
+        if (done_valid_reg) begin
+            q_busy[done_job_reg[`LG_JOB_W-1:1]] = 1'b1;
+        end
         for (c = 0; c < NCTX; c = c + 1) begin
             if (active_reg[c]) begin
                 q_busy[job_reg[c][`LG_JOB_W-1:1]] = 1'b1;

@@ -25,6 +25,9 @@ ABORT_AT_LOOKUP = 1
 ABORT_AT_WRITE = 2
 # Offered only while its queue aborts, so it ends at once with no index started
 OFFERED_ABORTING = 3
+# Offered while its queue aborts, with every job context taken and the front
+# end walking a long job of another queue
+OFFERED_HELD = 4
 
 
 def rand_f32(rng):
@@ -147,7 +150,7 @@ def write_batch(out, name, rng, specs, errors=(), wm_max=40, row_latency=60, nee
     # Lines that an aborted job may or may not have written are checked per index
     loose = set()
     for spec, job, indices, after in expect:
-        if spec.abort in (NO_ABORT, OFFERED_ABORTING):
+        if spec.abort in (NO_ABORT, OFFERED_ABORTING, OFFERED_HELD):
             continue
         t = spec.table
         for index in indices:
@@ -166,7 +169,7 @@ def write_batch(out, name, rng, specs, errors=(), wm_max=40, row_latency=60, nee
             out.write("x %x %s\n" % (line, hex_le(final.line(line))))
 
     for spec, job, indices, after in expect:
-        if spec.abort == OFFERED_ABORTING:
+        if spec.abort in (OFFERED_ABORTING, OFFERED_HELD):
             out.write("done %d %d 0 0\n" % (spec.job_slot, ref.CS_ABORTED))
         if spec.abort != NO_ABORT:
             continue
@@ -258,6 +261,20 @@ def main():
             Spec(26, 20, fp32_table(500, 16), ADAGRAD, distinct(rng, 12, 500)),
             Spec(25, 21, fp32_table(500, 16), SGD, distinct(rng, 8, 500), abort=OFFERED_ABORTING),
         ], wm_max=20, row_latency=200)
+
+        # A job offered while its queue aborts must be taken and ended at
+        # once, although the front end walks a long job of another queue and
+        # the other three contexts wait for their error records' responses
+        held = [distinct(rng, 6, 400) for _ in range(3)]
+        # Tables start past the index array and end below the gradients
+        write_batch(out, "abort_held", rng, [
+            Spec(0, 22, fp32_table(400, 16, base=0x1000), SGD, [900] + held[0], oob=ref.OOB["ERROR"]),
+            Spec(2, 23, fp32_table(400, 16, base=0x1000), ADAGRAD, held[1][:3] + [-5] + held[1][3:],
+                 oob=ref.OOB["ERROR"]),
+            Spec(4, 24, bf16_table(400, 32, base=0x1000), SGD, held[2] + [1000], oob=ref.OOB["ERROR"]),
+            Spec(28, 25, fp32_table(900, 16, base=0x1000), SGD, distinct(rng, 160, 900)),
+            Spec(31, 26, fp32_table(500, 16, base=0x1000), SGD, distinct(rng, 8, 500), abort=OFFERED_HELD),
+        ], wm_max=20, row_latency=150)
 
 
 if __name__ == "__main__":

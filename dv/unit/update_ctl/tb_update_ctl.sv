@@ -9,6 +9,11 @@ module tb_update_ctl;
   localparam int JOBS = `LG_NUM_JOBS;
   localparam int QUEUES = `LG_NUM_QUEUES;
   localparam int MAX_READS = 64;
+  localparam int CONTEXTS = 4;
+  // Cycles from the offer of a job of an aborting queue to its completion
+  localparam int HELD_DONE_MAX = 4;
+  // Cycles an abort may take when nothing of its queue is in flight
+  localparam int HELD_ABORT_MAX = 1000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -509,6 +514,9 @@ module tb_update_ctl;
 
   // Figures
   int wm_held_max = 0;
+  longint held_offer_cycle;
+  longint held_done_max = 0;
+  int lookups_of_job[JOBS];
   int live_max_all = 0;
   int lookups_total = 0;
   int bursts_total = 0;
@@ -546,7 +554,7 @@ module tb_update_ctl;
   // A job offered to an aborting queue holds the abort until it is taken
   function automatic bit offer_held(int q);
     for (int i = 0; i < n_jobs; i++)
-      if (j_abort[i] == 3 && (j_slot[i] >> 1) == q && !job_taken[j_slot[i]]) return 1;
+      if (j_abort[i] >= 3 && (j_slot[i] >> 1) == q && !job_taken[j_slot[i]]) return 1;
     return 0;
   endfunction
 
@@ -557,6 +565,12 @@ module tb_update_ctl;
     // Job intake
     if (ujob_valid && ujob_ready) begin
       int i = job_index(ujob_job);
+      if (i == abort_job && j_abort[i] == 4) begin
+        int open = 0;
+        for (int q = 0; q < QUEUES; q++) open += jobs_open_of_queue[q];
+        if (open != CONTEXTS || d_seen[j_slot[i-1]])
+          fail($sformatf("job %0d taken with %0d jobs open, the scenario needs every context busy", ujob_job, open));
+      end
       job_taken[ujob_job] = 1;
       jobs_open_of_queue[ujob_job>>1]++;
       offer_next = i + 1;
@@ -635,6 +649,7 @@ module tb_update_ctl;
         dl_slot.push_back(slot);
         dl_at.push_back(cycle + $urandom_range(5, row_latency));
         dl_job.push_back(ul_job);
+        lookups_of_job[ul_job]++;
         if (j_abort[i] == 1 && !abort_sent) abort_trigger_count++;
       end
     end
@@ -757,6 +772,12 @@ module tb_update_ctl;
       checks++;
       if (!job_taken[job] || d_seen[job]) fail($sformatf("completion of job %0d out of turn", job));
       d_seen[job] = 1;
+      if (abort_job >= 0 && j_abort[abort_job] == 4 && job == j_slot[abort_job]) begin
+        if (cycle - held_offer_cycle > held_done_max) held_done_max = cycle - held_offer_cycle;
+        if (cycle - held_offer_cycle > HELD_DONE_MAX)
+          fail($sformatf("job %0d of an aborting queue completed %0d cycles after its offer", job,
+                         cycle - held_offer_cycle));
+      end
       d_seen_status[job] = ujob_done_status;
       d_seen_count[job] = ujob_done_count;
       d_seen_errors[job] = ujob_done_errors;
@@ -859,16 +880,35 @@ module tb_update_ctl;
 
   bit dv_active;
 
+  // A held job's batch keeps every context busy until the job has completed:
+  // the other jobs' error records get no write response before then
+  function automatic bit records_held();
+    return abort_job >= 0 && j_abort[abort_job] == 4 && !d_seen[j_slot[abort_job]];
+  endfunction
+
+  // A held job's queue is aborted once it is next to be offered, every
+  // context is taken and the job ahead of it has most of its walk to go
+  function automatic bit abort_due();
+    int open = 0;
+    int ahead;
+    if (j_abort[abort_job] != 4) return abort_trigger_count >= j_abort_count[abort_job];
+    ahead = abort_job - 1;
+    for (int q = 0; q < QUEUES; q++) open += jobs_open_of_queue[q];
+    return offer_next == abort_job && open == CONTEXTS && job_taken[j_slot[ahead]] &&
+           lookups_of_job[j_slot[ahead]] + 32 < j_count[ahead];
+  endfunction
+
   task automatic drive();
     int pick;
 
-    // Job offers, in batch order
-    if (!ujob_valid || ujob_ready) begin
+    // Job offers, in batch order, each held until the edge that takes it
+    if (!ujob_valid || job_taken[ujob_job]) begin
       ujob_valid = 0;
       if (offer_next < n_jobs && !job_taken[j_slot[offer_next]] && $urandom_range(0, 99) < 20 &&
-          (j_abort[offer_next] != 3 || abort_sent)) begin
+          (j_abort[offer_next] < 3 || abort_sent)) begin
         ujob_valid = 1;
         ujob_job = j_slot[offer_next][`LG_JOB_W-1:0];
+        if (offer_next == abort_job) held_offer_cycle = cycle;
       end
     end
 
@@ -982,7 +1022,7 @@ module tb_update_ctl;
     // Error records and their write responses in order
     ue_ready = $urandom_range(0, 99) < 70;
     ue_done_valid = 0;
-    if (ue_at.size() > 0 && ue_at[0] <= cycle) begin
+    if (ue_at.size() > 0 && ue_at[0] <= cycle && !records_held()) begin
       void'(ue_at.pop_front());
       records_of_queue[ue_queue.pop_front()]--;
       ue_done_valid = 1;
@@ -991,7 +1031,7 @@ module tb_update_ctl;
 
     // Abort of a queue, when its job reaches the trigger
     abort_valid = 0;
-    if (abort_job >= 0 && !abort_sent && abort_trigger_count >= j_abort_count[abort_job]) begin
+    if (abort_job >= 0 && !abort_sent && abort_due()) begin
       abort_valid = 1;
       abort_queue = j_slot[abort_job][`LG_JOB_W-1:1];
       abort_active[j_slot[abort_job][`LG_JOB_W-1:1]] = 1'b1;
@@ -1117,7 +1157,8 @@ module tb_update_ctl;
     abort_sent = 0;
     abort_trigger_count = 0;
     abort_done_cycle = 0;
-    for (int i = 0; i < n_jobs; i++) if (j_abort[i] == 1 || j_abort[i] == 2) abort_job = i;
+    for (int i = 0; i < n_jobs; i++) if (j_abort[i] == 1 || j_abort[i] == 2 || j_abort[i] == 4) abort_job = i;
+    for (int j = 0; j < JOBS; j++) lookups_of_job[j] = 0;
     orphan_rows = 0;
     for (int i = 0; i < n_jobs; i++) if (j_abort[i] == 3) orphan_rows = 1;
     for (int s = 0; s < SLOTS; s++) s_abort_held[s] = 0;
@@ -1137,6 +1178,8 @@ module tb_update_ctl;
         abort_done_cycle = cycle;
         abort_active[abort_queue] = 1'b0;
         if (cycle - abort_cycle > abort_cycles_max) abort_cycles_max = cycle - abort_cycle;
+        if (j_abort[abort_job] == 4 && cycle - abort_cycle > HELD_ABORT_MAX)
+          fail($sformatf("abort of queue %0d took %0d cycles", abort_queue, cycle - abort_cycle));
       end
 
       @(posedge clk);
@@ -1232,9 +1275,9 @@ module tb_update_ctl;
 
     while (errors == 0 && read_batch()) run_batch();
 
-    $display("checks %0d lookups %0d bursts %0d, up to %0d lookups in flight, watermark held up to %0d cycles, abort done after %0d cycles at most, unwritten slots released %0d cycles after an abort at most, %0d late orphan rows",
+    $display("checks %0d lookups %0d bursts %0d, up to %0d lookups in flight, watermark held up to %0d cycles, abort done after %0d cycles at most, unwritten slots released %0d cycles after an abort at most, %0d late orphan rows, held job done %0d cycles after its offer",
              checks, lookups_total, bursts_total, live_max_all, wm_held_max, abort_cycles_max, release_wait_max,
-             orphan_deliveries);
+             orphan_deliveries, held_done_max);
     if (errors == 0 && checks > 0) $display("1 passed");
     else $display("FAILED with %0d errors", errors);
     $finish;
