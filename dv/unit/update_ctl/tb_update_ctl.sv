@@ -566,9 +566,10 @@ module tb_update_ctl;
     if (ujob_valid && ujob_ready) begin
       int i = job_index(ujob_job);
       if (i == abort_job && j_abort[i] == 4) begin
-        int open = 0;
+        // A completion seen in this cycle freed its context at the last edge
+        int open = ujob_done_valid ? -1 : 0;
         for (int q = 0; q < QUEUES; q++) open += jobs_open_of_queue[q];
-        if (open != CONTEXTS || d_seen[j_slot[i-1]])
+        if (open != CONTEXTS || d_seen[j_slot[i-1]] || (ujob_done_valid && ujob_done_job == j_slot[i-1]))
           fail($sformatf("job %0d taken with %0d jobs open, the scenario needs every context busy", ujob_job, open));
       end
       job_taken[ujob_job] = 1;
