@@ -2,8 +2,9 @@
 
 // Landing buffer of 1,024 beats in eight banks by the low address bits, each
 // with one write and one read port. The read ports queue their beats in short
-// FIFOs and take a bank each cycle, the cache beat takes a bank that neither
-// port uses, and every beat is counted against its entry. A complete entry
+// FIFOs and take a bank each cycle, the cache pair of consecutive beats takes
+// two neighbouring banks that neither port uses, and every beat is counted
+// against its entry. A complete entry
 // waits in a pending set until its group of 64 entries moves it into a
 // staging register, and the landed events are taken from the eight staging
 // registers in turn.
@@ -29,7 +30,8 @@ module lg_assemble_land (
     output wire                       lc_ready,
     input  wire [    `LG_ENTRY_W-1:0] lc_entry,
     input  wire [`LG_LAND_ADDR_W-1:0] lc_addr,
-    input  wire [     `LG_DATA_W-1:0] lc_data,
+    input  wire                       lc_pair,
+    input  wire [   2*`LG_DATA_W-1:0] lc_data,
     input  wire [                1:0] lc_resp,
     input  wire [    `LG_BEATS_W-1:0] lc_beats,
     output wire                       ld_valid,
@@ -165,7 +167,7 @@ module lg_assemble_land (
 
     assign src_entry[2] = lc_entry;
     assign src_addr[2]  = lc_addr;
-    assign src_data[2]  = lc_data;
+    assign src_data[2]  = lc_data[`LG_DATA_W-1:0];
     assign src_resp[2]  = lc_resp;
     assign src_beats[2] = lc_beats;
     assign src_valid[2] = lc_valid;
@@ -180,29 +182,47 @@ module lg_assemble_land (
     // Bank grant
     //
     // Orphan beats are counted and never written, so they need no bank. Two
-    // port beats for one bank take turns, and the cache beat yields to both.
-    reg  turn_reg;
+    // port beats for one bank take turns. The second cache beat goes to the
+    // next address, which is always the next bank, so a cache pair needs two
+    // banks. It takes turns with the port beats that want either of them,
+    // because yielding every time cost about half a beat per cycle of landing
+    // rate with all three sources busy, and the port FIFOs absorb the wait.
+    reg turn_reg;
+    reg cache_turn_reg;
 
     wire port_write_0 = src_valid[0] && !src_orphan[0];
     wire port_write_1 = src_valid[1] && !src_orphan[1];
     wire port_clash = port_write_0 && port_write_1 && (src_bank[0] == src_bank[1]);
+    wire port_win_0 = src_valid[0] && !(port_clash && turn_reg);
+    wire port_win_1 = src_valid[1] && !(port_clash && !turn_reg);
 
-    assign src_take[0] = src_valid[0] && !(port_clash && turn_reg);
-    assign src_take[1] = src_valid[1] && !(port_clash && !turn_reg);
+    wire [`LG_LAND_ADDR_W-1:0] second_addr = lc_addr + 1'b1;
+    wire [2:0] second_bank = second_addr[2:0];
+    wire [`LG_DATA_W-1:0] second_data = lc_data[2*`LG_DATA_W-1:`LG_DATA_W];
+    wire cache_write = src_valid[2] && !src_orphan[2];
+    wire meets_0 = port_write_0 && ((src_bank[0] == src_bank[2]) || (lc_pair && (src_bank[0] == second_bank)));
+    wire meets_1 = port_write_1 && ((src_bank[1] == src_bank[2]) || (lc_pair && (src_bank[1] == second_bank)));
+    wire cache_clash = cache_write && ((port_win_0 && meets_0) || (port_win_1 && meets_1));
+    wire cache_first = cache_clash && cache_turn_reg;
 
-    wire cache_clash = (src_take[0] && port_write_0 && src_bank[0] == src_bank[2])
-                       || (src_take[1] && port_write_1 && src_bank[1] == src_bank[2]);
-
-    assign src_take[2]  = src_valid[2] && (src_orphan[2] || !cache_clash);
+    assign src_take[0]  = port_win_0 && !(cache_first && meets_0);
+    assign src_take[1]  = port_win_1 && !(cache_first && meets_1);
+    assign src_take[2]  = src_valid[2] && (!cache_clash || cache_first);
     assign port_take[0] = src_take[0];
     assign port_take[1] = src_take[1];
     assign lc_ready     = src_take[2];
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            turn_reg <= 1'b0;
-        end else if (port_clash) begin
-            turn_reg <= !turn_reg;
+            turn_reg       <= 1'b0;
+            cache_turn_reg <= 1'b0;
+        end else begin
+            if (port_clash) begin
+                turn_reg <= !turn_reg;
+            end
+            if (cache_clash) begin
+                cache_turn_reg <= !cache_turn_reg;
+            end
         end
     end
 
@@ -213,10 +233,14 @@ module lg_assemble_land (
             wire write_0 = src_take[0] && port_write_0 && src_bank[0] == b;
             wire write_1 = src_take[1] && port_write_1 && src_bank[1] == b;
             wire write_c = src_take[2] && !src_orphan[2] && src_bank[2] == b;
+            wire write_s = src_take[2] && !src_orphan[2] && lc_pair && second_bank == b;
             wire [BANK_ROW_W-1:0] write_row = write_0 ? src_addr[0][`LG_LAND_ADDR_W-1:3] :
                                               write_1 ? src_addr[1][`LG_LAND_ADDR_W-1:3] :
-                                                        src_addr[2][`LG_LAND_ADDR_W-1:3];
-            wire [`LG_DATA_W-1:0] write_data = write_0 ? src_data[0] : write_1 ? src_data[1] : src_data[2];
+                                              write_c ? src_addr[2][`LG_LAND_ADDR_W-1:3] :
+                                                        second_addr[`LG_LAND_ADDR_W-1:3];
+            wire [`LG_DATA_W-1:0] write_data = write_0 ? src_data[0] :
+                                               write_1 ? src_data[1] :
+                                               write_c ? src_data[2] : second_data;
 
             lg_ram_1r1w #(
                 .WIDTH (`LG_DATA_W),
@@ -225,7 +249,7 @@ module lg_assemble_land (
                 .GROUPS(1)
             ) u_bank (
                 .clk    (clk),
-                .wr_en  (write_0 || write_1 || write_c),
+                .wr_en  (write_0 || write_1 || write_c || write_s),
                 .wr_mask(1'b1),
                 .wr_addr(write_row),
                 .wr_data(write_data),
@@ -330,7 +354,7 @@ module lg_assemble_land (
             wire [`LG_BEATS_W-1:0] total = hit_0 ? src_beats[0] : hit_1 ? src_beats[1] : src_beats[2];
             wire [`LG_BEATS_W-1:0] count_next = count_reg + {{(`LG_BEATS_W - 1) {1'b0}}, hit_0}
                                                 + {{(`LG_BEATS_W - 1) {1'b0}}, hit_1}
-                                                + {{(`LG_BEATS_W - 1) {1'b0}}, hit_2};
+                                                + {{(`LG_BEATS_W - 2) {1'b0}}, hit_2 && lc_pair, hit_2 && !lc_pair};
             wire complete = (hit_0 || hit_1 || hit_2) && (count_next == total);
             wire staged = stage_load[e];
 

@@ -59,7 +59,8 @@ module lg_cache (
     input  wire                             lc_ready,
     output wire [          `LG_ENTRY_W-1:0] lc_entry,
     output wire [      `LG_LAND_ADDR_W-1:0] lc_addr,
-    output wire [           `LG_DATA_W-1:0] lc_data,
+    output wire                             lc_pair,
+    output wire [         2*`LG_DATA_W-1:0] lc_data,
     output wire [                      1:0] lc_resp,
     output wire [          `LG_BEATS_W-1:0] lc_beats,
     input  wire                             ld_valid,
@@ -329,7 +330,7 @@ module lg_cache (
     wire [WAY_W-1:0] hit_way = lowest(hit_ways);
 
     // A row found while the copy queue holds its backlog of records is read
-    // from memory instead, without a fill. The copy path gives one beat per
+    // from memory instead, without a fill. The copy path gives two beats per
     // cycle, and this lets the two read ports carry the rest of a hot stream.
     wire backlog = (cp_count >= COPY_BACKLOG[3:0]);
     wire hit = found && !backlog;
@@ -542,6 +543,7 @@ module lg_cache (
         .lc_ready (lc_ready),
         .lc_entry (lc_entry),
         .lc_addr  (lc_addr),
+        .lc_pair  (lc_pair),
         .lc_data  (lc_data),
         .lc_resp  (lc_resp),
         .lc_beats (lc_beats)

@@ -1,10 +1,12 @@
 `include "lg_defines.vh"
 
 // Data banks of the row cache and the hit copy engine. Beat k of the line in
-// (set, way) sits in bank k ^ set[2:0] at word {set, way}, so a line spreads
-// over all eight banks. Fill writes from the two port queues go first, and a
-// copy read waits a cycle when its bank is being written. A way stays busy for
-// victim choice until the last read of every copy queued on it has issued.
+// (set, way) sits in bank k ^ set[2:0] at word {set, way}, so two consecutive
+// beats are always in two different banks and the copy engine reads a pair
+// per cycle. Fill writes from the two port queues go first. A copy reads only
+// its first beat when the bank of the second is being written, and waits a
+// cycle when the bank of the first is. A way stays busy for victim choice
+// until the last read of every copy queued on it has issued.
 module lg_cache_data (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -30,7 +32,8 @@ module lg_cache_data (
     input  wire                       lc_ready,
     output wire [    `LG_ENTRY_W-1:0] lc_entry,
     output wire [`LG_LAND_ADDR_W-1:0] lc_addr,
-    output wire [     `LG_DATA_W-1:0] lc_data,
+    output wire                       lc_pair,
+    output wire [   2*`LG_DATA_W-1:0] lc_data,
     output wire [                1:0] lc_resp,
     output wire [    `LG_BEATS_W-1:0] lc_beats
 );
@@ -40,7 +43,7 @@ module lg_cache_data (
     localparam CQ_DEPTH = 8;
     localparam CQ_W = 3;
     localparam LC_DEPTH = 4;
-    localparam LC_W = `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_BEATS_W + `LG_DATA_W;
+    localparam LC_W = `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_BEATS_W + 1 + 2 * `LG_DATA_W;
 
     integer i;
     genvar b;
@@ -106,10 +109,13 @@ module lg_cache_data (
     end
     assign busy_ways = busy;
 
-    // Copy read of the head record
+    // Copy read of the head record, one or two beats
     wire [LINE_W-1:0] head_line = cq_line_reg[cq_head_reg];
     wire [`LG_BEATS_W-1:0] head_beats = cq_beats_reg[cq_head_reg];
-    wire [2:0] rd_bank = beat_reg ^ head_line[`LG_CACHE_WAY_W+:3];
+    wire [2:0] set_low = head_line[`LG_CACHE_WAY_W+:3];
+    wire [2:0] second_beat = beat_reg + 1'b1;
+    wire [2:0] rd_bank = beat_reg ^ set_low;
+    wire [2:0] rd_bank_second = second_beat ^ set_low;
     wire [2:0] lc_count;
     reg rd_valid_reg;
     wire lc_room = ({1'b0, lc_count} + {3'b000, rd_valid_reg}) < LC_DEPTH[3:0];
@@ -122,11 +128,16 @@ module lg_cache_data (
     wire clash = wq_valid[0] && wq_valid[1] && (bank0 == bank1);
     wire wr0 = wq_valid[0] && (!clash || !turn_reg);
     wire wr1 = wq_valid[1] && (!clash || turn_reg);
-    wire rd_go = rd_want && !(wr0 && (bank0 == rd_bank)) && !(wr1 && (bank1 == rd_bank));
-    wire last_beat = ({4'b0000, beat_reg} == head_beats - 1'b1);
+    wire first_free = !(wr0 && (bank0 == rd_bank)) && !(wr1 && (bank1 == rd_bank));
+    wire second_free = !(wr0 && (bank0 == rd_bank_second)) && !(wr1 && (bank1 == rd_bank_second));
+    wire second_left = ({4'b0000, beat_reg} + 7'd2 <= head_beats);
+    wire rd_go = rd_want && first_free;
+    wire rd_pair = rd_go && second_left && second_free;
+    wire [`LG_BEATS_W-1:0] beats_read = {4'b0000, beat_reg} + (rd_pair ? 7'd2 : 7'd1);
+    wire last_read = (beats_read == head_beats);
 
     assign wq_pop = {wr1, wr0};
-    assign cq_pop = rd_go && last_beat;
+    assign cq_pop = rd_go && last_read;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -137,6 +148,8 @@ module lg_cache_data (
     end
 
     reg [                2:0] rd_bank_reg;
+    reg [                2:0] rd_bank_second_reg;
+    reg                       rd_pair_reg;
     reg [    `LG_ENTRY_W-1:0] rd_entry_reg;
     reg [`LG_LAND_ADDR_W-1:0] rd_addr_reg;
     reg [    `LG_BEATS_W-1:0] rd_beats_reg;
@@ -148,17 +161,19 @@ module lg_cache_data (
         end else begin
             rd_valid_reg <= rd_go;
             if (rd_go) begin
-                beat_reg <= last_beat ? 3'd0 : beat_reg + 1'b1;
+                beat_reg <= last_read ? 3'd0 : beats_read[2:0];
             end
         end
     end
 
     always @(posedge clk) begin
         if (rd_go) begin
-            rd_bank_reg  <= rd_bank;
-            rd_entry_reg <= cq_entry_reg[cq_head_reg];
-            rd_addr_reg  <= {cq_chunk_reg[cq_head_reg], 1'b0} + {7'd0, beat_reg};
-            rd_beats_reg <= head_beats;
+            rd_bank_reg        <= rd_bank;
+            rd_bank_second_reg <= rd_bank_second;
+            rd_pair_reg        <= rd_pair;
+            rd_entry_reg       <= cq_entry_reg[cq_head_reg];
+            rd_addr_reg        <= {cq_chunk_reg[cq_head_reg], 1'b0} + {7'd0, beat_reg};
+            rd_beats_reg       <= head_beats;
         end
     end
 
@@ -169,7 +184,7 @@ module lg_cache_data (
         for (b = 0; b < BANKS; b = b + 1) begin : g_bank
             wire sel0 = wr0 && (bank0 == b);
             wire sel1 = wr1 && (bank1 == b);
-            wire selr = rd_go && (rd_bank == b);
+            wire selr = (rd_go && (rd_bank == b)) || (rd_pair && (rd_bank_second == b));
             wire [LINE_W-1:0] addr = sel0 ? wq_addr[LINE_W-1:0] : (sel1 ? wq_addr[2*LINE_W-1:LINE_W] : head_line);
             wire [`LG_DATA_W-1:0] data = sel0 ? wq_data[`LG_DATA_W-1:0] : wq_data[2*`LG_DATA_W-1:`LG_DATA_W];
 
@@ -188,7 +203,8 @@ module lg_cache_data (
         end
     endgenerate
 
-    // Copy beats out. The read credit keeps the FIFO from filling.
+    // Copy beats out, the second beat in the upper half. The read credit
+    // keeps the FIFO from filling.
     wire [LC_W-1:0] lc_out;
     wire            lc_fifo_valid;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -200,19 +216,26 @@ module lg_cache_data (
         .DEPTH (LC_DEPTH),
         .ADDR_W(2)
     ) u_lc_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .s_valid(rd_valid_reg),
         .s_ready(lc_fifo_ready),
-        .s_data ({rd_entry_reg, rd_addr_reg, rd_beats_reg, bank_rd[rd_bank_reg]}),
+        .s_data({
+            rd_entry_reg,
+            rd_addr_reg,
+            rd_beats_reg,
+            rd_pair_reg,
+            bank_rd[rd_bank_second_reg],
+            bank_rd[rd_bank_reg]
+        }),
         .m_valid(lc_fifo_valid),
         .m_ready(lc_ready),
-        .m_data (lc_out),
-        .count  (lc_count)
+        .m_data(lc_out),
+        .count(lc_count)
     );
 
-    assign lc_valid                               = rst_n && lc_fifo_valid;
-    assign {lc_entry, lc_addr, lc_beats, lc_data} = lc_out;
-    assign lc_resp                                = `LG_AXI_RESP_OKAY;
+    assign lc_valid                                        = rst_n && lc_fifo_valid;
+    assign {lc_entry, lc_addr, lc_beats, lc_pair, lc_data} = lc_out;
+    assign lc_resp                                         = `LG_AXI_RESP_OKAY;
 
 endmodule

@@ -262,7 +262,8 @@ module lg_top (
     wire                                      lc_ready;
     wire [                   `LG_ENTRY_W-1:0] lc_entry;
     wire [               `LG_LAND_ADDR_W-1:0] lc_addr;
-    wire [                    `LG_DATA_W-1:0] lc_data;
+    wire                                      lc_pair;
+    wire [                  2*`LG_DATA_W-1:0] lc_data;
     wire [                               1:0] lc_resp;
     wire [                   `LG_BEATS_W-1:0] lc_beats;
     wire                                      ld_valid;
@@ -853,6 +854,7 @@ module lg_top (
         .lc_ready       (lc_ready),
         .lc_entry       (lc_entry),
         .lc_addr        (lc_addr),
+        .lc_pair        (lc_pair),
         .lc_data        (lc_data),
         .lc_resp        (lc_resp),
         .lc_beats       (lc_beats),
@@ -1138,6 +1140,7 @@ module lg_top (
                 .lc_ready      (lc_ready),
                 .lc_entry      (lc_entry),
                 .lc_addr       (lc_addr),
+                .lc_pair       (lc_pair),
                 .lc_data       (lc_data),
                 .lc_resp       (lc_resp),
                 .lc_beats      (lc_beats),
@@ -1164,7 +1167,8 @@ module lg_top (
             assign lc_valid   = 1'b0;
             assign lc_entry   = {`LG_ENTRY_W{1'b0}};
             assign lc_addr    = {`LG_LAND_ADDR_W{1'b0}};
-            assign lc_data    = {`LG_DATA_W{1'b0}};
+            assign lc_pair    = 1'b0;
+            assign lc_data    = {2 * `LG_DATA_W{1'b0}};
             assign lc_resp    = 2'b00;
             assign lc_beats   = {`LG_BEATS_W{1'b0}};
             assign cinv_ready = 1'b1;

@@ -8,7 +8,7 @@ bind lg_cache lg_cache_chk u_cache_chk (
     .fq_payload  ({fq_entry, fq_job, fq_row, fq_chunk, fq_beats}),
     .lc_valid    (lc_valid),
     .lc_ready    (lc_ready),
-    .lc_payload  ({lc_entry, lc_addr, lc_beats, lc_data}),
+    .lc_payload  ({lc_entry, lc_addr, lc_beats, lc_pair, lc_data}),
     .cinv_ready  (cinv_ready),
     .cinv_done   (cinv_done),
     .sweep_active(sweep_active_reg),

@@ -10,7 +10,7 @@ module lg_cache_chk (
     input logic [ 61:0] fq_payload,
     input logic         lc_valid,
     input logic         lc_ready,
-    input logic [537:0] lc_payload,
+    input logic [1050:0] lc_payload,
     input logic         cinv_ready,
     input logic         cinv_done,
     input logic         sweep_active,

@@ -60,7 +60,8 @@ module tb_assemble;
     wire                                       lc_ready;
     logic [                   `LG_ENTRY_W-1:0] lc_entry;
     logic [               `LG_LAND_ADDR_W-1:0] lc_addr;
-    logic [                    `LG_DATA_W-1:0] lc_data;
+    logic                                      lc_pair;
+    logic [                  2*`LG_DATA_W-1:0] lc_data;
     logic [                               1:0] lc_resp;
     logic [                   `LG_BEATS_W-1:0] lc_beats;
     wire                                       ld_valid;
@@ -149,6 +150,7 @@ module tb_assemble;
         .lc_ready       (lc_ready),
         .lc_entry       (lc_entry),
         .lc_addr        (lc_addr),
+        .lc_pair        (lc_pair),
         .lc_data        (lc_data),
         .lc_resp        (lc_resp),
         .lc_beats       (lc_beats),
@@ -477,7 +479,7 @@ module tb_assemble;
     // Sampling at the clock edge
     bit s_l0;
     bit s_l1;
-    bit s_lc;
+    int s_lc;
     bit s_ld;
     bit s_wk;
     bit s_dd;
@@ -499,7 +501,7 @@ module tb_assemble;
             fail("dl_valid, ld_valid or dd_valid high in reset");
         s_l0       = rst_n && l0_valid;
         s_l1       = rst_n && l1_valid;
-        s_lc       = rst_n && lc_valid && lc_ready;
+        s_lc       = (rst_n && lc_valid && lc_ready) ? (lc_pair ? 2 : 1) : 0;
         s_ld       = rst_n && ld_valid && ld_ready;
         s_wk       = rst_n && wk_valid && wk_ready;
         s_dd       = rst_n && dd_valid;
@@ -841,7 +843,7 @@ module tb_assemble;
         // Landing beats taken at the last edge
         if (s_l0) port_q[0].pop_front();
         if (s_l1) port_q[1].pop_front();
-        if (s_lc) port_q[2].pop_front();
+        repeat (s_lc) port_q[2].pop_front();
 
         // Landed events
         if (s_ld) begin
@@ -1063,10 +1065,18 @@ module tb_assemble;
                 l1_beats = entries[e].beats;
             end
             default: begin
+                // The cache sends the next beat of the entry with this one
+                // when it is queued behind it, as lg_cache does for a pair
+                bit pair = port_q[2].size() > 1 && port_q[2][1].entry == e && port_q[2][1].beat == b.beat + 1
+                           && port_q[2][1].ready_at <= cycle && resp == 2'd0
+                           && !(entries[e].bad && b.beat + 1 == entries[e].beats - 1) && $urandom_range(3) != 0;
+                logic [511:0] second = mem_beat(start + 64 * (b.beat + 1));
+                if (entries[e].orphan) second = ~second;
                 lc_valid = 1'b1;
                 lc_entry = e;
                 lc_addr  = addr;
-                lc_data  = data;
+                lc_pair  = pair;
+                lc_data  = {pair ? second : 512'd0, data};
                 lc_resp  = resp;
                 lc_beats = entries[e].beats;
             end
@@ -1078,7 +1088,7 @@ module tb_assemble;
         if (rst_n) begin
             if (l0_valid) entries[l0_entry].sent++;
             if (l1_valid) entries[l1_entry].sent++;
-            if (lc_valid && lc_ready) entries[lc_entry].sent++;
+            if (lc_valid && lc_ready) entries[lc_entry].sent += lc_pair ? 2 : 1;
         end
     end
 
@@ -1287,6 +1297,7 @@ module tb_assemble;
         l0_valid     = 1'b0;
         l1_valid     = 1'b0;
         lc_valid     = 1'b0;
+        lc_pair      = 1'b0;
         wk_valid     = 1'b0;
         ul_valid     = 1'b0;
         ul_ready     = 1'b1;
@@ -1365,6 +1376,7 @@ module tb_assemble;
             l1_entry    = $urandom;
             l1_addr     = $urandom;
             lc_valid    = $urandom_range(1);
+            lc_pair     = $urandom_range(1);
             lc_entry    = $urandom;
             lc_addr     = $urandom;
             dl_ready    = $urandom_range(1);
@@ -1464,9 +1476,11 @@ module tb_assemble;
         end
         if (busy_checked > 0) $display("busy: %0d chunks checked against acc_busy", busy_checked);
         if (test_name == "landrate") begin
-            real rate = real'(land_window_beats) / real'(LAND_WINDOW);
-            $display("rate: %0.3f beats per cycle landed over %0d cycles (two ports and the cache)", rate, LAND_WINDOW);
-            if (rate < 2.8) fail("landing below three beats per cycle");
+            real rate = real'(land_window_beats) / real'(land_window_cycles);
+            $display("rate: %0.3f beats per cycle landed over %0d cycles with all three sources offering (two ports and the cache)",
+                     rate, land_window_cycles);
+            if (land_window_cycles < LAND_WINDOW / 4) fail("too few cycles with all three sources offering");
+            if (rate < 3.2) fail("landing below 3.2 beats per cycle with a cache pair in most cycles");
         end
         failed = (errors != 0) ? 1 : 0;
         passed = 1 - failed;
@@ -1478,10 +1492,16 @@ module tb_assemble;
     // Landing rate while all three sources are loaded
     localparam LAND_WINDOW = 200;
     longint land_window_beats = 0;
+    longint land_window_cycles = 0;
 
     always @(posedge clk) begin
         if (rst_n && cycle >= 40 && cycle < 40 + LAND_WINDOW) begin
-            land_window_beats += (l0_valid ? 1 : 0) + (l1_valid ? 1 : 0) + ((lc_valid && lc_ready) ? 1 : 0);
+            // Only cycles in which every source offers a beat count, so the
+            // rate does not depend on how the rows were spread over sources
+            if (l0_valid && l1_valid && lc_valid) begin
+                land_window_cycles++;
+                land_window_beats += 2 + (lc_ready ? (lc_pair ? 2 : 1) : 0);
+            end
         end
     end
 

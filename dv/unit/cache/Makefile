@@ -21,7 +21,7 @@ test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
 	    if $(BUILD)/tb_cache +test=$$t +seed=$$s $(call seed_args,$$s) > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "^1 passed" $(BUILD)/$$t.$$s.log; then \
-	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h '^checks\|^rate\|^hit rate' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h '^checks\|^rate\|^hit rate\|^fill queue' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
 	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 'ERROR\|Assertion' $(BUILD)/$$t.$$s.log; \
 	    fi; \

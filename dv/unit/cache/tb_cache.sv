@@ -62,7 +62,8 @@ module tb_cache;
     logic                              lc_ready = 1'b0;
     wire  [       `LG_ENTRY_W-1:0]     lc_entry;
     wire  [   `LG_LAND_ADDR_W-1:0]     lc_addr;
-    wire  [        `LG_DATA_W-1:0]     lc_data;
+    wire                               lc_pair;
+    wire  [      2*`LG_DATA_W-1:0]     lc_data;
     wire  [                   1:0]     lc_resp;
     wire  [       `LG_BEATS_W-1:0]     lc_beats;
     logic                              ld_valid = 1'b0;
@@ -132,6 +133,7 @@ module tb_cache;
         .lc_ready      (lc_ready),
         .lc_entry      (lc_entry),
         .lc_addr       (lc_addr),
+        .lc_pair       (lc_pair),
         .lc_data       (lc_data),
         .lc_resp       (lc_resp),
         .lc_beats      (lc_beats),
@@ -255,6 +257,23 @@ module tb_cache;
     int     next_id = 0;
     int     lookups_q = 0;
     int     hits_q = 0;
+    longint copy_transfers = 0;
+    longint copy_beats = 0;
+    longint fill_beats = 0;
+    longint fill_full = 0;
+
+    // Fill beats offered to the bank write queues, and those that found
+    // their queue full and failed the fill
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (u_dut.u_fill.g_port[0].beat_valid_reg) fill_beats++;
+            if (u_dut.u_fill.g_port[1].beat_valid_reg) fill_beats++;
+            if (u_dut.u_fill.g_port[0].beat_valid_reg && u_dut.u_fill.g_port[0].beat_ok_reg && !u_dut.u_fill.wq_ready[0])
+                fill_full++;
+            if (u_dut.u_fill.g_port[1].beat_valid_reg && u_dut.u_fill.g_port[1].beat_ok_reg && !u_dut.u_fill.wq_ready[1])
+                fill_full++;
+        end
+    end
 
     typedef struct {
         int   id;
@@ -384,36 +403,45 @@ module tb_cache;
                 end
             end
 
-            // Copy beat: check place and data against the row memory
+            // Copy transfer: check place and data of each beat against the
+            // row memory
             if (lc_valid && lc_ready) begin
                 automatic int e = lc_entry;
-                automatic int k = (int'(lc_addr) - 2 * ents[e].chunk + 1024) % 1024;
-                checks++;
-                if (ents[e].state != E_WAIT || ents[e].src == 1) begin
-                    error($sformatf("copy beat of entry %0d in state %0d source %0d", e, ents[e].state, ents[e].src));
-                end else if (!ents[e].fill) begin
-                    error($sformatf("copy beat of entry %0d that does not qualify", e));
-                end else if (k >= ents[e].beats || ents[e].seen[k]) begin
-                    error($sformatf("copy beat of entry %0d at landing address %0d (beat %0d) out of place or repeated", e, lc_addr, k));
-                end else if (lc_beats != ents[e].beats || lc_resp != 2'b00) begin
-                    error($sformatf("copy beat of entry %0d with beats %0d response %0d", e, lc_beats, lc_resp));
-                end else begin
-                    automatic bit ok = 1'b0;
-                    automatic int top = version_of(ents[e].key, 1'b0);
-                    for (int v = ents[e].min_ok; v <= top; v++) begin
-                        if (lc_data == row_beat(ents[e].key, k, v)) ok = 1'b1;
+                automatic int first = (int'(lc_addr) - 2 * ents[e].chunk + 1024) % 1024;
+                automatic int count = lc_pair ? 2 : 1;
+                copy_transfers++;
+                copy_beats += count;
+                for (int j = 0; j < count; j++) begin
+                    automatic int k = first + j;
+                    automatic logic [`LG_DATA_W-1:0] data = lc_data[j*`LG_DATA_W+:`LG_DATA_W];
+                    checks++;
+                    if (ents[e].state != E_WAIT || ents[e].src == 1) begin
+                        error($sformatf("copy beat of entry %0d in state %0d source %0d", e, ents[e].state, ents[e].src));
+                    end else if (!ents[e].fill) begin
+                        error($sformatf("copy beat of entry %0d that does not qualify", e));
+                    end else if (k >= ents[e].beats || ents[e].seen[k]) begin
+                        error($sformatf("copy beat of entry %0d at landing address %0d (beat %0d) out of place or repeated",
+                                        e, lc_addr, k));
+                    end else if (lc_beats != ents[e].beats || lc_resp != 2'b00) begin
+                        error($sformatf("copy beat of entry %0d with beats %0d response %0d", e, lc_beats, lc_resp));
+                    end else begin
+                        automatic bit ok = 1'b0;
+                        automatic int top = version_of(ents[e].key, 1'b0);
+                        for (int v = ents[e].min_ok; v <= top; v++) begin
+                            if (data == row_beat(ents[e].key, k, v)) ok = 1'b1;
+                        end
+                        if (!ok) begin
+                            error($sformatf("copy of entry %0d key %0h beat %0d: data matches no version from %0d to %0d",
+                                            e, ents[e].key, k, ents[e].min_ok, top));
+                        end
+                        ents[e].seen[k] = 1'b1;
+                        if (ents[e].src == 0) begin
+                            ents[e].src = 2;
+                            res_src[ents[e].id] = 2;
+                            hits_q++;
+                        end
+                        land_beat(e);
                     end
-                    if (!ok) begin
-                        error($sformatf("copy of entry %0d key %0h beat %0d: data matches no version from %0d to %0d",
-                                        e, ents[e].key, k, ents[e].min_ok, top));
-                    end
-                    ents[e].seen[k] = 1'b1;
-                    if (ents[e].src == 0) begin
-                        ents[e].src = 2;
-                        res_src[ents[e].id] = 2;
-                        hits_q++;
-                    end
-                    land_beat(e);
                 end
             end
 
@@ -930,14 +958,18 @@ module tb_cache;
         end
     endtask
 
-    // Lookups of cached rows while the copy output is stalled. Only the first
-    // backlog's worth become copies, because at most four beats of a copy
-    // wait on lc_* and a record of eight beats cannot finish. The rest are
-    // fetched, without a fill, so the rows stay cached.
+    // Lookups of cached rows while the copy output is stalled. One record
+    // reads its whole row in pairs into the four transfers that wait on
+    // lc_*, so it leaves the copy queue, and a backlog's worth of records
+    // stay queued behind it. Which lookups those are depends on timing. Every
+    // other lookup is fetched without a fill, so the rows stay cached.
     task automatic t_backlog();
         int n = 12;
+        int copies = `LG_CACHE_COPY_BACKLOG + 1;
         int ids[$];
+        int stalled[$];
         longint other_row = 9;
+        longint limit;
         int j;
         j = issue(10, 1'b0, 3);
         wait_id(j);
@@ -949,21 +981,29 @@ module tb_cache;
         wait_cycles(2);
         for (int i = 0; i < n; i++) ids.push_back(issue(10, 1'b0, 3));
         ids.push_back(issue(10, 1'b0, other_row));
-        for (int i = `LG_CACHE_COPY_BACKLOG; i <= n; i++) begin
-            while (!res_done[ids[i]]) @(posedge clk);
+        limit = cycle + 3000;
+        while (cycle < limit) begin
+            int done = 0;
+            foreach (ids[i]) done += res_done[ids[i]];
+            if (done == ids.size() - copies) break;
+            @(posedge clk);
         end
-        for (int i = 0; i < `LG_CACHE_COPY_BACKLOG; i++) begin
-            checks++;
-            if (res_src[ids[i]] != 0) error($sformatf("lookup %0d was served while the copy output was stalled", ids[i]));
+        foreach (ids[i]) begin
+            if (!res_done[ids[i]]) begin
+                stalled.push_back(ids[i]);
+                checks++;
+                if (res_src[ids[i]] != 0) error($sformatf("lookup %0d was served while the copy output was stalled", ids[i]));
+            end else begin
+                expect_src(ids[i], 1, "lookup of a cached row with the copy backlog full");
+            end
         end
-        for (int i = `LG_CACHE_COPY_BACKLOG; i <= n; i++) begin
-            expect_src(ids[i], 1, "lookup of a cached row with the copy backlog full");
+        checks++;
+        if (stalled.size() != copies) begin
+            error($sformatf("%0d lookups waited on the stalled copy output, expected %0d", stalled.size(), copies));
         end
         lc_ready_pct = 90;
         drain();
-        for (int i = 0; i < `LG_CACHE_COPY_BACKLOG; i++) begin
-            expect_src(ids[i], 2, "lookup of a cached row before the copy backlog filled");
-        end
+        foreach (stalled[i]) expect_src(stalled[i], 2, "lookup of a cached row before the copy backlog filled");
         merge_on = 1'b1;
         j = issue(10, 1'b0, 3);
         wait_id(j);
@@ -981,6 +1021,8 @@ module tb_cache;
         int copied;
         longint start;
         longint taken;
+        longint beats_before;
+        real copy_rate;
         fq_ready_pct = 100;
         lc_ready_pct = 100;
         for (int r = 0; r < 8; r++) void'(issue(10, 1'b0, 100 + r));
@@ -989,15 +1031,20 @@ module tb_cache;
         merge_on = 1'b0;
         for (int i = 0; i < n; i++) void'(issue(10, 1'b0, 100 + (i % 8)));
         start = cycle;
+        beats_before = copy_beats;
         while (stim.size() > 0) @(posedge clk);
         taken = cycle - start;
+        copy_rate = real'(copy_beats - beats_before) / real'(taken);
         checks++;
         if (taken > 2 * n) error("lookups of cached rows are held to the copy rate");
         drain();
         copied = hits_q - copied;
-        $display("rate %0d lookups of cached eight-beat rows in %0d cycles, %0d copied", n, taken, copied);
+        $display("rate %0d lookups of cached eight-beat rows in %0d cycles, %0d copied, %0.2f copy beats per cycle",
+                 n, taken, copied, copy_rate);
         checks++;
         if (copied < n / 16) error("lookups of cached rows were not copied while the copy path had room");
+        checks++;
+        if (copy_rate < 1.8) error("copy engine below two beats per cycle with no fill writes");
         merge_on = 1'b1;
         fq_ready_pct = 90;
         lc_ready_pct = 90;
@@ -1041,6 +1088,7 @@ module tb_cache;
     endtask
 
     task automatic finish_test();
+        if (fill_beats > 0) $display("fill queue full %0d of %0d fill beats", fill_full, fill_beats);
         $display("checks %0d", checks);
         $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
         $finish;
