@@ -88,11 +88,17 @@ whose next chunk is not flagged by ``acc_busy`` (sampled in the cycle the
 chunk is chosen, two pipeline advances before it appears on ``dl_*``), so
 chunks of different lanes interleave on ``dl_*`` while a lane's own rows stay
 in order. The landing buffer is eight one-read one-write banks selected by the
-low beat-address bits. Each read port's beats wait in a short FIFO, two port
-beats that meet on one bank take turns, and a cache beat yields. Delivery
+low beat-address bits. Each read port's beats wait in a short FIFO, and two
+port beats that meet on one bank take turns. A cache transfer of two beats
+needs two neighbouring banks, and it takes turns with the port beats that
+want either of them. When the cache always yielded, the landing rate with all
+three sources busy fell by about half a beat per cycle, and the port FIFOs
+absorb a cycle of waiting. Delivery
 reads three consecutive beats per cycle, so an unaligned two-beat chunk never
 costs an extra cycle. The unit tests measure 1.965 beats per cycle delivered
-and 3.0 beats per cycle landed.
+and 3.41 to 3.47 beats per cycle landed in the cycles in which both ports and
+the cache offer beats (``landrate``, where the testbench pairs three of four
+cache beats).
 
 Update unit
 -----------
@@ -180,8 +186,13 @@ In the broadcast cycle lg_index drops the queue's staged bags and stops its
 lanes, lg_track marks every unlanded entry that only the queue waits on as an
 orphan, lg_assemble and lg_reduce drop the queue's lanes, and lg_output turns
 every finished bag of the queue that has not started to leave into an
-ABORTED record. An orphan keeps its read or cache copy, discards the data as
-it lands, and is freed then. A WAIT_WRITE orphan has no read to wait for, so
+ABORTED record. An orphan keeps a read that has been issued or a cache copy,
+discards the data as it lands, and is freed then. A row burst of an orphan
+that still waits in a port's burst queue of lg_fetch is dropped there without
+a read node or ID, and its beats are reported on ``drop_*``. lg_assemble
+counts them as landed, so the entry still lands exactly once, also when
+some bursts of a row crossing 4 KB were issued before the orphan marking and
+the rest are dropped. A WAIT_WRITE orphan has no read to wait for, so
 its waiters are walked at once and dropped by their draining lanes. We never
 let a WAIT_WRITE entry hold waiters of two queues (a lookup of another queue
 allocates its own entry), because the waiters of a shared entry could only
@@ -246,18 +257,26 @@ fill-pending and pseudo-LRU flops of the set and decides:
      - Miss without a fill. The request goes to lg_fetch.
 
 Lookups are admitted only with room in the miss FIFO and the copy queue for
-everything in the pipeline, so S2 never stalls. The copy engine gives one beat
-per cycle, about 0.2 INT8 rows of dimension 256, while the INT8 target needs
-0.225. The copy queue has eight records, but S2 stops queueing copies at a
-backlog of two (``LG_CACHE_COPY_BACKLOG``) and sends every further found row to
-lg_fetch without a fill. The two read ports then add their two beats per cycle
-to the cache's one, and the copy credit never holds a lookup back. Two queued
-records of five or more beats are enough to keep the copy engine busy.
+everything in the pipeline, so S2 never stalls. The copy engine gives two
+beats per cycle, about 0.4 INT8 rows of dimension 256, where the INT8 target
+needs 0.225. The copy queue has eight records, but S2 stops queueing copies at
+a backlog of two (``LG_CACHE_COPY_BACKLOG``) and sends every further found row
+to lg_fetch without a fill. The two read ports then add their two beats per
+cycle to the cache's two, and the copy credit never holds a lookup back. Two
+queued records of five or more beats are enough to keep the copy engine busy.
+In the cache unit test (``hot_rate``), 600 lookups of cached eight-beat rows
+at one per cycle pass in 600 cycles, 151 of them as copies at 1.98 copy beats
+per cycle. With one beat per cycle the same test copied 76. With the backlog
+rule taken out (a backlog of eight) every lookup becomes a copy and the 600
+lookups take 2,369 cycles, so we keep the rule. A hot stream of short rows
+can still outrun two beats per cycle, and the read ports are idle then.
 
 We chose the backlog by running ``measure_int8_cached`` (``make test-long``,
-seed 80) with each value. The same jobs on a table with the cache off are
-``measure_int8_uncached``. No value reaches the 90 % target, and the cache-off
-run misses it too, so the shortfall is not in the copy path alone.
+seed 80) with each value, when the copy engine still read one beat per cycle.
+The same jobs on a table with the cache off are ``measure_int8_uncached``. No
+value reaches the 90 % target, and the cache-off run misses it too, so the
+shortfall is not in the copy path alone. These runs have not been repeated
+with the two-beat copy engine.
 
 .. list-table:: INT8 rate with hot rows against the copy backlog
    :header-rows: 1
@@ -289,15 +308,31 @@ so a lookup right behind a miss in the same set sees the victim as pending.
 
 Data is held in eight banks of 512 words by 512 bits (four 8 KB macros each).
 Beat ``k`` of the line in set ``s`` and way ``w`` is stored in bank
-``k ^ s[2:0]`` at word ``{s, w}``. The copy engine reads the head record one
-beat per cycle and sends beat ``k`` to landing address ``(2 * chunk + k) mod
-1024`` on ``lc_*``. lg_assemble counts these beats like fetched ones and
-reports the entry landed on ``ld_*``, so the tracker entry, and with it the
-queue's busy bit, stays live until the copy is done. A copy record keeps its
-way out of victim choice, and counts toward the backlog, until its last beat
-has been read, so a later miss can never overwrite a line that a queued copy
-still has to read. At most four read beats wait in front of ``lc_*``, so with
-``lc_ready`` low a record of more than four beats stays queued.
+``k ^ s[2:0]`` at word ``{s, w}``, so beats ``k`` and ``k + 1`` are always in
+two different banks. The copy engine reads the head record two beats per cycle
+and sends each pair as one transfer on ``lc_*``. Beat ``k`` goes to landing
+address ``(2 * chunk + k) mod 1024`` and beat ``k + 1`` to the next address.
+lg_assemble counts these beats like fetched ones and reports the entry landed
+on ``ld_*``, so the tracker entry, and with it the queue's busy bit, stays
+live until the copy is done. A copy record keeps its way out of victim choice,
+and counts toward the backlog, until its last beat has been read, so a later
+miss can never overwrite a line that a queued copy still has to read. At most
+four read transfers (eight beats) wait in front of ``lc_*``, so with
+``lc_ready`` low a record of up to eight beats can still finish its reads and
+leave the queue.
+
+Fill writes take precedence over copy reads in the data banks. The bank
+conflict rule for a copy is as follows:
+
+* Neither bank is being written: both beats are read, or the last beat alone
+  when one is left.
+* Only the bank of the second beat is being written: the first beat is read
+  alone, and the pair continues from the next beat in the next cycle.
+* The bank of the first beat is being written: nothing is read in that cycle.
+
+For example, a five-beat row in set 3 has its beats in banks 3, 2, 1, 0 and 7.
+With no fill writes it is read as (3, 2), (1, 0) and (7) in three cycles. If
+a fill write holds bank 2 in the first cycle, it is read as (3), (2, 1), (0, 7).
 
 Fill beats are picked off ``l0_*`` and ``l1_*`` as they land. A per-entry
 record written at the miss gives the line, and each port has an eight-deep
@@ -484,10 +519,21 @@ each time it is framed.
    * - ``entry_orphan``, ``entry_nofill``
      - track, fetch, assemble, cache
      - Per tracker entry flags. Data of an orphan is counted and not written.
-   * - ``l0_*``, ``l1_*``, ``lc_*``
+   * - ``l0_*``, ``l1_*``
      - fetch, cache, assemble
-     - One landing beat per cycle from each read port and from the cache:
-       entry, landing address, data, response and the entry's total beats.
+     - One landing beat per cycle from each read port: entry, landing
+       address, data, response and the entry's total beats.
+   * - ``lc_*``
+     - cache, assemble
+     - One copy transfer per cycle from the cache, with the same fields.
+       ``lc_data`` holds two beats, the one at ``lc_addr`` in the low half.
+       When ``lc_pair`` is set the high half is the next beat of the entry,
+       for landing address ``lc_addr + 1`` (mod 1024).
+   * - ``drop_*``
+     - fetch, assemble
+     - Beats of an orphan's row burst that were dropped before issue:
+       entry, number of beats and the entry's total beats. They are counted
+       like landed beats and nothing is written. No ready.
    * - ``ld_*``
      - assemble, track
      - An entry's last beat has been counted. ``ld_error`` is set when any of

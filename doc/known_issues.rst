@@ -25,7 +25,9 @@ Targets missed
   lands within about 20 cycles and its entry stops taking merges, so later
   lookups of the same hot row each take a new entry and landing chunks
   until the first is delivered, where without the cache they would merge
-  into the open fetch. This has not been measured.
+  into the open fetch. This has not been measured. All these figures were
+  taken while the copy engine read one beat per cycle. It now reads two, and
+  the two measurements have not been repeated since.
 
 * The whole engine misses 2.5 ns by 82 ps at the slow corner with ideal
   wires (``ABC_AREA=1 make synth``, 426 failing endpoints, total negative
@@ -63,13 +65,10 @@ Design limits
   411 and 618 cycles in the default build and at most 615 in the minimal
   build. Three or more aborts written together have not been measured and
   may pass 1,000 cycles.
-* Queued fetches of orphan entries are issued in full and their data is
-  discarded at landing, rather than dropped before issue. The abort waits for
-  them, so they count against its 1,000 cycles. The longest abort seen in
-  any test of ``make test`` is 795 cycles (``abort_row_error_three_queues``
-  in the no-cache build). ``cache_abort_hit_copies`` takes 770 cycles, up from
-  295 before the copy backlog went from four to two, because more of its
-  rows are then read from memory.
+* An orphan's row bursts are dropped only once they reach the head of a port's
+  four-deep burst queue in lg_fetch. An orphan still in the address stages
+  behind a burst that waits for the port's 512-beat budget waits with it, so
+  that part of the abort time still depends on the memory.
 * A stream job's completion record can be written while its last packets
   still wait in the 64-beat stream buffer for a stalled sink, as the
   interface specification (Stream port) allows.
@@ -78,8 +77,10 @@ Design limits
   falls. ``cache_skewed_hits`` gives 55.5 % cold and 59.6 % warm with the
   backlog of two, where the cache without this rule gave 77.2 % and 96.9 %.
 * A fill beat that finds its port's eight-deep bank write queue full fails the
-  fill. The row is still delivered, but its line stays invalid. How often this
-  happens has not been measured.
+  fill. The row is still delivered, but its line stays invalid. In the cache
+  unit test (``make -C dv/unit/cache test``, seeds 1 and 2) this happened to 5
+  of 23,679 fill beats in ``skew`` and 2 of 1,011 in ``define``, and never in
+  the other tests.
 * Fills that finish while an invalidation sweep runs are dropped for every
   table, not only the one being swept.
 * The cache's fill side needs ``ld_*`` to come at least one cycle after the

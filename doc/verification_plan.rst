@@ -65,15 +65,21 @@ Unit tests
        define-style invalidation with lookups and fills in flight, fills that
        land around the start of a sweep, update invalidations, SLVERR on a
        fill, orphaned hit copies, pass-through rate, hits with the copy
-       output stalled (only the first four copied, the rest fetched without a
-       fill), 600 lookups of cached eight-beat rows at one per cycle, and rows
-       looked up again while their fill is pending. At the end of every test
-       no two valid ways of a set may hold the same row.
+       output stalled (one record read out and a backlog's worth queued, the
+       rest fetched without a fill), 600 lookups of cached eight-beat rows at
+       one per cycle with the copy rate measured (at least 1.8 beats per
+       cycle), and rows looked up again while their fill is pending. Fill
+       beats that find their bank write queue full are counted. At the end
+       of every test no two valid ways of a set may hold the same row.
        Copied beats are checked against a versioned row memory.
    * - lg_fetch
      - Address and split corners, ID and node reuse under reordering and
        back-pressure, the 512-beat cap, stream reads mixed with rows, pool
-       return.
+       return. In ``orphan``, entries become orphans in groups while their
+       bursts are queued behind a slow AR channel. Every entry must end with
+       its landed and dropped beats adding up to its total, the beats still
+       expected being exactly the dropped ones, and the row beats read must
+       equal the beats landed.
    * - lg_assemble
      - STRICT and RELAXED delivery against a model of the row bytes, errors
        ending bags, lanes passed over, sustained landing and delivery rates.

@@ -4,7 +4,8 @@
 // with one write and one read port. The read ports queue their beats in short
 // FIFOs and take a bank each cycle, the cache pair of consecutive beats takes
 // two neighbouring banks that neither port uses, and every beat is counted
-// against its entry. A complete entry
+// against its entry, as are the beats of orphan bursts that lg_fetch dropped
+// before issue. A complete entry
 // waits in a pending set until its group of 64 entries moves it into a
 // staging register, and the landed events are taken from the eight staging
 // registers in turn.
@@ -34,6 +35,10 @@ module lg_assemble_land (
     input  wire [   2*`LG_DATA_W-1:0] lc_data,
     input  wire [                1:0] lc_resp,
     input  wire [    `LG_BEATS_W-1:0] lc_beats,
+    input  wire                       drop_valid,
+    input  wire [    `LG_ENTRY_W-1:0] drop_entry,
+    input  wire [    `LG_BEATS_W-1:0] drop_beats,
+    input  wire [    `LG_BEATS_W-1:0] drop_total,
     output wire                       ld_valid,
     output wire [    `LG_ENTRY_W-1:0] ld_entry,
     output wire                       ld_error,
@@ -351,11 +356,13 @@ module lg_assemble_land (
             wire hit_0 = src_take[0] && src_entry[0] == e;
             wire hit_1 = src_take[1] && src_entry[1] == e;
             wire hit_2 = src_take[2] && src_entry[2] == e;
-            wire [`LG_BEATS_W-1:0] total = hit_0 ? src_beats[0] : hit_1 ? src_beats[1] : src_beats[2];
+            wire hit_drop = drop_valid && drop_entry == e;
+            wire [`LG_BEATS_W-1:0] total = hit_0 ? src_beats[0] : hit_1 ? src_beats[1] : hit_2 ? src_beats[2] : drop_total;
             wire [`LG_BEATS_W-1:0] count_next = count_reg + {{(`LG_BEATS_W - 1) {1'b0}}, hit_0}
                                                 + {{(`LG_BEATS_W - 1) {1'b0}}, hit_1}
-                                                + {{(`LG_BEATS_W - 2) {1'b0}}, hit_2 && lc_pair, hit_2 && !lc_pair};
-            wire complete = (hit_0 || hit_1 || hit_2) && (count_next == total);
+                                                + {{(`LG_BEATS_W - 2) {1'b0}}, hit_2 && lc_pair, hit_2 && !lc_pair}
+                                                + (hit_drop ? drop_beats : {`LG_BEATS_W{1'b0}});
+            wire complete = (hit_0 || hit_1 || hit_2 || hit_drop) && (count_next == total);
             wire staged = stage_load[e];
 
             always @(posedge clk) begin

@@ -84,7 +84,11 @@ module lg_fetch (
     output wire [                      1:0] l1_resp,
     output wire [          `LG_BEATS_W-1:0] l1_beats,
     input  wire                             l0_hold,
-    input  wire                             l1_hold
+    input  wire                             l1_hold,
+    output wire                             drop_valid,
+    output wire [          `LG_ENTRY_W-1:0] drop_entry,
+    output wire [          `LG_BEATS_W-1:0] drop_beats,
+    output wire [          `LG_BEATS_W-1:0] drop_total
 );
 
     localparam PAGE_ADDR_W = `LG_ADDR_W - 6;
@@ -247,6 +251,11 @@ module lg_fetch (
     assign su_req_ready = stream_ready_0[2] || stream_ready_1[2];
 
     // Ports
+    wire [                1:0] port_drop_valid;
+    wire [                1:0] port_drop_ready;
+    wire [    `LG_ENTRY_W-1:0] port_drop_entry [0:1];
+    wire [    `LG_BEATS_W-1:0] port_drop_beats [0:1];
+    wire [    `LG_BEATS_W-1:0] port_drop_total [0:1];
     wire                       sbeat_valid_0;
     wire                       sbeat_ready_0;
     wire [`LG_SR_CLIENT_W-1:0] sbeat_client_0;
@@ -272,6 +281,12 @@ module lg_fetch (
         .burst_entry  (split_entry_reg),
         .burst_land   (split_land_reg),
         .burst_total  (split_total_reg),
+        .entry_orphan (entry_orphan),
+        .drop_valid   (port_drop_valid[0]),
+        .drop_ready   (port_drop_ready[0]),
+        .drop_entry   (port_drop_entry[0]),
+        .drop_beats   (port_drop_beats[0]),
+        .drop_total   (port_drop_total[0]),
         .stream_valid (stream_valid & ~stream_port),
         .stream_ready (stream_ready_0),
         .stream_addr  (stream_addr),
@@ -318,6 +333,12 @@ module lg_fetch (
         .burst_entry  (split_entry_reg),
         .burst_land   (split_land_reg),
         .burst_total  (split_total_reg),
+        .entry_orphan (entry_orphan),
+        .drop_valid   (port_drop_valid[1]),
+        .drop_ready   (port_drop_ready[1]),
+        .drop_entry   (port_drop_entry[1]),
+        .drop_beats   (port_drop_beats[1]),
+        .drop_total   (port_drop_total[1]),
         .stream_valid (stream_valid & stream_port),
         .stream_ready (stream_ready_1),
         .stream_addr  (stream_addr),
@@ -353,6 +374,41 @@ module lg_fetch (
         .sbeat_resp   (sbeat_resp_1),
         .sbeat_last   (sbeat_last_1)
     );
+
+    // Orphan drops
+    //
+    // A queued row burst of an orphan entry is dropped at the head of its
+    // port's burst queue, and its beats are counted at landing as if they had
+    // arrived. Port 0 goes first. A drop takes one cycle and a burst queue
+    // holds four bursts, so port 1 never waits long.
+    reg                    drop_valid_reg;
+    reg  [`LG_ENTRY_W-1:0] drop_entry_reg;
+    reg  [`LG_BEATS_W-1:0] drop_beats_reg;
+    reg  [`LG_BEATS_W-1:0] drop_total_reg;
+
+    wire                   drop_pick_1 = port_drop_valid[1] && !port_drop_valid[0];
+
+    assign port_drop_ready[0] = port_drop_valid[0];
+    assign port_drop_ready[1] = drop_pick_1;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            drop_valid_reg <= 1'b0;
+        end else begin
+            drop_valid_reg <= (port_drop_valid != 2'b00);
+        end
+    end
+
+    always @(posedge clk) begin
+        drop_entry_reg <= drop_pick_1 ? port_drop_entry[1] : port_drop_entry[0];
+        drop_beats_reg <= drop_pick_1 ? port_drop_beats[1] : port_drop_beats[0];
+        drop_total_reg <= drop_pick_1 ? port_drop_total[1] : port_drop_total[0];
+    end
+
+    assign drop_valid = drop_valid_reg;
+    assign drop_entry = drop_entry_reg;
+    assign drop_beats = drop_beats_reg;
+    assign drop_total = drop_total_reg;
 
     // Stream response merge
     //
@@ -476,9 +532,9 @@ module lg_fetch (
     assign fetch_q_busy = stream_busy;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Orphan rows are fetched in full and discarded at landing, abort needs
-    // nothing here, and stream addresses are beat aligned.
-    wire unused_fetch = abort_valid ^ (^abort_mask) ^ (^entry_orphan) ^ (^entry_nofill) ^ (^job_info)
+    // Abort needs nothing here beyond the orphan drops, and stream addresses
+    // are beat aligned.
+    wire unused_fetch = abort_valid ^ (^abort_mask) ^ (^entry_nofill) ^ (^job_info)
                         ^ (^sq_req_addr[5:0]) ^ (^si_req_addr[5:0]) ^ (^su_req_addr[5:0]);
     /* verilator lint_on UNUSEDSIGNAL */
 

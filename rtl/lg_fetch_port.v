@@ -5,7 +5,8 @@
 // one ID form a linked FIFO, because AXI returns the bursts of an ID in
 // order, so an R beat always belongs to the head node of its ID. Row bursts
 // may hold at most 224 nodes and 512 outstanding beats, which keeps 32 nodes
-// free for stream reads.
+// free for stream reads. A queued row burst of an orphan entry is dropped
+// without a node and its beats are reported on drop_*.
 module lg_fetch_port (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -16,6 +17,12 @@ module lg_fetch_port (
     input  wire [     `LG_ENTRY_W-1:0] burst_entry,
     input  wire [ `LG_LAND_ADDR_W-1:0] burst_land,
     input  wire [     `LG_BEATS_W-1:0] burst_total,
+    input  wire [ `LG_NUM_ENTRIES-1:0] entry_orphan,
+    output wire                        drop_valid,
+    input  wire                        drop_ready,
+    output wire [     `LG_ENTRY_W-1:0] drop_entry,
+    output wire [     `LG_BEATS_W-1:0] drop_beats,
+    output wire [     `LG_BEATS_W-1:0] drop_total,
     input  wire [                 2:0] stream_valid,
     output wire [                 2:0] stream_ready,
     input  wire [3*(`LG_ADDR_W-6)-1:0] stream_addr,
@@ -188,20 +195,27 @@ module lg_fetch_port (
     wire ar_load_ok = !ar_valid_reg || m_axi_arready;
     wire [ROW_BEAT_W:0] row_beats_after = {1'b0, row_beats_reg} + {{(ROW_BEAT_W + 1 - `LG_BEATS_W) {1'b0}}, bq_beats};
     wire row_room = (row_nodes_reg < ROW_NODE_LIMIT[NODE_W-1:0]) && (row_beats_after <= ROW_BEAT_LIMIT[ROW_BEAT_W:0]);
+    wire bq_orphan = bq_valid && entry_orphan[bq_entry];
     assign take_stream = ar_load_ok && node_available && stream_any;
-    assign take_row    = ar_load_ok && node_available && !stream_any && bq_valid && row_room;
+    assign take_row    = ar_load_ok && node_available && !stream_any && bq_valid && !bq_orphan && row_room;
     wire ar_load = take_stream || take_row;
 
-    assign bq_ready     = take_row;
+    assign bq_ready     = take_row || (bq_orphan && drop_ready);
     assign stream_ready = take_stream ? stream_grant : 3'b000;
 
-    wire [PAGE_ADDR_W-1:0] stream_pick_addr = stream_addr[stream_index*PAGE_ADDR_W+:PAGE_ADDR_W];
-    wire [`LG_BEATS_W-1:0] stream_pick_beats = stream_beats[stream_index*`LG_BEATS_W+:`LG_BEATS_W];
+    wire [ PAGE_ADDR_W-1:0] stream_pick_addr = stream_addr[stream_index*PAGE_ADDR_W+:PAGE_ADDR_W];
+    wire [ `LG_BEATS_W-1:0] stream_pick_beats = stream_beats[stream_index*`LG_BEATS_W+:`LG_BEATS_W];
     wire [`LG_SR_TAG_W-1:0] stream_pick_tag = stream_tag[stream_index*`LG_SR_TAG_W+:`LG_SR_TAG_W];
 
-    wire [PAGE_ADDR_W-1:0] load_addr = take_stream ? stream_pick_addr : bq_addr;
-    wire [`LG_BEATS_W-1:0] load_beats = take_stream ? stream_pick_beats : bq_beats;
-    wire [`LG_RD_ID_W-1:0] load_id = idle_found ? idle_id : id_rotate_reg;
+    wire [ PAGE_ADDR_W-1:0] load_addr = take_stream ? stream_pick_addr : bq_addr;
+    wire [ `LG_BEATS_W-1:0] load_beats = take_stream ? stream_pick_beats : bq_beats;
+    wire [ `LG_RD_ID_W-1:0] load_id = idle_found ? idle_id : id_rotate_reg;
+
+    // Orphan burst drop
+    assign drop_valid = bq_orphan;
+    assign drop_entry = bq_entry;
+    assign drop_beats = bq_beats;
+    assign drop_total = bq_total;
 
     // Node record: stream flag, then entry, landing address and total beats,
     // or the client and tag of a stream read in the low bits.

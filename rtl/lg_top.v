@@ -266,6 +266,10 @@ module lg_top (
     wire [                  2*`LG_DATA_W-1:0] lc_data;
     wire [                               1:0] lc_resp;
     wire [                   `LG_BEATS_W-1:0] lc_beats;
+    wire                                      drop_valid;
+    wire [                   `LG_ENTRY_W-1:0] drop_entry;
+    wire [                   `LG_BEATS_W-1:0] drop_beats;
+    wire [                   `LG_BEATS_W-1:0] drop_total;
     wire                                      ld_valid;
     wire [                   `LG_ENTRY_W-1:0] ld_entry;
     wire                                      ld_error;
@@ -826,7 +830,11 @@ module lg_top (
         .l1_resp          (l1_resp),
         .l1_beats         (l1_beats),
         .l0_hold          (l0_hold),
-        .l1_hold          (l1_hold)
+        .l1_hold          (l1_hold),
+        .drop_valid       (drop_valid),
+        .drop_entry       (drop_entry),
+        .drop_beats       (drop_beats),
+        .drop_total       (drop_total)
     );
 
     lg_assemble u_assemble (
@@ -858,6 +866,10 @@ module lg_top (
         .lc_data        (lc_data),
         .lc_resp        (lc_resp),
         .lc_beats       (lc_beats),
+        .drop_valid     (drop_valid),
+        .drop_entry     (drop_entry),
+        .drop_beats     (drop_beats),
+        .drop_total     (drop_total),
         .ld_valid       (ld_valid),
         .ld_entry       (ld_entry),
         .ld_error       (ld_error),

@@ -22,7 +22,12 @@ module lg_fetch_checker (
     input logic [255:0] node_free,
     input logic [ 8:0] id_count  [64],
     input logic [ 7:0] row_nodes,
-    input logic [ 9:0] row_beats
+    input logic [ 9:0] row_beats,
+    input logic        drop_valid,
+    input logic        drop_ready,
+    input logic        drop_orphan,
+    input logic [ 6:0] drop_beats,
+    input logic [ 6:0] drop_total
 );
 
   localparam int ROW_BEAT_LIMIT = 512;
@@ -160,6 +165,20 @@ module lg_fetch_checker (
     $past(land_hold, 1) && $past(land_hold, 2) && $past(land_hold, 3) |-> !land_valid)
   else $error("fetch port: landing beat after three cycles of hold");
 
+  // Orphan drops take no node and cover part of the entry's beats
+  a_drop_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> drop_orphan)
+  else $error("fetch port: drop of a burst whose entry is not an orphan");
+
+  a_drop_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_ready |-> !ar_row)
+  else $error("fetch port: a dropped burst was also issued");
+
+  a_drop_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop_valid |-> drop_beats != 7'd0 && drop_beats <= drop_total)
+  else $error("fetch port: drop of %0d beats of %0d", drop_beats, drop_total);
+
 endmodule
 
 bind lg_fetch_port lg_fetch_checker u_fetch_checker (
@@ -185,5 +204,10 @@ bind lg_fetch_port lg_fetch_checker u_fetch_checker (
     .node_free (node_free_reg),
     .id_count  (id_count_reg),
     .row_nodes (row_nodes_reg),
-    .row_beats (row_beats_reg)
+    .row_beats (row_beats_reg),
+    .drop_valid (drop_valid),
+    .drop_ready (drop_ready),
+    .drop_orphan(entry_orphan[drop_entry]),
+    .drop_beats (drop_beats),
+    .drop_total (drop_total)
 );

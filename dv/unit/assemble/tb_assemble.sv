@@ -64,6 +64,10 @@ module tb_assemble;
     logic [                  2*`LG_DATA_W-1:0] lc_data;
     logic [                               1:0] lc_resp;
     logic [                   `LG_BEATS_W-1:0] lc_beats;
+    logic                                      drop_valid;
+    logic [                   `LG_ENTRY_W-1:0] drop_entry;
+    logic [                   `LG_BEATS_W-1:0] drop_beats;
+    logic [                   `LG_BEATS_W-1:0] drop_total;
     wire                                       ld_valid;
     wire  [                   `LG_ENTRY_W-1:0] ld_entry;
     wire                                       ld_error;
@@ -154,6 +158,10 @@ module tb_assemble;
         .lc_data        (lc_data),
         .lc_resp        (lc_resp),
         .lc_beats       (lc_beats),
+        .drop_valid     (drop_valid),
+        .drop_entry     (drop_entry),
+        .drop_beats     (drop_beats),
+        .drop_total     (drop_total),
         .ld_valid       (ld_valid),
         .ld_entry       (ld_entry),
         .ld_error       (ld_error),
@@ -986,6 +994,25 @@ module tb_assemble;
         if (!abort_valid && (next_bag < bags.size() || !bags_done()) && $urandom_range(99) < update_pct)
             issue_update();
 
+        // Orphan beats at the head of a port queue are sometimes dropped, as
+        // lg_fetch does with the bursts of an orphan it has not issued
+        drop_valid = 1'b0;
+        for (int p = 0; p < 2; p++) begin
+            if (!drop_valid && port_q[p].size() > 0 && entries[port_q[p][0].entry].orphan
+                && !entries[port_q[p][0].entry].bad && $urandom_range(1)) begin
+                int e = port_q[p][0].entry;
+                int n = 0;
+                while (port_q[p].size() > 0 && port_q[p][0].entry == e) begin
+                    void'(port_q[p].pop_front());
+                    n++;
+                end
+                drop_valid = 1'b1;
+                drop_entry = e;
+                drop_beats = n;
+                drop_total = entries[e].beats;
+            end
+        end
+
         // Landing sources
         l0_valid = 1'b0;
         l1_valid = 1'b0;
@@ -1089,6 +1116,10 @@ module tb_assemble;
             if (l0_valid) entries[l0_entry].sent++;
             if (l1_valid) entries[l1_entry].sent++;
             if (lc_valid && lc_ready) entries[lc_entry].sent += lc_pair ? 2 : 1;
+            if (drop_valid) begin
+                entries[drop_entry].sent += drop_beats;
+                beats_dropped += drop_beats;
+            end
         end
     end
 
@@ -1298,6 +1329,7 @@ module tb_assemble;
         l1_valid     = 1'b0;
         lc_valid     = 1'b0;
         lc_pair      = 1'b0;
+        drop_valid   = 1'b0;
         wk_valid     = 1'b0;
         ul_valid     = 1'b0;
         ul_ready     = 1'b1;
@@ -1379,12 +1411,16 @@ module tb_assemble;
             lc_pair     = $urandom_range(1);
             lc_entry    = $urandom;
             lc_addr     = $urandom;
+            drop_valid  = $urandom_range(1);
+            drop_entry  = $urandom;
+            drop_beats  = $urandom;
             dl_ready    = $urandom_range(1);
             ld_ready    = $urandom_range(1);
             acc_busy    = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
         end
 
         // Model state after reset
+        drop_valid = 1'b0;
         bags.delete();
         next_bag   = 0;
         bags_ended = 0;
@@ -1475,6 +1511,7 @@ module tb_assemble;
             if (rate < 1.9) fail("delivery below two beats per cycle while one lane is busy");
         end
         if (busy_checked > 0) $display("busy: %0d chunks checked against acc_busy", busy_checked);
+        if (beats_dropped > 0) $display("drop: %0d orphan beats reported dropped", beats_dropped);
         if (test_name == "landrate") begin
             real rate = real'(land_window_beats) / real'(land_window_cycles);
             $display("rate: %0.3f beats per cycle landed over %0d cycles with all three sources offering (two ports and the cache)",
@@ -1492,6 +1529,7 @@ module tb_assemble;
     // Landing rate while all three sources are loaded
     localparam LAND_WINDOW = 200;
     longint land_window_beats = 0;
+    longint beats_dropped = 0;
     longint land_window_cycles = 0;
 
     always @(posedge clk) begin

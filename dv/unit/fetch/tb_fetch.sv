@@ -76,6 +76,10 @@ module tb_fetch;
     wire  [                      1:0] l_resp   [0:1];
     wire  [          `LG_BEATS_W-1:0] l_beats  [0:1];
     logic                             l_hold   [0:1];
+    wire                              drop_valid;
+    wire  [          `LG_ENTRY_W-1:0] drop_entry;
+    wire  [          `LG_BEATS_W-1:0] drop_beats;
+    wire  [          `LG_BEATS_W-1:0] drop_total;
 
     lg_fetch u_dut (
         .clk              (clk),
@@ -158,7 +162,11 @@ module tb_fetch;
         .l1_resp          (l_resp[1]),
         .l1_beats         (l_beats[1]),
         .l0_hold          (l_hold[0]),
-        .l1_hold          (l_hold[1])
+        .l1_hold          (l_hold[1]),
+        .drop_valid       (drop_valid),
+        .drop_entry       (drop_entry),
+        .drop_beats       (drop_beats),
+        .drop_total       (drop_total)
     );
 
     // Memory contents and error beats
@@ -237,6 +245,15 @@ module tb_fetch;
     longint beats_landed = 0;
     int     rows_sent = 0;
     int     rows_done = 0;
+    int     entry_total[`LG_NUM_ENTRIES];
+    int     entry_dropped[`LG_NUM_ENTRIES];
+    longint orphan_at[`LG_NUM_ENTRIES];
+    int     orphan_pct = 0;
+    int     orphans_marked = 0;
+    int     rows_dropped = 0;
+    int     rows_part_dropped = 0;
+    longint beats_dropped = 0;
+    longint row_ar_beats = 0;
     longint crossing_rows = 0;
 
     function automatic longint land_key(int e, int a);
@@ -321,6 +338,7 @@ module tb_fetch;
             s_fq = fq_valid && fq_ready;
             for (int c = 0; c < 3; c++) s_sq[c] = sreq_valid[c] && sreq_ready[c];
             if (sr_valid) check_stream();
+            if (drop_valid) check_drop();
             if (!fetch_init_done && live_cycles > 2) fail("fetch_init_done low after reset");
         end else begin
             for (int p = 0; p < 2; p++) begin
@@ -358,6 +376,7 @@ module tb_fetch;
         if (bursts_out[p] > max_bursts[p]) max_bursts[p] = bursts_out[p];
         if (bursts_out[p] > 256) fail($sformatf("port %0d has %0d bursts outstanding", p, bursts_out[p]));
         if (b.row) begin
+            row_ar_beats += n;
             row_beats_out[p] += n;
             if (row_beats_out[p] > max_row_beats[p]) max_row_beats[p] = row_beats_out[p];
             if (row_beats_out[p] > 512) fail($sformatf("port %0d has %0d row beats outstanding", p, row_beats_out[p]));
@@ -378,10 +397,51 @@ module tb_fetch;
         expect_land.delete(k);
         beats_landed++;
         entry_left[l_entry[p]]--;
-        if (entry_left[l_entry[p]] == 0) begin
-            free_entries.push_back(l_entry[p]);
-            rows_done++;
+        if (entry_left[l_entry[p]] == 0) entry_done(l_entry[p]);
+    endfunction
+
+    // Beats of an orphan entry's unissued bursts, reported without data
+    function automatic void check_drop();
+        int e = drop_entry;
+        checks++;
+        if (!entry_orphan[e]) begin
+            fail($sformatf("drop of entry %0d, which is not an orphan", e));
+            return;
         end
+        if (entry_left[e] <= 0) begin
+            fail($sformatf("drop of entry %0d, which has no beats left", e));
+            return;
+        end
+        if (drop_total != entry_total[e]) fail($sformatf("drop of entry %0d: total %0d, expected %0d", e, drop_total, entry_total[e]));
+        if (drop_beats == 0 || drop_beats > entry_left[e])
+            fail($sformatf("drop of entry %0d: %0d beats with %0d left", e, drop_beats, entry_left[e]));
+        entry_dropped[e] += drop_beats;
+        entry_left[e] -= drop_beats;
+        beats_dropped += drop_beats;
+        if (entry_left[e] <= 0) entry_done(e);
+    endfunction
+
+    // Every beat of the entry has landed or been dropped. The beats still
+    // expected are exactly the dropped ones, and none of them may come later.
+    function automatic void entry_done(int e);
+        int left = 0;
+        for (int a = 0; a < `LG_LAND_BEATS; a++) begin
+            longint k = land_key(e, a);
+            if (expect_land.exists(k)) begin
+                left++;
+                expect_land.delete(k);
+            end
+        end
+        checks++;
+        if (left != entry_dropped[e])
+            fail($sformatf("entry %0d complete with %0d beats unlanded and %0d dropped", e, left, entry_dropped[e]));
+        if (entry_dropped[e] > 0) rows_dropped++;
+        if (entry_dropped[e] > 0 && entry_dropped[e] < entry_total[e]) rows_part_dropped++;
+        entry_orphan[e]  = 1'b0;
+        orphan_at[e]     = -1;
+        entry_dropped[e] = 0;
+        free_entries.push_back(e);
+        rows_done++;
     endfunction
 
     function automatic void check_stream();
@@ -439,10 +499,26 @@ module tb_fetch;
             l_hold[p] = ($urandom_range(99) < hold_pct);
         end
 
-        // Row requests
+        // Row requests, some of which become orphans a little later, in
+        // groups as when several queues abort together
         if (s_fq) begin
             fq_valid = 1'b0;
             rows_sent++;
+            if ($urandom_range(99) < orphan_pct) orphan_at[fq_entry] = cycle + $urandom_range(60);
+        end
+        if (orphan_pct > 0 && cycle % 97 == 0) begin
+            for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
+                if (orphan_at[e] >= 0 && orphan_at[e] <= cycle + 40 && entry_left[e] > 0 && !entry_orphan[e]) begin
+                    entry_orphan[e] = 1'b1;
+                    orphans_marked++;
+                end
+            end
+        end
+        for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
+            if (orphan_at[e] >= 0 && orphan_at[e] <= cycle && entry_left[e] > 0 && !entry_orphan[e]) begin
+                entry_orphan[e] = 1'b1;
+                orphans_marked++;
+            end
         end
         if (!fq_valid && rows_sent < num_rows && free_entries.size() > 0 && $urandom_range(99) < fq_pct) begin
             int j = $urandom_range(num_jobs - 1);
@@ -460,6 +536,8 @@ module tb_fetch;
             fq_chunk = chunk;
             fq_beats = beats;
             entry_left[e] = beats;
+            entry_total[e] = beats;
+            entry_dropped[e] = 0;
             for (int k = 0; k < beats; k++) begin
                 longint unsigned beat_addr = first + 64 * k;
                 land_t l;
@@ -552,6 +630,18 @@ module tb_fetch;
                 num_rows    = 1500;
                 num_streams = 800;
             end
+            "orphan": begin
+                // Slow AR acceptance keeps rows queued, so many orphans are
+                // marked with some of their bursts issued and some not
+                set_job(0, `LG_FMT_FP32, 1024, 64'h70_0000_0000 + 4096 - 64, 4100, 64'd1 << 20);
+                set_job(1, `LG_FMT_INT8, 256, 64'h80_0000_0000 + 8, 268, 64'd1 << 20);
+                set_job(2, `LG_FMT_BF16, 128, 64'h90_0000_0000 + 4, 256, 64'd1 << 20);
+                num_jobs    = 3;
+                arready_pct = 25;
+                fq_pct      = 100;
+                orphan_pct  = 30;
+                err_period  = 40;
+            end
             "errors": begin
                 set_job(0, `LG_FMT_BF16, 128, 64'h50_0000_0000 + 36, 260, 64'd1 << 20);
                 set_job(1, `LG_FMT_INT8, 100, 64'h60_0000_0000 + 8, 108, 64'd1 << 20);
@@ -598,7 +688,11 @@ module tb_fetch;
             hold_run[p]      = 0;
         end
         for (int c = 0; c < 3; c++) sreq_valid[c] = 1'b0;
-        for (int e = 0; e < `LG_NUM_ENTRIES; e++) free_entries.push_back(e);
+        for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
+            free_entries.push_back(e);
+            orphan_at[e]     = -1;
+            entry_dropped[e] = 0;
+        end
         setup();
         repeat (5) @(negedge clk);
         rst_n = 1'b1;
@@ -666,7 +760,12 @@ module tb_fetch;
         end
         expect_land.delete();
         free_entries.delete();
-        for (int e = 0; e < `LG_NUM_ENTRIES; e++) free_entries.push_back(e);
+        for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
+            free_entries.push_back(e);
+            entry_orphan[e]  = 1'b0;
+            orphan_at[e]     = -1;
+            entry_dropped[e] = 0;
+        end
         for (int c = 0; c < 3; c++) begin
             stream_out[c].delete();
             sreq_valid[c] = 1'b0;
@@ -714,6 +813,14 @@ module tb_fetch;
                  max_row_beats[0], max_row_beats[1], max_bursts[0], max_bursts[1]);
         if (test_name == "cap" && (max_row_beats[0] < 448 || max_row_beats[1] < 448))
             fail("the cap test did not reach the 512-beat limit");
+        // Every row beat that was read has landed, so no dropped beat was read
+        if (orphan_pct > 0) begin
+            if (row_ar_beats != beats_landed) fail($sformatf("%0d row beats read and %0d landed", row_ar_beats, beats_landed));
+            $display("orphans: %0d marked, %0d rows with dropped bursts (%0d also with issued ones), %0d beats dropped",
+                     orphans_marked, rows_dropped, rows_part_dropped, beats_dropped);
+            if (rows_dropped == 0) fail("no orphan burst was dropped");
+            if (rows_part_dropped == 0) fail("no row had both issued and dropped bursts");
+        end
         $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
         if (errors != 0) $fatal(1, "%0d errors", errors);
         $finish;

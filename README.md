@@ -48,7 +48,7 @@ What works in this release, each shown by the tests named in
   macros) for tables with cache enable set, with invalidation by table and row
   range, on DEFINE and after every UPDATE write. A cached row is read from
   memory instead while two hit copies are queued, so hot rows use the read
-  ports beside the cache's one beat per cycle.
+  ports beside the cache's two beats per cycle.
 - Two table generations with DEFINE (refused while the slot is referenced),
   ACTIVATE between two admissions, retirement and INVALIDATE; pause (a paused
   queue gives back its staged bags), resume, drain and abort (ABORTING, then
