@@ -68,14 +68,19 @@ Design limits
 * An orphan's row bursts are dropped only once they reach the head of a port's
   four-deep burst queue in lg_fetch. An orphan still in the address stages
   behind a burst that waits for the port's 512-beat budget waits with it, so
-  that part of the abort time still depends on the memory.
+  that part of the abort time still depends on the memory. With the drops
+  and the two-beat copies, ``cache_abort_hit_copies`` (seed 56) took 366
+  cycles, where it took 770 before, and ``abort_shared_row_slverr`` (seed 27)
+  took 402. The other abort tests of ``make test`` have not been run with
+  this change.
 * A stream job's completion record can be written while its last packets
   still wait in the 64-beat stream buffer for a stalled sink, as the
   interface specification (Stream port) allows.
 * A row found in the cache while two hit copies are queued is read from
   memory, so on a hot workload the share of lookups served by the cache
-  falls. ``cache_skewed_hits`` gives 55.5 % cold and 59.6 % warm with the
-  backlog of two, where the cache without this rule gave 77.2 % and 96.9 %.
+  falls. With the two-beat copy engine ``cache_skewed_hits`` (seed 50) gives
+  62.7 % cold and 73.6 % warm. With one beat per cycle it gave 55.5 % and
+  59.6 %, and without the backlog rule 77.2 % and 96.9 %.
 * A fill beat that finds its port's eight-deep bank write queue full fails the
   fill. The row is still delivered, but its line stays invalid. In the cache
   unit test (``make -C dv/unit/cache test``, seeds 1 and 2) this happened to 5
