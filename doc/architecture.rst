@@ -258,12 +258,13 @@ fill-pending and pseudo-LRU flops of the set and decides:
 
 Lookups are admitted only with room in the miss FIFO and the copy queue for
 everything in the pipeline, so S2 never stalls. The copy engine gives two
-beats per cycle, about 0.4 INT8 rows of dimension 256, where the INT8 target
-needs 0.225. The copy queue has eight records, but S2 stops queueing copies at
-a backlog of two (``LG_CACHE_COPY_BACKLOG``) and sends every further found row
-to lg_fetch without a fill. The two read ports then add their two beats per
-cycle to the cache's two, and the copy credit never holds a lookup back. Two
-queued records of five or more beats are enough to keep the copy engine busy.
+beats per cycle, 0.33 to 0.4 INT8 rows of dimension 256 (five or six beats),
+where the INT8 target needs 0.225. The copy queue has eight records, but S2
+stops queueing copies at a backlog of two (``LG_CACHE_COPY_BACKLOG``) and
+sends every further found row to lg_fetch without a fill. The two read ports
+then add their two beats per cycle to the cache's two, and the copy credit
+never holds a lookup back. Two queued records of five or more beats are
+enough to keep the copy engine busy.
 In the cache unit test (``hot_rate``), 600 lookups of cached eight-beat rows
 at one per cycle pass in 600 cycles, 151 of them as copies at 1.98 copy beats
 per cycle. With one beat per cycle the same test copied 76. With the backlog
