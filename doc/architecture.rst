@@ -276,8 +276,9 @@ We chose the backlog by running ``measure_int8_cached`` (``make test-long``,
 seed 80) with each value, when the copy engine still read one beat per cycle.
 The same jobs on a table with the cache off are ``measure_int8_uncached``. No
 value reaches the 90 % target, and the cache-off run misses it too, so the
-shortfall is not in the copy path alone. These runs have not been repeated
-with the two-beat copy engine.
+shortfall is not in the copy path alone. With the two-beat copy engine and a
+backlog of two (the last row of the table below), more rows are copied and the rate
+is a point lower. Other backlog values have not been run with it.
 
 .. list-table:: INT8 rate with hot rows against the copy backlog
    :header-rows: 1
@@ -301,6 +302,9 @@ with the two-beat copy engine.
    * - cache off
      - 89.36
      - 19.77
+   * - 2, two-beat copies
+     - 86.74
+     - 48.17
 
 A found row is never given a victim, so it cannot end up in two ways of its
 set. A miss writes the tag RAM in the cycle after S2, and S0 waits that cycle,

@@ -26,8 +26,11 @@ Targets missed
   lookups of the same hot row each take a new entry and landing chunks
   until the first is delivered, where without the cache they would merge
   into the open fetch. This has not been measured. All these figures were
-  taken while the copy engine read one beat per cycle. It now reads two, and
-  the two measurements have not been repeated since.
+  taken while the copy engine read one beat per cycle. With two beats per
+  cycle and the backlog of two, ``measure_int8_cached`` (seed 80) gives
+  86.74 %, with 48.17 % of the row reads saved (37.65 % before), so more
+  rows are copied and the rate is a point lower. ``measure_int8_uncached``
+  has not been run again.
 
 * The whole engine misses 2.5 ns by 82 ps at the slow corner with ideal
   wires (``ABC_AREA=1 make synth``, 426 failing endpoints, total negative
