@@ -277,8 +277,9 @@ seed 80) with each value, when the copy engine still read one beat per cycle.
 The same jobs on a table with the cache off are ``measure_int8_uncached``. No
 value reaches the 90 % target, and the cache-off run misses it too, so the
 shortfall is not in the copy path alone. With the two-beat copy engine and a
-backlog of two (the last row of the table below), more rows are copied and the rate
-is a point lower. Other backlog values have not been run with it.
+backlog of two (the last row of the table below), more rows are copied. The
+same tree gives 86.64 % with the cache off, so the two-beat copies cost no
+rate there. Other backlog values have not been run with it.
 
 .. list-table:: INT8 rate with hot rows against the copy backlog
    :header-rows: 1

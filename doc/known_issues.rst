@@ -28,9 +28,11 @@ Targets missed
   into the open fetch. This has not been measured. All these figures were
   taken while the copy engine read one beat per cycle. With two beats per
   cycle and the backlog of two, ``measure_int8_cached`` (seed 80) gives
-  86.74 %, with 48.17 % of the row reads saved (37.65 % before), so more
-  rows are copied and the rate is a point lower. ``measure_int8_uncached``
-  has not been run again.
+  86.74 %, with 48.17 % of the row reads saved (37.65 % before). The same
+  tree gives 86.64 % with the cache off (``measure_int8_uncached``, seed 80,
+  20.62 % saved), so on this tree the cache no longer costs rate. Both runs
+  lost about 2.7 points against the cache-off figure above, which suggests a
+  change outside the copy path, such as the waiter banks.
 
 * The whole engine misses 2.5 ns by 82 ps at the slow corner with ideal
   wires (``ABC_AREA=1 make synth``, 426 failing endpoints, total negative
