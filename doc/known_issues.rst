@@ -75,11 +75,14 @@ Design limits
   interface specification (Stream port) allows.
 * A row found in the cache while two hit copies are queued is read from
   memory, so on a hot workload the share of lookups served by the cache
-  falls. ``cache_skewed_hits`` gives 55.5 % cold and 59.6 % warm with the
-  backlog of two, where the cache without this rule gave 77.2 % and 96.9 %.
+  falls. With the two-beat copy engine ``cache_skewed_hits`` (seed 50) gives
+  62.7 % cold and 73.6 % warm. With one beat per cycle it gave 55.5 % and
+  59.6 %, and without the backlog rule 77.2 % and 96.9 %.
 * A fill beat that finds its port's eight-deep bank write queue full fails the
-  fill. The row is still delivered, but its line stays invalid. How often this
-  happens has not been measured.
+  fill. The row is still delivered, but its line stays invalid. In the cache
+  unit test (``make -C dv/unit/cache test``, seeds 1 and 2) this happened to 5
+  of 23,679 fill beats in ``skew`` and 2 of 1,011 in ``define``, and never in
+  the other tests.
 * Fills that finish while an invalidation sweep runs are dropped for every
   table, not only the one being swept.
 * The cache's fill side needs ``ld_*`` to come at least one cycle after the

@@ -263,9 +263,14 @@ module lg_top (
     wire                                      lc_ready;
     wire [                   `LG_ENTRY_W-1:0] lc_entry;
     wire [               `LG_LAND_ADDR_W-1:0] lc_addr;
-    wire [                    `LG_DATA_W-1:0] lc_data;
+    wire                                      lc_pair;
+    wire [                  2*`LG_DATA_W-1:0] lc_data;
     wire [                               1:0] lc_resp;
     wire [                   `LG_BEATS_W-1:0] lc_beats;
+    wire                                      drop_valid;
+    wire [                   `LG_ENTRY_W-1:0] drop_entry;
+    wire [                   `LG_BEATS_W-1:0] drop_beats;
+    wire [                   `LG_BEATS_W-1:0] drop_total;
     wire                                      ld_valid;
     wire [                   `LG_ENTRY_W-1:0] ld_entry;
     wire                                      ld_error;
@@ -830,7 +835,11 @@ module lg_top (
         .l1_resp          (l1_resp),
         .l1_beats         (l1_beats),
         .l0_hold          (l0_hold),
-        .l1_hold          (l1_hold)
+        .l1_hold          (l1_hold),
+        .drop_valid       (drop_valid),
+        .drop_entry       (drop_entry),
+        .drop_beats       (drop_beats),
+        .drop_total       (drop_total)
     );
 
     lg_assemble u_assemble (
@@ -858,9 +867,14 @@ module lg_top (
         .lc_ready       (lc_ready),
         .lc_entry       (lc_entry),
         .lc_addr        (lc_addr),
+        .lc_pair        (lc_pair),
         .lc_data        (lc_data),
         .lc_resp        (lc_resp),
         .lc_beats       (lc_beats),
+        .drop_valid     (drop_valid),
+        .drop_entry     (drop_entry),
+        .drop_beats     (drop_beats),
+        .drop_total     (drop_total),
         .ld_valid       (ld_valid),
         .ld_entry       (ld_entry),
         .ld_error       (ld_error),
@@ -1144,6 +1158,7 @@ module lg_top (
                 .lc_ready      (lc_ready),
                 .lc_entry      (lc_entry),
                 .lc_addr       (lc_addr),
+                .lc_pair       (lc_pair),
                 .lc_data       (lc_data),
                 .lc_resp       (lc_resp),
                 .lc_beats      (lc_beats),
@@ -1170,7 +1185,8 @@ module lg_top (
             assign lc_valid   = 1'b0;
             assign lc_entry   = {`LG_ENTRY_W{1'b0}};
             assign lc_addr    = {`LG_LAND_ADDR_W{1'b0}};
-            assign lc_data    = {`LG_DATA_W{1'b0}};
+            assign lc_pair    = 1'b0;
+            assign lc_data    = {2 * `LG_DATA_W{1'b0}};
             assign lc_resp    = 2'b00;
             assign lc_beats   = {`LG_BEATS_W{1'b0}};
             assign cinv_ready = 1'b1;
