@@ -123,9 +123,9 @@ module lg_assemble (
     wire [             31:0] slot_weight;
     wire [              5:0] slot_offset;
     wire                     done_valid;
-    wire                     drop_valid;
-    wire                     drop_ready;
-    wire [  `LG_ENTRY_W-1:0] drop_entry;
+    wire                     stale_valid;
+    wire                     stale_ready;
+    wire [  `LG_ENTRY_W-1:0] stale_entry;
     wire [   `LG_LANE_W-1:0] done_lane;
     wire [    `LG_WIN_W-1:0] done_slot;
 
@@ -216,9 +216,9 @@ module lg_assemble (
         .sel_kind       (sel_kind),
         .sel_lane       (sel_lane),
         .sel_slot       (sel_slot),
-        .drop_valid     (drop_valid),
-        .drop_ready     (drop_ready),
-        .drop_entry     (drop_entry),
+        .drop_valid     (stale_valid),
+        .drop_ready     (stale_ready),
+        .drop_entry     (stale_entry),
         .sel_job        (sel_job),
         .sel_fmt        (sel_fmt),
         .sel_dim        (sel_dim),
@@ -291,9 +291,9 @@ module lg_assemble (
         .dl_cause     (dl_cause),
         .dl_resp      (dl_resp),
         .dl_pos       (dl_pos),
-        .drop_valid   (drop_valid),
-        .drop_ready   (drop_ready),
-        .drop_entry   (drop_entry),
+        .drop_valid   (stale_valid),
+        .drop_ready   (stale_ready),
+        .drop_entry   (stale_entry),
         .dd_valid     (dd_valid),
         .dd_entry     (dd_entry)
     );
