@@ -8,7 +8,7 @@ module lg_track_formal_sva (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    abort_valid,
-    input logic [ `LG_QUEUE_W-1:0] abort_queue,
+    input logic [`LG_NUM_QUEUES-1:0] abort_mask,
     input logic                    lk_valid,
     input logic                    lk_ready,
     input logic [ `LG_QUEUE_W-1:0] lk_queue,
@@ -77,7 +77,7 @@ module lg_track_formal_sva (
     end else begin
       if (abort_valid) begin
         for (int w = 0; w < Waiters; w++) begin
-          if (waiter_busy[w] && waiter_queue[w] == abort_queue) waiter_aborted[w] <= 1'b1;
+          if (waiter_busy[w] && abort_mask[waiter_queue[w]]) waiter_aborted[w] <= 1'b1;
         end
       end
       if (rq_valid && rq_ready) begin
@@ -107,7 +107,7 @@ module lg_track_formal_sva (
     end
   end
 
-  assign checked = wk_take && !waiter_aborted[wk_waiter] && !(abort_valid && waiter_queue[wk_waiter] == abort_queue);
+  assign checked = wk_take && !waiter_aborted[wk_waiter] && !(abort_valid && abort_mask[waiter_queue[wk_waiter]]);
 
   // Promises of lg_index, lg_update and lg_fetch
   m_track_slot_free :
@@ -136,7 +136,7 @@ bind lg_track lg_track_formal_sva u_track_formal_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .abort_valid(abort_valid),
-    .abort_queue(abort_queue),
+    .abort_mask (abort_mask),
     .lk_valid   (lk_valid),
     .lk_ready   (lk_ready),
     .lk_queue   (lk_job[`LG_JOB_W-1:1]),
