@@ -128,16 +128,12 @@ Checks not run or not met
   slots or the lane states, so a leak there is caught only if it later stops
   traffic or leaves STATUS.IDLE low. A pool lost before a reset in mid-test
   is not seen.
-* Of the 40 mutant rows, 34 are killed, M12, M30 and M35 are proved
-  equivalent (``make mutants-eqy``), M13 and M40 are waived with their
-  reasons in the table, and M01 (the tracker's ``nomerge_reg`` set in reset)
-  survives. M01 can be seen at the ``nomerge`` port of lg_track_entries,
-  which shows the flag of a free entry too. A miter of lg_track_entries at
-  512 entries, comparing the flag only where the entry is open, passed its
-  base case and induction step in 5 minutes 41 seconds, but it is not
-  committed, because the proof that lg_track reads the port only for an
-  open entry (in ``way_hit``) has not been written. The tracker's rows
-  therefore do not run in ``make mutants-ci``.
+* Of the 40 mutant rows, 34 are killed, M01, M12, M30 and M35 are proved
+  equivalent (``make mutants-eqy``), and M13 and M40 are waived with their
+  reasons in the table. The tracker's rows do not run in ``make mutants-ci``
+  yet, because ``track_unit`` is not listed in ``dv/mutants/ci_units.txt``.
+  The M01 proof was run step by step by hand. On a loaded machine it takes
+  72 minutes, beyond the 30 minutes ``make mutants-eqy`` allows a proof.
 * The M30 proof assumes that ``bag_done`` names only a valid job slot. No
   proof shows that lg_output keeps this rule. Its checker asserts only that
   a bag of the job is open (``a_bag_done``).
@@ -151,15 +147,16 @@ Checks not run or not met
   ``JOBS=2`` on a loaded machine passed every model as expected in 18
   minutes 44 seconds; the four passing models took 348 to 633 seconds each,
   over the five-minute budget.
-* The formal proofs (``make formal``) do not run in CI, and ``make formal``
-  fails: the full proof of lg_fetch_port does not finish within its limit
-  with k-induction, ``abc pdr`` or smtbmc with yices (see the verification
-  plan), and lg_track could be checked only to a depth of about 10 cycles,
-  which is too shallow to reach a walk. With the rebuilt searches the
-  bounded check and the cover of lg_track both reached step 9 of 12 in their
-  14-minute limit on a loaded machine, as did the earlier design run beside
-  them. lg_fetch_port's proof has not been run since its free pick became a
-  tree. Abort progress has no proof.
+* The formal proofs (``make formal``) do not run in CI. The proofs of
+  lg_fetch_port and lg_track are bounded to 8 cycles after reset, because
+  neither module has size parameters and their full-size proofs do not
+  finish (see the verification plan). At that depth the walk properties of
+  lg_track are not reached. On a loaded machine the bounded check of
+  lg_track took 666 of the 840 seconds a task may take, and the last whole
+  ``make formal`` run (22 minutes 40 seconds) failed two tasks, each of which
+  was changed afterwards and run again on its own. The concurrent checkers of
+  lg_wrr_arb and lg_regs_tables are not compiled into any testbench. Abort
+  progress has no proof.
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.

@@ -560,8 +560,8 @@ Models and proofs
 -----------------
 
 ``make model`` runs the Murphi models of the tracker protocol, at most
-``JOBS`` runs at a time. ``dv/formal/`` holds SymbiYosys proofs at small
-sizes, run by ``make formal``. Neither runs in CI.
+``JOBS`` runs at a time. ``dv/formal/`` holds the SymbiYosys proofs, run by
+``make formal``. Neither runs in CI.
 
 The last ``make model`` run (``JOBS=2``, on a shared machine with a load
 average near 17) gave these results, 18 minutes 44 seconds in all.
@@ -592,9 +592,80 @@ average near 17) gave these results, 18 minutes 44 seconds in all.
      - fail
      - fails as expected (a write fell inside the read) in under 1 s
 
-The full lg_fetch_port proof has not finished within its limit with any
-engine we tried, so ``make formal`` fails. The known-issues list gives the
-runs.
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs ``dv/formal/run.sh``, which starts every task of every
+``.sby`` file in ``dv/formal/`` with SymbiYosys, four at a time
+(``FORMAL_JOBS``), and fails unless each task passes. A task that runs past
+840 seconds (``FORMAL_TIMEOUT``) fails too. Yosys reads only immediate
+assertions, so each harness states its properties that way, and the same
+properties are written as concurrent SVA in the ``*_formal_sva.sv`` checkers
+of ``dv/checkers/``, which are bound into unit testbenches and run in
+Verilator. lg_fifo, lg_rr_arb and lg_fetch_port have theirs in the fetch
+unit test and lg_track in the track unit test. The checkers of lg_wrr_arb
+and lg_regs_tables are not yet compiled into any testbench.
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+   :widths: 16 22 30 32
+
+   * - Module
+     - Size
+     - Properties
+     - Check and run time
+   * - lg_fifo
+     - depths 3, 4, 8 and 16
+     - occupancy, ready and valid, order and data
+     - k-induction (depth 4), 0 to 1 s each, cover (depth 24) 0 s
+   * - lg_rr_arb
+     - 3, 4, 8, 16 and 24 requesters
+     - grants go to requesters one at a time, a held request wins within
+       N - 1 grants
+     - k-induction (depth 4), 1 to 11 s each, cover (depth 16) 3 s
+   * - lg_wrr_arb
+     - 16 queues with 4-bit weights, 4 with 2-bit weights
+     - as lg_rr_arb, and a holder takes at most its weight in a row
+     - k-induction (depth 4), 42 s and 1 s, cover (depth 16) 1 s
+   * - lg_regs_tables
+     - full size (64 tables, two slots)
+     - reference counts, the live slot an admission captures and its
+       descriptor, for one table chosen freely
+     - k-induction (depth 3), 29 s, cover (depth 12) 4 s
+   * - lg_fetch_port
+     - full size (256 nodes, 64 IDs)
+     - no node handed out twice, every R beat goes to the oldest burst of its
+       ID, the row budget, one burst followed to its landing beats
+     - bounded (depth 8), 289 s, cover (depth 8) 115 s
+   * - lg_track
+     - full size (512 entries)
+     - a fetch requested once per allocation, the walk properties below
+     - bounded (depth 8), 666 s, cover (depth 8) past 840 s, see below
+
+The times are SymbiYosys's elapsed time per task on a shared machine with a
+load average near 20, with one or two tasks running at a time. The last
+``FORMAL_JOBS=2 make formal`` took 22 minutes 40 seconds and failed two
+tasks. The bounded check of lg_fetch_port was stopped there to change its
+harness and then passed on its own as given. The cover of lg_track ran past
+its 840 seconds with a second cover that has since been dropped.
+
+lg_fetch_port and lg_track take their sizes from local parameters and from
+``lg_defines.vh`` without an override, so they can be proved only at full
+size, and there the proofs are bounded. For lg_fetch_port the k-induction
+at full size did not finish with smtbmc and yices or with ``abc pdr``, and
+with the pool invariants it needed (one per node, and one per pair of nodes
+that no two busy nodes of an ID share a place in its list) the model alone
+took more than 8 minutes to build. The node count, the ID count and the row
+limits are local parameters of the port. An unbounded proof of the ID pool
+at a few nodes and IDs needs them as module parameters.
+For lg_track the first walk comes 10 cycles after reset, and a run of 12
+cycles had reached only its ninth step after 14 minutes. At 8 cycles the
+properties of the walk (the followed lookup is walked once, from a fetch of
+its own key, and only after the entry has landed, with its own landing
+chunk) are not reached, and what is checked is that no entry is fetched
+twice before it lands, for every sequence of lookups, landings,
+invalidations and stalls. The track unit test runs all of them as
+concurrent assertions on every lookup.
 
 The RELAXED bound check is itself tested in ``dv/tests/test_check.py``
 (``test_relaxed_bound_catches_wrong_sums``, part of ``make test``). Every
@@ -671,7 +742,7 @@ of ``queue_unit``.
      - yes
    * - ``track_unit``
      - M01 to M03
-     - M01 survives, M02 and M03 killed
+     - M01 proved equivalent, M02 and M03 killed
      - no
    * - ``reduce_unit``
      - M15 to M17
@@ -693,22 +764,13 @@ of ``queue_unit``.
 M13 and M40 are the two rows the table may waive, each with its reason in
 the status column.
 
-One row survives:
-
-* M01 sets ``nomerge_reg`` of every tracker entry in reset. The flag is read
-  only for an open entry, and the allocation that opens an entry writes the
-  flag in the same cycle, so we believe the fault cannot be seen at the ports
-  of lg_track. It can be seen at the ``nomerge`` port of lg_track_entries,
-  because that port shows the flag of a free entry as well. lg_track reads
-  the port only in ``way_hit``, where it is masked by the entry's open flag,
-  but no proof covers that reader yet. A miter of lg_track_entries alone at
-  512 entries, like the one for M30, asserted every output and register
-  equal except the flag, which it compared only where ``open_reg`` is set.
-  Read with ``--no-implicit-memories``, its base case and induction step
-  passed in 5 minutes 41 seconds (2.6 GB), and a copy whose fault also reset
-  ``open_reg`` to one failed the induction step. It is not committed,
-  because ``make mutants-eqy`` runs only the proofs of rows marked
-  equivalent, and this half alone does not make M01 equivalent.
+No row survives. M01 sets ``nomerge_reg`` of every tracker entry in reset. Reset also clears
+``open_reg``, and the allocation that opens an entry writes the flag in the
+same cycle, so the fault cannot be seen at the ports of lg_track. It can be
+seen at the ``nomerge`` port of lg_track_entries, because that port shows
+the flag of a free entry as well. lg_track reads the port only in
+``way_hit``, where it is masked by the entry's open flag. It is proved
+equivalent in two parts, as below.
 
 M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write of
 a new job into the slot clears the flag, and the flag of a free slot reaches
@@ -824,6 +886,12 @@ Yosys and yosys-smtbmc itself, with the model preparation that sby uses.
      - lg_update_step
      - eqy, 166 partitions
      - all proved, 3 min 49 s wall
+   * - M01
+     - lg_track, then lg_track_entries
+     - combinational miter, then miter with base case and induction
+     - proved, each step run by hand with the commands of ``M01.ys``: Yosys
+       7 min 4 s and bitwuzla 19 min 31 s, then Yosys 3 min 21 s, base case
+       1 min 15 s and induction 40 min 34 s
 
 The M30 proof is compositional. The design and the faulty lg_queue_jobs
 each drive their own copy of the unchanged lg_queue_cmpl, which hands back
@@ -843,6 +911,41 @@ the rule a ``bag_done`` on a free slot at its last bag asks for a record in the
 design and not with the fault. The arrays of lg_queue_jobs are mapped to
 flops before the model is written (``memory_map``), because with SMT-LIB
 arrays the induction step had not finished after 10 minutes.
+
+M01 is proved in two parts (``M01.ys``), both at the full 512 entries. The
+first part shows that lg_track reads the ``nomerge`` port of
+lg_track_entries only where the entry is open. Yosys reads lg_track twice,
+once as it is and once with the port masked by ``open_reg`` (a copy of
+lg_track_entries.v that the script makes with one substitution, and fails if
+the substitution does not apply). In both copies every register is turned
+into an input for its value and an output for its next value, and every RAM
+wrapper into inputs for its read data and outputs for its address, write
+data and enables. The miter of the two copies is then combinational, and
+yosys-smtbmc with bitwuzla proves it in one step. So from any state, and
+whatever the entries and RAMs hold, both copies give the same outputs and
+the same next state. Yosys's own SAT command had not started on this miter
+after more than 10 minutes of ``opt``, and the AIG that ABC would need ran
+out of memory while it was being built.
+
+The second part is a miter of lg_track_entries and the faulty copy
+(``lg_track_entries_miter.sv``), proved by the base case and a one-step
+induction with yosys-smtbmc and bitwuzla. It asserts that every output and
+register is equal, except ``nomerge`` and ``nomerge_reg``, which must be
+equal wherever ``open_reg`` is set. Reset clears ``open_reg``, and only an
+allocation sets it, in the same cycle as it writes the flag, so this is
+inductive. The two parts together give equal behaviour of lg_track, because
+the faulty register reaches the rest of the tracker only through that port.
+The first part depends on three names inside the tracker: the line
+``assign nomerge[e] = nomerge_reg[e];`` of lg_track_entries, the register
+``open_reg``, and the wire ``e_nomerge`` of lg_track, whose name is hidden
+together with the port so that the flag register gets the same name in
+both copies. A change to any of them makes the script fail rather than pass.
+
+The M01 times in the table were taken on a machine with a load average near
+20, 72 minutes of wall time in all, of which the induction step used 11
+minutes 39 seconds of processor time. Under such a load the proof does not
+fit the 30-minute limit of ``make mutants-eqy``, and it has not yet been run
+through the runner as a whole.
 
 To show that the setup can fail, the M35 proof was also run once by hand on
 a copy that has the M35 fault and, in addition, keeps ``killed_reg`` in

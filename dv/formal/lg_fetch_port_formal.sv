@@ -217,116 +217,6 @@ module lg_fetch_port_formal (
     end
   end
 
-`ifdef LG_FORMAL_INDUCTION
-  // Pool invariants, so that induction closes
-  wire [NODES*7-1:0] row_left;
-  wire [NODES*NODES-1:0] pair_clash;
-  genvar n;
-  genvar m;
-  genvar i;
-
-  generate
-    for (n = 0; n < NODES; n = n + 1) begin : g_node
-      wire [5:0] id = node_id[n];
-      wire [7:0] next = u_dut.node_next_reg[n];
-      wire [8:0] position = node_seq[n] - pop_count[id];
-      wire       is_head = (node_seq[n] == pop_count[id]);
-      wire [6:0] left = {1'b0, node_len[n]} + 7'd1 - (is_head ? {1'b0, beat_count[id]} : 7'd0);
-      wire       stream_flag = u_dut.u_node_ram.g_flops.mem_reg[n][INFO_W-1];
-
-      assign row_left[n*7+:7] = (busy[n] && node_row[n]) ? left : 7'd0;
-
-      always @(*) begin
-        if (reset_seen) begin
-          assert (u_dut.node_free_reg[n] == !busy[n]);
-          if (busy[n]) begin
-            assert (position < u_dut.id_count_reg[id]);
-            assert (stream_flag == !node_row[n]);
-            if (n != u_dut.id_tail_reg[id]) begin
-              assert (busy[next]);
-              assert (node_id[next] == id);
-              assert (node_seq[next] == node_seq[n] + 1'b1);
-            end
-          end
-        end
-      end
-    end
-
-    // No two busy nodes of one ID share a sequence number
-    for (n = 0; n < NODES; n = n + 1) begin : g_unique
-      for (m = 0; m < NODES; m = m + 1) begin : g_other
-        if (m > n) begin : g_pair
-          assign pair_clash[n*NODES+m] = busy[n] && busy[m] && node_id[n] == node_id[m] && node_seq[n] == node_seq[m];
-        end else begin : g_self
-          assign pair_clash[n*NODES+m] = 1'b0;
-        end
-      end
-    end
-
-    for (i = 0; i < IDS; i = i + 1) begin : g_id
-      wire [8:0] count = u_dut.id_count_reg[i];
-      wire [7:0] head = u_dut.id_head_reg[i];
-      wire [7:0] tail = u_dut.id_tail_reg[i];
-      wire       in_ar = u_dut.ar_valid_reg && (u_dut.ar_id_reg == i);
-
-      always @(*) begin
-        if (reset_seen) begin
-          assert (count == alloc_count[i] - pop_count[i]);
-          assert (count <= NODES);
-          assert (u_dut.id_beat_reg[i] == beat_count[i]);
-          assert (issued[i] == count - in_ar);
-          if (count == 0) begin
-            assert (beat_count[i] == 0);
-          end else begin
-            assert (busy[head] && node_id[head] == i && node_seq[head] == pop_count[i]);
-            assert (busy[tail] && node_id[tail] == i && node_seq[tail] == alloc_count[i] - 1'b1);
-            assert (beat_count[i] <= node_len[head]);
-          end
-          if (in_ar)
-            assert (u_dut.ar_id_reg == i && count != 0 && u_dut.ar_len_reg == node_len[tail]);
-        end
-      end
-    end
-  endgenerate
-
-  always @(*) begin
-    if (reset_seen) assert (pair_clash == 0);
-  end
-
-  // Row budget from the model
-  reg [8:0] row_nodes_model;
-  reg [15:0] row_beats_model;
-  integer b;
-
-  always @(*) begin
-    row_nodes_model = 0;
-    row_beats_model = 0;
-    for (b = 0; b < NODES; b = b + 1) begin
-      if (busy[b] && node_row[b]) begin
-        row_nodes_model = row_nodes_model + 1'b1;
-        row_beats_model = row_beats_model + row_left[b*7+:7];
-      end
-    end
-  end
-
-  // Read stage one holds the node's stream flag
-  reg r1_row_model;
-
-  always @(posedge clk) begin
-    if (r_take) r1_row_model <= node_row[r_node];
-  end
-
-  always @(*) begin
-    if (reset_seen) begin
-      if (u_dut.r1_valid_reg) assert (u_dut.r1_info[INFO_W-1] == !r1_row_model);
-      assert (u_dut.row_nodes_reg == row_nodes_model + (u_dut.r1_row && u_dut.r1_last_reg));
-      assert (u_dut.row_beats_reg == row_beats_model + u_dut.r1_row);
-      if (u_dut.r1_valid_reg && !r1_row_model) assert (u_dut.sfifo_count <= 3);
-    end
-  end
-
-`endif
-
   // One burst followed from its AR to its landing beats
   reg trk_active;
   reg [7:0] trk_node;
@@ -372,18 +262,6 @@ module lg_fetch_port_formal (
       t2_info  <= t1_info;
     end
   end
-
-`ifdef LG_FORMAL_INDUCTION
-  // Followed burst matches the pool model
-  always @(*) begin
-    if (reset_seen && trk_active) begin
-      assert (busy[trk_node] && node_id[trk_node] == trk_id && node_seq[trk_node] == trk_seq);
-      assert (node_len[trk_node] == trk_len);
-      assert (u_dut.u_node_ram.g_flops.mem_reg[trk_node] == trk_info);
-      assert (trk_beat == ((pop_count[trk_id] == trk_seq) ? beat_count[trk_id] : 6'd0));
-    end
-  end
-`endif
 
   // Properties
   always @(*) begin

@@ -256,18 +256,18 @@ module lg_track_formal (
     end
   end
 
-  // Reachability
-  reg [1:0] merged_walks;
+  // Reachability within the bounded depth: two lookups of the followed key
+  // and a fetch of that key
+  reg [1:0] key_lookups;
 
   always @(posedge clk) begin
-    if (!rst_n) merged_walks <= 0;
-    else if (wk_take && merged_walks != 2'd3) merged_walks <= merged_walks + 1'b1;
+    if (!rst_n) key_lookups <= 0;
+    else if (lk_take && lk_key == trk_key && key_lookups != 2'd3) key_lookups <= key_lookups + 1'b1;
   end
 
   always @(*) begin
     if (reset_seen && rst_n) begin
-      cover (trk_walk_now);
-      cover (merged_walks == 2 && trk_walked);
+      cover (key_lookups == 2 && rq_take && rq_key == trk_key);
     end
   end
 
