@@ -154,7 +154,9 @@ Checks not run or not met
   lg_track are not reached. On a loaded machine the bounded check of
   lg_track took 666 of the 840 seconds a task may take, and the last whole
   ``make formal`` run (22 minutes 40 seconds) failed two tasks, each of which
-  was changed afterwards and run again on its own. The concurrent checkers of
+  was changed afterwards and run again on its own. The cover task of
+  lg_track still fails: its cover is reached in step 7 after 317 seconds,
+  but writing the trace then runs past the limit. The concurrent checkers of
   lg_wrr_arb and lg_regs_tables are not compiled into any testbench. Abort
   progress has no proof.
 * The activation-stall figure compares the longest gap between one queue's
