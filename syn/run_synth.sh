@@ -94,6 +94,26 @@ time_design() {
     echo "timing paths in $report"
 }
 
+# Cells, flip-flops, cell area and macros of each unit's own netlist, from
+# its synthesis statistics
+unit_table() {
+    local unit stat
+    printf '%-12s %9s %9s %12s %7s\n' unit cells flops area_um2 macros
+    for unit in "$@"; do
+        stat="$root/build/pnr/$unit/reports/asap7/$unit/base/synth_stat.txt"
+        [ -s "$stat" ] || { echo "no synthesis statistics at $stat"; return 1; }
+        awk -v unit="$unit" '
+            /cells$/ && !cells { cells = $1 }
+            $NF ~ /^(DFF|SDF|ASYNC_DFF|DHL|DLL)/ { flops += $1 }
+            $NF ~ /^fake(ram|regfile)/ { macros += $1 }
+            /Chip area for (top )?module/ { area = $NF }
+            END {
+                if (!cells || !area) { print "cell count or area missing for " unit; exit 1 }
+                printf "%-12s %9d %9d %12.0f %7d\n", unit, cells, flops, area, macros
+            }' "$stat" || return 1
+    done
+}
+
 if [ $# -eq 0 ]; then
     # Whole engine, unit by unit
     jobs="${SYNTH_JOBS:-4}"
@@ -148,6 +168,7 @@ PY
     done
     LG_MAX_ENDPOINTS="${LG_MAX_ENDPOINTS:-10000}" \
         time_design lg_top "$dir" "$netlists" "$stats" "$(echo $whole_units | wc -w)"
+    unit_table $whole_units | tee "$dir/units.txt"
 else
     for top in "$@"; do
         synth_one "$top"
