@@ -36,10 +36,10 @@ What works in this release, each shown by the tests named in
   output, 32- and 64-bit indices, pad and the ERROR, SKIP and CLAMP bounds
   modes, and all six row formats (FP32, BF16, FP16, FP8 E4M3, INT8 and INT4
   row-wise).
-- The 512-entry row tracker, which merges fetches of a row already in
-  flight across bags and queues, two read ports with 64 IDs each, rows that
-  cross beats and 4 KB boundaries, and read errors that end only the bags
-  that needed the data.
+- The 512-entry row tracker, which merges lookups of a row already in
+  flight or still in the landing buffer across bags and queues, two read
+  ports with 64 IDs each, rows that cross beats and 4 KB boundaries, and read
+  errors that end only the bags that needed the data.
 - UPDATE jobs with SGD and row-wise Adagrad on FP32, BF16 and FP16 tables in
   eight update slots, with repeated rows applied in index order through
   memory, gathers of the same rows in flight never seeing a torn row, and
@@ -52,7 +52,9 @@ What works in this release, each shown by the tests named in
 - Two table generations with DEFINE (refused while the slot is referenced),
   ACTIVATE between two admissions, retirement and INVALIDATE; pause (a paused
   queue gives back its staged bags), resume, drain and abort (ABORTING, then
-  ABORTED with IRQ_STATUS bit 19); reset in mid-traffic.
+  ABORTED with IRQ_STATUS bit 19); reset in mid-traffic. Aborts of several
+  queues, up to all 16 written back to back, run together, and each queue
+  reports ABORTED as soon as its own resources are free.
 
 Open points are in `doc/known_issues.rst`.
 
