@@ -928,8 +928,8 @@ No row survives. M01 sets ``nomerge_reg`` of every tracker entry in reset. Reset
 ``open_reg``, and the allocation that opens an entry writes the flag in the
 same cycle, so the fault cannot be seen at the ports of lg_track. It can be
 seen at the ``nomerge`` port of lg_track_entries, because that port shows
-the flag of a free entry as well. lg_track reads the port only in
-``way_hit``, where it is masked by the entry's open flag. It is proved
+the flag of a free entry as well. The tracker reads the port only in
+``way_hit`` of lg_track_front, where it is masked by the entry's open flag. It is proved
 equivalent in two parts, as below.
 
 M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write of
@@ -1049,9 +1049,9 @@ Yosys and yosys-smtbmc itself, with the model preparation that sby uses.
    * - M01
      - lg_track, then lg_track_entries
      - combinational miter, then miter with base case and induction
-     - proved, each step run by hand with the commands of ``M01.ys``: Yosys
-       7 min 4 s and bitwuzla 19 min 31 s, then Yosys 3 min 21 s, base case
-       1 min 15 s and induction 40 min 34 s
+     - proved, each part run by hand with the commands of ``M01.ys``: first
+       part 11 min 9 s (bitwuzla 8 min 20 s), then Yosys 2 min 34 s, base
+       case 29 s and induction 15 min 29 s
 
 The M30 proof is compositional. The design and the faulty lg_queue_jobs
 each drive their own copy of the unchanged lg_queue_cmpl, which hands back
@@ -1095,17 +1095,20 @@ equal wherever ``open_reg`` is set. Reset clears ``open_reg``, and only an
 allocation sets it, in the same cycle as it writes the flag, so this is
 inductive. The two parts together give equal behaviour of lg_track, because
 the faulty register reaches the rest of the tracker only through that port.
-The first part depends on three names inside the tracker: the line
+The first part depends on four names inside the tracker: the line
 ``assign nomerge[e] = nomerge_reg[e];`` of lg_track_entries, the register
-``open_reg``, and the wire ``e_nomerge`` of lg_track, whose name is hidden
-together with the port so that the flag register gets the same name in
-both copies. A change to any of them makes the script fail rather than pass.
+``open_reg``, the wire ``e_nomerge`` of lg_track and the port of the same
+name of lg_track_front. The last two are hidden together with the port so
+that the flag register gets the same name in both copies. A change to any
+of them makes the script fail rather than pass. Its file lists name every
+source of the tracker (lg_track.v, lg_track_front.v and the blocks below
+them), so a new file of the tracker has to be added there.
 
-The M01 times in the table were taken on a machine with a load average near
-20, 72 minutes of wall time in all, of which the induction step used 11
-minutes 39 seconds of processor time. Under such a load the proof does not
-fit the 30-minute limit of ``make mutants-eqy``, and it has not yet been run
-through the runner as a whole.
+The M01 times in the table were taken on the split tracker (lg_track with
+lg_track_front) on a machine with a load average near 30, with the two
+parts side by side. The peak memory was 3.0 GB, in the induction step. The
+parts run one after the other in the runner, so ``run_eqy.py`` gives M01 a
+limit of 90 minutes in place of the 30 minutes of ``make mutants-eqy``.
 
 To show that the setup can fail, the M35 proof was also run once by hand on
 a copy that has the M35 fault and, in addition, keeps ``killed_reg`` in

@@ -28,6 +28,11 @@ KINDS = ('.eqy', '.ys')
 SMTBMC = ['yosys-smtbmc', '-s', 'bitwuzla', '--noprogress', '-t', '1']
 SMTBMC_CHECKS = (('base', ['--presat']), ('induction', ['-i']))
 
+# Proofs that need more than --timeout, in seconds. M01 runs a combinational
+# miter of the whole tracker and then an induction over 512 entries, one
+# after the other.
+LIMITS = {'M01': 5400}
+
 
 def run_logged(command, log, timeout):
     """Runs command from the repository root into log. None when it timed out,
@@ -117,7 +122,7 @@ def prove(row, jobs, timeout, kind):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--jobs', type=int, default=2)
-    parser.add_argument('--timeout', type=int, default=1800, help='wall-clock limit per proof')
+    parser.add_argument('--timeout', type=int, default=1800, help='wall-clock limit per proof, raised for the proofs in LIMITS')
     parser.add_argument('--only', default='', help='comma-separated row ids')
     args = parser.parse_args()
 
@@ -145,7 +150,7 @@ def main():
         elif not row['status'].startswith('equivalent'):
             outcome = 'FAIL (row is not marked equivalent)'
         else:
-            outcome = prove(row, args.jobs, args.timeout, kinds[name])
+            outcome = prove(row, args.jobs, max(args.timeout, LIMITS.get(name, 0)), kinds[name])
         failed += not outcome.startswith('PASS')
         print(f'{name}\t{outcome}', flush=True)
     return 1 if failed else 0

@@ -8,14 +8,15 @@ exec -q -expect-return 0 -- grep -q 'nomerge_reg\[e\]&&open_reg\[e\];' build/mut
 
 # Both copies get every register turned into an input and an output and every
 # RAM wrapper cut the same way, so the miter compares outputs and next state
-# from one shared state. The two names of the unmasked port are hidden, so the
-# flag register is named alike in both copies.
-read_slang --best-effort-hierarchy --no-implicit-memories -I rtl --top lg_track rtl/common/lg_fifo.v rtl/common/lg_ram_1r1w.v rtl/common/lg_lowest.v rtl/lg_track_pick.v rtl/lg_track_ring.v rtl/lg_track_walk.v rtl/lg_track_entries.v rtl/lg_track.v
+# from one shared state. The other names of the unmasked port (in lg_track
+# and lg_track_front) are hidden, so the flag register is named alike in both
+# copies.
+read_slang --best-effort-hierarchy --no-implicit-memories -I rtl --top lg_track rtl/common/lg_fifo.v rtl/common/lg_ram_1r1w.v rtl/common/lg_lowest.v rtl/lg_track_pick.v rtl/lg_track_ring.v rtl/lg_track_walk.v rtl/lg_track_entries.v rtl/lg_track_front.v rtl/lg_track.v
 blackbox lg_ram_1r1w$*
 hierarchy -top lg_track
 proc
 flatten
-rename -hide w:e_nomerge w:u_entries.nomerge
+rename -hide w:e_nomerge w:u_entries.nomerge w:u_front.e_nomerge
 opt_clean
 dffunmap
 expose -evert-dff -dff lg_track
@@ -25,12 +26,12 @@ select -assert-none lg_track/t:$*ff* lg_track/t:$mem* lg_track/t:$*latch* lg_tra
 rename lg_track lg_track_design
 design -stash design
 
-read_slang --best-effort-hierarchy --no-implicit-memories -I rtl --top lg_track rtl/common/lg_fifo.v rtl/common/lg_ram_1r1w.v rtl/common/lg_lowest.v rtl/lg_track_pick.v rtl/lg_track_ring.v rtl/lg_track_walk.v build/mutants-eqy/M01/lg_track_entries_open.v rtl/lg_track.v
+read_slang --best-effort-hierarchy --no-implicit-memories -I rtl --top lg_track rtl/common/lg_fifo.v rtl/common/lg_ram_1r1w.v rtl/common/lg_lowest.v rtl/lg_track_pick.v rtl/lg_track_ring.v rtl/lg_track_walk.v build/mutants-eqy/M01/lg_track_entries_open.v rtl/lg_track_front.v rtl/lg_track.v
 blackbox lg_ram_1r1w$*
 hierarchy -top lg_track
 proc
 flatten
-rename -hide w:e_nomerge w:u_entries.nomerge
+rename -hide w:e_nomerge w:u_entries.nomerge w:u_front.e_nomerge
 opt_clean
 dffunmap
 expose -evert-dff -dff lg_track

@@ -7,6 +7,7 @@ module lg_track_entries_miter (
     input wire alloc_valid,
     input wire [`LG_ENTRY_W-1:0] alloc_entry,
     input wire alloc_wait,
+    input wire alloc_orphan,
     input wire alloc_hashed,
     input wire alloc_update,
     input wire alloc_fill,
@@ -46,12 +47,14 @@ module lg_track_entries_miter (
     wire [`LG_NUM_ENTRIES-1:0] gold_nomerge;
     wire [`LG_NUM_ENTRIES-1:0] gold_hashed;
     wire [`LG_NUM_ENTRIES-1:0] gold_fetching;
+    wire [`LG_NUM_ENTRIES-1:0] gold_landed;
     wire [`LG_NUM_ENTRIES-1:0] gold_failed;
     wire [`LG_NUM_ENTRIES-1:0] gold_waiting;
     wire [`LG_NUM_ENTRIES-1:0] gold_wait_foreign;
     wire [`LG_NUM_ENTRIES-1:0] gold_mark_now;
     wire [`LG_NUM_ENTRIES-1:0] gold_walk_pending;
     wire [`LG_NUM_ENTRIES-1:0] gold_wake_pending;
+    wire [`LG_NUM_ENTRIES-1:0] gold_releasing;
     wire [`LG_NUM_ENTRIES-1:0] gold_freeable;
     wire [`LG_NUM_ENTRIES*10-1:0] gold_count;
     wire [`LG_NUM_ENTRIES-1:0] gold_entry_orphan;
@@ -63,12 +66,14 @@ module lg_track_entries_miter (
     wire [`LG_NUM_ENTRIES-1:0] gate_nomerge;
     wire [`LG_NUM_ENTRIES-1:0] gate_hashed;
     wire [`LG_NUM_ENTRIES-1:0] gate_fetching;
+    wire [`LG_NUM_ENTRIES-1:0] gate_landed;
     wire [`LG_NUM_ENTRIES-1:0] gate_failed;
     wire [`LG_NUM_ENTRIES-1:0] gate_waiting;
     wire [`LG_NUM_ENTRIES-1:0] gate_wait_foreign;
     wire [`LG_NUM_ENTRIES-1:0] gate_mark_now;
     wire [`LG_NUM_ENTRIES-1:0] gate_walk_pending;
     wire [`LG_NUM_ENTRIES-1:0] gate_wake_pending;
+    wire [`LG_NUM_ENTRIES-1:0] gate_releasing;
     wire [`LG_NUM_ENTRIES-1:0] gate_freeable;
     wire [`LG_NUM_ENTRIES*10-1:0] gate_count;
     wire [`LG_NUM_ENTRIES-1:0] gate_entry_orphan;
@@ -81,6 +86,7 @@ module lg_track_entries_miter (
         .alloc_valid (alloc_valid),
         .alloc_entry (alloc_entry),
         .alloc_wait (alloc_wait),
+        .alloc_orphan (alloc_orphan),
         .alloc_hashed (alloc_hashed),
         .alloc_update (alloc_update),
         .alloc_fill (alloc_fill),
@@ -116,12 +122,14 @@ module lg_track_entries_miter (
         .nomerge (gold_nomerge),
         .hashed (gold_hashed),
         .fetching (gold_fetching),
+        .landed (gold_landed),
         .failed (gold_failed),
         .waiting (gold_waiting),
         .wait_foreign (gold_wait_foreign),
         .mark_now (gold_mark_now),
         .walk_pending (gold_walk_pending),
         .wake_pending (gold_wake_pending),
+        .releasing (gold_releasing),
         .freeable (gold_freeable),
         .count (gold_count),
         .entry_orphan (gold_entry_orphan),
@@ -137,6 +145,7 @@ module lg_track_entries_miter (
         .alloc_valid (alloc_valid),
         .alloc_entry (alloc_entry),
         .alloc_wait (alloc_wait),
+        .alloc_orphan (alloc_orphan),
         .alloc_hashed (alloc_hashed),
         .alloc_update (alloc_update),
         .alloc_fill (alloc_fill),
@@ -172,12 +181,14 @@ module lg_track_entries_miter (
         .nomerge (gate_nomerge),
         .hashed (gate_hashed),
         .fetching (gate_fetching),
+        .landed (gate_landed),
         .failed (gate_failed),
         .waiting (gate_waiting),
         .wait_foreign (gate_wait_foreign),
         .mark_now (gate_mark_now),
         .walk_pending (gate_walk_pending),
         .wake_pending (gate_wake_pending),
+        .releasing (gate_releasing),
         .freeable (gate_freeable),
         .count (gate_count),
         .entry_orphan (gate_entry_orphan),
@@ -190,12 +201,14 @@ module lg_track_entries_miter (
     localparam N = `LG_NUM_ENTRIES;
 
     // Every output but nomerge, which only has to agree on open entries
-    wire outputs_same = ({gold_live, gold_open, gold_hashed, gold_fetching, gold_failed, gold_waiting,
-                          gold_wait_foreign, gold_mark_now, gold_walk_pending, gold_wake_pending,
-                          gold_freeable, gold_count, gold_entry_orphan, gold_entry_nofill, gold_q_busy} ==
-                         {gate_live, gate_open, gate_hashed, gate_fetching, gate_failed, gate_waiting,
-                          gate_wait_foreign, gate_mark_now, gate_walk_pending, gate_wake_pending,
-                          gate_freeable, gate_count, gate_entry_orphan, gate_entry_nofill, gate_q_busy});
+    wire outputs_same = ({gold_live, gold_open, gold_hashed, gold_fetching, gold_landed, gold_failed,
+                          gold_waiting, gold_wait_foreign, gold_mark_now, gold_walk_pending,
+                          gold_wake_pending, gold_releasing, gold_freeable, gold_count, gold_entry_orphan,
+                          gold_entry_nofill, gold_q_busy} ==
+                         {gate_live, gate_open, gate_hashed, gate_fetching, gate_landed, gate_failed,
+                          gate_waiting, gate_wait_foreign, gate_mark_now, gate_walk_pending,
+                          gate_wake_pending, gate_releasing, gate_freeable, gate_count, gate_entry_orphan,
+                          gate_entry_nofill, gate_q_busy});
     wire nomerge_open_same = (((gold_nomerge ^ gate_nomerge) & gold_open) == {N{1'b0}});
 
 `define LG_SAME(path) (gold.path == gate.path)
