@@ -154,11 +154,12 @@ Checks not run or not met
   neither module has size parameters and their full-size proofs do not
   finish (see the verification plan). At that depth the walk properties of
   lg_track are not reached. On a loaded machine the bounded check of
-  lg_track took 666 of the 840 seconds a task may take, and the last whole
+  lg_track took 347 of the 840 seconds a task may take, and the last whole
   ``make formal`` run (22 minutes 40 seconds) failed two tasks, each of which
   was changed afterwards and run again on its own. The cover task of
-  lg_track still fails: its cover is reached in step 7 after 317 seconds,
-  but writing the trace then runs past the limit. The concurrent checkers of
+  lg_track still fails. Its cover is reached in step 7 after 310 seconds,
+  and writing the trace as a Verilog testbench then runs past the limit,
+  although no VCD is written. The concurrent checkers of
   lg_wrr_arb and lg_regs_tables are not compiled into any testbench. Abort
   progress has no proof.
 * The activation-stall figure compares the longest gap between one queue's

@@ -797,17 +797,20 @@ and lg_regs_tables are not yet compiled into any testbench.
    * - lg_track
      - full size (512 entries)
      - a fetch requested once per allocation, the walk properties below
-     - bounded (depth 8), 666 s, cover (depth 8) fails, see below
+     - bounded (depth 8), 347 s, cover (depth 8) fails, see below
 
 The times are SymbiYosys's elapsed time per task on a shared machine with a
 load average near 20, with one or two tasks running at a time. The last
 ``FORMAL_JOBS=2 make formal`` took 22 minutes 40 seconds and failed two
 tasks. The bounded check of lg_fetch_port was stopped there to change its
 harness and then passed on its own as given. The cover of lg_track ran past
-its 840 seconds with a second cover that has since been dropped. Run again
-on its own, its one cover was reached in step 7 after 317 seconds, but
-writing the VCD trace of the full-size tracker then ran on to the time
-limit, so that task still fails.
+its 840 seconds with a second cover that has since been dropped. On the
+split tracker its one cover is reached in step 7 after 310 seconds. The
+cover task writes no VCD (``vcd off``), but yosys-smtbmc still writes the
+trace as a Verilog testbench, which sby gives no option to skip, and at 512
+entries that runs on to the time limit, so the task still fails. The lg_track
+times are from ``FORMAL_JOBS=1 bash dv/formal/run.sh lg_track`` at a load
+average near 27.
 
 lg_fetch_port and lg_track take their sizes from local parameters and from
 ``lg_defines.vh`` without an override, so they can be proved only at full

@@ -11,12 +11,15 @@ bmc: mode bmc
 bmc: depth 8
 cover: mode cover
 cover: depth 8
+# No VCD is written for the cover trace, because at 512 entries writing it
+# took longer than the task limit.
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top lg_track_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track.v lg_track_formal.sv
+read_slang -I . --top lg_track_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_formal.sv
 prep -top lg_track_formal
 
 [files]
@@ -28,5 +31,6 @@ prep -top lg_track_formal
 ../../rtl/lg_track_ring.v
 ../../rtl/lg_track_walk.v
 ../../rtl/lg_track_entries.v
+../../rtl/lg_track_front.v
 ../../rtl/lg_track.v
 lg_track_formal.sv

@@ -14,6 +14,7 @@ module lg_track_formal (
     input wire                   lk_valid,
     input wire [  `LG_JOB_W-1:0] lk_job,
     input wire [ `LG_LANE_W-1:0] lk_lane,
+    input wire                   lk_bank,
     input wire [  `LG_WIN_W-1:0] lk_slot,
     input wire [`LG_TABLE_W-1:0] lk_table,
     input wire                   lk_gen_slot,
@@ -77,12 +78,15 @@ module lg_track_formal (
       .haz_take_slot (haz_take_slot),
       .haz_take_key  (haz_take_key),
       .haz_write_ok  (haz_write_ok),
+      .haz_release_valid(1'b0),
+      .haz_release_slot({`LG_USLOT_W{1'b0}}),
       .job_info      ({(`LG_NUM_JOBS * `LG_JI_W) {1'b0}}),
       .trk_init_done (trk_init_done),
       .lk_valid      (lk_valid),
       .lk_ready      (lk_ready),
       .lk_job        (lk_job),
       .lk_lane       (lk_lane),
+      .lk_bank       (lk_bank),
       .lk_slot       (lk_slot),
       .lk_table      (lk_table),
       .lk_gen_slot   (lk_gen_slot),
@@ -141,7 +145,7 @@ module lg_track_formal (
   wire                    rq_take = rst_n && rq_valid && rq_ready;
   wire                    ld_take = rst_n && ld_valid && ld_ready;
   wire                    wk_take = rst_n && wk_valid && wk_ready;
-  wire [`LG_WAITER_W-1:0] lk_waiter = {1'b0, lk_lane, lk_slot};
+  wire [`LG_WAITER_W-1:0] lk_waiter = {1'b0, lk_lane, lk_bank, lk_slot};
   wire [       KEY_W-1:0] lk_key = {lk_table, lk_gen_slot, lk_row};
   wire [       KEY_W-1:0] rq_key = {rq_table, rq_gen_slot, rq_row};
 
@@ -165,7 +169,7 @@ module lg_track_formal (
   // the followed key
   reg [          N-1:0] fetch_open;
   reg [          N-1:0] fetch_is_key;
-  reg [          511:0] waiter_busy;
+  reg [         1023:0] waiter_busy;
   reg                   entry_landed;
   reg                   entry_error;
   reg [`LG_CHUNK_W-1:0] entry_chunk;
@@ -173,7 +177,7 @@ module lg_track_formal (
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_open   <= {N{1'b0}};
-      waiter_busy  <= 512'd0;
+      waiter_busy  <= 1024'd0;
       entry_landed <= 1'b0;
     end else begin
       if (rq_take) begin
@@ -189,8 +193,8 @@ module lg_track_formal (
         entry_landed <= 1'b1;
         entry_error  <= ld_error;
       end
-      if (lk_take) waiter_busy[lk_waiter[8:0]] <= 1'b1;
-      if (wk_take && !wk_waiter[9]) waiter_busy[wk_waiter[8:0]] <= 1'b0;
+      if (lk_take) waiter_busy[lk_waiter[9:0]] <= 1'b1;
+      if (wk_take && !wk_waiter[10]) waiter_busy[wk_waiter[9:0]] <= 1'b0;
     end
   end
 
@@ -203,7 +207,7 @@ module lg_track_formal (
     if (reset_seen && rst_n) begin
       if (ld_valid) assume (fetch_open[ld_entry]);
       if (lk_valid) begin
-        assume (!waiter_busy[lk_waiter[8:0]]);
+        assume (!waiter_busy[lk_waiter[9:0]]);
         assume (lk_beats >= 1 && lk_beats <= 65);
         assume (lk_row < 64);
       end
