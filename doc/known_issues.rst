@@ -134,8 +134,8 @@ Checks not run or not met
   equivalent (``make mutants-eqy``), and M13 and M40 are waived with their
   reasons in the table. The tracker's rows do not run in ``make mutants-ci``
   yet, because ``track_unit`` is not listed in ``dv/mutants/ci_units.txt``.
-  The M01 proof was run step by step by hand. On a loaded machine it takes
-  72 minutes, beyond the 30 minutes ``make mutants-eqy`` allows a proof.
+  The M01 proof takes 44 minutes on a loaded machine, so ``run_eqy.py``
+  allows it 90 minutes in place of 30.
 * The M30 proof assumes that ``bag_done`` names only a valid job slot. No
   proof shows that lg_output keeps this rule. Its checker asserts only that
   a bag of the job is open (``a_bag_done``).

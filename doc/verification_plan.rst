@@ -1112,6 +1112,8 @@ lg_track_front) on a machine with a load average near 30, with the two
 parts side by side. The peak memory was 3.0 GB, in the induction step. The
 parts run one after the other in the runner, so ``run_eqy.py`` gives M01 a
 limit of 90 minutes in place of the 30 minutes of ``make mutants-eqy``.
+``python3 dv/mutants/run_eqy.py --only M01`` passed in 43 minutes 46
+seconds at the same load.
 
 To show that the setup can fail, the M35 proof was also run once by hand on
 a copy that has the M35 fault and, in addition, keeps ``killed_reg`` in
