@@ -126,35 +126,32 @@ reduced sets of the other builds 128 to 534 seconds each.
 Figures are measured by the make target named, with the memory model at a
 fixed 200-cycle read latency where a throughput is given. The `make
 test-long` figures were measured by running its measurement tests on their
-own (`python3 dv/tests/run_tests.py full --build default --opt=-O2 --only
-<tests>`), because `make test-long` as a whole has not been run to the end
-(see `doc/known_issues.rst`). They were measured on the RTL before
-lg_fetch_port's free-node pick became a tree, which picks the same node in
-every cycle as the chain it replaced.
+own on the released RTL (`python3 dv/tests/run_tests.py full --build default
+--only <tests>`), because `make test-long` as a whole has not been run to the
+end (see `doc/known_issues.rst`). The synthesis figures are from the RTL
+before this release's design changes (see below).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.6 % (98,296 beats in 56,130 cycles) | `make test-long` (`measure_bf16_throughput`) |
-| The same load on a table with the cache on | at least 85 % | 87.5 % (98,256 beats in 56,161 cycles) | `make test-long` (`measure_bf16_cached`) |
-| Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles; ACTIVATE finishes in 16 cycles | `make test-long` (`measure_activation_stall`) |
-| INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.1 % | `make test-long` (`measure_int8_reduction`) |
-| The INT8 load with nine of ten indices on 256 hot rows, cache off | at least 90 % | 89.4 % (missed) | `make test-long` (`measure_int8_uncached`) |
-| The hot-row INT8 load with the cache on, warm cache | at least 90 % | 87.7 % (missed) | `make test-long` (`measure_int8_cached`) |
-| Abort frees its queue's resources, BF16 load on the other queues | within 1,000 cycles | at most 547 cycles over six aborts | `make test-long` (`measure_abort_time`) |
-| Abort time in every abort test of the quick and reduced sets, the stalled stream sink and two aborts written together included | within 1,000 cycles | at most 795 cycles | `make test` |
+| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.5 % (98,292 beats in 56,166 cycles) | `make test-long` (`measure_bf16_throughput`) |
+| The same load on a table with the cache on | at least 85 % | 87.35 % (98,252 beats in 56,238 cycles) | `make test-long` (`measure_bf16_cached`) |
+| Queue stall added by a table activation under that load | at most 64 cycles | 0 cycles | `make test-long` (`measure_activation_stall`) |
+| INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.12 % | `make test-long` (`measure_int8_reduction`) |
+| The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 94.70 % cached, 95.30 % cache off (the comparison fails by 0.6 points, see the known issues) | `make test-long` (`measure_int8_cached`) |
+| A second hot-row INT8 load, the same two runs | at least 90 %, and the cached figure not below the other | 95.21 % cached, 95.04 % cache off | `make test-long` (`measure_int8_uncached`) |
+| Abort frees its queue's resources: all 16 queues aborted by back-to-back writes, one queue aborted six times under BF16 load, a queue waiting behind UPDATE writes, an aborted UPDATE with gathers waiting | within 1,000 cycles | at most 333, 423, 198 and 105 cycles | `make test-long` (`measure_abort_time`) |
+| Abort time in every abort test of the quick and reduced sets | within 1,000 cycles | at most 642 cycles (`abort_staged_unframed`, no-cache build) | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
-| Row cache, skewed indices on a cache-enabled table: lookups that needed no row read | none set | 55.5 % on a cold cache, 59.6 % on a warm one, against 40.6 % from tracker merges alone with the cache off | `make test` (`cache_skewed_hits`) |
+| Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
+| UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 11.97 and 4.97 | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,861,227 cells, 499,947 um^2 of cells and macros, 255 macros; -82 ps worst setup slack, 426 failing endpoints, all in lg_assemble (fails, see the known issues) | `ABC_AREA=1 make synth` |
-| Worst setup slack of each unit in that run | no negative slack | lg_regs +1,304 ps, lg_reconf +1,104, lg_queue +517, lg_index +536, lg_track +1,025, lg_fetch +788, lg_assemble -82, lg_convert +1,192, lg_reduce +982, lg_output +1,031, lg_cache +957, lg_update +266 | `ABC_AREA=1 make synth` |
-| lg_update synthesized alone with the flow's speed script | no negative slack | 395,330 cells, 60,672 um^2, 40 macros, +469 ps worst setup slack | `make synth SYNTH_TOPS=lg_update` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires), RTL before this release | no negative slack | 2,861,227 cells, 499,947 um^2 of cells and macros, 255 macros; -82 ps worst setup slack, 426 failing endpoints, all in lg_assemble | `ABC_AREA=1 make synth` |
 
-The two hot-row INT8 measurements miss the INT8 target and are listed in
-`dv/tests/known_failures.txt`; the known-issues list gives the two fixes
-tried and what we suspect. A row found in the cache while two hit copies
-are queued is read from memory, which is why the hit share of
-`cache_skewed_hits` is lower than the cache's capacity would allow.
+The hot-row comparison of `measure_int8_cached` is listed in
+`dv/tests/known_failures.txt`, so it does not fail `make test-long`. The
+UPDATE figures were measured before the last change to lg_update, which only
+takes jobs of aborting queues at once.
 
 `make synth` synthesizes the engine unit by unit. Each of the twelve units
 is one run of the flow's Yosys synthesis (four at a time, `SYNTH_JOBS`),
