@@ -747,7 +747,7 @@ each time it is framed.
        AWID 1. ``ue_done_*`` returns its write responses in request order.
    * - ``dl_update``, ``dl_uslot``, ``cv_update``, ``cv_uslot``
      - assemble, convert, update
-     - A walked update waiter (``512 + slot``) has its row delivered on
+     - A walked update waiter (``1024 + slot``) has its row delivered on
        ``dl_*`` like a lane's row, with ``dl_update`` set, and lg_convert
        passes it to lg_update instead of lg_reduce. A failed row gives one
        ``dl_end`` transfer with ``dl_update`` set, cause ROW_READ and the

@@ -1029,13 +1029,16 @@ bags get the row, or ROW_READ records when the read fails. The queue's late
 read data is discarded: rows, descriptors, offsets, indices, weights and
 gradients alike.
 
-The abort is done when the queue holds no tracker entry, no read of any kind
-in flight, no staged bag, no lane, no update slot and no write without its
-response, and its ABORTED completion records have been written, so both job
-slots are free and CQ_TAIL has caught up with SQ_HEAD. The state then becomes
-ABORTED and IRQ_STATUS bit 19 is set. This takes
-at most 1,000 cycles from the write response of the Q_CMD write, with the
-other queues at full traffic and with the stream sink stalled.
+The abort is done when the queue holds no tracker entry of its own, no read
+of any kind in flight, no staged bag, no lane, no update slot and no write
+without its response, and its ABORTED completion records have been written,
+so both job slots are free and CQ_TAIL has caught up with SQ_HEAD. An entry
+that another queue shares is not the queue's own, and the queue's waiters in
+it are dropped when it lands. The state then becomes ABORTED and IRQ_STATUS
+bit 19 is set. This takes at most 1,000 cycles from the write response of the
+Q_CMD write, with the other queues at full traffic and with the stream sink
+stalled. Aborts of several queues, up to all 16 written back to back, run
+together, and each queue meets the bound counted from its own Q_CMD write.
 
 Descriptors not yet admitted stay in the ring. RESUME from ABORTED continues
 from SQ_HEAD, and the jobs admitted then run like any other. A reset during an
