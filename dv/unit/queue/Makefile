@@ -8,7 +8,8 @@ RTL    := $(ROOT)/rtl/common/lg_rr_arb.v $(ROOT)/rtl/common/lg_wrr_arb.v \
           $(ROOT)/rtl/common/lg_fifo.v $(ROOT)/rtl/common/lg_ram_1r1w.v \
           $(ROOT)/rtl/lg_queue_fetch.v $(ROOT)/rtl/lg_queue_admit.v \
           $(ROOT)/rtl/lg_queue_jobs.v $(ROOT)/rtl/lg_queue_cmpl.v $(ROOT)/rtl/lg_queue.v
-TB     := $(ROOT)/dv/checkers/lg_ujob_chk.sv lg_queue_chk.sv tb_queue.sv
+TB     := $(ROOT)/dv/checkers/lg_ujob_chk.sv $(ROOT)/dv/checkers/lg_wrr_arb_formal_sva.sv \
+          lg_queue_chk.sv tb_queue.sv
 
 include ../verilator.mk
 VFLAGS := $(VERILATE) -Wall lint_waivers.vlt \

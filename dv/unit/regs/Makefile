@@ -6,7 +6,7 @@ $(shell mkdir -p $(BUILD))
 SEED    ?= 1
 
 SRC     := $(RTL)/lg_regs.v $(RTL)/lg_regs_tables.v $(RTL)/lg_reconf.v $(RTL)/common/lg_ram_1r1w.v
-TB      := tb_regs.sv lg_regs_chk.sv lg_reconf_chk.sv
+TB      := tb_regs.sv lg_regs_chk.sv lg_reconf_chk.sv $(ROOT)/dv/checkers/lg_regs_tables_formal_sva.sv
 include ../verilator.mk
 VFLAGS  := $(VERILATE) -CFLAGS -O0 -Wall lint_waivers.vlt \
            -I$(RTL) -I. --top-module tb_regs
