@@ -7,7 +7,16 @@
 // may hold at most 224 nodes and 512 outstanding beats, which keeps 32 nodes
 // free for stream reads. A queued row burst of an orphan entry is dropped
 // without a node and its beats are reported on drop_*.
-module lg_fetch_port (
+module lg_fetch_port #(
+    parameter NUM_NODES      = 256,
+    parameter NODE_W         = 8,
+    parameter NUM_IDS        = 64,
+    parameter ID_W           = `LG_RD_ID_W,
+    parameter ID_COUNT_W     = 9,
+    parameter ROW_NODE_LIMIT = 224,
+    parameter ROW_BEAT_LIMIT = 512,
+    parameter ROW_BEAT_W     = 10
+) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        burst_valid,
@@ -30,7 +39,7 @@ module lg_fetch_port (
     input  wire [  3*`LG_SR_TAG_W-1:0] stream_tag,
     output wire                        m_axi_arvalid,
     input  wire                        m_axi_arready,
-    output wire [     `LG_RD_ID_W-1:0] m_axi_arid,
+    output wire [            ID_W-1:0] m_axi_arid,
     output wire [      `LG_ADDR_W-1:0] m_axi_araddr,
     output wire [                 7:0] m_axi_arlen,
     output wire [                 2:0] m_axi_arsize,
@@ -39,7 +48,7 @@ module lg_fetch_port (
     output wire [                 2:0] m_axi_arprot,
     input  wire                        m_axi_rvalid,
     output wire                        m_axi_rready,
-    input  wire [     `LG_RD_ID_W-1:0] m_axi_rid,
+    input  wire [            ID_W-1:0] m_axi_rid,
     input  wire [      `LG_DATA_W-1:0] m_axi_rdata,
     input  wire [                 1:0] m_axi_rresp,
     input  wire                        m_axi_rlast,
@@ -59,13 +68,6 @@ module lg_fetch_port (
     output wire                        sbeat_last
 );
 
-    localparam NUM_NODES = 256;
-    localparam NODE_W = 8;
-    localparam NUM_IDS = 64;
-    localparam ID_COUNT_W = 9;
-    localparam ROW_NODE_LIMIT = 224;
-    localparam ROW_BEAT_LIMIT = 512;
-    localparam ROW_BEAT_W = 10;
     localparam PAGE_ADDR_W = `LG_ADDR_W - 6;
     localparam INFO_W = 1 + `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_BEATS_W;
     localparam SBEAT_W = `LG_SR_CLIENT_W + `LG_SR_TAG_W + `LG_DATA_W + 2 + 1;
@@ -76,7 +78,7 @@ module lg_fetch_port (
 
     // AR register
     reg                           ar_valid_reg;
-    reg     [    `LG_RD_ID_W-1:0] ar_id_reg;
+    reg     [           ID_W-1:0] ar_id_reg;
     reg     [    PAGE_ADDR_W-1:0] ar_addr_reg;
     reg     [                7:0] ar_len_reg;
     reg                           live_reg;
@@ -88,7 +90,7 @@ module lg_fetch_port (
     reg     [         NODE_W-1:0] id_tail_reg    [  0:NUM_IDS-1];
     reg     [     ID_COUNT_W-1:0] id_count_reg   [  0:NUM_IDS-1];
     reg     [                5:0] id_beat_reg    [  0:NUM_IDS-1];
-    reg     [    `LG_RD_ID_W-1:0] id_rotate_reg;
+    reg     [           ID_W-1:0] id_rotate_reg;
     reg     [         NODE_W-1:0] row_nodes_reg;
     reg     [     ROW_BEAT_W-1:0] row_beats_reg;
 
@@ -109,9 +111,9 @@ module lg_fetch_port (
     wire    [         NODE_W-1:0] free_node;
     wire                          free_found;
     reg     [        NUM_IDS-1:0] id_idle;
-    wire    [    `LG_RD_ID_W-1:0] idle_lowest;
+    wire    [           ID_W-1:0] idle_lowest;
     wire                          idle_found;
-    wire    [    `LG_RD_ID_W-1:0] idle_id;
+    wire    [           ID_W-1:0] idle_id;
 
     lg_lowest #(
         .N(NUM_NODES),
@@ -130,7 +132,7 @@ module lg_fetch_port (
 
     lg_lowest #(
         .N(NUM_IDS),
-        .W(`LG_RD_ID_W)
+        .W(ID_W)
     ) u_idle_id (
         .bits (id_idle),
         .found(idle_found),
@@ -209,7 +211,7 @@ module lg_fetch_port (
 
     wire [ PAGE_ADDR_W-1:0] load_addr = take_stream ? stream_pick_addr : bq_addr;
     wire [ `LG_BEATS_W-1:0] load_beats = take_stream ? stream_pick_beats : bq_beats;
-    wire [ `LG_RD_ID_W-1:0] load_id = idle_found ? idle_id : id_rotate_reg;
+    wire [        ID_W-1:0] load_id = idle_found ? idle_id : id_rotate_reg;
 
     // Orphan burst drop
     assign drop_valid = bq_orphan;
@@ -226,7 +228,7 @@ module lg_fetch_port (
     always @(posedge clk) begin
         if (!rst_n) begin
             ar_valid_reg  <= 1'b0;
-            id_rotate_reg <= {`LG_RD_ID_W{1'b0}};
+            id_rotate_reg <= {ID_W{1'b0}};
             live_reg      <= 1'b0;
         end else begin
             live_reg <= 1'b1;
@@ -298,9 +300,9 @@ module lg_fetch_port (
             end
 
             for (i = 0; i < NUM_IDS; i = i + 1) begin
-                if ((ar_load && load_id == i[`LG_RD_ID_W-1:0]) && !(r_pop && m_axi_rid == i[`LG_RD_ID_W-1:0])) begin
+                if ((ar_load && load_id == i[ID_W-1:0]) && !(r_pop && m_axi_rid == i[ID_W-1:0])) begin
                     id_count_reg[i] <= id_count_reg[i] + 1'b1;
-                end else if (!(ar_load && load_id == i[`LG_RD_ID_W-1:0]) && (r_pop && m_axi_rid == i[`LG_RD_ID_W-1:0])) begin
+                end else if (!(ar_load && load_id == i[ID_W-1:0]) && (r_pop && m_axi_rid == i[ID_W-1:0])) begin
                     id_count_reg[i] <= id_count_reg[i] - 1'b1;
                 end
             end

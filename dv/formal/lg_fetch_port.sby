@@ -1,24 +1,48 @@
 # lg_fetch_port at full size (256 read nodes, 64 IDs), bounded to the first 8
-# cycles after reset. The port has no size parameters, and at full size the
-# k-induction does not finish.
+# cycles after reset, and proved unbounded at a small size (4 nodes, 2 IDs,
+# 3 row nodes and 8 row beats, row bursts of 1 to 4 beats and stream reads of
+# 1 or 2). The abort tasks use the small size too.
 [tasks]
 bmc
 cover
+small
+abort
+abort_cover
 
 [options]
 bmc: mode bmc
 bmc: depth 8
 cover: mode cover
 cover: depth 8
+small: mode prove
+small: depth 12
+abort: mode prove
+
+abort_cover: mode cover
+abort_cover: depth 40
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+cover: smtbmc yices
+small: smtbmc yices
+abort: abc pdr
+abort_cover: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+bmc: read_slang --no-implicit-memories -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+cover: read_slang --no-implicit-memories -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+small: read_slang --no-implicit-memories -I . -G NODES=4 -G NODE_W=2 -G IDS=2 -G ID_W=1 -G SEQ_W=3 -G ROW_NODE_LIMIT=3 -G ROW_BEAT_LIMIT=8 -G ROW_BEAT_W=8 -G ROW_BEATS_MAX=4 -G STREAM_BEATS_MAX=2 --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+abort: read_slang --no-implicit-memories -I . -G NODES=2 -G NODE_W=1 -G IDS=2 -G ID_W=1 -G SEQ_W=2 -G ROW_NODE_LIMIT=1 -G ROW_BEAT_LIMIT=4 -G ROW_BEAT_W=8 -G ROW_BEATS_MAX=2 -G STREAM_BEATS_MAX=1 -G ABORT_BOUND=16 --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+abort_cover: read_slang --no-implicit-memories -I . -G NODES=4 -G NODE_W=2 -G IDS=2 -G ID_W=1 -G SEQ_W=3 -G ROW_NODE_LIMIT=3 -G ROW_BEAT_LIMIT=8 -G ROW_BEAT_W=8 -G ROW_BEATS_MAX=4 -G STREAM_BEATS_MAX=2 -G ABORT_BOUND=32 --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
 prep -top lg_fetch_port_formal
 memory_map
 opt -fast
+small: flatten
+small: techmap
+small: setundef -anyseq
+abort: flatten
+abort: techmap
+abort: setundef -anyseq
 
 [files]
 ../../rtl/lg_defines.vh

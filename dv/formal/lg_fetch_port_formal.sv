@@ -1,11 +1,25 @@
 `include "lg_defines.vh"
 
-// Formal harness for lg_fetch_port at full size (256 read nodes, 64 IDs).
-// A model of the node pool records the owner ID, the per-ID sequence number
-// and the length of every burst, so we can check that each R beat goes to
-// the oldest burst of its ID, that no node is handed out twice, that the row
-// budget holds, and that one burst, chosen freely, lands where it should.
-module lg_fetch_port_formal (
+// Formal harness for lg_fetch_port. A model of the node pool records the owner
+// ID, the per-ID sequence number, the length and the entry of every burst, so
+// we can check that each R beat goes to the oldest burst of its ID, that no
+// node is handed out twice, that the row budget holds, and that one burst,
+// chosen freely, lands where it should. With ABORT_BOUND set, entries 0 to 3
+// can be aborted once, and every burst of theirs must leave the port within
+// ABORT_BOUND cycles under the fairness assumptions below.
+module lg_fetch_port_formal #(
+    parameter NODES            = 256,
+    parameter NODE_W           = 8,
+    parameter IDS              = 64,
+    parameter ID_W             = 6,
+    parameter SEQ_W            = 9,
+    parameter ROW_NODE_LIMIT   = 224,
+    parameter ROW_BEAT_LIMIT   = 512,
+    parameter ROW_BEAT_W       = 10,
+    parameter ROW_BEATS_MAX    = 64,
+    parameter STREAM_BEATS_MAX = 8,
+    parameter ABORT_BOUND      = 0
+) (
     input wire                        clk,
     input wire                        rst_n,
     input wire                        burst_valid,
@@ -14,30 +28,29 @@ module lg_fetch_port_formal (
     input wire [     `LG_ENTRY_W-1:0] burst_entry,
     input wire [ `LG_LAND_ADDR_W-1:0] burst_land,
     input wire [     `LG_BEATS_W-1:0] burst_total,
+    input wire                        drop_ready,
     input wire [                 2:0] stream_valid,
     input wire [3*(`LG_ADDR_W-6)-1:0] stream_addr,
     input wire [   3*`LG_BEATS_W-1:0] stream_beats,
     input wire [  3*`LG_SR_TAG_W-1:0] stream_tag,
     input wire                        m_axi_arready,
     input wire                        m_axi_rvalid,
-    input wire [     `LG_RD_ID_W-1:0] m_axi_rid,
+    input wire [            ID_W-1:0] m_axi_rid,
     input wire [                 1:0] m_axi_rresp,
     input wire                        m_axi_rlast,
     input wire                        land_hold,
     input wire                        sbeat_ready,
-    input wire                        pick
+    input wire                        pick,
+    input wire                        abort,
+    input wire [                 3:0] abort_entries
 );
 
-  localparam NODES = 256;
-  localparam IDS = 64;
   localparam INFO_W = 1 + `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_BEATS_W;
-  localparam ROW_NODE_LIMIT = 224;
-  localparam ROW_BEAT_LIMIT = 512;
 
   wire                       burst_ready;
   wire [                2:0] stream_ready;
   wire                       m_axi_arvalid;
-  wire [    `LG_RD_ID_W-1:0] m_axi_arid;
+  wire [           ID_W-1:0] m_axi_arid;
   wire [     `LG_ADDR_W-1:0] m_axi_araddr;
   wire [                7:0] m_axi_arlen;
   wire [                2:0] m_axi_arsize;
@@ -58,7 +71,22 @@ module lg_fetch_port_formal (
   wire [                1:0] sbeat_resp;
   wire                       sbeat_last;
 
-  lg_fetch_port u_dut (
+  wire                       drop_valid;
+  wire [    `LG_ENTRY_W-1:0] drop_entry;
+  wire [    `LG_BEATS_W-1:0] drop_beats;
+  wire [    `LG_BEATS_W-1:0] drop_total;
+  wire [`LG_NUM_ENTRIES-1:0] entry_orphan;
+
+  lg_fetch_port #(
+      .NUM_NODES     (NODES),
+      .NODE_W        (NODE_W),
+      .NUM_IDS       (IDS),
+      .ID_W          (ID_W),
+      .ID_COUNT_W    (SEQ_W),
+      .ROW_NODE_LIMIT(ROW_NODE_LIMIT),
+      .ROW_BEAT_LIMIT(ROW_BEAT_LIMIT),
+      .ROW_BEAT_W    (ROW_BEAT_W)
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .burst_valid  (burst_valid),
@@ -68,12 +96,12 @@ module lg_fetch_port_formal (
       .burst_entry  (burst_entry),
       .burst_land   (burst_land),
       .burst_total  (burst_total),
-      .entry_orphan ({`LG_NUM_ENTRIES{1'b0}}),
-      .drop_valid   (),
-      .drop_ready   (1'b0),
-      .drop_entry   (),
-      .drop_beats   (),
-      .drop_total   (),
+      .entry_orphan (entry_orphan),
+      .drop_valid   (drop_valid),
+      .drop_ready   (drop_ready),
+      .drop_entry   (drop_entry),
+      .drop_beats   (drop_beats),
+      .drop_total   (drop_total),
       .stream_valid (stream_valid),
       .stream_ready (stream_ready),
       .stream_addr  (stream_addr),
@@ -123,59 +151,66 @@ module lg_fetch_port_formal (
 
   // Events inside the port. Nothing is taken in a reset cycle, because lg_top
   // forces every valid and ready low then.
-  wire               ar_load = rst_n && u_dut.ar_load;
-  wire [        7:0] new_node = u_dut.free_node;
-  wire [        5:0] new_id = u_dut.load_id;
-  wire [        6:0] new_beats = u_dut.load_beats;
-  wire               new_row = u_dut.take_row;
-  wire               r_take = rst_n && m_axi_rvalid && m_axi_rready;
-  wire               r_pop = r_take && m_axi_rlast;
-  wire [        7:0] r_node = u_dut.r_node;
-  wire               ar_fire = rst_n && m_axi_arvalid && m_axi_arready;
+  wire                     ar_load = rst_n && u_dut.ar_load;
+  wire [       NODE_W-1:0] new_node = u_dut.free_node;
+  wire [         ID_W-1:0] new_id = u_dut.load_id;
+  wire [              6:0] new_beats = u_dut.load_beats;
+  wire                     new_row = u_dut.take_row;
+  wire                     r_take = rst_n && m_axi_rvalid && m_axi_rready;
+  wire                     r_pop = r_take && m_axi_rlast;
+  wire [       NODE_W-1:0] r_node = u_dut.r_node;
+  wire                     ar_fire = rst_n && m_axi_arvalid && m_axi_arready;
 
   // Model of the node pool. The tables are flat vectors, read through wire
   // views, so that Yosys keeps them as flops instead of memories.
-  reg  [  NODES-1:0] busy;
-  reg  [  NODES-1:0] node_row;
-  reg  [NODES*6-1:0] node_id_bits;
-  reg  [NODES*9-1:0] node_seq_bits;
-  reg  [NODES*6-1:0] node_len_bits;
-  reg  [  IDS*9-1:0] alloc_bits;
-  reg  [  IDS*9-1:0] pop_bits;
-  reg  [  IDS*6-1:0] beat_bits;
-  reg  [  IDS*9-1:0] issued_bits;
-  reg                live_seen;
+  reg  [        NODES-1:0] busy;
+  reg  [        NODES-1:0] node_row;
+  reg  [   NODES*ID_W-1:0] node_id_bits;
+  reg  [  NODES*SEQ_W-1:0] node_seq_bits;
+  reg  [      NODES*6-1:0] node_len_bits;
+  reg  [      NODES*4-1:0] node_mask_bits;
+  reg  [    IDS*SEQ_W-1:0] alloc_bits;
+  reg  [    IDS*SEQ_W-1:0] pop_bits;
+  reg  [        IDS*6-1:0] beat_bits;
+  reg  [    IDS*SEQ_W-1:0] issued_bits;
+  reg                      live_seen;
 
-  wire [        5:0] node_id                                           [0:NODES-1];
-  wire [        8:0] node_seq                                          [0:NODES-1];
-  wire [        5:0] node_len                                          [0:NODES-1];
-  wire [        8:0] alloc_count                                       [  0:IDS-1];
-  wire [        8:0] pop_count                                         [  0:IDS-1];
-  wire [        5:0] beat_count                                        [  0:IDS-1];
-  wire [        8:0] issued                                            [  0:IDS-1];
+  wire [         ID_W-1:0] node_id                 [0:NODES-1];
+  wire [        SEQ_W-1:0] node_seq                [0:NODES-1];
+  wire [              5:0] node_len                [0:NODES-1];
+  wire [              3:0] node_mask               [0:NODES-1];
+  wire [        SEQ_W-1:0] alloc_count             [  0:IDS-1];
+  wire [        SEQ_W-1:0] pop_count               [  0:IDS-1];
+  wire [              5:0] beat_count              [  0:IDS-1];
+  wire [        SEQ_W-1:0] issued                  [  0:IDS-1];
 
   genvar v;
   generate
     for (v = 0; v < NODES; v = v + 1) begin : g_node_view
-      assign node_id[v]  = node_id_bits[v*6+:6];
-      assign node_seq[v] = node_seq_bits[v*9+:9];
-      assign node_len[v] = node_len_bits[v*6+:6];
+      assign node_id[v]    = node_id_bits[v*ID_W+:ID_W];
+      assign node_seq[v]   = node_seq_bits[v*SEQ_W+:SEQ_W];
+      assign node_len[v]   = node_len_bits[v*6+:6];
+      assign node_mask[v]  = node_mask_bits[v*4+:4];
     end
     for (v = 0; v < IDS; v = v + 1) begin : g_id_view
-      assign alloc_count[v] = alloc_bits[v*9+:9];
-      assign pop_count[v]   = pop_bits[v*9+:9];
+      assign alloc_count[v] = alloc_bits[v*SEQ_W+:SEQ_W];
+      assign pop_count[v]   = pop_bits[v*SEQ_W+:SEQ_W];
       assign beat_count[v]  = beat_bits[v*6+:6];
-      assign issued[v]      = issued_bits[v*9+:9];
+      assign issued[v]      = issued_bits[v*SEQ_W+:SEQ_W];
     end
   endgenerate
 
-  wire    [8:0] new_seq = alloc_count[new_id];
+  wire    [SEQ_W-1:0] new_seq = alloc_count[new_id];
 
-  integer       k;
+  // Entries 0 to 3 can be aborted, so their bursts are marked one-hot
+  wire    [      3:0] new_mask = (new_row && u_dut.bq_entry < 4) ? (4'b0001 << u_dut.bq_entry[1:0]) : 4'b0000;
+
+  integer             k;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy        <= {NODES{1'b0}};
+      node_mask_bits <= {(NODES * 4) {1'b0}};
       live_seen   <= 1'b0;
       alloc_bits  <= 0;
       pop_bits    <= 0;
@@ -185,36 +220,39 @@ module lg_fetch_port_formal (
       live_seen <= 1'b1;
       for (k = 0; k < NODES; k = k + 1) begin
         if (ar_load && new_node == k) begin
-          busy[k]               <= 1'b1;
-          node_row[k]           <= new_row;
-          node_id_bits[k*6+:6]  <= new_id;
-          node_seq_bits[k*9+:9] <= new_seq;
+          busy[k] <= 1'b1;
+          node_row[k] <= new_row;
+          node_id_bits[k*ID_W+:ID_W] <= new_id;
+          node_seq_bits[k*SEQ_W+:SEQ_W] <= new_seq;
           node_len_bits[k*6+:6] <= new_beats - 1'b1;
+          if (ABORT_BOUND != 0) node_mask_bits[k*4+:4] <= new_mask;
         end else if (r_pop && r_node == k) begin
           busy[k] <= 1'b0;
         end
       end
       for (k = 0; k < IDS; k = k + 1) begin
-        if (ar_load && new_id == k) alloc_bits[k*9+:9] <= alloc_count[k] + 1'b1;
+        if (ar_load && new_id == k) alloc_bits[k*SEQ_W+:SEQ_W] <= alloc_count[k] + 1'b1;
         if (r_take && m_axi_rid == k)
           beat_bits[k*6+:6] <= m_axi_rlast ? 6'd0 : beat_count[k] + 1'b1;
-        if (r_pop && m_axi_rid == k) pop_bits[k*9+:9] <= pop_count[k] + 1'b1;
-        issued_bits[k*9+:9] <= issued[k] + (ar_fire && m_axi_arid == k) - (r_pop && m_axi_rid == k);
+        if (r_pop && m_axi_rid == k) pop_bits[k*SEQ_W+:SEQ_W] <= pop_count[k] + 1'b1;
+        issued_bits[k*SEQ_W+:SEQ_W] <= issued[k] + (ar_fire && m_axi_arid == k) - (r_pop && m_axi_rid == k);
       end
     end
   end
 
-  // What the fetch unit and the memory promise. Row bursts hold 1 to 64
-  // beats and stream reads 1 to 8. The memory answers only bursts whose AR
-  // it has taken, in order per ID, with exactly ARLEN + 1 beats.
-  wire [7:0] head_node = u_dut.id_head_reg[m_axi_rid];
+  // What the fetch unit and the memory promise. Row bursts hold 1 to
+  // ROW_BEATS_MAX beats and stream reads 1 to STREAM_BEATS_MAX. The memory
+  // answers only bursts whose AR it has taken, in order per ID, with exactly
+  // ARLEN + 1 beats.
+  wire [NODE_W-1:0] head_node = u_dut.id_head_reg[m_axi_rid];
   integer c;
 
   always @(*) begin
     if (reset_seen && rst_n) begin
-      assume (burst_beats >= 1 && burst_beats <= 64);
+      assume (burst_beats >= 1 && burst_beats <= ROW_BEATS_MAX);
       for (c = 0; c < 3; c = c + 1) begin
-        assume (stream_beats[c*`LG_BEATS_W+:`LG_BEATS_W] >= 1 && stream_beats[c*`LG_BEATS_W+:`LG_BEATS_W] <= 8);
+        assume (stream_beats[c*`LG_BEATS_W+:`LG_BEATS_W] >= 1);
+        assume (stream_beats[c*`LG_BEATS_W+:`LG_BEATS_W] <= STREAM_BEATS_MAX);
       end
       if (m_axi_rvalid) begin
         assume (issued[m_axi_rid] != 0);
@@ -225,9 +263,9 @@ module lg_fetch_port_formal (
 
   // One burst followed from its AR to its landing beats
   reg trk_active;
-  reg [7:0] trk_node;
-  reg [5:0] trk_id;
-  reg [8:0] trk_seq;
+  reg [NODE_W-1:0] trk_node;
+  reg [ID_W-1:0] trk_id;
+  reg [SEQ_W-1:0] trk_seq;
   reg [5:0] trk_len;
   reg [INFO_W-1:0] trk_info;
   reg [5:0] trk_beat;
@@ -269,9 +307,10 @@ module lg_fetch_port_formal (
     end
   end
 
-  // Properties
+  // Properties. The abort task checks abort progress alone, because the
+  // solver gets nowhere near its depth with every property in the frame.
   always @(*) begin
-    if (reset_seen) begin
+    if (reset_seen && ABORT_BOUND == 0) begin
       // A node is handed out only when free
       if (ar_load) assert (!busy[new_node]);
 
@@ -282,7 +321,7 @@ module lg_fetch_port_formal (
         assert (node_seq[r_node] == pop_count[m_axi_rid]);
       end
 
-      // Row budget leaves 32 nodes for stream reads
+      // Row budget
       assert (u_dut.row_nodes_reg <= ROW_NODE_LIMIT);
       assert (u_dut.row_beats_reg <= ROW_BEAT_LIMIT);
 
@@ -313,8 +352,8 @@ module lg_fetch_port_formal (
   end
 
   // AR payload is held while ARVALID waits
-  reg        ar_wait;
-  reg [ 5:0] ar_wait_id;
+  reg            ar_wait;
+  reg [ID_W-1:0] ar_wait_id;
   reg [63:0] ar_wait_addr;
   reg [ 7:0] ar_wait_len;
 
@@ -326,10 +365,105 @@ module lg_fetch_port_formal (
   end
 
   always @(*) begin
-    if (reset_seen && rst_n && ar_wait) begin
+    if (reset_seen && rst_n && ar_wait && ABORT_BOUND == 0) begin
       assert (m_axi_arvalid);
       assert (m_axi_arid == ar_wait_id && m_axi_araddr == ar_wait_addr && m_axi_arlen == ar_wait_len);
     end
+  end
+
+  // Abort of entries 0 to 3, once, after which they stay orphans. Every task
+  // sees it, so the drop path is under the other properties too.
+  reg       aborted;
+  reg [3:0] orphan;
+
+  assign entry_orphan = {{(`LG_NUM_ENTRIES - 4) {1'b0}}, orphan};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aborted <= 1'b0;
+      orphan  <= 4'b0000;
+    end else if (abort && !aborted) begin
+      aborted <= 1'b1;
+      orphan  <= abort_entries;
+    end
+  end
+
+  // Bursts of the aborted entries still queued, per entry
+  reg [2:0] queued[0:3];
+  wire push = rst_n && burst_valid && burst_ready;
+  wire pop = rst_n && u_dut.bq_valid && u_dut.bq_ready;
+
+  always @(posedge clk) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      if (!rst_n) queued[k] <= 3'd0;
+      else queued[k] <= queued[k] + (push && burst_entry == k) - (pop && u_dut.bq_entry == k);
+    end
+  end
+
+  reg orphan_held;
+
+  always @(*) begin
+    orphan_held = 1'b0;
+    for (k = 0; k < 4; k = k + 1) begin
+      if (orphan[k] && queued[k] != 0) orphan_held = 1'b1;
+    end
+    for (k = 0; k < NODES; k = k + 1) begin
+      if (busy[k] && (node_mask[k] & orphan) != 4'b0000) orphan_held = 1'b1;
+    end
+  end
+
+  // Cycles since the abort or since the last burst of an aborted entry that
+  // lg_fetch handed over after it
+  reg [7:0] since;
+  wire orphan_push = push && burst_entry < 4 && orphan[burst_entry[1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n || !aborted || orphan_push) since <= 8'd0;
+    else if (since != 8'hff) since <= since + 8'd1;
+  end
+
+  // Fairness after the abort. AR is taken at once, the landing and stream
+  // sinks and the drop port never stall, and at most two stream reads are
+  // started, because stream reads go ahead of row bursts and could otherwise
+  // hold the queued bursts back for ever. While a burst is in flight the
+  // memory offers a beat in every cycle, and an ID with a burst in flight
+  // that was passed over in one cycle is offered in the next.
+  reg [    1:0] streams_after;
+  reg [IDS-1:0] passed_over;
+  reg           in_flight;
+
+  always @(posedge clk) begin
+    if (!rst_n || !aborted) streams_after <= 2'd0;
+    else if (stream_ready != 3'b000 && streams_after != 2'd3) streams_after <= streams_after + 2'd1;
+    for (k = 0; k < IDS; k = k + 1) begin
+      passed_over[k] <= rst_n && aborted && issued[k] != 0 && !(m_axi_rvalid && m_axi_rid == k);
+    end
+  end
+
+  always @(*) begin
+    in_flight = 1'b0;
+    for (k = 0; k < IDS; k = k + 1) begin
+      if (issued[k] != 0) in_flight = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (reset_seen && rst_n && aborted && ABORT_BOUND != 0) begin
+      assume (m_axi_arready);
+      assume (!land_hold);
+      assume (sbeat_ready);
+      assume (drop_ready);
+      if (streams_after == 2'd2) assume (stream_valid == 3'b000);
+      if (in_flight) assume (m_axi_rvalid);
+      for (k = 0; k < IDS; k = k + 1) begin
+        if (passed_over[k] && issued[k] != 0) assume (m_axi_rid == k);
+      end
+    end
+  end
+
+  // Abort progress
+  always @(*) begin
+    if (reset_seen && rst_n && aborted && ABORT_BOUND != 0 && since >= ABORT_BOUND) assert (!orphan_held);
   end
 
   // Reachability
@@ -338,6 +472,7 @@ module lg_fetch_port_formal (
       cover (t2_valid && t2_beat == 1);
       cover (r_pop && ar_load);
       cover (t1_valid && t1_info[INFO_W-1] && t1_last);
+      if (ABORT_BOUND != 0) cover (aborted && since == ABORT_BOUND - 1 && orphan_held);
     end
   end
 

@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys task in dv/formal, four at a time, and fails unless
+# Runs every SymbiYosys task in dv/formal, two at a time, and fails unless
 # each one passes. Work folders go to build/formal.
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 build=${FORMAL_BUILD:-$root/build/formal}
-jobs=${FORMAL_JOBS:-4}
+jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_TIMEOUT:-840}
 mkdir -p "$build"
 

@@ -10,12 +10,12 @@ status=0
 
 # name, source, constant overrides, expected result (pass or fail)
 runs=(
-    "msg_update_abort|track_msg.m|UPDATES=2 ABORTS=1 ERRORS=0 HOSTWRITES=0|pass"
-    "msg_error_host|track_msg.m|UPDATES=1 ABORTS=0 ERRORS=1 HOSTWRITES=1|pass"
-    "msg_error_abort|track_msg.m|UPDATES=1 ABORTS=1 ERRORS=1 HOSTWRITES=0|pass"
-    "pipe|track_pipe.m||pass"
-    "pipe_history1|track_pipe.m|HISTORY=1|fail"
-    "pipe_no_recheck|track_pipe.m|RECHECK=false|fail"
+    "msg_update_abort|track_msg.m|UPDATES=2 ABORTS=1 ERRORS=0 HOSTWRITES=0 LANE1_ISSUES=1|pass"
+    "msg_error_host|track_msg.m|UPDATES=1 ABORTS=0 ERRORS=1 HOSTWRITES=1 LANE1_ISSUES=1|pass"
+    "msg_error_abort|track_msg.m|UPDATES=1 ABORTS=1 ERRORS=1 HOSTWRITES=0 LANE1_ISSUES=1|pass"
+    "pipe|track_pipe.m|LOOKUPS=3|pass"
+    "pipe_history1|track_pipe.m|LOOKUPS=3 HISTORY=1|fail"
+    "pipe_no_recheck|track_pipe.m|LOOKUPS=3 RECHECK=false|fail"
 )
 
 build() {

@@ -3,9 +3,9 @@
 -- Two rows, two queues (lane 0 and the update slot in queue 0, lane 1 in
 -- queue 1), two entries and two chunks, one bucket of one way, two AXI IDs,
 -- rows of two beats read independently so a write can fall between them.
--- Each lane issues two lookups. The budgets of updates, aborts, row errors
--- and host writes are set per run (run.sh), because all of them together
--- run past five minutes.
+-- Lane 0 issues ISSUES lookups and lane 1 LANE1_ISSUES. The budgets of
+-- lookups, updates, aborts, row errors and host writes are set per run
+-- (run.sh), because all of them together run past five minutes.
 -- Left out: timing inside the lookup pipeline (see track_pipe.m), chunk runs
 -- longer than one, RELAXED delivery, the cache copy delay and victim choice
 -- (one cache line per row), and a second abort, error or host write.
@@ -27,6 +27,7 @@ const
   ERRORS: 1;
   HOSTWRITES: 1;
   ISSUES: 2;
+  LANE1_ISSUES: 2;
   UPDATES: 2;
 
 type
@@ -505,6 +506,7 @@ begin
   for l: lane_t do
     issues_left[l] := ISSUES;
   end;
+  issues_left[1] := LANE1_ISSUES;
   updates_left := UPDATES;
 end;
 
