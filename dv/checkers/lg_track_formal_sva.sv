@@ -41,7 +41,13 @@ module lg_track_formal_sva (
     input logic [`LG_WAITER_W-1:0] wk_waiter,
     input logic [ `LG_ENTRY_W-1:0] wk_entry,
     input logic [ `LG_CHUNK_W-1:0] wk_chunk,
-    input logic                    wk_error
+    input logic                    wk_error,
+    input logic                    alloc_valid,
+    input logic [ `LG_ENTRY_W-1:0] alloc_entry,
+    input logic [`LG_NUM_ENTRIES-1:0] e_live,
+    input logic [`LG_NUM_ENTRIES-1:0] e_open,
+    input logic [`LG_NUM_ENTRIES-1:0] e_failed,
+    input logic [`LG_NUM_ENTRIES-1:0] e_orphan
 );
 
   localparam int N = `LG_NUM_ENTRIES;
@@ -131,6 +137,20 @@ module lg_track_formal_sva (
   a_track_walk_key :
   assert property (@(posedge clk) disable iff (!rst_n) checked |-> fetch_key[wk_entry] == waiter_key[wk_waiter]);
 
+  // Entry invariants of the lg_track_entries proof
+  logic [N-1:0] allocated;
+
+  always @(posedge clk) begin
+    if (!rst_n) allocated <= '0;
+    else if (alloc_valid) allocated[alloc_entry] <= 1'b1;
+  end
+
+  a_track_open_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (e_open & ~(allocated & e_live)) == '0);
+
+  a_track_open_not_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) (e_open & (e_failed | e_orphan)) == '0);
+
 endmodule
 
 bind lg_track lg_track_formal_sva u_track_formal_sva (
@@ -170,5 +190,11 @@ bind lg_track lg_track_formal_sva u_track_formal_sva (
     .wk_waiter  (wk_waiter),
     .wk_entry   (wk_entry),
     .wk_chunk   (wk_chunk),
-    .wk_error   (wk_error)
+    .wk_error   (wk_error),
+    .alloc_valid(alloc_valid),
+    .alloc_entry(alloc_entry),
+    .e_live     (e_live),
+    .e_open     (e_open),
+    .e_failed   (e_failed),
+    .e_orphan   (entry_orphan)
 );

@@ -1,7 +1,9 @@
 # lg_track at full size (512 entries), bounded to the first 8 cycles after
-# reset. The tracker has no size parameters, and deeper runs do not finish in
-# the time make formal allows. The first walk comes in cycle 10, so this depth
-# checks allocation, merging and fetch requests, and not the walk.
+# reset. Only lg_track_entries has size parameters, and deeper runs do not
+# finish in the time make formal allows. The first walk comes in cycle 10, so
+# this depth checks allocation, merging and fetch requests, and not the walk.
+# The cover task reaches its cover in step 7, but writing the trace as a
+# Verilog testbench runs past the task limit, so make formal skips it.
 [tasks]
 bmc
 cover

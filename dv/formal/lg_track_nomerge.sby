@@ -4,6 +4,9 @@
 # register and RAM wrapper is cut into inputs and outputs shared by both
 # copies, so one step with no depth bound compares outputs and next state
 # from every state. The copy is made by one substitution that must apply.
+[tasks]
+prove
+
 [options]
 mode prove
 depth 1
