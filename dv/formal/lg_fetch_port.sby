@@ -27,7 +27,7 @@ abort_cover: mode cover
 abort_cover: depth 32
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 small: abc bmc3
 small_unbounded: abc pdr
@@ -44,6 +44,9 @@ abort_cover: read_slang --no-implicit-memories -I . -G NODES=2 -G NODE_W=1 -G ID
 prep -top lg_fetch_port_formal
 memory_map
 opt -fast
+bmc: flatten
+bmc: techmap
+bmc: setundef -anyseq
 small: flatten
 small: techmap
 small: setundef -anyseq

@@ -4,9 +4,10 @@
 // ID, the per-ID sequence number, the length and the entry of every burst, so
 // we can check that each R beat goes to the oldest burst of its ID, that no
 // node is handed out twice, that the row budget holds, and that one burst,
-// chosen freely, lands where it should. With ABORT_BOUND set, entries 0 to 3
-// can be aborted once, and every burst of theirs must leave the port within
-// ABORT_BOUND cycles under the fairness assumptions below.
+// chosen freely, lands where it should. Entries 0 to 3 can be aborted once in
+// every task. With ABORT_BOUND set, only abort progress is checked: every
+// burst of theirs must leave the port within ABORT_BOUND cycles under the
+// fairness assumptions below.
 module lg_fetch_port_formal #(
     parameter NODES            = 256,
     parameter NODE_W           = 8,
