@@ -717,11 +717,14 @@ Models and proofs
 -----------------
 
 ``make model`` runs the Murphi models of the tracker protocol, at most
-``JOBS`` runs at a time. ``dv/formal/`` holds the SymbiYosys proofs, run by
-``make formal``. Neither runs in CI.
+``JOBS`` runs at a time, each on one core. ``dv/formal/`` holds the
+SymbiYosys proofs, run by ``make formal``. Neither runs in CI.
 
-The last ``make model`` run (``JOBS=2``, on a shared machine with a load
-average near 17) gave these results, 18 minutes 44 seconds in all.
+Every model run must finish within five minutes on one core, so the message
+model gives queue 1 one lookup and the cycle model has three gathers. What
+each cut leaves out is given in ``dv/model/README.rst``. The last run
+(``JOBS=2 make model`` on cores 0 and 1 of a shared machine) gave these
+results, 6 minutes 55 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -732,103 +735,197 @@ average near 17) gave these results, 18 minutes 44 seconds in all.
      - Result
    * - ``msg_update_abort``
      - pass
-     - passed, 2,583,247 states in 479 s
+     - passed, 577,058 states in 133 s
    * - ``msg_error_host``
      - pass
-     - passed, 1,837,960 states in 348 s
+     - passed, 343,274 states in 94 s
    * - ``msg_error_abort``
      - pass
-     - passed, 2,660,340 states in 633 s
+     - passed, 493,725 states in 186 s
    * - ``pipe``
      - pass
-     - passed, 1,032,735 states in 525 s
+     - passed, 224,709 states in 190 s
    * - ``pipe_history1``
      - fail
-     - fails as expected (one open mergeable entry per row) in 1 s
+     - fails as expected (one open mergeable entry per row) in under 1 s
    * - ``pipe_no_recheck``
      - fail
-     - fails as expected (a write fell inside the read) in under 1 s
+     - fails as expected (a write fell inside the read) in 1 s
 
 Formal proofs
 ~~~~~~~~~~~~~
 
 ``make formal`` runs ``dv/formal/run.sh``, which starts every task of every
-``.sby`` file in ``dv/formal/`` with SymbiYosys, four at a time
+``.sby`` file in ``dv/formal/`` with SymbiYosys, two at a time
 (``FORMAL_JOBS``), and fails unless each task passes. A task that runs past
-840 seconds (``FORMAL_TIMEOUT``) fails too. Yosys reads only immediate
-assertions, so each harness states its properties that way, and the same
-properties are written as concurrent SVA in the ``*_formal_sva.sv`` checkers
-of ``dv/checkers/``, which are bound into unit testbenches and run in
+840 seconds (``FORMAL_TIMEOUT``) fails too. The unfinished tasks listed below
+are not run, and ``run.sh`` prints each of them as skipped. Yosys reads only
+immediate assertions, so each harness states its properties that way, and the
+same properties are written as concurrent SVA in the ``*_formal_sva.sv``
+checkers of ``dv/checkers/``, which are bound into unit testbenches and run in
 Verilator. lg_fifo, lg_rr_arb and lg_fetch_port have theirs in the fetch
-unit test and lg_track in the track unit test. The checkers of lg_wrr_arb
-and lg_regs_tables are not yet compiled into any testbench.
+unit test, lg_track and lg_track_entries in the track unit test, lg_wrr_arb
+in the queue unit test and lg_regs_tables in the regs unit test. The two
+entry assertions of ``lg_track_formal_sva`` (``a_track_open_allocated`` and
+``a_track_open_not_closed``) pass slang but have not yet been run in the
+track unit test, whose build did not finish on the loaded machine.
+
+The small sizes come from module parameters whose defaults are the shipped
+sizes (``NUM_NODES``, ``NUM_IDS`` and the row budget of lg_fetch_port, and
+``NUM_ENTRIES`` of lg_track_entries). lg_track, lg_track_front and
+lg_track_walk still take their sizes from ``lg_defines.vh``, so the tracker as
+a whole is checked only at full size.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
    :widths: 16 22 30 32
 
-   * - Module
+   * - Module (task)
      - Size
      - Properties
      - Check and run time
    * - lg_fifo
      - depths 3, 4, 8 and 16
      - occupancy, ready and valid, order and data
-     - k-induction (depth 4), 0 to 1 s each, cover (depth 24) 0 s
+     - k-induction (depth 4), 3 to 5 s each, cover (depth 24) 3 s
    * - lg_rr_arb
      - 3, 4, 8, 16 and 24 requesters
      - grants go to requesters one at a time, a held request wins within
        N - 1 grants
-     - k-induction (depth 4), 1 to 11 s each, cover (depth 16) 3 s
+     - k-induction (depth 4), 4 to 49 s each, cover (depth 16) 18 s
    * - lg_wrr_arb
      - 16 queues with 4-bit weights, 4 with 2-bit weights
      - as lg_rr_arb, and a holder takes at most its weight in a row
-     - k-induction (depth 4), 42 s and 1 s, cover (depth 16) 1 s
+     - k-induction (depth 4), 216 s and 6 s, cover (depth 16) 6 s
    * - lg_regs_tables
      - full size (64 tables, two slots)
      - reference counts, the live slot an admission captures and its
        descriptor, for one table chosen freely
-     - k-induction (depth 3), 29 s, cover (depth 12) 4 s
-   * - lg_fetch_port
+     - k-induction (depth 3), 159 s, cover (depth 12) 29 s
+   * - lg_fetch_port (``bmc``, ``cover``)
      - full size (256 nodes, 64 IDs)
      - no node handed out twice, every R beat goes to the oldest burst of its
-       ID, the row budget, one burst followed to its landing beats
-     - bounded (depth 8), 289 s, cover (depth 8) 115 s
+       ID, the row budget, AR held until taken, one burst followed to its
+       landing beats
+     - bounded (depth 8, ``abc bmc3``), see below, cover (depth 8) 516 s
+   * - lg_fetch_port (``small``)
+     - 4 nodes, 2 IDs, row budget of 3 nodes and 8 beats
+     - as at full size, with entries 0 to 3 aborted at a free time so that
+       orphan bursts take the drop path
+     - bounded (depth 9, ``abc bmc3``), 192 s
+   * - lg_track_entries
+     - 4 entries
+     - an open entry has been allocated since reset, is live, and is neither
+       failed nor an orphan
+     - k-induction (depth 4), 5 s, cover (depth 8) 4 s
+   * - lg_track_front (``lg_track_nomerge``)
+     - full size
+     - outputs and next state are the same when ``e_nomerge`` is masked by
+       ``e_open``
+     - one step from every state, unbounded, 39 s
    * - lg_track
      - full size (512 entries)
      - a fetch requested once per allocation, the walk properties below
-     - bounded (depth 8), 347 s, cover (depth 8) fails, see below
+     - bounded (depth 8), see below
 
-The times are SymbiYosys's elapsed time per task on a shared machine with a
-load average near 20, with one or two tasks running at a time. The last
-``FORMAL_JOBS=2 make formal`` took 22 minutes 40 seconds and failed two
-tasks. The bounded check of lg_fetch_port was stopped there to change its
-harness and then passed on its own as given. The cover of lg_track ran past
-its 840 seconds with a second cover that has since been dropped. On the
-split tracker its one cover is reached in step 7 after 310 seconds. The
-cover task writes no VCD (``vcd off``), but yosys-smtbmc still writes the
-trace as a Verilog testbench, which sby gives no option to skip, and at 512
-entries that runs on to the time limit, so the task still fails. The lg_track
-times are from ``FORMAL_JOBS=1 bash dv/formal/run.sh lg_track`` at a load
-average near 27.
+The times are SymbiYosys's elapsed time per task from a
+``FORMAL_JOBS=2 make formal`` run on cores 0 to 3 of a shared machine with a
+load average between 38 and 45. That run took 29 minutes 53 seconds and
+failed, with 21 tasks passed, 4 skipped and 2 failed. Both failures are the
+840-second task limit on the full-size bounded checks, whose models alone took
+most of it to build at that load. The ``lg_track`` model took 10 minutes to
+build and the check was in step 3 when it was stopped. The ``lg_fetch_port``
+check (then with smtbmc and yices) was in its last step. With ``abc bmc3`` it
+passed in 506 s when started by hand with ``sby`` on one core beside that run,
+but it timed out again in a second ``make formal`` run, in which building its
+model took 13 minutes. An earlier ``FORMAL_JOBS=1 bash dv/formal/run.sh
+lg_track`` at a load average near 27 passed the ``lg_track`` check in 347 s.
+``make formal`` has thus not passed as a whole on this machine, and it is far
+from the 15 minutes on four cores that CI would need.
 
-lg_fetch_port and lg_track take their sizes from local parameters and from
-``lg_defines.vh`` without an override, so they can be proved only at full
-size, and there the proofs are bounded. For lg_fetch_port the k-induction
-at full size did not finish with smtbmc and yices or with ``abc pdr``, and
-with the pool invariants it needed (one per node, and one per pair of nodes
-that no two busy nodes of an ID share a place in its list) the model alone
-took more than 8 minutes to build. The node count, the ID count and the row
-limits are local parameters of the port. An unbounded proof of the ID pool
-at a few nodes and IDs needs them as module parameters.
-For lg_track the first walk comes 10 cycles after reset, and a run of 12
-cycles had reached only its ninth step after 14 minutes. At 8 cycles the
-properties of the walk (the followed lookup is walked once, from a fetch of
-its own key, and only after the entry has landed, with its own landing
-chunk) are not reached, and what is checked is that no entry is fetched
-twice before it lands, for every sequence of lookups, landings,
-invalidations and stalls. The track unit test runs all of them as
-concurrent assertions on every lookup.
+The ID pool of lg_fetch_port is checked at small size to a depth of 9
+cycles and at full size to 8 cycles. That no node or ID is given to two bursts
+at once and that no R beat is lost or goes to the wrong burst is thus shown
+for every input sequence of that length, and for longer ones it rests on the
+concurrent assertions of the fetch unit test. That every ID returns to the
+pool is a liveness property, and no proof covers it. The fetch unit test
+asserts that every node and ID is free whenever nothing is outstanding at the
+port (``a_pools_return`` in ``lg_fetch_checker``), and the top-level tests
+check every pool once the engine is idle (``lg_pool_chk``).
+
+M01 (the nomerge flag of lg_track_entries set in reset) is proved equivalent
+by two of these tasks. ``lg_track_nomerge`` compares lg_track_front, the only
+reader of the flag in lg_track, with a copy made by one substitution that
+masks the flag with ``e_open``. Every register and RAM wrapper of both copies
+is cut into shared inputs and outputs, so one step covers every state. A copy
+masked with a constant zero instead fails, so the comparison is not empty.
+``lg_track_entries`` shows that an entry is open only after an allocation
+since reset, and that allocation writes the flag. Its per-entry invariants do
+not depend on the entry count, because the entries share no state.
+
+Unfinished proofs
+~~~~~~~~~~~~~~~~~
+
+These tasks are in the ``.sby`` files but are skipped by ``make formal``,
+because none of them has finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Task
+     - State
+   * - ``lg_fetch_port`` ``small_unbounded``
+     - The ID pool at the small size with ``abc pdr``. It was stopped after
+       11 minutes with outputs still timing out in frame 6.
+   * - ``lg_fetch_port`` ``abort``
+     - Abort progress at 2 nodes and 2 IDs with ``abc pdr``: after entries 0
+       to 3 are aborted, every queued or in-flight burst of theirs leaves the
+       port within 16 cycles of the abort or of the last burst of theirs that
+       lg_fetch hands over after it. It ran out a 20-minute limit at frame 17.
+       A bounded run (``abc bmc3``, depth 32) reached frame 17 in 13 s and was
+       still on it 10 minutes later, and the assertion can first fire in
+       frame 18.
+   * - ``lg_fetch_port`` ``abort_cover``
+     - Reaches an orphan burst still held 15 cycles after the abort, so that
+       the bound of 16 is shown to be needed. It ran more than 12 minutes
+       without reaching it.
+   * - ``lg_track`` ``cover``
+     - Its cover is reached in step 7, but yosys-smtbmc then writes the trace
+       as a Verilog testbench, which sby gives no option to skip, and at 512
+       entries that runs past the 840-second limit.
+
+The abort proof states its fairness assumptions in the harness. After the
+abort, AR is taken at once, the landing port, the stream sink and the drop
+port never stall, at most two stream reads are started (stream reads go ahead
+of row bursts and could otherwise hold queued bursts back for ever), the
+memory offers a beat in every cycle while a burst is in flight, and an ID with
+a burst in flight that was passed over in one cycle is offered in the next.
+At full size the 1,000-cycle bound of the specification is measured by the
+top-level abort tests instead (see "Cache, abort and pause").
+
+The tracker properties that the plan asks of a proof at a few entries and ways
+(no waiter lost or delivered twice, an entry freed only when its last waiter
+is delivered, no two open entries for one key) are not proved. They need
+size parameters in lg_track, lg_track_front and lg_track_walk, whose bucket
+and way fields have fixed widths. They are checked by the Murphi models above
+at their sizes, by ``lg_track_chk`` and ``lg_track_formal_sva`` on every
+lookup of the track unit test, and for the first 8 cycles after reset by the
+``lg_track`` task.
+
+lg_track takes its size from ``lg_defines.vh``, and there the proof is
+bounded. The first walk comes 10 cycles after reset, and a run of 12 cycles
+had reached only its ninth step after 14 minutes. At 8 cycles the properties
+of the walk (the followed lookup is walked once, from a fetch of its own key,
+and only after the entry has landed, with its own landing chunk) are not
+reached, and what is checked is that no entry is fetched twice before it
+lands, for every sequence of lookups, landings, invalidations and stalls. The
+track unit test runs all of them as concurrent assertions on every lookup.
+
+The abort progress property and the ``lg_track_nomerge`` comparison have no
+concurrent copy. The first holds only under the fairness assumptions, which
+the unit testbenches break on purpose with backpressure, and the second
+compares two copies of the design.
 
 The RELAXED bound check is itself tested in ``dv/tests/test_check.py``
 (``test_relaxed_bound_catches_wrong_sums``, part of ``make test``). Every
@@ -932,8 +1029,9 @@ No row survives. M01 sets ``nomerge_reg`` of every tracker entry in reset. Reset
 same cycle, so the fault cannot be seen at the ports of lg_track. It can be
 seen at the ``nomerge`` port of lg_track_entries, because that port shows
 the flag of a free entry as well. The tracker reads the port only in
-``way_hit`` of lg_track_front, where it is masked by the entry's open flag. It is proved
-equivalent in two parts, as below.
+``way_hit`` of lg_track_front, where it is masked by the entry's open flag. ``make
+formal`` proves it equivalent (``lg_track_nomerge`` and ``lg_track_entries``, see Formal
+proofs), and ``make mutants-eqy`` proves it again in two parts at full size, as below.
 
 M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write of
 a new job into the slot clears the flag, and the flag of a free slot reaches
