@@ -904,14 +904,18 @@ a burst in flight that was passed over in one cycle is offered in the next.
 At full size the 1,000-cycle bound of the specification is measured by the
 top-level abort tests instead (see "Cache, abort and pause").
 
-The tracker properties that the plan asks of a proof at a few entries and ways
-(no waiter lost or delivered twice, an entry freed only when its last waiter
-is delivered, no two open entries for one key) are not proved. They need
+The tracker properties we want proved at a few entries and ways (no waiter
+lost or delivered twice, an entry freed only when its last waiter is
+delivered, no two open entries for one key) are not proved yet. They need
 size parameters in lg_track, lg_track_front and lg_track_walk, whose bucket
-and way fields have fixed widths. They are checked by the Murphi models above
-at their sizes, by ``lg_track_chk`` and ``lg_track_formal_sva`` on every
-lookup of the track unit test, and for the first 8 cycles after reset by the
-``lg_track`` task.
+and way fields have fixed widths. The Murphi models above check them at their
+sizes. In the track unit test the checkers assert that an entry is freed
+only with no waiter left (``ap_free_idle``) and that a waiter is walked once
+and with its own key (``a_track_walk_once``, ``a_track_walk_key``), and the
+testbench fails a test whose waiters have not all been walked 50,000 cycles
+into its drain. The ``lg_track`` task covers
+only the fetch side (no entry fetched twice before it lands) for the first 8
+cycles after reset.
 
 lg_track takes its size from ``lg_defines.vh``, and there the proof is
 bounded. The first walk comes 10 cycles after reset, and a run of 12 cycles
