@@ -838,7 +838,10 @@ build and the check was in step 3 when it was stopped. The ``lg_fetch_port``
 check (then with smtbmc and yices) was in its last step. With ``abc bmc3`` it
 passed in 506 s when started by hand with ``sby`` on one core beside that run,
 but it timed out again in a second ``make formal`` run, in which building its
-model took 13 minutes. An earlier ``FORMAL_JOBS=1 bash dv/formal/run.sh
+model took 13 minutes. That second run (load average 29 to 42) took
+28 minutes 49 seconds with the same counts, and its ``lg_track`` check had
+passed step 5 of 8 when the limit struck, after 6 minutes of model building.
+An earlier ``FORMAL_JOBS=1 bash dv/formal/run.sh
 lg_track`` at a load average near 27 passed the ``lg_track`` check in 347 s.
 ``make formal`` has thus not passed as a whole on this machine, and it is far
 from the 15 minutes on four cores that CI would need.
