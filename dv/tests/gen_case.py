@@ -12,11 +12,12 @@ sys.path.insert(0, os.path.join(HERE, "..", "ref"))
 import abort  # noqa: E402
 import cache  # noqa: E402
 import control  # noqa: E402
+import cover  # noqa: E402
 import gather  # noqa: E402
 import update  # noqa: E402
 
 ALL_CASES = {}
-for module in (gather, control, abort, cache, update):
+for module in (gather, control, abort, cache, update, cover):
     ALL_CASES.update(module.CASES)
 
 

@@ -1,0 +1,403 @@
+"""Cases aimed at engine states: lane states at an abort, busy update slots, cache outcomes."""
+
+import copy
+import struct
+
+from lg_case import Case
+import lg_ref as ref
+from update import flatten, versions
+
+CASES = {}
+
+PAGE = 4096
+TABLE_FORMATS = ("FP32", "BF16", "FP16", "FP8", "INT8", "INT4")
+POOLS = ("SUM", "MEAN", "WSUM", "MAX")
+
+
+def case(function):
+    CASES[function.__name__] = function
+    return function
+
+
+def f32(x):
+    return struct.unpack("<I", struct.pack("<f", x))[0]
+
+
+def words(values, width):
+    return b"".join(v.to_bytes(width, "little") for v in values)
+
+
+# Abort against lane states
+
+@case
+def abort_each_lane_state(seed):
+    # Queue 1 is aborted four times beside queue 0's traffic, each time with
+    # its lanes held somewhere else: on index beats, on row reads, ended early
+    # by an OOB record with rows still out, and finished with the write port
+    # stalled. Latencies stay below 400 cycles, because an abort waits for
+    # every late read of its queue and must still end within 1,000 cycles.
+    c = Case("abort_each_lane_state", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=60)
+    c.standard_start(queues=(0, 1))
+    fast = c.table(0, gen=1, fmt="FP32", dim=64, rows=512)
+    c.activate(0, 1)
+    slow = c.table(1, gen=1, fmt="BF16", dim=128, rows=256)
+    c.activate(1, 1)
+    c.line("lat_range", slow.base - slow.base % 64, slow.row_address(256) + 64, 300, 380)
+
+    def background():
+        c.submit(0, 0, c.random_bags(512, 24, 4, 12))
+        c.submit(0, 1, c.random_bags(256, 12, 2, 6))
+
+    # Index beats slow, so framed lanes wait for their indices
+    background()
+    bags = c.random_bags(512, 24, 20, 32)
+    size = 4 * sum(len(b) for b in bags)
+    c.skip_to(PAGE)
+    c.line("lat_range", c.next_address, c.next_address + (size + 63) // 64 * 64, 300, 380)
+    victim = c.submit(1, 0, bags)
+    victim.may_abort = True
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + size, 100000)
+    c.delay(40)
+    c.abort(1)
+    c.line("lg_queue_resume", 1)
+
+    # Rows slow, so STRICT lanes hold landed rows behind unlanded ones
+    background()
+    victim = c.submit(1, 1, c.random_bags(256, 24, 6, 12))
+    victim.may_abort = True
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
+    c.delay(250)
+    c.abort(1)
+    c.line("lg_queue_resume", 1)
+
+    # Early OOB ends with rows still in flight
+    background()
+    bags = []
+    for _ in range(24):
+        bag = [c.rng.randrange(256) for _ in range(16)]
+        bag[c.rng.randrange(3, 10)] = 256 + c.rng.randrange(50)
+        bags.append(bag)
+    victim = c.submit(1, 1, bags, oob="ERROR", order="RELAXED")
+    victim.may_abort = True
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
+    c.delay(250)
+    c.abort(1)
+    c.line("lg_queue_resume", 1)
+
+    # Finished bags that cannot leave while the write port refuses AW
+    c.wait()
+    c.cfg(aw_stall=100)
+    victim = c.submit(1, 0, c.random_bags(512, 40, 1, 3), pool="MEAN")
+    victim.may_abort = True
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
+    c.delay(600)
+    c.abort_start(1)
+    c.delay(60)
+    c.cfg(aw_stall=10)
+    c.abort_wait(1)
+    c.line("lg_queue_resume", 1)
+
+    # Both queues run new work after the last RESUME
+    for q in (0, 1):
+        c.submit(q, q, c.random_bags(512 if q == 0 else 256, 16, 1, 8))
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.refcounts_zero(1)
+    c.end()
+    return c
+
+
+@case
+def abort_stream_buffer_full(seed):
+    # The sink stalls for good while queue 0's 16-beat packets fill the
+    # stream buffer, so queue 1's finished stream bags cannot start to leave.
+    # Queue 1 is aborted with the sink still stalled and must end within
+    # 1,000 cycles, with ABORTED records for the bags that never left.
+    c = Case("abort_stream_buffer_full", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=80, sink_stall=100)
+    c.standard_start(queues=(0, 1, 2))
+    c.table(0, gen=1, fmt="FP32", dim=256, rows=64)
+    c.activate(0, 1)
+    c.submit(0, 0, c.random_bags(64, 24, 1, 3), stream=True)
+    victim = c.submit(1, 0, c.random_bags(64, 24, 1, 3), stream=True, out="BF16")
+    victim.may_abort = True
+    c.submit(2, 0, c.random_bags(64, 16, 1, 3))
+    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
+    c.delay(1500)
+    c.abort(1)
+    c.cfg(sink_stall=20)
+    c.line("lg_queue_resume", 1)
+    c.submit(1, 0, c.random_bags(64, 8, 1, 3), stream=True)
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+# Update slots and write hazards
+
+@case
+def update_eight_slots_busy(seed):
+    # 48 distinct rows at a fixed 400-cycle latency. The testbench counts the
+    # index positions with a gradient or row read outstanding, and the count
+    # must reach the eight update slots. It rises by one read at a time, so
+    # every count from two to eight is passed on the way.
+    c = Case("update_eight_slots_busy", seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=400)
+    c.standard_start()
+    t = c.table(0, gen=1, fmt="FP32", dim=64, rows=64, stride=256)
+    c.activate(0, 1)
+    count = 48
+    grads = c.alloc(4 * t.dim * count, PAGE)
+    c.line("busy_range", grads, grads + 4 * t.dim * count, 4 * t.dim, 0)
+    c.line("busy_range", t.row_address(8), t.row_address(8 + count), t.stride, 0)
+    c.line("busy_start")
+    c.submit_update(0, 0, list(range(8, 8 + count)), grad_base=grads)
+    c.wait()
+    c.line("busy_stop")
+    c.targets["busy_positions"] = (">=", 8)
+    c.end()
+    return c
+
+
+@case
+def gather_meets_update_write(seed):
+    # For each of FP32 (cached), BF16 and FP16, an UPDATE's row reads take
+    # about 700 cycles, and gathers from two queues are submitted once the
+    # first row read is out, so their lookups find the row held for the
+    # update's write. Each bag holds one updated row and must see it before
+    # or after one of the writes. Gathers submitted after the update's
+    # completion must see every write.
+    c = Case("gather_meets_update_write", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=80)
+    c.standard_start(queues=(0, 1, 2))
+    for t, (fmt, dim, cache, opt) in enumerate([("FP32", 64, 1, "ROWWISE_ADAGRAD"),
+                                                ("BF16", 128, 0, "SGD"),
+                                                ("FP16", 36, 0, "ROWWISE_ADAGRAD")]):
+        table = c.table(t, gen=1, fmt=fmt, dim=dim, rows=32, cache=cache)
+        c.activate(t, 1)
+        # Warm the cache, so the held row is also a cached one
+        c.submit(0, t, [list(range(i, i + 8)) for i in range(0, 32, 8)])
+        c.wait()
+        hot = [3, 17]
+        low = table.row_address(hot[0]) - table.row_address(hot[0]) % 64
+        c.line("lat_range", low, table.row_address(hot[0]) + table.row_bytes, 650, 750)
+        low = table.row_address(hot[1]) - table.row_address(hot[1]) % 64
+        c.line("lat_range", low, table.row_address(hot[1]) + table.row_bytes, 650, 750)
+        update = c.submit_update(2, t, [hot[0], hot[1], hot[0]], opt=opt)
+        first = table.row_address(hot[0]) - table.row_address(hot[0]) % 64
+        c.line("wait_ar", first, first + 64, 100000)
+        others = [r for r in range(32) if r not in hot]
+        gathers = []
+        for q in (0, 1):
+            bags = [[c.rng.choice(hot)] + c.rng.sample(others, 2) for _ in range(16)]
+            gathers.append(c.submit(q, t, bags, pool=POOLS[(t + q) % 4],
+                                    order="RELAXED" if q else "STRICT"))
+        images, after = versions(c, [update])
+        for record in gathers:
+            record.alt_mems = images
+        c.wait()
+        final = flatten(after)
+        c.submit(0, t, [[hot[0]], [hot[1]], hot + others[:4]]).mem = final
+        c.wait()
+    c.end()
+    return c
+
+
+# Cache outcomes
+
+@case
+def cache_each_outcome(seed):
+    # One cached table of eight-beat rows goes through every lookup outcome.
+    # Rows 0 to 63 miss and fill, then hit. Hot bags of those rows from three
+    # queues at low latency queue more hits than the copy backlog takes, so
+    # some are fetched without a fill. Rows 64 to 127 then miss with their
+    # reads held for about 800 cycles, the host rewrites them, and an
+    # INVALIDATE runs while those fills are pending. The memory gives each
+    # burst the data it held at AR, so a fill that survived the sweep would
+    # leave an old row in the cache. Lookups right after the INVALIDATE find
+    # the row's way still fill-pending, and later lookups must see the new
+    # rows.
+    c = Case("cache_each_outcome", seed)
+    c.cfg(rd_lat_min=4, rd_lat_max=16, ar_stall=0, r_gap=0, rd_early=1)
+    c.standard_start(queues=(0, 1, 2))
+    rows = 256
+    t = c.table(0, gen=1, fmt="FP32", dim=128, rows=rows, stride=512, cache=1)
+    c.activate(0, 1)
+    plain = ref.Table(**dict(vars(t), cache=0))
+    c.define(1, plain)
+    c.activate(1, 1)
+
+    # Miss with fill, then hit
+    c.mark("cold_start")
+    first = c.submit(0, 0, [list(range(i, i + 8)) for i in range(0, 64, 8)])
+    c.wait()
+    c.mark("cold_stop")
+    again = c.submit(0, 0, [list(range(i, i + 8)) for i in range(0, 64, 8)])
+    c.wait()
+    c.mark("warm_stop")
+    c.identical.append((first, again))
+    span = (t.base, t.base + rows * t.stride)
+    c.read_counts["cold_row_reads"] = span + ("cold_start", "cold_stop")
+    c.read_counts["warm_row_reads"] = span + ("cold_stop", "warm_stop")
+
+    # Hits past the copy backlog
+    hot_bags = [[c.rng.randrange(64) for _ in range(32)] for _ in range(24)]
+    hot = [c.submit(q, 0, hot_bags) for q in (0, 1, 2)]
+    reference = c.submit(0, 1, hot_bags)
+    c.wait()
+    for record in hot:
+        c.identical.append((reference, record))
+
+    # Fills dropped by an INVALIDATE sweep
+    inside = list(range(64, 128))
+    outside = list(range(128, rows))
+    c.line("lat_range", t.row_address(64), t.row_address(128), 700, 900)
+    running = c.submit(0, 0, [[r] + c.rng.sample(outside, 2) for r in inside])
+    c.line("wait_ar", t.row_address(64), t.row_address(128), 100000)
+    c.delay(100)
+    new = copy.deepcopy(c.mem)
+    for r in inside:
+        c.host_write(new, t.row_address(r), c.random_row(t.fmt, t.dim))
+    c.invalidate(0, 64, 64)
+    running.alt_mems = [new]
+    # Looked up while the dropped fills are still pending
+    during = c.submit(1, 0, [[r] + c.rng.sample(outside, 2) for r in inside])
+    during.mem = new
+    c.wait()
+
+    # Every row from memory once more, twice, so a stale line would show
+    for q in (0, 1):
+        c.submit(q, 0, [inside[i:i + 8] for i in range(0, 64, 8)]).mem = new
+        c.wait()
+    c.end()
+    return c
+
+
+# Table generations under load
+
+@case
+def activate_under_load(seed):
+    # Four queues gather from table 0 while generation 2 goes live, with
+    # another format, dimension and base. Jobs admitted before the change run
+    # to their end on generation 1, whose slot then retires. Generation 3 is
+    # defined into that slot and activated under load in turn.
+    c = Case("activate_under_load", seed)
+    c.cfg(rd_lat_min=80, rd_lat_max=250)
+    queues = (0, 1, 2, 3)
+    c.standard_start(queues=queues)
+    rows = 512
+    gen1 = c.table(0, gen=1, fmt="FP32", dim=64, rows=rows, cache=1)
+    c.activate(0, 1)
+    gen2 = c.table(0, gen=2, fmt="BF16", dim=128, rows=rows)
+    stride = 512
+
+    def load(count):
+        return [c.submit(q, 0, c.random_bags(rows, count, 4, 16), out_stride=stride,
+                         pool=POOLS[q]) for q in queues]
+
+    early = load(32)
+    load(32)
+    c.line("wait_ar", early[0].job.idx_base, early[0].job.idx_base + 64, 100000)
+    c.line("wait_ar", gen1.base, gen1.row_address(rows), 100000)
+    c.line("write", 0x0020, 0xFFFFFFFF)
+    c.activate(0, 2)
+    early[0].candidates = [(1, gen1)]
+    load(16)
+    # The old slot retires when its last job completes
+    c.line("poll", 0x0020, 1, 1, 400000)
+    c.line("write", 0x0020, 1)
+    gen3 = c.table(0, gen=3, fmt="INT8", dim=100, rows=rows, cache=1)
+    late = load(32)
+    c.line("wait_ar", late[0].job.idx_base, late[0].job.idx_base + 64, 100000)
+    c.activate(0, 3)
+    late[0].candidates = [(0, gen2)]
+    load(16)
+    c.wait()
+    c.line("poll", 0x0020, 1, 1, 20000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+# Bounds modes, formats and pools
+
+@case
+def oob_modes_every_pool(seed):
+    # Out-of-range indices at the start, middle and end of bags, negative
+    # ones and the pad, under each bounds mode and pool mode, STRICT and
+    # RELAXED, to memory and to the stream. A table of 2^32 rows checks the
+    # bound at the top of the 33-bit row count with 64-bit indices, where
+    # 32-bit indices above 2^31 - 1 are negative.
+    c = Case("oob_modes_every_pool", seed)
+    c.cfg(sink_stall=20)
+    c.standard_start(queues=(0, 1))
+    rows = 40
+    c.table(0, gen=1, fmt="FP32", dim=12, rows=rows)
+    c.activate(0, 1)
+    bags = [[rows, 1, 2], [3, rows + 5, 4], [5, 6, -3], [-1, 7, -1], [rows - 1, 0, 1 << 20],
+            [-(1 << 31), 8], [9, 10, 11, 12, rows, 13], [rows, -2], [14, 15, 16]]
+    for n, oob in enumerate(("ERROR", "SKIP", "CLAMP")):
+        for m, pool in enumerate(POOLS):
+            order = ("STRICT", "RELAXED")[(n + m) % 2]
+            c.submit((n + m) % 2, 0, bags, oob=oob, pool=pool, order=order,
+                     stream=(n + m) % 3 == 0, out=("FP32", "BF16")[m % 2])
+
+    big = 1 << 32
+    c.table(1, gen=1, fmt="BF16", dim=4, rows=big, stride=8, data="func")
+    c.activate(1, 1)
+    wide = [[big - 1, big], [0, big + 1, big - 2], [1 << 40, -9], [-5, big - 1], [-2, 0]]
+    narrow = [[0x7FFFFFFF, 0], [-(1 << 31), 5], [-1, 0x7FFFFFFE]]
+    for oob in ("ERROR", "SKIP", "CLAMP"):
+        c.submit(0, 1, wide, oob=oob, idx64=True, pad=-5)
+        c.submit(1, 1, narrow, oob=oob, pool="MAX", pad=-1)
+    c.wait()
+    c.end()
+    return c
+
+
+def special_row(fmt, dim):
+    """A row of the format's NaN, infinity, signed zero, subnormal and extreme codes."""
+    if fmt == "FP32":
+        codes = [0x7FC00001, 0xFF800000, 0x80000000, 0x00000001, 0x7F7FFFFF, f32(1.5)]
+        return words([codes[i % len(codes)] for i in range(dim)], 4)
+    if fmt == "BF16":
+        codes = [0x7F81, 0xFF80, 0x8000, 0x0001, 0x7F7F, 0x3FC0]
+        return words([codes[i % len(codes)] for i in range(dim)], 2)
+    if fmt == "FP16":
+        codes = [0x7E01, 0xFC00, 0x8000, 0x0001, 0x7BFF, 0x3E00]
+        return words([codes[i % len(codes)] for i in range(dim)], 2)
+    if fmt == "FP8":
+        codes = [0x7F, 0xFF, 0x80, 0x01, 0x7E, 0xFE]
+        return bytes(codes[i % len(codes)] for i in range(dim))
+    head = words([f32(-0.75), f32(3.0)], 4)
+    if fmt == "INT8":
+        return head + bytes((0, 255, 1, 128)[i % 4] for i in range(dim))
+    return head + bytes((0x0F, 0xF0, 0x00, 0xFF)[i % 4] for i in range(dim // 2))
+
+
+@case
+def formats_every_pool(seed):
+    # Every row format under every pool mode, STRICT and RELAXED, with FP32
+    # and BF16 output. Row 0 of each table holds the format's special codes,
+    # so NaN, infinities and signed zeros pass through every pool. Dimensions
+    # run from one beat to several groups of 64 lanes.
+    c = Case("formats_every_pool", seed)
+    c.standard_start(queues=(0, 1))
+    dims = {"FP32": 4, "BF16": 132, "FP16": 64, "FP8": 1024, "INT8": 200, "INT4": 68}
+    rows = 48
+    for t, fmt in enumerate(TABLE_FORMATS):
+        table = c.table(t, gen=1, fmt=fmt, dim=dims[fmt], rows=rows)
+        c.write_row(table, 0, special_row(fmt, dims[fmt]))
+        c.activate(t, 1)
+    for t, fmt in enumerate(TABLE_FORMATS):
+        bags = c.random_bags(rows, 8, 1, 6) + [[0], [0, 5], [7, 0, 9], []]
+        for m, pool in enumerate(POOLS):
+            c.submit(m % 2, t, bags, pool=pool, order=("STRICT", "RELAXED")[(t + m) % 2],
+                     out=("FP32", "BF16")[(t + m // 2) % 2])
+    c.wait()
+    c.end()
+    return c
