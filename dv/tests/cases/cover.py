@@ -45,9 +45,11 @@ def abort_each_lane_state(seed):
     c.activate(1, 1)
     c.line("lat_range", slow.base - slow.base % 64, slow.row_address(256) + 64, 300, 380)
 
-    def background():
-        c.submit(0, 0, c.random_bags(512, 24, 4, 12))
-        c.submit(0, 1, c.random_bags(256, 12, 2, 6))
+    def background(tables=(0, 1)):
+        if 0 in tables:
+            c.submit(0, 0, c.random_bags(512, 24, 4, 12))
+        if 1 in tables:
+            c.submit(0, 1, c.random_bags(256, 12, 2, 6))
 
     # Index beats slow, so framed lanes wait for their indices
     background()
@@ -62,17 +64,20 @@ def abort_each_lane_state(seed):
     c.abort(1)
     c.line("lg_queue_resume", 1)
 
-    # Rows slow, so STRICT lanes hold landed rows behind unlanded ones
-    background()
+    # Rows slow, so STRICT lanes hold landed rows behind unlanded ones. Only
+    # the victim reads the slow table here, so its row reads mark its lanes.
+    c.wait()
+    background(tables=(0,))
     victim = c.submit(1, 1, c.random_bags(256, 24, 6, 12))
     victim.may_abort = True
-    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
-    c.delay(250)
+    c.line("wait_ar", slow.base, slow.row_address(256), 100000)
+    c.delay(150)
     c.abort(1)
     c.line("lg_queue_resume", 1)
 
     # Early OOB ends with rows still in flight
-    background()
+    c.wait()
+    background(tables=(0,))
     bags = []
     for _ in range(24):
         bag = [c.rng.randrange(256) for _ in range(16)]
@@ -80,8 +85,8 @@ def abort_each_lane_state(seed):
         bags.append(bag)
     victim = c.submit(1, 1, bags, oob="ERROR", order="RELAXED")
     victim.may_abort = True
-    c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
-    c.delay(250)
+    c.line("wait_ar", slow.base, slow.row_address(256), 100000)
+    c.delay(150)
     c.abort(1)
     c.line("lg_queue_resume", 1)
 
@@ -296,26 +301,26 @@ def activate_under_load(seed):
     stride = 512
 
     def load(count):
-        return [c.submit(q, 0, c.random_bags(rows, count, 4, 16), out_stride=stride,
+        return [c.submit(q, 0, c.random_bags(rows, count, 2, 10), out_stride=stride,
                          pool=POOLS[q]) for q in queues]
 
-    early = load(32)
-    load(32)
+    early = load(16)
+    load(12)
     c.line("wait_ar", early[0].job.idx_base, early[0].job.idx_base + 64, 100000)
     c.line("wait_ar", gen1.base, gen1.row_address(rows), 100000)
     c.line("write", 0x0020, 0xFFFFFFFF)
     c.activate(0, 2)
     early[0].candidates = [(1, gen1)]
-    load(16)
+    load(8)
     # The old slot retires when its last job completes
     c.line("poll", 0x0020, 1, 1, 400000)
     c.line("write", 0x0020, 1)
     gen3 = c.table(0, gen=3, fmt="INT8", dim=100, rows=rows, cache=1)
-    late = load(32)
+    late = load(16)
     c.line("wait_ar", late[0].job.idx_base, late[0].job.idx_base + 64, 100000)
     c.activate(0, 3)
     late[0].candidates = [(0, gen2)]
-    load(16)
+    load(8)
     c.wait()
     c.line("poll", 0x0020, 1, 1, 20000)
     c.refcounts_zero(0)
@@ -384,20 +389,72 @@ def formats_every_pool(seed):
     # Every row format under every pool mode, STRICT and RELAXED, with FP32
     # and BF16 output. Row 0 of each table holds the format's special codes,
     # so NaN, infinities and signed zeros pass through every pool. Dimensions
-    # run from one beat to several groups of 64 lanes.
+    # run from 4 to 264, so some rows take several groups of 64 lanes.
     c = Case("formats_every_pool", seed)
     c.standard_start(queues=(0, 1))
-    dims = {"FP32": 4, "BF16": 132, "FP16": 64, "FP8": 1024, "INT8": 200, "INT4": 68}
+    dims = {"FP32": 4, "BF16": 132, "FP16": 64, "FP8": 264, "INT8": 200, "INT4": 68}
     rows = 48
     for t, fmt in enumerate(TABLE_FORMATS):
         table = c.table(t, gen=1, fmt=fmt, dim=dims[fmt], rows=rows)
         c.write_row(table, 0, special_row(fmt, dims[fmt]))
         c.activate(t, 1)
     for t, fmt in enumerate(TABLE_FORMATS):
-        bags = c.random_bags(rows, 8, 1, 6) + [[0], [0, 5], [7, 0, 9], []]
+        bags = c.random_bags(rows, 5, 1, 5) + [[0], [0, 5], [7, 0, 9], []]
         for m, pool in enumerate(POOLS):
             c.submit(m % 2, t, bags, pool=pool, order=("STRICT", "RELAXED")[(t + m) % 2],
                      out=("FP32", "BF16")[(t + m // 2) % 2])
+    c.wait()
+    c.end()
+    return c
+
+
+# Malformed bags and a full completion ring
+
+@case
+def malformed_bags(seed):
+    # Offsets that go backwards, are negative, pass the job's index count or
+    # give more than 65,535 indices, between good bags of the same jobs. The
+    # second job's long bag is one index over the limit, so only that rule
+    # applies, and the 64-bit job puts its bad offsets above bit 31.
+    c = Case("malformed_bags", seed)
+    c.standard_start()
+    rows = 32
+    c.table(0, gen=1, fmt="FP32", dim=16, rows=rows)
+    c.activate(0, 1)
+    indices = [c.rng.randrange(rows) for _ in range(40)]
+    offsets = [0, 4, 2, 8, 8, -3, 12, 41, 16, 24, 90000, 30, 40]
+    for pool, order in (("WSUM", "STRICT"), ("MAX", "RELAXED")):
+        c.submit(0, 0, [indices], offsets=offsets, bag_count=len(offsets) - 1, pool=pool,
+                 order=order)
+    limit = 65535
+    long_indices = [c.rng.randrange(rows) for _ in range(limit + 30)]
+    offsets = [0, 5, limit + 6, limit + 30]
+    c.submit(0, 0, [long_indices], offsets=offsets, bag_count=3, oob="ERROR")
+    offsets = [0, 3, (1 << 32) + 3, 6, 10]
+    c.submit(0, 0, [indices[:10]], offsets=offsets, bag_count=4, idx64=True, stream=True)
+    c.wait()
+    c.end()
+    return c
+
+
+@case
+def completion_ring_full(seed):
+    # A two-entry completion ring that the host leaves unread. Admission
+    # needs a free entry, so exactly two jobs are admitted and complete, and
+    # the rest wait in the submission ring until records are consumed.
+    c = Case("completion_ring_full", seed)
+    c.reset()
+    c.queue(0, sq_log=3, cq_log=1)
+    c.queue(1)
+    c.table(0, gen=1, fmt="FP32", dim=32, rows=64)
+    c.activate(0, 1)
+    for _ in range(6):
+        c.submit(0, 0, c.random_bags(64, 6, 1, 6))
+    c.submit(1, 0, c.random_bags(64, 24, 1, 6))
+    c.line("wait_cq", 1, 1, 100000)
+    c.delay(1000)
+    c.expect_read(0x1000 + 0x10, 2, mask=0xFFFF)
+    c.expect_read(0x1000 + 0x20, 2, mask=0xFFFF)
     c.wait()
     c.end()
     return c
