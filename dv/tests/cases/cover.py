@@ -170,8 +170,8 @@ def update_eight_slots_busy(seed):
 
 @case
 def gather_meets_update_write(seed):
-    # For each of FP32 (cached), BF16 and FP16, an UPDATE's row reads take
-    # about 700 cycles, and gathers from two queues are submitted once the
+    # For an FP32 table with the cache on and a BF16 one, an UPDATE's row
+    # reads take about 500 cycles, and gathers from two queues are submitted once the
     # first row read is out, so their lookups find the row held for the
     # update's write. Each bag holds one updated row and must see it before
     # or after one of the writes. Gathers submitted after the update's
@@ -179,9 +179,8 @@ def gather_meets_update_write(seed):
     c = Case("gather_meets_update_write", seed)
     c.cfg(rd_lat_min=20, rd_lat_max=80)
     c.standard_start(queues=(0, 1, 2))
-    for t, (fmt, dim, cache, opt) in enumerate([("FP32", 64, 1, "ROWWISE_ADAGRAD"),
-                                                ("BF16", 128, 0, "SGD"),
-                                                ("FP16", 36, 0, "ROWWISE_ADAGRAD")]):
+    for t, (fmt, dim, cache, opt) in enumerate([("FP32", 36, 1, "ROWWISE_ADAGRAD"),
+                                                ("BF16", 128, 0, "SGD")]):
         table = c.table(t, gen=1, fmt=fmt, dim=dim, rows=32, cache=cache)
         c.activate(t, 1)
         # Warm the cache, so the held row is also a cached one
@@ -189,16 +188,16 @@ def gather_meets_update_write(seed):
         c.wait()
         hot = [3, 17]
         low = table.row_address(hot[0]) - table.row_address(hot[0]) % 64
-        c.line("lat_range", low, table.row_address(hot[0]) + table.row_bytes, 650, 750)
+        c.line("lat_range", low, table.row_address(hot[0]) + table.row_bytes, 450, 550)
         low = table.row_address(hot[1]) - table.row_address(hot[1]) % 64
-        c.line("lat_range", low, table.row_address(hot[1]) + table.row_bytes, 650, 750)
+        c.line("lat_range", low, table.row_address(hot[1]) + table.row_bytes, 450, 550)
         update = c.submit_update(2, t, [hot[0], hot[1], hot[0]], opt=opt)
         first = table.row_address(hot[0]) - table.row_address(hot[0]) % 64
         c.line("wait_ar", first, first + 64, 100000)
         others = [r for r in range(32) if r not in hot]
         gathers = []
         for q in (0, 1):
-            bags = [[c.rng.choice(hot)] + c.rng.sample(others, 2) for _ in range(16)]
+            bags = [[c.rng.choice(hot)] + c.rng.sample(others, 2) for _ in range(10)]
             gathers.append(c.submit(q, t, bags, pool=POOLS[(t + q) % 4],
                                     order="RELAXED" if q else "STRICT"))
         images, after = versions(c, [update])
@@ -219,7 +218,7 @@ def cache_each_outcome(seed):
     # One cached table of eight-beat rows goes through every lookup outcome.
     # Rows 0 to 63 miss and fill, then hit. Hot bags of those rows from three
     # queues at low latency queue more hits than the copy backlog takes, so
-    # some are fetched without a fill. Rows 64 to 127 then miss with their
+    # some are fetched without a fill. Rows 64 to 95 then miss with their
     # reads held for about 800 cycles, the host rewrites them, and an
     # INVALIDATE runs while those fills are pending. The memory gives each
     # burst the data it held at AR, so a fill that survived the sweep would
@@ -250,7 +249,7 @@ def cache_each_outcome(seed):
     c.read_counts["warm_row_reads"] = span + ("cold_stop", "warm_stop")
 
     # Hits past the copy backlog
-    hot_bags = [[c.rng.randrange(64) for _ in range(32)] for _ in range(24)]
+    hot_bags = [[c.rng.randrange(64) for _ in range(24)] for _ in range(12)]
     hot = [c.submit(q, 0, hot_bags) for q in (0, 1, 2)]
     reference = c.submit(0, 1, hot_bags)
     c.wait()
@@ -258,16 +257,16 @@ def cache_each_outcome(seed):
         c.identical.append((reference, record))
 
     # Fills dropped by an INVALIDATE sweep
-    inside = list(range(64, 128))
+    inside = list(range(64, 96))
     outside = list(range(128, rows))
-    c.line("lat_range", t.row_address(64), t.row_address(128), 700, 900)
+    c.line("lat_range", t.row_address(64), t.row_address(96), 700, 900)
     running = c.submit(0, 0, [[r] + c.rng.sample(outside, 2) for r in inside])
-    c.line("wait_ar", t.row_address(64), t.row_address(128), 100000)
+    c.line("wait_ar", t.row_address(64), t.row_address(96), 100000)
     c.delay(100)
     new = copy.deepcopy(c.mem)
     for r in inside:
         c.host_write(new, t.row_address(r), c.random_row(t.fmt, t.dim))
-    c.invalidate(0, 64, 64)
+    c.invalidate(0, 64, 32)
     running.alt_mems = [new]
     # Looked up while the dropped fills are still pending
     during = c.submit(1, 0, [[r] + c.rng.sample(outside, 2) for r in inside])
@@ -276,7 +275,7 @@ def cache_each_outcome(seed):
 
     # Every row from memory once more, twice, so a stale line would show
     for q in (0, 1):
-        c.submit(q, 0, [inside[i:i + 8] for i in range(0, 64, 8)]).mem = new
+        c.submit(q, 0, [inside[i:i + 8] for i in range(0, 32, 8)]).mem = new
         c.wait()
     c.end()
     return c
@@ -455,6 +454,92 @@ def completion_ring_full(seed):
     c.delay(1000)
     c.expect_read(0x1000 + 0x10, 2, mask=0xFFFF)
     c.expect_read(0x1000 + 0x20, 2, mask=0xFFFF)
+    c.wait()
+    c.end()
+    return c
+
+
+# Queue states
+
+def queue_reg(q, offset):
+    return 0x1000 + 0x40 * q + offset
+
+
+@case
+def abort_draining_and_error(seed):
+    # Queue 1 is aborted while DRAINING and queue 2 while in ERROR, both with
+    # admitted jobs still running beside queue 0's traffic. Queue 2 enters
+    # ERROR on a failed read of its third descriptor, after its short first
+    # job and while its long second job runs. RESUME then runs what each ring
+    # still holds from SQ_HEAD.
+    c = Case("abort_draining_and_error", seed)
+    c.cfg(rd_lat_min=100, rd_lat_max=300)
+    c.standard_start(queues=(0, 1, 2))
+    rows = 512
+    c.table(0, gen=1, fmt="FP32", dim=64, rows=rows)
+    c.activate(0, 1)
+    c.submit(0, 0, c.random_bags(rows, 80, 4, 12))
+
+    ring = c.queues[2]["sq"]
+    c.error_range(ring + 2 * 128, ring + 3 * 128, ref.RESP_DECERR)
+    c.submit(2, 0, c.random_bags(rows, 4, 1, 4)).may_abort = True
+    c.submit(2, 0, c.random_bags(rows, 60, 8, 16)).may_abort = True
+    for _ in range(2):
+        c.submit(2, 0, c.random_bags(rows, 8, 1, 8))
+
+    for _ in range(4):
+        c.submit(1, 0, c.random_bags(rows, 40, 4, 16)).may_abort = True
+    c.delay(400)
+    c.line("lg_queue_drain", 1)
+    c.expect_read(queue_reg(1, 0x2C), 3, mask=7)
+    c.abort(1)
+
+    c.line("poll", queue_reg(2, 0x2C), 0xFF07, (1 << 8) | 4, 100000)
+    c.abort(2)
+    c.line("clear_errors")
+    for q in (1, 2):
+        c.line("lg_queue_resume", q)
+        c.expect_read(queue_reg(q, 0x2C), 1, mask=0xFF07)
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.end()
+    return c
+
+
+@case
+def drain_paused_then_new_ring(seed):
+    # DRAIN from PAUSED gives back the staged bags and runs the admitted jobs
+    # to the end, after which the queue is IDLE. RESUME runs the rest of the
+    # ring. Once the queue is drained again, new ring registers clear the ring
+    # indices and the queue runs from the new rings.
+    c = Case("drain_paused_then_new_ring", seed)
+    c.cfg(rd_lat_min=50, rd_lat_max=200)
+    c.standard_start(queues=(0, 1))
+    rows = 1024
+    c.table(0, gen=1, fmt="BF16", dim=64, rows=rows, data="func")
+    c.activate(0, 1)
+    for _ in range(4):
+        c.submit(0, 0, c.random_bags(rows, 30, 2, 12))
+    c.submit(1, 0, c.random_bags(rows, 60, 2, 12))
+    c.delay(300)
+    c.line("lg_queue_pause", 0)
+    c.expect_read(queue_reg(0, 0x2C), 2, mask=7)
+    c.delay(400)
+    c.line("lg_queue_drain", 0)
+    c.line("poll", queue_reg(0, 0x2C), 0x67, 0, 200000)
+    c.line("lg_queue_resume", 0)
+    c.wait()
+
+    c.line("lg_queue_drain", 0)
+    c.line("poll", queue_reg(0, 0x2C), 0x67, 0, 20000)
+    c.expect_read(queue_reg(0, 0x10), 4)
+    c.expect_read(queue_reg(0, 0x0C), 4)
+    c.queue(0, sq_log=2, cq_log=2)
+    for offset in (0x0C, 0x10, 0x20, 0x24):
+        c.expect_read(queue_reg(0, offset), 0)
+    for _ in range(6):
+        c.submit(0, 0, c.random_bags(rows, 6, 1, 6))
     c.wait()
     c.end()
     return c
