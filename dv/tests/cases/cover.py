@@ -489,12 +489,13 @@ def abort_draining_and_error(seed):
 
     for _ in range(4):
         c.submit(1, 0, c.random_bags(rows, 40, 4, 16)).may_abort = True
-    c.delay(400)
+    c.delay(1500)
     c.line("lg_queue_drain", 1)
     c.expect_read(queue_reg(1, 0x2C), 3, mask=7)
     c.abort(1)
 
     c.line("poll", queue_reg(2, 0x2C), 0xFF07, (1 << 8) | 4, 100000)
+    c.delay(800)
     c.abort(2)
     c.line("clear_errors")
     for q in (1, 2):
