@@ -544,3 +544,43 @@ def drain_paused_then_new_ring(seed):
     c.wait()
     c.end()
     return c
+
+
+# Invalidation ranges
+
+@case
+def invalidate_edge_ranges(seed):
+    # INVALIDATE ranges that run past the last row, a range at the top of a
+    # 2^32-row table, a count of zero and a table with no slot defined. Cached
+    # rows in each range are rewritten by the host first, so a line the
+    # command missed shows as an old row. The count of zero promises nothing,
+    # so its rows are not read again.
+    c = Case("invalidate_edge_ranges", seed)
+    c.cfg(rd_lat_min=10, rd_lat_max=60)
+    c.standard_start(queues=(0, 1))
+    small = c.table(0, gen=1, fmt="FP32", dim=16, rows=64, stride=64, cache=1)
+    c.activate(0, 1)
+    top = 1 << 32
+    big = c.table(1, gen=1, fmt="BF16", dim=32, rows=top, stride=64, data="func", cache=1)
+    c.activate(1, 1)
+    high = list(range(top - 8, top))
+    for _ in range(2):
+        c.submit(0, 0, [list(range(i, i + 8)) for i in range(0, 64, 8)])
+        c.submit(1, 1, [list(range(8)), high], idx64=True)
+        c.wait()
+
+    new = copy.deepcopy(c.mem)
+    for r in range(60, 64):
+        c.host_write(new, small.row_address(r), c.random_row(small.fmt, small.dim))
+    for r in [0, 1] + high[4:]:
+        c.host_write(new, big.row_address(r), c.random_row(big.fmt, big.dim))
+    c.invalidate(0, 60, top)
+    c.invalidate(1, top - 16, 32)
+    c.invalidate(1, 0, 0)
+    c.invalidate(9, 0, 100)
+    for q in (0, 1):
+        c.submit(q, 0, [list(range(56, 64)), [63, 0, 60]]).mem = new
+        c.submit(q, 1, [high, high[::-1], list(range(2, 8))], idx64=True).mem = new
+        c.wait()
+    c.end()
+    return c
