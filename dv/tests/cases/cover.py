@@ -584,3 +584,60 @@ def invalidate_edge_ranges(seed):
         c.wait()
     c.end()
     return c
+
+
+def same_set_rows(count, first=0, salt=5):
+    """Rows whose low seven bits XOR the next seven give one value, so they share a cache set."""
+    return [(h << 7) | (h ^ salt) for h in range(first, first + count)]
+
+
+@case
+def cache_fill_lands_in_sweep(seed):
+    # A running job misses on rows 64 to 191 at 60 to 150 cycles of latency,
+    # so fills land all the time. The host rewrites those rows and runs an
+    # INVALIDATE over them in mid-job, so fills land while the sweep runs.
+    # A fill read before the rewrite carries the old row (the memory takes
+    # data at AR) and must not stay in the cache.
+    c = Case("cache_fill_lands_in_sweep", seed)
+    c.cfg(rd_lat_min=60, rd_lat_max=150, rd_early=1)
+    c.standard_start(queues=(0, 1))
+    rows = 512
+    t = c.table(0, gen=1, fmt="FP32", dim=128, rows=rows, stride=512, cache=1)
+    c.activate(0, 1)
+    inside = list(range(64, 192))
+    outside = list(range(256, rows))
+    running = c.submit(0, 0, [[r] + c.rng.sample(outside, 2) for r in inside])
+    c.line("wait_ar", t.row_address(64), t.row_address(192), 100000)
+    c.delay(300)
+    new = copy.deepcopy(c.mem)
+    for r in inside:
+        c.host_write(new, t.row_address(r), c.random_row(t.fmt, t.dim))
+    c.invalidate(0, 64, 128)
+    running.alt_mems = [new]
+    for q in (1, 0):
+        c.submit(q, 0, [inside[i:i + 8] for i in range(0, 128, 8)]).mem = new
+        c.wait()
+    c.end()
+    return c
+
+
+@case
+def cache_fills_meet_update_invalidations(seed):
+    # Every row here maps to one cache set. Three queues miss on 64 of them,
+    # so fills land in that set every few cycles, while an UPDATE of 16 other
+    # rows of the set invalidates it once per row. The gathers never read an
+    # updated row, so every result comes from the initial image.
+    c = Case("cache_fills_meet_update_invalidations", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=80)
+    c.standard_start(queues=(0, 1, 2, 3))
+    c.table(0, gen=1, fmt="BF16", dim=32, rows=1 << 14, stride=64, data="func", cache=1)
+    c.activate(0, 1)
+    gathered = same_set_rows(64)
+    updated = same_set_rows(16, first=64)
+    c.submit_update(3, 0, updated, lr=0x3C23D70A)
+    for q in (0, 1, 2):
+        c.submit(q, 0, [c.rng.sample(gathered, 8) for _ in range(16)],
+                 order=("STRICT", "RELAXED")[q % 2])
+    c.wait()
+    c.end()
+    return c
