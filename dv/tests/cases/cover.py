@@ -39,7 +39,7 @@ def abort_each_lane_state(seed):
     c = Case("abort_each_lane_state", seed)
     c.cfg(rd_lat_min=20, rd_lat_max=60)
     c.standard_start(queues=(0, 1))
-    fast = c.table(0, gen=1, fmt="FP32", dim=64, rows=512)
+    c.table(0, gen=1, fmt="FP32", dim=64, rows=512)
     c.activate(0, 1)
     slow = c.table(1, gen=1, fmt="BF16", dim=128, rows=256)
     c.activate(1, 1)
@@ -171,9 +171,9 @@ def update_eight_slots_busy(seed):
 @case
 def gather_meets_update_write(seed):
     # For an FP32 table with the cache on and a BF16 one, an UPDATE's row
-    # reads take about 500 cycles, and gathers from two queues are submitted once the
-    # first row read is out, so their lookups find the row held for the
-    # update's write. Each bag holds one updated row and must see it before
+    # reads take about 500 cycles, and gathers from two queues are submitted
+    # once the first row read is out, so their lookups find the row held for
+    # the update's write. Each bag holds one updated row and must see it before
     # or after one of the writes. Gathers submitted after the update's
     # completion must see every write.
     c = Case("gather_meets_update_write", seed)
@@ -222,9 +222,9 @@ def cache_each_outcome(seed):
     # reads held for about 800 cycles, the host rewrites them, and an
     # INVALIDATE runs while those fills are pending. The memory gives each
     # burst the data it held at AR, so a fill that survived the sweep would
-    # leave an old row in the cache. Lookups right after the INVALIDATE find
-    # the row's way still fill-pending, and later lookups must see the new
-    # rows.
+    # leave an old row in the cache. Lookups right after the INVALIDATE can
+    # find the row's way still fill-pending, and every lookup after it must
+    # see the new rows.
     c = Case("cache_each_outcome", seed)
     c.cfg(rd_lat_min=4, rd_lat_max=16, ar_stall=0, r_gap=0, rd_early=1)
     c.standard_start(queues=(0, 1, 2))
@@ -314,7 +314,7 @@ def activate_under_load(seed):
     # The old slot retires when its last job completes
     c.line("poll", 0x0020, 1, 1, 400000)
     c.line("write", 0x0020, 1)
-    gen3 = c.table(0, gen=3, fmt="INT8", dim=100, rows=rows, cache=1)
+    c.table(0, gen=3, fmt="INT8", dim=100, rows=rows, cache=1)
     late = load(16)
     c.line("wait_ar", late[0].job.idx_base, late[0].job.idx_base + 64, 100000)
     c.activate(0, 3)
@@ -413,7 +413,7 @@ def formats_every_pool(seed):
 def malformed_bags(seed):
     # Offsets that go backwards, are negative, pass the job's index count or
     # give more than 65,535 indices, between good bags of the same jobs. The
-    # second job's long bag is one index over the limit, so only that rule
+    # long job's second bag is one index over the limit, so only that rule
     # applies, and the 64-bit job puts its bad offsets above bit 31.
     c = Case("malformed_bags", seed)
     c.standard_start()
