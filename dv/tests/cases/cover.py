@@ -216,7 +216,8 @@ def gather_meets_update_write(seed):
 @case
 def cache_each_outcome(seed):
     # One cached table of eight-beat rows goes through every lookup outcome.
-    # Rows 0 to 63 miss and fill, then hit. Hot bags of those rows from three
+    # Rows 0 to 63 miss and fill, and a second pass hits on some of them
+    # (the rest pass the copy backlog and are read again). Hot bags of those rows from three
     # queues at low latency queue more hits than the copy backlog takes, so
     # some are fetched without a fill. Rows 64 to 95 then miss with their
     # reads held for about 800 cycles, the host rewrites them, and an
@@ -235,7 +236,7 @@ def cache_each_outcome(seed):
     c.define(1, plain)
     c.activate(1, 1)
 
-    # Miss with fill, then hit
+    # Miss with fill, then hits
     c.mark("cold_start")
     first = c.submit(0, 0, [list(range(i, i + 8)) for i in range(0, 64, 8)])
     c.wait()
