@@ -217,9 +217,10 @@ def gather_meets_update_write(seed):
 def cache_each_outcome(seed):
     # One cached table of eight-beat rows goes through every lookup outcome.
     # Rows 0 to 63 miss and fill, and a second pass hits on some of them
-    # (the rest pass the copy backlog and are read again). Hot bags of those rows from three
-    # queues at low latency queue more hits than the copy backlog takes, so
-    # some are fetched without a fill. Rows 64 to 95 then miss with their
+    # (the others find the copy backlog full and are read again). Hot bags of
+    # those rows from three queues at low latency queue more hits than the
+    # copy backlog takes, so some are fetched without a fill. Rows 64 to 95
+    # then miss with their
     # reads held for about 800 cycles, the host rewrites them, and an
     # INVALIDATE runs while those fills are pending. The memory gives each
     # burst the data it held at AR, so a fill that survived the sweep would
