@@ -220,13 +220,12 @@ def cache_each_outcome(seed):
     # (the others find the copy backlog full and are read again). Hot bags of
     # those rows from three queues at low latency queue more hits than the
     # copy backlog takes, so some are fetched without a fill. Rows 64 to 95
-    # then miss with their
-    # reads held for about 800 cycles, the host rewrites them, and an
-    # INVALIDATE runs while those fills are pending. The memory gives each
-    # burst the data it held at AR, so a fill that survived the sweep would
-    # leave an old row in the cache. Lookups right after the INVALIDATE can
-    # find the row's way still fill-pending, and every lookup after it must
-    # see the new rows.
+    # then miss with their reads held for about 800 cycles, the host
+    # rewrites them, and an INVALIDATE runs while those fills are pending.
+    # The memory gives each burst the data it held at AR, so a fill that
+    # survived the sweep would leave an old row in the cache. Lookups right
+    # after the INVALIDATE can find the row's way still fill-pending, and
+    # every lookup after it must see the new rows.
     c = Case("cache_each_outcome", seed)
     c.cfg(rd_lat_min=4, rd_lat_max=16, ar_stall=0, r_gap=0, rd_early=1)
     c.standard_start(queues=(0, 1, 2))
