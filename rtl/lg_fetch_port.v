@@ -243,9 +243,17 @@ module lg_fetch_port #(
 
     always @(posedge clk) begin
         if (ar_load) begin
-            ar_id_reg   <= load_id;
+            ar_id_reg  <= load_id;
+            ar_len_reg <= {1'b0, load_beats} - 8'd1;
+        end
+    end
+
+    // The address is reset so that the port address is known from reset on
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ar_addr_reg <= {PAGE_ADDR_W{1'b0}};
+        end else if (ar_load) begin
             ar_addr_reg <= load_addr;
-            ar_len_reg  <= {1'b0, load_beats} - 8'd1;
         end
     end
 

@@ -164,7 +164,8 @@ module lg_output_write (
     end
 
     lg_skid #(
-        .WIDTH(AW_W)
+        .WIDTH     (AW_W),
+        .RESET_DATA(1)
     ) u_aw_skid (
         .clk    (clk),
         .rst_n  (rst_n),

@@ -1,6 +1,7 @@
 // Two-entry skid buffer that registers both valid and ready
 module lg_skid #(
-    parameter WIDTH = 8
+    parameter WIDTH      = 8,
+    parameter RESET_DATA = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -38,9 +39,12 @@ module lg_skid #(
         end
     end
 
-    // Data path
+    // Data path. With RESET_DATA the output word is cleared in reset and
+    // changes only when a word is taken, so a port address never shows X.
     always @(posedge clk) begin
-        if (pop || !main_valid_reg) begin
+        if (RESET_DATA && !rst_n) begin
+            main_data_reg <= {WIDTH{1'b0}};
+        end else if ((pop || !main_valid_reg) && (!RESET_DATA || skid_valid_reg || push)) begin
             main_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
         end else if (push) begin
             skid_data_reg <= s_data;
