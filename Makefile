@@ -6,7 +6,7 @@ JOBS      ?= $(shell nproc)
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr clean
+.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr gate-reset gate-test clean
 
 all: lint elab test
 
@@ -70,6 +70,18 @@ synth:
 
 pnr:
 	bash syn/run_pnr.sh
+
+# Gate-level runs of the synthesized netlists in Icarus, outside CI. The
+# netlists are read from NETLIST_DIR as make synth leaves them, and GATE_UNIT
+# names one unit to check from reset instead of the whole engine.
+NETLIST_DIR ?= $(BUILD)/pnr
+GATE_CASE   ?= gate_gather_update
+
+gate-reset:
+	NETLIST_DIR=$(NETLIST_DIR) GATE_UNIT=$(GATE_UNIT) bash dv/gate/run.sh reset
+
+gate-test:
+	NETLIST_DIR=$(NETLIST_DIR) bash dv/gate/run.sh case $(GATE_CASE)
 
 clean:
 	rm -rf $(BUILD)
