@@ -30,8 +30,14 @@ if [ ! -s "$cells" ]; then
 fi
 macros="$root/dv/gate/fakeram7_256x256.v $root/dv/gate/fakeregfile_128x64.v"
 
-# GATE_UNIT names one unit's netlist; without it the whole engine is read
-if [ -n "${GATE_UNIT:-}" ]; then
+# GATE_UNIT names one unit's netlist, and GATE_RTL=1 reads the RTL instead of
+# a netlist to try a case on the testbench itself
+if [ -n "${GATE_RTL:-}" ]; then
+    top=lg_top
+    grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$out/rtl_files.txt"
+    grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | sed "s|^|$root/|" >> "$out/rtl_files.txt"
+    netlists="-I $root/rtl -c $out/rtl_files.txt"
+elif [ -n "${GATE_UNIT:-}" ]; then
     top=$GATE_UNIT
     netlists=$(netlist_of "$GATE_UNIT")
     bench_options=""
@@ -44,7 +50,7 @@ else
     done
     bench_options="--x-data --low-in-reset"
 fi
-dir="$out/$top"
+dir="$out/$top${GATE_RTL:+_rtl}"
 mkdir -p "$dir"
 
 # The whole engine needs several GB in Icarus, so memory is capped

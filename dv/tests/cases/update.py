@@ -363,6 +363,26 @@ def update_gather_random_mix(seed):
 
 
 @case
+def gate_gather_update(seed):
+    # A short GATHER and UPDATE mix for the synthesized netlist, which runs far
+    # slower than the RTL. A gather runs beside an update of two of its rows,
+    # and a second gather after the update's record sees both writes.
+    c = Case("gate_gather_update", seed)
+    c.standard_start(queues=(0, 1))
+    c.table(0, gen=1, fmt="FP32", dim=16, rows=16)
+    c.activate(0, 1)
+    first = c.submit(1, 0, [[1, 3], [5], [3, 8, 9]])
+    update = c.submit_update(0, 0, [3, 5, 3])
+    alt, after = versions(c, [update])
+    first.alt_mems = alt
+    c.wait()
+    last = c.submit(1, 0, [[3, 2], [5]], pool="WSUM", out="BF16")
+    last.mem = flatten(after)
+    c.wait()
+    c.end()
+    return c
+
+@case
 def measure_update_throughput(seed):
     # Rows per 1,000 cycles for SGD and row-wise Adagrad on FP32 tables of
     # dimension 128 and 1,024, one job after the other, each on its own table.
