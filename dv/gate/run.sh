@@ -30,13 +30,13 @@ if [ ! -s "$cells" ]; then
 fi
 macros="$root/dv/gate/fakeram7_256x256.v $root/dv/gate/fakeregfile_128x64.v"
 
-# GATE_UNIT names one unit's netlist, and GATE_RTL=1 reads the RTL instead of
-# a netlist to try a case on the testbench itself
+# GATE_UNIT names one unit's netlist. GATE_RTL=1 reads the RTL with the RAM
+# macros in place of a netlist, to try the testbench and the macro models.
 if [ -n "${GATE_RTL:-}" ]; then
     top=lg_top
     grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$out/rtl_files.txt"
     grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | sed "s|^|$root/|" >> "$out/rtl_files.txt"
-    netlists="-I $root/rtl -c $out/rtl_files.txt"
+    netlists="-I $root/rtl -DLG_USE_MACROS -c $out/rtl_files.txt"
 elif [ -n "${GATE_UNIT:-}" ]; then
     top=$GATE_UNIT
     netlists=$(netlist_of "$GATE_UNIT")
