@@ -17,15 +17,16 @@ netlist_of() {
     echo "$netlist"
 }
 
-# Cell models from the functions in the Liberty files the flow maps to
-cells="$out/cells/asap7_cells.v"
+# Cell models from the functions in the Liberty files the flow maps to. Most
+# cells become primitives (cell_udps.py), and Yosys writes modules of the rest.
 lib="$FLOW_HOME/platforms/asap7/lib/NLDM"
+liberty="$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+    $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+    $lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+cells="$out/cells/asap7_cells.v"
 mkdir -p "$out/cells"
 if [ ! -s "$cells" ]; then
-    yosys -q -l "$out/cells/yosys.log" -p "read_liberty -ignore_miss_func \
-        $lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-        $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-        $lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib; opt_clean -purge; write_verilog -noattr $cells.tmp"
+    yosys -q -l "$out/cells/yosys.log" -p "read_liberty -ignore_miss_func $(echo $liberty); opt_clean -purge; write_verilog -noattr $cells.tmp"
     mv "$cells.tmp" "$cells"
 fi
 macros="$root/dv/gate/fakeram7_256x256.v $root/dv/gate/fakeregfile_128x64.v"
@@ -52,6 +53,12 @@ else
 fi
 dir="$out/$top${GATE_RTL:+_rtl}"
 mkdir -p "$dir"
+first_netlist=$(echo $netlists | cut -d' ' -f1)
+if [ -z "${GATE_RTL:-}" ]; then
+    python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) \
+        "$dir/cell_udps.v" "$dir/netlist.v" $netlists
+    netlists="$dir/cell_udps.v $dir/netlist.v"
+fi
 
 # The whole engine needs several GB in Icarus, so memory is capped
 ulimit -v "${GATE_MEMORY_KB:-8000000}"
@@ -65,7 +72,7 @@ measured() {
 
 case "$mode" in
     reset)
-        python3 "$root/dv/gate/reset_bench.py" $bench_options $(echo $netlists | cut -d' ' -f1) "$top" "$dir/tb_gate_reset.v"
+        python3 "$root/dv/gate/reset_bench.py" $bench_options "$first_netlist" "$top" "$dir/tb_gate_reset.v"
         rm -f "$dir/reset.log"
         measured "$dir/reset.log" iverilog -g2005 -o "$dir/reset.vvp" -s tb_gate_reset \
             "$cells" $macros $netlists "$dir/tb_gate_reset.v" >> "$dir/reset.log" 2>&1 \

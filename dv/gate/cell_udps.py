@@ -1,0 +1,248 @@
+#!/usr/bin/env python3
+"""Turn the ASAP7 cells of synthesized netlists into primitives of their Liberty functions.
+
+Every combinational output becomes a UDP whose table holds the prime
+implicants of the function and of its complement, so an unknown input gives
+an unknown output only where the cell's output really depends on it. A flop
+without set or reset becomes an edge-sensitive UDP. Other cells (latches,
+clock gates, flops with set or reset) stay instances of the modules that
+Yosys writes from the same Liberty files.
+"""
+
+import argparse
+import gzip
+import itertools
+import re
+import sys
+
+TOKEN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*|[!*+()&|01]|\s+")
+
+
+def open_text(path):
+    return gzip.open(path, "rt") if path.endswith(".gz") else open(path)
+
+
+def read_liberty(paths):
+    """Cell name -> {"outputs": {pin: function}, "ff": group or None, "other": bool}."""
+    cells = {}
+    for path in paths:
+        cell = None
+        pin = None
+        group = None
+        with open_text(path) as f:
+            for text in f:
+                match = re.match(r"\s*cell\s*\(\s*\"?(\w+)\"?\s*\)", text)
+                if match:
+                    cell = {"outputs": {}, "ff": None, "other": False}
+                    cells[match.group(1)] = cell
+                    pin = None
+                    group = None
+                    continue
+                if cell is None:
+                    continue
+                match = re.match(r"\s*ff\s*\(\s*\"?(\w+)\"?\s*,\s*\"?(\w+)\"?\s*\)", text)
+                if match:
+                    group = {"vars": match.groups()}
+                    cell["ff"] = group
+                    continue
+                if re.match(r"\s*(latch|statetable)\s*\(", text):
+                    cell["other"] = True
+                match = re.match(r"\s*(clocked_on|next_state|clear|preset)\s*:\s*\"([^\"]*)\"", text)
+                if match and group is not None:
+                    group[match.group(1)] = match.group(2)
+                match = re.match(r"\s*pin\s*\(\s*\"?(\w+)\"?\s*\)", text)
+                if match:
+                    pin = match.group(1)
+                    group = None
+                match = re.match(r"\s*function\s*:\s*\"([^\"]*)\"", text)
+                if match and pin is not None:
+                    cell["outputs"][pin] = match.group(1)
+    return cells
+
+
+def tokens(function):
+    out = []
+    position = 0
+    while position < len(function):
+        match = TOKEN.match(function, position)
+        if match is None:
+            raise ValueError("cannot read Liberty function %r" % function)
+        position = match.end()
+        if not match.group(0).isspace():
+            out.append(match.group(0))
+    return out
+
+
+def inputs_of(function):
+    return sorted({t for t in tokens(function) if re.match(r"[A-Za-z_]", t)})
+
+
+def evaluate(function, values):
+    text = []
+    for token in tokens(function):
+        if token == "!":
+            text.append(" not ")
+        elif token in ("*", "&"):
+            text.append(" and ")
+        elif token in ("+", "|"):
+            text.append(" or ")
+        elif token in ("0", "1", "(", ")"):
+            text.append(token)
+        else:
+            text.append(str(values[token]))
+    return 1 if eval("".join(text)) else 0
+
+
+def prime_implicants(minterms):
+    """Prime implicants as strings over 0, 1 and - (Quine-McCluskey)."""
+    current = set(minterms)
+    primes = set()
+    while current:
+        merged = set()
+        used = set()
+        for cube in current:
+            for k, bit in enumerate(cube):
+                if bit == "0":
+                    other = cube[:k] + "1" + cube[k + 1:]
+                    if other in current:
+                        merged.add(cube[:k] + "-" + cube[k + 1:])
+                        used.update((cube, other))
+        primes |= current - used
+        current = merged
+    return primes
+
+
+def combinational_udp(name, output, function):
+    pins = inputs_of(function)
+    ones = []
+    zeros = []
+    for bits in itertools.product("01", repeat=len(pins)):
+        values = dict(zip(pins, (int(b) for b in bits)))
+        (ones if evaluate(function, values) else zeros).append("".join(bits))
+    rows = [(cube, "1") for cube in sorted(prime_implicants(ones))]
+    rows += [(cube, "0") for cube in sorted(prime_implicants(zeros))]
+    lines = ["primitive %s_%s (%s, %s);" % (name, output, output, ", ".join(pins)),
+             "    output %s;" % output, "    input %s;" % ", ".join(pins), "    table"]
+    for cube, value in rows:
+        lines.append("        %s : %s;" % (" ".join("?" if c == "-" else c for c in cube), value))
+    lines += ["    endtable", "endprimitive", ""]
+    return pins, "\n".join(lines)
+
+
+def flop_udp(name, output, function, group):
+    """Edge-sensitive UDP of a flop whose next state is one input or its complement."""
+    if "clear" in group or "preset" in group:
+        return None
+    clock = group.get("clocked_on", "")
+    state = group.get("next_state", "")
+    clock_match = re.fullmatch(r"\s*(!?)\s*(\w+)\s*", clock)
+    state_match = re.fullmatch(r"\s*(!?)\s*(\w+)\s*", state)
+    if clock_match is None or state_match is None or function.strip() not in group["vars"]:
+        return None
+    invert = (state_match.group(1) == "!") != (function.strip() == group["vars"][1])
+    clock_pin = clock_match.group(2)
+    data_pin = state_match.group(2)
+    edge = "(10)" if clock_match.group(1) else "(01)"
+    towards = "(?0)" if clock_match.group(1) else "(?1)"
+    leave = "(?1)" if clock_match.group(1) else "(?0)"
+    low, high = ("1", "0") if invert else ("0", "1")
+    lines = ["primitive %s_%s (%s, %s, %s);" % (name, output, output, clock_pin, data_pin),
+             "    output reg %s;" % output, "    input %s, %s;" % (clock_pin, data_pin), "    table",
+             "        %s 0 : ? : %s;" % (edge, low),
+             "        %s 1 : ? : %s;" % (edge, high),
+             # An edge from or to x keeps a state that the data would not change
+             "        %s 0 : %s : %s;" % (towards, low, low),
+             "        %s 1 : %s : %s;" % (towards, high, high),
+             "        %s ? : ? : -;" % leave,
+             "        ? (??) : ? : -;",
+             "    endtable", "endprimitive", ""]
+    return [clock_pin, data_pin], "\n".join(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("library", help="file for the primitives")
+    parser.add_argument("netlist", help="file for the rewritten netlists")
+    parser.add_argument("inputs", nargs="+", help="synthesized netlists")
+    parser.add_argument("--liberty", action="append", required=True)
+    args = parser.parse_args()
+
+    # Primitives of every cell output that has one
+    cells = read_liberty(args.liberty)
+    primitives = {}
+    with open(args.library, "w") as out:
+        for name, cell in sorted(cells.items()):
+            if cell["other"]:
+                continue
+            table = {}
+            for output, function in cell["outputs"].items():
+                if cell["ff"] is not None:
+                    made = flop_udp(name, output, function, cell["ff"])
+                elif function.strip() in ("0", "1"):
+                    made = (None, function.strip())
+                else:
+                    made = combinational_udp(name, output, function)
+                if made is None:
+                    table = None
+                    break
+                table[output] = made
+            if not table:
+                continue
+            primitives[name] = {}
+            for output, (pins, text) in table.items():
+                primitives[name][output] = pins if pins is not None else text
+                if pins is not None:
+                    out.write(text + "\n")
+
+    # Instances of those cells become primitive instances; attributes are dropped
+    replaced = 0
+    kept = 0
+    serial = 0
+    with open(args.netlist, "w") as out:
+        for path in args.inputs:
+            with open(path) as f:
+                lines = iter(f)
+                for text in lines:
+                    if re.match(r"\s*\(\*.*\*\)\s*$", text):
+                        continue
+                    match = re.match(r"\s*(\w+)\s+(\S+)\s*\($", text.rstrip())
+                    if not match or match.group(1) not in primitives:
+                        if match and match.group(1) in cells:
+                            kept += 1
+                        out.write(text)
+                        continue
+                    cell = match.group(1)
+                    connections = {}
+                    for pin_text in lines:
+                        if re.match(r"\s*\);\s*$", pin_text):
+                            break
+                        pin = re.match(r"\s*\.(\w+)\((.*)\),?\s*$", pin_text)
+                        if pin is None:
+                            print("%s: cannot read connection %r of %s" % (path, pin_text, match.group(2)))
+                            return 1
+                        # A space ends an escaped name, so every net keeps one
+                        connections[pin.group(1)] = pin.group(2).strip() + " "
+                    else:
+                        print("%s: instance %s has no end" % (path, match.group(2)))
+                        return 1
+                    for output, pins in primitives[cell].items():
+                        net = connections.get(output, "")
+                        if not net.strip():
+                            continue
+                        if isinstance(pins, str):
+                            out.write("  assign %s = 1'b%s;\n" % (net, pins))
+                            continue
+                        missing = [p for p in pins if not connections.get(p, "").strip()]
+                        if missing:
+                            print("%s: %s of %s is not connected" % (path, missing[0], match.group(2)))
+                            return 1
+                        serial += 1
+                        out.write("  %s_%s g%d (%s, %s);\n" % (cell, output, serial, net,
+                                                             ", ".join(connections[p] for p in pins)))
+                    replaced += 1
+    print("%d cells turned into primitives, %d cells kept as modules" % (replaced, kept))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
