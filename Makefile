@@ -72,16 +72,17 @@ pnr:
 	bash syn/run_pnr.sh
 
 # Gate-level runs of the synthesized netlists in Icarus, outside CI. The
-# netlists are read from NETLIST_DIR as make synth leaves them, and GATE_UNIT
-# names one unit to check from reset instead of the whole engine.
+# netlists are read from NETLIST_DIR as make synth leaves them. GATE_UNIT
+# names one unit to check alone from reset, and GATE_MIX names units whose
+# netlists run inside the RTL of the rest (see dv/gate/run.sh).
 NETLIST_DIR ?= $(BUILD)/pnr
 GATE_CASE   ?= gate_gather_update
 
 gate-reset:
-	NETLIST_DIR=$(NETLIST_DIR) GATE_UNIT=$(GATE_UNIT) bash dv/gate/run.sh reset
+	NETLIST_DIR=$(NETLIST_DIR) GATE_UNIT=$(GATE_UNIT) GATE_MIX="$(GATE_MIX)" bash dv/gate/run.sh reset
 
 gate-test:
-	NETLIST_DIR=$(NETLIST_DIR) bash dv/gate/run.sh case $(GATE_CASE)
+	NETLIST_DIR=$(NETLIST_DIR) GATE_MIX="$(GATE_MIX)" bash dv/gate/run.sh case $(GATE_CASE)
 
 clean:
 	rm -rf $(BUILD)

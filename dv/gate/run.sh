@@ -1,5 +1,12 @@
 #!/usr/bin/env bash
 # Gate-level runs in Icarus: run.sh reset | case [NAME [SEED]]
+#
+# By default the whole engine is read from NETLIST_DIR as make synth leaves
+# it. GATE_UNIT=<unit> checks that unit's netlist alone from reset.
+# GATE_MIX="<units>" reads lg_top and the other units as RTL and the units
+# named from their netlists, which needs far less memory than the whole
+# netlist. GATE_RTL=1 reads the RTL with the RAM macros in place, to try the
+# testbench and the macro models.
 set -euo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
@@ -19,6 +26,17 @@ netlist_of() {
 
 # Cell models from the functions in the Liberty files the flow maps to. Most
 # cells become primitives (cell_udps.py), and Yosys writes modules of the rest.
+# GATE_CELLS=platform reads the PDK's own gate-level cell models instead. Those
+# build each cell from and/or primitives, so a mux with an unknown select and
+# equal data gives X, and a run with them is a stricter cross-check.
+cell_models=${GATE_CELLS:-liberty}
+case "$cell_models" in
+    liberty | platform) ;;
+    *)
+        echo "GATE_CELLS must be liberty or platform"
+        exit 1
+        ;;
+esac
 lib="$FLOW_HOME/platforms/asap7/lib/NLDM"
 liberty="$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
     $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
@@ -31,33 +49,60 @@ if [ ! -s "$cells" ]; then
 fi
 macros="$root/dv/gate/fakeram7_256x256.v $root/dv/gate/fakeregfile_128x64.v"
 
-# GATE_UNIT names one unit's netlist. GATE_RTL=1 reads the RTL with the RAM
-# macros in place of a netlist, to try the testbench and the macro models.
+# RTL of the default build, less the units given
+rtl_list() {
+    local file=$1
+    shift
+    grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$file"
+    grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | sed "s|^|$root/|" >> "$file"
+    for unit in "$@"; do
+        grep -q "/rtl/$unit.v\$" "$file" || { echo "no RTL file of $unit"; return 1; }
+        sed -i "\|/rtl/$unit.v\$|d" "$file"
+    done
+}
+
+top=lg_top
+gates=""
+rtl=""
+bench_options="--x-data --low-in-reset"
+ports="$root/rtl/lg_top.v"
 if [ -n "${GATE_RTL:-}" ]; then
-    top=lg_top
-    grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$out/rtl_files.txt"
-    grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | sed "s|^|$root/|" >> "$out/rtl_files.txt"
-    netlists="-I $root/rtl -DLG_USE_MACROS -c $out/rtl_files.txt"
+    name=lg_top_rtl
 elif [ -n "${GATE_UNIT:-}" ]; then
     top=$GATE_UNIT
-    netlists=$(netlist_of "$GATE_UNIT")
+    name=$GATE_UNIT
+    gates=$(netlist_of "$GATE_UNIT")
+    ports=$gates
     bench_options=""
-else
-    top=lg_top
-    [ -s "$netlist_dir/whole/lg_top.v" ] || { echo "no linked top netlist at $netlist_dir/whole/lg_top.v"; exit 1; }
-    netlists="$netlist_dir/whole/lg_top.v"
-    for unit in $units; do
-        netlists="$netlists $(netlist_of "$unit")"
+elif [ -n "${GATE_MIX:-}" ]; then
+    name="lg_top_mix_$(echo $GATE_MIX | tr ' ' '_')"
+    for unit in $GATE_MIX; do
+        gates="$gates $(netlist_of "$unit")"
     done
-    bench_options="--x-data --low-in-reset"
+else
+    name=lg_top
+    [ -s "$netlist_dir/whole/lg_top.v" ] || { echo "no linked top netlist at $netlist_dir/whole/lg_top.v"; exit 1; }
+    gates="$netlist_dir/whole/lg_top.v"
+    for unit in $units; do
+        gates="$gates $(netlist_of "$unit")"
+    done
 fi
-dir="$out/$top${GATE_RTL:+_rtl}"
+[ "$cell_models" = liberty ] || name="${name}_$cell_models"
+dir="$out/$name"
 mkdir -p "$dir"
-first_netlist=$(echo $netlists | cut -d' ' -f1)
-if [ -z "${GATE_RTL:-}" ]; then
+if [ -n "${GATE_RTL:-}${GATE_MIX:-}" ]; then
+    rtl_list "$dir/rtl_files.txt" ${GATE_MIX:-}
+    rtl="-I $root/rtl -DLG_USE_MACROS -c $dir/rtl_files.txt"
+fi
+sources="$cells $macros"
+if [ -n "$gates" ] && [ "$cell_models" = platform ]; then
+    stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+    sources="$macros $(ls "$stdcell"/asap7sc7p5t_*_RVT_TT_*.v) $stdcell/empty.v $gates"
+    [ "$(echo "$sources" | wc -w)" -gt 8 ] || { echo "PDK cell models missing in $stdcell"; exit 1; }
+elif [ -n "$gates" ]; then
     python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) \
-        "$dir/cell_udps.v" "$dir/netlist.v" $netlists
-    netlists="$dir/cell_udps.v $dir/netlist.v"
+        "$dir/cell_udps.v" "$dir/netlist.v" $gates
+    sources="$sources $dir/cell_udps.v $dir/netlist.v"
 fi
 
 # The whole engine needs several GB in Icarus, so memory is capped
@@ -72,29 +117,30 @@ measured() {
 
 case "$mode" in
     reset)
-        python3 "$root/dv/gate/reset_bench.py" $bench_options "$first_netlist" "$top" "$dir/tb_gate_reset.v"
+        python3 "$root/dv/gate/reset_bench.py" $bench_options --defines "$root/rtl/lg_defines.vh" \
+            "$ports" "$top" "$dir/tb_gate_reset.v"
         rm -f "$dir/reset.log"
         measured "$dir/reset.log" iverilog -g2005 -o "$dir/reset.vvp" -s tb_gate_reset \
-            "$cells" $macros $netlists "$dir/tb_gate_reset.v" >> "$dir/reset.log" 2>&1 \
-            || { cat "$dir/reset.log"; echo "compile of the $top netlist failed"; exit 1; }
+            $sources $rtl "$dir/tb_gate_reset.v" >> "$dir/reset.log" 2>&1 \
+            || { cat "$dir/reset.log"; echo "compile of $name failed"; exit 1; }
         measured "$dir/reset.log" vvp -n "$dir/reset.vvp" >> "$dir/reset.log" 2>&1 || true
         cat "$dir/reset.log"
         grep -q "^PASS" "$dir/reset.log" && ! grep -q "^FAIL" "$dir/reset.log"
         ;;
     case)
         [ "$top" = lg_top ] || { echo "a case runs on the whole engine only"; exit 1; }
-        name=${2:-gate_gather_update}
+        case_name=${2:-gate_gather_update}
         seed=${3:-1}
-        work="$dir/${name}_s$seed"
+        work="$dir/${case_name}_s$seed"
         mkdir -p "$work"
         rm -f "$work/dump.txt" "$work/sim.log" "$work/check.log"
-        LG_BUILD=default python3 "$root/dv/tests/gen_case.py" "$name" "$seed" "$work"
-        measured "$work/sim.log" iverilog -g2005-sv -o "$dir/case.vvp" -s tb_gate_case \
-            "$cells" $macros $netlists "$root/dv/gate/tb_gate_case.v" >> "$work/sim.log" 2>&1 \
-            || { cat "$work/sim.log"; echo "compile of the $top netlist failed"; exit 1; }
+        LG_BUILD=default python3 "$root/dv/tests/gen_case.py" "$case_name" "$seed" "$work"
+        measured "$work/sim.log" iverilog -g2005 -o "$dir/case.vvp" -s tb_gate_case \
+            $sources $rtl "$root/dv/gate/tb_gate_case.v" >> "$work/sim.log" 2>&1 \
+            || { cat "$work/sim.log"; echo "compile of $name failed"; exit 1; }
         (cd "$work" && measured "$work/sim.log" vvp -n "$dir/case.vvp" "+case=$work" \
             "+max_cycles=${GATE_MAX_CYCLES:-200000}" >> "$work/sim.log" 2>&1) || true
-        grep -E "ERROR|elapsed" "$work/sim.log" || true
+        grep -E "ERROR|end of script|elapsed" "$work/sim.log" || true
         python3 "$root/dv/tests/check.py" "$work" | tee "$work/check.log"
         ;;
     *)
