@@ -1132,6 +1132,128 @@ For M30 the table copy's fault also sets ``want_reg`` of the freed slot, so
 a free slot asks for a record. The base case passed and the induction step
 failed on the assertions of equal outputs and equal slot flags.
 
+Gate level
+----------
+
+The synthesized netlists are simulated in Icarus Verilog, outside CI, to show
+that the engine comes out of reset cleanly from an unknown state and that the
+netlist computes what the RTL does. ``make gate-reset`` runs the reset check
+and ``make gate-test`` plays the top-level case ``gate_gather_update``. Both
+read the netlists that ``make synth`` leaves in ``build/pnr``
+(``NETLIST_DIR`` names another folder) and need ``FLOW_HOME`` for the PDK's
+Liberty files. Every run starts with every flop, latch and RAM word at X.
+
+.. list-table:: What the gate-level targets read
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Design simulated
+   * - none
+     - the linked whole-engine netlist (``build/pnr/whole/lg_top.v``) and all
+       twelve unit netlists
+   * - ``GATE_UNIT=lg_queue``
+     - that unit's netlist alone (``make gate-reset`` only)
+   * - ``GATE_MIX="lg_cache lg_regs"``
+     - those units' netlists inside the RTL of lg_top and the other units,
+       with the RAM wrappers built on the macros (``LG_USE_MACROS``)
+   * - ``GATE_RTL=1``
+     - the RTL alone with the RAM wrappers built on the macros, which tries
+       the testbenches and the macro models without a netlist
+   * - ``GATE_CELLS=platform``
+     - with any of the above, the PDK's own cell models in place of the
+       primitives described below
+
+Cell and macro models
+~~~~~~~~~~~~~~~~~~~~~
+
+We build the cell models from the Liberty functions of the cells the flow
+maps to (``dv/gate/cell_udps.py``). Each combinational output becomes a
+user-defined primitive whose table lists the prime implicants of the
+function and of its complement, so an X input makes the output X only where
+the function really depends on it. A mux whose data inputs agree therefore
+stays known under an unknown select, as the silicon does. A flop without set
+or reset becomes an edge-sensitive primitive. Any other cell would stay an
+instance of the module that Yosys writes from the same Liberty file, and the
+script prints how many cells took each form.
+
+The PDK also ships gate-level Verilog models of its RVT cells, built from
+and/or primitives. They give X wherever an X reaches a reconvergent path, so
+they are more pessimistic than the silicon. ``GATE_CELLS=platform`` reads
+them in place of the primitives. We use that as a cross-check of
+``cell_udps.py``, because a mistake there could hide an X. It needs about
+four times the memory.
+
+The netlists instantiate two macros, fakeram7_256x256 and
+fakeregfile_128x64. The PDK's Verilog models of these cannot be used. Its
+fakeram7_256x256 model ORs the write data into the word, and its
+fakeregfile_128x64 model has the ports of a single-port RAM rather than the
+separate read and write ports of its Liberty and LEF views. The behavioral
+models in ``dv/gate/`` follow the Liberty pins. A write with an unknown
+enable or address makes every word it may have written X, and a read with
+one makes the read data X.
+
+Reset check
+~~~~~~~~~~~
+
+``dv/gate/reset_bench.py`` writes a testbench from the ports of the module.
+It holds ``rst_n`` low for 8 cycles and then high for 600 cycles, the bound
+within which the engine must set STATUS.INIT_DONE (interface specification,
+Reset). Outputs are sampled at every falling edge. The watched outputs are
+those whose names contain valid, ready, irq, addr or done.
+
+.. list-table:: Reset rules
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Rule
+     - Checked on
+   * - Every VALID and READY output and ``irq`` is low from the first rising
+       edge in reset to the end of reset
+     - lg_top
+   * - Every VALID, READY, irq and done output is known at the end of reset
+       and stays known for 600 cycles
+     - lg_top and each unit
+   * - Every address output is known at the end of reset and stays known for
+       600 cycles
+     - lg_top and each unit
+   * - No address output is X while the VALID of its channel is high
+     - lg_top and each unit
+
+The first rule is the interface specification's (Reset). The others come
+from the sign-off rule of the requirements, that the netlist started from X
+leaves reset with every control output known, and we count the address
+outputs among the control outputs. An address that is X while its VALID is
+low breaks no protocol, so the last rule is reported apart from the third.
+
+At lg_top the AXI VALID and READY inputs are held low and every other input
+is X. A unit checked alone has every input held at zero, which stands for
+idle neighbours. A unit's inputs in the engine are its neighbours' outputs,
+so the mixed runs check the same netlist with its real neighbours from RTL.
+The check prints the reset cycle after which the control outputs and all
+watched outputs were known, and for each output that failed, the last cycle
+it was X.
+
+Top-level case
+~~~~~~~~~~~~~~
+
+``dv/gate/tb_gate_case.v`` is a plain Verilog testbench that Icarus can run
+at the gate level. It reads the script and memory image that
+``dv/tests/gen_case.py`` writes, drives the firmware calls over AXI4-Lite,
+answers reads in order after 20 cycles and write responses after 4, applies
+no backpressure and writes the same dump as the SystemVerilog testbench.
+``dv/tests/check.py`` then compares the dump with the reference model. The
+testbench also fails the run on any X on a VALID, READY or ``irq`` output after
+reset, and on a script line or memory-image line that it does not model.
+
+``gate_gather_update`` (``dv/tests/cases/update.py``) is short, because a
+netlist runs far slower than the RTL. Two queues start, table 0 (FP32, 16
+rows of dimension 16) is defined and made live, and a gather of three bags
+runs beside an UPDATE that hits row 3 twice and row 5 once. A second gather
+(WSUM, BF16 output) then reads the updated rows. The first cycle after reset
+carries a register read, as the specification allows. The whole case takes
+780 cycles.
+
 Not yet covered
 ---------------
 
