@@ -1254,6 +1254,106 @@ runs beside an UPDATE that hits row 3 twice and row 5 once. A second gather
 carries a register read, as the specification allows. The whole case takes
 780 cycles.
 
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+These runs were made on the RTL of this release, under ``taskset -c 0-3`` on
+a machine whose load average stayed between 28 and 40, so the times are
+wall-clock figures of a loaded machine. Memory is the peak resident size of
+the Icarus compile and then of the simulation. lg_cache and lg_assemble come
+from a whole-engine ``ABC_AREA=1 make synth`` run. lg_reconf and lg_regs
+were synthesized one at a time by the flow's Yosys step with the same
+settings (``ABC_AREA=1``), because the whole-engine run had not reached them.
+
+.. list-table:: Reset check of each unit alone (``make gate-reset GATE_UNIT=<unit>``)
+   :header-rows: 1
+   :widths: 13 10 9 20 24 24
+
+   * - Unit
+     - Cells
+     - Watched outputs
+     - Result
+     - Known from
+     - Compile, simulation
+   * - lg_reconf
+     - 7,737
+     - 10
+     - pass, and pass with the PDK models
+     - reset cycle 1, all outputs
+     - 4 s and 41 MB, 3 s and 16 MB (PDK models 9 s and 106 MB, 6 s
+       and 37 MB)
+   * - lg_regs
+     - 42,668
+     - 8
+     - pass
+     - reset cycle 1, all outputs
+     - 165 s and 144 MB, 54 s and 43 MB
+   * - lg_assemble
+     - 313,861
+     - 5
+     - pass
+     - reset cycle 1, all outputs
+     - 566 s and 886 MB, 215 s and 239 MB
+   * - lg_cache
+     - 237,971
+     - 7
+     - fail, and the same with the PDK models
+     - reset cycle 1 for the control outputs. ``lc_addr`` stays X through
+       the 600 cycles, never while ``lc_valid`` is high
+     - 122 s and 649 MB, 50 s and 183 MB (PDK models 172 s and 2.5 GB, 351 s
+       and 886 MB)
+
+Every cell of these netlists became a primitive, so no cell module was
+needed.
+
+.. list-table:: Top-level runs with netlists inside the RTL
+   :header-rows: 1
+   :widths: 26 22 30 22
+
+   * - Run
+     - Netlists
+     - Result
+     - Compile, simulation
+   * - ``make gate-reset GATE_RTL=1``
+     - none
+     - fail. VALID, READY and ``irq`` low and known from reset cycle 1.
+       ``m_axi_rd0_araddr``, ``m_axi_rd1_araddr`` and ``m_axi_wr_awaddr``
+       stay X (bits 63 to 6) through the 600 cycles, never while their
+       VALID is high
+     - 98 s and 633 MB, 77 s and 269 MB
+   * - ``make gate-reset GATE_MIX=lg_cache``
+     - lg_cache
+     - fail, exactly as the RTL
+     - 332 s and 1.2 GB, 183 s and 429 MB
+   * - ``make gate-test GATE_RTL=1``
+     - none
+     - pass, 50 checks, 780 cycles
+     - 174 s and 634 MB, 330 s and 269 MB
+   * - ``make gate-test GATE_MIX=lg_cache``
+     - lg_cache
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the
+       RTL run
+     - 514 s and 1.2 GB, 635 s and 430 MB
+
+The address outputs fail the reset rule in the RTL as well, so the netlist
+is not at fault. The AR address comes from ``ar_addr_reg`` in lg_fetch_port
+and the AW address from the burst register of lg_output_write, and neither
+is reset. Resetting those registers, or forcing the address to zero while
+its VALID is low, would meet the rule.
+
+Runs not made
+~~~~~~~~~~~~~
+
+The whole engine was not simulated at once. Its linked netlist
+(``build/pnr/whole/lg_top.v``) is written only after every unit is
+synthesized, and lg_update's netlist comes last. The compile also would not
+fit the 6 GB that we may use on the shared machine. Scaled from lg_cache
+(about 2.7 KB per cell), the 2,861,227 cells of the last whole-engine
+synthesis need about 7.7 GB. lg_reduce has no netlist, because ABC was
+killed at 8 GB in its synthesis. The reset check of the other units and the
+mixed case runs of every unit other than lg_cache were not finished by the
+time of this release.
+
 Not yet covered
 ---------------
 
