@@ -1285,9 +1285,10 @@ settings (``ABC_AREA=1``), because the whole-engine run had not reached them.
    * - lg_regs
      - 42,668
      - 8
-     - pass
+     - pass, and pass with the PDK models
      - reset cycle 1, all outputs
-     - 165 s and 144 MB, 54 s and 43 MB
+     - 165 s and 144 MB, 54 s and 43 MB (PDK models 194 s and 469 MB, 235 s
+       and 168 MB)
    * - lg_assemble
      - 313,861
      - 5
