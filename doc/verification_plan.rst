@@ -1326,6 +1326,10 @@ needed.
      - lg_cache
      - fail, exactly as the RTL
      - 332 s and 1.2 GB, 183 s and 429 MB
+   * - ``make gate-reset GATE_MIX="lg_regs lg_reconf"``
+     - lg_regs, lg_reconf
+     - fail, exactly as the RTL
+     - 277 s and 768 MB, 177 s and 299 MB
    * - ``make gate-test GATE_RTL=1``
      - none
      - pass, 50 checks, 780 cycles
@@ -1335,6 +1339,11 @@ needed.
      - pass, 50 checks, 780 cycles, the dump equal line for line to the
        RTL run
      - 514 s and 1.2 GB, 635 s and 430 MB
+   * - ``make gate-test GATE_MIX=lg_reconf``
+     - lg_reconf
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the
+       RTL run
+     - 1,084 s and 646 MB, 946 s and 270 MB
 
 The address outputs fail the reset rule in the RTL as well, so the netlist
 is not at fault. The AR address comes from ``ar_addr_reg`` in lg_fetch_port
@@ -1351,9 +1360,14 @@ synthesized, and lg_update's netlist comes last. The compile also would not
 fit the 6 GB that we may use on the shared machine. Scaled from lg_cache
 (about 2.7 KB per cell), the 2,861,227 cells of the last whole-engine
 synthesis need about 7.7 GB. lg_reduce has no netlist, because ABC was
-killed at 8 GB in its synthesis. The reset check of the other units and the
-mixed case runs of every unit other than lg_cache were not finished by the
-time of this release.
+killed at 8 GB in its synthesis. lg_track, lg_update, lg_fetch, lg_output,
+lg_index, lg_queue and lg_convert had no netlist in time for this release,
+so neither their reset check nor a mixed run of them was made. lg_assemble
+and lg_regs have passed the reset check alone but have not run the case. A
+case run with lg_assemble and lg_cache together was stopped during its
+compile, because it could not have finished in time on the loaded machine.
+The PDK-model cross-check was skipped for lg_assemble to keep within the
+memory we may use.
 
 Not yet covered
 ---------------
