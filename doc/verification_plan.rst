@@ -1181,8 +1181,8 @@ The PDK also ships gate-level Verilog models of its RVT cells, built from
 and/or primitives. They give X wherever an X reaches a reconvergent path, so
 they are more pessimistic than the silicon. ``GATE_CELLS=platform`` reads
 them in place of the primitives. We use that as a cross-check of
-``cell_udps.py``, because a mistake there could hide an X. It needs about
-four times the memory.
+``cell_udps.py``, because a mistake there could hide an X. Its compile takes
+three to four times the memory.
 
 The netlists instantiate two macros, fakeram7_256x256 and
 fakeregfile_128x64. The PDK's Verilog models of these cannot be used. Its
