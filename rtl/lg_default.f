@@ -4,6 +4,7 @@ rtl/lg_cache_data.v
 rtl/lg_cache.v
 rtl/lg_update_grad.v
 rtl/lg_update_alu.v
+rtl/lg_update_fold.v
 rtl/lg_update_sum.v
 rtl/lg_update_step.v
 rtl/lg_update_pack.v

@@ -2,6 +2,7 @@
 -f rtl/lg_core.f
 rtl/lg_update_grad.v
 rtl/lg_update_alu.v
+rtl/lg_update_fold.v
 rtl/lg_update_sum.v
 rtl/lg_update_step.v
 rtl/lg_update_pack.v

@@ -8,7 +8,7 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_skid.v $(RTL)/common/lg_rr_arb
          $(RTL)/common/lg_fp_mul_pipe.v $(RTL)/common/lg_fp_recip.v $(RTL)/common/lg_fp_round.v \
          $(RTL)/common/lg_fp_sqrt.v $(RTL)/common/lg_fp_div.v $(RTL)/common/lg_fp_fp32_to_bf16.v \
          $(RTL)/common/lg_fp_fp32_to_fp16.v $(RTL)/lg_update_grad.v $(RTL)/lg_update_alu.v \
-         $(RTL)/lg_update_sum.v $(RTL)/lg_update_step.v $(RTL)/lg_update_pack.v $(RTL)/lg_update_data.v \
+         $(RTL)/lg_update_fold.v $(RTL)/lg_update_sum.v $(RTL)/lg_update_step.v $(RTL)/lg_update_pack.v $(RTL)/lg_update_data.v \
          $(RTL)/lg_update_index.v $(RTL)/lg_update_jobs.v $(RTL)/lg_update_write.v \
          $(RTL)/lg_update_slots.v $(RTL)/lg_update_ctl.v $(RTL)/lg_update.v
 CHK   := $(ROOT)/dv/checkers/lg_update_chk.sv $(ROOT)/dv/checkers/lg_update_data_chk.sv
