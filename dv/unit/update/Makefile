@@ -8,7 +8,7 @@ SRC   := $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_
          $(RTL)/common/lg_fp_sqrt.v $(RTL)/common/lg_fp_div.v $(RTL)/common/lg_fp_fp32_to_bf16.v \
          $(RTL)/common/lg_fp_fp32_to_fp16.v $(RTL)/lg_update_grad.v $(RTL)/lg_update_alu.v \
          $(RTL)/lg_update_fold.v $(RTL)/lg_update_sum.v $(RTL)/lg_update_step.v $(RTL)/lg_update_pack.v $(RTL)/lg_update_data.v
-CHK   := $(ROOT)/dv/checkers/lg_update_data_chk.sv
+CHK   := $(ROOT)/dv/checkers/lg_update_data_chk.sv $(ROOT)/dv/checkers/lg_update_sum_chk.sv
 SEEDS ?= 1 2 3
 PYTHON ?= python3
 
