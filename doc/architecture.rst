@@ -200,8 +200,10 @@ A slot goes through these steps:
    * - State read
      - Row-wise Adagrad only, once no older live slot holds the key.
    * - Lookup
-     - After ``ds_step`` and once no older live slot holds the key. One
-       ``ul_*`` transfer takes the hazard and looks up the row in the tracker.
+     - Once no older live slot holds the key, and after ``ds_step`` for SGD or
+       once the whole gradient row and the state word are in for row-wise
+       Adagrad. One ``ul_*`` transfer takes the hazard and looks up the row in
+       the tracker.
    * - Write
      - After ``ds_done``, once the hazard is taken and ``haz_write_ok`` is
        high. One slot streams at a time, the row in one or two bursts split
@@ -800,9 +802,8 @@ macros), so a beat writes its two words in one cycle. Beats take no
 back-pressure and always win a bank's write port.
 
 Once every gradient beat is in, the step factor is worked out. For SGD it is
-lr. For row-wise Adagrad two units share the work, and a slot moves from the
-first to the second, so the second can finish one slot while the first sums
-the next.
+lr. For row-wise Adagrad three units share the work, and a slot moves from
+one to the next, so each of them can work on a different slot.
 
 lg_update_sum reads the slot's words in order at one word per cycle, squares
 them in a 16-lane multiplier and adds them into four partial sums per lane.
@@ -810,20 +811,43 @@ The partial sums circulate in the lane's four-stage adder, which moves only
 when a square arrives. Word ``w`` therefore always meets the partial sum of
 word ``w - 4`` at the adder output and goes into partial sum ``w mod 4``,
 which is the order the specification gives, whatever gaps the buffer's read
-port leaves. The first four words add to +0, and after the last word the
-adder moves with +0 until the word count is a multiple of four. Lanes past
-the row's end square as +0, which leaves the sums unchanged. The four partial
-sums of each lane are then drained into registers, folded as
-``(q0 + q1) + (q2 + q3)``, and the 16 lane sums are added in the balanced
-tree and scaled by RNE(1/dim) from lg_fp_recip. For a row of dimension 1,024
-(64 words) the unit is busy for about 64 cycles of reads and 45 cycles of
-fold, tree and scale.
+port leaves. The first four words add to +0, and lanes past the row's end
+square as +0, which leaves the sums unchanged. After the last word we send
+pad words through the multiplier as +0 until the word count is a multiple of
+four, so the ring always ends holding ``q0`` to ``q3`` in that order.
 
-lg_update_step takes a slot once it has its scaled sum and its state word.
-Its own adder, the square root (lg_fp_sqrt) and the divide (lg_fp_div) give
-the new state and the step factor, and ``ds_step`` is sent. Both units pick
-slots in round robin and hold one slot each, so neither waits for a state
-word while holding another slot's work.
+The four sums leave the ring on the next four moves and are caught in hold
+registers. Those moves are normally the next slot's first words, which add to
++0 anyway, so the unit goes from one slot to the next without a gap. When no
+slot is waiting, drain moves (+0 plus +0) push the sums out instead. A drain
+move is only allowed before the next slot's first move, because an extra move
+after it would shift that slot's words into the wrong partial sums. The unit
+picks a new slot only while the hold registers are free and at most one
+earlier slot still has sums in the ring, so a sum never finds the hold
+registers taken.
+
+lg_update_fold takes the hold registers and works on its own bank of 16
+adders. It folds each lane as ``(q0 + q1) + (q2 + q3)``, adds the 16 lane sums
+in the balanced tree by feeding the adder output back to its input, and
+scales by RNE(1/dim) from lg_fp_recip. The reciprocal is kept while the
+dimension stays the same, so it is worked out once per job in practice. The
+fold of a slot takes about 30 cycles and runs while lg_update_sum reads the
+next slot. For a row of dimension 128 (8 words) the sum unit is free again
+after about 10 cycles, and for dimension 1,024 (64 words) after about 65.
+
+lg_update_step takes a slot once it has its scaled sum and its state word. It
+has two stages with an adder each. The root stage adds the state and the
+scaled sum and takes the square root (lg_fp_sqrt), and the divide stage adds
+eps and divides lr by the result (lg_fp_div), after which ``ds_step`` is sent.
+Each stage takes about 35 cycles, so the root of one slot runs beside the
+divide of another. All three units pick slots in round robin and never wait
+for a state word while holding another slot's work.
+
+An Adagrad slot looks up its row as soon as its gradient and state word are
+in, so the sum and step run while the row is read. The row usually lands
+after the step is known. When it does not (a merge into a landed entry or a
+cache copy), the data half holds the chunk with ``cv_ready_update`` low until
+the step is sent, which stalls lg_convert for that time.
 
 Row chunks arrive from lg_convert with ``cv_update`` set. A chunk is held in
 one register and issued as up to four words, one per cycle. Each word reads
@@ -837,8 +861,8 @@ On ``sd_write`` the row's words are read in order, turned into 64-byte
 vectors in the table format (one word per vector for FP32, two for BF16 and
 FP16, rounded with RNE), and memory beat ``b`` is formed from vectors ``b-1``
 and ``b`` shifted by the row's byte offset. The strobe covers the row's bytes
-only. A chunk of a cancelled slot, a chunk of a slot that has not sent its
-step, and every ``cv_end`` transfer are taken and dropped.
+only. A chunk of a cancelled slot and every ``cv_end`` transfer are taken
+and dropped, and a chunk of a live slot that has not sent its step waits.
 
 An update row reaches lg_convert through lg_assemble like a lane's row.
 lg_assemble learns each slot's job and row offset from its ``ul_*`` lookup

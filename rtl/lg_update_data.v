@@ -241,14 +241,17 @@ module lg_update_data (
         .step_done_factor(step_done_factor)
     );
 
-    // Row chunks of a slot that has sent its step go to the arithmetic, the
-    // rest (row errors, cancelled slots, a chunk meeting its cancel) are
-    // taken and dropped
+    // Row chunks of a slot that has sent its step go to the arithmetic, and
+    // the rest (row errors, cancelled slots, a chunk meeting its cancel) are
+    // taken and dropped. An Adagrad row is looked up before its step is known,
+    // so a chunk of a live slot without its step waits.
     wire alu_chunk = cv_valid && cv_update && !cv_end && live_reg[cv_uslot] &&
         step_sent_reg[cv_uslot] && !kill_mask[cv_uslot];
+    wire step_wait = cv_valid && cv_update && !cv_end && live_reg[cv_uslot] &&
+        !step_sent_reg[cv_uslot] && !kill_mask[cv_uslot];
     wire alu_ready;
 
-    assign cv_ready_update = !alu_chunk || alu_ready;
+    assign cv_ready_update = (!alu_chunk || alu_ready) && !step_wait;
 
     wire                       alu_rd_valid;
     wire [                1:0] alu_rd_bank;
