@@ -206,7 +206,6 @@ module lg_update_slots (
     wire [NS-1:0] stop;
     wire [NS-1:0] write_done;
     wire [NS-1:0] drained;
-    wire [NS-1:0] reads_in;
     wire [   3:0] grad_next  [0:NS-1];
 
     generate
@@ -219,9 +218,8 @@ module lg_update_slots (
             assign want_grad[g]    = busy_reg[g] && !stop[g] && (grad_left_reg[g] != {`LG_BEATS_W{1'b0}})
                                      && (grad_out_reg[g] != 4'hF);
             assign want_state[g]   = busy_reg[g] && adagrad_reg[g] && eligible[g] && !state_sent_reg[g] && !stop[g];
-            assign reads_in[g] = (grad_recv_reg[g] == grad_total_reg[g]) && state_sent_reg[g] && !state_out_reg[g];
-            assign want_lookup[g]  = busy_reg[g] && (stepped_reg[g] || (adagrad_reg[g] && reads_in[g])) && eligible[g]
-                                     && !lookup_sent_reg[g] && !stop[g];
+            assign want_lookup[g]  = busy_reg[g] && eligible[g] && !lookup_sent_reg[g] && !stop[g] && (stepped_reg[g]
+                || (adagrad_reg[g] && (grad_recv_reg[g] == grad_total_reg[g]) && state_sent_reg[g] && !state_out_reg[g]));
             assign want_write[g]   = busy_reg[g] && computed_reg[g] && taken_reg[g] && haz_write_ok[g]
                                      && !write_started_reg[g] && !stop[g];
             assign want_cancel[g]  = busy_reg[g] && (err_reg[g] || aborted_reg[g]) && !write_started_reg[g]
