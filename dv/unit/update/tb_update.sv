@@ -131,6 +131,7 @@ module tb_update;
   bit state_sent[SLOTS];
   int state_at[SLOTS];
   bit stepped[SLOTS];
+  bit early[SLOTS];
   int next_chunk[SLOTS];
   bit cancelled[SLOTS];
   bit row_done[SLOTS];
@@ -146,6 +147,9 @@ module tb_update;
   // Figures
   int ready_low_run = 0;
   int ready_low_max = 0;
+  int early_chunks = 0;
+  int early_wait_run = 0;
+  int early_wait_max = 0;
   int end_transfers = 0;
   int gather_transfers = 0;
   int beats_checked = 0;
@@ -248,6 +252,7 @@ module tb_update;
       state_sent[i] = (c_opt[i] == 0);
       state_at[i] = start_at[i] + $urandom_range(1, 400);
       stepped[i] = 0;
+      early[i] = (c_opt[i] == 1) && ($urandom_range(0, 1) == 1);
       next_chunk[i] = 0;
       cancelled[i] = 0;
       row_done[i] = 0;
@@ -285,10 +290,22 @@ module tb_update;
             fail($sformatf("slot %0d state %08x, expected %08x", ds_done_slot, ds_done_state, e_state[i]));
         end
       end
-      if (cv_valid && cv_update && !cv_ready_update) begin
+      // A row chunk that comes before its step must wait for it
+      if (cv_valid && cv_update && !cv_end && cv_case >= 0 && !stepped[cv_case] && !cancelled[cv_case]) begin
+        if (cv_ready_update) begin
+          fail($sformatf("chunk of slot %0d taken before its step", c_slot[cv_case]));
+        end else begin
+          early_wait_run++;
+          if (early_wait_run > early_wait_max) early_wait_max = early_wait_run;
+          if (early_wait_run == 1) early_chunks++;
+        end
+        ready_low_run = 0;
+      end else if (cv_valid && cv_update && !cv_ready_update) begin
+        early_wait_run = 0;
         ready_low_run++;
         if (ready_low_run > ready_low_max) ready_low_max = ready_low_run;
       end else begin
+        early_wait_run = 0;
         ready_low_run = 0;
       end
       if (dw_valid && dw_ready) begin
@@ -402,7 +419,8 @@ module tb_update;
       if (!cv_valid) begin
         cands.delete();
         for (int i = 0; i < n_cases; i++)
-          if (stepped[i] && next_chunk[i] < n_chunk[i]) cands.push_back(i);
+          if ((stepped[i] || (early[i] && grad_done_sent[i] && state_sent[i])) && next_chunk[i] < n_chunk[i])
+            cands.push_back(i);
         cv_case = -1;
         junk = {64{$urandom()}};
         if ($urandom_range(0, 99) < 4) begin
@@ -521,8 +539,10 @@ module tb_update;
 
     while (read_batch(name) && errors == 0) run_batch(name);
 
-    $display("checks %0d beats %0d cv_end %0d gather %0d longest cv_ready low %0d cycles, longest Adagrad dim 1024 step %0d cycles",
-             checks, beats_checked, end_transfers, gather_transfers, ready_low_max, step_wait_max);
+    $display("checks %0d beats %0d cv_end %0d gather %0d longest cv_ready low %0d cycles, longest Adagrad dim 1024 step %0d cycles, chunks before their step %0d (longest wait %0d cycles)",
+             checks, beats_checked, end_transfers, gather_transfers, ready_low_max, step_wait_max,
+             early_chunks, early_wait_max);
+    if (early_chunks == 0) fail("no row chunk arrived before its step");
     if (errors == 0 && checks > 0) $display("1 passed");
     else $display("FAILED with %0d errors", errors);
     $finish;
