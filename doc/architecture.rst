@@ -875,17 +875,22 @@ lg_reduce. Its chunks leave with ``dl_update`` and ``dl_uslot`` set, and a
 failed row leaves as one ``dl_end`` transfer with cause ROW_READ and the
 entry's response. The entry's ``dd`` is given as for a lane.
 
-The unit test (``make -C dv/unit/update test``, seeds 1 to 3) sends row
-chunks only after ``ds_step`` and sees ``cv_ready_update`` low for at most 4
-cycles in a row while gradient beats of other slots arrive in 85 % of cycles.
-An Adagrad row of dimension 1,024 waits at most 320 cycles from the cycle its
-last gradient beat is reported to its ``ds_step``, with up to eight slots of
-rows between 4 and 1,024 elements working at once. That wait includes state
-words, which the testbench sends up to 400 cycles after the slot starts. With
-the fold and the step of one slot holding up the next, the same test measured
-up to 492 cycles. The assemble unit test (``make -C
-dv/unit/assemble test``, test ``update``) sees an update row wait at most 359
-cycles from its walk to its first chunk while the lanes deliver.
+The unit test (``make -C dv/unit/update test``, seeds 1 to 3) sends the
+row chunks of about half of the Adagrad slots as soon as the gradient and
+the state word are in, as the control half can, and the rest after
+``ds_step``. It fails if a chunk is taken before its step. An early chunk
+waited up to 209 cycles for its step, and other chunks see
+``cv_ready_update`` low for at most 3 cycles in a row while gradient beats of
+other slots arrive in 85 % of cycles. An Adagrad row of dimension 1,024 waits
+at most 354 cycles from the cycle its last gradient beat is reported to its
+``ds_step``, with up to eight slots of rows between 4 and 1,024 elements
+working at once. That wait includes state words, which the testbench sends
+up to 400 cycles after the slot starts. With the fold and the step of one
+slot holding up the next, the same test measured up to 492 cycles. The
+assemble unit test (``make -C dv/unit/assemble test``, test ``update``) sees
+an update row wait at most 359 cycles from its walk to its first chunk while
+the lanes deliver.
+
 Pool state seen by checkers
 ---------------------------
 
