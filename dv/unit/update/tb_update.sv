@@ -132,6 +132,9 @@ module tb_update;
   int state_at[SLOTS];
   bit stepped[SLOTS];
   bit early[SLOTS];
+  bit redo[SLOTS];
+  int redo_at[SLOTS];
+  longint restart_cycle[SLOTS];
   int next_chunk[SLOTS];
   bit cancelled[SLOTS];
   bit row_done[SLOTS];
@@ -150,6 +153,7 @@ module tb_update;
   int early_chunks = 0;
   int early_wait_run = 0;
   int early_wait_max = 0;
+  int restarts = 0;
   int end_transfers = 0;
   int gather_transfers = 0;
   int beats_checked = 0;
@@ -253,6 +257,9 @@ module tb_update;
       state_at[i] = start_at[i] + $urandom_range(1, 400);
       stepped[i] = 0;
       early[i] = (c_opt[i] == 1) && ($urandom_range(0, 1) == 1);
+      redo[i] = (c_opt[i] == 1) && (c_cancel[i] == -1) && ($urandom_range(0, 2) == 0);
+      redo_at[i] = $urandom_range(20, 200);
+      restart_cycle[i] = -1;
       next_chunk[i] = 0;
       cancelled[i] = 0;
       row_done[i] = 0;
@@ -269,6 +276,9 @@ module tb_update;
         int i = case_of_slot(ds_step_slot);
         checks++;
         if (i < 0 || !started[i]) fail($sformatf("step for idle slot %0d", ds_step_slot));
+        else if (redo[i] || cycle == restart_cycle[i]) begin
+          // A step of the first run of a restarted slot is dropped
+        end
         else if (stepped[i]) fail($sformatf("second step for slot %0d", ds_step_slot));
         else if (c_cancel[i] == -2 && cancelled[i]) fail("step after a cancel in the gradient");
         else if (!grad_done_sent[i]) fail($sformatf("step for slot %0d before its gradient", ds_step_slot));
@@ -409,8 +419,31 @@ module tb_update;
             !(sd_start_valid && sd_start_slot == c_slot[i])) begin
           sd_state_valid = 1;
           sd_state_slot = c_slot[i];
-          sd_state_value = c_state[i];
+          // The first run of a restarted slot gets another state word, so a
+          // step left over from it gives a wrong row
+          sd_state_value = !redo[i] ? c_state[i] : (c_state[i] == 32'h3F800000) ? 32'h40000000 : 32'h3F800000;
           state_sent[i] = 1;
+          break;
+        end
+      end
+
+      // Cancel and restart, timed to meet the slot's sum or step
+      for (int i = 0; i < n_cases; i++) begin
+        if (redo[i] && grad_done_sent[i] && state_sent[i] && cycle - grad_done_cycle[i] >= redo_at[i] &&
+            !sd_cancel_valid && !(sd_start_valid && sd_start_slot == c_slot[i])) begin
+          sd_cancel_valid = 1;
+          sd_cancel_slot = c_slot[i];
+          redo[i] = 0;
+          restart_cycle[i] = cycle;
+          restarts++;
+          started[i] = 0;
+          start_at[i] = int'(cycle - batch_start) + $urandom_range(1, 4);
+          state_at[i] = start_at[i] + $urandom_range(1, 100);
+          next_grad[i] = 0;
+          grad_all_sent[i] = 0;
+          grad_done_sent[i] = 0;
+          state_sent[i] = 0;
+          stepped[i] = 0;
           break;
         end
       end
@@ -419,7 +452,7 @@ module tb_update;
       if (!cv_valid) begin
         cands.delete();
         for (int i = 0; i < n_cases; i++)
-          if ((stepped[i] || (early[i] && grad_done_sent[i] && state_sent[i])) && next_chunk[i] < n_chunk[i])
+          if (!redo[i] && (stepped[i] || (early[i] && grad_done_sent[i] && state_sent[i])) && next_chunk[i] < n_chunk[i])
             cands.push_back(i);
         cv_case = -1;
         junk = {64{$urandom()}};
@@ -539,10 +572,11 @@ module tb_update;
 
     while (read_batch(name) && errors == 0) run_batch(name);
 
-    $display("checks %0d beats %0d cv_end %0d gather %0d longest cv_ready low %0d cycles, longest Adagrad dim 1024 step %0d cycles, chunks before their step %0d (longest wait %0d cycles)",
+    $display("checks %0d beats %0d cv_end %0d gather %0d longest cv_ready low %0d cycles, longest Adagrad dim 1024 step %0d cycles, chunks before their step %0d (longest wait %0d cycles), slots restarted after their gradient %0d",
              checks, beats_checked, end_transfers, gather_transfers, ready_low_max, step_wait_max,
-             early_chunks, early_wait_max);
+             early_chunks, early_wait_max, restarts);
     if (early_chunks == 0) fail("no row chunk arrived before its step");
+    if (restarts == 0) fail("no slot was restarted after its gradient");
     if (errors == 0 && checks > 0) $display("1 passed");
     else $display("FAILED with %0d errors", errors);
     $finish;
