@@ -135,6 +135,7 @@ module tb_update;
   bit redo[SLOTS];
   int redo_at[SLOTS];
   longint restart_cycle[SLOTS];
+  longint state_cycle[SLOTS];
   int next_chunk[SLOTS];
   bit cancelled[SLOTS];
   bit row_done[SLOTS];
@@ -258,7 +259,7 @@ module tb_update;
       stepped[i] = 0;
       early[i] = (c_opt[i] == 1) && ($urandom_range(0, 1) == 1);
       redo[i] = (c_opt[i] == 1) && (c_cancel[i] == -1) && ($urandom_range(0, 2) == 0);
-      redo_at[i] = $urandom_range(20, 200);
+      redo_at[i] = $urandom_range(5, 150);
       restart_cycle[i] = -1;
       next_chunk[i] = 0;
       cancelled[i] = 0;
@@ -423,13 +424,15 @@ module tb_update;
           // step left over from it gives a wrong row
           sd_state_value = !redo[i] ? c_state[i] : (c_state[i] == 32'h3F800000) ? 32'h40000000 : 32'h3F800000;
           state_sent[i] = 1;
+          state_cycle[i] = cycle;
           break;
         end
       end
 
-      // Cancel and restart, timed to meet the slot's sum or step
+      // Cancel and restart, timed to meet the slot's sum, fold or step
       for (int i = 0; i < n_cases; i++) begin
         if (redo[i] && grad_done_sent[i] && state_sent[i] && cycle - grad_done_cycle[i] >= redo_at[i] &&
+            cycle - state_cycle[i] >= redo_at[i] &&
             !sd_cancel_valid && !(sd_start_valid && sd_start_slot == c_slot[i])) begin
           sd_cancel_valid = 1;
           sd_cancel_slot = c_slot[i];
