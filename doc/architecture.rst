@@ -879,17 +879,18 @@ The unit test (``make -C dv/unit/update test``, seeds 1 to 3) sends the
 row chunks of about half of the Adagrad slots as soon as the gradient and
 the state word are in, as the control half can, and the rest after
 ``ds_step``. It fails if a chunk is taken before its step. An early chunk
-waited up to 258 cycles for its step, and other chunks see
-``cv_ready_update`` low for at most 4 cycles in a row while gradient beats of
+waited up to 195 cycles for its step, and other chunks see
+``cv_ready_update`` low for at most 5 cycles in a row while gradient beats of
 other slots arrive in 85 % of cycles. About a third of the Adagrad slots
-that the case file does not cancel are cancelled 20 to 200 cycles after
-their gradient is reported and started again at once (29 slots over the three seeds). Their first run gets
-a different state word, so a result left over from the sum, fold or step of
-that run would show in the row. An Adagrad row of dimension 1,024 waits at
-most 350 cycles from the cycle its last gradient beat is reported to its
-``ds_step``, with up to eight slots of rows between 4 and 1,024 elements
-working at once. That wait includes state words, which the testbench sends
-up to 400 cycles after the slot starts. With the fold and the step of one
+that the case file does not cancel are cancelled 5 to 150 cycles after both
+their gradient and their state word are in, and started again at once (33
+slots over the three seeds). Their first run gets a different state word,
+so a result left over from the sum, fold or step of that run would show in
+the row. An Adagrad row of dimension 1,024 waits at most 380 cycles from the
+cycle its last gradient beat is reported to its ``ds_step``, with up to
+eight slots of rows between 4 and 1,024 elements working at once. That wait
+includes state words, which the testbench sends up to 400 cycles after the
+slot starts. With the fold and the step of one
 slot holding up the next, the same test measured up to 492 cycles. The
 assemble unit test (``make -C dv/unit/assemble test``, test ``update``) sees
 an update row wait at most 359 cycles from its walk to its first chunk while
