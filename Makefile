@@ -68,8 +68,9 @@ mutants-draw:
 synth:
 	bash syn/run_synth.sh $(SYNTH_TOPS)
 
+# Every module of syn/pnr_units.txt, then the layout summary
 pnr:
-	bash syn/run_pnr.sh
+	bash syn/run_pnr.sh; status=$$?; bash syn/pnr_report.sh || status=1; exit $$status
 
 clean:
 	rm -rf $(BUILD)

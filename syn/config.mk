@@ -20,6 +20,18 @@ export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+
+# Per-unit floorplans
+# The units have thousands of ports, and a die sized for the cells alone has
+# too few pin slots. A die whose pins fill every slot then fails global
+# routing at its edges, so each unit's utilization is set to keep its pins at
+# about half of the slots, on two layers each way.
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+ifeq ($(UNIT),lg_reconf)
+export CORE_UTILIZATION   ?= 10
+endif
+
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1

@@ -9,7 +9,3 @@ set_input_delay  -max [expr {$clk_period * 0.2}] -clock clk $non_clock_inputs
 set_input_delay  -min 20 -clock clk $non_clock_inputs
 set_output_delay -max [expr {$clk_period * 0.2}] -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
-
-# The reset is synchronous and unbuffered until placement, so before layout
-# only data pins are timed against it
-set_false_path -from [get_ports rst_n]

@@ -1,24 +1,36 @@
 #!/usr/bin/env bash
-# Runs the OpenROAD flow on one unit named, with any flow variables given
-# after it (NAME=value), or on each of the arithmetic units
+# Runs the OpenROAD flow on one module named, with any flow variables given
+# after it (NAME=value), or on every module of syn/pnr_units.txt in order
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
-units=(lg_fp_add lg_fp_mul)
 extra=()
 if [ $# -gt 0 ]; then
-    units=("$1")
+    modules=("$1")
     shift
     extra=("$@")
+else
+    read -r -a modules <<<"$(grep -v '^#' "$root/syn/pnr_units.txt" | awk '{$1 = ""; print}' | tr '\n' ' ')"
+    [ ${#modules[@]} -gt 0 ] || { echo "no module listed in syn/pnr_units.txt"; exit 1; }
 fi
-for unit in "${units[@]}"; do
-    dir="$root/build/pnr/$unit"
+
+# A failed run does not stop the others, but fails the script
+failed=()
+for module in "${modules[@]}"; do
+    dir="$root/build/pnr/$module"
     mkdir -p "$dir"
+
     # Every file of the default build; the flow keeps what the top needs
     grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$dir/files.txt"
     grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | sed "s|^|$root/|" >> "$dir/files.txt"
-    (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-        UNIT="$unit" LG_ROOT="$root" NUM_CORES="${NUM_CORES:-$(nproc)}" WORK_HOME="$dir" "${extra[@]}" ${FLOW_TARGET:-} \
-        > "$dir/flow.log" 2>&1) || { echo "flow failed for $unit, see $dir/flow.log"; exit 1; }
-    echo "flow finished for $unit"
+
+    if (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+        UNIT="$module" LG_ROOT="$root" NUM_CORES="${NUM_CORES:-$(nproc)}" WORK_HOME="$dir" "${extra[@]}" ${FLOW_TARGET:-} \
+        > "$dir/flow.log" 2>&1); then
+        echo "flow finished for $module"
+    else
+        echo "flow failed for $module, see $dir/flow.log"
+        failed+=("$module")
+    fi
 done
+[ ${#failed[@]} -eq 0 ] || { echo "failed: ${failed[*]}"; exit 1; }
