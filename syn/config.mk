@@ -24,15 +24,26 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(P
 # Per-unit floorplans
 # The units have thousands of ports, and a die sized for the cells alone has
 # too few pin slots. A die whose pins fill every slot then fails global
-# routing at its edges, so each unit's utilization is set to keep its pins at
+# routing at its edges, so each unit's die is sized to keep its pins at
 # about half of the slots, on two layers each way.
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
-ifeq ($(UNIT),lg_reconf)
+
+# The job slots' copies of every job descriptor (job_info, 26,176 bits) are
+# ports of lg_queue, lg_index and lg_output. Their die follows from the pin
+# count alone, with pins one track apart.
+ifneq ($(filter $(UNIT),lg_queue lg_index lg_output),)
+export DIE_AREA            = 0 0 360 360
+export CORE_AREA           = 2 2 358 358
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+else ifeq ($(UNIT),lg_reconf)
 export CORE_UTILIZATION   ?= 10
+else ifeq ($(UNIT),lg_regs)
+export CORE_UTILIZATION   ?= 12
+else
+export CORE_UTILIZATION   ?= 40
 endif
 
-export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN  ?= 20

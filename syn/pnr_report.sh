@@ -14,6 +14,11 @@ fi
 status=0
 printf '%-16s %8s %10s %6s %5s %9s %-40s\n' unit cells area_um2 util drc unrouted "slack_ps (setup/hold per corner)"
 for unit in "${units[@]}"; do
+    if [[ $unit == !* ]]; then
+        echo "${unit#!}: not laid out (too large at the sizes of lg_defines.vh)"
+        status=1
+        continue
+    fi
     dir="$root/build/pnr/$unit"
     reports="$dir/reports/asap7/$unit/base"
     results="$dir/results/asap7/$unit/base"

@@ -42,9 +42,8 @@ foreach net [$block getNets] {
 }
 puts "summary unrouted $unrouted"
 
-foreach scene [sta::scenes] {
-    set name [$scene name]
-    puts [format "summary setup %s %.1f" $name [worst_slack -scene $name -max]]
-    puts [format "summary hold %s %.1f" $name [worst_slack -scene $name -min]]
+foreach corner $::env(CORNERS) {
+    puts [format "summary setup %s %.1f" $corner [sta::worst_slack -scene $corner -max]]
+    puts [format "summary hold %s %.1f" $corner [sta::worst_slack -scene $corner -min]]
 }
 puts "summary end"

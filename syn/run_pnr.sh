@@ -17,6 +17,11 @@ fi
 # A failed run does not stop the others, but fails the script
 failed=()
 for module in "${modules[@]}"; do
+    if [[ $module == !* ]]; then
+        echo "not laid out: ${module#!} (too large at the sizes of lg_defines.vh)"
+        failed+=("${module#!}")
+        continue
+    fi
     dir="$root/build/pnr/$module"
     mkdir -p "$dir"
 
