@@ -47,3 +47,7 @@ endif
 export PLACE_DENSITY      ?= 0.55
 export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN  ?= 20
+
+# The per-stage metrics take minutes on units with thousands of ports, and
+# syn/pnr_report.tcl reads the final timing itself
+export SKIP_REPORT_METRICS = 1
