@@ -29,12 +29,13 @@ for module in "${modules[@]}"; do
     grep -v '^[+-]' "$root/rtl/lg_common.f" | sed "s|^|$root/|" > "$dir/files.txt"
     grep -h '^rtl/' "$root/rtl/lg_core.f" "$root/rtl/lg_default.f" | sed "s|^|$root/|" >> "$dir/files.txt"
 
+    start=$SECONDS
     if (cd "$dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
         UNIT="$module" LG_ROOT="$root" NUM_CORES="${NUM_CORES:-$(nproc)}" WORK_HOME="$dir" "${extra[@]}" ${FLOW_TARGET:-} \
         > "$dir/flow.log" 2>&1); then
-        echo "flow finished for $module"
+        echo "flow finished for $module after $((SECONDS - start)) s"
     else
-        echo "flow failed for $module, see $dir/flow.log"
+        echo "flow failed for $module after $((SECONDS - start)) s, see $dir/flow.log"
         failed+=("$module")
     fi
 done
