@@ -68,8 +68,9 @@ mutants-draw:
 synth:
 	bash syn/run_synth.sh $(SYNTH_TOPS)
 
+# Every module of syn/pnr_units.txt, then the layout summary
 pnr:
-	bash syn/run_pnr.sh
+	bash syn/run_pnr.sh; status=$$?; bash syn/pnr_report.sh || status=1; exit $$status
 
 # Gate-level runs of the synthesized netlists in Icarus, outside CI. The
 # netlists are read from NETLIST_DIR as make synth leaves them. GATE_UNIT
