@@ -6,7 +6,7 @@ JOBS      ?= $(shell nproc)
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-format elab test test-long model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr clean
+.PHONY: all lint lint-format elab test test-long coverage model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -39,6 +39,12 @@ test:
 
 test-long:
 	python3 dv/run_suite.py --set long --jobs $(JOBS)
+
+# The CI sets again with line, branch and cover-point counters, merged and
+# checked against 90 % (the table is printed even when a test fails)
+coverage:
+	@status=0; python3 dv/run_suite.py --set ci --coverage --jobs $(JOBS) || status=1; \
+	python3 dv/coverage/report.py || status=1; exit $$status
 
 # Murphi models of the tracker protocol, outside CI
 model:

@@ -3,7 +3,9 @@
 
 Every testbench is built first, all builds at once and the top-level ones
 started first, so that the runs that follow share the machine's cores. The
-parallelism follows the number of cores unless --jobs is given.
+parallelism follows the number of cores unless --jobs is given. With
+--coverage every testbench is built again under build/cov/ with coverage
+counters, and each run leaves its coverage data there.
 """
 import argparse
 import concurrent.futures
@@ -46,8 +48,31 @@ def read_known(path):
     return known
 
 
+def coverage_command(command):
+    """The entry's command in a coverage build, or None for one without RTL."""
+    match = UNIT.match(command)
+    if match:
+        return 'make -C %s test COVERAGE=1 BUILD=%s' % (
+            match.group(1), os.path.join(ROOT, 'build', 'cov', 'unit', os.path.basename(match.group(1))))
+    match = TOP.match(command)
+    if match:
+        return 'python3 dv/tests/run_tests.py %s --build %s --coverage --timeout %d' % (
+            match.group(1), match.group(2), COVERAGE_TIMEOUT)
+    return None
+
+
+# Coverage counters slow the top-level runs down, so each gets twice the time
+COVERAGE_TIMEOUT = 1800
+
+
 def build_step(command, jobs):
     """The command that builds an entry's testbench, or None."""
+    match = re.match(r'^(make -C dv/unit/[\w-]+) test( COVERAGE=1 BUILD=\S+)$', command)
+    if match:
+        return '%s build%s JOBS=%d' % (match.group(1), match.group(2), jobs)
+    match = re.match(r'^python3 dv/tests/run_tests.py \w+ (--build \w+ --coverage)', command)
+    if match:
+        return 'python3 dv/tests/run_tests.py %s --build-only --jobs %d' % (match.group(1), jobs)
     match = UNIT.match(command)
     if match:
         # A Makefile without a build target builds inside its test run
@@ -72,7 +97,9 @@ def unit_lock_path(unit_folder):
 
 def unit_lock(command):
     match = re.match(r'^make -C (dv/unit/[\w-]+) build\b', command)
-    return unit_lock_path(match.group(1)) if match else None
+    if not match or 'COVERAGE=1' in command:
+        return None
+    return unit_lock_path(match.group(1))
 
 
 def run_command(name, command, log_dir, timeout, jobs):
@@ -103,6 +130,8 @@ def main():
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--timeout', type=int, default=3600)
     parser.add_argument('--only', default='')
+    parser.add_argument('--coverage', action='store_true',
+                        help='build and run under build/cov/ with coverage counters')
     args = parser.parse_args()
 
     entries = [e for e in read_list(os.path.join(ROOT, 'dv', 'suite.txt'))
@@ -110,8 +139,22 @@ def main():
     if args.only:
         entries = [e for e in entries if args.only in e[0]]
     known = read_known(os.path.join(ROOT, 'dv', 'known_failures.txt'))
-    log_dir = os.path.join(ROOT, 'build', 'suite')
+    log_dir = os.path.join(ROOT, 'build', 'cov' if args.coverage else '', 'suite')
     os.makedirs(log_dir, exist_ok=True)
+    if args.coverage:
+        # Data of an earlier run must not be merged with this one
+        for folder, _, files in os.walk(os.path.join(ROOT, 'build', 'cov')):
+            for name in files:
+                if name == 'coverage.dat' or os.path.basename(folder) == 'coverage':
+                    os.remove(os.path.join(folder, name))
+        kept = []
+        for name, sets, command in entries:
+            changed = coverage_command(command)
+            if changed:
+                kept.append((name, sets, changed))
+            else:
+                print(f'not run   {name}: no RTL in its testbench')
+        entries = kept
     if not entries:
         print('no test selected')
         print('0 passed, 1 failed')
@@ -140,7 +183,7 @@ def main():
         return run_command(name, command, log_dir, args.timeout, args.jobs)
 
     passed, failed, known_failed, fixed = [], [], [], []
-    runs = sorted(entries, key=lambda entry: not TOP.match(entry[2]))
+    runs = sorted(entries, key=lambda entry: not (TOP.match(entry[2]) or 'run_tests' in entry[2]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, status, seconds, log in pool.map(run_entry, runs):
             print(f'{status:8s} {seconds:7.1f}s  {name}', flush=True)

@@ -37,6 +37,15 @@ TB_FILES = [
     "dv/tb/tb_top.sv",
 ]
 
+# Coverage builds also count lines, branches and the plan's cover points
+COVER_FILES = [
+    "dv/checkers/lg_cover_chk.sv",
+    "dv/checkers/lg_cover_update_chk.sv",
+    "dv/checkers/lg_cover_cache_chk.sv",
+    "dv/checkers/lg_cover_bind.sv",
+]
+COVER_FLAGS = ["--coverage-line", "--coverage-user"]
+
 
 def newest(paths):
     stamp = 0
@@ -63,21 +72,22 @@ def waivers(rtl_root, build):
 CXX_OPT = "-O0"
 
 
-def build(filelist, out, rtl_root, jobs, opt):
+def build(filelist, out, rtl_root, jobs, opt, coverage=False):
     # One build per folder at a time; a second runner waits and reuses it
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(filelist, out, rtl_root, jobs, opt)
+        return build_locked(filelist, out, rtl_root, jobs, opt, coverage)
 
 
-def build_locked(filelist, out, rtl_root, jobs, opt):
+def build_locked(filelist, out, rtl_root, jobs, opt, coverage):
     # The stamp holds the newest source time seen when the last good build
     # began, and the optimization it was compiled with
     binary = os.path.join(out, "obj", "tb")
     stamp = os.path.join(out, "obj", "sources.stamp")
+    tb_files = TB_FILES + (COVER_FILES if coverage else [])
     sources = [os.path.join(rtl_root, "rtl"), os.path.join(rtl_root, "syn")] + \
-              [os.path.join(ROOT, f) for f in TB_FILES]
+              [os.path.join(ROOT, f) for f in tb_files]
     latest = newest(sources)
     if os.path.exists(binary) and os.path.exists(stamp):
         with open(stamp) as f:
@@ -94,8 +104,9 @@ def build_locked(filelist, out, rtl_root, jobs, opt):
                "--x-assign", "unique", "--x-initial", "unique", "-Wall", "-Wno-fatal",
                "-O2", "-j", str(jobs), "--output-groups", "0", "--top-module", "tb_top",
                "-MAKEFLAGS", "OPT_FAST=" + opt] + \
+              (COVER_FLAGS if coverage else []) + \
               waivers(rtl_root, BUILD) + \
-              ["-f", filelist] + [os.path.join(ROOT, f) for f in TB_FILES] + \
+              ["-f", filelist] + [os.path.join(ROOT, f) for f in tb_files] + \
               ["-Mdir", os.path.join(out, "obj"), "-o", "tb"]
     with open(os.path.join(out, "build.log"), "w") as log:
         log.write(" ".join(command) + "\n")
@@ -124,10 +135,10 @@ def read_list(path):
 BUILD = "default"
 
 
-def run_one(binary, out, name, seed, timeout):
+def run_one(binary, out, name, seed, timeout, coverage=False):
     directory = os.path.join(out, "%s_s%d" % (name, seed))
     os.makedirs(directory, exist_ok=True)
-    for stale in ("dump.txt", "sim.log", "check.log"):
+    for stale in ("dump.txt", "sim.log", "check.log", "coverage.dat"):
         if os.path.exists(os.path.join(directory, stale)):
             os.remove(os.path.join(directory, stale))
     start = time.time()
@@ -138,7 +149,8 @@ def run_one(binary, out, name, seed, timeout):
         return name, seed, False, "case generation failed:\n" + gen.stdout + gen.stderr, 0
     try:
         with open(os.path.join(directory, "sim.log"), "w") as log:
-            subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"],
+            extra = ["+verilator+coverage+file+" + os.path.join(directory, "coverage.dat")] if coverage else []
+            subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + extra,
                            stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=directory)
     except subprocess.TimeoutExpired:
         return name, seed, False, "simulation exceeded %d s" % timeout, time.time() - start
@@ -167,16 +179,21 @@ def main():
     parser.add_argument("--rtl-root", default=ROOT, help="tree that holds rtl/")
     parser.add_argument("--filelist", default=None, help="file list relative to the RTL tree")
     parser.add_argument("--out", default=None, help="build folder")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point counters in build/cov/BUILD, "
+                             "and write coverage.dat beside each test's logs")
     parser.add_argument("--opt", default=None,
                         help="C++ optimization of the model, for example --opt=-O2 (default -O0)")
     args = parser.parse_args()
 
     global BUILD
     BUILD = args.build
-    out = os.path.abspath(args.out or os.path.join(ROOT, "build", "verify", args.build))
+    out = os.path.abspath(args.out or os.path.join(ROOT, "build", "cov" if args.coverage else "verify",
+                                                   args.build))
     filelist = args.filelist or os.path.join("rtl", "lg_%s.f" % args.build)
     opt = args.opt or CXX_OPT
-    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs, opt)
+    binary, ok = build(filelist, os.path.abspath(out), os.path.abspath(args.rtl_root), args.jobs, opt,
+                       args.coverage)
     if args.build_only or args.lint:
         if not ok:
             print("build of %s failed, see %s" % (filelist, os.path.join(out, "build.log")))
@@ -203,7 +220,8 @@ def main():
     failed = 0
     expected = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, binary, out, n, s, args.timeout) for n, s in tests]
+        futures = [pool.submit(run_one, binary, out, n, s, args.timeout, args.coverage)
+                   for n, s in tests]
         for future in futures:
             name, seed, good, text, spent = future.result()
             label = "%s seed %d (%.0f s)" % (name, seed, spent)

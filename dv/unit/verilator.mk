@@ -11,3 +11,16 @@ VERILATE    := $(VERILATOR) --binary --timing --assert -O2 -Wno-fatal $(RANDOM_I
 
 # Run-time arguments for one seed
 seed_args    = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# Coverage builds (COVERAGE=1) add line, branch and cover-property counters.
+# Every run writes its own data file under $(BUILD)/coverage, and the build
+# must name its own folder so that it never replaces the normal testbench.
+ifeq ($(COVERAGE),1)
+ifneq ($(origin BUILD),command line)
+$(error COVERAGE=1 needs its own build folder, for example BUILD=$(ROOT)/build/cov/unit/NAME)
+endif
+COVERAGE_DIR := $(BUILD)/coverage
+$(shell mkdir -p $(COVERAGE_DIR))
+VERILATE    += --coverage-line --coverage-user
+seed_args   += +verilator+coverage+file+$$(mktemp --tmpdir=$(COVERAGE_DIR) --suffix=.dat run.XXXXXX)
+endif

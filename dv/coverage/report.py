@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+"""Merge the coverage data of a coverage run and check it against the targets."""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+COV = os.path.join(ROOT, "build", "cov")
+BUILDS = ["default", "nocache", "noupdate", "minimal"]
+UNITS = ["lg_regs", "lg_queue", "lg_index", "lg_track", "lg_fetch", "lg_cache", "lg_assemble",
+         "lg_convert", "lg_reduce", "lg_output", "lg_update", "lg_reconf", "lg_top"]
+COVER_CHECKERS = ["dv/checkers/lg_cover_chk.sv", "dv/checkers/lg_cover_update_chk.sv",
+                  "dv/checkers/lg_cover_cache_chk.sv"]
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+TARGET = 90.0
+
+
+def unit_of(path):
+    if path.startswith("rtl/common/"):
+        return "common"
+    stem = os.path.splitext(os.path.basename(path))[0]
+    for unit in UNITS:
+        if stem == unit or stem.startswith(unit + "_"):
+            return unit
+    return None
+
+
+def line_numbers(spec):
+    numbers = set()
+    for part in spec.split(","):
+        if "-" in part:
+            first, last = part.split("-")
+            numbers.update(range(int(first), int(last) + 1))
+        elif part:
+            numbers.add(int(part))
+    return numbers
+
+
+def read_points(path):
+    """Every point of a coverage data file as (fields, count)."""
+    points = []
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", text.rstrip("\n"))
+            if not match:
+                raise SystemExit("%s line %d cannot be read: %s" % (path, number, text[:120]))
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    key, _, value = item.partition("\x02")
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions():
+    excluded = {}
+    path = os.path.join(ROOT, EXCLUSIONS)
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"^(rtl/\S+):(\d+)\s*\|\s*(\S.*)$", text)
+            if not match:
+                raise SystemExit("%s line %d needs 'rtl/FILE:LINE | reason': %s" % (EXCLUSIONS, number, text))
+            excluded[(match.group(1), int(match.group(2)))] = match.group(3)
+    return excluded
+
+
+def rtl_waivers():
+    """Lines of the RTL that turn coverage off, each with its comment."""
+    found = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.v"), recursive=True)):
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                if "coverage_off" in text:
+                    found.append("%s:%d: %s" % (os.path.relpath(path, ROOT), number, text.strip()))
+    return found
+
+
+def required_cover_points():
+    labels = []
+    for name in COVER_CHECKERS:
+        with open(os.path.join(ROOT, name)) as handle:
+            for text in handle:
+                match = re.match(r"^\s*(c_\w+)\s*:", text)
+                if match:
+                    labels.append((match.group(1), os.path.basename(name)[:-3]))
+    return labels
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--target", type=float, default=TARGET)
+    args = parser.parse_args()
+
+    # Data files of the run
+    unit_files = sorted(glob.glob(os.path.join(COV, "unit", "*", "coverage", "*.dat")))
+    top_files = sorted(f for b in BUILDS for f in glob.glob(os.path.join(COV, b, "*", "coverage.dat")))
+    files = unit_files + top_files
+    empty = [f for f in files if os.path.getsize(f) == 0]
+    problems = []
+    if empty:
+        problems.append("%d runs wrote no coverage data: %s" % (
+            len(empty), ", ".join(os.path.relpath(f, ROOT) for f in empty[:10])))
+    files = [f for f in files if f not in empty]
+    if not unit_files or not top_files:
+        problems.append("no coverage data from the %s testbenches" % (
+            "unit" if not unit_files else "top-level"))
+    if not files:
+        print("\n".join(problems))
+        return 1
+    builds = sorted({os.path.basename(os.path.dirname(os.path.dirname(f))) for f in top_files})
+    print("Coverage data: %d unit test runs, %d top-level test runs (builds: %s)" % (
+        len(unit_files) - sum(f in empty for f in unit_files), len(top_files), ", ".join(builds)))
+
+    # Merge with verilator_coverage
+    merged = os.path.join(COV, "merged.dat")
+    list_file = os.path.join(COV, "inputs.txt")
+    with open(list_file, "w") as handle:
+        handle.write("".join(f + "\n" for f in files))
+    result = subprocess.run(["verilator_coverage", "--write", merged] + files, cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        print(result.stdout + result.stderr)
+        print("verilator_coverage could not merge the data")
+        return 1
+
+    # Points of the RTL, summed over instances and testbenches
+    excluded = read_exclusions()
+    lines = {}
+    branches = {}
+    user = {}
+    excluded_points = 0
+    for fields, count in read_points(merged):
+        path = fields.get("f", "")
+        if os.path.isabs(path):
+            path = os.path.relpath(path, ROOT)
+        kind = fields.get("t", "")
+        if kind == "user":
+            key = (fields.get("o", ""), os.path.basename(path))
+            user[key] = user.get(key, 0) + count
+            continue
+        if not path.startswith("rtl/"):
+            continue
+        numbers = line_numbers(fields.get("S", fields.get("l", "")))
+        if any((path, n) in excluded for n in numbers | {int(fields.get("l", 0))}):
+            excluded_points += 1
+            continue
+        if kind == "line":
+            for number in numbers:
+                lines[(path, number)] = lines.get((path, number), 0) + count
+        if kind == "branch" or (kind == "line" and fields.get("o") != "block"):
+            key = (path, fields.get("l"), fields.get("n"), kind, fields.get("o"))
+            branches[key] = branches.get(key, 0) + count
+        if kind not in ("line", "branch"):
+            problems.append("unexpected point type %s in %s" % (kind, path))
+
+    # Per-unit table
+    table = {}
+    for (path, _), count in lines.items():
+        row = table.setdefault(unit_of(path) or path, [0, 0, 0, 0])
+        row[1] += 1
+        row[0] += count > 0
+    for (path, *_), count in branches.items():
+        row = table.setdefault(unit_of(path) or path, [0, 0, 0, 0])
+        row[3] += 1
+        row[2] += count > 0
+    order = [u for u in UNITS + ["common"] if u in table] + sorted(u for u in table if u not in UNITS + ["common"])
+    print()
+    print("%-12s %8s %8s %7s %9s %9s %7s" % ("Unit", "Lines", "of", "%", "Branches", "of", "%"))
+    total = [0, 0, 0, 0]
+    for unit in order:
+        row = table[unit]
+        total = [a + b for a, b in zip(total, row)]
+        print("%-12s %8d %8d %6.1f%% %9d %9d %6.1f%%" % (
+            unit, row[0], row[1], percent(row[0], row[1]), row[2], row[3], percent(row[2], row[3])))
+    line_percent = percent(total[0], total[1])
+    branch_percent = percent(total[2], total[3])
+    print("%-12s %8d %8d %6.1f%% %9d %9d %6.1f%%" % (
+        "engine", total[0], total[1], line_percent, total[2], total[3], branch_percent))
+
+    # Missed lines and branches, with their source, for reading
+    missed = os.path.join(COV, "missed.txt")
+    sources = {}
+    with open(missed, "w") as handle:
+        for path, number in sorted(k for k, c in lines.items() if c == 0):
+            if path not in sources:
+                with open(os.path.join(ROOT, path)) as src:
+                    sources[path] = src.read().splitlines()
+            handle.write("line   %s:%d: %s\n" % (path, number, sources[path][number - 1].strip()))
+        for path, line, column, kind, comment in sorted(
+                (k for k, c in branches.items() if c == 0), key=lambda k: (k[0], int(k[1]), int(k[2]))):
+            if path not in sources:
+                with open(os.path.join(ROOT, path)) as src:
+                    sources[path] = src.read().splitlines()
+            handle.write("branch %s:%s:%s %s: %s\n" % (path, line, column, comment,
+                                                        sources[path][int(line) - 1].strip()))
+    print("Missed lines and branches are listed in %s" % os.path.relpath(missed, ROOT))
+
+    # Exclusions
+    waivers = rtl_waivers()
+    print("Exclusions: %d in %s (%d points), %d coverage_off comments in the RTL" % (
+        len(excluded), EXCLUSIONS, excluded_points, len(waivers)))
+    for (path, number), reason in sorted(excluded.items()):
+        print("  %s:%d  %s" % (path, number, reason))
+    for text in waivers:
+        print("  " + text)
+
+    # Cover points of the plan
+    print()
+    print("%-40s %-22s %10s" % ("Cover point", "Checker", "Hits"))
+    unhit = []
+    for label, checker in required_cover_points():
+        key = (label, checker + ".sv")
+        if key not in user:
+            print("%-40s %-22s %10s" % (label, checker, "no data"))
+            unhit.append(label)
+            continue
+        print("%-40s %-22s %10d" % (label, checker, user[key]))
+        if user[key] == 0:
+            unhit.append(label)
+
+    print()
+    status = 0
+    for text in problems:
+        print("ERROR " + text)
+        status = 1
+    if line_percent < args.target:
+        print("FAIL lines %.2f %% of the RTL, below %.0f %%" % (line_percent, args.target))
+        status = 1
+    if branch_percent < args.target:
+        print("FAIL branches %.2f %% of the RTL, below %.0f %%" % (branch_percent, args.target))
+        status = 1
+    if unhit:
+        print("FAIL %d cover points not hit: %s" % (len(unhit), ", ".join(unhit)))
+        status = 1
+    if status == 0:
+        print("PASS lines %.2f %%, branches %.2f %%, every cover point hit" % (line_percent, branch_percent))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
