@@ -43,7 +43,7 @@ test-long:
 # The CI sets again with line, branch and cover-point counters, merged and
 # checked against 90 % (the table is printed even when a test fails)
 coverage:
-	@status=0; python3 dv/run_suite.py --set ci --coverage --jobs $(JOBS) || status=1; \
+	@status=0; python3 dv/run_suite.py --set ci --coverage --jobs $(JOBS) --timeout 7200 || status=1; \
 	python3 dv/coverage/report.py || status=1; exit $$status
 
 # Murphi models of the tracker protocol, outside CI

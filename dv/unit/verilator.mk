@@ -21,6 +21,8 @@ $(error COVERAGE=1 needs its own build folder, for example BUILD=$(ROOT)/build/c
 endif
 COVERAGE_DIR := $(BUILD)/coverage
 $(shell mkdir -p $(COVERAGE_DIR))
-VERILATE    += --coverage-line --coverage-user
+# Coverage builds compile at -O0, as the top-level testbench does, because
+# GCC at its default -Os spends minutes on each large file with the counters
+VERILATE    += --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O0
 seed_args   += +verilator+coverage+file+$$(mktemp --tmpdir=$(COVERAGE_DIR) --suffix=.dat run.XXXXXX)
 endif
