@@ -624,6 +624,9 @@ Checkers
        lg_output and lg_cache (victim never pending or under copy, no line
        valid and pending, no queue overflow, no copy queued past the backlog,
        a found row that is not copied fetched without a fill).
+   * - Cover points
+     - The cover properties of ``make coverage`` (see Coverage), in the
+       coverage builds only.
 
 Measurements
 ------------
@@ -1132,7 +1135,81 @@ For M30 the table copy's fault also sets ``want_reg`` of the freed slot, so
 a free slot asks for a record. The base case passed and the induction step
 failed on the assertions of equal outputs and equal slot flags.
 
-Not yet covered
----------------
+Coverage
+--------
 
-Coverage is not collected. See the known-issues list.
+``make coverage`` runs the CI sets of ``make test`` again on testbenches
+built with Verilator's line and cover-property counters
+(``--coverage-line --coverage-user``), merges the data of every run with
+``verilator_coverage`` and checks the result with ``dv/coverage/report.py``.
+It runs outside CI. The reference model's own tests hold no RTL, so they are
+left out of it, and the runner says so in its first line.
+
+The coverage builds live in ``build/cov/``, apart from the normal ones, so
+``make test`` and the mutant runner never pick up an instrumented model. A
+unit Makefile takes ``COVERAGE=1`` together with a ``BUILD`` folder of its
+own (``dv/unit/verilator.mk`` stops without one), and each run of its
+testbench writes its own data file under ``BUILD/coverage``.
+``dv/tests/run_tests.py --coverage`` builds the top-level testbench in
+``build/cov/<build>`` with the cover checkers added and writes
+``coverage.dat`` beside each test's logs. ``dv/run_suite.py --coverage``
+does both for every entry of the suite, after deleting the data of the last
+run. To look at one unit, for example:
+
+.. code-block:: text
+
+    make -C dv/unit/cache test COVERAGE=1 BUILD=$PWD/build/cov/unit/cache
+    python3 dv/coverage/report.py
+
+The report then prints the table for the data it finds and fails because
+the top-level data is missing.
+
+Points are added up by file and position over every instance and every
+testbench, so a line of lg_track counts once, whether the unit testbench or
+a top-level test reached it. Only files under ``rtl/`` are counted. Code
+that a build leaves out, such as lg_cache in the no-cache build, has no
+points in that build's data, and the builds that contain it supply them.
+
+.. list-table:: What the report counts
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Measure
+     - Points
+   * - Lines
+     - Every source line that Verilator places in a statement block. A line
+       is hit when any block that contains it has run.
+   * - Branches
+     - Each arm of an ``if``, ``else if``, ``else`` and ``case`` item, and
+       each side of a conditional operator.
+
+Both must reach 90 % of the RTL's points, engine-wide, and every cover point
+below must be hit at least once. A run that writes no data file, a data
+line that cannot be parsed or a cover point missing from the data fails the
+target. Lines and branches that were not hit are written with their source
+to ``build/cov/missed.txt``.
+
+A line that no input can reach may be left out, either by a
+``/* verilator coverage_off */`` comment in the RTL that gives the reason or
+by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. The
+report prints every exclusion. There are none at present.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in three checkers that only the
+coverage builds compile. ``lg_cover_chk`` is bound to lg_top and reads the
+lane flags of lg_index, the T3 stage of lg_track and the table slots of
+lg_regs by name, ``lg_cover_update_chk`` is bound to lg_update_slots and
+``lg_cover_cache_chk`` to lg_cache. Their binds are in
+``dv/checkers/lg_cover_bind.sv``. Verilator merges the cover properties of a
+generate loop into one point, so every combination is written out.
+``get_coverage()`` returns 0 in Verilator, and the report reads the counts
+from the merged data instead.
+
+COVER_TABLE
+
+Results
+~~~~~~~
+
+RESULTS

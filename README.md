@@ -85,6 +85,7 @@ follow `nproc`, and `JOBS=n` overrides it.
 | `make elab` | Yosys elaboration of every build, failing on latches, loops, undriven or multiply driven nets |
 | `make test` | unit tests, the quick top-level set on the default build and the reduced set on the other builds |
 | `make test-long` | longer vector sets and the measurements |
+| `make coverage` | the CI sets again on coverage builds, with lines and branches per unit and the verification plan's cover points, failing below 90 % or on a cover point not hit (outside CI) |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur) |
 | `make mutants` | deliberate one-line faults, each against its test |
 | `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
