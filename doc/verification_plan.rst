@@ -1191,8 +1191,12 @@ to ``build/cov/missed.txt``.
 
 A line that no input can reach may be left out, either by a
 ``/* verilator coverage_off */`` comment in the RTL that gives the reason or
-by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. The
-report prints every exclusion. There are none at present.
+by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. A
+listed line takes out the ``if``, ``else`` or ``case`` arm that starts on it
+with all of that arm's lines, and otherwise only itself, so an exclusion never
+hides the rest of a block. A listed line that has no point fails the report,
+and the report prints every exclusion. A whole file or unit is never left
+out. There are no exclusions at present.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1207,7 +1211,67 @@ generate loop into one point, so every combination is written out.
 ``get_coverage()`` returns 0 in Verilator, and the report reads the counts
 from the merged data instead.
 
-COVER_TABLE
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover property
+     - Hit when
+   * - ``c_abort_lane_idle``
+     - An abort is written while at least one index lane is idle.
+   * - ``c_abort_lane_streaming``
+     - An abort meets a lane of its queue that is still reading its bag.
+   * - ``c_abort_lane_last_picked``
+     - An abort meets a lane of its queue that has picked its last item but
+       has not sent the end of its bag.
+   * - ``c_abort_lane_ended``
+     - An abort meets a lane of its queue whose bag has ended but whose
+       record has not been taken.
+   * - ``c_abort_lane_record_taken``
+     - An abort meets a lane of its queue whose record has been taken and
+       which waits for its reads and waiters to drain.
+   * - ``c_abort_lane_stopped``
+     - An abort meets a lane of its queue that an earlier abort or error has
+       already stopped, before its record is taken.
+   * - ``c_gather_allocates_wait_write``
+     - A gather lookup allocates a tracker entry in T3 for a row with an
+       engine write pending, so the entry starts in WAIT_WRITE.
+   * - ``c_gather_merges_wait_write``
+     - A gather lookup merges in T3 into an entry that is in WAIT_WRITE.
+   * - ``c_two_generations_under_load``
+     - Both generation slots of one table hold jobs while the tracker
+       commits a lookup.
+   * - ``c_activate_with_old_jobs``
+     - An activation flips a table whose live generation still has jobs.
+   * - ``c_oob_error``, ``c_oob_skip``, ``c_oob_clamp``
+     - A gather job is admitted with that bounds mode.
+   * - ``c_<format>_<pool>`` (24 points, ``c_fp32_sum`` to ``c_int4_max``)
+     - A gather job is admitted on a table of that row format with that
+       pool mode.
+   * - ``c_abort_meets_stream_stall``
+     - An abort is written while the stream sink holds off a valid beat.
+   * - ``c_stream_stall_holds_aborting_queue``
+     - A queue that is aborting still has results in lg_output while the
+       stream sink holds off a valid beat.
+   * - ``c_two_slots_busy`` to ``c_eight_slots_busy``
+     - Exactly that many of the eight update slots are busy in one cycle.
+   * - ``c_hit``
+     - A lookup is served from the cache.
+   * - ``c_miss_with_fill``
+     - A lookup misses and allocates a way to fill.
+   * - ``c_fetch_without_fill``
+     - A lookup goes to memory without a fill. This happens when every way
+       of the set is pending or has a copy queued, the row is already being
+       filled, the table is being swept, or the tracker entry may not fill
+       (an UPDATE read, a table without the cache or an invalidated entry).
+   * - ``c_found_read_from_memory``
+     - A row is found in the cache but read from memory, because the copy
+       queue holds its backlog.
+   * - ``c_fill_dropped_by_sweep``
+     - A good fill lands while an invalidation sweep runs and is dropped.
+   * - ``c_fill_dropped_by_update``
+     - A good fill lands in the same cycle as an update invalidation of its
+       set and is dropped.
 
 Results
 ~~~~~~~

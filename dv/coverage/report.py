@@ -143,6 +143,7 @@ def main():
     branches = {}
     user = {}
     excluded_points = 0
+    used = set()
     for fields, count in read_points(merged):
         path = fields.get("f", "")
         if os.path.isabs(path):
@@ -155,13 +156,23 @@ def main():
         if not path.startswith("rtl/"):
             continue
         numbers = line_numbers(fields.get("S", fields.get("l", "")))
-        if any((path, n) in excluded for n in numbers | {int(fields.get("l", 0))}):
+        arm = kind == "branch" or (kind == "line" and fields.get("o") != "block")
+
+        # An excluded line takes the arm that starts on it with all its lines,
+        # but only itself out of a block that spans it
+        if (path, int(fields.get("l", 0))) in excluded and arm:
+            used.add((path, int(fields.get("l", 0))))
             excluded_points += 1
             continue
+        dropped = {n for n in numbers if (path, n) in excluded}
+        if dropped:
+            used.update((path, n) for n in dropped)
+            excluded_points += 1
+            numbers -= dropped
         if kind == "line":
             for number in numbers:
                 lines[(path, number)] = lines.get((path, number), 0) + count
-        if kind == "branch" or (kind == "line" and fields.get("o") != "block"):
+        if arm:
             key = (path, fields.get("l"), fields.get("n"), kind, fields.get("o"))
             branches[key] = branches.get(key, 0) + count
         if kind not in ("line", "branch"):
@@ -215,6 +226,8 @@ def main():
         len(excluded), EXCLUSIONS, excluded_points, len(waivers)))
     for (path, number), reason in sorted(excluded.items()):
         print("  %s:%d  %s" % (path, number, reason))
+        if (path, number) not in used:
+            problems.append("%s lists %s:%d, which has no coverage point" % (EXCLUSIONS, path, number))
     for text in waivers:
         print("  " + text)
 
