@@ -111,13 +111,20 @@ def main():
     files = unit_files + top_files
     empty = [f for f in files if os.path.getsize(f) == 0]
     problems = []
+
+    # A top-level run that stopped early leaves its folder without data
+    for build in BUILDS:
+        for folder in sorted(glob.glob(os.path.join(COV, build, "*_s*"))):
+            if os.path.isdir(folder) and not os.path.exists(os.path.join(folder, "coverage.dat")):
+                problems.append("%s has no coverage data" % os.path.relpath(folder, ROOT))
     if empty:
         problems.append("%d runs wrote no coverage data: %s" % (
             len(empty), ", ".join(os.path.relpath(f, ROOT) for f in empty[:10])))
     files = [f for f in files if f not in empty]
-    if not unit_files or not top_files:
-        problems.append("no coverage data from the %s testbenches" % (
-            "unit" if not unit_files else "top-level"))
+    if not unit_files:
+        problems.append("no coverage data from the unit testbenches")
+    if not top_files:
+        problems.append("no coverage data from the top-level testbench")
     if not files:
         print("\n".join(problems))
         return 1
