@@ -1196,7 +1196,10 @@ listed line takes out the ``if``, ``else`` or ``case`` arm that starts on it
 with all of that arm's lines, and otherwise only itself, so an exclusion never
 hides the rest of a block. A listed line that has no point fails the report,
 and the report prints every exclusion. A whole file or unit is never left
-out. There are no exclusions at present.
+out. Two lines are excluded at present, the ``default`` arms of the state
+cases in lg_queue_admit and lg_reduce_readout. Both state registers are reset
+to idle and only ever given their six named states, so codes 6 and 7 never
+occur.
 
 Cover points
 ~~~~~~~~~~~~

@@ -232,7 +232,10 @@ def main():
     print("Exclusions: %d in %s (%d points), %d coverage_off comments in the RTL" % (
         len(excluded), EXCLUSIONS, excluded_points, len(waivers)))
     for (path, number), reason in sorted(excluded.items()):
-        print("  %s:%d  %s" % (path, number, reason))
+        with open(os.path.join(ROOT, path)) as src:
+            text = src.read().splitlines()
+        print("  %s:%d  %s" % (path, number, text[number - 1].strip() if number <= len(text) else "(no such line)"))
+        print("      %s" % reason)
         if (path, number) not in used:
             problems.append("%s lists %s:%d, which has no coverage point" % (EXCLUSIONS, path, number))
     for text in waivers:
