@@ -1178,7 +1178,9 @@ points in that build's data, and the builds that contain it supply them.
      - Points
    * - Lines
      - Every source line that Verilator places in a statement block. A line
-       is hit when any block that contains it has run.
+       is hit when any block that contains it has run. Continuous
+       assignments have no line points in Verilator, so about 2,000 lines
+       of the RTL are counted.
    * - Branches
      - Each arm of an ``if``, ``else if``, ``else`` and ``case`` item, and
        each side of a conditional operator.
