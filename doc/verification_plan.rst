@@ -1179,8 +1179,8 @@ points in that build's data, and the builds that contain it supply them.
    * - Lines
      - Every source line that Verilator places in a statement block. A line
        is hit when any block that contains it has run. Continuous
-       assignments have no line points in Verilator, so about 2,000 lines
-       of the RTL are counted.
+       assignments have no line points in Verilator, so this measure
+       covers procedural code only.
    * - Branches
      - Each arm of an ``if``, ``else if``, ``else`` and ``case`` item, and
        each side of a conditional operator.
