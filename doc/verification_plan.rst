@@ -1290,13 +1290,13 @@ then took about 90 seconds each. We stopped the run after 68 minutes, with
 the rest would have taken well over two more hours.
 
 We then ran ``dv/tests/run_tests.py quick --build default --coverage`` on
-the update and cache tests of the quick set and on its first three abort
-tests. That makes 40 of the 70 quick-set tests of the default build, and
-every one passed. Not run with coverage: the other 11 abort tests, 19 other
+the update and cache tests of the quick set and on its first seven abort
+tests. That makes 44 of the 70 quick-set tests of the default build, and
+every one passed. Not run with coverage: the other 7 abort tests, 19 other
 quick-set tests (``random_mix``, ``stalled_stream_sink``, the table define and
-activate tests and the pause tests among them), the reduced builds and the
-unit testbenches. The figures below are what ``python3 dv/coverage/report.py``
-printed over the data of those 40 tests. They are above 90 % for lines and
+activate tests other than ``abort_during_activation`` and the pause tests
+among them), the reduced builds and the unit testbenches. The figures below are what ``python3 dv/coverage/report.py``
+printed over the data of those 44 tests. They are above 90 % for lines and
 branches, but they come from a partial run and do not stand for the target.
 
 .. list-table:: Lines and branches hit, default build, top-level tests only
@@ -1307,8 +1307,8 @@ branches, but they come from a partial run and do not stand for the target.
      - Lines
      - Branches
    * - lg_regs
-     - 176 of 201 (87.6 %)
-     - 128 of 150 (85.3 %)
+     - 177 of 201 (88.1 %)
+     - 129 of 150 (86.0 %)
    * - lg_queue
      - 182 of 204 (89.2 %)
      - 190 of 219 (86.8 %)
@@ -1349,10 +1349,10 @@ branches, but they come from a partial run and do not stand for the target.
      - 188 of 196 (95.9 %)
      - 255 of 264 (96.6 %)
    * - Engine
-     - 1911 of 1978 (96.6 %)
-     - 2354 of 2446 (96.2 %)
+     - 1912 of 1978 (96.7 %)
+     - 2355 of 2446 (96.3 %)
 
-Of the 52 cover points, 35 were hit and 17 were not. Nine of these no test
+Of the 52 cover points, 37 were hit and 15 were not. Nine of these no test
 of the quick set can reach, because ``row_formats`` gives each of FP8, INT8
 and INT4 a single pool mode and no other quick test gathers from those
 formats: ``c_fp8_sum``, ``c_fp8_mean``, ``c_fp8_wsum``, ``c_int8_mean``,
@@ -1360,8 +1360,7 @@ formats: ``c_fp8_sum``, ``c_fp8_mean``, ``c_fp8_wsum``, ``c_int8_mean``,
 ``c_int4_max``. ``c_fill_dropped_by_sweep`` and ``c_fill_dropped_by_update``
 were not hit after every cache and update test had run, so no test yet lands
 a fill during a sweep or beside an update invalidation of its set. The other
-six (``c_abort_lane_last_picked``, ``c_abort_lane_record_taken``,
-``c_abort_lane_stopped``, ``c_two_generations_under_load``,
-``c_activate_with_old_jobs`` and ``c_bf16_wsum``) belong to tests that did
-not run. The update slot points were all hit, ``update_four_slots_busy``
-having all eight slots busy.
+four (``c_abort_lane_last_picked``, ``c_abort_lane_record_taken``,
+``c_abort_lane_stopped`` and ``c_bf16_wsum``) may still be hit by the abort
+tests and ``random_mix`` that did not run. The update slot points were all
+hit, ``update_four_slots_busy`` having all eight slots busy.
