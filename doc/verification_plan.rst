@@ -624,6 +624,9 @@ Checkers
        lg_output and lg_cache (victim never pending or under copy, no line
        valid and pending, no queue overflow, no copy queued past the backlog,
        a found row that is not copied fetched without a fill).
+   * - Cover points
+     - The cover properties of ``make coverage`` (see Coverage), in the
+       coverage builds only.
 
 Measurements
 ------------
@@ -1474,7 +1477,232 @@ compile, because it could not have finished in time on the loaded machine.
 The PDK-model cross-check was skipped for lg_assemble to keep within the
 memory we may use.
 
-Not yet covered
----------------
+Coverage
+--------
 
-Coverage is not collected. See the known-issues list.
+``make coverage`` runs the CI sets of ``make test`` again on testbenches
+built with Verilator's line and cover-property counters
+(``--coverage-line --coverage-user``), merges the data of every run with
+``verilator_coverage`` and checks the result with ``dv/coverage/report.py``.
+It runs outside CI. The reference model's own tests hold no RTL, so they are
+left out of it, and the runner says so in its first line.
+
+The coverage builds live in ``build/cov/``, apart from the normal ones, so
+``make test`` and the mutant runner never pick up an instrumented model. A
+unit Makefile takes ``COVERAGE=1`` together with a ``BUILD`` folder of its
+own (``dv/unit/verilator.mk`` stops without one), and each run of its
+testbench writes its own data file under ``BUILD/coverage``.
+``dv/tests/run_tests.py --coverage`` builds the top-level testbench in
+``build/cov/<build>`` with the cover checkers added and writes
+``coverage.dat`` beside each test's logs. ``dv/run_suite.py --coverage``
+does both for every entry of the suite, after deleting the data of the last
+run. To look at one unit, for example:
+
+.. code-block:: text
+
+    make -C dv/unit/cache test COVERAGE=1 BUILD=$PWD/build/cov/unit/cache
+    python3 dv/coverage/report.py
+
+The report then prints the table for the data it finds and fails because
+the top-level data is missing.
+
+Points are added up by file and position over every instance and every
+testbench, so a line of lg_track counts once, whether the unit testbench or
+a top-level test reached it. Only files under ``rtl/`` are counted. Code
+that a build leaves out, such as lg_cache in the no-cache build, has no
+points in that build's data, and the builds that contain it supply them.
+
+.. list-table:: What the report counts
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Measure
+     - Points
+   * - Lines
+     - Every source line that Verilator places in a statement block. A line
+       is hit when any block that contains it has run. Continuous
+       assignments have no line points in Verilator, so this measure
+       covers procedural code only.
+   * - Branches
+     - Each arm of an ``if``, ``else if``, ``else`` and ``case`` item, and
+       each side of a conditional operator.
+
+Both must reach 90 % of the RTL's points, engine-wide, and every cover point
+below must be hit at least once. A run that writes no data file, a data
+line that cannot be parsed or a cover point missing from the data fails the
+target. Lines and branches that were not hit are written with their source
+to ``build/cov/missed.txt``.
+
+A line that no input can reach may be left out, either by a
+``/* verilator coverage_off */`` comment in the RTL that gives the reason or
+by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. A
+listed line takes out the ``if``, ``else`` or ``case`` arm that starts on it
+with all of that arm's lines, and otherwise only itself, so an exclusion never
+hides the rest of a block. A listed line that has no point fails the report,
+and the report prints every exclusion. A whole file or unit is never left
+out. Two lines are excluded at present, the ``default`` arms of the state
+cases in lg_queue_admit and lg_reduce_readout. Both state registers are reset
+to idle and only ever given their six named states, so codes 6 and 7 never
+occur.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in three checkers that only the
+coverage builds compile. ``lg_cover_chk`` is bound to lg_top and reads the
+lane flags of lg_index, the T3 stage of lg_track and the table slots of
+lg_regs by name, ``lg_cover_update_chk`` is bound to lg_update_slots and
+``lg_cover_cache_chk`` to lg_cache. Their binds are in
+``dv/checkers/lg_cover_bind.sv``. Verilator merges the cover properties of a
+generate loop into one point, so every combination is written out.
+``get_coverage()`` returns 0 in Verilator, and the report reads the counts
+from the merged data instead.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover property
+     - Hit when
+   * - ``c_abort_lane_idle``
+     - An abort is written while at least one index lane is idle.
+   * - ``c_abort_lane_streaming``
+     - An abort meets a lane of its queue that is still reading its bag.
+   * - ``c_abort_lane_last_picked``
+     - An abort meets a lane of its queue that has picked its last item but
+       has not sent the end of its bag.
+   * - ``c_abort_lane_ended``
+     - An abort meets a lane of its queue whose bag has ended but whose
+       record has not been taken.
+   * - ``c_abort_lane_record_taken``
+     - An abort meets a lane of its queue whose record has been taken and
+       which waits for its reads and waiters to drain.
+   * - ``c_abort_lane_stopped``
+     - An abort meets a lane of its queue that an earlier abort or error has
+       already stopped, before its record is taken.
+   * - ``c_gather_allocates_wait_write``
+     - A gather lookup allocates a tracker entry in T3 for a row with an
+       engine write pending, so the entry starts in WAIT_WRITE.
+   * - ``c_gather_merges_wait_write``
+     - A gather lookup merges in T3 into an entry that is in WAIT_WRITE.
+   * - ``c_two_generations_under_load``
+     - Both generation slots of one table hold jobs while the tracker
+       commits a lookup.
+   * - ``c_activate_with_old_jobs``
+     - An activation flips a table whose live generation still has jobs.
+   * - ``c_oob_error``, ``c_oob_skip``, ``c_oob_clamp``
+     - A gather job is admitted with that bounds mode.
+   * - ``c_<format>_<pool>`` (24 points, ``c_fp32_sum`` to ``c_int4_max``)
+     - A gather job is admitted on a table of that row format with that
+       pool mode.
+   * - ``c_abort_meets_stream_stall``
+     - An abort is written while the stream sink holds off a valid beat.
+   * - ``c_stream_stall_holds_aborting_queue``
+     - A queue that is aborting still has results in lg_output while the
+       stream sink holds off a valid beat.
+   * - ``c_two_slots_busy`` to ``c_eight_slots_busy``
+     - Exactly that many of the eight update slots are busy in one cycle.
+   * - ``c_hit``
+     - A lookup is served from the cache.
+   * - ``c_miss_with_fill``
+     - A lookup misses and allocates a way to fill.
+   * - ``c_fetch_without_fill``
+     - A lookup goes to memory without a fill. This happens when every way
+       of the set is pending or has a copy queued, the row is already being
+       filled, the table is being swept, or the tracker entry may not fill
+       (an UPDATE read, a table without the cache or an invalidated entry).
+   * - ``c_found_read_from_memory``
+     - A row is found in the cache but read from memory, because the copy
+       queue holds its backlog.
+   * - ``c_fill_dropped_by_sweep``
+     - A good fill lands while an invalidation sweep runs and is dropped.
+   * - ``c_fill_dropped_by_update``
+     - A good fill lands in the same cycle as an update invalidation of its
+       set and is dropped.
+
+Results
+~~~~~~~
+
+The whole target has not yet been run to its end, so the coverage target is
+not met and ``make coverage`` fails. We started it with ``JOBS=2`` on four
+cores that other jobs shared. The four top-level coverage builds ran two at a
+time and took 44 minutes for the first pair, and the default build's tests
+then took about 90 seconds each. We stopped the run after 68 minutes, with
+16 tests done and the no-cache and minimal builds still compiling, because
+the rest would have taken well over two more hours.
+
+We then ran ``dv/tests/run_tests.py quick --build default --coverage`` on
+the update and cache tests of the quick set and on its first seven abort
+tests. That makes 44 of the 70 quick-set tests of the default build, and
+every one passed. Not run with coverage: the other 7 abort tests, 19 other
+quick-set tests (``random_mix``, ``stalled_stream_sink``, the table define and
+activate tests other than ``abort_during_activation`` and the pause tests
+among them), the reduced builds and the unit testbenches. The figures below are what ``python3 dv/coverage/report.py``
+printed over the data of those 44 tests. They are above 90 % for lines and
+branches, but they come from a partial run and do not stand for the target.
+
+.. list-table:: Lines and branches hit, default build, top-level tests only
+   :header-rows: 1
+   :widths: 22 26 26
+
+   * - Unit
+     - Lines
+     - Branches
+   * - lg_regs
+     - 177 of 201 (88.1 %)
+     - 129 of 150 (86.0 %)
+   * - lg_queue
+     - 182 of 204 (89.2 %)
+     - 190 of 219 (86.8 %)
+   * - lg_index
+     - 209 of 209 (100.0 %)
+     - 279 of 284 (98.2 %)
+   * - lg_track
+     - 147 of 147 (100.0 %)
+     - 160 of 161 (99.4 %)
+   * - lg_fetch
+     - 47 of 47 (100.0 %)
+     - 104 of 104 (100.0 %)
+   * - lg_cache
+     - 90 of 90 (100.0 %)
+     - 145 of 145 (100.0 %)
+   * - lg_assemble
+     - 184 of 184 (100.0 %)
+     - 255 of 256 (99.6 %)
+   * - lg_convert
+     - 21 of 21 (100.0 %)
+     - 19 of 19 (100.0 %)
+   * - lg_reduce
+     - 94 of 94 (100.0 %)
+     - 104 of 104 (100.0 %)
+   * - lg_output
+     - 185 of 185 (100.0 %)
+     - 162 of 165 (98.2 %)
+   * - lg_update
+     - 326 of 331 (98.5 %)
+     - 478 of 494 (96.8 %)
+   * - lg_reconf
+     - 62 of 69 (89.9 %)
+     - 73 of 79 (92.4 %)
+   * - lg_top
+     - no line points
+     - 2 of 2 (100.0 %)
+   * - common
+     - 188 of 196 (95.9 %)
+     - 255 of 264 (96.6 %)
+   * - Engine
+     - 1912 of 1978 (96.7 %)
+     - 2355 of 2446 (96.3 %)
+
+Of the 52 cover points, 37 were hit and 15 were not. Nine of these no test
+of the quick set can reach, because ``row_formats`` gives each of FP8, INT8
+and INT4 a single pool mode and no other quick test gathers from those
+formats: ``c_fp8_sum``, ``c_fp8_mean``, ``c_fp8_wsum``, ``c_int8_mean``,
+``c_int8_wsum``, ``c_int8_max``, ``c_int4_sum``, ``c_int4_wsum`` and
+``c_int4_max``. ``c_fill_dropped_by_sweep`` and ``c_fill_dropped_by_update``
+were not hit after every cache and update test had run, so no test yet lands
+a fill during a sweep or beside an update invalidation of its set. The other
+four (``c_abort_lane_last_picked``, ``c_abort_lane_record_taken``,
+``c_abort_lane_stopped`` and ``c_bf16_wsum``) may still be hit by the abort
+tests and ``random_mix`` that did not run. The update slot points were all
+hit, ``update_four_slots_busy`` having all eight slots busy.
