@@ -6,7 +6,7 @@ VERILATOR   ?= verilator
 RANDOM_INIT := --x-assign unique --x-initial unique
 # One object per generated file, so that a mutant build compiles again only
 # the files its fault changes
-VERILATE    := $(VERILATOR) --binary --timing --assert -O2 -Wno-fatal $(RANDOM_INIT) -j $(JOBS) \
+VERILATE    := $(VERILATOR) --binary --timing --assert -O2 -Wall $(RANDOM_INIT) -j $(JOBS) \
                --output-groups 0
 
 # Run-time arguments for one seed

@@ -8,7 +8,7 @@ COUNT   ?= 100000
 LONG    ?= 1000000
 
 include ../verilator.mk
-VFLAGS  := $(VERILATE)
+VFLAGS  := $(VERILATE) tb_waivers.vlt
 LINT    := verilator --lint-only -Wall
 
 FP_SRC  := $(RTL)/lg_fp_lzc.v
@@ -87,31 +87,31 @@ $(BUILD)/%.vec: gen_vectors.py
 	$(GEN) $* $@ --count $(COUNT) --seed 1
 
 # Testbenches
-$(BUILD)/tb_add: tb_fp_pipe.sv $(PIPE)
+$(BUILD)/tb_add: tb_fp_pipe.sv tb_waivers.vlt $(PIPE)
 	$(VFLAGS) -GOP=0 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_add -o $@ $(PIPE) $<
 
-$(BUILD)/tb_mul: tb_fp_pipe.sv $(PIPE)
+$(BUILD)/tb_mul: tb_fp_pipe.sv tb_waivers.vlt $(PIPE)
 	$(VFLAGS) -GOP=1 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_mul -o $@ $(PIPE) $<
 
-$(BUILD)/tb_add_pipe: tb_fp_pipe.sv $(PIPE)
+$(BUILD)/tb_add_pipe: tb_fp_pipe.sv tb_waivers.vlt $(PIPE)
 	$(VFLAGS) -GOP=2 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_add_pipe -o $@ $(PIPE) $<
 
-$(BUILD)/tb_mul_pipe: tb_fp_pipe.sv $(PIPE)
+$(BUILD)/tb_mul_pipe: tb_fp_pipe.sv tb_waivers.vlt $(PIPE)
 	$(VFLAGS) -GOP=3 --top-module tb_fp_pipe -Mdir $(BUILD)/obj_mul_pipe -o $@ $(PIPE) $<
 
-$(BUILD)/tb_comb: tb_fp_comb.sv $(COMB)
+$(BUILD)/tb_comb: tb_fp_comb.sv tb_waivers.vlt $(COMB)
 	$(VFLAGS) --top-module tb_fp_comb -Mdir $(BUILD)/obj_comb -o $@ $(COMB) $<
 
-$(BUILD)/tb_recip: tb_fp_iter.sv $(ITER)
+$(BUILD)/tb_recip: tb_fp_iter.sv tb_waivers.vlt $(ITER)
 	$(VFLAGS) -GOP=0 --top-module tb_fp_iter -Mdir $(BUILD)/obj_recip -o $@ $(ITER) $<
 
-$(BUILD)/tb_div: tb_fp_iter.sv $(ITER)
+$(BUILD)/tb_div: tb_fp_iter.sv tb_waivers.vlt $(ITER)
 	$(VFLAGS) -GOP=1 --top-module tb_fp_iter -Mdir $(BUILD)/obj_div -o $@ $(ITER) $<
 
-$(BUILD)/tb_sqrt: tb_fp_iter.sv $(ITER)
+$(BUILD)/tb_sqrt: tb_fp_iter.sv tb_waivers.vlt $(ITER)
 	$(VFLAGS) -GOP=2 --top-module tb_fp_iter -Mdir $(BUILD)/obj_sqrt -o $@ $(ITER) $<
 
-$(BUILD)/tb_convert: tb_convert.sv $(CONVERT)
+$(BUILD)/tb_convert: tb_convert.sv tb_waivers.vlt $(CONVERT)
 	$(VFLAGS) -I$(ROOT)/rtl --top-module tb_convert -Mdir $(BUILD)/obj_convert -o $@ $(CONVERT) $<
 
 clean:

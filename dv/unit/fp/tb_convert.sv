@@ -243,7 +243,6 @@ module tb_convert;
         int     total;
         int     start_cycle;
         int     burst;
-        longint taken;
         chunk_t c;
 
         if (!$value$plusargs("vectors=%s", path)) begin
@@ -273,7 +272,6 @@ module tb_convert;
         @(negedge clk);
         burst       = 200;
         start_cycle = $time / 10;
-        taken       = checked;
         send(burst, 0);
         drain();
         if (($time / 10 - start_cycle) > burst + 20) begin
