@@ -246,6 +246,13 @@ a reset starts from a random value and a test that depends on an initial
 value fails on some seed. Verilator keeps 2-state variables (``bit``, ``int``)
 at zero, as the language defines, so only 4-state state is randomized.
 
+The unit testbenches are built with ``-Wall`` and without ``-Wno-fatal``, so
+a Verilator warning in the testbench or in the RTL stops the build. Each
+unit keeps its waivers beside its testbench (``tb_waivers.vlt``, or
+``lint_waivers.vlt`` for lg_regs, lg_queue and lg_index), each with its
+reason. No unit waiver names an RTL file, so the RTL is waived only by the
+engine's own files in ``syn/``.
+
 UPDATE tests
 ~~~~~~~~~~~~
 
@@ -574,16 +581,32 @@ its name and value, for example
      - zero (all 32 job slots free)
    * - ``lane_bank_idle``
      - all 16 bits set (no waiter outstanding in either bank of any lane)
+   * - ``g_cache.u_cache.pending_reg``
+     - zero (no cache way waiting for its fill)
+   * - ``active_reg`` and ``vq_count_reg`` of ``g_cache.u_cache.u_fill``
+     - zero (no entry filling a line, no validate record queued)
+   * - ``g_update.u_update.u_ctl.u_slots.busy_reg``
+     - zero (all eight update slots free)
+   * - ``taken_reg`` and ``released_reg`` of the same slots
+     - no slot with a write hazard taken and not released
+   * - ``g_update.u_update.u_ctl.u_jobs.active_reg``
+     - zero (all four update job contexts free)
+   * - ``u_index.lane_busy``
+     - zero (no bag lane of lg_index holding a bag)
 
-Every name is present in all four builds (``update_q_busy`` is tied to
-zero without lg_update), so the checker needs no build guard. The check
-runs only at the end, because a pool is legitimately in use at every other
-time. A test stopped by the watchdog ends without it and has failed anyway.
+The names bound to the checker's ports are present in all four builds
+(``update_q_busy`` is tied to zero without lg_update). The last rows of the
+table are not in the architecture's list, so the checker reads them by their
+RTL names, which resolve upward into ``lg_top``. The cache and update
+registers exist only in the builds that have those units, so we read them in
+generate branches selected by ``LG_HAS_CACHE`` and ``LG_HAS_UPDATE``, and a
+build without the unit reports nothing for it. The check runs only at the
+end, because a pool is legitimately in use at every other time. A test
+stopped by the watchdog ends without it and has failed anyway.
 
-The cache's fill-pending ways, the update slots and the lane states of
-lg_index are not read yet, because the architecture (Pool state seen by
-checkers) names no signal for them. The update slots are covered in part by
-``update_q_busy`` and ``haz_valid``, and the lanes by ``lane_bank_idle``.
+Note that the slot check sees a hazard taken and not released only while the
+slot is not allocated again, because a new allocation clears both flags. A
+leaked hazard entry still shows in ``haz_valid``.
 
 ``haz_valid`` and ``q_job_busy`` were shown to take part with an uncommitted copy of the
 checker. With bit 2 of ``haz_valid`` forced high, ``gather_fp32_basic``,

@@ -31,6 +31,54 @@ module lg_pool_chk #(
     input logic [`LG_NUM_LANES*2-1:0] lane_bank_idle
 );
 
+  // Pools of the optional units
+  localparam int CACHE_LINES = `LG_CACHE_SETS * `LG_CACHE_WAYS;
+  localparam int UPDATE_CONTEXTS = 4;
+
+  logic [    CACHE_LINES-1:0] cache_pending;
+  logic [`LG_NUM_ENTRIES-1:0] fill_active;
+  logic [                5:0] validate_count;
+  logic [ `LG_NUM_USLOTS-1:0] slot_busy;
+  logic [ `LG_NUM_USLOTS-1:0] slot_taken;
+  logic [ `LG_NUM_USLOTS-1:0] slot_released;
+  logic [UPDATE_CONTEXTS-1:0] context_active;
+  logic [  `LG_NUM_LANES-1:0] index_lane_busy;
+
+  // Bag lanes of lg_index
+  assign index_lane_busy = u_index.lane_busy;
+
+  // These names resolve upward into lg_top, and only in a build that has the
+  // unit, so each read sits in a generate branch that the build's define picks
+  if (`LG_HAS_CACHE) begin : g_cache_pools
+    assign cache_pending  = g_cache.u_cache.pending_reg;
+    assign fill_active    = g_cache.u_cache.u_fill.active_reg;
+    assign validate_count = g_cache.u_cache.u_fill.vq_count_reg;
+  end else begin : g_no_cache_pools
+    assign cache_pending  = '0;
+    assign fill_active    = '0;
+    assign validate_count = '0;
+  end
+
+  if (`LG_HAS_UPDATE) begin : g_update_pools
+    assign slot_busy      = g_update.u_update.u_ctl.u_slots.busy_reg;
+    assign slot_taken     = g_update.u_update.u_ctl.u_slots.taken_reg;
+    assign slot_released  = g_update.u_update.u_ctl.u_slots.released_reg;
+    assign context_active = g_update.u_update.u_ctl.u_jobs.active_reg;
+  end else begin : g_no_update_pools
+    assign slot_busy      = '0;
+    assign slot_taken     = '0;
+    assign slot_released  = '0;
+    assign context_active = '0;
+  end
+
+  function automatic string first_line(input logic [CACHE_LINES-1:0] lines);
+    for (int line = 0; line < CACHE_LINES; line++) begin
+      if (lines[line] !== 1'b0)
+        return $sformatf("set %0d way %0d", line / `LG_CACHE_WAYS, line % `LG_CACHE_WAYS);
+    end
+    return "";
+  endfunction
+
   function automatic string id_counts(input logic [ID_COUNT_W-1:0] count[NUM_IDS]);
     string text;
     text = "";
@@ -95,6 +143,36 @@ module lg_pool_chk #(
     if (job_busy !== '0)
       text = {text, $sformatf("q_job_busy = %08h, %0d job slots taken; ", job_busy,
                               $countones(job_busy))};
+
+    // Row cache fills
+    if (`LG_HAS_CACHE) begin
+      if (cache_pending !== '0)
+        text = {text, $sformatf("u_cache.pending_reg has %0d ways fill-pending, the first at %s; ",
+                                $countones(cache_pending), first_line(cache_pending))};
+      if (fill_active !== '0)
+        text = {text, $sformatf("u_cache.u_fill.active_reg has %0d entries filling (%0h); ",
+                                $countones(fill_active), fill_active)};
+      if (validate_count !== '0)
+        text = {text, $sformatf("u_cache.u_fill.vq_count_reg = %0d validate records queued; ",
+                                validate_count)};
+    end
+
+    // Update slots, their hazards and job contexts
+    if (`LG_HAS_UPDATE) begin
+      if (slot_busy !== '0)
+        text = {text, $sformatf("u_update.u_ctl.u_slots.busy_reg = %02h, %0d update slots taken; ",
+                                slot_busy, $countones(slot_busy))};
+      if ((slot_taken & ~slot_released) !== '0)
+        text = {text, $sformatf("update slots %02h took a write hazard and never released it; ",
+                                slot_taken & ~slot_released)};
+      if (context_active !== '0)
+        text = {text, $sformatf("u_update.u_ctl.u_jobs.active_reg = %0h, %0d job contexts taken; ",
+                                context_active, $countones(context_active))};
+    end
+
+    if (index_lane_busy !== '0)
+      text = {text, $sformatf("u_index.lane_busy = %02h, %0d bag lanes still hold a bag; ",
+                              index_lane_busy, $countones(index_lane_busy))};
 
     // Bit lane * 2 + bank
     if (lane_bank_idle !== '1)
