@@ -11,7 +11,7 @@ SEEDS ?= 1 2
 CHK   := $(ROOT)/dv/checkers/lg_cache_chk.sv $(ROOT)/dv/checkers/lg_cache_bind.sv
 
 include ../verilator.mk
-VFLAGS := $(VERILATE) -I$(RTL)
+VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 
 .PHONY: build test lint clean
 
@@ -28,7 +28,7 @@ test: build
 	done; done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_cache: tb_cache.sv $(SRC) $(CHK)
+$(BUILD)/tb_cache: tb_cache.sv tb_waivers.vlt $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
 	$(VFLAGS) --top-module tb_cache -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_cache.sv
 

@@ -1075,7 +1075,6 @@ module tb_cache;
     // Requests that do not qualify pass at one per cycle
     task automatic t_pass();
         longint start;
-        longint taken = 0;
         fq_ready_pct = 100;
         for (int i = 0; i < 2000; i++) void'(issue(11, 1'b0, i, 1'b0));
         start = cycle;

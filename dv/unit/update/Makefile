@@ -13,7 +13,7 @@ SEEDS ?= 1 2 3
 PYTHON ?= python3
 
 include ../verilator.mk
-VFLAGS := $(VERILATE) -I$(RTL)
+VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 
 .PHONY: build test lint clean
 
@@ -33,7 +33,7 @@ test: build
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_update: tb_update.sv $(SRC) $(CHK)
+$(BUILD)/tb_update: tb_update.sv tb_waivers.vlt $(SRC) $(CHK)
 	$(VFLAGS) --top-module tb_update -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_update.sv
 
 lint:

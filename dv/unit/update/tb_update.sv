@@ -234,7 +234,6 @@ module tb_update;
     longint batch_start = cycle;
     bit all_done;
     bit dw_took;
-    int pick;
     int cands[$];
     logic [`LG_LANE_DATA_W-1:0] junk;
 
