@@ -5,7 +5,7 @@ BUILD   ?= $(ROOT)/build/output
 $(shell mkdir -p $(BUILD))
 PYTHON  ?= python3
 include ../verilator.mk
-VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common
+VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v \
            $(ROOT)/rtl/lg_output_resp.v $(ROOT)/rtl/lg_output_stream.v $(ROOT)/rtl/lg_output_write.v \
            $(ROOT)/rtl/lg_output.v
@@ -35,7 +35,7 @@ $(BUILD)/scenarios.txt: gen_output.py
 	@mkdir -p $(BUILD)
 	$(PYTHON) gen_output.py $(BUILD)
 
-$(BUILD)/tb_output: tb_output.sv $(CHECKERS) $(RTL) $(COMMON)
+$(BUILD)/tb_output: tb_output.sv tb_waivers.vlt $(CHECKERS) $(RTL) $(COMMON)
 	@mkdir -p $(BUILD)
 	$(VFLAGS) --top-module tb_output -Mdir $(BUILD)/obj -o $@ $(RTL) $(CHECKERS) tb_output.sv
 

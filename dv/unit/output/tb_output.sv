@@ -96,7 +96,6 @@ module tb_output;
 
     int     errors = 0;
     bit     checking = 1'b1;
-    bit     in_reset = 1'b0;
     longint cycle = 0;
     longint last_progress = 0;
     string  name;
@@ -188,7 +187,6 @@ module tb_output;
     int          lane_job[LANES];
     longint      lane_bag[LANES];
     int          lane_dim[LANES];
-    int          lane_cause_value[LANES];
     logic [31:0] lane_words[LANES][1024];
     bit          lane_read[LANES];
 
@@ -383,7 +381,6 @@ module tb_output;
     end
 
     // Stream sink
-    longint s_bytes = 0;
     logic [71:0] s_user;
     byte    s_data[$];
 
@@ -579,7 +576,6 @@ module tb_output;
                 "P": checking = 1'b0;
                 "R": begin
                     code = $fscanf(fd, "%d", count);
-                    in_reset = 1'b1;
                     rst_n = 1'b0;
                     repeat (count) @(negedge clk);
                     // The memory and the sink are reset with the engine
@@ -624,7 +620,6 @@ module tb_output;
                         cmp_done_valid || lane_free_valid || ro_req_valid || output_q_busy != '0) begin
                         fail("outputs after reset");
                     end
-                    in_reset = 1'b0;
                     checking = 1'b1;
                 end
                 "G": code = $fscanf(fd, "%d", sink_pct);
