@@ -11,7 +11,7 @@ TESTS := strict relaxed errors corners abort aborts banks busy busyrate reset ra
 SEEDS ?= 1 2
 
 include ../verilator.mk
-VFLAGS := $(VERILATE) -I$(RTL)
+VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 
 .PHONY: build test lint clean
 
@@ -28,7 +28,7 @@ test: build
 	done; done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_assemble: tb_assemble.sv $(SRC) $(CHK)
+$(BUILD)/tb_assemble: tb_assemble.sv tb_waivers.vlt $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
 	$(VFLAGS) --top-module tb_assemble -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_assemble.sv
 

@@ -383,16 +383,6 @@ module tb_assemble;
         end
     endfunction
 
-    // Slot records
-    typedef struct {
-        int bag;
-        int ordinal;
-        int entry;
-        bit walked;
-    } slot_t;
-
-    slot_t  slots[1024];
-
     // Update slots: each waits for one row, looked up with ul_* and linked
     // as waiter 1024 + slot
     typedef struct {
@@ -521,7 +511,6 @@ module tb_assemble;
     bit s_ld;
     bit s_wk;
     bit s_dd;
-    bit s_dl;
     bit s_hold0 [0:2];
     bit s_hold1 [0:2];
     logic [`LG_NUM_LANES-1:0] s_retire;
@@ -544,7 +533,6 @@ module tb_assemble;
         s_ld       = rst_n && ld_valid && ld_ready;
         s_wk       = rst_n && wk_valid && wk_ready;
         s_dd       = rst_n && dd_valid;
-        s_dl       = rst_n && dl_valid && dl_ready;
         s_retire   = win_retire;
         s_stop     = lane_stop;
         s_idle     = lane_bank_idle;
@@ -885,7 +873,6 @@ module tb_assemble;
     longint abort_clear_max = 0;
     bit     lane_bank[`LG_NUM_LANES];
     int updates_walked = 0;
-    int updates_released = 0;
     int dds_total = 0;
     int walked_total = 0;
 
@@ -922,7 +909,6 @@ module tb_assemble;
             entries[w.entry].walked++;
             walked_total++;
             if (w.waiter < 1024) begin
-                slots[w.waiter].walked = 1;
                 if ((w.waiter / 64) % 2 != lane_bank[w.waiter / 128]) left_drops++;
             end else begin
                 updates_walked++;
@@ -1037,7 +1023,6 @@ module tb_assemble;
                         int w = l * 128 + lane_bank[l] * 64 + s;
                         if (e < 0) continue;
                         add_waiter(e, w);
-                        slots[w] = '{bag: b, ordinal: ord, entry: e, walked: 0};
                         win_valid  = 1'b1;
                         win_lane   = l[`LG_LANE_W-1:0];
                         win_slot   = s[`LG_WIN_W-1:0];

@@ -11,7 +11,7 @@ TESTS := random corners huge cap errors reset orphan
 SEEDS ?= 1 2
 
 include ../verilator.mk
-VFLAGS := $(VERILATE) -I$(RTL)
+VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 
 .PHONY: build test lint clean
 
@@ -28,7 +28,7 @@ test: build
 	done; done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_fetch: tb_fetch.sv $(SRC) $(CHK)
+$(BUILD)/tb_fetch: tb_fetch.sv tb_waivers.vlt $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
 	$(VFLAGS) --top-module tb_fetch -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_fetch.sv
 

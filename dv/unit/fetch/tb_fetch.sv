@@ -124,16 +124,19 @@ module tb_fetch;
         .sq_req_addr      (sreq_addr[0]),
         .sq_req_beats     (sreq_beats[0]),
         .sq_req_tag       (sreq_tag[0]),
+        .sq_req_queue     ('0),
         .si_req_valid     (sreq_valid[1]),
         .si_req_ready     (sreq_ready[1]),
         .si_req_addr      (sreq_addr[1]),
         .si_req_beats     (sreq_beats[1]),
         .si_req_tag       (sreq_tag[1]),
+        .si_req_queue     ('0),
         .su_req_valid     (sreq_valid[2]),
         .su_req_ready     (sreq_ready[2]),
         .su_req_addr      (sreq_addr[2]),
         .su_req_beats     (sreq_beats[2]),
         .su_req_tag       (sreq_tag[2]),
+        .su_req_queue     ('0),
         .sr_valid         (sr_valid),
         .sr_client        (sr_client),
         .sr_tag           (sr_tag),
@@ -270,7 +273,6 @@ module tb_fetch;
     sreq_t  stream_out[3][int];
     int     streams_sent = 0;
     int     streams_done = 0;
-    bit     stream_pending [0:2];
 
     // Memory model, one per port
     typedef struct {

@@ -5,7 +5,7 @@ BUILD   ?= $(ROOT)/build/reduce
 $(shell mkdir -p $(BUILD))
 PYTHON  ?= python3
 include ../verilator.mk
-VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common
+VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 RTL     := $(ROOT)/rtl/lg_reduce_lane.v $(ROOT)/rtl/lg_reduce_readout.v $(ROOT)/rtl/lg_reduce.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
 CHECKERS := $(ROOT)/dv/checkers/lg_reduce_chk.sv
@@ -33,7 +33,7 @@ $(BUILD)/scenarios.txt: gen_reduce.py
 	@mkdir -p $(BUILD)
 	$(PYTHON) gen_reduce.py $(BUILD)
 
-$(BUILD)/tb_reduce: tb_reduce.sv $(CHECKERS) $(RTL) $(COMMON)
+$(BUILD)/tb_reduce: tb_reduce.sv tb_waivers.vlt $(CHECKERS) $(RTL) $(COMMON)
 	@mkdir -p $(BUILD)
 	$(VFLAGS) --top-module tb_reduce -Mdir $(BUILD)/obj -o $@ $(RTL) $(CHECKERS) tb_reduce.sv
 

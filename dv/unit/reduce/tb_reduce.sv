@@ -126,7 +126,6 @@ module tb_reduce;
     longint         cycle = 0;
     longint         last_progress = 0;
     bit             aborted = 1'b0;
-    bit             finished = 1'b0;
     string          name;
 
     task automatic fail(input string text);

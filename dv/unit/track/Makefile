@@ -14,7 +14,7 @@ SEEDS ?= 1 2
 CHK   := $(ROOT)/dv/checkers/lg_track_chk.sv $(ROOT)/dv/checkers/lg_track_formal_sva.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv
 
 include ../verilator.mk
-VFLAGS := $(VERILATE) -I$(RTL)
+VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 
 .PHONY: build test lint clean
 
@@ -31,7 +31,7 @@ test: build
 	done; done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(BUILD)/tb_track: tb_track.sv $(SRC) $(CHK)
+$(BUILD)/tb_track: tb_track.sv tb_waivers.vlt $(SRC) $(CHK)
 	@mkdir -p $(BUILD)
 	$(VFLAGS) --top-module tb_track -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_track.sv
 

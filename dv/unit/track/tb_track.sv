@@ -240,7 +240,6 @@ module tb_track;
     bit      lane_bank[8];
     int      lane_queue[8];
     bit      queue_aborted[16];
-    longint  t_abort[16];
     int      wk_count = 0;
     int      issued_count = 0;
 
@@ -394,12 +393,9 @@ module tb_track;
     task automatic step();
         int     w;
         int     e;
-        int     q;
         longint key;
         fetch_t f;
-        dd_t    d;
         bit     found;
-        int     pick;
 
         // Release seen by the tracker in this cycle
         if (haz_release_valid) begin
@@ -798,7 +794,6 @@ module tb_track;
     // fetched with no landing in between, on distinct entries and chunks.
     task automatic check_pools(string what);
         int     rq_start;
-        bit     seen[NE];
         longint start;
         drain(what);
         rq_start = rq_count;
@@ -819,8 +814,6 @@ module tb_track;
     // ------------------------------------------------------------------
     // Tests
 
-    int num_keys;
-    int num_lookups;
 
     task automatic random_traffic(int n, int keys, int beats_max, int lanes, int update_pct, int inv_pct);
         for (int i = 0; i < n; i++) begin
@@ -954,7 +947,6 @@ module tb_track;
     // still be fetched.
     task automatic test_release_stall();
         longint row;
-        int     rq_start;
         row = 64'h3000;
         rq_ready_pct = 100;
         hold_land = 1'b1;
@@ -968,7 +960,6 @@ module tb_track;
         // fill the ring with large rows
         for (int i = 0; i < 16; i++) queue_gather(i % 8, 4, 1, longint'(i) + 100, 64);
         while (issue_q.size() != 0) @(posedge clk);
-        rq_start = rq_count;
         queue_gather(3, 4, 0, row, 2);
         wait_cycles(30);
         // the hazard goes when the update writes; then chunks come back
@@ -1011,7 +1002,6 @@ module tb_track;
     task automatic do_abort(int q);
         queue_aborted[q] = 1'b1;
         abort_active[q] = 1'b1;
-        t_abort[q] = cycle + 1;
         for (int l = 0; l < 8; l++) begin
             if (lane_queue[l] == q) lane_drain[l] = 1'b1;
         end
@@ -1169,7 +1159,6 @@ module tb_track;
     // A gather in T2 while an update of another row takes its hazard in T3
     // still merges into the open entry of its own row.
     task automatic test_take_merge();
-        int rq_start;
         rq_ready_pct = 100;
         for (int d = 0; d < 5; d++) begin
             longint row_a;

@@ -1,0 +1,21 @@
+`verilator_config
+// Waivers for Verilator -Wall on the lg_fetch unit testbench, each with its reason
+
+// The client, port and memory models keep their bookkeeping in blocking
+// assignments inside clocked blocks and read it back in the same block
+lint_off -rule BLKSEQ -file "*tb_fetch.sv"
+
+// Entries, IDs, beats and addresses are int and longint in the models and are
+// compared with port fields of their own widths
+lint_off -rule WIDTHEXPAND -file "*tb_fetch.sv"
+lint_off -rule WIDTHTRUNC -file "*tb_fetch.sv"
+lint_off -rule UNUSEDSIGNAL -file "*tb_fetch.sv" -match "Bits of *"
+
+// Stream requests all carry queue 0, and their busy bits are not checked here
+lint_off -rule UNUSEDSIGNAL -file "*tb_fetch.sv" -match "*'fetch_q_busy'*"
+
+// The clock and the reset counters start from their declarations
+lint_off -rule PROCASSINIT -file "*tb_fetch.sv"
+
+// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
+lint_off -rule WIDTHCONCAT -file "*tb_fetch.sv" -match "*26176*"

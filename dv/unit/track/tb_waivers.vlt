@@ -1,0 +1,23 @@
+`verilator_config
+// Waivers for Verilator -Wall on the lg_track unit testbench, each with its reason
+
+// The cache, landing and walk models keep their bookkeeping in blocking
+// assignments inside clocked blocks and read it back in the same block
+lint_off -rule BLKSEQ -file "*tb_track.sv"
+
+// Entries, keys, rows and cycles are int and longint in the models and are
+// compared with port fields of their own widths
+lint_off -rule WIDTHEXPAND -file "*tb_track.sv"
+lint_off -rule WIDTHTRUNC -file "*tb_track.sv"
+lint_off -rule UNUSEDSIGNAL -file "*tb_track.sv" -match "Bits of *"
+
+// The request's job and no-fill flag are for lg_cache, which this testbench
+// replaces with a plain fetch model
+lint_off -rule UNUSEDSIGNAL -file "*tb_track.sv" -match "*'rq_job'*"
+lint_off -rule UNUSEDSIGNAL -file "*tb_track.sv" -match "*'entry_nofill'*"
+
+// The clock, cycle count and case counters start from their declarations
+lint_off -rule PROCASSINIT -file "*tb_track.sv"
+
+// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
+lint_off -rule WIDTHCONCAT -file "*tb_track.sv" -match "*26176*"
