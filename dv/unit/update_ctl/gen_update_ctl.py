@@ -29,6 +29,15 @@ OFFERED_ABORTING = 3
 # end walking a long job of another queue
 OFFERED_HELD = 4
 
+# Each job has a 4 MB region with its index array at 0, gradients at
+# 0x1_0000, state words at 0x8_0000 and error records at 0x30_0000. Tables
+# start at TABLE_OFFSET, so that a row write can never land in an array the
+# job still reads.
+REGION = 0x40_0000
+TABLE_OFFSET = 0x10_0000
+ERROR_OFFSET = 0x30_0000
+ERROR_BYTES = 0x1_0000
+
 
 def rand_f32(rng):
     sign = rng.getrandbits(1) << 31
@@ -79,22 +88,40 @@ def resolve(errors, specs, jobs):
     return read_errors, write_errors
 
 
+def check_layout(spec, job):
+    table = spec.table
+    size = 8 if spec.idx64 else 4
+    count = len(spec.indices)
+    arrays = [("index", job.idx_base, size * count),
+              ("gradient", job.wgt_base, 4 * table.dim * count),
+              ("state", job.state_base, 4 * table.rows),
+              ("error", job.err_base, ERROR_BYTES)]
+    low = table.base
+    high = table.base + table.rows * table.stride
+    for name, start, length in arrays:
+        assert high <= start or start + length <= low, \
+            "table %d overlaps the %s array of job %d" % (spec.table_id, name, spec.job_slot)
+    region = job.idx_base - job.idx_base % REGION
+    assert region + TABLE_OFFSET <= low and high <= region + ERROR_OFFSET
+
+
 def build(rng, specs, errors=()):
     """Memory image, jobs and expected outcome of a batch."""
     mem = ref.Memory()
     jobs = []
     for number, spec in enumerate(specs):
-        region = 0x8_4000_0000 + number * 0x40_0000
+        region = 0x8_4000_0000 + number * REGION
         table = spec.table
         size = 8 if spec.idx64 else 4
         job = ref.Job(queue=spec.job_slot >> 1, table=spec.table_id, tag=0x1000 + number,
                       bags=0, num_indices=len(spec.indices), idx_base=region + 0x40 * rng.randrange(4),
-                      off_base=0, out_base=0, out_stride=0, err_base=region + 0x30_0000,
+                      off_base=0, out_base=0, out_stride=0, err_base=region + ERROR_OFFSET,
                       op=ref.OP_UPDATE, flags=ref.JF_IDX64 if spec.idx64 else 0, oob=spec.oob,
                       opt=spec.opt, pad=spec.pad, wgt_base=region + 0x1_0000 + 0x40 * rng.randrange(4),
                       state_base=region + 0x8_0000 + 4 * rng.randrange(16),
                       lr=rng.randrange(0x3C000000, 0x3F000000), eps=rng.randrange(0x30000000, 0x36000000))
-        table.base += region
+        table.base += region + TABLE_OFFSET
+        check_layout(spec, job)
         # Indices, gradients, the rows named and their state words
         mem.write(job.idx_base, b"".join((k & (2 ** (8 * size) - 1)).to_bytes(size, "little")
                                          for k in spec.indices))
@@ -266,14 +293,13 @@ def main():
         # once, although the front end walks a long job of another queue and
         # the other three contexts wait for their error records' responses
         held = [distinct(rng, 6, 400) for _ in range(3)]
-        # Tables start past the index array and end below the gradients
         write_batch(out, "abort_held", rng, [
-            Spec(0, 22, fp32_table(400, 16, base=0x1000), SGD, [900] + held[0], oob=ref.OOB["ERROR"]),
-            Spec(2, 23, fp32_table(400, 16, base=0x1000), ADAGRAD, held[1][:3] + [-5] + held[1][3:],
+            Spec(0, 22, fp32_table(400, 16), SGD, [900] + held[0], oob=ref.OOB["ERROR"]),
+            Spec(2, 23, fp32_table(400, 16), ADAGRAD, held[1][:3] + [-5] + held[1][3:],
                  oob=ref.OOB["ERROR"]),
-            Spec(4, 24, bf16_table(400, 32, base=0x1000), SGD, held[2] + [1000], oob=ref.OOB["ERROR"]),
-            Spec(28, 25, fp32_table(900, 16, base=0x1000), SGD, distinct(rng, 160, 900)),
-            Spec(31, 26, fp32_table(500, 16, base=0x1000), SGD, distinct(rng, 8, 500), abort=OFFERED_HELD),
+            Spec(4, 24, bf16_table(400, 32), SGD, held[2] + [1000], oob=ref.OOB["ERROR"]),
+            Spec(28, 25, fp32_table(900, 16), SGD, distinct(rng, 160, 900)),
+            Spec(31, 26, fp32_table(500, 16), SGD, distinct(rng, 8, 500), abort=OFFERED_HELD),
         ], wm_max=20, row_latency=150)
 
 
