@@ -608,6 +608,11 @@ Note that the slot check sees a hazard taken and not released only while the
 slot is not allocated again, because a new allocation clears both flags. A
 leaked hazard entry still shows in ``haz_valid``.
 
+The checks of the cache fills, the update slots and job contexts and the
+index bag lanes have not yet been shown to fail on a planted leak in a copy
+of the RTL. So far they have only been seen to pass, in the top-level tests
+of ``make test-long`` listed under Long set.
+
 ``haz_valid`` and ``q_job_busy`` were shown to take part with an uncommitted copy of the
 checker. With bit 2 of ``haz_valid`` forced high, ``gather_fp32_basic``,
 ``update_sgd_repeated_rows`` and ``abort_all_queues`` failed with
@@ -647,6 +652,31 @@ Checkers
        lg_output and lg_cache (victim never pending or under copy, no line
        valid and pending, no queue overflow, no copy queued past the backlog,
        a found row that is not copied fetched without a fill).
+
+Long set
+--------
+
+``make test-long`` runs the entries of ``dv/suite.txt`` marked ``long``:
+``fp_units_long``, which checks about a million random vectors per FP32 unit
+and 200,000 chunks through lg_convert, and ``top_full``, which runs the full
+set of ``dv/tests/tests.txt`` on the default build. The full set is the quick
+set with two more random mixes and the measurements below. A test that is
+known to fail is listed with its reason in ``dv/tests/known_failures.txt``
+and is reported as known without failing the run. ``dv/run_suite.py`` stops
+an entry after 3,600 seconds and ``dv/tests/run_tests.py`` stops a single
+simulation after 900 seconds, and either limit counts as a failure.
+
+The last run of ``make test-long JOBS=2`` on four cores shared with other
+builds (load average 28 to 47) did not finish. Both entries were stopped by
+the 3,600-second limit, so the run reported ``0 passed, 2 failed`` after 60
+minutes. In that hour ``fp_units_long`` only wrote its vector files and
+checked none of them. ``top_full`` finished 22 of its 80 tests. Of those, 21
+passed and ``wrr_weights_order`` was stopped by the 900-second limit at cycle
+9,760, before any check. The test runner went on after the entry was stopped
+and finished four more tests in the next 15 minutes: three passed and
+``define_busy_then_retire`` was stopped by the same limit at cycle 13,955.
+The other 54 tests, the measurements among them, were not run. The
+measurement tests were last run one by one (README, Measured results).
 
 Measurements
 ------------
