@@ -673,9 +673,9 @@ minutes. In that hour ``fp_units_long`` only wrote its vector files and
 checked none of them. ``top_full`` finished 22 of its 80 tests. Of those, 21
 passed and ``wrr_weights_order`` was stopped by the 900-second limit at cycle
 9,760, before any check. The test runner went on after the entry was stopped
-and finished four more tests in the next 15 minutes: three passed and
+and finished 12 more tests in the next 25 minutes. Eleven passed and
 ``define_busy_then_retire`` was stopped by the same limit at cycle 13,955.
-The other 54 tests, the measurements among them, were not run. The
+The other 46 tests, the measurements among them, were not run. The
 measurement tests were last run one by one (README, Measured results).
 
 Measurements
