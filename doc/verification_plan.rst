@@ -675,7 +675,10 @@ passed and ``wrr_weights_order`` was stopped by the 900-second limit at cycle
 9,760, before any check. The test runner went on after the entry was stopped
 and finished 12 more tests in the next 25 minutes. Eleven passed and
 ``define_busy_then_retire`` was stopped by the same limit at cycle 13,955.
-The other 46 tests, the measurements among them, were not run. The
+The other 46 tests, the measurements among them, were not run. The FP run
+also went on and checked the adder, multiplier, max, BF16 rounding and divide
+vectors with no error before it was stopped. Its other vector files were not
+checked. The
 measurement tests were last run one by one (README, Measured results).
 
 Measurements
