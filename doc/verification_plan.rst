@@ -246,6 +246,13 @@ a reset starts from a random value and a test that depends on an initial
 value fails on some seed. Verilator keeps 2-state variables (``bit``, ``int``)
 at zero, as the language defines, so only 4-state state is randomized.
 
+The unit testbenches are built with ``-Wall`` and without ``-Wno-fatal``, so
+a Verilator warning in the testbench or in the RTL stops the build. Each
+unit keeps its waivers beside its testbench (``tb_waivers.vlt``, or
+``lint_waivers.vlt`` for lg_regs, lg_queue and lg_index), each with its
+reason. No unit waiver names an RTL file, so the RTL is waived only by the
+engine's own files in ``syn/``.
+
 UPDATE tests
 ~~~~~~~~~~~~
 
@@ -574,16 +581,37 @@ its name and value, for example
      - zero (all 32 job slots free)
    * - ``lane_bank_idle``
      - all 16 bits set (no waiter outstanding in either bank of any lane)
+   * - ``g_cache.u_cache.pending_reg``
+     - zero (no cache way waiting for its fill)
+   * - ``active_reg`` and ``vq_count_reg`` of ``g_cache.u_cache.u_fill``
+     - zero (no entry filling a line, no validate record queued)
+   * - ``g_update.u_update.u_ctl.u_slots.busy_reg``
+     - zero (all eight update slots free)
+   * - ``taken_reg`` and ``released_reg`` of the same slots
+     - no slot with a write hazard taken and not released
+   * - ``g_update.u_update.u_ctl.u_jobs.active_reg``
+     - zero (all four update job contexts free)
+   * - ``u_index.lane_busy``
+     - zero (no bag lane of lg_index holding a bag)
 
-Every name is present in all four builds (``update_q_busy`` is tied to
-zero without lg_update), so the checker needs no build guard. The check
-runs only at the end, because a pool is legitimately in use at every other
-time. A test stopped by the watchdog ends without it and has failed anyway.
+The names bound to the checker's ports are present in all four builds
+(``update_q_busy`` is tied to zero without lg_update). The last rows of the
+table are not in the architecture's list, so the checker reads them by their
+RTL names, which resolve upward into ``lg_top``. The cache and update
+registers exist only in the builds that have those units, so we read them in
+generate branches selected by ``LG_HAS_CACHE`` and ``LG_HAS_UPDATE``, and a
+build without the unit reports nothing for it. The check runs only at the
+end, because a pool is legitimately in use at every other time. A test
+stopped by the watchdog ends without it and has failed anyway.
 
-The cache's fill-pending ways, the update slots and the lane states of
-lg_index are not read yet, because the architecture (Pool state seen by
-checkers) names no signal for them. The update slots are covered in part by
-``update_q_busy`` and ``haz_valid``, and the lanes by ``lane_bank_idle``.
+Note that the slot check sees a hazard taken and not released only while the
+slot is not allocated again, because a new allocation clears both flags. A
+leaked hazard entry still shows in ``haz_valid``.
+
+The checks of the cache fills, the update slots and job contexts and the
+index bag lanes have not yet been shown to fail on a planted leak in a copy
+of the RTL. So far they have only been seen to pass, in the top-level tests
+of ``make test-long`` listed under Long set.
 
 ``haz_valid`` and ``q_job_busy`` were shown to take part with an uncommitted copy of the
 checker. With bit 2 of ``haz_valid`` forced high, ``gather_fp32_basic``,
@@ -627,6 +655,34 @@ Checkers
    * - Cover points
      - The cover properties of ``make coverage`` (see Coverage), in the
        coverage builds only.
+
+Long set
+--------
+
+``make test-long`` runs the entries of ``dv/suite.txt`` marked ``long``:
+``fp_units_long``, which checks about a million random vectors per FP32 unit
+and 200,000 chunks through lg_convert, and ``top_full``, which runs the full
+set of ``dv/tests/tests.txt`` on the default build. The full set is the quick
+set with two more random mixes and the measurements below. A test that is
+known to fail is listed with its reason in ``dv/tests/known_failures.txt``
+and is reported as known without failing the run. ``dv/run_suite.py`` stops
+an entry after 3,600 seconds and ``dv/tests/run_tests.py`` stops a single
+simulation after 900 seconds, and either limit counts as a failure.
+
+The last run of ``make test-long JOBS=2`` on four cores shared with other
+builds (load average 28 to 47) did not finish. Both entries were stopped by
+the 3,600-second limit, so the run reported ``0 passed, 2 failed`` after 60
+minutes. In that hour ``fp_units_long`` only wrote its vector files and
+checked none of them. ``top_full`` finished 22 of its 80 tests. Of those, 21
+passed and ``wrr_weights_order`` was stopped by the 900-second limit at cycle
+9,760, before any check. The test runner went on after the entry was stopped
+and finished 12 more tests in the next 25 minutes. Eleven passed and
+``define_busy_then_retire`` was stopped by the same limit at cycle 13,955.
+The other 46 tests, the measurements among them, were not run. The FP run
+also went on and checked the adder, multiplier, max, BF16 rounding and divide
+vectors with no error before it was stopped. Its other vector files were not
+checked. The
+measurement tests were last run one by one (README, Measured results).
 
 Measurements
 ------------
