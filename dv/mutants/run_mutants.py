@@ -18,6 +18,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -28,8 +29,13 @@ TABLE = os.path.join(ROOT, 'dv', 'mutants', 'mutants.tsv')
 WORK = os.path.join(ROOT, 'build', 'mutants')
 UNIT_COMMAND = re.compile(r'^make -C (dv/unit/[\w-]+) test$')
 FAIL_LINE = re.compile(r'^\s*FAIL\b|^%Error|^%Fatal')
-# make reports a status of 128 or more when the test binary died on a signal
-CRASH_LINE = re.compile(r'Segmentation fault|core dumped|^make: \*\*\* .*Error (1[3-9]\d|12[89]|2\d\d)\b')
+# A test binary that dies on a signal is reported by make when it ran the
+# binary itself, by bash when the binary ran inside a loop of the recipe, and
+# as a status of 128 or more when the recipe passed the status on
+SIGNAL_NAMES = r'(Segmentation fault|Aborted|Bus error|Illegal instruction|Floating point exception|Killed)'
+CRASH_LINE = re.compile(r'Segmentation fault|core dumped'
+                        r'|^make(\[\d+\])?: \*\*\* .*(Error (1[3-9]\d|12[89]|2\d\d)\b|\] %s)'
+                        r'|^(/bin/)?bash: line \d+: +\d+ %s' % (SIGNAL_NAMES, SIGNAL_NAMES))
 COPIED = ('Makefile', 'rtl', 'dv', 'syn', 'sw')
 
 
@@ -67,14 +73,29 @@ def make(folder, target, build, cwd, log, jobs, timeout=None, environment=None):
 
 
 def run_test(folder, build, cwd, log, jobs, timeout):
-    """Runs the unit test and stops it at its first failing line."""
-    command = ['make', '-C', folder, 'test', 'BUILD=' + build, 'JOBS=%d' % jobs]
-    deadline = time.time() + timeout
+    """Runs the unit test and stops it at its first failing line.
+
+    The recipe runs under bash, because dash says nothing when a binary in a
+    loop dies on a signal, and the loop then prints an ordinary FAIL line. A
+    crash reported before the first failing line is therefore no kill."""
+    command = ['make', '-C', folder, 'test', 'BUILD=' + build, 'JOBS=%d' % jobs,
+               'SHELL=/bin/bash']
     with open(log, 'a') as out:
         out.write('$ %s\n' % ' '.join(command))
         out.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
+
+        # A test that hangs without output is stopped at the deadline as well
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            if process.poll() is None:
+                os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
         failed = False
         crashed = False
         try:
@@ -82,21 +103,21 @@ def run_test(folder, build, cwd, log, jobs, timeout):
                 out.write(line)
                 if CRASH_LINE.search(line):
                     crashed = True
+                    break
                 if FAIL_LINE.search(line):
                     failed = True
                     break
-                if time.time() > deadline:
-                    break
         finally:
+            timer.cancel()
             if process.poll() is None:
                 os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-    if failed:
-        return 'killed'
-    if time.time() > deadline:
-        return 'timed out'
     if crashed:
         return 'crashed'
+    if failed:
+        return 'killed'
+    if expired.is_set():
+        return 'timed out'
     return 'killed' if process.returncode != 0 else 'survived'
 
 
