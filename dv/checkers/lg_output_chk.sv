@@ -33,6 +33,7 @@ module lg_output_chk (
     input logic                         ro_valid,
     input logic                         ro_ready,
     input logic                         ro_last,
+    input logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
     input logic                         bag_done_valid,
     input logic [        `LG_JOB_W-1:0] bag_done_job,
     input logic                         cmp_valid,
@@ -153,6 +154,13 @@ module lg_output_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     bag_done_valid |-> bags_open_reg[bag_done_job] != 0)
   else $error("lg_output: bag_done for job %0d with no bag open", bag_done_job);
+
+  // lg_queue_jobs does not check the slot, so a bag_done on a free slot
+  // would make it ask for a completion record
+  a_bag_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bag_done_valid |-> job_info[bag_done_job*`LG_JI_W+`LG_JI_VALID])
+  else $error("lg_output: bag_done for job slot %0d, which is not valid", bag_done_job);
 
   // Completion records
   a_cmp_stable :

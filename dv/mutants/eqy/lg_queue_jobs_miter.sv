@@ -394,9 +394,9 @@ module lg_queue_jobs_miter (
     end
 
     // Interface rule assumed here: a bag ends only for a valid job slot.
-    // a_bag_done of the output checker asks for a bag open for the job.
-    // Without it, a bag_done on a free slot at its last bag asks for a
-    // record in the design and not with the fault.
+    // Simulation checks it with a_bag_done_slot of the output checker, but
+    // no proof covers it. Without it, a bag_done on a free slot at its last
+    // bag asks for a record in the design and not with the fault.
     always @(*) begin
         assume (!bag_done_valid || gold_job_valid[bag_done_job]);
     end
