@@ -170,9 +170,12 @@ def prepare_base(folder, jobs, timeout):
     open(log, 'w').close()
 
     # The suite runner may be building the same folder at the same time
+    start = time.time()
     with open(unit_lock_path(folder), 'w') as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         status = make(folder, 'build', build, ROOT, log, jobs, timeout)
+    print('%s unchanged build %s, %.0f s' % (folder, 'done' if status == 0 else 'failed',
+                                             time.time() - start), flush=True)
     return build if status == 0 else None
 
 
@@ -266,16 +269,19 @@ def main():
     def one(row):
         folder = folders[row['test']]
         if folder is None:
-            return row, 'no unit test named %s' % row['test']
+            return row, 'no unit test named %s' % row['test'], 0.0
         if bases.get(folder) is None:
-            return row, 'unchanged build failed'
-        return row, run_row(row, folder, bases[folder], per_build, args.timeout)
+            return row, 'unchanged build failed', 0.0
+        start = time.time()
+        status = run_row(row, folder, bases[folder], per_build, args.timeout)
+        return row, status, time.time() - start
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status in pool.map(one, rows):
+        for row, status, seconds in pool.map(one, rows):
             results.append((row, status))
-            print('%s %-9s %s (%s)' % (row['id'], status, row['file'], row['test']), flush=True)
+            print('%s %-9s %s (%s) %.0f s' % (row['id'], status, row['file'], row['test'], seconds),
+                  flush=True)
 
     for row in waived:
         print('%s %s' % (row['id'], row['status']))
