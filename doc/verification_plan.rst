@@ -858,14 +858,19 @@ failure. ``make mutants-ci`` runs the rows of the units named in
 ``dv/mutants/ci_units.txt``, each of which has had every one of its rows run,
 and fails unless each ends as the table records.
 
-The table below gives the outcome of all 40 rows as last run with
-``make mutants`` (``run_mutants.py --only``). A unit joins
-``ci_units.txt`` once every one of its rows has been run and none survives.
-A simulation that crashes is not a kill. Because a binary linked from reused
+The runner reads the test's output as it comes and stops at the first
+``FAIL`` line. The recipe runs under bash, because a binary that dies on a
+signal inside the recipe's loop is then reported by the shell and counted as
+a crash, where dash would let the loop print an ordinary ``FAIL`` line. A
+simulation that crashes is not a kill. Because a binary linked from reused
 objects can crash before its first test, the runner builds a crashed copy
 again from scratch and counts only that second run. This is how M27 first
 showed a segmentation fault and is now killed by ``descriptor_read_error``
 of ``queue_unit``.
+
+The table below gives the outcome of all 40 rows by unit test. A unit joins
+``ci_units.txt`` once every one of its rows has been run and none survives,
+and every unit is listed now.
 
 .. list-table:: Mutant outcomes by unit test
    :header-rows: 1
@@ -906,7 +911,7 @@ of ``queue_unit``.
    * - ``track_unit``
      - M01 to M03
      - M01 proved equivalent, M02 and M03 killed
-     - no
+     - yes
    * - ``reduce_unit``
      - M15 to M17
      - all killed
@@ -923,6 +928,55 @@ of ``queue_unit``.
      - M37 to M40
      - M40 waived, the rest killed
      - yes
+
+Every row was counted once with an older runner that could not tell a
+crash from a kill, so all rows that the table does not waive or mark
+equivalent are being run again with the current one, a few units at a time
+(``run_mutants.py --jobs 2 --check --only <rows>`` on cores 0 to 3 of a
+shared machine). The rows run again so far are given below, with the first
+failing test of each and what stopped it. The time is the wall-clock time of
+the row from copy to first failure. It leaves out the unchanged unit build,
+which took 2,667 s for ``track_unit`` under the same load.
+
+.. list-table:: Rows run again with the current runner
+   :header-rows: 1
+   :widths: 8 16 18 44 14
+
+   * - Row
+     - Unit test
+     - First failure
+     - Stopped by
+     - Time
+   * - M02
+     - ``track_unit``
+     - ``random`` seed 1
+     - cycle watchdog (400,000 cycles), because the tracker never reports
+       its reset bring-up done and takes no landing
+     - 860 s
+   * - M03
+     - ``track_unit``
+     - ``hazard`` seed 1
+     - assertion ``ap_no_hazard_fetches`` of ``lg_track_chk``
+     - 605 s
+   * - M37
+     - ``cache_unit``
+     - ``inv_range`` seed 1
+     - cycle watchdog (400,000 cycles)
+     - 89 s
+   * - M38
+     - ``cache_unit``
+     - ``skew`` seed 1
+     - testbench check that no invalidation is still running at the end
+     - 67 s
+   * - M39
+     - ``cache_unit``
+     - ``skew`` seed 1
+     - assertion ``a_valid_pending`` of ``lg_cache_chk``
+     - 135 s
+
+The other killed rows (M04 to M11, M14 to M29, M31 to M34 and M36) have not
+yet been run again with the current runner. ``make mutants-ci`` has not been
+run as a whole on this runner, so its wall-clock time is not known.
 
 M13 and M40 are the two rows the table may waive, each with its reason in
 the status column.
@@ -1068,8 +1122,8 @@ the design make this inductive and are asserted with it. A free slot has no
 update waiting or running and wants no record. The pointer of the record
 arbiter stays below 33, so the arbiter grants only a requesting slot. The
 proof assumes one interface rule, that ``bag_done`` names only a valid slot.
-The output checker's ``a_bag_done`` allows a ``bag_done`` only for a job with
-a bag open, but that this job's slot is always valid is not proved. Without
+The output checker asserts this rule in simulation (``a_bag_done_slot``),
+but no proof covers it. Without
 the rule a ``bag_done`` on a free slot at its last bag asks for a record in the
 design and not with the fault. The arrays of lg_queue_jobs are mapped to
 flops before the model is written (``memory_map``), because with SMT-LIB
