@@ -958,6 +958,33 @@ which took 2,667 s for ``track_unit`` under the same load.
      - ``hazard`` seed 1
      - assertion ``ap_no_hazard_fetches`` of ``lg_track_chk``
      - 605 s
+   * - M06
+     - ``fetch_unit``
+     - ``random`` seed 1
+     - testbench check that each read leaves on the port its address hash
+       names
+     - 132 s
+   * - M07
+     - ``fetch_unit``
+     - ``random`` seed 1
+     - testbench check that each read leaves on the port its address hash
+       names
+     - 87 s
+   * - M18
+     - ``output_unit``
+     - ``reset_early_done``
+     - mismatch of 512 written memory bytes
+     - 76 s
+   * - M19
+     - ``output_unit``
+     - ``records``
+     - testbench watchdog (no progress for 50,000 cycles)
+     - 97 s
+   * - M20
+     - ``output_unit``
+     - ``memory``
+     - testbench check that no byte is written twice
+     - 102 s
    * - M37
      - ``cache_unit``
      - ``inv_range`` seed 1
@@ -974,8 +1001,8 @@ which took 2,667 s for ``track_unit`` under the same load.
      - assertion ``a_valid_pending`` of ``lg_cache_chk``
      - 135 s
 
-The other killed rows (M04 to M11, M14 to M29, M31 to M34 and M36) have not
-yet been run again with the current runner. ``make mutants-ci`` has not been
+The other killed rows (M04, M05, M08 to M11, M14 to M17, M21 to M29, M31 to
+M34 and M36) have not yet been run again with the current runner. ``make mutants-ci`` has not been
 run as a whole on this runner, so its wall-clock time is not known.
 
 M13 and M40 are the two rows the table may waive, each with its reason in
