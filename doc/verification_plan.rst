@@ -1002,8 +1002,11 @@ which took 2,667 s for ``track_unit`` under the same load.
      - 135 s
 
 The other killed rows (M04, M05, M08 to M11, M14 to M17, M21 to M29, M31 to
-M34 and M36) have not yet been run again with the current runner. ``make mutants-ci`` has not been
-run as a whole on this runner, so its wall-clock time is not known.
+M34 and M36) have not yet been run again with the current runner, so their
+status in the table still comes from the older one. ``make mutants-ci`` has
+not been run as a whole with the current runner, and its wall-clock time is
+not known. The ten rows above took 2,250 s in all, without the unchanged
+unit builds.
 
 M13 and M40 are the two rows the table may waive, each with its reason in
 the status column.
