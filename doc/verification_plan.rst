@@ -985,6 +985,26 @@ which took 2,667 s for ``track_unit`` under the same load.
      - ``memory``
      - testbench check that no byte is written twice
      - 102 s
+   * - M21
+     - ``index_unit``
+     - ``basic`` seed 1
+     - cycle watchdog (200,000 cycles, 17 of 40 bags ended)
+     - 475 s
+   * - M22
+     - ``regs_unit``
+     - read and write of every RW register
+     - mismatch of read data and write response
+     - 171 s
+   * - M23
+     - ``regs_unit``
+     - reset values of every register
+     - mismatch of read data
+     - 148 s
+   * - M24
+     - ``regs_unit``
+     - reset in the middle of traffic
+     - testbench check that no response is given during reset
+     - 153 s
    * - M37
      - ``cache_unit``
      - ``inv_range`` seed 1
@@ -1001,11 +1021,11 @@ which took 2,667 s for ``track_unit`` under the same load.
      - assertion ``a_valid_pending`` of ``lg_cache_chk``
      - 135 s
 
-The other killed rows (M04, M05, M08 to M11, M14 to M17, M21 to M29, M31 to
+The other killed rows (M04, M05, M08 to M11, M14 to M17, M25 to M29, M31 to
 M34 and M36) have not yet been run again with the current runner, so their
 status in the table still comes from the older one. ``make mutants-ci`` has
 not been run as a whole with the current runner, and its wall-clock time is
-not known. The ten rows above took 2,250 s in all, without the unchanged
+not known. The 14 rows above took 3,197 s in all, without the unchanged
 unit builds.
 
 M13 and M40 are the two rows the table may waive, each with its reason in
