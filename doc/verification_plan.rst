@@ -1005,6 +1005,21 @@ which took 2,667 s for ``track_unit`` under the same load.
      - reset in the middle of traffic
      - testbench check that no response is given during reset
      - 153 s
+   * - M26
+     - ``regs_unit``
+     - first write
+     - testbench watchdog (no write response within 20,000 cycles)
+     - 111 s
+   * - M28
+     - ``index_unit``
+     - ``basic`` seed 1
+     - cycle watchdog (200,000 cycles, 8 of 40 bags ended)
+     - 77 s
+   * - M29
+     - ``index_unit``
+     - ``abort_streaming``
+     - testbench check that a lane issues no row after its stop
+     - 59 s
    * - M37
      - ``cache_unit``
      - ``inv_range`` seed 1
@@ -1021,11 +1036,11 @@ which took 2,667 s for ``track_unit`` under the same load.
      - assertion ``a_valid_pending`` of ``lg_cache_chk``
      - 135 s
 
-The other killed rows (M04, M05, M08 to M11, M14 to M17, M25 to M29, M31 to
+The other killed rows (M04, M05, M08 to M11, M14 to M17, M25, M27, M31 to
 M34 and M36) have not yet been run again with the current runner, so their
 status in the table still comes from the older one. ``make mutants-ci`` has
 not been run as a whole with the current runner, and its wall-clock time is
-not known. The 14 rows above took 3,197 s in all, without the unchanged
+not known. The 17 rows above took 3,444 s in all, without the unchanged
 unit builds.
 
 M13 and M40 are the two rows the table may waive, each with its reason in
