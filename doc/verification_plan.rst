@@ -1007,7 +1007,7 @@ which took 2,667 s for ``track_unit`` under the same load.
      - 153 s
    * - M26
      - ``regs_unit``
-     - first write
+     - first test of the run
      - testbench watchdog (no write response within 20,000 cycles)
      - 111 s
    * - M28
