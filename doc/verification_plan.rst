@@ -1080,12 +1080,12 @@ and every unit is listed now.
      - all killed
      - yes
    * - ``update_unit``
-     - M31, M32, M34
+     - M31, M32, M34, M35
      - all killed
      - yes
    * - ``update_ctl_unit``
-     - M33, M35, M36
-     - M35 proved equivalent, the rest killed
+     - M33, M36
+     - all killed
      - yes
    * - ``cache_unit``
      - M37 to M40
@@ -1253,9 +1253,10 @@ write or read response has not come within 20,000 cycles.
 The rows of lg_update (M31 to M36) run against ``update_unit`` for the data
 half's arithmetic and against ``update_ctl_unit`` for the rest, because the
 data half's testbench does not contain lg_update_ctl or lg_update_write.
-M35 sets ``killed_reg`` of lg_update_step in reset. The step sequencer
-reads the flag only in ST_DONE and clears it in ST_IDLE, where reset leaves
-it, so the fault cannot be seen. It is proved equivalent with eqy, as below.
+M35 leaves ``root_killed_reg`` of lg_update_step clear when a slot is
+cancelled while its root is being taken, so the cancelled slot's step would
+still be sent. ``update_unit`` kills it, because its testbench cancels and
+restarts slots at times chosen to meet the root and divide stages.
 M40 (the reset value of ``turn_reg`` in lg_cache_data) stays waived with its
 reason in the table. It is not equivalent at the ports of lg_cache_data,
 because at the first bank clash after reset the other fill write queue is
@@ -1271,22 +1272,6 @@ eqy or ``dv/mutants/eqy/<row>.ys`` for a miter proved by induction. The
 runner applies the row's fault to a copy of its file under
 ``build/mutants-eqy/<row>/`` and fails unless every part of the proof passes.
 A proof that errors or runs past 30 minutes fails as well.
-
-A fault in a reset value is only equivalent from reset, so the module is
-placed in a small wrapper (``lg_update_step_reset.v`` for M35). Its one
-register with an initial value holds the module in reset for the first cycle,
-and the wrapper outputs are held at zero in that cycle. The wrapper register,
-the reset net, the state register and the faulty register are left unmatched,
-so the partitions that read them contain the whole sequencer from reset
-rather than cutting it. The proofs use the sby strategy with the abc pdr
-engine, which is unbounded. The floating-point units are read as black
-boxes. Their inputs are proved equal and their outputs are shared by gold
-and gate, which is sound because both sides contain the same unchanged
-units. The black boxes are given the outside reset, because a net that
-feeds a black box is always cut, and the unit reset would otherwise reach
-the sequencer as a free input. The reset input of the units is therefore not
-compared. eqy runs with x-propagation, so where the gold value is undefined
-(a data register before its first load) any gate value is accepted.
 
 M12 could not be proved with eqy. The stage 0 registers of lg_convert must
 stay unmatched, and the abc pdr engine then has to find the invariant that
@@ -1328,10 +1313,6 @@ Yosys and yosys-smtbmc itself, with the model preparation that sby uses.
      - lg_queue_jobs with lg_queue_cmpl
      - miter, base case and induction
      - proved under the bag_done rule, 1 min 12 s wall
-   * - M35
-     - lg_update_step
-     - eqy, 166 partitions
-     - all proved, 3 min 49 s wall
    * - M01
      - lg_track, then lg_track_entries
      - combinational miter, then miter with base case and induction
@@ -1397,12 +1378,6 @@ parts run one after the other in the runner, so ``run_eqy.py`` gives M01 a
 limit of 90 minutes in place of the 30 minutes of ``make mutants-eqy``.
 ``python3 dv/mutants/run_eqy.py --only M01`` passed in 43 minutes 46
 seconds at the same load.
-
-To show that the setup can fail, the M35 proof was also run once by hand on
-a copy that has the M35 fault and, in addition, keeps ``killed_reg`` in
-ST_IDLE instead of clearing it, so no result is ever reported. eqy then
-failed on exactly one partition of 166, the one that holds ``finished``.
-That copy is not part of ``make mutants-eqy``.
 
 The M12 proof was run the same way on a copy of the table whose M12 fault
 is ``if (dl_valid) begin``, which loads stage 0 while the pipeline holds.
