@@ -1573,13 +1573,17 @@ needed.
      - Netlists
      - Result
      - Compile, simulation
-   * - ``make gate-reset GATE_RTL=1``
+   * - ``make gate-reset GATE_RTL=1``, before the address resets
      - none
      - fail. VALID, READY and ``irq`` low and known from reset cycle 1.
        ``m_axi_rd0_araddr``, ``m_axi_rd1_araddr`` and ``m_axi_wr_awaddr``
        stay X (bits 63 to 6) through the 600 cycles, never while their
        VALID is high
      - 98 s and 633 MB, 77 s and 269 MB
+   * - ``make gate-reset GATE_RTL=1``, with the address resets
+     - none
+     - pass, every watched output known from reset cycle 1
+     - 37 s and 638 MB, 50 s and 272 MB
    * - ``make gate-reset GATE_MIX=lg_cache``
      - lg_cache
      - fail, exactly as the RTL
@@ -1603,11 +1607,15 @@ needed.
        RTL run
      - 1,084 s and 646 MB, 946 s and 270 MB
 
-The address outputs fail the reset rule in the RTL as well, so the netlist
-is not at fault. The AR address comes from ``ar_addr_reg`` in lg_fetch_port
-and the AW address from the burst register of lg_output_write, and neither
-is reset. Resetting those registers, or forcing the address to zero while
-its VALID is low, would meet the rule.
+The address outputs failed the reset rule in the RTL as well, so the
+netlists were not at fault. The AR address came from ``ar_addr_reg`` in
+lg_fetch_port and the AW address from the output word of lg_output_write's
+AW skid buffer, and neither was reset. Both are now reset (the skid buffer
+takes ``RESET_DATA``, which also keeps its output word until a word is
+taken), and ``make gate-reset GATE_RTL=1`` passes. The unit and mixed runs
+above used netlists of the RTL before this change and were not made again.
+lg_cache's ``lc_addr`` is an internal address between units, not a port of
+the engine, and is still not reset.
 
 Runs not made
 ~~~~~~~~~~~~~

@@ -226,26 +226,35 @@ module lg_cache (
         end
     end
 
-    wire [TAG_W-1:0] tag_rd[0:WAYS-1];
+    wire [     TAG_W-1:0] tag_rd        [0:WAYS-1];
+    wire [WAYS*TAG_W-1:0] tag_word;
+    wire [      WAYS-1:0] tag_write_way;
 
+    // Tags of all four ways in one RAM row, a write group per way. A tag write
+    // takes its own cycle (tag_free), so the read port never sees a write to
+    // the set it reads.
     generate
         for (w = 0; w < WAYS; w = w + 1) begin : g_tag
-            wire write = tw_valid_reg && (tw_way_reg == w);
-
-            lg_ram_sp #(
-                .WIDTH (TAG_W),
-                .DEPTH (SETS),
-                .ADDR_W(SET_W)
-            ) u_tags (
-                .clk    (clk),
-                .en     ((s0_op != OP_NONE) || write),
-                .wr_en  (write),
-                .addr   (tw_valid_reg ? tw_set_reg : s0_set),
-                .wr_data(tw_tag_reg),
-                .rd_data(tag_rd[w])
-            );
+            assign tag_write_way[w] = (tw_way_reg == w);
+            assign tag_rd[w]        = tag_word[w*TAG_W+:TAG_W];
         end
     endgenerate
+
+    lg_ram_1r1w #(
+        .WIDTH (WAYS * TAG_W),
+        .DEPTH (SETS),
+        .ADDR_W(SET_W),
+        .GROUPS(WAYS)
+    ) u_tags (
+        .clk    (clk),
+        .wr_en  (tw_valid_reg),
+        .wr_mask(tag_write_way),
+        .wr_addr(tw_set_reg),
+        .wr_data({WAYS{tw_tag_reg}}),
+        .rd_en  (s0_op != OP_NONE),
+        .rd_addr(s0_set),
+        .rd_data(tag_word)
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin

@@ -665,12 +665,8 @@ module tb_cache;
     endfunction
 
     function automatic logic [31:0] tag_at(int way, int set);
-        case (way)
-            0: return 32'(u_dut.g_tag[0].u_tags.g_flops.mem_reg[set]);
-            1: return 32'(u_dut.g_tag[1].u_tags.g_flops.mem_reg[set]);
-            2: return 32'(u_dut.g_tag[2].u_tags.g_flops.mem_reg[set]);
-            default: return 32'(u_dut.g_tag[3].u_tags.g_flops.mem_reg[set]);
-        endcase
+        logic [127:0] row = u_dut.u_tags.g_flops.mem_reg[set];
+        return row[way*32+:32];
     endfunction
 
     // Cache state left behind
