@@ -359,8 +359,9 @@ example, row 0x1234 of table 5 slot 1 goes to set ``0x34 ^ 0x24 ^ 0x45 =
 sweep can rebuild a line's full row number from its tag and set.
 
 Lookups, sweep steps and update invalidations share a three-stage tag
-pipeline. S0 reads the four way-banks of tags (one single-port RAM each) in
-parallel. S1 compares the tags with the key, or for a sweep step rebuilds the
+pipeline. S0 reads the tags of all four ways in one word of a 128 x 128
+one-read one-write RAM (two register-file macros), with a write group per
+way. S1 compares the tags with the key, or for a sweep step rebuilds the
 four rows and subtracts the first row of the range. S2 reads the valid,
 fill-pending and pseudo-LRU flops of the set and decides:
 
