@@ -6,7 +6,8 @@ the requirements and the plan. Each finding below was shown with a concrete
 failing case and the plan was changed. A second review of the plan added
 findings R2-1 to R2-6, and a review of the later plan changes (merges into
 landed entries, cache copies at two beats per cycle, hazard decisions in T3,
-aborts together, Adagrad at beat rate) added R3-1 to R3-5. The last column
+aborts together, Adagrad at beat rate) added R3-1 to R3-5. Rows T-1 and on
+are design faults that the top-level tests found later. The last column
 names the test or run that covers the finding and says where that check has
 not been built yet.
 
@@ -323,3 +324,15 @@ target, and *minor* otherwise.
      - Top-level ``abort_wait_write_shared`` (280 cycles) and the R3-5 phase
        of ``measure_abort_time``. lg_index unit test ``abort_bank`` and
        lg_assemble unit test ``banks``.
+   * - T-1
+     - Queue 1 is aborted while lg_output reads out a finished bag of it. The
+       lane in readout is still active in lg_reduce with ``lane_done``
+       cleared, so the abort takes it for an open bag and closes it again as
+       ABORTED. ``lane_done`` rises during the readout and stays set after
+       the lane is freed, although the bag's result is already leaving.
+     - serious
+     - The abort skips the lane that lg_reduce is reading out, because its
+       result has started to leave. lg_reduce_chk asserts that ``lane_done``
+       stays low on a lane during its readout (``a_done_reading``).
+     - Top-level ``abort_draining_and_error`` (seed 100, no-cache build),
+       where the ABORT meets the readout of a lane of the draining queue.

@@ -397,6 +397,7 @@ module lg_reduce (
     );
 
     // Lane control
+    wire lane_reading = !ro_req_ready;
     wire close_mean = (in_pool == `LG_POOL_MEAN) && (cv_cause == `LG_EC_NONE);
 
     always @(posedge clk) begin : p_lane_control
@@ -436,11 +437,13 @@ module lg_reduce (
                 recip_need_reg[cv_lane]   <= close_mean && (cv_count > 1);
             end
 
-            // Abort ends the queue's open bags once their chunks drain
+            // Abort ends the queue's open bags once their chunks drain. The
+            // lane in readout is active with lane_done already cleared, and
+            // its result has started to leave, so it must be skipped.
             if (abort_valid) begin
                 for (l = 0; l < LANES; l = l + 1) begin
                     if (lane_active_reg[l] && !lane_drop_reg[l] && !lane_closing_reg[l] &&
-                        !lane_done_reg[l] &&
+                        !lane_done_reg[l] && !(lane_reading && (ro_lane == l[`LG_LANE_W-1:0])) &&
                         abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]]) begin
                         lane_drop_reg[l]    <= 1'b1;
                         lane_closing_reg[l] <= 1'b1;

@@ -101,6 +101,10 @@ module lg_reduce_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (lane_done & ~open_reg) == '0)
   else $error("lg_reduce: lane_done %0h on a lane that is not framed", lane_done);
 
+  a_done_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) reading_reg |-> !lane_done[reading_lane_reg])
+  else $error("lg_reduce: lane_done on lane %0d during its readout", reading_lane_reg);
+
   a_req_done :
   assert property (@(posedge clk) disable iff (!rst_n) req_take |-> lane_done[ro_req_lane])
   else $error("lg_reduce: readout of lane %0d that is not finished", ro_req_lane);
