@@ -7,7 +7,7 @@ failing case and the plan was changed. A second review of the plan added
 findings R2-1 to R2-6, and a review of the later plan changes (merges into
 landed entries, cache copies at two beats per cycle, hazard decisions in T3,
 aborts together, Adagrad at beat rate) added R3-1 to R3-5. Rows T-1 and on
-are design faults that the top-level tests found later. The last column
+are design faults that tests and checks found later. The last column
 names the test or run that covers the finding and says where that check has
 not been built yet.
 
@@ -336,3 +336,15 @@ target, and *minor* otherwise.
        stays low on a lane during its readout (``a_done_reading``).
      - Top-level ``abort_draining_and_error`` (seed 100, no-cache build),
        where the ABORT meets the readout of a lane of the draining queue.
+   * - T-2
+     - The engine leaves reset with ``m_axi_rd0_araddr``,
+       ``m_axi_rd1_araddr`` and ``m_axi_wr_awaddr`` unknown until the first
+       request, because the AR address register of lg_fetch_port and the
+       output word of lg_output_write's AW skid buffer were not reset. No
+       protocol is broken, since VALID is low, but an address output is a
+       control output that must be known after reset.
+     - minor
+     - Both registers are reset. The skid buffer takes ``RESET_DATA``, which
+       also keeps its output word until a word is taken.
+     - ``make gate-reset GATE_RTL=1`` (every watched output known from
+       reset cycle 1).
