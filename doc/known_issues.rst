@@ -3,11 +3,10 @@ Known issues
 
 Each entry is a limit of the design as built, a check that was not run, or a
 target that is missed, with its reason. Figures name the make target that
-measured them. The top-level tests listed as failing in
-``dv/tests/known_failures.txt`` are the cache comparison of
-``measure_int8_cached`` in ``make test-long`` and
-``abort_draining_and_error`` in the no-cache build. Neither fails
-``make test``.
+measured them. The one top-level test listed as failing in
+``dv/tests/known_failures.txt`` is the cache comparison of
+``measure_int8_cached`` in ``make test-long``. No test of ``make test``
+fails.
 
 Targets missed
 --------------
@@ -119,8 +118,6 @@ Design limits
   still pending in its set is not filled a second time.
 * lg_cache's ``lc_addr`` (the address it hands lg_fetch) is not reset. It is
   never X while its valid is high, and it is not a port of the engine.
-
-@ABORTFIX@
 
 Checks not run or not met
 -------------------------
