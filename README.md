@@ -86,11 +86,13 @@ follow `nproc`, and `JOBS=n` overrides it.
 | `make test` | unit tests, the quick top-level set on the default build and the reduced set on the other builds |
 | `make test-long` | longer vector sets and the measurements |
 | `make coverage` | the CI sets again on coverage builds, with lines and branches per unit and the verification plan's cover points, failing below 90 % or on a cover point not hit (outside CI) |
-| `make model` | Murphi models of the tracker protocol (needs the Debian package rumur) |
+| `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
+| `make formal` | SymbiYosys proofs at small sizes of the FIFOs, arbiters, table reference counts, lg_fetch_port's ID pool and the tracker (outside CI) |
 | `make mutants` | deliberate one-line faults, each against its test |
 | `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
 | `make mutants-eqy` | eqy proofs in `dv/mutants/eqy` of the faults the table marks equivalent |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
+| `make gate-reset`, `make gate-test` | the synthesized netlists in Icarus from an all-X start: the reset check and the case `gate_gather_update` against the reference model (outside CI) |
 
 Every testbench is built with Verilator's `--x-assign unique --x-initial
 unique` and run with `+verilator+rand+reset+2` on the test's own seed, so
@@ -115,6 +117,8 @@ A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `JOBS`, and ends its output with a line `N passed, N failed`. It is listed in
 `dv/suite.txt` as `make -C dv/unit/<unit> test`, which is all the suite and the
 mutant runner need.
+Every unit testbench is built with Verilator `-Wall` and stops on a warning,
+with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
 CI aims at ten minutes on four cores. `.ci/run` took 28 minutes 57 seconds
 on four cores (`taskset -c 0-3 bash .ci/run` in a clean clone with an empty
@@ -127,10 +131,13 @@ reduced sets of the other builds 128 to 534 seconds each.
 Figures are measured by the make target named, with the memory model at a
 fixed 200-cycle read latency where a throughput is given. The `make
 test-long` figures were measured by running its measurement tests on their
-own on the released RTL (`python3 dv/tests/run_tests.py full --build default
---only <tests>`), because `make test-long` as a whole has not been run to the
-end (see `doc/known_issues.rst`). The synthesis figures are from the RTL
-before this release's design changes (see below).
+own (`python3 dv/tests/run_tests.py full --build default --only <tests>`),
+because `make test-long` as a whole has not been run to the end (see
+`doc/known_issues.rst`). The UPDATE figures were measured on the released
+lg_update. The other throughput and abort figures were measured before the
+last four changes of this release (Adagrad overlap in lg_update, the shared
+cache tag RAM, an abort that skips the lane in readout and the reset port
+addresses) and were not measured again.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -144,15 +151,13 @@ before this release's design changes (see below).
 | Abort time in every abort test of the quick and reduced sets | within 1,000 cycles | at most 642 cycles (`abort_staged_unframed`, no-cache build) | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
 | Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
-| UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 11.97 and 4.97 | `make test-long` (`measure_update_throughput`) |
+| UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
 | Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires), RTL before this release | no negative slack | 2,861,227 cells, 499,947 um^2 of cells and macros, 255 macros; -82 ps worst setup slack, 426 failing endpoints, all in lg_assemble | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed in
-`dv/tests/known_failures.txt`, so it does not fail `make test-long`. The
-UPDATE figures were measured before the last change to lg_update, which only
-takes jobs of aborting queues at once.
+`dv/tests/known_failures.txt`, so it does not fail `make test-long`.
 
 `make synth` synthesizes the engine unit by unit. Each of the twelve units
 is one run of the flow's Yosys synthesis (four at a time, `SYNTH_JOBS`),
