@@ -29,6 +29,14 @@ units_of() {
     esac
 }
 
+# lg_reduce keeps its lanes as modules of their own, because ABC on the
+# flat unit was stopped by the kernel at 8 to 11 GB, twice
+flow_flags_of() {
+    case "$1" in
+        lg_reduce) echo "SYNTH_HIERARCHICAL=1" ;;
+    esac
+}
+
 # Runs the flow's Yosys synthesis of one module into build/pnr/<module>
 synth_one() {
     local top=$1
@@ -36,7 +44,7 @@ synth_one() {
     local dir="$root/build/pnr/$top"
     local target="$dir/results/asap7/$top/base/1_2_yosys.v"
     rm -f "$target"
-    FLOW_TARGET="$target" bash "$root/syn/run_pnr.sh" "$top" "$@"
+    FLOW_TARGET="$target" bash "$root/syn/run_pnr.sh" "$top" $(flow_flags_of "$top") "$@"
 }
 
 # Prints the netlist that synthesis left for a module, or fails
@@ -75,7 +83,8 @@ time_design() {
     local cells=0 area=0 macros=0 stat netlist c a
     for stat in $stats; do
         [ -s "$stat" ] || { echo "no synthesis statistics at $stat"; return 1; }
-        c=$(awk '/cells$/ && !done {print $1; done=1} /Number of cells:/ && !done {print $NF; done=1}' "$stat")
+        c=$(awk '/=== design hierarchy ===/ {done=0} /cells$/ && !done {cells=$1; done=1}
+                 /Number of cells:/ && !done {cells=$NF; done=1} END {print cells}' "$stat")
         a=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" | tail -1)
         [ -n "$c" ] && [ -n "$a" ] || { echo "cell count or area missing in $stat"; return 1; }
         cells=$((cells + c))
@@ -102,7 +111,9 @@ unit_table() {
     for unit in "$@"; do
         stat="$root/build/pnr/$unit/reports/asap7/$unit/base/synth_stat.txt"
         [ -s "$stat" ] || { echo "no synthesis statistics at $stat"; return 1; }
+        # A hierarchical netlist's totals follow its design hierarchy line
         awk -v unit="$unit" '
+            /=== design hierarchy ===/ { cells = 0; flops = 0; macros = 0 }
             /cells$/ && !cells { cells = $1 }
             $NF ~ /^(DFF|SDF|ASYNC_DFF|DHL|DLL)/ { flops += $1 }
             $NF ~ /^fake(ram|regfile)/ { macros += $1 }
