@@ -29,7 +29,19 @@ Targets missed
   in which they run (about 1.3 points, seen while the test was written), and
   it has not been traced further.
 
-@TIMING@
+* The whole engine misses 2.5 ns in its synthesis timing at the slow corner
+  with ideal wires (``ABC_AREA=1 make synth`` on the released RTL): -1,074 ps
+  worst setup slack, 5,184 failing endpoints, every one in lg_reduce. Every
+  other unit meets it, lg_assemble with +652 ps, so the -82 ps path of the
+  last run (lg_reduce's input stall through lg_convert's ready into
+  lg_assemble's delivery choice) is gone. The failing paths run from
+  lg_convert's output register into the first multiplier stage of every
+  lg_reduce lane through one AND3 cell of lg_reduce's own logic that drives
+  448 pins with a 3.5 ns slope. lg_reduce was synthesized with its
+  hierarchy kept, because ABC on the flat unit was stopped by the kernel
+  twice, and the mapping of lg_reduce's own logic does not see the lanes'
+  load behind their ports, so that net has no buffer tree. ``repair_design``
+  resized cells but added no buffer without a placement.
 
 * CI aims at ten minutes on four cores. The last ``.ci/run`` on four cores
   is given in the README (Running). Two attempts have been made to bring it
@@ -122,7 +134,10 @@ Design limits
 Checks not run or not met
 -------------------------
 
-@SYNTH@
+* lg_reduce's netlist keeps its lane stages as modules of their own
+  (``SYNTH_HIERARCHICAL=1``), so no optimization crosses them. It has not been
+  synthesized flat on the released RTL, because ABC was stopped by the kernel
+  at 8 GB and at 11 GB in the two flat runs made beside other work.
 * ``make gate-reset`` and ``make gate-test`` (outside CI) ran on netlists
   of lg_reconf, lg_regs, lg_assemble and lg_cache, alone and inside the RTL
   of the rest, made from the RTL before this release's address resets and
@@ -140,16 +155,13 @@ Checks not run or not met
   planted copies did not finish building. A leaked update slot also holds up
   its job, so the watchdog would end such a test before the end-of-test
   check. A pool lost before a reset in mid-test is not seen.
-* Of the 40 mutant rows, 17 were run again with the current runner, which
-  tells a crash from a kill, and all were killed (verification plan,
-  Mutants). M04, M05, M08 to M11, M14 to M17, M25, M27, M31 to M34 and M36
-  still carry their result from the older runner, though every row of a
-  unit in ``dv/mutants/ci_units.txt`` runs again in each ``make
-  mutants-ci``. M35 was drawn again on the new lg_update_step and is killed.
-  M01, M12 and M30 are proved equivalent and M13 and M40 are waived with
-  their reasons. The M30 proof assumes that ``bag_done`` names only a valid
-  job slot. The output checker asserts this in simulation
-  (``a_bag_done_slot``), and no proof covers it.
+* Of the 40 mutant rows, 35 are killed by their unit tests in ``make
+  mutants-ci`` with the runner that tells a crash from a kill (the release's
+  ``.ci/run``), M01, M12 and M30 are proved equivalent, and M13 and M40 are
+  waived with their reasons. The M30 proof assumes that ``bag_done`` names
+  only a valid job slot. The output checker asserts this in simulation
+  (``a_bag_done_slot``), and no proof covers it. ``make mutants-eqy`` was
+  not run again on the released RTL.
 * ``make test-long`` has not completed as a whole. On a loaded machine both
   of its entries stopped at the suite's one-hour limit. 34 of the 80 tests of
   the full set finished, 32 passed, and ``wrr_weights_order`` and

@@ -1094,10 +1094,13 @@ and every unit is listed now.
 
 Every row was counted once with an older runner that could not tell a
 crash from a kill, so all rows that the table does not waive or mark
-equivalent are being run again with the current one, a few units at a time
+equivalent were run again with the current one. The release's ``.ci/run``
+ran ``make mutants-ci`` over every unit of ``dv/mutants/ci_units.txt``, and
+all 35 of those rows were killed (M01, M12 and M30 proved equivalent, M13
+and M40 waived). Before that, rows were run a few units at a time
 (``run_mutants.py --jobs 2 --check --only <rows>`` on cores 0 to 3 of a
-shared machine). The rows run again so far are given below, with the first
-failing test of each and what stopped it. The time is the wall-clock time of
+shared machine), and these are given below with the first failing test of
+each and what stopped it. The time is the wall-clock time of
 the row from copy to first failure. It leaves out the unchanged unit build,
 which took 2,667 s for ``track_unit`` under the same load.
 

@@ -87,7 +87,7 @@ follow `nproc`, and `JOBS=n` overrides it.
 | `make test-long` | longer vector sets and the measurements |
 | `make coverage` | the CI sets again on coverage builds, with lines and branches per unit and the verification plan's cover points, failing below 90 % or on a cover point not hit (outside CI) |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
-| `make formal` | SymbiYosys proofs at small sizes of the FIFOs, arbiters, table reference counts, lg_fetch_port's ID pool and the tracker (outside CI) |
+| `make formal` | SymbiYosys proofs at small sizes of the FIFOs, arbiters, table reference counts, lg_fetch_port's ID pool and the tracker (outside CI, and two of its tasks still time out, see the known issues) |
 | `make mutants` | deliberate one-line faults, each against its test |
 | `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
 | `make mutants-eqy` | eqy proofs in `dv/mutants/eqy` of the faults the table marks equivalent |
@@ -120,11 +120,13 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-CI aims at ten minutes on four cores. `.ci/run` took 28 minutes 57 seconds
+CI aims at ten minutes on four cores. `.ci/run` took 52 minutes 16 seconds
 on four cores (`taskset -c 0-3 bash .ci/run` in a clean clone with an empty
-`HOME`, while an equivalence proof used two of the other cores). The
-top-level quick set of the default build took 682 seconds of it, and the
-reduced sets of the other builds 128 to 534 seconds each.
+`HOME`, while a synthesis and timing run used the other four cores). The
+top-level quick set of the default build took 1,352 seconds of it, the
+reduced sets of the other builds 247 to 864 seconds each, and `make
+mutants-ci` ended last. `make coverage`, `make formal` and `make model` are
+not part of CI (see `doc/known_issues.rst`).
 
 ## Measured results
 
@@ -154,7 +156,7 @@ addresses) and were not measured again.
 | UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires), RTL before this release | no negative slack | 2,861,227 cells, 499,947 um^2 of cells and macros, 255 macros; -82 ps worst setup slack, 426 failing endpoints, all in lg_assemble | `ABC_AREA=1 make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,942,464 cells, 508,858 um^2 of cells and macros, 266 macros; -1,074 ps worst setup slack, 5,184 failing endpoints, all in lg_reduce behind one unbuffered net of its hierarchical netlist (see the known issues); every other unit meets it | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed in
 `dv/tests/known_failures.txt`, so it does not fail `make test-long`.
@@ -167,26 +169,57 @@ the slow-corner Liberty files of the cells and macros and `syn/lg.sdc`,
 buffers high-fanout nets with `repair_design` and reports the worst setup
 paths and failing endpoints of each unit with ideal wires. Paths between
 units are timed as they are on the chip, but no optimization crosses a unit
-boundary. `SYNTH_ONLY` names the runs to make again and reuses the other
-netlists, and `SYNTH_TOPS` synthesizes and times the modules it names alone.
-The summary (cells, area, macros, slack per unit) is printed and kept in
-`build/pnr/whole/summary.txt` (or `build/pnr/<module>/`), the paths in
-`timing_report.txt` beside it. The figures above are from one such run with
-ABC's area script (`ABC_AREA=1`), lg_track and lg_fetch synthesized again
-after their last changes. lg_track_pick has since taken its tree search from
-`rtl/common/lg_lowest.v` instead of a copy of its own, and Yosys's
-`equiv_induct` proved the two versions equal at both of its settings, so
-its netlist was not made again. The units took 5 seconds (lg_top's logic) to
-52 minutes (lg_track) each, and the linked timing needs about 13 GB. Two
-units run side by side ran out of memory in ABC, and so did the linked
-timing twice while other jobs ran, so these steps were run again alone.
-Timed alone, lg_track's netlist of that run has +950 ps worst setup slack
-(`syn/synth_timing.tcl` run by hand on it, as `make synth SYNTH_TOPS=lg_track`
-does). The one failing path runs from lg_reduce's input stall through the
-ready of lg_convert into lg_assemble's delivery choice and the read address
-of a landing RAM macro (see `doc/known_issues.rst`). Resource sharing (SHARE)
-is left out of synthesis (`-noshare` in `syn/config.mk`) because it did not
-finish on the whole engine in one Yosys run of 77 minutes.
+boundary. lg_reduce is synthesized with its hierarchy kept
+(`SYNTH_HIERARCHICAL=1`), because ABC on the flat unit was stopped by the
+kernel at 8 to 11 GB twice. `SYNTH_ONLY` names the runs to make again and
+reuses the other netlists, and `SYNTH_TOPS` synthesizes and times the
+modules it names alone. The summary (cells, area, macros, slack per unit) is
+printed and kept in `build/pnr/whole/summary.txt` (or
+`build/pnr/<module>/`), the paths in `timing_report.txt` beside it, and the
+table below in `units.txt`. Resource sharing (SHARE) is left out of
+synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
+whole engine in one Yosys run of 77 minutes.
+
+The figures are from one `ABC_AREA=1 make synth` run of the released RTL,
+its units run two or three at a time on four cores beside other work. A unit
+took from 36 seconds (lg_reconf) to two hours (lg_track, whose FSM
+optimization alone took 50 minutes), and lg_reduce's hierarchical run took
+32 minutes with a peak of 2.2 GB.
+The linked timing took 25 minutes with a peak of about 10 GB. lg_assemble
+now has +652 ps, so the path that failed by 82 ps in the last run is closed.
+
+| Unit | Cells | Flip-flops | Area (um^2) | Macros | Why the flip-flops are not in RAM macros |
+|---|---:|---:|---:|---:|---|
+| lg_cache | 143,181 | 18,418 | 109,848 | 46 | Line data and fill maps are macros, and the tags of all four ways now share one register-file RAM. The two ports' eight-deep bank write queues and the four-deep copy FIFO are read at their heads every cycle, and the valid, pending and LRU bits are cleared by set in a sweep. |
+| lg_update | 442,472 | 43,849 | 65,680 | 40 | Gradient buffers and the index ring are macros. The rest is three 16-lane FP32 pipelines, 512-bit datapath registers and buffers of at most eight words. |
+| lg_track | 322,977 | 33,765 | 49,274 | 34 | Keys, tails, chunks and walk lists are macros. The queue masks, waiter counts, states, tables and hazard watermarks of the 512 entries are matched or updated at every entry in one cycle (an abort, an invalidation, a hazard release, the four entry searches). |
+| lg_reduce | 659,468 | 39,388 | 86,442 | 32 | The accumulators are macros. The rest is the 64 lanes' multiply and add stages, the forwarding registers around the accumulator RAM and the readout stages, all written every cycle. |
+| lg_assemble | 313,933 | 21,433 | 55,011 | 72 | Landing banks and window RAMs are macros. The two ports' eight-beat FIFOs are read at the head every cycle, and the 512 landing counters take up to four updates to different entries in one cycle. |
+| lg_fetch | 128,211 | 20,324 | 18,804 | 4 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
+| lg_output | 134,097 | 7,208 | 18,265 | 11 | The stream buffer is in macros. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
+| lg_index | 118,360 | 12,099 | 19,006 | 16 | Index and weight blocks are macros. The 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
+| lg_queue | 185,073 | 36,647 | 29,260 | 8 | The 32 job records (26,144 bits) are read at about a dozen job numbers per cycle by eight units, and 32 words would fill a quarter of a macro for each reader. |
+| lg_convert | 444,265 | 30,597 | 49,795 | 0 | Every flip-flop is a stage of the 64 lanes' multiply and add pipelines, the stage-0 register or the two-entry output skid, written every cycle. |
+| lg_reconf | 7,737 | 791 | 967 | 0 | Command, abort and hazard-key registers, under 800 bits in all. |
+| lg_regs | 42,671 | 6,076 | 6,503 | 3 | Descriptors are a macro. Ring registers of the 16 queues go out whole on `q_cfg`, and the per-slot generations and counts are read at three slots per cycle. |
+| lg_top | 31 | 0 | 2 | 0 | |
+
+Area is the cell and macro area from the synthesis statistics. Two smaller
+arrays stay in flops because the RAM wrappers map only arrays over 4,096
+bits, and a macro would save little or nothing: lg_queue's upper descriptor
+half (16 x 192 bits) and lg_track's span RAM (512 x 6 bits).
+
+`make gate-reset` and `make gate-test` simulate the netlists in Icarus
+Verilog from an all-X start. On netlists of the RTL before this release's
+port address resets and tag RAM change, lg_reconf, lg_regs and lg_assemble
+left reset with every watched output known from the first reset cycle
+(`make gate-reset GATE_UNIT=<unit>`), and the case `gate_gather_update`
+passed its 50 checks in 780 cycles with lg_cache's or lg_reconf's netlist
+inside the RTL of the rest (`make gate-test GATE_MIX=<unit>`). The port
+addresses were X until their first request, in the RTL as well. They are now
+reset, and `make gate-reset GATE_RTL=1` passes. The whole engine has not been
+simulated as one netlist, and `make pnr` has not yet laid out a unit of this
+release to the end (see `doc/known_issues.rst`).
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
