@@ -29,20 +29,6 @@ Targets missed
   in which they run (about 1.3 points, seen while the test was written), and
   it has not been traced further.
 
-* The whole engine misses 2.5 ns in its synthesis timing at the slow corner
-  with ideal wires (``ABC_AREA=1 make synth`` on the released RTL): -1,074 ps
-  worst setup slack, 5,184 failing endpoints, every one in lg_reduce. Every
-  other unit meets it, lg_assemble with +652 ps, so the -82 ps path of the
-  last run (lg_reduce's input stall through lg_convert's ready into
-  lg_assemble's delivery choice) is gone. The failing paths run from
-  lg_convert's output register into the first multiplier stage of every
-  lg_reduce lane through one AND3 cell of lg_reduce's own logic that drives
-  448 pins with a 3.5 ns slope. lg_reduce was synthesized with its
-  hierarchy kept, because ABC on the flat unit was stopped by the kernel
-  twice, and the mapping of lg_reduce's own logic does not see the lanes'
-  load behind their ports, so that net has no buffer tree. ``repair_design``
-  resized cells but added no buffer without a placement.
-
 * CI aims at ten minutes on four cores. The last ``.ci/run`` on four cores
   is given in the README (Running). Two attempts have been made to bring it
   down: the parallel suite and mutant runners with lint builds reused by the
@@ -134,6 +120,10 @@ Design limits
 Checks not run or not met
 -------------------------
 
+* The whole-engine timing of ``make synth`` has ideal wires and buffers
+  inserted without a placement, so it shows that the logic fits 2.5 ns, not
+  that a layout will. Timed with resizing alone, one unbuffered net of
+  lg_reduce that drives 448 pins failed by 1,074 ps.
 * lg_reduce's netlist keeps its lane stages as modules of their own
   (``SYNTH_HIERARCHICAL=1``), so no optimization crosses them. It has not been
   synthesized flat on the released RTL, because ABC was stopped by the kernel

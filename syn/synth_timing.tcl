@@ -20,10 +20,12 @@ set_false_path -from [get_ports rst_n]
 # The synthesized netlist has no buffer trees, so a register that drives
 # thousands of pins shows a slope no layout would leave. With LG_BUFFER set
 # we insert the buffers that placement would and time the result with
-# ideal wires.
+# ideal wires. Without a placement only gain-based buffering
+# (-pre_placement) adds buffers, and a net that leaves a hierarchical
+# module's logic for its submodules needs them.
 if {$::env(LG_BUFFER)} {
     set_dont_use $::env(LG_DONT_USE)
-    repair_design
+    repair_design -pre_placement
 }
 
 set report [open $::env(LG_REPORT) w]

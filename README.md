@@ -156,7 +156,7 @@ addresses) and were not measured again.
 | UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,942,464 cells, 508,858 um^2 of cells and macros, 266 macros; -1,074 ps worst setup slack, 5,184 failing endpoints, all in lg_reduce behind one unbuffered net of its hierarchical netlist (see the known issues); every other unit meets it | `ABC_AREA=1 make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,942,464 cells, 508,858 um^2 of cells and macros, 266 macros; no failing endpoint, worst unit slack +403 ps (lg_index), lg_assemble +565 ps, lg_reduce +796 ps | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed in
 `dv/tests/known_failures.txt`, so it does not fail `make test-long`.
@@ -185,8 +185,14 @@ its units run two or three at a time on four cores beside other work. A unit
 took from 36 seconds (lg_reconf) to two hours (lg_track, whose FSM
 optimization alone took 50 minutes), and lg_reduce's hierarchical run took
 32 minutes with a peak of 2.2 GB.
-The linked timing took 25 minutes with a peak of about 10 GB. lg_assemble
-now has +652 ps, so the path that failed by 82 ps in the last run is closed.
+Before timing, `repair_design -pre_placement` inserted 344,724 buffers in
+448,111 nets (8.2 % more area, not counted in the table). Without a
+placement only its gain-based buffering adds buffers, and one net of
+lg_reduce's own logic drives 448 pins of its lane modules. Timed with
+resizing alone, that net failed by 1,074 ps at 5,184 endpoints and every
+other unit met. The path that failed by 82 ps in the last run, from
+lg_reduce's input stall through lg_convert into lg_assemble, is closed. The
+linked timing took about 33 minutes.
 
 | Unit | Cells | Flip-flops | Area (um^2) | Macros | Why the flip-flops are not in RAM macros |
 |---|---:|---:|---:|---:|---|
