@@ -181,7 +181,10 @@ synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
 whole engine in one Yosys run of 77 minutes.
 
 The figures are from one `ABC_AREA=1 make synth` run of the released RTL,
-its units run two or three at a time on four cores beside other work. A unit
+its units run two or three at a time on four cores beside other work. The
+one difference is lg_track_entries, which has since taken size parameters
+for the formal proofs, with the shipped sizes as defaults and no change of
+logic, and lg_track was not synthesized again. A unit
 took from 36 seconds (lg_reconf) to two hours (lg_track, whose FSM
 optimization alone took 50 minutes), and lg_reduce's hierarchical run took
 32 minutes with a peak of 2.2 GB.
