@@ -66,6 +66,25 @@ done
 lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
 lefs="$lefs $platform/lef/fakeregfile_128x64.lef $platform/lef/fakeram7_256x256.lef"
 
+# Cells, flip-flops, cell area and macros from one netlist's synthesis
+# statistics, or a failure. A hierarchical netlist's totals follow its
+# design hierarchy line.
+stat_totals() {
+    local stat=$1
+    [ -s "$stat" ] || { echo "no synthesis statistics at $stat" >&2; return 1; }
+    awk '
+        /=== design hierarchy ===/ { cells = 0; flops = 0; macros = 0 }
+        /cells$/ && !cells { cells = $1 }
+        /Number of cells:/ && !cells { cells = $NF }
+        $NF ~ /^(DFF|SDF|ASYNC_DFF|DHL|DLL)/ { flops += $1 }
+        $NF ~ /^fake(ram|regfile)/ { macros += $1 }
+        /Chip area for (top )?module/ { area = $NF }
+        END {
+            if (!cells || !area) { exit 1 }
+            print cells, flops + 0, area, macros + 0
+        }' "$stat" || { echo "cell count or area missing in $stat" >&2; return 1; }
+}
+
 # Times the netlists given (the first holds the top) and writes the summary
 time_design() {
     local top=$1 dir=$2 netlists=$3 stats=$4 boxes=${5:-0}
@@ -80,13 +99,10 @@ time_design() {
     grep -q "^end of report" "$report" || { echo "timing report of $top is incomplete"; return 1; }
 
     # Cells and area summed over the synthesis statistics of every netlist
-    local cells=0 area=0 macros=0 stat netlist c a
+    local cells=0 area=0 macros=0 stat netlist totals c a
     for stat in $stats; do
-        [ -s "$stat" ] || { echo "no synthesis statistics at $stat"; return 1; }
-        c=$(awk '/=== design hierarchy ===/ {done=0} /cells$/ && !done {cells=$1; done=1}
-                 /Number of cells:/ && !done {cells=$NF; done=1} END {print cells}' "$stat")
-        a=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" | tail -1)
-        [ -n "$c" ] && [ -n "$a" ] || { echo "cell count or area missing in $stat"; return 1; }
+        totals=$(stat_totals "$stat") || return 1
+        read -r c _ a _ <<<"$totals"
         cells=$((cells + c))
         area=$(python3 -c "print($area + $a)")
     done
@@ -106,22 +122,12 @@ time_design() {
 # Cells, flip-flops, cell area and macros of each unit's own netlist, from
 # its synthesis statistics
 unit_table() {
-    local unit stat
+    local unit totals cells flops area macros
     printf '%-12s %9s %9s %12s %7s\n' unit cells flops area_um2 macros
     for unit in "$@"; do
-        stat="$root/build/pnr/$unit/reports/asap7/$unit/base/synth_stat.txt"
-        [ -s "$stat" ] || { echo "no synthesis statistics at $stat"; return 1; }
-        # A hierarchical netlist's totals follow its design hierarchy line
-        awk -v unit="$unit" '
-            /=== design hierarchy ===/ { cells = 0; flops = 0; macros = 0 }
-            /cells$/ && !cells { cells = $1 }
-            $NF ~ /^(DFF|SDF|ASYNC_DFF|DHL|DLL)/ { flops += $1 }
-            $NF ~ /^fake(ram|regfile)/ { macros += $1 }
-            /Chip area for (top )?module/ { area = $NF }
-            END {
-                if (!cells || !area) { print "cell count or area missing for " unit; exit 1 }
-                printf "%-12s %9d %9d %12.0f %7d\n", unit, cells, flops, area, macros
-            }' "$stat" || return 1
+        totals=$(stat_totals "$root/build/pnr/$unit/reports/asap7/$unit/base/synth_stat.txt") || return 1
+        read -r cells flops area macros <<<"$totals"
+        printf '%-12s %9d %9d %12.0f %7d\n' "$unit" "$cells" "$flops" "$area" "$macros"
     done
 }
 
