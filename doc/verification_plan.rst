@@ -253,6 +253,238 @@ unit keeps its waivers beside its testbench (``tb_waivers.vlt``, or
 reason. No unit waiver names an RTL file, so the RTL is waived only by the
 engine's own files in ``syn/``.
 
+Features and tests
+~~~~~~~~~~~~~~~~~~
+
+Before a release we go through the interface specification and the
+requirements rule by rule and name, for every rule that can be seen at the
+ports, the top-level cases that exercise it and check the outcome. The table
+below is that list. A case is named only where we read it and found that it
+both drives the rule and checks what the rule says, either in its own
+expectations or through ``dv/tests/check.py`` and the bound port checkers
+(``lg_axi_rd_chk``, ``lg_axi_wr_chk``, ``lg_axil_chk``, ``lg_axis_chk``),
+which run in every top-level test. The ``spec_`` cases in
+``dv/tests/cases/spec.py`` were written for the rules that had no such case.
+Their expected values come from the reference model or from the text of the
+specification.
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Rule
+     - Cases
+   * - Read bursts: INCR, ARSIZE 6, at most 64 beats, 64-byte aligned, no
+       4 KB crossing, ARCACHE and ARPROT, port chosen by the XOR of address
+       bits 63 to 12, at most 256 bursts outstanding per port
+     - Every test (``lg_axi_rd_chk``), with rows across 4 KB on both ports
+       in ``row_straddles_beat_and_page``, ``update_same_row_twice_gather_in_flight``
+       and ``spec_partial_row_error``
+   * - Bursts of different IDs reordered and interleaved, RREADY free
+     - Every test (the memory model reorders across IDs by default),
+       ``relaxed_order``, ``relaxed_error_bound``
+   * - An error on any beat fails the whole burst
+     - ``row_read_errors`` (whole rows), ``spec_partial_row_error`` (the last
+       beat of a four-beat row, and the last beat of a row's second burst on
+       the other port)
+   * - Write bursts: INCR, AWSIZE 6, at most 64 beats, aligned, no 4 KB
+       crossing, AWCACHE and AWPROT, WLAST
+     - Every test (``lg_axi_wr_chk``)
+   * - Write IDs: 2 for completion records, 3 for UPDATE rows and state, 1
+       for UPDATE error records
+     - Every test (``check.py`` takes completion records from AWID 2 only
+       and checks the IDs of UPDATE writes)
+   * - Write IDs: 0 for bag results, 1 for GATHER error records
+     - None. ``lg_axi_wr_chk`` only bounds AWID to 3, and ``check.py`` does
+       not compare these IDs (see Known issues)
+   * - Stream packets: TDATA packing, TKEEP, TLAST, TUSER fields, bag order
+       within a job, no packet for a bag in error, a stalled sink
+     - ``output_formats``, ``empty_and_pad_tails``, ``stalled_stream_sink``,
+       ``oob_modes_every_pool``, ``malformed_bags``, ``spec_fence_and_small_rings``
+       (tags with bit 31 set)
+   * - Every output low in reset, the register port taking an access in the
+       first cycle after reset
+     - Every test (the four port checkers), ``init_within_600_cycles``,
+       ``abort_reset_mid_abort``
+
+.. list-table:: Registers
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Rule
+     - Cases
+   * - ID and CAPS
+     - ``register_access``, ``caps_and_update_rejects`` (every build)
+   * - STATUS.INIT_DONE within 600 cycles, doorbells before it kept
+     - ``init_within_600_cycles``, ``doorbell_before_init``
+   * - STATUS.IDLE clear while a job is admitted and set after
+     - ``spec_interrupts_and_counts``, and the end of every test
+   * - IRQ_STATUS bits: completion per queue, ERROR, table command, retire,
+       abort. IRQ_ENABLE masks the irq output
+     - ``register_access`` (bits 0 and 17), ``descriptor_read_error`` and
+       ``completion_write_error`` (bit 16), every abort (bit 19, in
+       ``check.py``), ``spec_interrupts_and_counts`` (bits 5 and 18, a set
+       bit that is not enabled, the first activation that retires nothing)
+   * - RETIRED_LO and RETIRED_HI, W1C
+     - ``define_busy_then_retire``, ``activate_under_load``,
+       ``abort_during_activation`` (LO), ``spec_interrupts_and_counts`` (HI)
+   * - TBL_SEL, TBL_INFO, TBL_REFCNT and TBL_GENS
+     - ``register_access`` (after an activation), the abort cases (counts
+       back to zero), ``spec_interrupts_and_counts`` (two jobs on a slot, the
+       retiring flag, both generations)
+   * - Every read-write field reads back, SQ_BASE_LO and CQ_BASE_LO low bits
+       read as zero
+     - ``register_access`` (some), ``spec_register_fields`` (all)
+   * - Reset value of every register, also after traffic
+     - ``spec_register_fields``
+   * - SLVERR cases: unmapped or misaligned address, partial WSTRB, a
+       read-only register, Q_WEIGHT of zero
+     - ``register_access``, ``spec_register_fields`` (every read-only
+       register)
+   * - Ring registers locked unless the queue is IDLE, ERROR or ABORTED with
+       both job slots free
+     - ``register_access`` (RUNNING), ``spec_queue_commands`` (PAUSED,
+       ERROR with a slot busy, and accepted in IDLE, ERROR and ABORTED)
+   * - A write of TBL_CMD while a command is pending answers SLVERR
+     - None. How long a command stays pending is not specified, so no case
+       can be sure to write while it is
+   * - TBL_CMD with command 0, write-only registers read as zero
+     - ``register_access``
+   * - AWPROT and ARPROT ignored
+     - None. The testbench ties both to zero
+   * - A size write clears both indices of its ring, ring wrap
+     - ``drain_paused_then_new_ring``, ``completion_ring_full``,
+       ``spec_register_fields``, ``spec_fence_and_small_rings`` (rings of one
+       entry)
+   * - Free-running 16-bit ring indices past 65,535
+     - None. A queue would need 65,536 jobs
+
+.. list-table:: Tables
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Rule
+     - Cases
+   * - Descriptor rules: dimension, row count up to 2^32, format, stride,
+       base and stride alignment per format
+     - ``table_define_checks``, ``spec_table_rules`` (alignment by format,
+       2^32 + 1 rows, FP8 rows at odd addresses, dimension 1,024)
+   * - Row layouts of the six formats
+     - ``row_formats``, ``formats_every_pool``, ``spec_table_rules``
+   * - DEFINE: INVALID, BUSY, the live slot untouched, cached lines dropped
+     - ``table_define_checks``, ``define_busy_then_retire``,
+       ``activate_between_index_reads``, ``cache_define_cached_slot``
+   * - ACTIVATE: NOT_DEFINED, jobs keep the slot they captured, retirement
+       when the count reaches zero or at once, a retired slot made live again
+     - ``table_define_checks``, ``activate_between_index_reads``,
+       ``activate_under_load``, ``define_busy_then_retire``,
+       ``abort_during_activation``, ``spec_interrupts_and_counts``
+   * - A DEFINE that finds an unreported retirement reports it first
+     - None. The window cannot be reached from the ports on purpose
+   * - INVALIDATE of a range, past the last row, of a table with no slot,
+       with a count of zero, in a build without the cache
+     - ``cache_invalidate_in_flight``, ``invalidate_edge_ranges``,
+       ``cache_each_outcome``, ``cache_fill_lands_in_sweep``,
+       ``spec_interrupts_and_counts``
+   * - The cache never changes a result
+     - Every cache case
+   * - Rows never cached: cache enable clear, more than eight beats, a
+       failed read
+     - ``spec_rows_never_cached`` (each row is read again on a second pass)
+
+.. list-table:: Jobs
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Rule
+     - Cases
+   * - Descriptor flags and modes, job tag, pad, result stride
+     - ``index_widths``, ``relaxed_order``, ``output_formats``,
+       ``pad_and_oob``, ``fence_waits_for_completion``, every pool case
+   * - Reserved descriptor bytes ignored
+     - ``spec_ring_rewrite``
+   * - Admission: two job slots, a free completion entry, INIT_DONE
+     - ``completion_ring_full``, ``doorbell_before_init``,
+       ``spec_interrupts_and_counts``
+   * - FENCE waits for its own queue and holds no other
+     - ``fence_waits_for_completion``, ``spec_fence_and_small_rings``
+   * - Reject causes and their precedence
+     - ``rejected_jobs``, ``caps_and_update_rejects``, ``spec_reject_rules``
+       (result base, 64-bit index and offsets bases, state base, FP8 and
+       INT4 UPDATE, FIELD over ALIGN, ALIGN over TABLE, NO_UPDATE over
+       TABLE)
+   * - Weighted round robin
+     - ``wrr_sixteen_queues``, ``wrr_weights_order``
+   * - Completion record fields, written after the job's B responses
+     - Every test (``check.py``)
+   * - Error record fields and the six causes
+     - ``pad_and_oob``, ``malformed_bags``, ``row_read_errors``,
+       ``index_read_errors``, ``result_write_error``, the abort cases
+   * - Error positions counted over every index (OOB) or over counted rows
+       (ROW_READ)
+     - ``oob_error_mid_bag``, ``row_read_errors``, ``spec_bounds_positions``
+       (pad and skipped indices ahead of the failure)
+
+.. list-table:: Gather and update
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Rule
+     - Cases
+   * - Pad, OOB ERROR, SKIP and CLAMP, sign extension against the pad
+     - ``pad_and_oob``, ``index_widths``, ``oob_modes_every_pool``,
+       ``spec_bounds_positions`` (a pad that is positive in 64 bits)
+   * - SUM, MEAN, WSUM, MAX, empty bags, NaN, signed zeros, BF16 output
+       rounding
+     - ``pool_modes``, ``formats_every_pool``, ``max_nan_and_zeros``,
+       ``empty_and_pad_tails``
+   * - RELAXED within its bound, RELAXED MAX equal to STRICT
+     - ``relaxed_order``, ``relaxed_error_bound``, ``merge_across_queues``
+   * - A bag of 65,535 indices computes, one of 65,536 is MALFORMED
+     - ``spec_bag_limit`` (full set), ``malformed_bags``
+   * - SGD and row-wise Adagrad on FP32, BF16 and FP16, rounding back to the
+       row format
+     - ``update_sgd_repeated_rows``, ``update_adagrad_formats``,
+       ``spec_update_specials`` (NaN, infinity, FP16 overflow, subnormals,
+       Adagrad at dimensions 4 and 200)
+   * - UPDATE pad and OOB rules, error records, repeated rows
+     - ``update_oob_modes``, ``update_read_and_write_errors``,
+       ``update_repeated_row_order``
+
+.. list-table:: Queues, ordering and limits
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Rule
+     - Cases
+   * - Queue commands in each state
+     - ``register_access``, ``spec_queue_commands`` (IDLE, RUNNING, PAUSED,
+       ERROR and ABORTED). DRAINING and ABORTING are left out, because a
+       command cannot be timed to land in them from the ports
+   * - PAUSE, RESUME, DRAIN, staged bags given back
+     - ``pause_resume_drain``, ``pause_two_deep_backlogs``,
+       ``drain_paused_then_new_ring``
+   * - The ring may be rewritten in IDLE, ERROR and ABORTED, and RESUME
+       reads the descriptor at SQ_HEAD again
+     - ``descriptor_read_error`` (ERROR), ``spec_ring_rewrite`` (IDLE and
+       ABORTED)
+   * - Abort outcomes, shared fetches, the 1,000-cycle bound, aborts of up
+       to 16 queues, reset during an abort, RESUME from SQ_HEAD
+     - The abort cases
+   * - Where requests meet (merging, gather against UPDATE, INVALIDATE and
+       DEFINE against lookups, ACTIVATE against admission)
+     - ``merge_across_queues``, the UPDATE cases, the cache cases,
+       ``activate_between_index_reads``
+   * - Errors: descriptor read, completion write, result write, index and
+       row reads
+     - ``descriptor_read_error``, ``completion_write_error``,
+       ``result_write_error``, ``index_read_errors``, ``row_read_errors``
+   * - Reset in mid-traffic, queues IDLE and tables undefined after it
+     - ``reset_mid_traffic``, ``abort_reset_mid_abort``,
+       ``spec_register_fields``
+   * - Performance targets
+     - The ``measure_`` cases of the full set
+
 UPDATE tests
 ~~~~~~~~~~~~
 

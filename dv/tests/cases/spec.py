@@ -509,8 +509,9 @@ def spec_partial_row_error(seed):
 @case
 def spec_ring_rewrite(seed):
     # The descriptor at SQ_HEAD is replaced while the queue is IDLE after a
-    # drain and again while it is ABORTED. RESUME must run the new one. Its
-    # reserved bytes are filled with ones, which the engine ignores.
+    # drain, while it is ABORTED, and while it is in ERROR after the read of
+    # that descriptor failed. RESUME must run the new one. Its reserved bytes
+    # are filled with ones, which the engine ignores.
     c = Case("spec_ring_rewrite", seed)
     q = 2
     c.standard_start(queues=(q,))
@@ -519,16 +520,23 @@ def spec_ring_rewrite(seed):
     c.submit(q, 0, [[1, 2]])
     c.wait()
 
-    for phase in ("drain", "abort"):
-        c.line("lg_queue_pause", q)
+    for phase in ("drain", "abort", "error"):
         index = c.queues[q]["jobs"]
-        stale = c.submit(q, 0, [[3, 4], [5]])
-        expect_state(c, q, PAUSED)
+        if phase == "error":
+            slot = c.queues[q]["sq"] + index * 128
+            c.error_range(slot, slot + 128, ref.RESP_SLVERR)
+            stale = c.submit(q, 0, [[3, 4], [5]])
+            c.line("poll", queue_reg(q, Q_STATUS), 0xFF07, (1 << 8) | ERROR, 2000)
+            c.line("clear_errors")
+        else:
+            c.line("lg_queue_pause", q)
+            stale = c.submit(q, 0, [[3, 4], [5]])
+            expect_state(c, q, PAUSED)
         c.expect_read(queue_reg(q, Q_SQ_HEAD), index, mask=0xFFFF)
         if phase == "drain":
             c.line("lg_queue_drain", q)
             expect_state(c, q, IDLE, limit=2000)
-        else:
+        elif phase == "abort":
             c.abort(q)
         c.jobs.remove(stale)
         c.queues[q]["jobs"] -= 1
@@ -567,10 +575,13 @@ def spec_fence_and_small_rings(seed):
     c.before.append(("reads", second.job.tag, log))
     c.before.append(("record", other.job.tag, first.job.tag))
 
+    # A one-entry completion ring admits the next job only once the host has
+    # taken the record, so each job is waited for before the next doorbell
     tags = (0xFEDCBA98, 0x80000001, 0xFFFFFFFF)
     for n, tag in enumerate(tags):
         record = c.submit(2, 1, [[1, 40, 2], [3]], oob="ERROR", stream=n % 2 == 1)
         resubmit(c, record, tag=tag)
+        c.wait(queues=[2])
     c.wait()
     c.end()
     return c
