@@ -434,10 +434,15 @@ specification.
    * - Pad, OOB ERROR, SKIP and CLAMP, sign extension against the pad
      - ``pad_and_oob``, ``index_widths``, ``oob_modes_every_pool``,
        ``spec_bounds_positions`` (a pad that is positive in 64 bits)
-   * - SUM, MEAN, WSUM, MAX, empty bags, NaN, signed zeros, BF16 output
-       rounding
+   * - SUM, MEAN, WSUM, MAX, empty bags, NaN, signed zeros, subnormals,
+       BF16 output rounding
      - ``pool_modes``, ``formats_every_pool``, ``max_nan_and_zeros``,
-       ``empty_and_pad_tails``
+       ``empty_and_pad_tails``, ``spec_arithmetic_corners`` (WSUM weights of
+       NaN, infinity, signed zero and subnormal, sums that stay subnormal)
+   * - Conversion of the six formats to FP32, NaN inputs made quiet
+     - ``row_formats``, ``formats_every_pool``, ``max_nan_and_zeros``,
+       ``spec_arithmetic_corners`` (row-wise scales and biases that
+       overflow, underflow or are NaN)
    * - RELAXED within its bound, RELAXED MAX equal to STRICT
      - ``relaxed_order``, ``relaxed_error_bound``, ``merge_across_queues``
    * - A bag of 65,535 indices computes, one of 65,536 is MALFORMED

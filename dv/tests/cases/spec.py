@@ -630,6 +630,65 @@ def spec_rows_never_cached(seed):
     return c
 
 
+# Pooling and conversion corners
+
+def int_row(scale, bias, codes, fmt):
+    head = scale.to_bytes(4, "little") + bias.to_bytes(4, "little")
+    if fmt == "INT8":
+        return head + bytes(codes)
+    return head + bytes(codes[k] | (codes[k + 1] << 4) for k in range(0, len(codes), 2))
+
+
+@case
+def spec_arithmetic_corners(seed):
+    # WSUM weights of NaN, infinity, signed zero, subnormal and the largest
+    # finite value, sums that stay subnormal, and row-wise scales and biases
+    # that overflow, underflow or are NaN, so that each rounding and NaN rule
+    # of the pool and conversion tables is met at the ports.
+    c = Case("spec_arithmetic_corners", seed)
+    c.standard_start(queues=(0, 1))
+    one = 0x3F800000
+    rows = [
+        [one, 0x80000000, 0x7F800000, 0x00000001, 0x7F7FFFFF, 0x00800000, 0xBF800000, 0x40400000],
+        [0x00000003, 0, 0xFF800000, 0x80000001, 0x7F7FFFFF, 0x80800000, one, 0xC0400000],
+        [0x00400000] * 8,
+        [0x80000000] * 8,
+    ]
+    t = c.table(0, gen=1, fmt="FP32", dim=8, rows=4)
+    for r, bits in enumerate(rows):
+        c.write_row(t, r, bits_row(bits, 4))
+    c.activate(0, 1)
+    bags = [[0, 1], [0], [1, 0], [2, 2, 2], [3, 3], [0, 1, 2, 3], [2, 3], []]
+    specials = [0x7FC00001, 0x7F800000, 0x80000000, 0x00000001, 0x7F7FFFFF, 0x40000000,
+                0xFF800000, 0x3F000000, 0x00800000]
+    count = sum(len(bag) for bag in bags)
+    weights = [specials[k % len(specials)] for k in range(count)]
+    c.submit(0, 0, bags, pool="WSUM", weights=weights)
+    c.submit(1, 0, bags, pool="WSUM", weights=weights[::-1], out="BF16")
+    for pool in ("SUM", "MEAN"):
+        c.submit(0, 0, bags, pool=pool)
+
+    inf = 0x7F800000
+    nan = 0x7FC00000
+    quantized = [
+        (inf, one, [0, 1, 2, 15]),
+        (0x00000001, 0x80000000, [0, 1, 15, 7]),
+        (one, nan, [3, 0, 1, 2]),
+        (0x7F000000, 0xFF800000, [15, 0, 8, 1]),
+    ]
+    for n, fmt in enumerate(("INT8", "INT4")):
+        table = c.table(1 + n, gen=1, fmt=fmt, dim=4, rows=4)
+        for r, (scale, bias, codes) in enumerate(quantized):
+            c.write_row(table, r, int_row(scale, bias, codes, fmt))
+        c.activate(1 + n, 1)
+        for pool in ("SUM", "MAX", "MEAN"):
+            c.submit(n, 1 + n, [[0], [1], [2], [3], [1, 1], [0, 1, 2, 3]], pool=pool,
+                     out=("FP32", "BF16")[n])
+    c.wait()
+    c.end()
+    return c
+
+
 # Update arithmetic
 
 def bits_row(values, width):
