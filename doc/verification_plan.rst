@@ -403,6 +403,9 @@ specification.
        ``pad_and_oob``, ``fence_waits_for_completion``, every pool case
    * - Reserved descriptor bytes ignored
      - ``spec_ring_rewrite``
+   * - Jobs with no bags or no indices, and offsets that do not start at
+       zero
+     - ``spec_empty_and_offset_jobs``
    * - Admission: two job slots, a free completion entry, INIT_DONE
      - ``completion_ring_full``, ``doorbell_before_init``,
        ``spec_interrupts_and_counts``

@@ -451,6 +451,32 @@ def spec_table_rules(seed):
     return c
 
 
+@case
+def spec_empty_and_offset_jobs(seed):
+    # Jobs with no bags, with bags but no indices, and an UPDATE with no
+    # indices complete with OK and zero counts. Offsets need not start at
+    # zero, so bags may cover any stretch of the index array, with weights
+    # taken at the same positions.
+    c = Case("spec_empty_and_offset_jobs", seed)
+    c.standard_start(queues=(0, 1))
+    c.table(0, gen=1, fmt="FP32", dim=16, rows=32)
+    c.activate(0, 1)
+    c.submit(0, 0, [])
+    c.submit(1, 0, [], stream=True)
+    c.submit(0, 0, [[], [], []], pool="MEAN")
+    record = c.submit_update(1, 0, [])
+    record.expect_reject = None if c.build["update"] else 5
+
+    indices = [c.rng.randrange(32) for _ in range(24)]
+    for pool in ("SUM", "WSUM"):
+        c.submit(0, 0, [indices], offsets=[5, 9, 9, 20], bag_count=3, pool=pool)
+        c.submit(1, 0, [indices], offsets=[20, 24], bag_count=1, pool=pool, idx64=True,
+                 stream=True)
+    c.wait()
+    c.end()
+    return c
+
+
 # Bounds and error positions
 
 @case
