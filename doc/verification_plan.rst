@@ -385,7 +385,8 @@ specification.
        with a count of zero, in a build without the cache
      - ``cache_invalidate_in_flight``, ``invalidate_edge_ranges``,
        ``cache_each_outcome``, ``cache_fill_lands_in_sweep``,
-       ``spec_interrupts_and_counts``
+       ``spec_interrupts_and_counts``, ``spec_invalidate_both_slots`` (lines
+       of the slot that is not live, seen again after it is made live)
    * - The cache never changes a result
      - Every cache case
    * - Rows never cached: cache enable clear, more than eight beats, a

@@ -715,6 +715,38 @@ def spec_arithmetic_corners(seed):
     return c
 
 
+@case
+def spec_invalidate_both_slots(seed):
+    # Generation 1 of a cached table is warmed, then generation 2 over the
+    # same rows goes live and generation 1's slot retires. The host rewrites
+    # the rows and runs INVALIDATE, which covers both slots, so when the
+    # retired generation 1 is made live again its lookups must read memory.
+    c = Case("spec_invalidate_both_slots", seed)
+    c.standard_start()
+    rows = 32
+    gen1 = c.table(0, gen=1, fmt="FP32", dim=32, rows=rows, cache=1)
+    c.activate(0, 1)
+    everything = [list(range(i, i + 8)) for i in range(0, rows, 8)]
+    for _ in range(2):
+        c.submit(0, 0, everything)
+        c.wait()
+
+    gen2 = ref.Table(**dict(vars(gen1), gen=2))
+    c.define(0, gen2)
+    c.activate(0, 2)
+    c.line("poll", REG_RETIRED_LO, 1, 1, 2000)
+    new = copy.deepcopy(c.mem)
+    for r in range(rows):
+        c.host_write(new, gen1.row_address(r), c.random_row(gen1.fmt, gen1.dim))
+    c.invalidate(0, 0, rows)
+    c.activate(0, 1)
+    for _ in range(2):
+        c.submit(0, 0, everything).mem = new
+        c.wait()
+    c.end()
+    return c
+
+
 # Update arithmetic
 
 def bits_row(values, width):
