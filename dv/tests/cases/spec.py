@@ -41,7 +41,9 @@ Q_WEIGHT = 0x30
 IDLE = 0
 RUNNING = 1
 PAUSED = 2
+DRAINING = 3
 ERROR = 4
+ABORTING = 5
 ABORTED = 6
 
 # Read-write registers and the bits of their fields
@@ -206,8 +208,9 @@ def spec_register_fields(seed):
 
 @case
 def spec_queue_commands(seed):
-    # Q_CMD against every queue state that an empty queue can reach, and the
-    # ring-register lock of an ERROR queue whose job slot is still busy.
+    # Q_CMD against every queue state that an empty queue can reach, the
+    # ring-register lock of an ERROR queue whose job slot is still busy, and
+    # commands while slow row reads hold a queue in DRAINING or ABORTING.
     c = Case("spec_queue_commands", seed)
     c.reset()
     q = 4
@@ -278,6 +281,39 @@ def spec_queue_commands(seed):
     command(c, e, 1)
     c.expect_read(queue_reg(e, Q_STATUS), RUNNING, mask=0xFF07)
     c.wait()
+
+    # DRAINING while a job's rows take about 2,000 cycles
+    d = 6
+    c.queue(d)
+    c.submit(d, 1, [[4, 5], [6]])
+    c.line("wait_ar", slow.base, slow.row_address(32), 20000)
+    command(c, d, 3)
+    expect_state(c, d, DRAINING)
+    for op in (2, 3):
+        command(c, d, op, SLVERR)
+    command(c, d, 1)
+    expect_state(c, d, RUNNING)
+    command(c, d, 3)
+    c.wait(queues=[d])
+    expect_state(c, d, IDLE, limit=2000)
+    command(c, d, 1)
+
+    # ABORTING while row reads of 350 cycles are still out; the abort must
+    # wait for them, so it lasts long enough for four refused commands
+    fast = c.table(2, gen=1, fmt="FP32", dim=16, rows=32)
+    c.activate(2, 1)
+    c.line("lat_range", fast.base, fast.row_address(32), 350, 380)
+    victim = c.submit(d, 2, [[1, 2], [3], [7, 8, 9]])
+    victim.may_abort = True
+    c.line("wait_ar", fast.base, fast.row_address(32), 20000)
+    c.abort_start(d)
+    expect_state(c, d, ABORTING)
+    for op in (1, 2, 3, 4):
+        command(c, d, op, SLVERR)
+    c.abort_wait(d)
+    command(c, d, 1)
+    c.submit(d, 0, [[10]])
+    c.wait()
     c.end()
     return c
 
@@ -314,7 +350,9 @@ def spec_interrupts_and_counts(seed):
     c.line("lat_range", gen7.base, gen7.row_address(64), 2500, 2600)
     early = [c.submit(q, 40, c.random_bags(64, 4, 1, 4)) for _ in range(2)]
     c.line("poll", REG_TBL_REFCNT, 0xFFFFFFFF, 2 << 16, 2000)
-    c.expect_read(queue_reg(q, Q_STATUS), 0x61, mask=0x77)
+    # A bag is in flight once it has started, which may come after admission
+    c.line("poll", queue_reg(q, Q_STATUS), 0x10, 0, 2000)
+    c.expect_read(queue_reg(q, Q_STATUS), 0x61, mask=0x67)
     c.expect_read(REG_STATUS, 0, mask=2)
 
     # Generation 8 goes live while they run, and slot 1 is retiring
@@ -791,14 +829,15 @@ def spec_update_specials(seed):
 @case
 def spec_bag_limit(seed):
     # A bag of exactly 65,535 indices, the most the specification allows,
-    # between two short bags.
+    # between two short bags. One index in 16 is a row and the rest are the
+    # pad, which keeps the run short.
     c = Case("spec_bag_limit", seed)
     c.cfg(timeout=3000000)
     c.standard_start()
     c.table(0, gen=1, fmt="FP32", dim=4, rows=16)
     c.activate(0, 1)
     limit = 65535
-    long_bag = [c.rng.randrange(16) for _ in range(limit)]
+    long_bag = [c.rng.randrange(16) if k % 16 == 0 else -1 for k in range(limit)]
     c.submit(0, 0, [[1, 2], long_bag, [3]], pool="MEAN")
     c.wait(limit=3000000)
     c.end()
