@@ -467,9 +467,9 @@ specification.
    * - Rule
      - Cases
    * - Queue commands in each state
-     - ``register_access``, ``spec_queue_commands`` (IDLE, RUNNING, PAUSED,
-       ERROR and ABORTED). DRAINING and ABORTING are left out, because a
-       command cannot be timed to land in them from the ports
+     - ``register_access``, ``spec_queue_commands`` (every command in each
+       of the seven states, with slow row reads holding the queue in
+       DRAINING and ABORTING), ``abort_draining_and_error``
    * - PAUSE, RESUME, DRAIN, staged bags given back
      - ``pause_resume_drain``, ``pause_two_deep_backlogs``,
        ``drain_paused_then_new_ring``
