@@ -380,7 +380,8 @@ specification.
        ``activate_under_load``, ``define_busy_then_retire``,
        ``abort_during_activation``, ``spec_interrupts_and_counts``
    * - A DEFINE that finds an unreported retirement reports it first
-     - None. The window cannot be reached from the ports on purpose
+     - None. No sequence of port accesses can be sure to land between a
+       count reaching zero and the report of its retirement
    * - INVALIDATE of a range, past the last row, of a table with no slot,
        with a count of zero, in a build without the cache
      - ``cache_invalidate_in_flight``, ``invalidate_edge_ranges``,
@@ -493,6 +494,13 @@ specification.
        ``spec_register_fields``
    * - Performance targets
      - The ``measure_`` cases of the full set
+
+Every ``spec_`` case of the quick set passed on the default build when run
+with ``dv/tests/run_tests.py quick --only``, and the cases of the reduced set
+passed on the no-cache and no-update builds. ``spec_bag_limit`` is in the
+full set only, because the one lane that frames its bag reads all 65,535
+indices. A bag of only counted rows took about five cycles per index, so
+fifteen of every sixteen indices are the pad.
 
 UPDATE tests
 ~~~~~~~~~~~~
