@@ -499,8 +499,9 @@ Every ``spec_`` case of the quick set passed on the default build when run
 with ``dv/tests/run_tests.py quick --only``, and the cases of the reduced set
 passed on the no-cache and no-update builds. ``spec_bag_limit`` is in the
 full set only, because the one lane that frames its bag reads all 65,535
-indices. A bag of only counted rows took about five cycles per index, so
-fifteen of every sixteen indices are the pad.
+indices. A first version in which every index was a counted row did not
+finish within the 3,000 seconds that ``run_tests.py --timeout`` gave it on a
+loaded machine, so fifteen of every sixteen indices are now the pad.
 
 UPDATE tests
 ~~~~~~~~~~~~
