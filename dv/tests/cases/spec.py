@@ -684,8 +684,9 @@ def spec_rows_never_cached(seed):
     c.submit(0, 2, [[3]]).mem = clean
     c.wait()
     c.mark("again_stop")
-    for name, table, low, high, reads in (("plain", plain, 0, 16, 16), ("long", long_rows, 0, 16, 16),
-                                          ("failed", failed, 3, 4, 1)):
+    checks = (("plain", plain, 0, 16, 16), ("long", long_rows, 0, 16, 16),
+              ("failed", failed, 3, 4, 1))
+    for name, table, low, high, reads in checks:
         key = "%s_row_reads" % name
         c.read_counts[key] = (table.row_address(low), table.row_address(high), "again_start",
                               "again_stop")
