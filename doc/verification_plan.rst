@@ -497,9 +497,10 @@ specification.
 
 Every ``spec_`` case of the quick set passed on the default build when run
 with ``dv/tests/run_tests.py quick --only``, and the cases of the reduced set
-passed on the no-cache and no-update builds. ``spec_bag_limit`` is in the
-full set only, because the one lane that frames its bag reads all 65,535
-indices. A first version in which every index was a counted row did not
+passed on the no-cache, no-update and minimal builds as far as the builds
+column allows. ``spec_bag_limit`` passed in the full set on the default
+build. It is kept out of the quick set, because the one lane that frames its
+bag reads all 65,535 indices. A first version in which every index was a counted row did not
 finish within the 3,000 seconds that ``run_tests.py --timeout`` gave it on a
 loaded machine, so fifteen of every sixteen indices are now the pad.
 
