@@ -2,27 +2,13 @@
 
 from lg_case import Case, TBL_INVALID, TBL_NOT_DEFINED
 import lg_ref as ref
+from lg_regmap import (REG_ID, REG_CAPS, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_RETIRED_LO,
+                       REG_TBL_DIM, REG_TBL_CMD, REG_TBL_CMD_STAT, REG_TBL_SEL, REG_TBL_INFO,
+                       REG_TBL_REFCNT, REG_TBL_GENS, queue_reg)
 
 CASES = {}
 
 SLVERR = 2
-REG_ID = 0x0000
-REG_CAPS = 0x0004
-REG_STATUS = 0x0008
-REG_IRQ_STATUS = 0x0010
-REG_IRQ_ENABLE = 0x0014
-REG_RETIRED_LO = 0x0020
-REG_TBL_DIM = 0x0110
-REG_TBL_CMD = 0x0130
-REG_TBL_CMD_STAT = 0x0134
-REG_TBL_SEL = 0x0140
-REG_TBL_INFO = 0x0144
-REG_TBL_REFCNT = 0x0148
-REG_TBL_GENS = 0x014C
-
-
-def queue_reg(q, offset):
-    return 0x1000 + 0x40 * q + offset
 
 
 def case(function):

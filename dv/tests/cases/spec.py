@@ -6,60 +6,39 @@ from lg_case import Case, TBL_INVALID, TBL_NOT_DEFINED
 import lg_fp as fp
 import lg_ref as ref
 from update import straddling_table
+import lg_regmap as rm
+from lg_regmap import (REG_ID, REG_CAPS, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_RETIRED_LO,
+                       REG_RETIRED_HI, REG_TBL_CMD_STAT, REG_TBL_SEL, REG_TBL_INFO, REG_TBL_REFCNT,
+                       REG_TBL_GENS, Q_SQ_BASE_LO, Q_SQ_BASE_HI, Q_SQ_SIZE, Q_SQ_TAIL, Q_SQ_HEAD,
+                       Q_CQ_BASE_LO, Q_CQ_BASE_HI, Q_CQ_SIZE, Q_CQ_TAIL, Q_CQ_HEAD, Q_CMD, Q_STATUS,
+                       Q_WEIGHT, queue_reg)
 
 CASES = {}
 
 SLVERR = 2
 
-REG_ID = 0x0000
-REG_CAPS = 0x0004
-REG_STATUS = 0x0008
-REG_IRQ_STATUS = 0x0010
-REG_IRQ_ENABLE = 0x0014
-REG_RETIRED_LO = 0x0020
-REG_RETIRED_HI = 0x0024
-REG_TBL_CMD_STAT = 0x0134
-REG_TBL_SEL = 0x0140
-REG_TBL_INFO = 0x0144
-REG_TBL_REFCNT = 0x0148
-REG_TBL_GENS = 0x014C
-
-Q_SQ_BASE_LO = 0x00
-Q_SQ_BASE_HI = 0x04
-Q_SQ_SIZE = 0x08
-Q_SQ_TAIL = 0x0C
-Q_SQ_HEAD = 0x10
-Q_CQ_BASE_LO = 0x14
-Q_CQ_BASE_HI = 0x18
-Q_CQ_SIZE = 0x1C
-Q_CQ_TAIL = 0x20
-Q_CQ_HEAD = 0x24
-Q_CMD = 0x28
-Q_STATUS = 0x2C
-Q_WEIGHT = 0x30
-
-IDLE = 0
-RUNNING = 1
-PAUSED = 2
-DRAINING = 3
-ERROR = 4
-ABORTING = 5
-ABORTED = 6
+IDLE = rm.QS_IDLE
+RUNNING = rm.QS_RUNNING
+PAUSED = rm.QS_PAUSED
+DRAINING = rm.QS_DRAINING
+ERROR = rm.QS_ERROR
+ABORTING = rm.QS_ABORTING
+ABORTED = rm.QS_ABORTED
 
 # Read-write registers and the bits of their fields
 GLOBAL_FIELDS = [
     (REG_IRQ_ENABLE, 0x000FFFFF),
-    (0x0100, 0xFFFFFFFF),
-    (0x0104, 0xFFFFFFFF),
-    (0x0108, 0xFFFFFFFF),
-    (0x010C, 0x00000001),
-    (0x0110, 0x000007FF),
-    (0x0114, 0x00000107),
-    (0x0118, 0xFFFFFFFF),
-    (0x011C, 0x0000FFFF),
-    (0x0120, 0xFFFFFFFF),
-    (0x0124, 0xFFFFFFFF),
-    (0x0128, 0x00000001),
+    (rm.REG_TBL_BASE_LO, 0xFFFFFFFF),
+    (rm.REG_TBL_BASE_HI, 0xFFFFFFFF),
+    (rm.REG_TBL_ROWS_LO, 0xFFFFFFFF),
+    (rm.REG_TBL_ROWS_HI, 0x00000001),
+    (rm.REG_TBL_DIM, 0x000007FF),
+    (rm.REG_TBL_FMT, 0x00000107),
+    (rm.REG_TBL_STRIDE, 0xFFFFFFFF),
+    (rm.REG_TBL_GEN, 0x0000FFFF),
+    (rm.REG_INV_FIRST, 0xFFFFFFFF),
+    (rm.REG_INV_COUNT_LO, 0xFFFFFFFF),
+    (rm.REG_INV_COUNT_HI, 0x00000001),
     (REG_TBL_SEL, 0x0000003F),
 ]
 QUEUE_FIELDS = [
@@ -80,10 +59,6 @@ QUEUE_READ_ONLY = [(Q_SQ_HEAD, 0xFFFF), (Q_CQ_TAIL, 0xFFFF), (Q_STATUS, 0xFF67)]
 def case(function):
     CASES[function.__name__] = function
     return function
-
-
-def queue_reg(q, offset):
-    return 0x1000 + 0x40 * q + offset
 
 
 def expect_state(c, q, state, limit=None):
