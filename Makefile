@@ -6,7 +6,7 @@ JOBS      ?= $(shell nproc)
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-format elab test test-long coverage model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr gate-reset gate-test clean
+.PHONY: all lint lint-format elab test test-long coverage model formal formal-full mutants mutants-ci mutants-eqy mutants-draw synth pnr gate-reset gate-test clean
 
 all: lint elab test
 
@@ -50,9 +50,13 @@ coverage:
 model:
 	JOBS=$(JOBS) bash dv/model/run.sh
 
-# SymbiYosys proofs at small sizes, outside CI
+# SymbiYosys proofs at small sizes, two tasks at a time (FORMAL_JOBS)
 formal:
 	bash dv/formal/run.sh
+
+# Full-size bounded runs and unbounded attempts, outside CI
+formal-full:
+	bash dv/formal/run.sh --full
 
 # Deliberate one-line faults, each run against the test that should catch it
 mutants:

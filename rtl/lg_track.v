@@ -6,7 +6,12 @@
 // is walked one waiter per cycle, and a merge into a landed entry sends its
 // ready straight out beside the walk. An entry is freed once every waiter,
 // linked or merged after landing, has been reported delivered or dropped.
-module lg_track (
+module lg_track #(
+    parameter BUCKET_W    = `LG_ENTRY_W - 2,
+    parameter WAY_W       = 2,
+    parameter ENTRY_W     = BUCKET_W + WAY_W,
+    parameter NUM_ENTRIES = 1 << ENTRY_W
+) (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire                                abort_valid,
@@ -46,7 +51,7 @@ module lg_track (
     input  wire [             `LG_BEATS_W-1:0] ul_beats,
     output wire                                rq_valid,
     input  wire                                rq_ready,
-    output wire [             `LG_ENTRY_W-1:0] rq_entry,
+    output wire [                 ENTRY_W-1:0] rq_entry,
     output wire [               `LG_JOB_W-1:0] rq_job,
     output wire [             `LG_TABLE_W-1:0] rq_table,
     output wire                                rq_gen_slot,
@@ -54,31 +59,32 @@ module lg_track (
     output wire [             `LG_CHUNK_W-1:0] rq_chunk,
     output wire [             `LG_BEATS_W-1:0] rq_beats,
     output wire                                rq_fill,
-    output wire [         `LG_NUM_ENTRIES-1:0] entry_orphan,
-    output wire [         `LG_NUM_ENTRIES-1:0] entry_nofill,
+    output wire [             NUM_ENTRIES-1:0] entry_orphan,
+    output wire [             NUM_ENTRIES-1:0] entry_nofill,
     input  wire                                ld_valid,
-    input  wire [             `LG_ENTRY_W-1:0] ld_entry,
+    input  wire [                 ENTRY_W-1:0] ld_entry,
     input  wire                                ld_error,
     input  wire [                         1:0] ld_resp,
     output wire                                ld_ready,
     output wire                                wk_valid,
     input  wire                                wk_ready,
     output wire [            `LG_WAITER_W-1:0] wk_waiter,
-    output wire [             `LG_ENTRY_W-1:0] wk_entry,
+    output wire [                 ENTRY_W-1:0] wk_entry,
     output wire [             `LG_CHUNK_W-1:0] wk_chunk,
     output wire                                wk_error,
     output wire [                         1:0] wk_resp,
     input  wire                                dd_valid,
-    input  wire [             `LG_ENTRY_W-1:0] dd_entry
+    input  wire [                 ENTRY_W-1:0] dd_entry
 );
 
-    localparam N = `LG_NUM_ENTRIES;
+    localparam N = NUM_ENTRIES;
+    localparam WAYS = 1 << WAY_W;
     localparam NUM_USLOTS = `LG_NUM_USLOTS;
     localparam KEY_W = `LG_KEY_W;
     localparam COUNT_W = 10;
     localparam REQ_W = `LG_JOB_W + `LG_TABLE_W + 1 + `LG_ROW_W + `LG_CHUNK_W + `LG_BEATS_W;
-    localparam RQ_W = `LG_ENTRY_W + REQ_W + 1;
-    localparam DIRECT_W = `LG_WAITER_W + `LG_ENTRY_W + `LG_CHUNK_W;
+    localparam RQ_W = ENTRY_W + REQ_W + 1;
+    localparam DIRECT_W = `LG_WAITER_W + ENTRY_W + `LG_CHUNK_W;
     localparam FILL_MAX_BEATS = 8;
 
     integer i;
@@ -102,16 +108,16 @@ module lg_track (
     reg  [     `LG_JOB_W-1:0] s3_job_reg;
     reg  [  `LG_WAITER_W-1:0] s3_waiter_reg;
     reg  [         KEY_W-1:0] s3_key_reg;
-    reg  [               6:0] s3_bucket_reg;
+    reg  [      BUCKET_W-1:0] s3_bucket_reg;
     reg  [   `LG_BEATS_W-1:0] s3_beats_reg;
     reg  [    NUM_USLOTS-1:0] s3_match_reg;
     reg                       s3_merge_reg;
     reg                       s3_direct_reg;
     reg                       s3_hashed_reg;
-    reg  [               1:0] s3_way_reg;
+    reg  [         WAY_W-1:0] s3_way_reg;
     reg  [  `LG_WAITER_W-1:0] s3_tail_reg;
     reg  [   `LG_CHUNK_W-1:0] s3_chunk_reg;
-    reg  [               3:0] s3_take_ways_reg;
+    reg  [          WAYS-1:0] s3_take_ways_reg;
 
     wire                      commit;
     wire                      advance = !s3_valid_reg || commit;
@@ -138,23 +144,23 @@ module lg_track (
     wire [`LG_NUM_QUEUES-1:0] e_q_busy;
 
     wire                      alloc_valid;
-    wire [   `LG_ENTRY_W-1:0] alloc_entry;
+    wire [       ENTRY_W-1:0] alloc_entry;
     wire                      alloc_wait;
     wire                      alloc_orphan;
     reg  [   `LG_USLOT_W-1:0] alloc_wait_slot;
     wire                      alloc_fill;
-    wire [   `LG_ENTRY_W-1:0] s3_target;
+    wire [       ENTRY_W-1:0] s3_target;
     wire [             N-1:0] take_mask;
 
     wire                      walk_start_valid;
-    wire [   `LG_ENTRY_W-1:0] walk_start_entry;
+    wire [       ENTRY_W-1:0] walk_start_entry;
     wire                      walk_done_valid;
-    wire [   `LG_ENTRY_W-1:0] walk_done_entry;
+    wire [       ENTRY_W-1:0] walk_done_entry;
     wire                      wake_take;
     wire                      free_valid;
-    wire [   `LG_ENTRY_W-1:0] free_entry;
+    wire [       ENTRY_W-1:0] free_entry;
     wire                      wake_next_valid;
-    wire [   `LG_ENTRY_W-1:0] wake_next_entry;
+    wire [       ENTRY_W-1:0] wake_next_entry;
 
     wire [     `LG_CHUNK_W:0] free_chunks;
     wire [   `LG_CHUNK_W-1:0] first_chunk;
@@ -166,19 +172,24 @@ module lg_track (
     wire [     `LG_JOB_W-1:0] s2_job;
     wire [  `LG_WAITER_W-1:0] s2_waiter;
     wire [         KEY_W-1:0] s2_key;
-    wire [               6:0] s2_bucket;
+    wire [      BUCKET_W-1:0] s2_bucket;
     wire [   `LG_BEATS_W-1:0] s2_beats;
     wire [    NUM_USLOTS-1:0] s2_match;
     wire                      s2_merge;
     wire                      s2_direct;
     wire                      s2_hashed;
-    wire [               1:0] s2_way;
+    wire [         WAY_W-1:0] s2_way;
     wire [  `LG_WAITER_W-1:0] s2_tail;
     wire [   `LG_CHUNK_W-1:0] s2_chunk;
-    wire [               3:0] s2_take_ways;
+    wire [          WAYS-1:0] s2_take_ways;
     wire [`LG_NUM_QUEUES-1:0] front_q_busy;
 
-    lg_track_front u_front (
+    lg_track_front #(
+        .BUCKET_W   (BUCKET_W),
+        .WAY_W      (WAY_W),
+        .ENTRY_W    (ENTRY_W),
+        .NUM_ENTRIES(NUM_ENTRIES)
+    ) u_front (
         .clk           (clk),
         .rst_n         (rst_n),
         .init_done     (init_done_reg),
@@ -268,11 +279,14 @@ module lg_track (
     // out of the search, so that a pick never collides with the allocation of
     // its cycle, and a hashed allocation of a held pick drops it.
     wire unhashed_valid;
-    wire [`LG_ENTRY_W-1:0] unhashed_entry;
+    wire [ENTRY_W-1:0] unhashed_entry;
     wire hashed_target = s3_valid_reg && s3_hashed_reg && !s3_merge_reg;
     wire [N-1:0] hashed_bit = hashed_target ? ({{(N - 1) {1'b0}}, 1'b1} << {s3_bucket_reg, s3_way_reg}) : {N{1'b0}};
 
-    lg_track_pick u_unhashed_pick (
+    lg_track_pick #(
+        .NUM_ENTRIES(NUM_ENTRIES),
+        .ENTRY_W    (ENTRY_W)
+    ) u_unhashed_pick (
         .clk       (clk),
         .rst_n     (rst_n),
         .ready     (~e_live & ~hashed_bit),
@@ -315,7 +329,7 @@ module lg_track (
     genvar g;
     generate
         for (g = 0; g < N; g = g + 1) begin : g_take
-            assign take_mask[g] = (g[`LG_ENTRY_W-1:2] == s3_bucket_reg) && s3_take_ways_reg[g%4];
+            assign take_mask[g] = (g[ENTRY_W-1:WAY_W] == s3_bucket_reg) && s3_take_ways_reg[g%WAYS];
         end
     endgenerate
 
@@ -347,7 +361,10 @@ module lg_track (
         end
     end
 
-    lg_track_entries u_entries (
+    lg_track_entries #(
+        .NUM_ENTRIES(NUM_ENTRIES),
+        .ENTRY_W    (ENTRY_W)
+    ) u_entries (
         .clk             (clk),
         .rst_n           (rst_n),
         .alloc_valid     (alloc_valid),
@@ -428,13 +445,16 @@ module lg_track (
     wire [N-1:0] merge_bit = (s3_valid_reg && s3_merge_reg) ? ({{(N - 1) {1'b0}}, 1'b1} << {s3_bucket_reg, s3_way_reg})
                                                             : {N{1'b0}};
 
-    lg_track_pick u_free_pick (
+    lg_track_pick #(
+        .NUM_ENTRIES(NUM_ENTRIES),
+        .ENTRY_W    (ENTRY_W)
+    ) u_free_pick (
         .clk       (clk),
         .rst_n     (rst_n),
         .ready     (e_freeable & ~merge_bit),
         .take      (free_valid),
         .drop_valid(1'b0),
-        .drop_entry({`LG_ENTRY_W{1'b0}}),
+        .drop_entry({ENTRY_W{1'b0}}),
         .pick_valid(free_valid),
         .pick_entry(free_entry)
     );
@@ -450,7 +470,7 @@ module lg_track (
     lg_ram_1r1w #(
         .WIDTH (`LG_CHUNK_W),
         .DEPTH (N),
-        .ADDR_W(`LG_ENTRY_W),
+        .ADDR_W(ENTRY_W),
         .GROUPS(1)
     ) u_free_chunk_ram (
         .clk    (clk),
@@ -473,12 +493,15 @@ module lg_track (
     wire walk_valid;
     wire walk_ready;
     wire [`LG_WAITER_W-1:0] walk_waiter;
-    wire [`LG_ENTRY_W-1:0] walk_entry;
+    wire [ENTRY_W-1:0] walk_entry;
     wire [`LG_CHUNK_W-1:0] walk_chunk;
     wire walk_error;
     wire [1:0] walk_resp;
 
-    lg_track_walk u_walk (
+    lg_track_walk #(
+        .NUM_ENTRIES(NUM_ENTRIES),
+        .ENTRY_W    (ENTRY_W)
+    ) u_walk (
         .clk             (clk),
         .rst_n           (rst_n),
         .head_wr_valid   (alloc_valid),
@@ -551,7 +574,7 @@ module lg_track (
 
     assign wk_valid  = rst_n && (walk_valid || direct_valid);
     assign wk_waiter = pick_direct ? direct_out[DIRECT_W-1-:`LG_WAITER_W] : walk_waiter;
-    assign wk_entry  = pick_direct ? direct_out[`LG_CHUNK_W+:`LG_ENTRY_W] : walk_entry;
+    assign wk_entry  = pick_direct ? direct_out[`LG_CHUNK_W+:ENTRY_W] : walk_entry;
     assign wk_chunk  = pick_direct ? direct_out[`LG_CHUNK_W-1:0] : walk_chunk;
     assign wk_error  = !pick_direct && walk_error;
     assign wk_resp   = pick_direct ? `LG_AXI_RESP_OKAY : walk_resp;
@@ -559,17 +582,20 @@ module lg_track (
     // Fetch requests of woken WAIT_WRITE entries: pick one, read its request,
     // and push it ahead of T3, which waits that cycle. A woken entry stays
     // pending until it is taken.
-    reg                    wake_valid_reg;
-    reg  [`LG_ENTRY_W-1:0] wake_entry_reg;
-    wire [      REQ_W-1:0] wake_req;
+    reg                wake_valid_reg;
+    reg  [ENTRY_W-1:0] wake_entry_reg;
+    wire [  REQ_W-1:0] wake_req;
 
-    lg_track_pick u_wake_pick (
+    lg_track_pick #(
+        .NUM_ENTRIES(NUM_ENTRIES),
+        .ENTRY_W    (ENTRY_W)
+    ) u_wake_pick (
         .clk       (clk),
         .rst_n     (rst_n),
         .ready     (e_wake_pending),
         .take      (wake_take),
         .drop_valid(1'b0),
-        .drop_entry({`LG_ENTRY_W{1'b0}}),
+        .drop_entry({ENTRY_W{1'b0}}),
         .pick_valid(wake_next_valid),
         .pick_entry(wake_next_entry)
     );
@@ -580,7 +606,7 @@ module lg_track (
     always @(posedge clk) begin
         if (!rst_n) begin
             wake_valid_reg <= 1'b0;
-            wake_entry_reg <= {`LG_ENTRY_W{1'b0}};
+            wake_entry_reg <= {ENTRY_W{1'b0}};
         end else if (wake_take) begin
             wake_valid_reg <= 1'b1;
             wake_entry_reg <= wake_next_entry;
@@ -594,7 +620,7 @@ module lg_track (
     lg_ram_1r1w #(
         .WIDTH (REQ_W),
         .DEPTH (N),
-        .ADDR_W(`LG_ENTRY_W),
+        .ADDR_W(ENTRY_W),
         .GROUPS(1)
     ) u_req_ram (
         .clk    (clk),

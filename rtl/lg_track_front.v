@@ -1,11 +1,17 @@
 `include "lg_defines.vh"
 
 // Lookup front of the tracker, stages T0 to T2. T0 hashes the key into one of
-// 128 buckets and matches it against every hazard key, T1 reads the bucket's
-// keys, list tails and first chunks, and T2 compares them, with the last two
-// T3 writes forwarded, and reads the entry flops to choose a way to merge
-// into or to allocate. T3 and its commit live in lg_track.
-module lg_track_front (
+// 128 buckets (fewer in the small formal build) and matches it against every
+// hazard key, T1 reads the bucket's keys, list tails and first chunks, and T2
+// compares them, with the last two T3 writes forwarded, and reads the entry
+// flops to choose a way to merge into or to allocate. T3 and its commit live
+// in lg_track.
+module lg_track_front #(
+    parameter BUCKET_W    = `LG_ENTRY_W - 2,
+    parameter WAY_W       = 2,
+    parameter ENTRY_W     = BUCKET_W + WAY_W,
+    parameter NUM_ENTRIES = 1 << ENTRY_W
+) (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire                                init_done,
@@ -40,25 +46,25 @@ module lg_track_front (
     input  wire                                t3_merge,
     input  wire [             `LG_QUEUE_W-1:0] t3_queue,
     input  wire [               `LG_KEY_W-1:0] t3_key,
-    input  wire [                         6:0] t3_bucket,
-    input  wire [                         1:0] t3_way,
+    input  wire [                BUCKET_W-1:0] t3_bucket,
+    input  wire [                   WAY_W-1:0] t3_way,
     input  wire [            `LG_WAITER_W-1:0] t3_waiter,
     input  wire                                alloc_valid,
-    input  wire [             `LG_ENTRY_W-1:0] alloc_entry,
+    input  wire [                 ENTRY_W-1:0] alloc_entry,
     input  wire                                alloc_wait,
     input  wire [             `LG_CHUNK_W-1:0] ring_head,
     // Entry flops and landing
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_live,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_open,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_nomerge,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_hashed,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_waiting,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_wait_foreign,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_mark_now,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_landed,
-    input  wire [         `LG_NUM_ENTRIES-1:0] e_freeable,
+    input  wire [             NUM_ENTRIES-1:0] e_live,
+    input  wire [             NUM_ENTRIES-1:0] e_open,
+    input  wire [             NUM_ENTRIES-1:0] e_nomerge,
+    input  wire [             NUM_ENTRIES-1:0] e_hashed,
+    input  wire [             NUM_ENTRIES-1:0] e_waiting,
+    input  wire [             NUM_ENTRIES-1:0] e_wait_foreign,
+    input  wire [             NUM_ENTRIES-1:0] e_mark_now,
+    input  wire [             NUM_ENTRIES-1:0] e_landed,
+    input  wire [             NUM_ENTRIES-1:0] e_freeable,
     input  wire                                ld_valid,
-    input  wire [             `LG_ENTRY_W-1:0] ld_entry,
+    input  wire [                 ENTRY_W-1:0] ld_entry,
     input  wire                                ld_error,
     // T2 out to T3
     output wire                                s2_valid,
@@ -67,24 +73,23 @@ module lg_track_front (
     output wire [               `LG_JOB_W-1:0] s2_job,
     output wire [            `LG_WAITER_W-1:0] s2_waiter,
     output wire [               `LG_KEY_W-1:0] s2_key,
-    output wire [                         6:0] s2_bucket,
+    output wire [                BUCKET_W-1:0] s2_bucket,
     output wire [             `LG_BEATS_W-1:0] s2_beats,
     output wire [          `LG_NUM_USLOTS-1:0] s2_match,
     output wire                                s2_merge,
     output wire                                s2_direct,
     output wire                                s2_hashed,
-    output wire [                         1:0] s2_way,
+    output wire [                   WAY_W-1:0] s2_way,
     output wire [            `LG_WAITER_W-1:0] s2_tail,
     output wire [             `LG_CHUNK_W-1:0] s2_chunk,
-    output wire [                         3:0] s2_take_ways,
+    output wire [              (1<<WAY_W)-1:0] s2_take_ways,
     output wire [          `LG_NUM_QUEUES-1:0] front_q_busy
 );
 
     localparam NUM_USLOTS = `LG_NUM_USLOTS;
     localparam KEY_W = `LG_KEY_W;
-    localparam BUCKET_W = 7;
-    localparam NUM_BUCKETS = 128;
-    localparam WAYS = 4;
+    localparam NUM_BUCKETS = 1 << BUCKET_W;
+    localparam WAYS = 1 << WAY_W;
     localparam [`LG_CHUNK_W:0] MERGE_REACH = `LG_NUM_CHUNKS / 2;
 
     integer                    i;
@@ -125,7 +130,7 @@ module lg_track_front (
     reg                        hist_valid_reg;
     reg                        hist_key_reg_valid;
     reg     [    BUCKET_W-1:0] hist_bucket_reg;
-    reg     [             1:0] hist_way_reg;
+    reg     [       WAY_W-1:0] hist_way_reg;
     reg     [       KEY_W-1:0] hist_key_reg;
     reg     [`LG_WAITER_W-1:0] hist_tail_reg;
     reg     [ `LG_CHUNK_W-1:0] hist_chunk_reg;
@@ -139,9 +144,10 @@ module lg_track_front (
 
     // T0: key, bucket and hazard match
     wire [KEY_W-1:0] s0_key = {s0_table_reg, s0_gen_reg, s0_row_reg};
-    wire [   BUCKET_W-1:0]  s0_bucket = s0_row_reg[6:0] ^ s0_row_reg[13:7] ^ s0_row_reg[20:14]
-                                       ^ s0_row_reg[27:21] ^ {3'b000, s0_row_reg[31:28]}
-                                       ^ {s0_table_reg, s0_gen_reg};
+    wire [          6:0] s0_hash = s0_row_reg[6:0] ^ s0_row_reg[13:7] ^ s0_row_reg[20:14]
+                                   ^ s0_row_reg[27:21] ^ {3'b000, s0_row_reg[31:28]}
+                                   ^ {s0_table_reg, s0_gen_reg};
+    wire [BUCKET_W-1:0] s0_bucket = s0_hash[BUCKET_W-1:0];
 
     // A slot taken in T3 this cycle gets its new key compared in every stage
     wire [KEY_W-1:0] take_key = t3_key;
@@ -167,7 +173,7 @@ module lg_track_front (
     wire [ WAYS*`LG_CHUNK_W-1:0] chunk_rd;
     wire                         key_wr = alloc_valid && t3_hashed;
     wire                         tail_wr = commit && t3_hashed;
-    wire [             WAYS-1:0] way_mask = 4'b0001 << t3_way;
+    wire [             WAYS-1:0] way_mask = {{(WAYS - 1) {1'b0}}, 1'b1} << t3_way;
 
     lg_ram_1r1w #(
         .WIDTH (WAYS * KEY_W),
@@ -228,7 +234,7 @@ module lg_track_front (
     reg  [`LG_WAITER_W-1:0] way_tail                                           [0:WAYS-1];
     reg  [ `LG_CHUNK_W-1:0] way_chunk                                          [0:WAYS-1];
     reg  [ `LG_CHUNK_W-1:0] way_behind;
-    reg  [ `LG_ENTRY_W-1:0] way_entry;
+    reg  [     ENTRY_W-1:0] way_entry;
     reg                     fwd_alloc;
     reg                     fwd_live;
     reg                     fwd_hashed;
@@ -237,9 +243,9 @@ module lg_track_front (
     reg                     fwd_foreign;
     reg                     fwd_landing;
     reg                     hit_found;
-    reg  [             1:0] hit_way;
+    reg  [       WAY_W-1:0] hit_way;
     reg                     free_way_found;
-    reg  [             1:0] free_way;
+    reg  [       WAY_W-1:0] free_way;
 
     wire                    hist0_valid = commit && t3_hashed;
     wire                    hist0_key_valid = commit && t3_hashed && !t3_merge;
@@ -247,11 +253,11 @@ module lg_track_front (
 
     always @(*) begin
         hit_found      = 1'b0;
-        hit_way        = 2'd0;
+        hit_way        = {WAY_W{1'b0}};
         free_way_found = 1'b0;
-        free_way       = 2'd0;
+        free_way       = {WAY_W{1'b0}};
         for (w = 0; w < WAYS; w = w + 1) begin
-            way_entry    = {s2_bucket_reg, w[1:0]};
+            way_entry    = {s2_bucket_reg, w[WAY_W-1:0]};
 
             // Newest key, tail and chunk of the way. The key written by this
             // cycle's commit is compared ahead of it, and the commit only
@@ -259,7 +265,7 @@ module lg_track_front (
             way_key[w]   = key_rd[w*KEY_W+:KEY_W];
             way_tail[w]  = tail_rd[w*`LG_WAITER_W+:`LG_WAITER_W];
             way_chunk[w] = chunk_rd[w*`LG_CHUNK_W+:`LG_CHUNK_W];
-            if (hist_valid_reg && (hist_bucket_reg == s2_bucket_reg) && (hist_way_reg == w[1:0])) begin
+            if (hist_valid_reg && (hist_bucket_reg == s2_bucket_reg) && (hist_way_reg == w[WAY_W-1:0])) begin
                 way_tail[w] = hist_tail_reg;
                 if (hist_key_reg_valid) begin
                     way_key[w]   = hist_key_reg;
@@ -267,7 +273,7 @@ module lg_track_front (
                 end
             end
             way_key_same[w] = (way_key[w] == s2_key_reg);
-            if (hist0_valid && (t3_bucket == s2_bucket_reg) && (t3_way == w[1:0])) begin
+            if (hist0_valid && (t3_bucket == s2_bucket_reg) && (t3_way == w[WAY_W-1:0])) begin
                 way_tail[w] = t3_waiter;
                 if (hist0_key_valid) begin
                     way_key_same[w] = t3_key_same;
@@ -304,11 +310,11 @@ module lg_track_front (
         for (w = WAYS - 1; w >= 0; w = w - 1) begin
             if (way_hit[w]) begin
                 hit_found = 1'b1;
-                hit_way   = w[1:0];
+                hit_way   = w[WAY_W-1:0];
             end
             if (way_free[w]) begin
                 free_way_found = 1'b1;
-                free_way       = w[1:0];
+                free_way       = w[WAY_W-1:0];
             end
         end
     end

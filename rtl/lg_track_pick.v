@@ -1,24 +1,26 @@
 `include "lg_defines.vh"
 
-// Held picks from a 512-entry mask. The first pick is held until it is taken,
+// Held picks from an entry mask. The first pick is held until it is taken,
 // a second one waits behind it, and the search sees only the registered mask
 // with both held picks cleared. A take or drop therefore only moves these
 // registers, and a pick is still ready every cycle.
 module lg_track_pick #(
-    parameter ROTATE = 0
+    parameter ROTATE      = 0,
+    parameter NUM_ENTRIES = `LG_NUM_ENTRIES,
+    parameter ENTRY_W     = `LG_ENTRY_W
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire [`LG_NUM_ENTRIES-1:0] ready,
-    input  wire                       take,
-    input  wire                       drop_valid,
-    input  wire [    `LG_ENTRY_W-1:0] drop_entry,
-    output wire                       pick_valid,
-    output wire [    `LG_ENTRY_W-1:0] pick_entry
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [NUM_ENTRIES-1:0] ready,
+    input  wire                   take,
+    input  wire                   drop_valid,
+    input  wire [    ENTRY_W-1:0] drop_entry,
+    output wire                   pick_valid,
+    output wire [    ENTRY_W-1:0] pick_entry
 );
 
-    localparam N = `LG_NUM_ENTRIES;
-    localparam W = `LG_ENTRY_W;
+    localparam N = NUM_ENTRIES;
+    localparam W = ENTRY_W;
 
     reg first_valid_reg;
     reg [W-1:0] first_entry_reg;

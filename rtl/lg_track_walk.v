@@ -4,47 +4,50 @@
 // next-pointer RAM at one waiter per cycle, and the next entry's head is read
 // while the last waiter of the current one is sent, so back-to-back walks
 // have no gap.
-module lg_track_walk (
-    input  wire                          clk,
-    input  wire                          rst_n,
+module lg_track_walk #(
+    parameter NUM_ENTRIES = `LG_NUM_ENTRIES,
+    parameter ENTRY_W     = `LG_ENTRY_W
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
     // List writes from T3
-    input  wire                          head_wr_valid,
-    input  wire [       `LG_ENTRY_W-1:0] head_wr_entry,
-    input  wire [      `LG_WAITER_W-1:0] head_wr_waiter,
-    input  wire [       `LG_CHUNK_W-1:0] head_wr_chunk,
-    input  wire                          next_wr_valid,
-    input  wire [      `LG_WAITER_W-1:0] next_wr_from,
-    input  wire [      `LG_WAITER_W-1:0] next_wr_waiter,
+    input  wire                      head_wr_valid,
+    input  wire [       ENTRY_W-1:0] head_wr_entry,
+    input  wire [  `LG_WAITER_W-1:0] head_wr_waiter,
+    input  wire [   `LG_CHUNK_W-1:0] head_wr_chunk,
+    input  wire                      next_wr_valid,
+    input  wire [  `LG_WAITER_W-1:0] next_wr_from,
+    input  wire [  `LG_WAITER_W-1:0] next_wr_waiter,
     // Landing response
-    input  wire                          ld_valid,
-    input  wire [       `LG_ENTRY_W-1:0] ld_entry,
-    input  wire [                   1:0] ld_resp,
-    input  wire [                   9:0] ld_length,
+    input  wire                      ld_valid,
+    input  wire [       ENTRY_W-1:0] ld_entry,
+    input  wire [               1:0] ld_resp,
+    input  wire [               9:0] ld_length,
     // Entry flops
-    input  wire [   `LG_NUM_ENTRIES-1:0] walk_pending,
-    input  wire [   `LG_NUM_ENTRIES-1:0] failed,
-    input  wire [   `LG_NUM_ENTRIES-1:0] waiting,
-    input  wire [`LG_NUM_ENTRIES*10-1:0] count,
-    output wire                          walk_start_valid,
-    output wire [       `LG_ENTRY_W-1:0] walk_start_entry,
-    output wire                          walk_done_valid,
-    output wire [       `LG_ENTRY_W-1:0] walk_done_entry,
+    input  wire [   NUM_ENTRIES-1:0] walk_pending,
+    input  wire [   NUM_ENTRIES-1:0] failed,
+    input  wire [   NUM_ENTRIES-1:0] waiting,
+    input  wire [NUM_ENTRIES*10-1:0] count,
+    output wire                      walk_start_valid,
+    output wire [       ENTRY_W-1:0] walk_start_entry,
+    output wire                      walk_done_valid,
+    output wire [       ENTRY_W-1:0] walk_done_entry,
     // To lg_assemble
-    output wire                          wk_valid,
-    input  wire                          wk_ready,
-    output wire [      `LG_WAITER_W-1:0] wk_waiter,
-    output wire [       `LG_ENTRY_W-1:0] wk_entry,
-    output wire [       `LG_CHUNK_W-1:0] wk_chunk,
-    output wire                          wk_error,
-    output wire [                   1:0] wk_resp
+    output wire                      wk_valid,
+    input  wire                      wk_ready,
+    output wire [  `LG_WAITER_W-1:0] wk_waiter,
+    output wire [       ENTRY_W-1:0] wk_entry,
+    output wire [   `LG_CHUNK_W-1:0] wk_chunk,
+    output wire                      wk_error,
+    output wire [               1:0] wk_resp
 );
 
-    localparam N = `LG_NUM_ENTRIES;
+    localparam N = NUM_ENTRIES;
     localparam NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS;
 
     reg                     active_reg;
     reg                     first_reg;
-    reg  [ `LG_ENTRY_W-1:0] entry_reg;
+    reg  [     ENTRY_W-1:0] entry_reg;
     reg  [             9:0] remaining_reg;
     reg                     use_length_reg;
 
@@ -66,18 +69,20 @@ module lg_track_walk (
     // its walk starts, so wk_ready only moves the held picks. A pending entry
     // stays pending until its walk starts.
     wire                    next_valid;
-    wire [ `LG_ENTRY_W-1:0] next_entry;
+    wire [     ENTRY_W-1:0] next_entry;
     wire                    start = next_valid && (!active_reg || (send && last));
 
     lg_track_pick #(
-        .ROTATE(1)
+        .ROTATE     (1),
+        .NUM_ENTRIES(NUM_ENTRIES),
+        .ENTRY_W    (ENTRY_W)
     ) u_pick (
         .clk       (clk),
         .rst_n     (rst_n),
         .ready     (walk_pending),
         .take      (start),
         .drop_valid(1'b0),
-        .drop_entry({`LG_ENTRY_W{1'b0}}),
+        .drop_entry({ENTRY_W{1'b0}}),
         .pick_valid(next_valid),
         .pick_entry(next_entry)
     );
@@ -86,7 +91,7 @@ module lg_track_walk (
         if (!rst_n) begin
             active_reg     <= 1'b0;
             first_reg      <= 1'b0;
-            entry_reg      <= {`LG_ENTRY_W{1'b0}};
+            entry_reg      <= {ENTRY_W{1'b0}};
             remaining_reg  <= 10'd0;
             use_length_reg <= 1'b0;
         end else if (start) begin
@@ -108,7 +113,7 @@ module lg_track_walk (
     lg_ram_1r1w #(
         .WIDTH (`LG_WAITER_W),
         .DEPTH (N),
-        .ADDR_W(`LG_ENTRY_W),
+        .ADDR_W(ENTRY_W),
         .GROUPS(1)
     ) u_head_ram (
         .clk    (clk),
@@ -124,7 +129,7 @@ module lg_track_walk (
     lg_ram_1r1w #(
         .WIDTH (`LG_CHUNK_W),
         .DEPTH (N),
-        .ADDR_W(`LG_ENTRY_W),
+        .ADDR_W(ENTRY_W),
         .GROUPS(1)
     ) u_chunk_ram (
         .clk    (clk),
@@ -140,7 +145,7 @@ module lg_track_walk (
     lg_ram_1r1w #(
         .WIDTH (2),
         .DEPTH (N),
-        .ADDR_W(`LG_ENTRY_W),
+        .ADDR_W(ENTRY_W),
         .GROUPS(1)
     ) u_resp_ram (
         .clk    (clk),
@@ -156,7 +161,7 @@ module lg_track_walk (
     lg_ram_1r1w #(
         .WIDTH (10),
         .DEPTH (N),
-        .ADDR_W(`LG_ENTRY_W),
+        .ADDR_W(ENTRY_W),
         .GROUPS(1)
     ) u_length_ram (
         .clk    (clk),

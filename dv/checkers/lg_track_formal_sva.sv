@@ -47,11 +47,27 @@ module lg_track_formal_sva (
     input logic [`LG_NUM_ENTRIES-1:0] e_live,
     input logic [`LG_NUM_ENTRIES-1:0] e_open,
     input logic [`LG_NUM_ENTRIES-1:0] e_failed,
-    input logic [`LG_NUM_ENTRIES-1:0] e_orphan
+    input logic [`LG_NUM_ENTRIES-1:0] e_orphan,
+    input logic [`LG_NUM_ENTRIES-1:0] e_hashed,
+    input logic [`LG_NUM_ENTRIES-1:0] e_nomerge,
+    input logic [`LG_NUM_ENTRIES-1:0] e_fetching,
+    input logic                    alloc_wait,
+    input logic                    alloc_hashed,
+    input logic                    alloc_update,
+    input logic [   `LG_KEY_W-1:0] alloc_key,
+    input logic [ `LG_CHUNK_W-1:0] ring_head,
+    input logic                    commit,
+    input logic [ `LG_ENTRY_W-1:0] link_entry,
+    input logic [`LG_WAITER_W-1:0] link_waiter,
+    input logic                    free_valid,
+    input logic [ `LG_ENTRY_W-1:0] free_entry,
+    input logic                    dd_valid,
+    input logic [ `LG_ENTRY_W-1:0] dd_entry
 );
 
   localparam int N = `LG_NUM_ENTRIES;
   localparam int Waiters = 1 << `LG_WAITER_W;
+  localparam logic [`LG_CHUNK_W-1:0] MergeReach = `LG_CHUNK_W'(`LG_NUM_CHUNKS / 2);
 
   logic [`LG_KEY_W-1:0] fetch_key[N];
   logic [`LG_CHUNK_W-1:0] fetch_chunk[N];
@@ -137,6 +153,90 @@ module lg_track_formal_sva (
   a_track_walk_key :
   assert property (@(posedge clk) disable iff (!rst_n) checked |-> fetch_key[wk_entry] == waiter_key[wk_waiter]);
 
+  // Waiters and entries as the small lg_track proof follows them: the entry
+  // each waiter was linked to, and per entry its key, first chunk, waiters
+  // not yet walked and not yet delivered, and whether it has landed
+  logic [Waiters-1:0] waiter_linked;
+  logic [`LG_ENTRY_W-1:0] waiter_entry[Waiters];
+  logic [`LG_KEY_W-1:0] entry_key[N];
+  logic [`LG_CHUNK_W-1:0] entry_chunk[N];
+  logic [N-1:0] entry_plain;
+  logic [N-1:0] entry_landed;
+  logic [10:0] entry_unwalked[N];
+  logic [10:0] entry_pending[N];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiter_linked <= '0;
+      entry_landed <= '0;
+      for (int e = 0; e < N; e++) begin
+        entry_unwalked[e] <= '0;
+        entry_pending[e] <= '0;
+      end
+    end else begin
+      if (lk_take) waiter_linked[lk_waiter] <= 1'b0;
+      if (ul_take) waiter_linked[ul_waiter] <= 1'b0;
+      if (commit) begin
+        waiter_linked[link_waiter] <= 1'b1;
+        waiter_entry[link_waiter] <= link_entry;
+      end
+      if (alloc_valid) begin
+        entry_key[alloc_entry] <= alloc_key;
+        entry_chunk[alloc_entry] <= ring_head;
+        entry_plain[alloc_entry] <= !alloc_wait;
+        entry_landed[alloc_entry] <= 1'b0;
+      end
+      if (ld_valid && ld_ready) entry_landed[ld_entry] <= 1'b1;
+      for (int e = 0; e < N; e++) begin
+        entry_unwalked[e] <= entry_unwalked[e] + 11'(commit && int'(link_entry) == e) - 11'(wk_take && int'(wk_entry) == e);
+        entry_pending[e] <= entry_pending[e] + 11'(commit && int'(link_entry) == e) - 11'(dd_valid && int'(dd_entry) == e);
+      end
+    end
+  end
+
+  // A linked waiter whose entry is no longer live has been lost
+  logic waiter_lost;
+
+  always_comb begin
+    waiter_lost = 1'b0;
+    for (int w = 0; w < Waiters; w++) begin
+      if (waiter_busy[w] && waiter_linked[w] && !e_live[waiter_entry[w]]) waiter_lost = 1'b1;
+    end
+  end
+
+  // A hashed gather allocation while another entry of its key has an open
+  // fetch that could take the merge
+  logic fetch_twice;
+
+  always_comb begin
+    fetch_twice = 1'b0;
+    if (alloc_valid && alloc_hashed && !alloc_update) begin
+      for (int e = 0; e < N; e++) begin
+        if (e != int'(alloc_entry) && entry_plain[e] && e_live[e] && e_hashed[e] && e_open[e] && !e_nomerge[e]
+            && e_fetching[e] && (ring_head - entry_chunk[e] < MergeReach) && entry_key[e] == alloc_key)
+          fetch_twice = 1'b1;
+      end
+    end
+  end
+
+  a_track_walk_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wk_take |-> waiter_linked[wk_waiter] && waiter_entry[wk_waiter] == wk_entry);
+
+  a_track_waiter_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !waiter_lost);
+
+  a_track_free_walked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> entry_unwalked[free_entry] == '0 && entry_pending[free_entry] == '0);
+
+  a_track_free_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> !fetch_open[free_entry] && (entry_landed[free_entry] || !entry_plain[free_entry]));
+
+  a_track_fetch_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !fetch_twice);
+
   // Entry invariants of the lg_track_entries proof
   logic [N-1:0] allocated;
 
@@ -196,5 +296,20 @@ bind lg_track lg_track_formal_sva u_track_formal_sva (
     .e_live     (e_live),
     .e_open     (e_open),
     .e_failed   (e_failed),
-    .e_orphan   (entry_orphan)
+    .e_orphan   (entry_orphan),
+    .e_hashed   (e_hashed),
+    .e_nomerge  (e_nomerge),
+    .e_fetching (e_fetching),
+    .alloc_wait (alloc_wait),
+    .alloc_hashed(s3_hashed_reg),
+    .alloc_update(s3_update_reg),
+    .alloc_key  (s3_key_reg),
+    .ring_head  (first_chunk),
+    .commit     (commit),
+    .link_entry (s3_target),
+    .link_waiter(s3_waiter_reg),
+    .free_valid (free_valid),
+    .free_entry (free_entry),
+    .dd_valid   (dd_valid),
+    .dd_entry   (dd_entry)
 );
