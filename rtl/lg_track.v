@@ -10,7 +10,8 @@ module lg_track #(
     parameter BUCKET_W    = `LG_ENTRY_W - 2,
     parameter WAY_W       = 2,
     parameter ENTRY_W     = BUCKET_W + WAY_W,
-    parameter NUM_ENTRIES = 1 << ENTRY_W
+    parameter NUM_ENTRIES = 1 << ENTRY_W,
+    parameter NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS
 ) (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -500,7 +501,8 @@ module lg_track #(
 
     lg_track_walk #(
         .NUM_ENTRIES(NUM_ENTRIES),
-        .ENTRY_W    (ENTRY_W)
+        .ENTRY_W    (ENTRY_W),
+        .NUM_WAITERS(NUM_WAITERS)
     ) u_walk (
         .clk             (clk),
         .rst_n           (rst_n),

@@ -6,7 +6,8 @@
 // have no gap.
 module lg_track_walk #(
     parameter NUM_ENTRIES = `LG_NUM_ENTRIES,
-    parameter ENTRY_W     = `LG_ENTRY_W
+    parameter ENTRY_W     = `LG_ENTRY_W,
+    parameter NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -43,7 +44,6 @@ module lg_track_walk #(
 );
 
     localparam N = NUM_ENTRIES;
-    localparam NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS;
 
     reg                     active_reg;
     reg                     first_reg;

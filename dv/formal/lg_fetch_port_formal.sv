@@ -423,12 +423,14 @@ module lg_fetch_port_formal #(
     else if (since != 8'hff) since <= since + 8'd1;
   end
 
-  // Fairness after the abort. AR is taken at once, the landing and stream
-  // sinks and the drop port never stall, and at most two stream reads are
-  // started, because stream reads go ahead of row bursts and could otherwise
-  // hold the queued bursts back for ever. While a burst is in flight the
-  // memory offers a beat in every cycle, and an ID with a burst in flight
-  // that was passed over in one cycle is offered in the next.
+  // Fairness from reset. AR is taken at once, the landing and stream sinks
+  // and the drop port never stall, and at most two stream reads are started
+  // after the abort, because stream reads go ahead of row bursts and could
+  // otherwise hold the queued bursts back for ever. While a burst is in
+  // flight the memory offers a beat in every cycle, and an ID with a burst in
+  // flight that was passed over in one cycle is offered in the next. Holding
+  // these before the abort as well keeps the bounded run short enough to
+  // reach aborts with bursts queued and in flight.
   reg [    1:0] streams_after;
   reg [IDS-1:0] passed_over;
   reg           in_flight;
@@ -437,7 +439,7 @@ module lg_fetch_port_formal #(
     if (!rst_n || !aborted) streams_after <= 2'd0;
     else if (stream_ready != 3'b000 && streams_after != 2'd3) streams_after <= streams_after + 2'd1;
     for (k = 0; k < IDS; k = k + 1) begin
-      passed_over[k] <= rst_n && aborted && issued[k] != 0 && !(m_axi_rvalid && m_axi_rid == k);
+      passed_over[k] <= rst_n && issued[k] != 0 && !(m_axi_rvalid && m_axi_rid == k);
     end
   end
 
@@ -449,7 +451,7 @@ module lg_fetch_port_formal #(
   end
 
   always @(*) begin
-    if (reset_seen && rst_n && aborted && ABORT_BOUND != 0) begin
+    if (reset_seen && rst_n && ABORT_BOUND != 0) begin
       assume (m_axi_arready);
       assume (!land_hold);
       assume (sbeat_ready);

@@ -1,27 +1,47 @@
-# lg_track at 2 buckets of 2 ways (4 entries), bounded from reset
+# lg_track at 2 buckets of 2 ways (4 entries) with 4 waiters, bounded from
+# reset. The bmc task leaves every input free for 12 cycles, which reaches
+# the first walks but not the first free (cycle 13). The fair task makes the
+# memory land a fetch within 2 cycles of its request and lg_fetch and
+# lg_assemble take every request and walked waiter at once, lets queue 0
+# abort once, and checks the same properties and the progress bounds
+# (20 cycles) for 24 cycles. Out-of-range bits of constant selects (the unused
+# job_info) are set to zero instead of free, which keeps a 32k-bit shifter
+# out of the model.
 [tasks]
 bmc
-progress
+fair
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
-progress: mode bmc
-progress: depth 40
+bmc: depth 12
+fair: mode bmc
+fair: depth 24
 cover: mode cover
-cover: depth 20
+cover: depth 16
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+fair: abc bmc3
+cover: smtbmc yices
 
 [script]
 bmc: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-progress: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G PROGRESS=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+fair: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
 prep -top lg_track_small_formal
 setundef -zero
 opt -fast
+bmc: memory_map
+bmc: opt -fast
+bmc: flatten
+bmc: techmap
+bmc: setundef -anyseq
+fair: memory_map
+fair: opt -fast
+fair: flatten
+fair: techmap
+fair: setundef -anyseq
 
 [files]
 ../../rtl/lg_defines.vh

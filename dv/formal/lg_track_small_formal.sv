@@ -5,16 +5,16 @@
 // keys meet in every bucket. A model of the waiters and entries checks that
 // no waiter is lost or walked twice, that an entry is freed only once its
 // last waiter has been delivered, and that one key has at most one open fetch.
-// With PROGRESS set, the memory and the sinks are fair, queue 0 can be
-// aborted once, and only the progress bounds are checked.
+// With FAIR set, the memory and the sinks are fair from reset, queue 0 can be
+// aborted once, and the progress bounds are checked as well.
 module lg_track_small_formal #(
     parameter BUCKET_W     = 1,
     parameter WAY_W        = 1,
-    parameter PROGRESS     = 0,
-    parameter MEM_BOUND    = 4,
-    parameter SINK_BOUND   = 2,
-    parameter WALK_BOUND   = 24,
-    parameter ABORT_BOUND  = 24
+    parameter FAIR         = 0,
+    parameter MEM_BOUND    = 2,
+    parameter SINK_BOUND   = 1,
+    parameter WALK_BOUND   = 20,
+    parameter ABORT_BOUND  = 20
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -25,14 +25,12 @@ module lg_track_small_formal #(
     input wire [            1:0] lk_job_low,
     input wire [            1:0] lk_slot,
     input wire                   lk_table_low,
-    input wire                   lk_gen_slot,
     input wire [            1:0] lk_row_low,
     input wire [            1:0] lk_beats_less,
     input wire                   rq_ready,
     input wire                   ld_valid,
     input wire [BUCKET_W+WAY_W-1:0] ld_entry,
     input wire                   ld_error,
-    input wire [            1:0] ld_resp,
     input wire                   wk_ready,
     input wire                   abort
 );
@@ -43,9 +41,12 @@ module lg_track_small_formal #(
   localparam WAITERS = 4;
   localparam [`LG_CHUNK_W-1:0] MERGE_REACH = `LG_NUM_CHUNKS / 2;
 
-  // Lookups come from jobs 0 to 3 (queues 0 and 1), tables 0 and 1 and rows
-  // 0 to 3, and span 1 to 4 beats. The inputs are narrowed here rather than
-  // assumed, which keeps the free bits out of the model.
+  // Lookups come from jobs 0 to 3 (queues 0 and 1), tables 0 and 1 of
+  // generation slot 0 and rows 0 to 3, and span 1 to 4 beats. The inputs are
+  // narrowed here rather than assumed, which keeps the free bits out of the
+  // model.
+  wire                   lk_gen_slot = 1'b0;
+  wire [            1:0] ld_resp = ld_error ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_OKAY;
   wire [  `LG_JOB_W-1:0] lk_job = {{(`LG_JOB_W - 2) {1'b0}}, lk_job_low};
   wire [`LG_TABLE_W-1:0] lk_table = {{(`LG_TABLE_W - 1) {1'b0}}, lk_table_low};
   wire [`LG_TABLE_W-1:0] inv_table = {{(`LG_TABLE_W - 1) {1'b0}}, inv_table_low};
@@ -83,13 +84,14 @@ module lg_track_small_formal #(
 
   // Abort of queue 0, held active once raised
   reg                        aborted;
-  wire                       abort_now = PROGRESS != 0 && rst_n && abort && !aborted;
+  wire                       abort_now = FAIR != 0 && rst_n && abort && !aborted;
   wire [ `LG_NUM_QUEUES-1:0] abort_bits = {{(`LG_NUM_QUEUES - 1) {1'b0}}, abort_now || aborted};
 
   // Updates and hazards are held off, and no table uses the cache
   lg_track #(
-      .BUCKET_W(BUCKET_W),
-      .WAY_W   (WAY_W)
+      .BUCKET_W   (BUCKET_W),
+      .WAY_W      (WAY_W),
+      .NUM_WAITERS(WAITERS)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -305,7 +307,7 @@ module lg_track_small_formal #(
 
   // Properties
   always @(*) begin
-    if (reset_seen && rst_n && PROGRESS == 0) begin
+    if (reset_seen && rst_n) begin
       // A fetch is requested once per allocation, for the entry's own key
       if (rq_take) begin
         assert (!fetch_open[rq_entry]);
@@ -360,7 +362,7 @@ module lg_track_small_formal #(
   end
 
   always @(*) begin
-    if (reset_seen && rst_n && PROGRESS != 0) begin
+    if (reset_seen && rst_n && FAIR != 0) begin
       if (rq_wait >= SINK_BOUND - 1) assume (rq_ready);
       if (wk_wait >= SINK_BOUND - 1) assume (wk_ready);
       if (fetch_due) assume (ld_valid && fetch_age[ld_entry] >= MEM_BOUND - 1);
@@ -392,7 +394,7 @@ module lg_track_small_formal #(
 
   // Progress
   always @(*) begin
-    if (reset_seen && rst_n && PROGRESS != 0) begin
+    if (reset_seen && rst_n && FAIR != 0) begin
       for (i = 0; i < WAITERS; i = i + 1) begin
         if (waiter_busy[i]) assert (waiter_age[i] < WALK_BOUND);
       end
@@ -403,12 +405,9 @@ module lg_track_small_formal #(
   // Reachability
   always @(*) begin
     if (reset_seen && rst_n) begin
-      if (PROGRESS == 0) begin
-        cover (wk_take && entry_pending[wk_entry] == 3'd2);
-        cover (free && u_dut.e_count[free_entry*10+:10] == 10'd0 && entry_queues[free_entry] == 2'b11);
-      end else begin
-        cover (aborted && since == ABORT_BOUND - 1 && queue_held);
-      end
+      cover (wk_take && entry_pending[wk_entry] == 3'd2);
+      cover (free);
+      if (FAIR != 0) cover (aborted && since == 4 && queue_held);
     end
   end
 

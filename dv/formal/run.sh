@@ -54,6 +54,14 @@ if [ ! -s "$list" ]; then
     exit 1
 fi
 
+# The longest tasks start first, so that two runners finish close together
+first="lg_track_small lg_fetch_port lg_wrr_arb lg_regs_tables"
+{
+    for name in $first; do grep "^$name " "$list"; done
+    grep -v -E "^($(echo $first | tr ' ' '|')) " "$list"
+} > "$list.ordered" || true
+mv "$list.ordered" "$list"
+
 # A task passes only with a PASS file from sby. A time-out, an unknown
 # result or a missing status is a failure.
 run_one() {
