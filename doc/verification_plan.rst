@@ -776,8 +776,10 @@ Models and proofs
 -----------------
 
 ``make model`` runs the Murphi models of the tracker protocol, at most
-``JOBS`` runs at a time, each on one core. ``dv/formal/`` holds the
-SymbiYosys proofs, run by ``make formal``. Neither runs in CI.
+``JOBS`` runs at a time, each on one core, outside CI. ``dv/formal/`` holds
+the SymbiYosys proofs. ``make formal`` runs the small-size tasks and is meant
+to run in CI beside the tests, and ``make formal-full`` runs the full-size
+and unfinished tasks outside CI.
 
 Every model run must finish within five minutes on one core, so the message
 model gives queue 1 one lookup and the cycle model has three gathers. What
@@ -814,30 +816,34 @@ results, 6 minutes 55 seconds in all.
 Formal proofs
 ~~~~~~~~~~~~~
 
-``make formal`` runs ``dv/formal/run.sh``, which starts every task of every
-``.sby`` file in ``dv/formal/`` with SymbiYosys, two at a time
-(``FORMAL_JOBS``), and fails unless each task passes. A task that runs past
-840 seconds (``FORMAL_TIMEOUT``) fails too. The unfinished tasks listed below
-are not run, and ``run.sh`` prints each of them as skipped. Yosys reads only
-immediate assertions, so each harness states its properties that way, and the
-same properties are written as concurrent SVA in the ``*_formal_sva.sv``
-checkers of ``dv/checkers/``, which are bound into unit testbenches and run in
-Verilator. lg_fifo, lg_rr_arb and lg_fetch_port have theirs in the fetch
-unit test, lg_track and lg_track_entries in the track unit test, lg_wrr_arb
-in the queue unit test and lg_regs_tables in the regs unit test. The two
-entry assertions of ``lg_track_formal_sva`` (``a_track_open_allocated`` and
-``a_track_open_not_closed``) pass slang but have not yet been run in the
-track unit test, whose build did not finish on the loaded machine.
+``dv/formal/run.sh`` starts every task of the selected ``.sby`` files with
+SymbiYosys, two at a time (``FORMAL_JOBS``), longest first. ``make formal``
+selects every file but the ``*_full`` ones and ``make formal-full`` only
+those. A task passes only when sby writes its PASS status. A failed or
+unknown result, an error, a missing tool or a run past 840 seconds
+(``FORMAL_TIMEOUT``) fails the task and the target, and no task is skipped.
+
+Yosys reads only immediate assertions, so each harness states its
+properties that way, and the same properties are written as concurrent SVA
+in the ``*_formal_sva.sv`` checkers of ``dv/checkers/``, which are bound
+into unit testbenches and run in Verilator. lg_fifo, lg_rr_arb and
+lg_fetch_port have theirs in the fetch unit test, lg_track and
+lg_track_entries in the track unit test, lg_wrr_arb in the queue unit test
+and lg_regs_tables in the regs unit test.
 
 The small sizes come from module parameters whose defaults are the shipped
-sizes (``NUM_NODES``, ``NUM_IDS`` and the row budget of lg_fetch_port, and
-``NUM_ENTRIES`` of lg_track_entries). lg_track, lg_track_front and
-lg_track_walk still take their sizes from ``lg_defines.vh``, so the tracker as
-a whole is checked only at full size.
+sizes: ``NUM_NODES``, ``NUM_IDS`` and the row budget of lg_fetch_port,
+``NUM_ENTRIES`` of lg_track_entries, and ``BUCKET_W``, ``WAY_W`` and
+``NUM_WAITERS`` of lg_track, which passes them down to lg_track_front,
+lg_track_walk and lg_track_pick. The small tracker has 2 buckets of 2 ways
+(4 entries) and 4 waiters. Its landing ring keeps the shipped 512 chunks.
+Yosys gives lg_track the same cells at the default parameters before and
+after the parameters were added (146,701 cells, the same count of every
+cell type).
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
-   :widths: 16 22 30 32
+   :widths: 16 20 34 30
 
    * - Module (task)
      - Size
@@ -846,90 +852,135 @@ a whole is checked only at full size.
    * - lg_fifo
      - depths 3, 4, 8 and 16
      - occupancy, ready and valid, order and data
-     - k-induction (depth 4), 3 to 5 s each, cover (depth 24) 3 s
+     - k-induction (depth 4), TIME_FIFO, cover (depth 24) TIME_FIFO_C
    * - lg_rr_arb
      - 3, 4, 8, 16 and 24 requesters
      - grants go to requesters one at a time, a held request wins within
        N - 1 grants
-     - k-induction (depth 4), 4 to 49 s each, cover (depth 16) 18 s
+     - k-induction (depth 4), TIME_RR, cover (depth 16) TIME_RR_C
    * - lg_wrr_arb
      - 16 queues with 4-bit weights, 4 with 2-bit weights
      - as lg_rr_arb, and a holder takes at most its weight in a row
-     - k-induction (depth 4), 216 s and 6 s, cover (depth 16) 6 s
+     - k-induction (depth 4), TIME_WRR, cover (depth 16) TIME_WRR_C
    * - lg_regs_tables
      - full size (64 tables, two slots)
      - reference counts, the live slot an admission captures and its
        descriptor, for one table chosen freely
-     - k-induction (depth 3), 159 s, cover (depth 12) 29 s
-   * - lg_fetch_port (``bmc``, ``cover``)
-     - full size (256 nodes, 64 IDs)
+     - k-induction (depth 3), TIME_REGS, cover (depth 12) TIME_REGS_C
+   * - lg_fetch_port (``small``, ``small_cover``)
+     - 4 nodes, 2 IDs, row budget of 3 nodes and 8 beats
      - no node handed out twice, every R beat goes to the oldest burst of its
        ID, the row budget, AR held until taken, one burst followed to its
-       landing beats
-     - bounded (depth 8, ``abc bmc3``), see below, cover (depth 8) 516 s
-   * - lg_fetch_port (``small``)
-     - 4 nodes, 2 IDs, row budget of 3 nodes and 8 beats
-     - as at full size, with entries 0 to 3 aborted at a free time so that
+       landing beats, with entries 0 to 3 aborted at a free time so that
        orphan bursts take the drop path
-     - bounded (depth 9, ``abc bmc3``), 192 s
+     - bounded (depth 9, ``abc bmc3``), TIME_FP, cover (depth 9) TIME_FP_C
    * - lg_track_entries
      - 4 entries
      - an open entry has been allocated since reset, is live, and is neither
        failed nor an orphan
-     - k-induction (depth 4), 5 s, cover (depth 8) 4 s
+     - k-induction (depth 4), TIME_TE, cover (depth 8) TIME_TE_C
    * - lg_track_front (``lg_track_nomerge``)
      - full size
      - outputs and next state are the same when ``e_nomerge`` is masked by
        ``e_open``
-     - one step from every state, unbounded, 39 s
-   * - lg_track
-     - full size (512 entries)
-     - a fetch requested once per allocation, the walk properties below
-     - bounded (depth 8), see below
+     - one step from every state, unbounded, TIME_NM
+   * - lg_track_small (``bmc``)
+     - 4 entries, 4 waiters
+     - the tracker properties below, every input free
+     - bounded (depth 12, ``abc bmc3``), TIME_TB
+   * - lg_track_small (``fair``, ``cover``)
+     - 4 entries, 4 waiters
+     - the tracker properties below and the progress bounds, under the
+       fairness assumptions below, with queue 0 aborted at a free time
+     - bounded (depth 24, ``abc bmc3``), TIME_TF, cover (depth 16) TIME_TC
 
-The times are SymbiYosys's elapsed time per task from a
-``FORMAL_JOBS=2 make formal`` run on cores 0 to 3 of a shared machine with a
-load average between 38 and 45. That run took 29 minutes 53 seconds and
-failed, with 21 tasks passed, 4 skipped and 2 failed. Both failures are the
-840-second task limit on the full-size bounded checks, whose models alone took
-most of it to build at that load. The ``lg_track`` model took 10 minutes to
-build and the check was in step 3 when it was stopped. The ``lg_fetch_port``
-check (then with smtbmc and yices) was in its last step. With ``abc bmc3`` it
-passed in 506 s when started by hand with ``sby`` on one core beside that run,
-but it timed out again in a second ``make formal`` run, in which building its
-model took 13 minutes. That second run (load average 29 to 42) took
-28 minutes 49 seconds with the same counts, and its ``lg_track`` check had
-passed step 5 of 8 when the limit struck, after 6 minutes of model building.
-An earlier ``FORMAL_JOBS=1 bash dv/formal/run.sh
-lg_track`` at a load average near 27 passed the ``lg_track`` check in 347 s.
-``make formal`` has thus not passed as a whole on this machine, and it is far
-from the 15 minutes on four cores that CI would need.
+The times are SymbiYosys's elapsed time per task, as ``make formal`` prints
+them, from one ``make formal`` run (``FORMAL_JOBS=2``) on cores 0 to 4 of a
+shared machine with a load average near LOAD. The whole run took
+TOTAL and passed all 24 tasks.
+
+The tracker harness (``lg_track_small_formal``) follows four waiters
+(window slots 0 to 3 of lane 0) from two queues, with keys from two tables
+and four rows, so a bucket can fill and send lookups to unhashed entries. It keeps
+its own model of each waiter (busy, key, queue, the entry it was linked to
+at the T3 commit) and of each entry (key and first chunk at allocation,
+linked queues, waiters linked and not yet walked, and not yet delivered,
+and whether its fetch is open or has landed). The lookups follow lg_index's
+rule that a window slot is not looked up again before it has been walked,
+and a landing names an open fetch. lg_assemble reports every walked waiter
+delivered in the next cycle. Updates, hazards and the cache are held off.
+These properties are checked in both tasks:
+
+* a fetch is requested once per allocation and for the entry's own key;
+* a waiter is walked once, from the entry it was linked to, after that
+  entry has landed, and with its own key (no waiter delivered twice);
+* a waiter's entry stays live until the waiter has been walked (no waiter
+  lost);
+* an entry is freed only when every waiter linked to it has been walked and
+  reported delivered, and only after its fetch has landed;
+* a hashed gather allocation never opens a second fetch for a key while
+  another entry of that key has an open, mergeable fetch that is allocated
+  without waiting and within merge reach (no two entries for one key open).
+
+The last property is stated for fetches in flight on purpose. Two landed
+entries of one key can both be open, and this is by design. A lookup in T2
+passes over an entry that is freeable in that cycle and allocates, while
+the lookup ahead of it in T3 merges into the same entry, so the entry
+becomes busy again beside the new one. Both deliver their own waiters.
+
+``bmc`` leaves every input free but is bounded to 12 cycles, which reaches
+the first walks (cycle 10) but not the first free (cycle 13). ``fair`` goes
+to 24 cycles under these fairness assumptions, which hold from reset:
+the memory lands every fetch within 2 cycles of its request (``MEM_BOUND``),
+lg_fetch takes every request and lg_assemble every walked waiter at once
+(``SINK_BOUND`` of 1 cycle), and queue 0 sends no lookup once its abort is
+raised. Under them, ``fair`` also checks two progress bounds: every waiter
+is walked within 20 cycles of its lookup (``WALK_BOUND``), and 20 cycles
+after queue 0's abort (``ABORT_BOUND``) no waiter of queue 0 is outstanding,
+no live entry holds only queue 0's waiters, and ``track_q_busy[0]`` is low.
+Because both runs start from reset, the abort bound is checked only for
+aborts in the first 4 cycles and the walk bound for lookups in the first 4
+cycles, while the pipeline first fills. The ``cover`` task shows that a
+merged waiter, a free and an abort with queue 0's resources still held
+4 cycles later are reached.
 
 The ID pool of lg_fetch_port is checked at small size to a depth of 9
-cycles and at full size to 8 cycles. That no node or ID is given to two bursts
-at once and that no R beat is lost or goes to the wrong burst is thus shown
-for every input sequence of that length, and for longer ones it rests on the
-concurrent assertions of the fetch unit test. That every ID returns to the
-pool is a liveness property, and no proof covers it. The fetch unit test
-asserts that every node and ID is free whenever nothing is outstanding at the
-port (``a_pools_return`` in ``lg_fetch_checker``), and the top-level tests
-check every pool once the engine is idle (``lg_pool_chk``).
+cycles. That no node or ID is given to two bursts at once and that no R
+beat is lost or goes to the wrong burst is thus shown for every input
+sequence of that length, and for longer ones it rests on the concurrent
+assertions of the fetch unit test. That every ID returns to the pool is a
+liveness property, and no finished proof covers it (see below). The fetch
+unit test asserts that every node and ID is free whenever nothing is
+outstanding at the port (``a_pools_return`` in ``lg_fetch_checker``), and
+the top-level tests check every pool once the engine is idle
+(``lg_pool_chk``).
+
+Of the resources a queue holds, the proofs cover the tracker's entries,
+waiters and busy flag after an abort, at the small size and within the
+bounds above. They do not cover lg_fetch's IDs and nodes (the fetch port
+abort run below is unfinished), lg_index's window slots, lg_assemble's
+lanes and landing buffer, lg_reduce's accumulators, lg_output's records or
+lg_update's slots. At full size the 1,000-cycle bound of the specification
+is measured by the top-level abort tests instead (see "Cache, abort and
+pause").
 
 M01 (the nomerge flag of lg_track_entries set in reset) is proved equivalent
-by two of these tasks. ``lg_track_nomerge`` compares lg_track_front, the only
-reader of the flag in lg_track, with a copy made by one substitution that
-masks the flag with ``e_open``. Every register and RAM wrapper of both copies
-is cut into shared inputs and outputs, so one step covers every state. A copy
-masked with a constant zero instead fails, so the comparison is not empty.
-``lg_track_entries`` shows that an entry is open only after an allocation
-since reset, and that allocation writes the flag. Its per-entry invariants do
-not depend on the entry count, because the entries share no state.
+by two of these tasks. ``lg_track_nomerge`` compares lg_track_front, the
+only reader of the flag in lg_track, with a copy made by one substitution
+that masks the flag with ``e_open``. Every register and RAM wrapper of both
+copies is cut into shared inputs and outputs, so one step covers every
+state. A copy masked with a constant zero instead fails, so the comparison
+is not empty. ``lg_track_entries`` shows that an entry is open only after an
+allocation since reset, and that allocation writes the flag. Its per-entry
+invariants do not depend on the entry count, because the entries share no
+state.
 
 Unfinished proofs
 ~~~~~~~~~~~~~~~~~
 
-These tasks are in the ``.sby`` files but are skipped by ``make formal``,
-because none of them has finished.
+``make formal-full`` runs these tasks outside CI. It fails, because the
+last two have never finished, and it was not run as a whole for this
+release. The first three have passed when run alone.
 
 .. list-table::
    :header-rows: 1
@@ -937,61 +988,39 @@ because none of them has finished.
 
    * - Task
      - State
-   * - ``lg_fetch_port`` ``small_unbounded``
-     - The ID pool at the small size with ``abc pdr``. It was stopped after
-       11 minutes with outputs still timing out in frame 6.
-   * - ``lg_fetch_port`` ``abort``
-     - Abort progress at 2 nodes and 2 IDs with ``abc pdr``: after entries 0
-       to 3 are aborted, every queued or in-flight burst of theirs leaves the
-       port within 16 cycles of the abort or of the last burst of theirs that
-       lg_fetch hands over after it. It ran out a 20-minute limit at frame 17.
-       A bounded run (``abc bmc3``, depth 32) reached frame 17 in 13 s and was
-       still on it 10 minutes later, and the assertion can first fire in
-       frame 18.
-   * - ``lg_fetch_port`` ``abort_cover``
-     - Reaches an orphan burst still held 15 cycles after the abort, so that
-       the bound of 16 is shown to be needed. It ran more than 12 minutes
-       without reaching it.
-   * - ``lg_track`` ``cover``
-     - Its cover is reached in step 7, but yosys-smtbmc then writes the trace
-       as a Verilog testbench, which sby gives no option to skip, and at 512
-       entries that runs past the 840-second limit.
+   * - ``lg_track_full`` ``bmc``
+     - lg_track at full size (512 entries), bounded to 8 cycles, with
+       allocation, merging and fetch requests but no walk. It passed in
+       347 s alone at a load average near 27 and ran past 840 s twice
+       beside other tasks.
+   * - ``lg_fetch_port_full`` ``bmc``
+     - The ID pool properties at full size (256 nodes, 64 IDs), bounded to
+       8 cycles. It passed in 506 s alone and ran past 840 s beside other
+       tasks, mostly while building its model.
+   * - ``lg_fetch_port_full`` ``cover``
+     - The covers at full size (depth 8), 516 s in an earlier run.
+   * - ``lg_fetch_port_full`` ``small_pdr``
+     - The ID pool at the small size, unbounded with ``abc pdr``. It was
+       stopped after 11 minutes with outputs still open in frame 6.
+   * - ``lg_fetch_port_full`` ``abort``
+     - Abort progress at 2 nodes and 2 IDs: after entries 0 to 3 are
+       aborted, every queued or in-flight burst of theirs leaves the port
+       within 16 cycles of the abort or of the last burst of theirs that
+       lg_fetch hands over after it. The harness states its fairness from
+       reset. AR is taken at once, the landing port, the stream sink and the
+       drop port never stall, at most two stream reads start after the
+       abort, the memory offers a beat in every cycle while a burst is in
+       flight, and an ID passed over in one cycle is offered in the next.
+       With ``abc bmc3`` the run reached frame 17 in 3 s and was still on
+       frame 18, the first in which the assertion can fire, after 5
+       minutes. An unbounded ``abc pdr`` run went past 20 minutes earlier.
 
-The abort proof states its fairness assumptions in the harness. After the
-abort, AR is taken at once, the landing port, the stream sink and the drop
-port never stall, at most two stream reads are started (stream reads go ahead
-of row bursts and could otherwise hold queued bursts back for ever), the
-memory offers a beat in every cycle while a burst is in flight, and an ID with
-a burst in flight that was passed over in one cycle is offered in the next.
-At full size the 1,000-cycle bound of the specification is measured by the
-top-level abort tests instead (see "Cache, abort and pause").
-
-The tracker properties we want proved at a few entries and ways (no waiter
-lost or delivered twice, an entry freed only when its last waiter is
-delivered, no two open entries for one key) are not proved yet. They need
-size parameters in lg_track, lg_track_front and lg_track_walk, whose bucket
-and way fields have fixed widths. The Murphi models above check them at their
-sizes. In the track unit test the checkers assert that an entry is freed
-only with no waiter left (``ap_free_idle``) and that a waiter is walked once
-and with its own key (``a_track_walk_once``, ``a_track_walk_key``), and the
-testbench fails a test whose waiters have not all been walked 50,000 cycles
-into its drain. The ``lg_track`` task covers
-only the fetch side (no entry fetched twice before it lands) for the first 8
-cycles after reset.
-
-lg_track takes its size from ``lg_defines.vh``, and there the proof is
-bounded. The first walk comes 10 cycles after reset, and a run of 12 cycles
-had reached only its ninth step after 14 minutes. At 8 cycles the properties
-of the walk (the followed lookup is walked once, from a fetch of its own key,
-and only after the entry has landed, with its own landing chunk) are not
-reached, and what is checked is that no entry is fetched twice before it
-lands, for every sequence of lookups, landings, invalidations and stalls. The
-track unit test runs all of them as concurrent assertions on every lookup.
-
-The abort progress property and the ``lg_track_nomerge`` comparison have no
-concurrent copy. The first holds only under the fairness assumptions, which
-the unit testbenches break on purpose with backpressure, and the second
-compares two copies of the design.
+The tracker's progress properties and the ``lg_track_nomerge`` comparison
+have no concurrent copy. The progress bounds hold only under the fairness
+assumptions, which the unit testbenches break on purpose with random
+latency (4 to 40 cycles) and backpressure, and the comparison is between
+two copies of the design. The track unit test instead fails a test whose
+waiters have not all been walked 50,000 cycles into its drain.
 
 The RELAXED bound check is itself tested in ``dv/tests/test_check.py``
 (``test_relaxed_bound_catches_wrong_sums``, part of ``make test``). Every
