@@ -852,47 +852,47 @@ cell type).
    * - lg_fifo
      - depths 3, 4, 8 and 16
      - occupancy, ready and valid, order and data
-     - k-induction (depth 4), TIME_FIFO, cover (depth 24) TIME_FIFO_C
+     - k-induction (depth 4), 6 to 8 s each, cover (depth 24) 5 s
    * - lg_rr_arb
      - 3, 4, 8, 16 and 24 requesters
      - grants go to requesters one at a time, a held request wins within
        N - 1 grants
-     - k-induction (depth 4), TIME_RR, cover (depth 16) TIME_RR_C
+     - k-induction (depth 4), 7 to 44 s each, cover (depth 16) 14 s
    * - lg_wrr_arb
      - 16 queues with 4-bit weights, 4 with 2-bit weights
      - as lg_rr_arb, and a holder takes at most its weight in a row
-     - k-induction (depth 4), TIME_WRR, cover (depth 16) TIME_WRR_C
+     - k-induction (depth 4), 141 s and 6 s, cover (depth 16) 7 s
    * - lg_regs_tables
      - full size (64 tables, two slots)
      - reference counts, the live slot an admission captures and its
        descriptor, for one table chosen freely
-     - k-induction (depth 3), TIME_REGS, cover (depth 12) TIME_REGS_C
+     - k-induction (depth 3), 104 s, cover (depth 12) 20 s
    * - lg_fetch_port (``small``, ``small_cover``)
      - 4 nodes, 2 IDs, row budget of 3 nodes and 8 beats
      - no node handed out twice, every R beat goes to the oldest burst of its
        ID, the row budget, AR held until taken, one burst followed to its
        landing beats, with entries 0 to 3 aborted at a free time so that
        orphan bursts take the drop path
-     - bounded (depth 9, ``abc bmc3``), TIME_FP, cover (depth 9) TIME_FP_C
+     - bounded (depth 9, ``abc bmc3``), 162 s, cover (depth 9) 17 s
    * - lg_track_entries
      - 4 entries
      - an open entry has been allocated since reset, is live, and is neither
        failed nor an orphan
-     - k-induction (depth 4), TIME_TE, cover (depth 8) TIME_TE_C
+     - k-induction (depth 4), 10 s, cover (depth 8) 9 s
    * - lg_track_front (``lg_track_nomerge``)
      - full size
      - outputs and next state are the same when ``e_nomerge`` is masked by
        ``e_open``
-     - one step from every state, unbounded, TIME_NM
+     - one step from every state, unbounded, 67 s
    * - lg_track_small (``bmc``)
      - 4 entries, 4 waiters
      - the tracker properties below, every input free
      - bounded (depth 12, ``abc bmc3``), TIME_TB
    * - lg_track_small (``fair``, ``cover``)
      - 4 entries, 4 waiters
-     - the tracker properties below and the progress bounds, under the
-       fairness assumptions below, with queue 0 aborted at a free time
-     - bounded (depth 24, ``abc bmc3``), TIME_TF, cover (depth 16) TIME_TC
+     - the progress bounds below, under the fairness assumptions below,
+       with queue 0 aborted at a free time
+     - bounded (depth 24, ``abc bmc3``), TIME_TF, cover (depth 11) TIME_TC
 
 The times are SymbiYosys's elapsed time per task, as ``make formal`` prints
 them, from one ``make formal`` run (``FORMAL_JOBS=2``) on cores 0 to 4 of a
@@ -901,15 +901,15 @@ TOTAL and passed all 24 tasks.
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables
-and four rows, so a bucket can fill and send lookups to unhashed entries. It keeps
-its own model of each waiter (busy, key, queue, the entry it was linked to
+and four rows, so a bucket can fill and send lookups to unhashed entries.
+It keeps its own model of each waiter (busy, key, queue, the entry it was linked to
 at the T3 commit) and of each entry (key and first chunk at allocation,
 linked queues, waiters linked and not yet walked, and not yet delivered,
 and whether its fetch is open or has landed). The lookups follow lg_index's
 rule that a window slot is not looked up again before it has been walked,
 and a landing names an open fetch. lg_assemble reports every walked waiter
 delivered in the next cycle. Updates, hazards and the cache are held off.
-These properties are checked in both tasks:
+The ``bmc`` task checks these properties:
 
 * a fetch is requested once per allocation and for the entry's own key;
 * a waiter is walked once, from the entry it was linked to, after that
@@ -929,20 +929,29 @@ the lookup ahead of it in T3 merges into the same entry, so the entry
 becomes busy again beside the new one. Both deliver their own waiters.
 
 ``bmc`` leaves every input free but is bounded to 12 cycles, which reaches
-the first walks (cycle 10) but not the first free (cycle 13). ``fair`` goes
-to 24 cycles under these fairness assumptions, which hold from reset:
+the first walks (cycle 10) but not the first free (cycle 13). The two
+properties of the free are therefore stated but not yet exercised by the
+proof, and they rest on their concurrent copies in the track unit test
+(``a_track_free_walked``, ``a_track_free_landed`` and
+``a_track_waiter_kept``). A run to depth 14, which reaches the first free,
+took 583 s of solver time on a less loaded machine. ``fair`` goes to 24 cycles under these fairness
+assumptions, which hold from reset:
 the memory lands every fetch within 2 cycles of its request (``MEM_BOUND``),
 lg_fetch takes every request and lg_assemble every walked waiter at once
 (``SINK_BOUND`` of 1 cycle), and queue 0 sends no lookup once its abort is
-raised. Under them, ``fair`` also checks two progress bounds: every waiter
+raised. Under them, ``fair`` checks two progress bounds: every waiter
 is walked within 20 cycles of its lookup (``WALK_BOUND``), and 20 cycles
 after queue 0's abort (``ABORT_BOUND``) no waiter of queue 0 is outstanding,
 no live entry holds only queue 0's waiters, and ``track_q_busy[0]`` is low.
-Because both runs start from reset, the abort bound is checked only for
-aborts in the first 4 cycles and the walk bound for lookups in the first 4
-cycles, while the pipeline first fills. The ``cover`` task shows that a
-merged waiter, a free and an abort with queue 0's resources still held
-4 cycles later are reached.
+Because the run starts from reset, the bounds are checked only for an
+abort or a lookup in the first two cycles after reset, while the pipeline
+first fills, so they show little beyond the first fill. With the
+properties of ``bmc`` added to ``fair``, each step took twice as long as
+the one before, and the run was stopped in step 13. The ``cover`` task shows that a
+waiter merged into an entry with another pending waiter is walked (step 10)
+and that queue 0's resources are still held 4 cycles after its abort
+(step 8). No cover shows a free, because the first free comes in cycle 13
+and a cover run to that depth took longer than the 840-second limit.
 
 The ID pool of lg_fetch_port is checked at small size to a depth of 9
 cycles. That no node or ID is given to two bursts at once and that no R

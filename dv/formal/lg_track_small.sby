@@ -3,8 +3,7 @@
 # the first walks but not the first free (cycle 13). The fair task makes the
 # memory land a fetch within 2 cycles of its request and lg_fetch and
 # lg_assemble take every request and walked waiter at once, lets queue 0
-# abort once, and checks the same properties and the progress bounds
-# (20 cycles) for 24 cycles. Out-of-range bits of constant selects (the unused
+# abort once, and checks the progress bounds (20 cycles) for 24 cycles. Out-of-range bits of constant selects (the unused
 # job_info) are set to zero instead of free, which keeps a 32k-bit shifter
 # out of the model.
 [tasks]
@@ -18,7 +17,7 @@ bmc: depth 12
 fair: mode bmc
 fair: depth 24
 cover: mode cover
-cover: depth 16
+cover: depth 11
 
 [engines]
 bmc: abc bmc3
@@ -32,15 +31,15 @@ cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G FAIR=1 -G MEM_BOUND=2 -G SINK
 prep -top lg_track_small_formal
 setundef -zero
 opt -fast
+bmc: flatten
 bmc: memory_map
 bmc: opt -fast
-bmc: flatten
-bmc: techmap
+bmc: techmap t:$shiftx t:$shift
 bmc: setundef -anyseq
+fair: flatten
 fair: memory_map
 fair: opt -fast
-fair: flatten
-fair: techmap
+fair: techmap t:$shiftx t:$shift
 fair: setundef -anyseq
 
 [files]
