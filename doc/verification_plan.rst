@@ -778,8 +778,8 @@ Models and proofs
 ``make model`` runs the Murphi models of the tracker protocol, at most
 ``JOBS`` runs at a time, each on one core, outside CI. ``dv/formal/`` holds
 the SymbiYosys proofs. ``make formal`` runs the small-size tasks and is meant
-to run in CI beside the tests, and ``make formal-full`` runs the full-size
-and unfinished tasks outside CI.
+to run in CI beside the tests, though ``.ci/run`` does not start it yet.
+``make formal-full`` runs the full-size and unfinished tasks outside CI.
 
 Every model run must finish within five minutes on one core, so the message
 model gives queue 1 one lookup and the cycle model has three gathers. What
@@ -852,52 +852,54 @@ cell type).
    * - lg_fifo
      - depths 3, 4, 8 and 16
      - occupancy, ready and valid, order and data
-     - k-induction (depth 4), 6 to 8 s each, cover (depth 24) 5 s
+     - k-induction (depth 4), 3 to 4 s each, cover (depth 24) 4 s
    * - lg_rr_arb
      - 3, 4, 8, 16 and 24 requesters
      - grants go to requesters one at a time, a held request wins within
        N - 1 grants
-     - k-induction (depth 4), 7 to 44 s each, cover (depth 16) 14 s
+     - k-induction (depth 4), 4 to 19 s each, cover (depth 16) 7 s
    * - lg_wrr_arb
      - 16 queues with 4-bit weights, 4 with 2-bit weights
      - as lg_rr_arb, and a holder takes at most its weight in a row
-     - k-induction (depth 4), 141 s and 6 s, cover (depth 16) 7 s
+     - k-induction (depth 4), 94 s and 5 s, cover (depth 16) 5 s
    * - lg_regs_tables
      - full size (64 tables, two slots)
      - reference counts, the live slot an admission captures and its
        descriptor, for one table chosen freely
-     - k-induction (depth 3), 104 s, cover (depth 12) 20 s
+     - k-induction (depth 3), 90 s, cover (depth 12) 12 s
    * - lg_fetch_port (``small``, ``small_cover``)
      - 4 nodes, 2 IDs, row budget of 3 nodes and 8 beats
      - no node handed out twice, every R beat goes to the oldest burst of its
        ID, the row budget, AR held until taken, one burst followed to its
        landing beats, with entries 0 to 3 aborted at a free time so that
        orphan bursts take the drop path
-     - bounded (depth 9, ``abc bmc3``), 162 s, cover (depth 9) 17 s
+     - bounded (depth 9, ``abc bmc3``), 90 s, cover (depth 9) 19 s
    * - lg_track_entries
      - 4 entries
      - an open entry has been allocated since reset, is live, and is neither
        failed nor an orphan
-     - k-induction (depth 4), 10 s, cover (depth 8) 9 s
+     - k-induction (depth 4), 4 s, cover (depth 8) 3 s
    * - lg_track_front (``lg_track_nomerge``)
      - full size
      - outputs and next state are the same when ``e_nomerge`` is masked by
        ``e_open``
-     - one step from every state, unbounded, 67 s
+     - one step from every state, unbounded, 16 s
    * - lg_track_small (``bmc``)
      - 4 entries, 4 waiters
      - the tracker properties below, every input free
-     - bounded (depth 12, ``abc bmc3``), TIME_TB
+     - bounded (depth 12, ``abc bmc3``), 129 s
    * - lg_track_small (``fair``, ``cover``)
      - 4 entries, 4 waiters
      - the progress bounds below, under the fairness assumptions below,
        with queue 0 aborted at a free time
-     - bounded (depth 24, ``abc bmc3``), TIME_TF, cover (depth 11) TIME_TC
+     - bounded (depth 24, ``abc bmc3``), 153 s, cover (depth 11) 454 s
 
 The times are SymbiYosys's elapsed time per task, as ``make formal`` prints
 them, from one ``make formal`` run (``FORMAL_JOBS=2``) on cores 0 to 4 of a
-shared machine with a load average near LOAD. The whole run took
-TOTAL and passed all 24 tasks.
+shared machine with a load average near 50. The whole run took 583 s and
+passed all 24 tasks. An earlier run on the same machine, before the tracker
+tasks got their present model preparation, passed the other 21 tasks and
+failed the three tracker tasks on the 840-second limit.
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables

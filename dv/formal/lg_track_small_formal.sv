@@ -218,7 +218,6 @@ module lg_track_small_formal #(
   reg [          7:0] fetch_age     [      0:N-1];
 
   integer i;
-  integer j;
 
   always @(posedge clk) begin
     if (!rst_n) begin
