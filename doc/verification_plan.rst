@@ -949,7 +949,11 @@ after queue 0's abort (``ABORT_BOUND``) no waiter of queue 0 is outstanding,
 no live entry holds only queue 0's waiters, and ``track_q_busy[0]`` is low.
 Because the run starts from reset, the bounds are checked only for an
 abort or a lookup in the first two cycles after reset, while the pipeline
-first fills, so they show little beyond the first fill. With the
+first fills, so they show little beyond the first fill. The bound of 20
+is not tight. A run with an abort bound of 12 failed in step 17, with
+queue 0's resources still held 12 cycles after an abort in cycle 4, and a
+run with an abort bound of 16 and a walk bound of 14 passed 21 steps in
+241 s of solver time and was stopped there. With the
 properties of ``bmc`` added to ``fair``, each step took twice as long as
 the one before, and the run was stopped in step 13. The ``cover`` task shows that a
 waiter merged into an entry with another pending waiter is walked (step 10)
