@@ -81,7 +81,8 @@ pnr:
 # Gate-level runs of the synthesized netlists in Icarus, outside CI. The
 # netlists are read from NETLIST_DIR as make synth leaves them. GATE_UNIT
 # names one unit to check alone from reset, and GATE_MIX names units whose
-# netlists run inside the RTL of the rest (see dv/gate/run.sh).
+# netlists run inside the RTL of the rest (see dv/gate/run.sh). gate-test
+# runs the reset check first and shares its compile with gate-reset.
 NETLIST_DIR ?= $(BUILD)/pnr
 GATE_CASE   ?= gate_gather_update
 

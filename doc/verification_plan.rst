@@ -1399,10 +1399,18 @@ Gate level
 The synthesized netlists are simulated in Icarus Verilog, outside CI, to show
 that the engine comes out of reset cleanly from an unknown state and that the
 netlist computes what the RTL does. ``make gate-reset`` runs the reset check
-and ``make gate-test`` plays the top-level case ``gate_gather_update``. Both
-read the netlists that ``make synth`` leaves in ``build/pnr``
-(``NETLIST_DIR`` names another folder) and need ``FLOW_HOME`` for the PDK's
-Liberty files. Every run starts with every flop, latch and RAM word at X.
+and ``make gate-test`` runs the same check and then plays the top-level case
+``gate_gather_update`` in the same simulation. Both read the netlists that
+``make synth`` leaves in ``build/pnr`` (``NETLIST_DIR`` names another folder)
+and need ``FLOW_HOME`` for the PDK's Liberty files. Every run starts with
+every flop, latch and RAM word at X.
+
+At the engine level both targets run one Icarus build of
+``dv/gate/tb_gate_case.v``, selected by ``+reset_check`` and ``+case``. The
+build is kept in ``build/gate/<run>/lg_top.vvp`` and made again only when a
+netlist, a testbench file or the RTL changes, because the compile of many
+netlists takes far longer than the simulation. Icarus is capped at 10 GB of
+address space (``GATE_MEMORY_KB`` changes it).
 
 .. list-table:: What the gate-level targets read
    :header-rows: 1
@@ -1457,8 +1465,10 @@ one makes the read data X.
 Reset check
 ~~~~~~~~~~~
 
-``dv/gate/reset_bench.py`` writes a testbench from the ports of the module.
-It holds ``rst_n`` low for 8 cycles and then high for 600 cycles, the bound
+``dv/gate/reset_bench.py`` writes the check from the ports of the module,
+as a testbench of its own for a unit and as an include of
+``tb_gate_case.v`` for lg_top, so the engine's check and case share one
+build. It holds ``rst_n`` low for 8 cycles and then high for 600 cycles, the bound
 within which the engine must set STATUS.INIT_DONE (interface specification,
 Reset). Outputs are sampled at every falling edge. The watched outputs are
 those whose names contain valid, ready, irq, addr or done.
@@ -1487,8 +1497,10 @@ leaves reset with every control output known, and we count the address
 outputs among the control outputs. An address that is X while its VALID is
 low breaks no protocol, so the last rule is reported apart from the third.
 
-At lg_top the AXI VALID and READY inputs are held low and every other input
-is X. A unit checked alone has every input held at zero, which stands for
+At lg_top the AXI VALID and READY inputs are low in reset and every other
+input is X. After reset the testbench's memory and stream models drive their
+READY inputs high and their VALID inputs low, because they hold no request,
+and the data inputs stay X. A unit checked alone has every input held at zero, which stands for
 idle neighbours. A unit's inputs in the engine are its neighbours' outputs,
 so the mixed runs check the same netlist with its real neighbours from RTL.
 The check prints the reset cycle after which the control outputs and all
@@ -1499,7 +1511,8 @@ Top-level case
 ~~~~~~~~~~~~~~
 
 ``dv/gate/tb_gate_case.v`` is a plain Verilog testbench that Icarus can run
-at the gate level. It reads the script and memory image that
+at the gate level. It takes the register map from ``rtl/lg_defines.vh``,
+the same defines that lg_regs decodes. It reads the script and memory image that
 ``dv/tests/gen_case.py`` writes, drives the firmware calls over AXI4-Lite,
 answers reads in order after 20 cycles and write responses after 4, applies
 no backpressure and writes the same dump as the SystemVerilog testbench.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the reset-from-X testbench of a synthesized top module."""
+"""Write the reset-from-X check of a synthesized top module, as a testbench or as an include."""
 
 import argparse
 import re
@@ -53,6 +53,137 @@ def read_ports(path, top, defines):
     return ports
 
 
+def check_lines(args, inputs, outputs, watched):
+    """Signals and the reset_check task, which the case testbench includes as they are."""
+    low = [(w, n) for w, n in watched if HANDSHAKE.search(n) or n == "irq"]
+    output_names = [n for _, n in outputs]
+    count = len(watched)
+    run = args.run_cycles
+
+    # One bit per watched output, set while it holds an unknown bit
+    lines = ["    wire [%d:0] reset_unknown = {" % (count - 1)]
+    lines.append(",\n".join("        ^%s === 1'bx" % n for _, n in reversed(watched)))
+    lines += ["    };", ""]
+    lines.append("    wire [%d:0] reset_raised = {" % (len(low) - 1))
+    lines.append(",\n".join("        |%s !== 1'b0" % n for _, n in reversed(low)))
+    lines += ["    };", ""]
+
+    # An address is also judged while the VALID of its channel is high
+    lines.append("    wire [%d:0] reset_unknown_with_valid = {" % (count - 1))
+    terms = []
+    for _, name in reversed(watched):
+        valid = name.replace("addr", "valid")
+        if "addr" in name and valid in output_names:
+            terms.append("        %s !== 1'b0 && ^%s === 1'bx" % (valid, name))
+        else:
+            terms.append("        1'b0")
+    lines.append(",\n".join(terms))
+    lines += ["    };", ""]
+
+    control = "".join("0" if "addr" in n else "1" for _, n in reversed(watched))
+    lines += ["    wire [%d:0] reset_control_mask = %d'b%s;" % (count - 1, count, control), ""]
+    lines += ["    reg [%d:0] reset_raised_in_reset;" % (len(low) - 1), "    integer reset_cycle;",
+              "    integer reset_known_from;", "    integer reset_control_from;", "    integer reset_low_from;",
+              "    integer reset_failures;", "    integer reset_index;",
+              "    integer reset_last_unknown[0:%d];" % (count - 1),
+              "    integer reset_with_valid[0:%d];" % (count - 1), ""]
+
+    lines += ["    task reset_report;", "        begin"]
+    for k, (_, name) in enumerate(watched):
+        lines += [
+            "            if (reset_last_unknown[%d] == %d)" % (k, run),
+            "                $display(\"  %s: unknown %d cycles after reset (%%b)\", %s);" % (name, run, name),
+            "            else if (reset_last_unknown[%d] >= 0)" % k,
+            "                $display(\"  %s: unknown until %%0d cycles after reset\", reset_last_unknown[%d]);"
+            % (name, k),
+            "            if (reset_with_valid[%d] > 0)" % k,
+            "                $display(\"  %s: unknown in %%0d cycles with its VALID high\", reset_with_valid[%d]);"
+            % (name, k),
+        ]
+    for k, (_, name) in enumerate(low):
+        lines.append("            if (reset_raised_in_reset[%d]) $display(\"  %s: not low in reset\");" % (k, name))
+    lines += ["        end", "    endtask", ""]
+
+    lines += ["    task reset_check;", "        begin"]
+    for width, name in inputs:
+        value = "{%d{1'b0}}" % width
+        if args.x_data and not HANDSHAKE.search(name):
+            value = "{%d{1'bx}}" % width
+        lines.append("            %s = %s;" % (name, value))
+    lines += [
+        "            rst_n = 1'b0;",
+        "            reset_failures = 0;",
+        "            reset_known_from = -1;",
+        "            reset_control_from = -1;",
+        "            reset_low_from = -1;",
+        "            for (reset_index = 0; reset_index < %d; reset_index = reset_index + 1) begin" % count,
+        "                reset_last_unknown[reset_index] = -1;",
+        "                reset_with_valid[reset_index] = 0;",
+        "            end",
+        "",
+        "            // Reset: outputs are sampled at the falling edge after each rising one",
+        "            for (reset_cycle = 1; reset_cycle <= %d; reset_cycle = reset_cycle + 1) begin"
+        % args.reset_cycles,
+        "                @(negedge clk);",
+        "                if (reset_unknown != 0) reset_known_from = -1;",
+        "                else if (reset_known_from < 0) reset_known_from = reset_cycle;",
+        "                if ((reset_unknown & reset_control_mask) != 0) reset_control_from = -1;",
+        "                else if (reset_control_from < 0) reset_control_from = reset_cycle;",
+        "                if (reset_raised != 0) reset_low_from = -1;",
+        "                else if (reset_low_from < 0) reset_low_from = reset_cycle;",
+        "            end",
+        "            for (reset_index = 0; reset_index < %d; reset_index = reset_index + 1)" % count,
+        "                if (reset_unknown[reset_index]) reset_last_unknown[reset_index] = 0;",
+        "            reset_raised_in_reset = %s;" % ("reset_raised" if args.low_in_reset else "0"),
+        "            if (reset_raised_in_reset != 0) reset_failures = reset_failures + 1;",
+        "            if (%d && reset_low_from != 1) reset_failures = reset_failures + 1;" % args.low_in_reset,
+        "            rst_n = 1'b1;",
+        "",
+        "            // After reset",
+        "            for (reset_cycle = 1; reset_cycle <= %d; reset_cycle = reset_cycle + 1) begin" % run,
+        "                @(negedge clk);",
+        "                for (reset_index = 0; reset_index < %d; reset_index = reset_index + 1) begin" % count,
+        "                    if (reset_unknown[reset_index]) reset_last_unknown[reset_index] = reset_cycle;",
+        "                    if (reset_unknown_with_valid[reset_index])",
+        "                        reset_with_valid[reset_index] = reset_with_valid[reset_index] + 1;",
+        "                end",
+        "            end",
+        "            for (reset_index = 0; reset_index < %d; reset_index = reset_index + 1) begin" % count,
+        "                if (reset_last_unknown[reset_index] >= 0 || reset_with_valid[reset_index] > 0)",
+        "                    reset_failures = reset_failures + 1;",
+        "            end",
+        "",
+        "            $display(\"%s: %d watched outputs (%d bits)\");" % (args.top, count, sum(w for w, _ in watched)),
+        "            if (reset_control_from < 0)",
+        "                $display(\"  VALID, READY and interrupt outputs not all known at the end of reset\");",
+        "            else",
+        "                $display(\"  VALID, READY and interrupt outputs known after %%0d of %d reset cycles\","
+        " reset_control_from);" % args.reset_cycles,
+        "            if (reset_known_from < 0) $display(\"  watched outputs not all known at the end of reset\");",
+        "            else $display(\"  every watched output known after %%0d of %d reset cycles\", reset_known_from);"
+        % args.reset_cycles,
+    ]
+    if args.low_in_reset:
+        lines += [
+            "            if (reset_low_from < 0)",
+            "                $display(\"  VALID, READY and interrupt outputs not all low at the end of reset\");",
+            "            else",
+            "                $display(\"  VALID, READY and interrupt outputs low from reset cycle %0d on\","
+            " reset_low_from);",
+        ]
+    lines += [
+        "            reset_report;",
+        "            if (reset_failures == 0)",
+        "                $display(\"PASS: every watched output known from the end of reset through %d cycles\");"
+        % run,
+        "            else $display(\"FAIL: %0d outputs unknown or not low\", reset_failures);",
+        "        end",
+        "    endtask",
+        "",
+    ]
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
@@ -63,6 +194,8 @@ def main():
     parser.add_argument("--run-cycles", type=int, default=600)
     parser.add_argument("--x-data", action="store_true",
                         help="drive inputs other than VALID and READY unknown")
+    parser.add_argument("--include", action="store_true",
+                        help="write only the checks and the reset_check task, for a testbench that has the ports")
     parser.add_argument("--low-in-reset", action="store_true",
                         help="VALID, READY and irq outputs must be low from the first clock edge in reset")
     args = parser.parse_args()
@@ -78,129 +211,20 @@ def main():
     if not watched:
         print("no VALID, READY, interrupt or address outputs on %s" % args.top)
         return 1
-    low = [(w, n) for w, n in watched if HANDSHAKE.search(n) or n == "irq"]
-    output_names = [n for _, n in outputs]
-
-    lines = ["`timescale 1ns / 1ps", "", "module tb_gate_reset;", "",
-             "    reg clk = 1'b0;", "    reg rst_n = 1'b0;", "", "    always #5 clk = ~clk;", ""]
-    for width, name in inputs:
-        lines.append("    reg [%d:0] %s;" % (width - 1, name))
-    for width, name in outputs:
-        lines.append("    wire [%d:0] %s;" % (width - 1, name))
-    lines += ["", "    %s u_dut (" % args.top]
-    lines.append(",\n".join("        .%s(%s)" % (n, n) for n in names))
-    lines += ["    );", ""]
-
-    # One bit per watched output, set while it holds an unknown bit
-    lines.append("    wire [%d:0] unknown = {" % (len(watched) - 1))
-    lines.append(",\n".join("        ^%s === 1'bx" % n for _, n in reversed(watched)))
-    lines += ["    };", ""]
-    lines.append("    wire [%d:0] raised = {" % (len(low) - 1))
-    lines.append(",\n".join("        |%s !== 1'b0" % n for _, n in reversed(low)))
-    lines += ["    };", ""]
-
-    # An address is also judged while the VALID of its channel is high
-    lines.append("    wire [%d:0] unknown_with_valid = {" % (len(watched) - 1))
-    terms = []
-    for _, name in reversed(watched):
-        valid = name.replace("addr", "valid")
-        if "addr" in name and valid in output_names:
-            terms.append("        %s !== 1'b0 && ^%s === 1'bx" % (valid, name))
-        else:
-            terms.append("        1'b0")
-    lines.append(",\n".join(terms))
-    lines += ["    };", ""]
-
-    control = "".join("0" if "addr" in n else "1" for _, n in reversed(watched))
-    lines += ["    wire [%d:0] control_mask = %d'b%s;" % (len(watched) - 1, len(watched), control), ""]
-    lines += ["    reg [%d:0] raised_in_reset;" % (len(low) - 1), "    integer cycle;", "    integer known_from;",
-              "    integer control_from;", "    integer low_from;", "    integer failures;", "    integer k;",
-              "    integer last_unknown[0:%d];" % (len(watched) - 1),
-              "    integer with_valid[0:%d];" % (len(watched) - 1), ""]
-
-    lines += ["    task report;", "        begin"]
-    for k, (_, name) in enumerate(watched):
-        lines += [
-            "            if (last_unknown[%d] == %d)" % (k, args.run_cycles),
-            "                $display(\"  %s: unknown %d cycles after reset (%%b)\", %s);" % (name, args.run_cycles, name),
-            "            else if (last_unknown[%d] >= 0)" % k,
-            "                $display(\"  %s: unknown until %%0d cycles after reset\", last_unknown[%d]);" % (name, k),
-            "            if (with_valid[%d] > 0)" % k,
-            "                $display(\"  %s: unknown in %%0d cycles with its VALID high\", with_valid[%d]);" % (name, k),
-        ]
-    for k, (_, name) in enumerate(low):
-        lines.append("            if (raised_in_reset[%d]) $display(\"  %s: not low in reset\");" % (k, name))
-    lines += ["        end", "    endtask", ""]
-
-    lines += ["    initial begin"]
-    for width, name in inputs:
-        value = "{%d{1'b0}}" % width
-        if args.x_data and not HANDSHAKE.search(name):
-            value = "{%d{1'bx}}" % width
-        lines.append("        %s = %s;" % (name, value))
-    lines += [
-        "        failures = 0;",
-        "        known_from = -1;",
-        "        control_from = -1;",
-        "        low_from = -1;",
-        "        for (k = 0; k < %d; k = k + 1) begin" % len(watched),
-        "            last_unknown[k] = -1;",
-        "            with_valid[k] = 0;",
-        "        end",
-        "",
-        "        // Reset: outputs are sampled at the falling edge after each rising one",
-        "        for (cycle = 1; cycle <= %d; cycle = cycle + 1) begin" % args.reset_cycles,
-        "            @(negedge clk);",
-        "            if (unknown != 0) known_from = -1;",
-        "            else if (known_from < 0) known_from = cycle;",
-        "            if ((unknown & control_mask) != 0) control_from = -1;",
-        "            else if (control_from < 0) control_from = cycle;",
-        "            if (raised != 0) low_from = -1;",
-        "            else if (low_from < 0) low_from = cycle;",
-        "        end",
-        "        for (k = 0; k < %d; k = k + 1) if (unknown[k]) last_unknown[k] = 0;" % len(watched),
-        "        raised_in_reset = %s;" % ("raised" if args.low_in_reset else "0"),
-        "        if (raised_in_reset != 0) failures = failures + 1;",
-        "        if (%d && low_from != 1) failures = failures + 1;" % args.low_in_reset,
-    ]
-    lines += [
-        "        rst_n = 1'b1;",
-        "",
-        "        // After reset",
-        "        for (cycle = 1; cycle <= %d; cycle = cycle + 1) begin" % args.run_cycles,
-        "            @(negedge clk);",
-        "            for (k = 0; k < %d; k = k + 1) begin" % len(watched),
-        "                if (unknown[k]) last_unknown[k] = cycle;",
-        "                if (unknown_with_valid[k]) with_valid[k] = with_valid[k] + 1;",
-        "            end",
-        "        end",
-        "        for (k = 0; k < %d; k = k + 1) begin" % len(watched),
-        "            if (last_unknown[k] >= 0 || with_valid[k] > 0) failures = failures + 1;",
-        "        end",
-        "",
-        "        $display(\"%s: %d watched outputs (%d bits)\");" % (args.top, len(watched), sum(w for w, _ in watched)),
-        "        if (control_from < 0) $display(\"  VALID, READY and interrupt outputs not all known at the end of reset\");",
-        "        else $display(\"  VALID, READY and interrupt outputs known after %%0d of %d reset cycles\", control_from);"
-        % args.reset_cycles,
-        "        if (known_from < 0) $display(\"  watched outputs not all known at the end of reset\");",
-        "        else $display(\"  every watched output known after %%0d of %d reset cycles\", known_from);"
-        % args.reset_cycles,
-    ]
-    if args.low_in_reset:
-        lines += [
-            "        if (low_from < 0) $display(\"  VALID, READY and interrupt outputs not all low at the end of reset\");",
-            "        else $display(\"  VALID, READY and interrupt outputs low from reset cycle %0d on\", low_from);",
-        ]
-    lines += [
-        "        report;",
-        "        if (failures == 0) $display(\"PASS: every watched output known from the end of reset through %d cycles\");"
-        % args.run_cycles,
-        "        else $display(\"FAIL: %0d outputs unknown or not low\", failures);",
-        "        $finish;",
-        "    end",
-        "",
-        "endmodule",
-    ]
+    harness = []
+    if not args.include:
+        harness = ["`timescale 1ns / 1ps", "", "module tb_gate_reset;", "",
+                   "    reg clk = 1'b0;", "    reg rst_n = 1'b0;", "", "    always #5 clk = ~clk;", ""]
+        for width, name in inputs:
+            harness.append("    reg [%d:0] %s;" % (width - 1, name))
+        for width, name in outputs:
+            harness.append("    wire [%d:0] %s;" % (width - 1, name))
+        harness += ["", "    %s u_dut (" % args.top]
+        harness.append(",\n".join("        .%s(%s)" % (n, n) for n in names))
+        harness += ["    );", ""]
+    lines = harness + check_lines(args, inputs, outputs, watched)
+    if not args.include:
+        lines += ["    initial begin", "        reset_check;", "        $finish;", "    end", "", "endmodule"]
     with open(args.out, "w") as f:
         f.write("\n".join(lines) + "\n")
     return 0

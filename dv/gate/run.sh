@@ -100,13 +100,31 @@ if [ -n "$gates" ] && [ "$cell_models" = platform ]; then
     sources="$macros $(ls "$stdcell"/asap7sc7p5t_*_RVT_TT_*.v) $stdcell/empty.v $gates"
     [ "$(echo "$sources" | wc -w)" -gt 8 ] || { echo "PDK cell models missing in $stdcell"; exit 1; }
 elif [ -n "$gates" ]; then
-    python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) \
-        "$dir/cell_udps.v" "$dir/netlist.v" $gates
     sources="$sources $dir/cell_udps.v $dir/netlist.v"
 fi
 
+# Netlists rewritten with the cell primitives, kept while newer than their
+# sources because the whole engine takes minutes
+primitives() {
+    [ -n "$gates" ] && [ "$cell_models" = liberty ] || return 0
+    local source
+    local stale=0
+    for source in "$root/dv/gate/cell_udps.py" $gates; do
+        [ "$dir/netlist.v" -nt "$source" ] || stale=1
+    done
+    [ -s "$dir/cell_udps.v" ] || stale=1
+    [ $stale = 1 ] || return 0
+    rm -f "$dir/primitives.log"
+    measured "$dir/primitives.log" python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) \
+        "$dir/cell_udps.v.tmp" "$dir/netlist.v.tmp" $gates >> "$dir/primitives.log" 2>&1 \
+        || { cat "$dir/primitives.log"; echo "cell primitives of $name failed"; exit 1; }
+    mv "$dir/cell_udps.v.tmp" "$dir/cell_udps.v"
+    mv "$dir/netlist.v.tmp" "$dir/netlist.v"
+    cat "$dir/primitives.log"
+}
+
 # The whole engine needs several GB in Icarus, so memory is capped
-ulimit -v "${GATE_MEMORY_KB:-8000000}"
+ulimit -v "${GATE_MEMORY_KB:-10000000}"
 
 # Runs a command under nice with its time and peak memory in the log
 measured() {
@@ -115,33 +133,58 @@ measured() {
     /usr/bin/time -f "elapsed %e s, peak memory %M KB" -a -o "$log" nice -n 5 "$@"
 }
 
+# A unit alone gets a testbench of its own ports
+if [ "$top" != lg_top ]; then
+    [ "$mode" = reset ] || { echo "a case runs on the whole engine only"; exit 1; }
+    primitives
+    python3 "$root/dv/gate/reset_bench.py" $bench_options --defines "$root/rtl/lg_defines.vh" \
+        "$ports" "$top" "$dir/tb_gate_reset.v"
+    rm -f "$dir/reset.log"
+    measured "$dir/reset.log" iverilog -g2005 -o "$dir/reset.vvp" -s tb_gate_reset \
+        $sources "$dir/tb_gate_reset.v" >> "$dir/reset.log" 2>&1 \
+        || { cat "$dir/reset.log"; echo "compile of $name failed"; exit 1; }
+    measured "$dir/reset.log" vvp -n "$dir/reset.vvp" >> "$dir/reset.log" 2>&1 || true
+    cat "$dir/reset.log"
+    grep -q "^PASS" "$dir/reset.log" && ! grep -q "^FAIL" "$dir/reset.log"
+    exit
+fi
+
+# The engine's reset check and case share one compile, which is kept while
+# its sources are unchanged because the whole engine takes long to compile
+python3 "$root/dv/gate/reset_bench.py" --include $bench_options --defines "$root/rtl/lg_defines.vh" \
+    "$ports" "$top" "$dir/tb_gate_reset_check.vh"
+compile="iverilog -g2005 -o $dir/lg_top.vvp -s tb_gate_case -I $root/rtl -I $dir $sources $rtl $root/dv/gate/tb_gate_case.v"
+key=$( (echo "$compile"; md5sum "$root"/dv/gate/* "$root"/rtl/*.vh "$dir/tb_gate_reset_check.vh" $cells \
+    $(cat "$dir/rtl_files.txt" 2>/dev/null); [ -z "$gates" ] || stat -c '%n %s %Y' $gates) | md5sum)
+if [ ! -s "$dir/lg_top.vvp" ] || [ "$(cat "$dir/compile.key" 2>/dev/null)" != "$key" ]; then
+    rm -f "$dir/lg_top.vvp" "$dir/compile.key"
+    primitives
+    echo "compile of $name" > "$dir/compile.log"
+    measured "$dir/compile.log" $compile >> "$dir/compile.log" 2>&1 \
+        || { cat "$dir/compile.log"; echo "compile of $name failed"; exit 1; }
+    echo "$key" > "$dir/compile.key"
+fi
+cat "$dir/compile.log"
+
 case "$mode" in
     reset)
-        python3 "$root/dv/gate/reset_bench.py" $bench_options --defines "$root/rtl/lg_defines.vh" \
-            "$ports" "$top" "$dir/tb_gate_reset.v"
         rm -f "$dir/reset.log"
-        measured "$dir/reset.log" iverilog -g2005 -o "$dir/reset.vvp" -s tb_gate_reset \
-            $sources $rtl "$dir/tb_gate_reset.v" >> "$dir/reset.log" 2>&1 \
-            || { cat "$dir/reset.log"; echo "compile of $name failed"; exit 1; }
-        measured "$dir/reset.log" vvp -n "$dir/reset.vvp" >> "$dir/reset.log" 2>&1 || true
+        (cd "$dir" && measured "$dir/reset.log" vvp -n "$dir/lg_top.vvp" +reset_check >> "$dir/reset.log" 2>&1) || true
         cat "$dir/reset.log"
         grep -q "^PASS" "$dir/reset.log" && ! grep -q "^FAIL" "$dir/reset.log"
         ;;
     case)
-        [ "$top" = lg_top ] || { echo "a case runs on the whole engine only"; exit 1; }
         case_name=${2:-gate_gather_update}
         seed=${3:-1}
         work="$dir/${case_name}_s$seed"
         mkdir -p "$work"
         rm -f "$work/dump.txt" "$work/sim.log" "$work/check.log"
         LG_BUILD=default python3 "$root/dv/tests/gen_case.py" "$case_name" "$seed" "$work"
-        measured "$work/sim.log" iverilog -g2005 -o "$dir/case.vvp" -s tb_gate_case \
-            $sources $rtl "$root/dv/gate/tb_gate_case.v" >> "$work/sim.log" 2>&1 \
-            || { cat "$work/sim.log"; echo "compile of $name failed"; exit 1; }
-        (cd "$work" && measured "$work/sim.log" vvp -n "$dir/case.vvp" "+case=$work" \
+        (cd "$work" && measured "$work/sim.log" vvp -n "$dir/lg_top.vvp" +reset_check "+case=$work" \
             "+max_cycles=${GATE_MAX_CYCLES:-200000}" >> "$work/sim.log" 2>&1) || true
-        grep -E "ERROR|end of script|elapsed" "$work/sim.log" || true
+        cat "$work/sim.log"
         python3 "$root/dv/tests/check.py" "$work" | tee "$work/check.log"
+        grep -q "^PASS" "$work/sim.log" && ! grep -q "^FAIL" "$work/sim.log"
         ;;
     *)
         echo "unknown mode $mode"

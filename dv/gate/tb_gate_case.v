@@ -1,5 +1,6 @@
-// Gate-level testbench: plays one top-level case on the netlist for check.py
+// Gate-level testbench: the reset check from X and one top-level case for check.py
 `timescale 1ns / 1ps
+`include "lg_defines.vh"
 
 module tb_gate_case;
 
@@ -7,31 +8,6 @@ module tb_gate_case;
     localparam MEM_LINES = 16384;
     localparam READ_LATENCY = 20;
     localparam WRITE_LATENCY = 4;
-
-    // Register map
-    localparam [15:0] REG_STATUS = 16'h0008;
-    localparam [15:0] REG_TBL_BASE_LO = 16'h0100;
-    localparam [15:0] REG_TBL_BASE_HI = 16'h0104;
-    localparam [15:0] REG_TBL_ROWS_LO = 16'h0108;
-    localparam [15:0] REG_TBL_ROWS_HI = 16'h010C;
-    localparam [15:0] REG_TBL_DIM = 16'h0110;
-    localparam [15:0] REG_TBL_FMT = 16'h0114;
-    localparam [15:0] REG_TBL_STRIDE = 16'h0118;
-    localparam [15:0] REG_TBL_GEN = 16'h011C;
-    localparam [15:0] REG_TBL_CMD = 16'h0130;
-    localparam [15:0] REG_TBL_CMD_STAT = 16'h0134;
-    localparam [15:0] QUEUE_SQ_BASE_LO = 16'h00;
-    localparam [15:0] QUEUE_SQ_BASE_HI = 16'h04;
-    localparam [15:0] QUEUE_SQ_SIZE = 16'h08;
-    localparam [15:0] QUEUE_SQ_TAIL = 16'h0C;
-    localparam [15:0] QUEUE_SQ_HEAD = 16'h10;
-    localparam [15:0] QUEUE_CQ_BASE_LO = 16'h14;
-    localparam [15:0] QUEUE_CQ_BASE_HI = 16'h18;
-    localparam [15:0] QUEUE_CQ_SIZE = 16'h1C;
-    localparam [15:0] QUEUE_CQ_TAIL = 16'h20;
-    localparam [15:0] QUEUE_CQ_HEAD = 16'h24;
-    localparam [15:0] QUEUE_CMD = 16'h28;
-    localparam [15:0] QUEUE_WEIGHT = 16'h30;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -42,6 +18,7 @@ module tb_gate_case;
     reg          s_axil_awvalid;
     wire         s_axil_awready;
     reg  [ 15:0] s_axil_awaddr;
+    reg  [  2:0] s_axil_awprot;
     reg          s_axil_wvalid;
     wire         s_axil_wready;
     reg  [ 31:0] s_axil_wdata;
@@ -52,6 +29,7 @@ module tb_gate_case;
     reg          s_axil_arvalid;
     wire         s_axil_arready;
     reg  [ 15:0] s_axil_araddr;
+    reg  [  2:0] s_axil_arprot;
     wire         s_axil_rvalid;
     reg          s_axil_rready;
     wire [ 31:0] s_axil_rdata;
@@ -124,7 +102,7 @@ module tb_gate_case;
         .s_axil_awvalid   (s_axil_awvalid),
         .s_axil_awready   (s_axil_awready),
         .s_axil_awaddr    (s_axil_awaddr),
-        .s_axil_awprot    (3'b000),
+        .s_axil_awprot    (s_axil_awprot),
         .s_axil_wvalid    (s_axil_wvalid),
         .s_axil_wready    (s_axil_wready),
         .s_axil_wdata     (s_axil_wdata),
@@ -135,7 +113,7 @@ module tb_gate_case;
         .s_axil_arvalid   (s_axil_arvalid),
         .s_axil_arready   (s_axil_arready),
         .s_axil_araddr    (s_axil_araddr),
-        .s_axil_arprot    (3'b000),
+        .s_axil_arprot    (s_axil_arprot),
         .s_axil_rvalid    (s_axil_rvalid),
         .s_axil_rready    (s_axil_rready),
         .s_axil_rdata     (s_axil_rdata),
@@ -592,9 +570,9 @@ module tb_gate_case;
 
     function [15:0] queue_reg;
         input [3:0] q;
-        input [15:0] offset;
+        input [5:0] offset;
         begin
-            queue_reg = 16'h1000 + q * 16'h40 + offset;
+            queue_reg = `LG_REG_QUEUE_BASE + q * `LG_REG_QUEUE_STRIDE + offset;
         end
     endfunction
 
@@ -614,10 +592,10 @@ module tb_gate_case;
         reg [31:0] status;
         reg [63:0] start;
         begin
-            reg_write(REG_TBL_CMD, {16'd0, op, t});
+            reg_write(`LG_REG_TBL_CMD, {16'd0, op, t});
             start = cycle;
-            reg_read(REG_TBL_CMD_STAT, status);
-            while (status[0] !== 1'b0 && cycle - start < timeout_cycles) reg_read(REG_TBL_CMD_STAT, status);
+            reg_read(`LG_REG_TBL_CMD_STAT, status);
+            while (status[0] !== 1'b0 && cycle - start < timeout_cycles) reg_read(`LG_REG_TBL_CMD_STAT, status);
             if (status[0] !== 1'b0) fail("table command still pending");
             $fdisplay(dump_fd, "T %0d %0d %0d %0d %0d", cycle, op, t, status[7:4], status[13:8]);
         end
@@ -694,13 +672,13 @@ module tb_gate_case;
             cq_log[q]   = cq_entries_log;
             cq_head[q]  = 16'd0;
             consumed[q] = 0;
-            reg_write(queue_reg(q, QUEUE_SQ_BASE_LO), sq[31:0]);
-            reg_write(queue_reg(q, QUEUE_SQ_BASE_HI), sq[63:32]);
-            reg_write(queue_reg(q, QUEUE_SQ_SIZE), sq_entries_log);
-            reg_write(queue_reg(q, QUEUE_CQ_BASE_LO), cq[31:0]);
-            reg_write(queue_reg(q, QUEUE_CQ_BASE_HI), cq[63:32]);
-            reg_write(queue_reg(q, QUEUE_CQ_SIZE), cq_entries_log);
-            reg_write(queue_reg(q, QUEUE_CMD), 32'd1);
+            reg_write(queue_reg(q, `LG_REG_Q_SQ_BASE_LO), sq[31:0]);
+            reg_write(queue_reg(q, `LG_REG_Q_SQ_BASE_HI), sq[63:32]);
+            reg_write(queue_reg(q, `LG_REG_Q_SQ_SIZE), sq_entries_log);
+            reg_write(queue_reg(q, `LG_REG_Q_CQ_BASE_LO), cq[31:0]);
+            reg_write(queue_reg(q, `LG_REG_Q_CQ_BASE_HI), cq[63:32]);
+            reg_write(queue_reg(q, `LG_REG_Q_CQ_SIZE), cq_entries_log);
+            reg_write(queue_reg(q, `LG_REG_Q_CMD), 32'd1);
         end
     endtask
 
@@ -716,10 +694,10 @@ module tb_gate_case;
         begin
             q     = arg[0][3:0];
             start = cycle;
-            reg_read(queue_reg(q, QUEUE_SQ_HEAD), head);
+            reg_read(queue_reg(q, `LG_REG_Q_SQ_HEAD), head);
             while (((sq_tail[q] - head[15:0]) & 16'hFFFF) >= (1 << sq_log[q])
                    && cycle - start < timeout_cycles) begin
-                reg_read(queue_reg(q, QUEUE_SQ_HEAD), head);
+                reg_read(queue_reg(q, `LG_REG_Q_SQ_HEAD), head);
             end
             d          = 1024'd0;
             d[7:0]     = arg[1][7:0];
@@ -744,7 +722,7 @@ module tb_gate_case;
             mem_write_line(slot + 64, d[1023:512], {64{1'b1}});
             sq_tail[q] = sq_tail[q] + 16'd1;
             $fdisplay(dump_fd, "J %0d %0d %0h", cycle, q, arg[5][31:0]);
-            reg_write(queue_reg(q, QUEUE_SQ_TAIL), {16'd0, sq_tail[q]});
+            reg_write(queue_reg(q, `LG_REG_Q_SQ_TAIL), {16'd0, sq_tail[q]});
         end
     endtask
 
@@ -760,7 +738,7 @@ module tb_gate_case;
         begin
             start = cycle;
             while (consumed[q] < n && cycle - start <= limit) begin
-                reg_read(queue_reg(q, QUEUE_CQ_TAIL), tail);
+                reg_read(queue_reg(q, `LG_REG_Q_CQ_TAIL), tail);
                 while (cq_head[q] != tail[15:0]) begin
                     address = cq_base[q] + 32 * (cq_head[q] % (1 << cq_log[q]));
                     line    = mem_read_line(address);
@@ -768,7 +746,7 @@ module tb_gate_case;
                               address[5] ? line[511:256] : line[255:0]);
                     cq_head[q]  = cq_head[q] + 16'd1;
                     consumed[q] = consumed[q] + 1;
-                    reg_write(queue_reg(q, QUEUE_CQ_HEAD), {16'd0, cq_head[q]});
+                    reg_write(queue_reg(q, `LG_REG_Q_CQ_HEAD), {16'd0, cq_head[q]});
                 end
             end
             if (consumed[q] < n) fail("completion records missing after the wait limit");
@@ -784,7 +762,7 @@ module tb_gate_case;
             end
             if (outstanding_reads != 0) fail("reads still unanswered at the end");
             if (outstanding_writes != 0) fail("writes still open at the end");
-            wait_status(REG_STATUS, 32'h2, 32'h2, 20000);
+            wait_status(`LG_REG_STATUS, 32'h2, 32'h2, 20000);
         end
     endtask
 
@@ -830,18 +808,32 @@ module tb_gate_case;
     integer           max_cycles;
     reg     [   31:0] data;
 
+    // Reset check from X: every flop and RAM word is still unknown here
+    `include "tb_gate_reset_check.vh"
+
     initial begin
         errors         = 0;
+        dump_fd        = 0;
         cycle          = 64'd0;
         bursts         = 32'd0;
         timeout_cycles = 200000;
+        if ($test$plusargs("reset_check")) begin
+            reset_check;
+            if (errors != 0) $display("FAIL: %0d testbench errors", errors);
+            if (!$test$plusargs("case")) $finish;
+            @(negedge clk);
+            cycle = 64'd0;
+        end
+
         s_axil_awvalid = 1'b0;
         s_axil_wvalid  = 1'b0;
         s_axil_arvalid = 1'b0;
         s_axil_bready  = 1'b0;
         s_axil_rready  = 1'b0;
         s_axil_awaddr  = 16'd0;
+        s_axil_awprot  = 3'd0;
         s_axil_araddr  = 16'd0;
+        s_axil_arprot  = 3'd0;
         s_axil_wdata   = 32'd0;
         s_axil_wstrb   = 4'd0;
         for (k = 0; k < MEM_LINES; k = k + 1) mem[k] = 512'd0;
@@ -865,24 +857,24 @@ module tb_gate_case;
             end else if (command == "reset_access") begin
                 reset_access(arg[0], arg[1][15:0], arg[2][31:0]);
             end else if (command == "wait_init") begin
-                wait_status(REG_STATUS, 32'h1, 32'h1, arg[0]);
+                wait_status(`LG_REG_STATUS, 32'h1, 32'h1, arg[0]);
             end else if (command == "queue") begin
                 lg_queue_setup(arg[0][3:0], arg[1], arg[2][3:0], arg[3], arg[4][3:0]);
             end else if (command == "lg_table_define") begin
-                reg_write(REG_TBL_BASE_LO, arg[2][31:0]);
-                reg_write(REG_TBL_BASE_HI, arg[2][63:32]);
-                reg_write(REG_TBL_ROWS_LO, arg[3][31:0]);
-                reg_write(REG_TBL_ROWS_HI, arg[3][63:32]);
-                reg_write(REG_TBL_DIM, arg[4][31:0]);
-                reg_write(REG_TBL_FMT, arg[5][31:0] | (arg[7][31:0] << 8));
-                reg_write(REG_TBL_STRIDE, arg[6][31:0]);
-                reg_write(REG_TBL_GEN, arg[1][31:0]);
+                reg_write(`LG_REG_TBL_BASE_LO, arg[2][31:0]);
+                reg_write(`LG_REG_TBL_BASE_HI, arg[2][63:32]);
+                reg_write(`LG_REG_TBL_ROWS_LO, arg[3][31:0]);
+                reg_write(`LG_REG_TBL_ROWS_HI, arg[3][63:32]);
+                reg_write(`LG_REG_TBL_DIM, arg[4][31:0]);
+                reg_write(`LG_REG_TBL_FMT, arg[5][31:0] | (arg[7][31:0] << 8));
+                reg_write(`LG_REG_TBL_STRIDE, arg[6][31:0]);
+                reg_write(`LG_REG_TBL_GEN, arg[1][31:0]);
                 table_command(8'd1, arg[0][7:0]);
             end else if (command == "lg_table_activate") begin
-                reg_write(REG_TBL_GEN, arg[1][31:0]);
+                reg_write(`LG_REG_TBL_GEN, arg[1][31:0]);
                 table_command(8'd2, arg[0][7:0]);
             end else if (command == "lg_set_weight") begin
-                reg_write(queue_reg(arg[0][3:0], QUEUE_WEIGHT), arg[1][31:0]);
+                reg_write(queue_reg(arg[0][3:0], `LG_REG_Q_WEIGHT), arg[1][31:0]);
             end else if (command == "lg_submit") begin
                 lg_submit;
             end else if (command == "wait_cq") begin
