@@ -15,8 +15,11 @@ netlist_dir="$(cd "${NETLIST_DIR:-$root/build/pnr}" && pwd)"
 out="$root/build/gate"
 units="lg_cache lg_update lg_track lg_reduce lg_assemble lg_fetch lg_output lg_index lg_queue lg_convert lg_reconf lg_regs"
 
-# Netlist that synthesis left for a module, or a failure
+# Netlist that synthesis left for a module, or a failure. lg_top's own
+# netlist passes parameters to its unit instances that the unit RTL keeps as
+# localparams, so lg_top is read from the linked netlist, which has none.
 netlist_of() {
+    [ "$1" != lg_top ] || [ ! -s "$netlist_dir/whole/lg_top.v" ] || { echo "$netlist_dir/whole/lg_top.v"; return; }
     local base="$netlist_dir/$1/results/asap7/$1/base"
     local netlist="$base/1_2_yosys.v"
     [ -s "$netlist" ] || netlist="$base/1_synth.v"
@@ -82,7 +85,7 @@ elif [ -n "${GATE_MIX:-}" ]; then
 else
     name=lg_top
     [ -s "$netlist_dir/whole/lg_top.v" ] || { echo "no linked top netlist at $netlist_dir/whole/lg_top.v"; exit 1; }
-    gates="$netlist_dir/whole/lg_top.v"
+    gates=$(netlist_of lg_top)
     for unit in $units; do
         gates="$gates $(netlist_of "$unit")"
     done
@@ -113,6 +116,7 @@ primitives() {
         [ "$dir/netlist.v" -nt "$source" ] || stale=1
     done
     [ -s "$dir/cell_udps.v" ] || stale=1
+    [ "$(cat "$dir/netlist.list" 2>/dev/null)" = "$gates" ] || stale=1
     [ $stale = 1 ] || return 0
     rm -f "$dir/primitives.log"
     measured "$dir/primitives.log" python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) \
@@ -120,6 +124,7 @@ primitives() {
         || { cat "$dir/primitives.log"; echo "cell primitives of $name failed"; exit 1; }
     mv "$dir/cell_udps.v.tmp" "$dir/cell_udps.v"
     mv "$dir/netlist.v.tmp" "$dir/netlist.v"
+    echo "$gates" > "$dir/netlist.list"
     cat "$dir/primitives.log"
 }
 
