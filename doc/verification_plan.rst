@@ -1468,9 +1468,9 @@ Reset check
 ``dv/gate/reset_bench.py`` writes the check from the ports of the module,
 as a testbench of its own for a unit and as an include of
 ``tb_gate_case.v`` for lg_top, so the engine's check and case share one
-build. It holds ``rst_n`` low for 8 cycles and then high for 600 cycles, the bound
-within which the engine must set STATUS.INIT_DONE (interface specification,
-Reset). Outputs are sampled at every falling edge. The watched outputs are
+build. It holds ``rst_n`` low for 8 cycles and then high for 600 cycles,
+the bound within which the engine must set STATUS.INIT_DONE (interface
+specification, Reset). Outputs are sampled at every falling edge. The watched outputs are
 those whose names contain valid, ready, irq, addr or done.
 
 .. list-table:: Reset rules
@@ -1500,8 +1500,8 @@ low breaks no protocol, so the last rule is reported apart from the third.
 At lg_top the AXI VALID and READY inputs are low in reset and every other
 input is X. After reset the testbench's memory and stream models drive their
 READY inputs high and their VALID inputs low, because they hold no request,
-and the data inputs stay X. A unit checked alone has every input held at zero, which stands for
-idle neighbours. A unit's inputs in the engine are its neighbours' outputs,
+and the data inputs stay X. A unit checked alone has every input held at
+zero, which stands for idle neighbours. A unit's inputs in the engine are its neighbours' outputs,
 so the mixed runs check the same netlist with its real neighbours from RTL.
 The check prints the reset cycle after which the control outputs and all
 watched outputs were known, and for each output that failed, the last cycle
@@ -1512,7 +1512,7 @@ Top-level case
 
 ``dv/gate/tb_gate_case.v`` is a plain Verilog testbench that Icarus can run
 at the gate level. It takes the register map from ``rtl/lg_defines.vh``,
-the same defines that lg_regs decodes. It reads the script and memory image that
+the defines that lg_regs decodes. It reads the script and memory image that
 ``dv/tests/gen_case.py`` writes, drives the firmware calls over AXI4-Lite,
 answers reads in order after 20 cycles and write responses after 4, applies
 no backpressure and writes the same dump as the SystemVerilog testbench.
@@ -1526,12 +1526,78 @@ rows of dimension 16) is defined and made live, and a gather of three bags
 runs beside an UPDATE that hits row 3 twice and row 5 once. A second gather
 (WSUM, BF16 output) then reads the updated rows. The first cycle after reset
 carries a register read, as the specification allows. The whole case takes
-780 cycles.
+780 cycles. In ``make gate-test`` it follows the reset check, starts with
+its own reset and counts its cycles from there.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-These runs were made on the RTL of this release, under ``taskset -c 0-3`` on
+These runs read the netlists of the released RTL, the linked lg_top and the
+twelve unit netlists of one ``make synth`` run. Every cell became a
+primitive. They ran under ``taskset -c 4`` on a machine shared with other
+work, whose load average stayed between 40 and 50 and whose free memory
+often fell below 1 GB, so the times are wall-clock figures of a loaded
+machine. Memory is the peak resident size of the Icarus compile and then of
+the simulation, from ``/usr/bin/time``. Each ``make gate-test`` run below
+also made the reset check, because it runs first in the same simulation.
+
+.. list-table:: Engine runs on the released netlists (``make gate-test``)
+   :header-rows: 1
+   :widths: 22 16 24 18 20
+
+   * - Run
+     - Netlists
+     - Reset check
+     - Case
+     - Compile, simulation
+   * - ``GATE_RTL=1``
+     - none
+     - pass, every watched output known and the VALID, READY and ``irq``
+       outputs low from reset cycle 1
+     - pass, 50 checks, 780 cycles
+     - 162 s and 640 MB, 1,345 s and 273 MB
+   * - ``GATE_MIX="lg_convert lg_track"``
+     - lg_convert, lg_track (767,208 cells)
+     - pass, as the RTL (``make gate-reset``, 441 s and 720 MB)
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the RTL
+       run
+     - 1,473 s and 2.4 GB, 917 s and 720 MB
+   * - ``GATE_MIX="lg_top lg_reduce lg_reconf lg_regs"``
+     - lg_top, lg_reduce, lg_reconf, lg_regs (709,860 cells)
+     - pass, as the RTL (``make gate-reset``, 562 s and 819 MB)
+     - CASE_X
+     - 852 s and 2.7 GB, CASE_X_FIG
+   * - ``GATE_MIX="lg_update lg_assemble lg_queue lg_cache lg_output
+       lg_fetch lg_index"``
+     - the other seven units (1,465,130 cells)
+     - RESET_Z
+     - CASE_Z
+     - COMPILE_Z
+
+.. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
+   :header-rows: 1
+   :widths: 16 12 12 30 30
+
+   * - Unit
+     - Cells
+     - Watched outputs
+     - Result
+     - Compile, simulation
+   * - lg_reconf
+     - 7,737
+     - 10
+     - pass, every watched output known from reset cycle 1
+     - 8 s and 41 MB, 5 s and 16 MB
+   * - lg_regs
+     - 42,668
+     - 8
+     - pass, every watched output known from reset cycle 1
+     - 60 s and 144 MB, 19 s and 43 MB
+
+Runs on earlier netlists
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on netlists of an earlier RTL, under ``taskset -c 0-3`` on
 a machine whose load average stayed between 28 and 40, so the times are
 wall-clock figures of a loaded machine. Memory is the peak resident size of
 the Icarus compile and then of the simulation. lg_cache and lg_assemble come
@@ -1629,27 +1695,37 @@ lg_fetch_port and the AW address from the output word of lg_output_write's
 AW skid buffer, and neither was reset. Both are now reset (the skid buffer
 takes ``RESET_DATA``, which also keeps its output word until a word is
 taken), and ``make gate-reset GATE_RTL=1`` passes. The unit and mixed runs
-above used netlists of the RTL before this change and were not made again.
+in this section used netlists of the RTL before this change.
 lg_cache's ``lc_addr`` is an internal address between units, not a port of
 the engine, and is still not reset.
 
 Runs not made
 ~~~~~~~~~~~~~
 
-The whole engine was not simulated at once. Its linked netlist
-(``build/pnr/whole/lg_top.v``) is written only after every unit is
-synthesized, and lg_update's netlist comes last. The compile also would not
-fit the 6 GB that we may use on the shared machine. Scaled from lg_cache
-(about 2.7 KB per cell), the 2,861,227 cells of the last whole-engine
-synthesis need about 7.7 GB. lg_reduce has no netlist, because ABC was
-killed at 8 GB in its synthesis. lg_track, lg_update, lg_fetch, lg_output,
-lg_index, lg_queue and lg_convert had no netlist in time for this release,
-so neither their reset check nor a mixed run of them was made. lg_assemble
-and lg_regs have passed the reset check alone but have not run the case. A
-case run with lg_assemble and lg_cache together was stopped during its
-compile, because it could not have finished in time on the loaded machine.
-The PDK-model cross-check was skipped for lg_assemble to keep within the
-memory we may use.
+The whole engine has not been simulated as one netlist. Its 2,942,198 cells
+(the linked lg_top and the twelve unit netlists of the released RTL) became
+primitives in 206 s, a 290 MB netlist, and both Icarus compiles of it were
+stopped before they ended, because the shared machine ran out of memory.
+The first was stopped by hand at 5.9 GB resident after 95 s of CPU time,
+when 143 MB were left free on the machine. The second was stopped by our
+memory watch at 5.96 GB after 383 s, with 480 MB left free. Neither had
+finished elaboration, and the unit compiles above come to between 2.1 and
+2.8 KB per cell, so the whole engine needs 6 to 8.5 GB. Dropping the
+netlist's wire declarations in favour of implicit nets was tried on
+lg_reconf as a leaner form and saved nothing (37.1 MB against 38.0 MB). A
+Verilator build of the whole netlist for the case was not tried, because
+the machine had less memory to spare than the Icarus compile needed.
+
+Larger mixed runs were stopped for want of memory before the groups above
+were chosen. The compile of lg_top, lg_reduce, lg_convert, lg_track,
+lg_reconf and lg_regs together (1,477,068 cells) was stopped at 3.1 GB and
+again at 3.7 GB, each time with less than 600 MB left free on the machine.
+Its first compile had failed on lg_top's own netlist, whose unit instances
+pass parameters that the unit RTL keeps as localparams, so a mixed run now
+reads lg_top from the linked netlist. Two compiles of the lg_reduce group
+were stopped the same way, at 1.1 GB and 1.7 GB. The PDK's own cell models
+(``GATE_CELLS=platform``) were not run on this release's netlists, and no
+unit other than lg_reconf and lg_regs was checked alone.
 
 Coverage
 --------
