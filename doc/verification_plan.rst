@@ -1565,14 +1565,15 @@ also made the reset check, because it runs first in the same simulation.
    * - ``GATE_MIX="lg_top lg_reduce lg_reconf lg_regs"``
      - lg_top, lg_reduce, lg_reconf, lg_regs (709,860 cells)
      - pass, as the RTL (``make gate-reset``, 562 s and 819 MB)
-     - CASE_X
-     - 852 s and 2.7 GB, CASE_X_FIG
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the RTL
+       run
+     - 852 s and 2.7 GB, 1,186 s and 819 MB
    * - ``GATE_MIX="lg_update lg_assemble lg_queue lg_cache lg_output
        lg_fetch lg_index"``
      - the other seven units (1,465,130 cells)
-     - RESET_Z
-     - CASE_Z
-     - COMPILE_Z
+     - not run, the compile had not ended in time
+     - not run, the compile had not ended in time
+     - stopped after 30 min at 3.2 GB
 
 .. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
    :header-rows: 1
