@@ -1707,15 +1707,15 @@ The whole engine has not been simulated as one netlist. Its 2,942,198 cells
 (the linked lg_top and the twelve unit netlists of the released RTL) became
 primitives in 206 s, a 290 MB netlist, and both Icarus compiles of it were
 stopped before they ended, because the shared machine ran out of memory.
-The first was stopped by hand at 5.9 GB resident after 95 s of CPU time,
-when 143 MB were left free on the machine. The second was stopped by our
-memory watch at 5.96 GB after 383 s, with 480 MB left free. Neither had
-finished elaboration, and the unit compiles above come to between 2.1 and
-2.8 KB per cell, so the whole engine needs 6 to 8.5 GB. Dropping the
-netlist's wire declarations in favour of implicit nets was tried on
-lg_reconf as a leaner form and saved nothing (37.1 MB against 38.0 MB). A
-Verilator build of the whole netlist for the case was not tried, because
-the machine had less memory to spare than the Icarus compile needed.
+The first was stopped at 5.9 GB resident after 95 s of CPU time, when
+143 MB were left free on the machine. The second was stopped at 5.96 GB
+after 383 s, when 480 MB were left free. The mixed compiles above take 2.3
+to 2.9 KB per netlist cell beyond the 640 MB of the RTL alone, so the whole
+engine needs about 7 to 8.5 GB. Dropping the netlist's wire declarations in
+favour of implicit nets was tried on lg_reconf as a leaner form and saved
+nothing (37.1 MB against 38.0 MB). A Verilator build of the whole netlist
+for the case was not tried, because the machine had less memory to spare
+than the Icarus compile needed.
 
 Larger mixed runs were stopped for want of memory before the groups above
 were chosen. The compile of lg_top, lg_reduce, lg_convert, lg_track,
