@@ -1575,6 +1575,12 @@ also made the reset check, because it runs first in the same simulation.
      - not run, the compile had not ended in time
      - stopped after 30 min at 3.2 GB
 
+The three groups together hold every unit's netlist once. lg_top's own
+netlist is 19 cells, the gates that hold its VALID and READY outputs low in
+reset. The third group's compile did not end in time, so lg_update,
+lg_assemble, lg_queue, lg_cache, lg_output, lg_fetch and lg_index have not
+yet been simulated at the gate level on the released netlists.
+
 .. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
    :header-rows: 1
    :widths: 16 12 12 30 30
