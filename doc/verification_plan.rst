@@ -1425,7 +1425,8 @@ address space (``GATE_MEMORY_KB`` changes it).
      - that unit's netlist alone (``make gate-reset`` only)
    * - ``GATE_MIX="lg_cache lg_regs"``
      - those units' netlists inside the RTL of lg_top and the other units,
-       with the RAM wrappers built on the macros (``LG_USE_MACROS``)
+       with the RAM wrappers built on the macros (``LG_USE_MACROS``).
+       lg_top can be named as well and is then read from the linked netlist
    * - ``GATE_RTL=1``
      - the RTL alone with the RAM wrappers built on the macros, which tries
        the testbenches and the macro models without a netlist
