@@ -1574,7 +1574,7 @@ also made the reset check, because it runs first in the same simulation.
      - the other seven units (1,465,130 cells)
      - not run, the compile had not ended in time
      - not run, the compile had not ended in time
-     - stopped after 30 min at 3.2 GB
+     - stopped after 2,431 s (16 min of CPU time) at 3.2 GB
 
 The three groups together hold every unit's netlist once. lg_top's own
 netlist is 19 cells, the gates that hold its VALID and READY outputs low in
