@@ -1696,10 +1696,18 @@ Gate level
 The synthesized netlists are simulated in Icarus Verilog, outside CI, to show
 that the engine comes out of reset cleanly from an unknown state and that the
 netlist computes what the RTL does. ``make gate-reset`` runs the reset check
-and ``make gate-test`` plays the top-level case ``gate_gather_update``. Both
-read the netlists that ``make synth`` leaves in ``build/pnr``
-(``NETLIST_DIR`` names another folder) and need ``FLOW_HOME`` for the PDK's
-Liberty files. Every run starts with every flop, latch and RAM word at X.
+and ``make gate-test`` runs the same check and then plays the top-level case
+``gate_gather_update`` in the same simulation. Both read the netlists that
+``make synth`` leaves in ``build/pnr`` (``NETLIST_DIR`` names another folder)
+and need ``FLOW_HOME`` for the PDK's Liberty files. Every run starts with
+every flop, latch and RAM word at X.
+
+At the engine level both targets run one Icarus build of
+``dv/gate/tb_gate_case.v``, selected by ``+reset_check`` and ``+case``. The
+build is kept in ``build/gate/<run>/lg_top.vvp`` and made again only when a
+netlist, a testbench file or the RTL changes, because the compile of many
+netlists takes far longer than the simulation. Icarus is capped at 10 GB of
+address space (``GATE_MEMORY_KB`` changes it).
 
 .. list-table:: What the gate-level targets read
    :header-rows: 1
@@ -1714,7 +1722,8 @@ Liberty files. Every run starts with every flop, latch and RAM word at X.
      - that unit's netlist alone (``make gate-reset`` only)
    * - ``GATE_MIX="lg_cache lg_regs"``
      - those units' netlists inside the RTL of lg_top and the other units,
-       with the RAM wrappers built on the macros (``LG_USE_MACROS``)
+       with the RAM wrappers built on the macros (``LG_USE_MACROS``).
+       lg_top can be named as well and is then read from the linked netlist
    * - ``GATE_RTL=1``
      - the RTL alone with the RAM wrappers built on the macros, which tries
        the testbenches and the macro models without a netlist
@@ -1754,10 +1763,12 @@ one makes the read data X.
 Reset check
 ~~~~~~~~~~~
 
-``dv/gate/reset_bench.py`` writes a testbench from the ports of the module.
-It holds ``rst_n`` low for 8 cycles and then high for 600 cycles, the bound
-within which the engine must set STATUS.INIT_DONE (interface specification,
-Reset). Outputs are sampled at every falling edge. The watched outputs are
+``dv/gate/reset_bench.py`` writes the check from the ports of the module,
+as a testbench of its own for a unit and as an include of
+``tb_gate_case.v`` for lg_top, so the engine's check and case share one
+build. It holds ``rst_n`` low for 8 cycles and then high for 600 cycles,
+the bound within which the engine must set STATUS.INIT_DONE (interface
+specification, Reset). Outputs are sampled at every falling edge. The watched outputs are
 those whose names contain valid, ready, irq, addr or done.
 
 .. list-table:: Reset rules
@@ -1784,9 +1795,11 @@ leaves reset with every control output known, and we count the address
 outputs among the control outputs. An address that is X while its VALID is
 low breaks no protocol, so the last rule is reported apart from the third.
 
-At lg_top the AXI VALID and READY inputs are held low and every other input
-is X. A unit checked alone has every input held at zero, which stands for
-idle neighbours. A unit's inputs in the engine are its neighbours' outputs,
+At lg_top the AXI VALID and READY inputs are low in reset and every other
+input is X. After reset the testbench's memory and stream models drive their
+READY inputs high and their VALID inputs low, because they hold no request,
+and the data inputs stay X. A unit checked alone has every input held at
+zero, which stands for idle neighbours. A unit's inputs in the engine are its neighbours' outputs,
 so the mixed runs check the same netlist with its real neighbours from RTL.
 The check prints the reset cycle after which the control outputs and all
 watched outputs were known, and for each output that failed, the last cycle
@@ -1796,7 +1809,8 @@ Top-level case
 ~~~~~~~~~~~~~~
 
 ``dv/gate/tb_gate_case.v`` is a plain Verilog testbench that Icarus can run
-at the gate level. It reads the script and memory image that
+at the gate level. It takes the register map from ``rtl/lg_defines.vh``,
+the defines that lg_regs decodes. It reads the script and memory image that
 ``dv/tests/gen_case.py`` writes, drives the firmware calls over AXI4-Lite,
 answers reads in order after 20 cycles and write responses after 4, applies
 no backpressure and writes the same dump as the SystemVerilog testbench.
@@ -1810,12 +1824,85 @@ rows of dimension 16) is defined and made live, and a gather of three bags
 runs beside an UPDATE that hits row 3 twice and row 5 once. A second gather
 (WSUM, BF16 output) then reads the updated rows. The first cycle after reset
 carries a register read, as the specification allows. The whole case takes
-780 cycles.
+780 cycles. In ``make gate-test`` it follows the reset check, starts with
+its own reset and counts its cycles from there.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-These runs were made on the RTL of this release, under ``taskset -c 0-3`` on
+These runs read the netlists of the released RTL, the linked lg_top and the
+twelve unit netlists of one ``make synth`` run. Every cell became a
+primitive. They ran under ``taskset -c 4`` on a machine shared with other
+work, whose load average stayed between 40 and 50 and whose free memory
+often fell below 1 GB, so the times are wall-clock figures of a loaded
+machine. Memory is the peak resident size of the Icarus compile and then of
+the simulation, from ``/usr/bin/time``. Each ``make gate-test`` run below
+also made the reset check, because it runs first in the same simulation.
+
+.. list-table:: Engine runs on the released netlists (``make gate-test``)
+   :header-rows: 1
+   :widths: 22 16 24 18 20
+
+   * - Run
+     - Netlists
+     - Reset check
+     - Case
+     - Compile, simulation
+   * - ``GATE_RTL=1``
+     - none
+     - pass, every watched output known and the VALID, READY and ``irq``
+       outputs low from reset cycle 1
+     - pass, 50 checks, 780 cycles
+     - 162 s and 640 MB, 1,345 s and 273 MB
+   * - ``GATE_MIX="lg_convert lg_track"``
+     - lg_convert, lg_track (767,208 cells)
+     - pass, as the RTL (``make gate-reset``, 441 s and 720 MB)
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the RTL
+       run
+     - 1,473 s and 2.4 GB, 917 s and 720 MB
+   * - ``GATE_MIX="lg_top lg_reduce lg_reconf lg_regs"``
+     - lg_top, lg_reduce, lg_reconf, lg_regs (709,860 cells)
+     - pass, as the RTL (``make gate-reset``, 562 s and 819 MB)
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the RTL
+       run
+     - 852 s and 2.7 GB, 1,186 s and 819 MB
+   * - ``GATE_MIX="lg_update lg_assemble lg_queue lg_cache lg_output
+       lg_fetch lg_index"``
+     - the other seven units (1,465,130 cells)
+     - not run, the compile had not ended in time
+     - not run, the compile had not ended in time
+     - stopped after 2,431 s (16 min of CPU time) at 3.2 GB
+
+The three groups together hold every unit's netlist once. lg_top's own
+netlist is 19 cells, the gates that hold its VALID and READY outputs low in
+reset. The third group's compile did not end in time, so lg_update,
+lg_assemble, lg_queue, lg_cache, lg_output, lg_fetch and lg_index have not
+yet been simulated at the gate level on the released netlists.
+
+.. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
+   :header-rows: 1
+   :widths: 16 12 12 30 30
+
+   * - Unit
+     - Cells
+     - Watched outputs
+     - Result
+     - Compile, simulation
+   * - lg_reconf
+     - 7,737
+     - 10
+     - pass, every watched output known from reset cycle 1
+     - 8 s and 41 MB, 5 s and 16 MB
+   * - lg_regs
+     - 42,668
+     - 8
+     - pass, every watched output known from reset cycle 1
+     - 60 s and 144 MB, 19 s and 43 MB
+
+Runs on earlier netlists
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on netlists of an earlier RTL, under ``taskset -c 0-3`` on
 a machine whose load average stayed between 28 and 40, so the times are
 wall-clock figures of a loaded machine. Memory is the peak resident size of
 the Icarus compile and then of the simulation. lg_cache and lg_assemble come
@@ -1913,27 +2000,37 @@ lg_fetch_port and the AW address from the output word of lg_output_write's
 AW skid buffer, and neither was reset. Both are now reset (the skid buffer
 takes ``RESET_DATA``, which also keeps its output word until a word is
 taken), and ``make gate-reset GATE_RTL=1`` passes. The unit and mixed runs
-above used netlists of the RTL before this change and were not made again.
+in this section used netlists of the RTL before this change.
 lg_cache's ``lc_addr`` is an internal address between units, not a port of
 the engine, and is still not reset.
 
 Runs not made
 ~~~~~~~~~~~~~
 
-The whole engine was not simulated at once. Its linked netlist
-(``build/pnr/whole/lg_top.v``) is written only after every unit is
-synthesized, and lg_update's netlist comes last. The compile also would not
-fit the 6 GB that we may use on the shared machine. Scaled from lg_cache
-(about 2.7 KB per cell), the 2,861,227 cells of the last whole-engine
-synthesis need about 7.7 GB. lg_reduce has no netlist, because ABC was
-killed at 8 GB in its synthesis. lg_track, lg_update, lg_fetch, lg_output,
-lg_index, lg_queue and lg_convert had no netlist in time for this release,
-so neither their reset check nor a mixed run of them was made. lg_assemble
-and lg_regs have passed the reset check alone but have not run the case. A
-case run with lg_assemble and lg_cache together was stopped during its
-compile, because it could not have finished in time on the loaded machine.
-The PDK-model cross-check was skipped for lg_assemble to keep within the
-memory we may use.
+The whole engine has not been simulated as one netlist. Its 2,942,198 cells
+(the linked lg_top and the twelve unit netlists of the released RTL) became
+primitives in 206 s, a 290 MB netlist, and both Icarus compiles of it were
+stopped before they ended, because the shared machine ran out of memory.
+The first was stopped at 5.9 GB resident after 95 s of CPU time, when
+143 MB were left free on the machine. The second was stopped at 5.96 GB
+after 383 s, when 480 MB were left free. The mixed compiles above take 2.3
+to 2.9 KB per netlist cell beyond the 640 MB of the RTL alone, so the whole
+engine needs about 7 to 8.5 GB. Dropping the netlist's wire declarations in
+favour of implicit nets was tried on lg_reconf as a leaner form and saved
+nothing (37.1 MB against 38.0 MB). A Verilator build of the whole netlist
+for the case was not tried, because the machine had less memory to spare
+than the Icarus compile needed.
+
+Larger mixed runs were stopped for want of memory before the groups above
+were chosen. The compile of lg_top, lg_reduce, lg_convert, lg_track,
+lg_reconf and lg_regs together (1,477,068 cells) was stopped at 3.1 GB and
+again at 3.7 GB, each time with less than 600 MB left free on the machine.
+Its first compile had failed on lg_top's own netlist, whose unit instances
+pass parameters that the unit RTL keeps as localparams, so a mixed run now
+reads lg_top from the linked netlist. Two compiles of the lg_reduce group
+were stopped the same way, at 1.1 GB and 1.7 GB. The PDK's own cell models
+(``GATE_CELLS=platform``) were not run on this release's netlists, and no
+unit other than lg_reconf and lg_regs was checked alone.
 
 Coverage
 --------
