@@ -6,7 +6,12 @@ JOBS      ?= $(shell nproc)
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all lint lint-format elab test test-long coverage model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr gate-reset gate-test clean
+# COVERAGE=1 makes lint and test use the coverage builds under build/cov/,
+# which add line, branch and cover-point counters and the cover checkers
+COVERAGE  ?= 0
+COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage)
+
+.PHONY: all lint lint-format elab test test-long coverage coverage-check model formal mutants mutants-ci mutants-eqy mutants-draw synth pnr gate-reset gate-test clean
 
 all: lint elab test
 
@@ -21,10 +26,11 @@ lint-format:
 	done; exit $$status
 
 # The Verilator half is the -Wall build of the build's top-level testbench,
-# which make test then reuses (waivers in syn/lint_waivers*.vlt)
+# which make test then reuses (waivers in syn/lint_waivers*.vlt). With
+# COVERAGE=1 it lints the coverage build that make test COVERAGE=1 runs.
 lint-%:
 	$(SLANG) -q -Werror --top lg_top -f rtl/lg_$*.f
-	python3 dv/tests/run_tests.py --build $* --lint --jobs $(JOBS)
+	python3 dv/tests/run_tests.py --build $* --lint --jobs $(JOBS) $(COV_FLAGS)
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab: $(addprefix elab-,$(BUILDS))
@@ -33,24 +39,32 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top lg_top -f rtl/lg_$*.f; tcl syn/elab_check.tcl" 
 
-# Unit and top-level tests for CI
+# Unit and top-level tests for CI. With COVERAGE=1 the same tests run on the
+# coverage builds, each leaving its data for make coverage-check, and a
+# simulation may take twice as long.
 test:
-	python3 dv/run_suite.py --set ci --jobs $(JOBS)
+	python3 dv/run_suite.py --set ci --jobs $(JOBS) $(if $(COV_FLAGS),--coverage --timeout 7200)
 
 test-long:
 	python3 dv/run_suite.py --set long --jobs $(JOBS)
 
-# The CI sets again with line, branch and cover-point counters, merged and
-# checked against 90 % (the table is printed even when a test fails)
+# The CI sets on the coverage builds, then the check below. The table is
+# printed even when a test fails.
 coverage:
-	@status=0; python3 dv/run_suite.py --set ci --coverage --jobs $(JOBS) --timeout 7200 || status=1; \
+	@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
 	python3 dv/coverage/report.py || status=1; exit $$status
+
+# Merge the data of the last make test COVERAGE=1 and check it: 90 % of the
+# RTL's lines and branches and every cover point hit. Data missing for any
+# run of the CI sets fails it.
+coverage-check:
+	python3 dv/coverage/report.py
 
 # Murphi models of the tracker protocol, outside CI
 model:
 	JOBS=$(JOBS) bash dv/model/run.sh
 
-# SymbiYosys proofs at small sizes, outside CI
+# SymbiYosys proofs at small sizes
 formal:
 	bash dv/formal/run.sh
 

@@ -1641,18 +1641,23 @@ memory we may use.
 Coverage
 --------
 
-``make coverage`` runs the CI sets of ``make test`` again on testbenches
-built with Verilator's line and cover-property counters
-(``--coverage-line --coverage-user``), merges the data of every run with
-``verilator_coverage`` and checks the result with ``dv/coverage/report.py``.
-It runs outside CI. The reference model's own tests hold no RTL, so they are
-left out of it, and the runner says so in its first line.
+The CI sets of ``make test`` can run on testbenches built with Verilator's
+line and cover-property counters (``--coverage-line --coverage-user``).
+``make test COVERAGE=1`` runs them that way, and each run leaves its data
+file. ``make coverage-check`` then merges the data with
+``verilator_coverage`` and checks it with ``dv/coverage/report.py``.
+``make coverage`` does both in turn. CI runs the two steps separately, so
+the CI sets run only once, on the coverage builds (see the README for the
+steps of ``.ci/run``). The reference model's own tests hold no RTL and run
+unchanged.
 
-The coverage builds live in ``build/cov/``, apart from the normal ones, so
-``make test`` and the mutant runner never pick up an instrumented model. A
-unit Makefile takes ``COVERAGE=1`` together with a ``BUILD`` folder of its
-own (``dv/unit/verilator.mk`` stops without one), and each run of its
-testbench writes its own data file under ``BUILD/coverage``.
+The coverage builds live in ``build/cov/``, apart from the normal ones, so a
+plain ``make test`` and the mutant runner never pick up an instrumented
+model. ``make lint COVERAGE=1`` lints those builds, with the cover checkers
+in them, and ``make test COVERAGE=1`` reuses them, as the plain targets do
+with theirs. A unit Makefile takes ``COVERAGE=1`` together with a ``BUILD``
+folder of its own (``dv/unit/verilator.mk`` stops without one), and each run
+of its testbench writes its own data file under ``BUILD/coverage``.
 ``dv/tests/run_tests.py --coverage`` builds the top-level testbench in
 ``build/cov/<build>`` with the cover checkers added and writes
 ``coverage.dat`` beside each test's logs. ``dv/run_suite.py --coverage``
@@ -1664,8 +1669,8 @@ run. To look at one unit, for example:
     make -C dv/unit/cache test COVERAGE=1 BUILD=$PWD/build/cov/unit/cache
     python3 dv/coverage/report.py
 
-The report then prints the table for the data it finds and fails because
-the top-level data is missing.
+The report then prints the table for the data it finds and fails, because
+the data of every other run is missing.
 
 Points are added up by file and position over every instance and every
 testbench, so a line of lg_track counts once, whether the unit testbench or
@@ -1689,14 +1694,21 @@ points in that build's data, and the builds that contain it supply them.
        each side of a conditional operator.
 
 Both must reach 90 % of the RTL's points, engine-wide, and every cover point
-below must be hit at least once. A run that writes no data file, a data
-line that cannot be parsed or a cover point missing from the data fails the
-target. Lines and branches that were not hit are written with their source
-to ``build/cov/missed.txt``.
+below must be hit at least once. The report works out from ``dv/suite.txt``
+and ``dv/tests/tests.txt`` which runs the CI sets make, and merges the data
+of exactly those runs, so a folder left from an older list never counts. It
+fails when any of these runs left no data file or an empty one, when a data
+file is older than the RTL, when a data line cannot be parsed or names a
+file outside the tree, when one of the twelve units has no line or no branch
+points, and when a cover point is missing from the data or a cover point in
+the data is missing from the list read from the checkers. Lines and branches
+that were not hit are written with their source to ``build/cov/missed.txt``.
 
 A line that no input can reach may be left out, either by a
 ``/* verilator coverage_off */`` comment in the RTL that gives the reason or
-by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. A
+by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. The
+comment must give its reason on its own line or just above, and must be
+closed by ``coverage_on`` in the same file, or the report fails. A
 listed line takes out the ``if``, ``else`` or ``case`` arm that starts on it
 with all of that arm's lines, and otherwise only itself, so an exclusion never
 hides the rest of a block. A listed line that has no point fails the report,

@@ -4,8 +4,9 @@
 Every testbench is built first, all builds at once and the top-level ones
 started first, so that the runs that follow share the machine's cores. The
 parallelism follows the number of cores unless --jobs is given. With
---coverage every testbench is built again under build/cov/ with coverage
-counters, and each run leaves its coverage data there.
+--coverage every testbench is built under build/cov/ with coverage counters,
+and each run leaves its coverage data there. An entry without RTL, such as
+the reference model's own tests, then runs as it is.
 """
 import argparse
 import concurrent.futures
@@ -150,10 +151,9 @@ def main():
         kept = []
         for name, sets, command in entries:
             changed = coverage_command(command)
-            if changed:
-                kept.append((name, sets, changed))
-            else:
-                print(f'not run   {name}: no RTL in its testbench')
+            if not changed:
+                print(f'{name} holds no RTL and runs without coverage')
+            kept.append((name, sets, changed or command))
         entries = kept
     if not entries:
         print('no test selected')

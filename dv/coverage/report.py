@@ -17,6 +17,8 @@ COVER_CHECKERS = ["dv/checkers/lg_cover_chk.sv", "dv/checkers/lg_cover_update_ch
                   "dv/checkers/lg_cover_cache_chk.sv"]
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 TARGET = 90.0
+SUITE_UNIT = re.compile(r"^make -C dv/unit/([\w-]+) test$")
+SUITE_TOP = re.compile(r"^bash dv/tests/run.sh (\w+) (\w+)$")
 
 
 def unit_of(path):
@@ -27,6 +29,48 @@ def unit_of(path):
         if stem == unit or stem.startswith(unit + "_"):
             return unit
     return None
+
+
+def listed(path):
+    with open(os.path.join(ROOT, path)) as handle:
+        return [text.split("#")[0].strip() for text in handle if text.split("#")[0].strip()]
+
+
+def expected_data(suite_set):
+    """Data files of every run of the suite set, and what is missing.
+
+    Only the runs that the set makes are merged, so a folder left from an
+    older list never counts, and every run of the set must have written data."""
+    unit_files, top_files, problems = [], [], []
+    for entry in listed("dv/suite.txt"):
+        name, sets, command = [part.strip() for part in entry.split("|", 2)]
+        if suite_set not in sets.split(","):
+            continue
+        unit = SUITE_UNIT.match(command)
+        top = SUITE_TOP.match(command)
+        if unit:
+            found = sorted(glob.glob(os.path.join(COV, "unit", unit.group(1), "coverage", "*.dat")))
+            empty = [f for f in found if os.path.getsize(f) == 0]
+            if empty:
+                problems.append("%s: %d runs wrote an empty data file" % (name, len(empty)))
+            found = [f for f in found if f not in empty]
+            if not found:
+                problems.append("%s: no coverage data in %s" % (
+                    name, os.path.relpath(os.path.join(COV, "unit", unit.group(1), "coverage"), ROOT)))
+            unit_files += found
+        elif top:
+            test_set, build = top.groups()
+            for words in (line.split() for line in listed("dv/tests/tests.txt")):
+                if test_set not in words[1].split(",") or (len(words) > 3 and build not in words[3].split(",")):
+                    continue
+                path = os.path.join(COV, build, "%s_s%s" % (words[0], words[2]), "coverage.dat")
+                if not os.path.exists(path) or os.path.getsize(path) == 0:
+                    problems.append("%s: %s seed %s left no coverage data" % (name, words[0], words[2]))
+                elif path not in top_files:
+                    top_files.append(path)
+        elif command.startswith("make -C dv/unit/") or "dv/tests/run" in command:
+            problems.append("%s: cannot tell where its coverage data goes (%s)" % (name, command))
+    return unit_files, top_files, problems
 
 
 def line_numbers(spec):
@@ -75,14 +119,31 @@ def read_exclusions():
 
 
 def rtl_waivers():
-    """Lines of the RTL that turn coverage off, each with its comment."""
-    found = []
+    """Lines of the RTL that turn coverage off, and what is wrong with them.
+
+    Each must give its reason on the same line or in a comment just above,
+    and coverage must be turned on again further down the same file."""
+    found, problems = [], []
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.v"), recursive=True)):
+        name = os.path.relpath(path, ROOT)
         with open(path) as handle:
-            for number, text in enumerate(handle, 1):
-                if "coverage_off" in text:
-                    found.append("%s:%d: %s" % (os.path.relpath(path, ROOT), number, text.strip()))
-    return found
+            text = handle.read().splitlines()
+        open_at = None
+        for number, line in enumerate(text, 1):
+            if "coverage_off" in line:
+                found.append("%s:%d: %s" % (name, number, line.strip()))
+                rest = re.sub(r"/\*\s*verilator\s+coverage_off\s*\*/|//\s*verilator\s+coverage_off", "", line)
+                above = text[number - 2].strip() if number > 1 else ""
+                if not re.search(r"//\s*\w+\s+\w+", rest) and not above.startswith("//"):
+                    problems.append("%s:%d turns coverage off without a reason" % (name, number))
+                if open_at:
+                    problems.append("%s:%d turns coverage off twice" % (name, number))
+                open_at = number
+            elif "coverage_on" in line:
+                open_at = None
+        if open_at:
+            problems.append("%s:%d turns coverage off to the end of the file" % (name, open_at))
+    return found, problems
 
 
 def required_cover_points():
@@ -103,34 +164,25 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--target", type=float, default=TARGET)
+    parser.add_argument("--set", default="ci", help="suite set whose runs are merged")
     args = parser.parse_args()
 
-    # Data files of the run
-    unit_files = sorted(glob.glob(os.path.join(COV, "unit", "*", "coverage", "*.dat")))
-    top_files = sorted(f for b in BUILDS for f in glob.glob(os.path.join(COV, b, "*", "coverage.dat")))
+    # Data files the suite's runs must have left
+    unit_files, top_files, problems = expected_data(args.set)
     files = unit_files + top_files
-    empty = [f for f in files if os.path.getsize(f) == 0]
-    problems = []
-
-    # A top-level run that stopped early leaves its folder without data
-    for build in BUILDS:
-        for folder in sorted(glob.glob(os.path.join(COV, build, "*_s*"))):
-            if os.path.isdir(folder) and not os.path.exists(os.path.join(folder, "coverage.dat")):
-                problems.append("%s has no coverage data" % os.path.relpath(folder, ROOT))
-    if empty:
-        problems.append("%d runs wrote no coverage data: %s" % (
-            len(empty), ", ".join(os.path.relpath(f, ROOT) for f in empty[:10])))
-    files = [f for f in files if f not in empty]
-    if not unit_files:
-        problems.append("no coverage data from the unit testbenches")
-    if not top_files:
-        problems.append("no coverage data from the top-level testbench")
     if not files:
-        print("\n".join(problems))
+        print("\n".join(problems) or "the %s set runs no RTL" % args.set)
         return 1
+
+    # Data older than the RTL belongs to another design
+    newest = max(os.path.getmtime(p) for p in glob.glob(os.path.join(ROOT, "rtl", "**", "*.v*"), recursive=True))
+    stale = [f for f in files if os.path.getmtime(f) < newest]
+    if stale:
+        problems.append("%d data files are older than the RTL, for example %s" % (
+            len(stale), os.path.relpath(stale[0], ROOT)))
     builds = sorted({os.path.basename(os.path.dirname(os.path.dirname(f))) for f in top_files})
     print("Coverage data: %d unit test runs, %d top-level test runs (builds: %s)" % (
-        len(unit_files) - sum(f in empty for f in unit_files), len(top_files), ", ".join(builds)))
+        len(unit_files), len(top_files), ", ".join(builds)))
 
     # Merge with verilator_coverage
     merged = os.path.join(COV, "merged.dat")
@@ -151,10 +203,14 @@ def main():
     user = {}
     excluded_points = 0
     used = set()
+    outside = set()
     for fields, count in read_points(merged):
         path = fields.get("f", "")
         if os.path.isabs(path):
             path = os.path.relpath(path, ROOT)
+        if path.startswith(".."):
+            outside.add(fields.get("f", ""))
+            continue
         kind = fields.get("t", "")
         if kind == "user":
             key = (fields.get("o", ""), os.path.basename(path))
@@ -185,6 +241,9 @@ def main():
         if kind not in ("line", "branch"):
             problems.append("unexpected point type %s in %s" % (kind, path))
 
+    for path in sorted(outside):
+        problems.append("data names %s, outside this tree" % path)
+
     # Per-unit table
     table = {}
     for (path, _), count in lines.items():
@@ -204,6 +263,9 @@ def main():
         total = [a + b for a, b in zip(total, row)]
         print("%-12s %8d %8d %6.1f%% %9d %9d %6.1f%%" % (
             unit, row[0], row[1], percent(row[0], row[1]), row[2], row[3], percent(row[2], row[3])))
+    for unit in UNITS:
+        if unit != "lg_top" and (unit not in table or not table[unit][1] or not table[unit][3]):
+            problems.append("%s has no line or no branch points in the data" % unit)
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print("%-12s %8d %8d %6.1f%% %9d %9d %6.1f%%" % (
@@ -228,7 +290,8 @@ def main():
     print("Missed lines and branches are listed in %s" % os.path.relpath(missed, ROOT))
 
     # Exclusions
-    waivers = rtl_waivers()
+    waivers, waiver_problems = rtl_waivers()
+    problems += waiver_problems
     print("Exclusions: %d in %s (%d points), %d coverage_off comments in the RTL" % (
         len(excluded), EXCLUSIONS, excluded_points, len(waivers)))
     for (path, number), reason in sorted(excluded.items()):
@@ -245,7 +308,16 @@ def main():
     print()
     print("%-40s %-22s %10s" % ("Cover point", "Checker", "Hits"))
     unhit = []
-    for label, checker in required_cover_points():
+    required = required_cover_points()
+    for name in COVER_CHECKERS:
+        checker = os.path.basename(name)[:-3]
+        if not any(c == checker for _, c in required):
+            problems.append("no cover point could be read from %s" % name)
+        for label, file_name in sorted(user):
+            if file_name == checker + ".sv" and (label, checker) not in required:
+                problems.append("cover point %s of %s is in the data but not in the list read from its source" % (
+                    label, checker))
+    for label, checker in required:
         key = (label, checker + ".sv")
         if key not in user:
             print("%-40s %-22s %10s" % (label, checker, "no data"))
