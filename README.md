@@ -71,23 +71,29 @@ Open points are in `doc/known_issues.rst`.
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python
 packages (numpy, ml-dtypes, softfloatpy, pytest), stops at once if Verilator,
-slang, Yosys or Verible is missing, and then runs `make lint`, `make test`,
-`make elab` and `make mutants-ci` at the same time. Each step writes its own
-log under `build/ci/`, which is printed when the step ends, and the run fails
-if any of them did. Elab and the mutants run at a lower priority, so they fill
-the cores around the top-level builds and tests. The tools it expects are
-Verilator 5.052, slang, Yosys with `read_slang` and Verible. Parallel jobs
-follow `nproc`, and `JOBS=n` overrides it.
+`verilator_coverage`, slang, Yosys, SymbiYosys or Verible is missing, and
+then runs six steps. `make lint COVERAGE=1`, `make test COVERAGE=1`, `make
+elab`, `make formal` and `make mutants-ci` start together, and `make
+coverage-check` starts when the tests end. With `COVERAGE=1` lint and test
+use the coverage builds under `build/cov/`, so the CI sets run once and the
+same runs give both the test verdict and the coverage data. Each step writes
+its own log under `build/ci/`, which is printed when the step ends, and the
+run fails if any of them did. Elab, the proofs and the mutants run at a lower
+priority, so they fill the cores around the top-level builds and tests. The
+tools it expects are Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys with yices and bitwuzla, and Verible. Parallel jobs follow
+`nproc`, and `JOBS=n` overrides it.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verible formatting, then Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | unit tests, the quick top-level set on the default build and the reduced set on the other builds |
+| `make test` | unit tests, the quick top-level set on the default build and the reduced set on the other builds (with `COVERAGE=1`, the same tests on the coverage builds) |
 | `make test-long` | longer vector sets and the measurements |
-| `make coverage` | the CI sets again on coverage builds, with lines and branches per unit and the verification plan's cover points, failing below 90 % or on a cover point not hit (outside CI) |
+| `make coverage` | `make test COVERAGE=1`, then `make coverage-check` |
+| `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit or on a run without data |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
-| `make formal` | SymbiYosys proofs at small sizes of the FIFOs, arbiters, table reference counts, lg_fetch_port's ID pool and the tracker (outside CI, and two of its tasks still time out, see the known issues) |
+| `make formal` | SymbiYosys proofs at small sizes of the FIFOs, arbiters, table reference counts, lg_fetch_port's ID pool and the tracker (see the known issues) |
 | `make mutants` | deliberate one-line faults, each against its test |
 | `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
 | `make mutants-eqy` | eqy proofs in `dv/mutants/eqy` of the faults the table marks equivalent |
@@ -100,7 +106,8 @@ registers without a reset start from random values. Verilator keeps 2-state
 variables (`bit`, `int`) at zero, and without the run-time option it starts
 everything at zero.
 
-`make lint` and `make test` share one Verilator build per configuration. The
+`make lint` and `make test` share one Verilator build per configuration
+(the coverage build with `COVERAGE=1`). The
 Verilator half of `make lint-<build>` is the `-Wall` build of that
 configuration's top-level testbench, under the engine's waivers in
 `syn/lint_waivers*.vlt` and the testbench's own in `syn/lint_waivers_tb.vlt`,
