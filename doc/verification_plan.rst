@@ -1796,86 +1796,25 @@ from the merged data instead.
 Results
 ~~~~~~~
 
-The whole target has not yet been run to its end, so the coverage target is
-not met and ``make coverage`` fails. We started it with ``JOBS=2`` on four
-cores that other jobs shared. The four top-level coverage builds ran two at a
-time and took 44 minutes for the first pair, and the default build's tests
-then took about 90 seconds each. We stopped the run after 68 minutes, with
-16 tests done and the no-cache and minimal builds still compiling, because
-the rest would have taken well over two more hours.
+``make coverage`` has not yet been run to its end, so the coverage target is
+not met. The last run was started with ``JOBS=4`` on five cores of a machine
+that other jobs shared (load average 35 to 55). The four top-level coverage
+builds alone took RUN_BUILD_MINUTES minutes, and the run was cut off at
+RUN_CUT after RUN_TOTAL_MINUTES minutes, with RUN_DONE_TEXT. The figures
+below are what ``python3 dv/coverage/report.py`` printed over the data of
+the runs that had finished. They do not stand for the target, and the
+report failed, as it must, on every run that had left no data.
 
-We then ran ``dv/tests/run_tests.py quick --build default --coverage`` on
-the update and cache tests of the quick set and on its first seven abort
-tests. That makes 44 of the 70 quick-set tests of the default build, and
-every one passed. Not run with coverage: the other 7 abort tests, 19 other
-quick-set tests (``random_mix``, ``stalled_stream_sink``, the table define and
-activate tests other than ``abort_during_activation`` and the pause tests
-among them), the reduced builds and the unit testbenches. The figures below are what ``python3 dv/coverage/report.py``
-printed over the data of those 44 tests. They are above 90 % for lines and
-branches, but they come from a partial run and do not stand for the target.
+RESULT_TABLES
 
-.. list-table:: Lines and branches hit, default build, top-level tests only
-   :header-rows: 1
-   :widths: 22 26 26
-
-   * - Unit
-     - Lines
-     - Branches
-   * - lg_regs
-     - 177 of 201 (88.1 %)
-     - 129 of 150 (86.0 %)
-   * - lg_queue
-     - 182 of 204 (89.2 %)
-     - 190 of 219 (86.8 %)
-   * - lg_index
-     - 209 of 209 (100.0 %)
-     - 279 of 284 (98.2 %)
-   * - lg_track
-     - 147 of 147 (100.0 %)
-     - 160 of 161 (99.4 %)
-   * - lg_fetch
-     - 47 of 47 (100.0 %)
-     - 104 of 104 (100.0 %)
-   * - lg_cache
-     - 90 of 90 (100.0 %)
-     - 145 of 145 (100.0 %)
-   * - lg_assemble
-     - 184 of 184 (100.0 %)
-     - 255 of 256 (99.6 %)
-   * - lg_convert
-     - 21 of 21 (100.0 %)
-     - 19 of 19 (100.0 %)
-   * - lg_reduce
-     - 94 of 94 (100.0 %)
-     - 104 of 104 (100.0 %)
-   * - lg_output
-     - 185 of 185 (100.0 %)
-     - 162 of 165 (98.2 %)
-   * - lg_update
-     - 326 of 331 (98.5 %)
-     - 478 of 494 (96.8 %)
-   * - lg_reconf
-     - 62 of 69 (89.9 %)
-     - 73 of 79 (92.4 %)
-   * - lg_top
-     - no line points
-     - 2 of 2 (100.0 %)
-   * - common
-     - 188 of 196 (95.9 %)
-     - 255 of 264 (96.6 %)
-   * - Engine
-     - 1912 of 1978 (96.7 %)
-     - 2355 of 2446 (96.3 %)
-
-Of the 52 cover points, 37 were hit and 15 were not. Nine of these no test
-of the quick set can reach, because ``row_formats`` gives each of FP8, INT8
-and INT4 a single pool mode and no other quick test gathers from those
-formats: ``c_fp8_sum``, ``c_fp8_mean``, ``c_fp8_wsum``, ``c_int8_mean``,
-``c_int8_wsum``, ``c_int8_max``, ``c_int4_sum``, ``c_int4_wsum`` and
-``c_int4_max``. ``c_fill_dropped_by_sweep`` and ``c_fill_dropped_by_update``
-were not hit after every cache and update test had run, so no test yet lands
-a fill during a sweep or beside an update invalidation of its set. The other
-four (``c_abort_lane_last_picked``, ``c_abort_lane_record_taken``,
-``c_abort_lane_stopped`` and ``c_bf16_wsum``) may still be hit by the abort
-tests and ``random_mix`` that did not run. The update slot points were all
-hit, ``update_four_slots_busy`` having all eight slots busy.
+Two cover points are hit only in a one-cycle window, which we found by
+reading lg_cache and lg_cache_fill. A fill's validate record keeps its ok
+bit until the cycle after the sweep or update invalidation starts, because
+``kill_all`` and ``kill_set`` clear the queued ok bits on the next edge.
+``c_fill_dropped_by_sweep`` is therefore reached only when a record leaves
+the queue in the first cycle of ``cinv_valid``, and
+``c_fill_dropped_by_update`` only when it leaves in the cycle of the update
+invalidation of its set. Every fill dropped later is dropped through its
+cleared ok bit, which neither point sees. ``cache_fill_lands_in_sweep`` and
+``cache_fills_meet_update_invalidations`` pass, but they do not aim at that
+cycle.

@@ -127,13 +127,17 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-CI aims at ten minutes on four cores. `.ci/run` took 52 minutes 16 seconds
-on four cores (`taskset -c 0-3 bash .ci/run` in a clean clone with an empty
-`HOME`, while a synthesis and timing run used the other four cores). The
-top-level quick set of the default build took 1,352 seconds of it, the
-reduced sets of the other builds 247 to 864 seconds each, and `make
-mutants-ci` ended last. `make coverage`, `make formal` and `make model` are
-not part of CI (see `doc/known_issues.rst`).
+CI aims at ten minutes on four cores. The six-step `.ci/run` has not yet
+been timed. The last timed run was of the four steps before it (lint, test,
+elab and mutants-ci), which took 52 minutes 16 seconds on four cores
+(`taskset -c 0-3 bash .ci/run` in a clean clone with an empty `HOME`, while a
+synthesis and timing run used the other four cores). The top-level quick set
+of the default build took 1,352 seconds of it, the reduced sets of the other
+builds 247 to 864 seconds each, and `make mutants-ci` ended last. The
+coverage builds take longer to compile and run than the plain ones, and
+`make formal` now runs beside the other steps, so the six steps will take
+longer than that (see `doc/known_issues.rst`). `make model` is not part of
+CI.
 
 ## Measured results
 
