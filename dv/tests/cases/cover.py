@@ -642,3 +642,30 @@ def cache_fills_meet_update_invalidations(seed):
     c.wait()
     c.end()
     return c
+
+
+@case
+def cache_sweeps_under_fill_load(seed):
+    # Three queues miss on one-beat rows of a cached table at a few cycles of
+    # latency, so a fill's validate record leaves its queue in most cycles.
+    # Meanwhile the host invalidates a second cached table 32 times. Every
+    # sweep drops the fills still queued, and the start of a sweep can meet a
+    # record on its way out. Memory never changes, so every result must
+    # equal the model's.
+    c = Case("cache_sweeps_under_fill_load", seed)
+    c.cfg(rd_lat_min=6, rd_lat_max=20, ar_stall=0, r_gap=0)
+    c.standard_start(queues=(0, 1, 2))
+    rows = 4096
+    c.table(0, gen=1, fmt="FP32", dim=16, rows=rows, cache=1)
+    c.activate(0, 1)
+    c.table(1, gen=1, fmt="FP32", dim=16, rows=64, cache=1)
+    c.activate(1, 1)
+    for q in (0, 1, 2):
+        c.submit(q, 0, c.random_bags(rows, 48, 24, 40), order=("STRICT", "RELAXED")[q % 2])
+    c.delay(400)
+    for _ in range(32):
+        c.delay(c.rng.randrange(20, 120))
+        c.invalidate(1, 0, 64)
+    c.wait()
+    c.end()
+    return c
