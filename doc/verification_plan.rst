@@ -1799,22 +1799,246 @@ Results
 ``make coverage`` has not yet been run to its end, so the coverage target is
 not met. The last run was started with ``JOBS=4`` on five cores of a machine
 that other jobs shared (load average 35 to 55). The four top-level coverage
-builds alone took RUN_BUILD_MINUTES minutes, and the run was cut off at
-RUN_CUT after RUN_TOTAL_MINUTES minutes, with RUN_DONE_TEXT. The figures
-below are what ``python3 dv/coverage/report.py`` printed over the data of
+builds alone took 94 minutes, and we cut the run off after 127 minutes,
+with the unit testbenches still compiling and 58 of the 166 top-level runs
+of the CI sets done (11 of 86 in the default build, 18 of 43 in the no-cache
+build, 16 of 24 in the no-update build and all 13 of the minimal build).
+Every one of those runs passed. One of them, ``cache_sweeps_under_fill_load``,
+was run alone beside the suite because it was written during the run. The
+figures below are what ``python3 dv/coverage/report.py`` printed over the data of
 the runs that had finished. They do not stand for the target, and the
 report failed, as it must, on every run that had left no data.
 
-RESULT_TABLES
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26
 
-Two cover points are hit only in a one-cycle window, which we found by
-reading lg_cache and lg_cache_fill. A fill's validate record keeps its ok
-bit until the cycle after the sweep or update invalidation starts, because
-``kill_all`` and ``kill_set`` clear the queued ok bits on the next edge.
-``c_fill_dropped_by_sweep`` is therefore reached only when a record leaves
-the queue in the first cycle of ``cinv_valid``, and
-``c_fill_dropped_by_update`` only when it leaves in the cycle of the update
-invalidation of its set. Every fill dropped later is dropped through its
-cleared ok bit, which neither point sees. ``cache_fill_lands_in_sweep`` and
-``cache_fills_meet_update_invalidations`` pass, but they do not aim at that
-cycle.
+   * - Unit
+     - Lines
+     - Branches
+   * - lg_regs
+     - 180 of 201 (89.6 %)
+     - 132 of 150 (88.0 %)
+   * - lg_queue
+     - 196 of 204 (96.1 %)
+     - 210 of 219 (95.9 %)
+   * - lg_index
+     - 209 of 209 (100.0 %)
+     - 282 of 284 (99.3 %)
+   * - lg_track
+     - 147 of 147 (100.0 %)
+     - 160 of 161 (99.4 %)
+   * - lg_fetch
+     - 50 of 50 (100.0 %)
+     - 107 of 107 (100.0 %)
+   * - lg_cache
+     - 90 of 90 (100.0 %)
+     - 143 of 145 (98.6 %)
+   * - lg_assemble
+     - 184 of 184 (100.0 %)
+     - 255 of 256 (99.6 %)
+   * - lg_convert
+     - 21 of 21 (100.0 %)
+     - 19 of 19 (100.0 %)
+   * - lg_reduce
+     - 94 of 94 (100.0 %)
+     - 104 of 104 (100.0 %)
+   * - lg_output
+     - 185 of 185 (100.0 %)
+     - 162 of 165 (98.2 %)
+   * - lg_update
+     - 343 of 354 (96.9 %)
+     - 483 of 513 (94.2 %)
+   * - lg_reconf
+     - 69 of 69 (100.0 %)
+     - 78 of 79 (98.7 %)
+   * - lg_top
+     - no line points
+     - 2 of 2 (100.0 %)
+   * - common
+     - 190 of 198 (96.0 %)
+     - 253 of 265 (95.5 %)
+   * - Engine
+     - 1958 of 2006 (97.6 %)
+     - 2390 of 2469 (96.8 %)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover property
+     - Checker
+     - Hits
+   * - ``c_abort_lane_idle``
+     - ``lg_cover_chk``
+     - 2
+   * - ``c_abort_lane_streaming``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_abort_lane_last_picked``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_abort_lane_ended``
+     - ``lg_cover_chk``
+     - 11
+   * - ``c_abort_lane_record_taken``
+     - ``lg_cover_chk``
+     - 0
+   * - ``c_abort_lane_stopped``
+     - ``lg_cover_chk``
+     - 0
+   * - ``c_gather_allocates_wait_write``
+     - ``lg_cover_chk``
+     - 7
+   * - ``c_gather_merges_wait_write``
+     - ``lg_cover_chk``
+     - 11
+   * - ``c_two_generations_under_load``
+     - ``lg_cover_chk``
+     - 8710
+   * - ``c_activate_with_old_jobs``
+     - ``lg_cover_chk``
+     - 13
+   * - ``c_oob_error``
+     - ``lg_cover_chk``
+     - 15
+   * - ``c_oob_skip``
+     - ``lg_cover_chk``
+     - 304
+   * - ``c_oob_clamp``
+     - ``lg_cover_chk``
+     - 24
+   * - ``c_fp32_sum``
+     - ``lg_cover_chk``
+     - 137
+   * - ``c_fp32_mean``
+     - ``lg_cover_chk``
+     - 16
+   * - ``c_fp32_wsum``
+     - ``lg_cover_chk``
+     - 16
+   * - ``c_fp32_max``
+     - ``lg_cover_chk``
+     - 31
+   * - ``c_bf16_sum``
+     - ``lg_cover_chk``
+     - 53
+   * - ``c_bf16_mean``
+     - ``lg_cover_chk``
+     - 21
+   * - ``c_bf16_wsum``
+     - ``lg_cover_chk``
+     - 10
+   * - ``c_bf16_max``
+     - ``lg_cover_chk``
+     - 15
+   * - ``c_fp16_sum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp16_mean``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp16_wsum``
+     - ``lg_cover_chk``
+     - 4
+   * - ``c_fp16_max``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_sum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_mean``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_wsum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_max``
+     - ``lg_cover_chk``
+     - 4
+   * - ``c_int8_sum``
+     - ``lg_cover_chk``
+     - 8
+   * - ``c_int8_mean``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_int8_wsum``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_int8_max``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_int4_sum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_int4_mean``
+     - ``lg_cover_chk``
+     - 4
+   * - ``c_int4_wsum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_int4_max``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_abort_meets_stream_stall``
+     - ``lg_cover_chk``
+     - 3
+   * - ``c_stream_stall_holds_aborting_queue``
+     - ``lg_cover_chk``
+     - 166
+   * - ``c_two_slots_busy``
+     - ``lg_cover_update_chk``
+     - 244
+   * - ``c_three_slots_busy``
+     - ``lg_cover_update_chk``
+     - 1311
+   * - ``c_four_slots_busy``
+     - ``lg_cover_update_chk``
+     - 26
+   * - ``c_five_slots_busy``
+     - ``lg_cover_update_chk``
+     - 34
+   * - ``c_six_slots_busy``
+     - ``lg_cover_update_chk``
+     - 60
+   * - ``c_seven_slots_busy``
+     - ``lg_cover_update_chk``
+     - 97
+   * - ``c_eight_slots_busy``
+     - ``lg_cover_update_chk``
+     - 5808
+   * - ``c_hit``
+     - ``lg_cover_cache_chk``
+     - 1453
+   * - ``c_miss_with_fill``
+     - ``lg_cover_cache_chk``
+     - 5947
+   * - ``c_fetch_without_fill``
+     - ``lg_cover_cache_chk``
+     - 12
+   * - ``c_found_read_from_memory``
+     - ``lg_cover_cache_chk``
+     - 332
+   * - ``c_fill_dropped_by_sweep``
+     - ``lg_cover_cache_chk``
+     - 11
+   * - ``c_fill_dropped_by_update``
+     - ``lg_cover_cache_chk``
+     - 0
+
+Of the 52 cover points, 49 were hit and 3 were not, with the counts above.
+``c_fill_dropped_by_update`` is reached only in a one-cycle window, which we
+found by reading lg_cache and lg_cache_fill. A fill's validate record keeps
+its ok bit until the edge after an update invalidation of its set, because
+``kill_set`` clears the queued ok bits one cycle later, so the point is
+reached only when the record leaves its queue in the cycle of that
+invalidation. Every fill dropped later is dropped through its cleared ok bit,
+which the point does not see. ``cache_fills_meet_update_invalidations``
+passed but did not reach that cycle. ``c_fill_dropped_by_sweep`` has the
+same one-cycle window at the start of a sweep, and
+``cache_sweeps_under_fill_load`` reaches it by starting 32 sweeps of a second
+cached table while fills land in most cycles (run alone with coverage in the
+default build, 1,267 s, passed). ``c_abort_lane_record_taken`` and
+``c_abort_lane_stopped`` were not hit by the abort tests that had run, and
+``abort_all_queues``, ``abort_two_queues_together`` and several other abort
+tests of the default build had not run when the run was cut off.
