@@ -2035,18 +2035,23 @@ unit other than lg_reconf and lg_regs was checked alone.
 Coverage
 --------
 
-``make coverage`` runs the CI sets of ``make test`` again on testbenches
-built with Verilator's line and cover-property counters
-(``--coverage-line --coverage-user``), merges the data of every run with
-``verilator_coverage`` and checks the result with ``dv/coverage/report.py``.
-It runs outside CI. The reference model's own tests hold no RTL, so they are
-left out of it, and the runner says so in its first line.
+The CI sets of ``make test`` can run on testbenches built with Verilator's
+line and cover-property counters (``--coverage-line --coverage-user``).
+``make test COVERAGE=1`` runs them that way, and each run leaves its data
+file. ``make coverage-check`` then merges the data with
+``verilator_coverage`` and checks it with ``dv/coverage/report.py``.
+``make coverage`` does both in turn. CI runs the two steps separately, so
+the CI sets run only once, on the coverage builds (see the README for the
+steps of ``.ci/run``). The reference model's own tests hold no RTL and run
+unchanged.
 
-The coverage builds live in ``build/cov/``, apart from the normal ones, so
-``make test`` and the mutant runner never pick up an instrumented model. A
-unit Makefile takes ``COVERAGE=1`` together with a ``BUILD`` folder of its
-own (``dv/unit/verilator.mk`` stops without one), and each run of its
-testbench writes its own data file under ``BUILD/coverage``.
+The coverage builds live in ``build/cov/``, apart from the normal ones, so a
+plain ``make test`` and the mutant runner never pick up an instrumented
+model. ``make lint COVERAGE=1`` lints those builds, with the cover checkers
+in them, and ``make test COVERAGE=1`` reuses them, as the plain targets do
+with theirs. A unit Makefile takes ``COVERAGE=1`` together with a ``BUILD``
+folder of its own (``dv/unit/verilator.mk`` stops without one), and each run
+of its testbench writes its own data file under ``BUILD/coverage``.
 ``dv/tests/run_tests.py --coverage`` builds the top-level testbench in
 ``build/cov/<build>`` with the cover checkers added and writes
 ``coverage.dat`` beside each test's logs. ``dv/run_suite.py --coverage``
@@ -2058,8 +2063,8 @@ run. To look at one unit, for example:
     make -C dv/unit/cache test COVERAGE=1 BUILD=$PWD/build/cov/unit/cache
     python3 dv/coverage/report.py
 
-The report then prints the table for the data it finds and fails because
-the top-level data is missing.
+The report then prints the table for the data it finds and fails, because
+the data of every other run is missing.
 
 Points are added up by file and position over every instance and every
 testbench, so a line of lg_track counts once, whether the unit testbench or
@@ -2083,14 +2088,21 @@ points in that build's data, and the builds that contain it supply them.
        each side of a conditional operator.
 
 Both must reach 90 % of the RTL's points, engine-wide, and every cover point
-below must be hit at least once. A run that writes no data file, a data
-line that cannot be parsed or a cover point missing from the data fails the
-target. Lines and branches that were not hit are written with their source
-to ``build/cov/missed.txt``.
+below must be hit at least once. The report works out from ``dv/suite.txt``
+and ``dv/tests/tests.txt`` which runs the CI sets make, and merges the data
+of exactly those runs, so a folder left from an older list never counts. It
+fails when any of these runs left no data file or an empty one, when a data
+file is older than the RTL, when a data line cannot be parsed or names a
+file outside the tree, when one of the twelve units has no line or no branch
+points, and when a cover point is missing from the data or a cover point in
+the data is missing from the list read from the checkers. Lines and branches
+that were not hit are written with their source to ``build/cov/missed.txt``.
 
 A line that no input can reach may be left out, either by a
 ``/* verilator coverage_off */`` comment in the RTL that gives the reason or
-by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. A
+by a line ``rtl/FILE:LINE | reason`` in ``dv/coverage/exclusions.txt``. The
+comment must give its reason on its own line or just above, and must be
+closed by ``coverage_on`` in the same file, or the report fails. A
 listed line takes out the ``if``, ``else`` or ``case`` arm that starts on it
 with all of that arm's lines, and otherwise only itself, so an exclusion never
 hides the rest of a block. A listed line that has no point fails the report,
@@ -2178,25 +2190,20 @@ from the merged data instead.
 Results
 ~~~~~~~
 
-The whole target has not yet been run to its end, so the coverage target is
-not met and ``make coverage`` fails. We started it with ``JOBS=2`` on four
-cores that other jobs shared. The four top-level coverage builds ran two at a
-time and took 44 minutes for the first pair, and the default build's tests
-then took about 90 seconds each. We stopped the run after 68 minutes, with
-16 tests done and the no-cache and minimal builds still compiling, because
-the rest would have taken well over two more hours.
+``make coverage`` has not yet been run to its end, so the coverage target is
+not met. The last run was started with ``JOBS=4`` on five cores of a machine
+that other jobs shared (load average 35 to 55). The four top-level coverage
+builds alone took 94 minutes, and we cut the run off after 127 minutes,
+with the unit testbenches still compiling and 58 of the 166 top-level runs
+of the CI sets done (11 of 86 in the default build, 18 of 43 in the no-cache
+build, 16 of 24 in the no-update build and all 13 of the minimal build).
+Every one of those runs passed. One of them, ``cache_sweeps_under_fill_load``,
+was run alone beside the suite because it was written during the run. The
+figures below are what ``python3 dv/coverage/report.py`` printed over the data of
+the runs that had finished. They do not stand for the target, and the
+report failed, as it must, on every run that had left no data.
 
-We then ran ``dv/tests/run_tests.py quick --build default --coverage`` on
-the update and cache tests of the quick set and on its first seven abort
-tests. That makes 44 of the 70 quick-set tests of the default build, and
-every one passed. Not run with coverage: the other 7 abort tests, 19 other
-quick-set tests (``random_mix``, ``stalled_stream_sink``, the table define and
-activate tests other than ``abort_during_activation`` and the pause tests
-among them), the reduced builds and the unit testbenches. The figures below are what ``python3 dv/coverage/report.py``
-printed over the data of those 44 tests. They are above 90 % for lines and
-branches, but they come from a partial run and do not stand for the target.
-
-.. list-table:: Lines and branches hit, default build, top-level tests only
+.. list-table::
    :header-rows: 1
    :widths: 22 26 26
 
@@ -2204,23 +2211,23 @@ branches, but they come from a partial run and do not stand for the target.
      - Lines
      - Branches
    * - lg_regs
-     - 177 of 201 (88.1 %)
-     - 129 of 150 (86.0 %)
+     - 180 of 201 (89.6 %)
+     - 132 of 150 (88.0 %)
    * - lg_queue
-     - 182 of 204 (89.2 %)
-     - 190 of 219 (86.8 %)
+     - 196 of 204 (96.1 %)
+     - 210 of 219 (95.9 %)
    * - lg_index
      - 209 of 209 (100.0 %)
-     - 279 of 284 (98.2 %)
+     - 282 of 284 (99.3 %)
    * - lg_track
      - 147 of 147 (100.0 %)
      - 160 of 161 (99.4 %)
    * - lg_fetch
-     - 47 of 47 (100.0 %)
-     - 104 of 104 (100.0 %)
+     - 50 of 50 (100.0 %)
+     - 107 of 107 (100.0 %)
    * - lg_cache
      - 90 of 90 (100.0 %)
-     - 145 of 145 (100.0 %)
+     - 143 of 145 (98.6 %)
    * - lg_assemble
      - 184 of 184 (100.0 %)
      - 255 of 256 (99.6 %)
@@ -2234,30 +2241,198 @@ branches, but they come from a partial run and do not stand for the target.
      - 185 of 185 (100.0 %)
      - 162 of 165 (98.2 %)
    * - lg_update
-     - 326 of 331 (98.5 %)
-     - 478 of 494 (96.8 %)
+     - 343 of 354 (96.9 %)
+     - 483 of 513 (94.2 %)
    * - lg_reconf
-     - 62 of 69 (89.9 %)
-     - 73 of 79 (92.4 %)
+     - 69 of 69 (100.0 %)
+     - 78 of 79 (98.7 %)
    * - lg_top
      - no line points
      - 2 of 2 (100.0 %)
    * - common
-     - 188 of 196 (95.9 %)
-     - 255 of 264 (96.6 %)
+     - 190 of 198 (96.0 %)
+     - 253 of 265 (95.5 %)
    * - Engine
-     - 1912 of 1978 (96.7 %)
-     - 2355 of 2446 (96.3 %)
+     - 1958 of 2006 (97.6 %)
+     - 2390 of 2469 (96.8 %)
 
-Of the 52 cover points, 37 were hit and 15 were not. Nine of these no test
-of the quick set can reach, because ``row_formats`` gives each of FP8, INT8
-and INT4 a single pool mode and no other quick test gathers from those
-formats: ``c_fp8_sum``, ``c_fp8_mean``, ``c_fp8_wsum``, ``c_int8_mean``,
-``c_int8_wsum``, ``c_int8_max``, ``c_int4_sum``, ``c_int4_wsum`` and
-``c_int4_max``. ``c_fill_dropped_by_sweep`` and ``c_fill_dropped_by_update``
-were not hit after every cache and update test had run, so no test yet lands
-a fill during a sweep or beside an update invalidation of its set. The other
-four (``c_abort_lane_last_picked``, ``c_abort_lane_record_taken``,
-``c_abort_lane_stopped`` and ``c_bf16_wsum``) may still be hit by the abort
-tests and ``random_mix`` that did not run. The update slot points were all
-hit, ``update_four_slots_busy`` having all eight slots busy.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover property
+     - Checker
+     - Hits
+   * - ``c_abort_lane_idle``
+     - ``lg_cover_chk``
+     - 2
+   * - ``c_abort_lane_streaming``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_abort_lane_last_picked``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_abort_lane_ended``
+     - ``lg_cover_chk``
+     - 11
+   * - ``c_abort_lane_record_taken``
+     - ``lg_cover_chk``
+     - 0
+   * - ``c_abort_lane_stopped``
+     - ``lg_cover_chk``
+     - 0
+   * - ``c_gather_allocates_wait_write``
+     - ``lg_cover_chk``
+     - 7
+   * - ``c_gather_merges_wait_write``
+     - ``lg_cover_chk``
+     - 11
+   * - ``c_two_generations_under_load``
+     - ``lg_cover_chk``
+     - 8710
+   * - ``c_activate_with_old_jobs``
+     - ``lg_cover_chk``
+     - 13
+   * - ``c_oob_error``
+     - ``lg_cover_chk``
+     - 15
+   * - ``c_oob_skip``
+     - ``lg_cover_chk``
+     - 304
+   * - ``c_oob_clamp``
+     - ``lg_cover_chk``
+     - 24
+   * - ``c_fp32_sum``
+     - ``lg_cover_chk``
+     - 137
+   * - ``c_fp32_mean``
+     - ``lg_cover_chk``
+     - 16
+   * - ``c_fp32_wsum``
+     - ``lg_cover_chk``
+     - 16
+   * - ``c_fp32_max``
+     - ``lg_cover_chk``
+     - 31
+   * - ``c_bf16_sum``
+     - ``lg_cover_chk``
+     - 53
+   * - ``c_bf16_mean``
+     - ``lg_cover_chk``
+     - 21
+   * - ``c_bf16_wsum``
+     - ``lg_cover_chk``
+     - 10
+   * - ``c_bf16_max``
+     - ``lg_cover_chk``
+     - 15
+   * - ``c_fp16_sum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp16_mean``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp16_wsum``
+     - ``lg_cover_chk``
+     - 4
+   * - ``c_fp16_max``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_sum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_mean``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_wsum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_fp8_max``
+     - ``lg_cover_chk``
+     - 4
+   * - ``c_int8_sum``
+     - ``lg_cover_chk``
+     - 8
+   * - ``c_int8_mean``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_int8_wsum``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_int8_max``
+     - ``lg_cover_chk``
+     - 5
+   * - ``c_int4_sum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_int4_mean``
+     - ``lg_cover_chk``
+     - 4
+   * - ``c_int4_wsum``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_int4_max``
+     - ``lg_cover_chk``
+     - 1
+   * - ``c_abort_meets_stream_stall``
+     - ``lg_cover_chk``
+     - 3
+   * - ``c_stream_stall_holds_aborting_queue``
+     - ``lg_cover_chk``
+     - 166
+   * - ``c_two_slots_busy``
+     - ``lg_cover_update_chk``
+     - 244
+   * - ``c_three_slots_busy``
+     - ``lg_cover_update_chk``
+     - 1311
+   * - ``c_four_slots_busy``
+     - ``lg_cover_update_chk``
+     - 26
+   * - ``c_five_slots_busy``
+     - ``lg_cover_update_chk``
+     - 34
+   * - ``c_six_slots_busy``
+     - ``lg_cover_update_chk``
+     - 60
+   * - ``c_seven_slots_busy``
+     - ``lg_cover_update_chk``
+     - 97
+   * - ``c_eight_slots_busy``
+     - ``lg_cover_update_chk``
+     - 5808
+   * - ``c_hit``
+     - ``lg_cover_cache_chk``
+     - 1453
+   * - ``c_miss_with_fill``
+     - ``lg_cover_cache_chk``
+     - 5947
+   * - ``c_fetch_without_fill``
+     - ``lg_cover_cache_chk``
+     - 12
+   * - ``c_found_read_from_memory``
+     - ``lg_cover_cache_chk``
+     - 332
+   * - ``c_fill_dropped_by_sweep``
+     - ``lg_cover_cache_chk``
+     - 11
+   * - ``c_fill_dropped_by_update``
+     - ``lg_cover_cache_chk``
+     - 0
+
+Of the 52 cover points, 49 were hit and 3 were not, with the counts above.
+``c_fill_dropped_by_update`` is reached only in a one-cycle window, which we
+found by reading lg_cache and lg_cache_fill. A fill's validate record keeps
+its ok bit until the edge after an update invalidation of its set, because
+``kill_set`` clears the queued ok bits one cycle later, so the point is
+reached only when the record leaves its queue in the cycle of that
+invalidation. Every fill dropped later is dropped through its cleared ok bit,
+which the point does not see. ``cache_fills_meet_update_invalidations``
+passed but did not reach that cycle. ``c_fill_dropped_by_sweep`` has the
+same one-cycle window at the start of a sweep, and
+``cache_sweeps_under_fill_load`` reaches it by starting 32 sweeps of a second
+cached table while fills land in most cycles (run alone with coverage in the
+default build, 1,267 s, passed). ``c_abort_lane_record_taken`` and
+``c_abort_lane_stopped`` were not hit by the abort tests that had run, and
+``abort_all_queues``, ``abort_two_queues_together`` and several other abort
+tests of the default build had not run when the run was cut off.
