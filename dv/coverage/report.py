@@ -16,6 +16,7 @@ UNITS = ["lg_regs", "lg_queue", "lg_index", "lg_track", "lg_fetch", "lg_cache", 
 COVER_CHECKERS = ["dv/checkers/lg_cover_chk.sv", "dv/checkers/lg_cover_update_chk.sv",
                   "dv/checkers/lg_cover_cache_chk.sv"]
 EXCLUSIONS = "dv/coverage/exclusions.txt"
+KNOWN_MISSES = "dv/coverage/known_misses.txt"
 TARGET = 90.0
 SUITE_UNIT = re.compile(r"^make -C dv/unit/([\w-]+) test$")
 SUITE_TOP = re.compile(r"^bash dv/tests/run.sh (\w+) (\w+)$")
@@ -144,6 +145,20 @@ def rtl_waivers():
         if open_at:
             problems.append("%s:%d turns coverage off to the end of the file" % (name, open_at))
     return found, problems
+
+
+def known_misses():
+    """Cover points listed as not yet hit, with their reasons."""
+    known = {}
+    with open(os.path.join(ROOT, KNOWN_MISSES)) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                label, _, reason = (part.strip() for part in line.partition("|"))
+                if not reason:
+                    raise SystemExit("%s: %s has no reason" % (KNOWN_MISSES, label))
+                known[label] = reason
+    return known
 
 
 def required_cover_points():
@@ -317,6 +332,9 @@ def main():
             if file_name == checker + ".sv" and (label, checker) not in required:
                 problems.append("cover point %s of %s is in the data but not in the list read from its source" % (
                     label, checker))
+    known = known_misses()
+    for label in sorted(set(known) - {label for label, _ in required}):
+        problems.append("%s lists %s, which is no cover point" % (KNOWN_MISSES, label))
     for label, checker in required:
         key = (label, checker + ".sv")
         if key not in user:
@@ -326,6 +344,12 @@ def main():
         print("%-40s %-22s %10d" % (label, checker, user[key]))
         if user[key] == 0:
             unhit.append(label)
+
+    # A known miss is reported but does not fail the check
+    known_unhit = [label for label in unhit if label in known]
+    unhit = [label for label in unhit if label not in known]
+    for label in known_unhit:
+        print("KNOWN MISS %s: %s" % (label, known[label]))
 
     print()
     status = 0
@@ -341,7 +365,10 @@ def main():
     if unhit:
         print("FAIL %d cover points not hit: %s" % (len(unhit), ", ".join(unhit)))
         status = 1
-    if status == 0:
+    if status == 0 and known_unhit:
+        print("PASS lines %.2f %%, branches %.2f %%, every cover point hit but %d known misses" % (
+            line_percent, branch_percent, len(known_unhit)))
+    elif status == 0:
         print("PASS lines %.2f %%, branches %.2f %%, every cover point hit" % (line_percent, branch_percent))
     return status
 
