@@ -54,15 +54,16 @@ model:
 formal:
 	bash dv/formal/run.sh
 
-# Deliberate one-line faults, each run against the test that should catch it
+# Deliberate one-line faults, each run against the test that should catch it,
+# and the proofs of the rows marked equivalent
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --timeout 3600
 
-# The rows of every unit whose tests pass in CI, each ending as the table says
+# The whole table, each row ending as the table says
 mutants-ci:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --set ci --units dv/mutants/ci_units.txt --check --timeout 3600
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --check --timeout 3600
 
-# Equivalence proofs of the rows the table marks equivalent, outside CI
+# The equivalence proofs alone
 mutants-eqy:
 	python3 dv/mutants/run_eqy.py --jobs $(JOBS) --timeout 1800
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Proves a surviving fault of the mutant table equivalent to the design.
+"""Proves the faults that the mutant table marks equivalent to the design.
 
-Each dv/mutants/eqy/<id>.eqy reads the design as gold and a copy of the row's
+A row's proof is a file in dv/mutants/eqy, or the make formal tasks that its
+status names (dv/formal/run.sh and the task files). Each dv/mutants/eqy/<id>.eqy reads the design as gold and a copy of the row's
 file with the fault applied as gate, and the row passes only when eqy ends with
 every partition proved. A dv/mutants/eqy/<id>.ys proof instead builds a miter
 of the design and the faulty copy, whose module is renamed with a _gate
@@ -18,7 +19,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_mutants import ROOT, apply_fault, read_table  # noqa: E402
+from run_mutants import ROOT, apply_fault, prove_row, read_table  # noqa: E402
 
 PROOFS = os.path.join(ROOT, 'dv', 'mutants', 'eqy')
 WORK = os.path.join(ROOT, 'build', 'mutants-eqy')
@@ -27,12 +28,6 @@ KINDS = ('.eqy', '.ys')
 # The miter invariants are 1-inductive, so one step of each check is enough
 SMTBMC = ['yosys-smtbmc', '-s', 'bitwuzla', '--noprogress', '-t', '1']
 SMTBMC_CHECKS = (('base', ['--presat']), ('induction', ['-i']))
-
-# Proofs that need more than --timeout, in seconds. M01 runs a combinational
-# miter of the whole tracker and then an induction over 512 entries, one
-# after the other.
-LIMITS = {'M01': 5400}
-
 
 def run_logged(command, log, timeout):
     """Runs command from the repository root into log. None when it timed out,
@@ -119,40 +114,40 @@ def prove(row, jobs, timeout, kind):
     return 'PASS'
 
 
+def proof_kind(name):
+    """The kind of the row's proof file, or None when it has none."""
+    kinds = [kind for kind in KINDS if os.path.exists(os.path.join(PROOFS, name + kind))]
+    return kinds[0] if len(kinds) == 1 else None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--jobs', type=int, default=2)
-    parser.add_argument('--timeout', type=int, default=1800, help='wall-clock limit per proof, raised for the proofs in LIMITS')
+    parser.add_argument('--timeout', type=int, default=1800, help='wall-clock limit per proof')
     parser.add_argument('--only', default='', help='comma-separated row ids')
     args = parser.parse_args()
 
+    # Every proof file belongs to a row marked equivalent, and has no twin
     rows = {row['id']: row for row in read_table()}
-    kinds = {}
-    for name in os.listdir(PROOFS):
-        stem, kind = os.path.splitext(name)
-        if kind in KINDS and re.fullmatch(r'M\d+', stem):
-            if stem in kinds:
-                print(f'FAIL: {stem} has more than one proof')
-                return 1
-            kinds[stem] = kind
-    names = sorted(kinds)
+    failed = 0
+    stems = [os.path.splitext(name) for name in os.listdir(PROOFS)]
+    for stem in sorted({stem for stem, kind in stems if kind in KINDS and re.fullmatch(r'M\d+', stem)}):
+        row = rows.get(stem)
+        if row is None or not row['status'].startswith('equivalent') or proof_kind(stem) is None:
+            print(f'{stem}\tFAIL (proof file of no row marked equivalent, or two proof files)')
+            failed += 1
+
+    names = [name for name, row in rows.items() if row['status'].startswith('equivalent')]
     if args.only:
         names = [name for name in names if name in args.only.split(',')]
     if not names:
         print('FAIL: no proof selected')
         return 1
-
-    failed = 0
     for name in names:
-        row = rows.get(name)
-        if row is None:
-            outcome = 'FAIL (no such row)'
-        elif not row['status'].startswith('equivalent'):
-            outcome = 'FAIL (row is not marked equivalent)'
-        else:
-            outcome = prove(row, args.jobs, max(args.timeout, LIMITS.get(name, 0)), kinds[name])
+        start = time.time()
+        outcome = prove_row(rows[name], args.jobs, args.timeout)
         failed += not outcome.startswith('PASS')
-        print(f'{name}\t{outcome}', flush=True)
+        print(f'{name}\t{outcome}\t{time.time() - start:.0f} s', flush=True)
     return 1 if failed else 0
 
 

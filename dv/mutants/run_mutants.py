@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Applies each deliberate fault of the mutant table to a copy of the
-repository and runs the unit test named for it.
+repository and runs the test named for it, or the proof of a row marked
+equivalent.
 
 A fault is killed when its test fails, an assertion or the testbench's cycle
 watchdog included. A copy that does not build, a run that passes its
 wall-clock limit and a simulation that crashes are no kill. Each copy starts
-from a build of the unchanged unit testbench, so only the C++ that the fault
-touches is compiled again, and its test stops at the first failure.
+from a build of the unchanged testbench, so only the C++ that the fault
+touches is compiled again, and its test stops at the first failure. A row
+whose test is top:<build>:<case> runs one case of the top-level tests.
 """
 import argparse
 import concurrent.futures
@@ -28,6 +30,11 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, 'dv', 'mutants', 'mutants.tsv')
 WORK = os.path.join(ROOT, 'build', 'mutants')
 UNIT_COMMAND = re.compile(r'^make -C (dv/unit/[\w-]+) test$')
+TOP_TEST = re.compile(r'^top:(\w+):(\w+)$')
+# A top-level row said to be killed by the pool checker counts only when the
+# end-of-test check reports the leak
+POOL_FAULT = 'pool not idle at the end'
+WAIVED_LIMIT = 2
 FAIL_LINE = re.compile(r'^\s*FAIL\b|^%Error|^%Fatal')
 # A test binary that dies on a signal is reported by make when it ran the
 # binary itself, by bash when the binary ran inside a loop of the recipe, and
@@ -179,7 +186,8 @@ def prepare_base(folder, jobs, timeout):
     return build if status == 0 else None
 
 
-def run_row(row, folder, base, jobs, timeout):
+def copy_tree(row):
+    """A fresh copy of the repository for the row, and an empty log."""
     copy = os.path.join(WORK, row['id'])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -189,8 +197,13 @@ def run_row(row, folder, base, jobs, timeout):
             shutil.copytree(source, os.path.join(copy, name))
         elif os.path.exists(source):
             shutil.copy2(source, os.path.join(copy, name))
+    open(os.path.join(WORK, row['id'] + '.log'), 'w').close()
+    return copy
+
+
+def run_row(row, folder, base, jobs, timeout):
+    copy = copy_tree(row)
     log = os.path.join(WORK, row['id'] + '.log')
-    open(log, 'w').close()
 
     path = os.path.join(copy, row['file'])
     if not apply_fault(row, path, path):
@@ -227,14 +240,124 @@ def run_row(row, folder, base, jobs, timeout):
     return run_test(folder, build, copy, log, jobs, timeout)
 
 
+def top_set(case, build):
+    """A test set of dv/tests/tests.txt that holds the case in this build."""
+    with open(os.path.join(ROOT, 'dv', 'tests', 'tests.txt')) as handle:
+        for line in handle:
+            words = line.split('#')[0].split()
+            if words and words[0] == case and (len(words) < 4 or build in words[3].split(',')):
+                return words[1].split(',')[0]
+    return None
+
+
+def top_command(build, case, out, jobs, timeout, build_only):
+    command = ['python3', os.path.join('dv', 'tests', 'run_tests.py'), top_set(case, build),
+               '--build', build, '--out', out, '--jobs', str(jobs), '--timeout', str(timeout)]
+    return command + (['--build-only'] if build_only else ['--only', case])
+
+
+def prepare_top_base(build, case, jobs, timeout):
+    """The unchanged top-level testbench in its usual folder, built if need be.
+    The test step builds the same folder, and the two share its lock."""
+    out = os.path.join(ROOT, 'build', 'verify', build)
+    log = os.path.join(WORK, 'base_top_' + build + '.log')
+    start = time.time()
+    with open(log, 'w') as handle:
+        try:
+            status = subprocess.run(top_command(build, case, out, jobs, timeout, True), cwd=ROOT,
+                                    stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            status = None
+    print('top-level %s unchanged build %s, %.0f s' % (build, 'done' if status == 0 else 'failed',
+                                                      time.time() - start), flush=True)
+    return out if status == 0 else None
+
+
+def run_top_row(row, build, case, base, jobs, timeout):
+    copy = copy_tree(row)
+    log = os.path.join(WORK, row['id'] + '.log')
+    path = os.path.join(copy, row['file'])
+    if not apply_fault(row, path, path):
+        return 'line gone'
+
+    out = os.path.join(copy, 'build', 'top')
+    environment = dict(os.environ, LG_REUSE_BASE=base, LG_REUSE_COPY=out,
+                       LG_REUSE_ROOTS=copy + os.pathsep + ROOT,
+                       OBJCACHE='python3 ' + os.path.join(ROOT, 'dv', 'mutants', 'reuse_object.py'))
+    results = []
+    for build_only in (True, False):
+        command = top_command(build, case, out, jobs, timeout, build_only)
+        with open(log, 'a') as handle:
+            handle.write('$ %s\n' % ' '.join(command))
+            handle.flush()
+            try:
+                result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE,
+                                        stderr=subprocess.STDOUT, text=True,
+                                        timeout=timeout + 600, env=environment)
+            except subprocess.TimeoutExpired:
+                return 'timed out'
+            handle.write(result.stdout)
+        results.append(result)
+    if results[0].returncode != 0:
+        return 'does not build'
+
+    # The case's own wall-clock limit is no kill, and a row that names the
+    # pool checker must fail on that check
+    text = results[1].stdout
+    if 'simulation exceeded' in text:
+        return 'timed out'
+    if re.search(r'^PASS ', text, re.M):
+        return 'survived'
+    if not re.search(r'^FAIL ', text, re.M):
+        return 'no result'
+    if 'lg_pool_chk' in row['status'] and POOL_FAULT not in text:
+        return 'killed by another check'
+    return 'killed'
+
+
+FORMAL_TASKS = re.compile(r'dv/formal/run\.sh((?: lg_\w+)+)')
+
+
+def prove_row(row, jobs, timeout):
+    """Runs the proof of a row marked equivalent: its file in dv/mutants/eqy,
+    or the make formal tasks that its status names."""
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    from run_eqy import proof_kind, prove  # pylint: disable=import-outside-toplevel
+    kind = proof_kind(row['id'])
+    formal = FORMAL_TASKS.search(row['status'])
+    if kind and formal:
+        return 'FAIL (two proofs)'
+    if kind:
+        return prove(row, jobs, timeout, kind)
+    if not formal:
+        return 'FAIL (no proof)'
+
+    # Every named task must pass, none skipped
+    names = formal.group(1).split()
+    folder = os.path.join(ROOT, 'build', 'mutants-eqy', row['id'], 'formal')
+    environment = dict(os.environ, FORMAL_BUILD=folder, FORMAL_JOBS=str(max(1, jobs)),
+                       FORMAL_TIMEOUT=str(timeout))
+    try:
+        result = subprocess.run(['bash', os.path.join('dv', 'formal', 'run.sh')] + names, cwd=ROOT,
+                                capture_output=True, text=True, env=environment,
+                                timeout=timeout + 60)
+    except subprocess.TimeoutExpired:
+        return f'FAIL (not finished in {timeout} s)'
+    lines = result.stdout.splitlines()
+    passed = {tuple(line.split()[1:3]) for line in lines if line.startswith('PASS ')}
+    missing = [name for name in names if (name, 'prove') not in passed]
+    if result.returncode != 0 or missing or any(line.startswith(('FAIL', 'SKIP')) for line in lines):
+        return 'FAIL (make formal tasks %s: rc=%d, see %s)' % (
+            ' '.join(names), result.returncode, os.path.relpath(folder, ROOT))
+    return 'PASS'
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--timeout', type=int, default=900, help='wall-clock limit per step')
     parser.add_argument('--only', default='', help='comma-separated row ids')
-    parser.add_argument('--set', default='', help='rows whose test is in this suite set')
-    parser.add_argument('--units', default='',
-                        help='file that names the unit tests whose rows run, one a line')
     parser.add_argument('--check', action='store_true',
                         help='fail unless every row ends as the table records')
     args = parser.parse_args()
@@ -243,62 +366,91 @@ def main():
     entries = suite_entries()
     if args.only:
         rows = [row for row in rows if row['id'] in args.only.split(',')]
-    if args.set:
-        rows = [row for row in rows
-                if row['test'] in entries and args.set in entries[row['test']][0]]
-    if args.units:
-        with open(args.units) as f:
-            units = {line.split('#')[0].strip() for line in f} - {''}
-        rows = [row for row in rows if row['test'] in units]
-    waived = [row for row in rows if row['status'].startswith(('waived', 'equivalent'))]
-    rows = [row for row in rows if row not in waived]
+    waived = [row for row in rows if row['status'].startswith('waived')]
+    proved = [row for row in rows if row['status'].startswith('equivalent')]
+    simulated = [row for row in rows if row not in waived and row not in proved]
     os.makedirs(WORK, exist_ok=True)
 
-    # One unchanged build per unit testbench, all in parallel
-    folders = {row['test']: unit_folder(entries, row['test']) for row in rows}
-    # Builds use half the cores each, as in dv/run_suite.py, so that Verilator
-    # groups its output the same way and unchanged objects match
+    # One unchanged build per testbench, all in parallel. Builds use half the
+    # cores each, as in dv/run_suite.py, so that Verilator groups its output
+    # the same way and unchanged objects match.
     per_build = max(1, args.jobs // 2)
+    folders = {}
+    tops = {}
+    for row in simulated:
+        top = TOP_TEST.match(row['test'])
+        if top:
+            tops.setdefault(top.group(1), top.group(2))
+        else:
+            folders[row['test']] = unit_folder(entries, row['test'])
+    wanted = sorted({f for f in folders.values() if f})
     bases = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        wanted = sorted({f for f in folders.values() if f})
-        for folder, base in zip(wanted, pool.map(
-                lambda f: prepare_base(f, per_build, args.timeout), wanted)):
-            bases[folder] = base
+        unit_jobs = {pool.submit(prepare_base, f, per_build, args.timeout): f for f in wanted}
+        top_jobs = {pool.submit(prepare_top_base, b, c, per_build, args.timeout): ('top', b)
+                    for b, c in tops.items() if top_set(c, b)}
+        for future, key in list(unit_jobs.items()) + list(top_jobs.items()):
+            bases[key] = future.result()
 
     def one(row):
+        start = time.time()
+        if row in proved:
+            outcome = prove_row(row, 1, args.timeout)
+            status = 'equivalent' if outcome == 'PASS' else 'not proved: ' + outcome
+            return row, status, time.time() - start
+        top = TOP_TEST.match(row['test'])
+        if top:
+            build, case = top.groups()
+            if top_set(case, build) is None:
+                return row, 'no top-level case %s in build %s' % (case, build), 0.0
+            base = bases.get(('top', build))
+            if base is None:
+                return row, 'unchanged build failed', 0.0
+            status = run_top_row(row, build, case, base, per_build, args.timeout)
+            return row, status, time.time() - start
         folder = folders[row['test']]
         if folder is None:
             return row, 'no unit test named %s' % row['test'], 0.0
         if bases.get(folder) is None:
             return row, 'unchanged build failed', 0.0
-        start = time.time()
         status = run_row(row, folder, bases[folder], per_build, args.timeout)
         return row, status, time.time() - start
 
+    # Proofs first, since the longest of them sets the end of the run
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, seconds in pool.map(one, rows):
+        for row, status, seconds in pool.map(one, proved + simulated):
             results.append((row, status))
-            print('%s %-9s %s (%s) %.0f s' % (row['id'], status, row['file'], row['test'], seconds),
+            print('%s %-9s %s (%s) %.0f s' % (row['id'], status, row['file'],
+                                               'proof' if row in proved else row['test'], seconds),
                   flush=True)
 
     for row in waived:
         print('%s %s' % (row['id'], row['status']))
     killed = [row for row, status in results if status == 'killed']
-    missed = [row for row, status in results if status != 'killed']
-    unexpected = [row for row, status in results
-                  if args.check and status != row['status'] and row['status'] != 'not run']
-    for row, status in results:
-        if row in unexpected:
-            print('%s recorded as %s, ran as %s' % (row['id'], row['status'], status))
-    print('%d killed, %d waived or proved equivalent, %d not killed: %s'
-          % (len(killed), len(waived), len(missed), ' '.join(row['id'] for row in missed)))
-    if not results:
+    equivalent = [row for row, status in results if status == 'equivalent']
+    missed = [row for row, status in results if status not in ('killed', 'equivalent')]
+    print('%d killed, %d proved equivalent, %d waived, %d not killed%s'
+          % (len(killed), len(equivalent), len(waived), len(missed),
+             ': ' + ' '.join(row['id'] for row in missed) if missed else ''))
+    if not rows:
         print('no mutant selected')
         return 1
-    print('%d passed, %d failed' % (len(killed), len(missed)))
-    return 1 if missed else 0
+    if not args.check:
+        return 1 if missed else 0
+
+    # Each row must end as the table records it
+    wrong = 0
+    for row, status in results:
+        recorded = row['status'].split(':')[0]
+        if status != recorded:
+            wrong += 1
+            print('%s recorded as %s, ran as %s' % (row['id'], recorded, status))
+    if len(waived) > WAIVED_LIMIT:
+        wrong += 1
+        print('%d rows waived, at most %d may be' % (len(waived), WAIVED_LIMIT))
+    print('%d rows as recorded, %d not' % (len(results) + len(waived) - wrong, wrong))
+    return 1 if wrong else 0
 
 
 if __name__ == '__main__':
