@@ -285,7 +285,6 @@ def run_top_row(row, build, case, base, jobs, timeout):
     environment = dict(os.environ, LG_REUSE_BASE=base, LG_REUSE_COPY=out,
                        LG_REUSE_ROOTS=copy + os.pathsep + ROOT,
                        OBJCACHE='python3 ' + os.path.join(ROOT, 'dv', 'mutants', 'reuse_object.py'))
-    results = []
     for build_only in (True, False):
         command = top_command(build, case, out, jobs, timeout, build_only)
         with open(log, 'a') as handle:
@@ -298,13 +297,12 @@ def run_top_row(row, build, case, base, jobs, timeout):
             except subprocess.TimeoutExpired:
                 return 'timed out'
             handle.write(result.stdout)
-        results.append(result)
-    if results[0].returncode != 0:
-        return 'does not build'
+        if build_only and result.returncode != 0:
+            return 'does not build'
 
     # The case's own wall-clock limit is no kill, and a row that names the
     # pool checker must fail on that check
-    text = results[1].stdout
+    text = result.stdout
     if 'simulation exceeded' in text:
         return 'timed out'
     if re.search(r'^PASS ', text, re.M):
@@ -384,20 +382,15 @@ def main():
         else:
             folders[row['test']] = unit_folder(entries, row['test'])
     wanted = sorted({f for f in folders.values() if f})
-    bases = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        unit_jobs = {pool.submit(prepare_base, f, per_build, args.timeout): f for f in wanted}
-        top_jobs = {pool.submit(prepare_top_base, b, c, per_build, args.timeout): ('top', b)
-                    for b, c in tops.items() if top_set(c, b)}
-        for future, key in list(unit_jobs.items()) + list(top_jobs.items()):
-            bases[key] = future.result()
 
-    def one(row):
+    def proof(row):
         start = time.time()
-        if row in proved:
-            outcome = prove_row(row, 1, args.timeout)
-            status = 'equivalent' if outcome == 'PASS' else 'not proved: ' + outcome
-            return row, status, time.time() - start
+        outcome = prove_row(row, 1, args.timeout)
+        status = 'equivalent' if outcome == 'PASS' else 'not proved: ' + outcome
+        return row, status, time.time() - start
+
+    def one(row, bases):
+        start = time.time()
         top = TOP_TEST.match(row['test'])
         if top:
             build, case = top.groups()
@@ -416,14 +409,27 @@ def main():
         status = run_row(row, folder, bases[folder], per_build, args.timeout)
         return row, status, time.time() - start
 
-    # Proofs first, since the longest of them sets the end of the run
+    def report(row, status, seconds):
+        results.append((row, status))
+        print('%s %-9s %s (%s) %.0f s' % (row['id'], status, row['file'],
+                                           'proof' if row in proved else row['test'], seconds),
+              flush=True)
+
+    # The proofs start at once on half the cores, beside the unchanged
+    # builds, since the longest of them can set the end of the run
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, seconds in pool.map(one, proved + simulated):
-            results.append((row, status))
-            print('%s %-9s %s (%s) %.0f s' % (row['id'], status, row['file'],
-                                               'proof' if row in proved else row['test'], seconds),
-                  flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=per_build) as proof_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        proofs = [proof_pool.submit(proof, row) for row in proved]
+        unit_jobs = {pool.submit(prepare_base, f, per_build, args.timeout): f for f in wanted}
+        top_jobs = {pool.submit(prepare_top_base, b, c, per_build, args.timeout): ('top', b)
+                    for b, c in tops.items() if top_set(c, b)}
+        bases = {}
+        for future, key in list(unit_jobs.items()) + list(top_jobs.items()):
+            bases[key] = future.result()
+        runs = [pool.submit(one, row, bases) for row in simulated]
+        for future in proofs + runs:
+            report(*future.result())
 
     for row in waived:
         print('%s %s' % (row['id'], row['status']))
