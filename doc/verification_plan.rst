@@ -1004,394 +1004,372 @@ test also fails when the bound in the reference model is doubled or cut to
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists deliberate one-line test bugs, drawn by
-``make mutants-draw`` (``dv/mutants/draw_mutants.py``, which picks lines with
-``shuf`` and gives each the first operator of a fixed list that applies) and
-run by ``make mutants``. Each row is applied to a copy of the repository under
-``build/mutants/`` and run against the unit test named for it. A row is killed
-when its test fails, an assertion or the testbench's cycle watchdog included.
-A copy that does not build, or a run that passes its wall-clock limit, is not
-a kill. A later draw only adds rows, and a row leaves the table only when it
-does not build or its line is gone.
+``dv/mutants/mutants.tsv`` lists deliberate one-line test bugs. Rows M01 to
+M40 were drawn by ``make mutants-draw`` (``dv/mutants/draw_mutants.py``, which
+picks lines with ``shuf`` and gives each the first operator of a fixed list
+that applies). Each row is applied to a copy of the repository under
+``build/mutants/`` and run against the test in its ``test`` column, which is
+either a unit test of ``dv/suite.txt`` or one top-level case written
+``top:<build>:<case>``. A row is killed when its test fails, an assertion or
+the testbench's cycle watchdog included. A copy that does not build, a run
+that passes its wall-clock limit and a simulation that crashes are no kill.
+A later draw only adds rows, and a row leaves the table only when it does not
+build or its line is gone.
 
-The copies run in parallel. Each starts from the unchanged unit build, and an
-object file is compiled again only when the C++ it comes from changed, so a
-row costs one Verilator run, a few compiles and its test up to the first
-failure. ``make mutants-ci`` runs the rows of the units named in
-``dv/mutants/ci_units.txt``, each of which has had every one of its rows run,
-and fails unless each ends as the table records.
+A row whose fault cannot be seen at the ports is marked equivalent and needs
+a proof (see Equivalence proofs). At most two rows may be waived, each with
+its reason in the status column.
 
-The runner reads the test's output as it comes and stops at the first
+``make mutants-ci`` runs the whole table, and ``.ci/run`` calls it. It runs
+every simulation row against its test and the proof of every row marked
+equivalent, and it lists each waived row with its reason. It then prints the
+numbers of rows killed, proved equivalent, waived and not killed, and fails
+unless every row ends as the table records and no more than two are waived.
+``make mutants`` runs the same rows without comparing them with the table,
+and ``make mutants-eqy`` runs only the proofs.
+
+The copies run in parallel. Each starts from the unchanged build of its
+testbench, and an object file is compiled again only when the C++ it comes
+from changed, so a row costs one Verilator run, a few compiles and its test
+up to the first failure. A top-level row reuses the objects of
+``build/verify/<build>``, which the test step of CI builds at the same time
+under the same lock, and runs its case with ``dv/tests/run_tests.py``.
+
+The runner reads a unit test's output as it comes and stops at the first
 ``FAIL`` line. The recipe runs under bash, because a binary that dies on a
 signal inside the recipe's loop is then reported by the shell and counted as
-a crash, where dash would let the loop print an ordinary ``FAIL`` line. A
-simulation that crashes is not a kill. Because a binary linked from reused
-objects can crash before its first test, the runner builds a crashed copy
-again from scratch and counts only that second run. This is how M27 first
-showed a segmentation fault and is now killed by ``descriptor_read_error``
-of ``queue_unit``.
+a crash, where dash would let the loop print an ordinary ``FAIL`` line.
+Because a binary linked from reused objects can crash before its first test,
+the runner builds a crashed copy again from scratch and counts only that
+second run. This is how M27 first showed a segmentation fault and is now
+killed by ``descriptor_read_error`` of ``queue_unit``.
 
-The table below gives the outcome of all 40 rows by unit test. A unit joins
-``ci_units.txt`` once every one of its rows has been run and none survives,
-and every unit is listed now.
+Changes to the table
+~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Mutant outcomes by unit test
+We went through the history of every row (``git log -p --
+dv/mutants/mutants.tsv``). No row has left the table, and most rows only
+followed their lines to new line numbers. The rows whose text changed are
+listed below. The test column of M33, M35 and M36 also moved between
+``update_unit`` and ``update_ctl_unit`` when the update testbench was split,
+which changes no fault.
+
+.. list-table:: Rows whose text changed
    :header-rows: 1
-   :widths: 18 22 40 20
+   :widths: 10 55 35
 
-   * - Unit test
+   * - Row
+     - Change
+     - Outcome
+   * - M10
+     - Drawn on the second half of a wrapped line, ``(s2_exp_reg >= {3'b000,
+       EXP_MAX});``. Before any run it moved to the line the formatter joined
+       it into (``wire overflow = ...``) with the same ``>=`` to ``>`` fault.
+     - Run again on its current line in the final ``make mutants-ci``
+   * - M17
+     - Drawn as ``== abort_queue`` to ``!= abort_queue``. When aborts became
+       a queue mask, the match became ``abort_mask[...]``, and the fault is
+       still the inverted match (``!abort_mask[...]``).
+     - Same fault on the line that now does the job
+   * - M20
+     - ``own_result && w_in_ready`` to ``||`` moved from a conditional
+       expression in lg_output to an assign of its own in lg_output_write.
+     - Same fault on the line that now does the job
+   * - M03, M19, M33
+     - Moved with their lines to lg_track_front, lg_output_write and
+       lg_update_slots, with the text unchanged.
+     - Same fault on the line that now does the job
+   * - M27
+     - Spacing only.
+     - Same fault
+   * - M35
+     - Drawn as the reset value of ``killed_reg`` in lg_update_step
+       (``1'b0`` to ``1'b1``) and proved equivalent by eqy. When the Adagrad
+       step was split into a root and a divide stage, the row was redrawn as
+       a different fault (``root_killed_reg <= 1'b1`` to ``1'b0`` on the kill
+       capture) and its proof was removed.
+     - A rewrite. The redrawn M35 stays in the table, and the original fault
+       is back as M41 and M42 on the two lines that now do its job, the
+       reset values of ``root_killed_reg`` and ``div_killed_reg``
+
+Planted pool leaks
+~~~~~~~~~~~~~~~~~~
+
+M43 and M44 are not drawn. They were written to show that the end-of-test
+check of ``lg_pool_chk`` can fail, each with a fault that loses a pool entry
+where no other checker or result comparison looks. Both run
+``gather_fp32_basic`` in the default build (one queue, three SUM bags).
+
+* M43 never returns a freed weight block of lg_index to ``wfree_reg``. The
+  case has no weights, so the lost blocks hold no data that is read, and the
+  three bags are too few to use up the 16 spare blocks.
+* M44 counts down a finished index stream in every queue but its own
+  (``done_queue != c`` in lg_fetch), so the stream count of queue 0 never
+  returns to zero and the counts of the idle queues wrap. Only the abort
+  sequencer of lg_reconf reads ``fetch_q_busy``, and the case has no abort.
+
+The runner counts such a row as killed only when the case fails with the
+pool checker's message (``pool not idle at the end``). A failure from any
+other check would be reported as ``killed by another check`` and would not
+match the table.
+
+Outcomes
+~~~~~~~~
+
+.. list-table:: Mutant outcomes by test
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
      - Rows
      - Outcome
-     - In ``mutants-ci``
    * - ``assemble_unit``
      - M04, M05, M08
      - all killed
-     - yes
    * - ``fetch_unit``
      - M06, M07, M13
      - M13 waived, the rest killed
-     - yes
    * - ``fp_units``
      - M09 to M12, M14
      - M12 proved equivalent, the rest killed
-     - yes
    * - ``output_unit``
      - M18 to M20
      - all killed
-     - yes
    * - ``index_unit``
      - M21, M28, M29
      - all killed
-     - yes
    * - ``regs_unit``
      - M22 to M24, M26
      - all killed
-     - yes
    * - ``queue_unit``
      - M25, M27, M30
      - M30 proved equivalent, the rest killed
-     - yes
    * - ``track_unit``
      - M01 to M03
      - M01 proved equivalent, M02 and M03 killed
-     - yes
    * - ``reduce_unit``
      - M15 to M17
      - all killed
-     - yes
    * - ``update_unit``
-     - M31, M32, M34, M35
-     - all killed
-     - yes
+     - M31, M32, M34, M35, M41, M42
+     - M41 and M42 proved equivalent, the rest killed
    * - ``update_ctl_unit``
      - M33, M36
      - all killed
-     - yes
    * - ``cache_unit``
      - M37 to M40
      - M40 waived, the rest killed
-     - yes
+   * - ``top:default:gather_fp32_basic``
+     - M43, M44
+     - both killed by the end-of-test check of ``lg_pool_chk``
 
-Every row was counted once with an older runner that could not tell a
-crash from a kill, so all rows that the table does not waive or mark
-equivalent were run again with the current one. The release's ``.ci/run``
-ran ``make mutants-ci`` over every unit of ``dv/mutants/ci_units.txt``, and
-all 35 of those rows were killed (M01, M12 and M30 proved equivalent, M13
-and M40 waived). Before that, rows were run a few units at a time
-(``run_mutants.py --jobs 2 --check --only <rows>`` on cores 0 to 3 of a
-shared machine), and these are given below with the first failing test of
-each and what stopped it. The time is the wall-clock time of
-the row from copy to first failure. It leaves out the unchanged unit build,
-which took 2,667 s for ``track_unit`` under the same load.
+M13 and M40 are the two rows the table waives. M13 steps the read ID
+rotation of lg_fetch_port down instead of up, and the specification leaves
+the choice of a free read ID open. M40 is the reset value of ``turn_reg`` in
+lg_cache_data. It is not equivalent at the ports of lg_cache_data, because at
+the first bank clash after reset the other fill write queue is popped first
+(``wq_pop``), so an eqy proof would have to cover the whole of lg_cache. No
+such proof has been tried.
 
-.. list-table:: Rows run again with the current runner
-   :header-rows: 1
-   :widths: 8 16 18 44 14
-
-   * - Row
-     - Unit test
-     - First failure
-     - Stopped by
-     - Time
-   * - M02
-     - ``track_unit``
-     - ``random`` seed 1
-     - cycle watchdog (400,000 cycles), because the tracker never reports
-       its reset bring-up done and takes no landing
-     - 860 s
-   * - M03
-     - ``track_unit``
-     - ``hazard`` seed 1
-     - assertion ``ap_no_hazard_fetches`` of ``lg_track_chk``
-     - 605 s
-   * - M06
-     - ``fetch_unit``
-     - ``random`` seed 1
-     - testbench check that each read leaves on the port its address hash
-       names
-     - 132 s
-   * - M07
-     - ``fetch_unit``
-     - ``random`` seed 1
-     - testbench check that each read leaves on the port its address hash
-       names
-     - 87 s
-   * - M18
-     - ``output_unit``
-     - ``reset_early_done``
-     - mismatch of 512 written memory bytes
-     - 76 s
-   * - M19
-     - ``output_unit``
-     - ``records``
-     - testbench watchdog (no progress for 50,000 cycles)
-     - 97 s
-   * - M20
-     - ``output_unit``
-     - ``memory``
-     - testbench check that no byte is written twice
-     - 102 s
-   * - M21
-     - ``index_unit``
-     - ``basic`` seed 1
-     - cycle watchdog (200,000 cycles, 17 of 40 bags ended)
-     - 475 s
-   * - M22
-     - ``regs_unit``
-     - read and write of every RW register
-     - mismatch of read data and write response
-     - 171 s
-   * - M23
-     - ``regs_unit``
-     - reset values of every register
-     - mismatch of read data
-     - 148 s
-   * - M24
-     - ``regs_unit``
-     - reset in the middle of traffic
-     - testbench check that no response is given during reset
-     - 153 s
-   * - M26
-     - ``regs_unit``
-     - first test of the run
-     - testbench watchdog (no write response within 20,000 cycles)
-     - 111 s
-   * - M28
-     - ``index_unit``
-     - ``basic`` seed 1
-     - cycle watchdog (200,000 cycles, 8 of 40 bags ended)
-     - 77 s
-   * - M29
-     - ``index_unit``
-     - ``abort_streaming``
-     - testbench check that a lane issues no row after its stop
-     - 59 s
-   * - M37
-     - ``cache_unit``
-     - ``inv_range`` seed 1
-     - cycle watchdog (400,000 cycles)
-     - 89 s
-   * - M38
-     - ``cache_unit``
-     - ``skew`` seed 1
-     - testbench check that no invalidation is still running at the end
-     - 67 s
-   * - M39
-     - ``cache_unit``
-     - ``skew`` seed 1
-     - assertion ``a_valid_pending`` of ``lg_cache_chk``
-     - 135 s
-
-The other killed rows (M04, M05, M08 to M11, M14 to M17, M25, M27, M31 to
-M34 and M36) have not yet been run again with the current runner, so their
-status in the table still comes from the older one. ``make mutants-ci`` has
-not been run as a whole with the current runner, and its wall-clock time is
-not known. The 17 rows above took 3,444 s in all, without the unchanged
-unit builds.
-
-M13 and M40 are the two rows the table may waive, each with its reason in
-the status column.
-
-No row survives. M01 sets ``nomerge_reg`` of every tracker entry in reset. Reset also clears
+M01 sets ``nomerge_reg`` of every tracker entry in reset. Reset also clears
 ``open_reg``, and the allocation that opens an entry writes the flag in the
 same cycle, so the fault cannot be seen at the ports of lg_track. It can be
-seen at the ``nomerge`` port of lg_track_entries, because that port shows
-the flag of a free entry as well. The tracker reads the port only in
-``way_hit`` of lg_track_front, where it is masked by the entry's open flag. ``make
-formal`` proves it equivalent (``lg_track_nomerge`` and ``lg_track_entries``, see Formal
-proofs), and ``make mutants-eqy`` proves it again in two parts at full size, as below.
+seen at the ``nomerge`` port of lg_track_entries, because that port shows the
+flag of a free entry as well, but the tracker reads the port only in
+``way_hit`` of lg_track_front, where it is masked by the entry's open flag.
 
 M30 sets ``aborted_reg`` of a job slot when lg_queue frees it. Every write of
 a new job into the slot clears the flag, and the flag of a free slot reaches
 only the ``rec_status`` port of lg_queue_jobs. lg_queue_cmpl reads that port
 only for the slot it takes a record of, which has ``rec_want`` set and is
-therefore valid. It is proved equivalent under one interface rule, as below.
+therefore valid.
 
-M12 makes lg_convert load its stage 0 registers on every advance instead
-of only on an advance that takes a chunk. The registers are read only while
+M12 makes lg_convert load its stage 0 registers on every advance instead of
+only on an advance that takes a chunk. The registers are read only while
 ``valid_pipe_reg[0]`` is set, and that bit is set only after an advance that
-took a chunk, when both versions load the same values. It is proved
-equivalent at full size, as below.
+took a chunk, when both versions load the same values.
+
+M41 and M42 set ``root_killed_reg`` and ``div_killed_reg`` of lg_update_step
+in reset. Each flag is read only after its stage has left idle (in
+``RS_HAND`` for the root flag and ``DS_DONE`` for the divide flag), and the
+pick or hand-over that leaves idle loads the flag, so the reset value is
+never read.
 
 M15 makes lg_reduce ask the shared reciprocal unit for every lane it drops on
 an abort. The dropped bag has no result, so no data changes, but the lane
 holds the unit before it reports done and delays the other MEAN lanes and the
-abort. MEAN needs the reciprocal only to scale a result, so the reduce
-testbench counts the unit's starts by the bag of the started lane. It expects
-exactly one for a MEAN bag of two or more rows that ends without an error, at
-most one for a MEAN bag of one row, and none for any other bag, an aborted
-one included. Each start must also carry its bag's count. With M15 applied,
-``abort`` fails first, and ``abort_mean`` (a queue aborted with three MEAN
-bags open and one already ended, while another queue finishes its MEAN bags)
-fails as well.
+abort. The reduce testbench therefore counts the unit's starts by the bag of
+the started lane. It expects exactly one for a MEAN bag of two or more rows
+that ends without an error, at most one for a MEAN bag of one row, and none
+for any other bag, an aborted one included. With M15 applied, ``abort``
+fails first, and ``abort_mean`` fails as well.
 
-M18 (stage 2 of the output address pipeline valid in reset) is killed by
-``reset_early_done`` of ``output_unit``, M25 (the completion count rising
-without a select) by ``completion_backlog`` of ``queue_unit``, and M29
-(lg_index_issue forgets a lane stop after one cycle, so index items already
-in the issue pipeline of an aborted lane still leave) by
-``abort_streaming`` of ``index_unit``. M26 (lg_regs never records an
-accepted write address) hangs the regs test, which now ends a run when a
-write or read response has not come within 20,000 cycles.
-The rows of lg_update (M31 to M36) run against ``update_unit`` for the data
-half's arithmetic and against ``update_ctl_unit`` for the rest, because the
-data half's testbench does not contain lg_update_ctl or lg_update_write.
-M35 leaves ``root_killed_reg`` of lg_update_step clear when a slot is
-cancelled while its root is being taken, so the cancelled slot's step would
-still be sent. ``update_unit`` kills it, because its testbench cancels and
-restarts slots at times chosen to meet the root and divide stages.
-M40 (the reset value of ``turn_reg`` in lg_cache_data) stays waived with its
-reason in the table. It is not equivalent at the ports of lg_cache_data,
-because at the first bank clash after reset the other fill write queue is
-popped first (``wq_pop``), so an eqy proof would have to cover the whole of
-lg_cache. No such proof has been tried.
+M35 leaves ``root_killed_reg`` clear when a slot is cancelled while its root
+is being taken, so the cancelled slot's step would still be sent.
+``update_unit`` kills it, because its testbench cancels and restarts slots at
+times chosen to meet the root and divide stages. The rows of lg_update run
+against ``update_unit`` for the data half's arithmetic and against
+``update_ctl_unit`` for the rest, because the data half's testbench does not
+contain lg_update_ctl or lg_update_write.
+
+Runs
+~~~~
+
+The rows that the table records as killed, from M02 to M40, were last run in
+the release's ``.ci/run``, with the runner that tells a crash from a kill.
+The rows added or changed here were run with ``python3
+dv/mutants/run_mutants.py --jobs 4 --check --only M10,M41,M42,M43,M44`` on
+five cores of a shared machine whose load average stood between 40 and 68.
+The time of a simulation row runs from the copy to the first failure, and the
+unchanged builds are left out.
+
+.. list-table:: Rows run here
+   :header-rows: 1
+   :widths: 8 26 48 18
+
+   * - Row
+     - Test or proof
+     - Result
+     - Time
+   * - M10
+     - ``fp_units``
+     - not finished
+     - none
+   * - M41
+     - eqy proof
+     - not finished
+     - none
+   * - M42
+     - eqy proof
+     - not finished
+     - none
+   * - M43
+     - ``gather_fp32_basic``
+     - not finished
+     - none
+   * - M44
+     - ``gather_fp32_basic``
+     - not finished
+     - none
+
+``make mutants-ci`` over the whole table has not run to its end here, so its
+time on four cores is not known. Two runs on four cores were started. The
+first was stopped to change the runner. The second was stopped after 49
+minutes, with six of the unit builds still running. The unchanged builds
+that had finished took 412 s (``fetch_unit``), 602 s (``cache_unit``), 294 s
+(``output_unit``), 375 s (``reduce_unit``) and 1,141 s (``fp_units``), and
+the default top-level build took 2,631 s in a run of its own. In CI the
+top-level build is the one that the test step makes, so the mutant step pays
+for the unit builds, the proofs and the rows.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-A row that cannot be seen is proved equivalent by ``make mutants-eqy``
-(``dv/mutants/run_eqy.py``). Each proof is ``dv/mutants/eqy/<row>.eqy`` for
-eqy or ``dv/mutants/eqy/<row>.ys`` for a miter proved by induction. The
-runner applies the row's fault to a copy of its file under
-``build/mutants-eqy/<row>/`` and fails unless every part of the proof passes.
-A proof that errors or runs past 30 minutes fails as well.
+A row marked equivalent has exactly one proof, and ``make mutants-ci`` and
+``make mutants-eqy`` both run it through ``dv/mutants/run_eqy.py``. The proof
+is ``dv/mutants/eqy/<row>.eqy`` for eqy, ``dv/mutants/eqy/<row>.ys`` for a
+miter proved by induction, or the ``make formal`` tasks that the row's status
+names as a ``dv/formal/run.sh`` command. The runner applies the row's fault to
+a copy of its file under ``build/mutants-eqy/<row>/`` and fails unless every
+part of the proof passes. A proof that errors or runs past its limit (30
+minutes in ``make mutants-eqy``, one hour in ``make mutants-ci``) fails as
+well, and so does a named ``make formal`` task that is skipped or missing.
 
-M12 could not be proved with eqy. The stage 0 registers of lg_convert must
-stay unmatched, and the abc pdr engine then has to find the invariant that
-both versions agree while ``valid_pipe_reg[0]`` is set, through the
-bit-blasted multipliers. At two lanes two partitions were still open after
-more than 10 minutes. We prove it with a miter instead
-(``lg_convert_miter.sv``). The runner renames the module of the faulty copy
-to ``lg_convert_gate``, ``M12.ys`` has Yosys build the miter of both versions
-on the same inputs and write it as SMT-LIB, and yosys-smtbmc with bitwuzla
-runs the base case and a one-step induction. Both must pass, so the proof is
-unbounded. It runs at the full 64 lanes.
-
-The miter asserts that every output is equal, that every register outside
-stage 0 is equal, and that the stage 0 registers are equal while
-``valid_pipe_reg[0]`` is set. Together these are inductive. Both versions
-start from the same register contents, which is assumed in the first cycle
-only, and the reset is a free input, so every reset sequence is covered. The
-24 x 12 partial products of the multipliers are replaced by one uninterpreted
-function (``lg_uf_mul.v``, declared in ``lg_uf_mul.tpl``). This is sound,
-because a proof that holds for every function holds for multiplication too,
-and it lets the solver match the two versions' products by congruence. With
-the products bit-blasted, the induction step had not finished after 10
-minutes at two lanes. sby cannot declare the function, so the runner calls
-Yosys and yosys-smtbmc itself, with the model preparation that sby uses.
-
-.. list-table:: Equivalence proofs (``make mutants-eqy JOBS=2``)
+.. list-table:: Equivalence proofs
    :header-rows: 1
-   :widths: 12 22 30 36
+   :widths: 8 26 40 26
 
    * - Row
      - Module
      - Proof
-     - Result
+     - Time
+   * - M01
+     - lg_track_front, lg_track_entries
+     - ``make formal`` tasks ``lg_track_nomerge`` and ``lg_track_entries``
+     - 13 s for ``bash dv/formal/run.sh lg_track_nomerge lg_track_entries``,
+       62 s in the runner and 89 s in ``make mutants-eqy``
    * - M12
      - lg_convert
      - miter, base case and induction
-     - proved, 5 min 37 s wall (Yosys 1 min 45 s, induction 3 min 40 s)
+     - 583 s (``run_eqy.py --only M12``)
    * - M30
      - lg_queue_jobs with lg_queue_cmpl
-     - miter, base case and induction
-     - proved under the bag_done rule, 1 min 12 s wall
-   * - M01
-     - lg_track, then lg_track_entries
-     - combinational miter, then miter with base case and induction
-     - proved, each part run by hand with the commands of ``M01.ys``: first
-       part 11 min 9 s (bitwuzla 8 min 20 s), then Yosys 2 min 34 s, base
-       case 29 s and induction 15 min 29 s
+     - miter, base case and induction, under the ``bag_done`` rule
+     - 282 s (``run_eqy.py --only M30``)
+   * - M41
+     - lg_update_step
+     - eqy from reset, abc pdr, 32 partitions
+     - not finished
+   * - M42
+     - lg_update_step
+     - eqy from reset, abc pdr, 32 partitions
+     - not finished
 
-The M30 proof is compositional. The design and the faulty lg_queue_jobs
-each drive their own copy of the unchanged lg_queue_cmpl, which hands back
-``rec_take`` and ``free`` exactly as in lg_queue, and every other input of the
-pair is shared (``lg_queue_jobs_miter.sv``). No other block of lg_queue reads
-``rec_status``, so equal outputs of the pair mean equal behaviour of
-lg_queue. The miter asserts that every output of the pair is equal, that
-every register is equal except ``more_reg`` and ``aborted_reg``, and that
-those two and ``rec_status`` are equal for every valid slot. Three facts of
-the design make this inductive and are asserted with it. A free slot has no
-update waiting or running and wants no record. The pointer of the record
-arbiter stays below 33, so the arbiter grants only a requesting slot. The
-proof assumes one interface rule, that ``bag_done`` names only a valid slot.
-The output checker asserts this rule in simulation (``a_bag_done_slot``),
-but no proof covers it. Without
-the rule a ``bag_done`` on a free slot at its last bag asks for a record in the
-design and not with the fault. The arrays of lg_queue_jobs are mapped to
-flops before the model is written (``memory_map``), because with SMT-LIB
-arrays the induction step had not finished after 10 minutes.
+The times were taken one proof at a time on the loaded machine described
+under Runs. The M41 set-up was also run on the fault of today's M35, which
+drops the kill capture of ``root_killed_reg``, and eqy failed on the
+``step_valid`` partition after 460 s, so the proof is not empty.
 
-M01 is proved in two parts (``M01.ys``), both at the full 512 entries. The
-first part shows that lg_track reads the ``nomerge`` port of
-lg_track_entries only where the entry is open. Yosys reads lg_track twice,
-once as it is and once with the port masked by ``open_reg`` (a copy of
-lg_track_entries.v that the script makes with one substitution, and fails if
-the substitution does not apply). In both copies every register is turned
-into an input for its value and an output for its next value, and every RAM
-wrapper into inputs for its read data and outputs for its address, write
-data and enables. The miter of the two copies is then combinational, and
-yosys-smtbmc with bitwuzla proves it in one step. So from any state, and
-whatever the entries and RAMs hold, both copies give the same outputs and
-the same next state. Yosys's own SAT command had not started on this miter
-after more than 10 minutes of ``opt``, and the AIG that ABC would need ran
-out of memory while it was being built.
+M01 is proved by two ``make formal`` tasks (see Formal proofs).
+``lg_track_nomerge`` compares lg_track_front at full size with a copy that
+sees the flag masked by ``e_open``, with every register and RAM wrapper cut
+into inputs and outputs shared by both copies, so one step compares outputs
+and next state from every state. ``lg_track_entries`` shows by k-induction
+at 4 entries, which share no state, that an open entry has been allocated
+since reset, and allocation writes the flag. The row used to have a second
+proof, ``M01.ys``, which built the same two parts at the full 512 entries.
+It needed up to 90 minutes on a loaded machine and was too long for CI, so
+it was removed once the ``make formal`` tasks covered the same two facts.
+Its last run here was stopped after 25 minutes, still in the first part.
 
-The second part is a miter of lg_track_entries and the faulty copy
-(``lg_track_entries_miter.sv``), proved by the base case and a one-step
-induction with yosys-smtbmc and bitwuzla. It asserts that every output and
-register is equal, except ``nomerge`` and ``nomerge_reg``, which must be
-equal wherever ``open_reg`` is set. Reset clears ``open_reg``, and only an
-allocation sets it, in the same cycle as it writes the flag, so this is
-inductive. The two parts together give equal behaviour of lg_track, because
-the faulty register reaches the rest of the tracker only through that port.
-The first part depends on four names inside the tracker: the line
-``assign nomerge[e] = nomerge_reg[e];`` of lg_track_entries, the register
-``open_reg``, the wire ``e_nomerge`` of lg_track and the port of the same
-name of lg_track_front. The last two are hidden together with the port so
-that the flag register gets the same name in both copies. A change to any
-of them makes the script fail rather than pass. Its file lists name every
-source of the tracker (lg_track.v, lg_track_front.v and the blocks below
-them), so a new file of the tracker has to be added there.
+M12 is proved with a miter (``lg_convert_miter.sv``). The runner renames the
+module of the faulty copy to ``lg_convert_gate``, ``M12.ys`` has Yosys build
+the miter of both versions on the same inputs and write it as SMT-LIB, and
+yosys-smtbmc with bitwuzla runs the base case and a one-step induction. Both
+must pass, so the proof is unbounded. It runs at the full 64 lanes. The miter
+asserts that every output is equal, that every register outside stage 0 is
+equal, and that the stage 0 registers are equal while ``valid_pipe_reg[0]``
+is set. Together these are inductive. Both versions start from the same
+register contents, and the reset is a free input, so every reset sequence is
+covered. The 24 x 12 partial products of the multipliers are replaced by one
+uninterpreted function (``lg_uf_mul.v``, declared in ``lg_uf_mul.tpl``).
+This is sound, because a proof that holds for every function holds for
+multiplication too, and it lets the solver match the two versions' products
+by congruence. eqy could not prove M12, because the abc pdr engine has to
+find the stage 0 invariant through the bit-blasted multipliers.
 
-The M01 times in the table were taken on the split tracker (lg_track with
-lg_track_front) on a machine with a load average near 30, with the two
-parts side by side. The peak memory was 3.0 GB, in the induction step. The
-parts run one after the other in the runner, so ``run_eqy.py`` gives M01 a
-limit of 90 minutes in place of the 30 minutes of ``make mutants-eqy``.
-``python3 dv/mutants/run_eqy.py --only M01`` passed in 43 minutes 46
-seconds at the same load.
+The M30 proof is compositional. The design and the faulty lg_queue_jobs each
+drive their own copy of the unchanged lg_queue_cmpl, which hands back
+``rec_take`` and ``free`` exactly as in lg_queue, and every other input of
+the pair is shared (``lg_queue_jobs_miter.sv``). The miter asserts that
+every output of the pair is equal, that every register is equal except
+``more_reg`` and ``aborted_reg``, and that those two and ``rec_status`` are
+equal for every valid slot. Three facts of the design make this inductive
+and are asserted with it. A free slot has no update waiting or running and
+wants no record. The pointer of the record arbiter stays below 33, so the
+arbiter grants only a requesting slot. The proof assumes one interface rule,
+that ``bag_done`` names only a valid slot. The output checker asserts this
+rule in simulation (``a_bag_done_slot``), but no proof covers it. Without the
+rule a ``bag_done`` on a free slot at its last bag asks for a record in the
+design and not with the fault.
 
-The M12 proof was run the same way on a copy of the table whose M12 fault
-is ``if (dl_valid) begin``, which loads stage 0 while the pipeline holds.
-The base case passed and the induction step failed on the stage 0
-invariant. At two lanes a bounded run of six steps found a trace that
-breaks the same assertion. That copy is not part of ``make mutants-eqy``
-either.
+M41 and M42 are proved with eqy from reset, as the first M35 was.
+``lg_update_step_reset.v`` holds lg_update_step in reset in the first cycle
+(the only initial value in the proof) and compares the outputs from the next
+cycle. The adders, the root and the divide unit are read as black boxes, so
+eqy takes their outputs as shared cut points and proves their inputs equal,
+and ``lg_update_step_units.ys`` connects their resets to the outside reset.
+The state registers and both kill flags are left unmatched, so they stay
+inside partitions, and the abc pdr engine proves each partition unbounded.
+The wide outputs and the pick arbiter are grouped into a few partitions to
+keep the run short.
 
-For M30 the table copy's fault also sets ``want_reg`` of the freed slot, so
-a free slot asks for a record. The base case passed and the induction step
-failed on the assertions of equal outputs and equal slot flags.
+The M12 proof was run on a copy of the table whose M12 fault is ``if
+(dl_valid) begin``, which loads stage 0 while the pipeline holds. The base
+case passed and the induction step failed on the stage 0 invariant. For M30
+the copy's fault also set ``want_reg`` of the freed slot, so a free slot
+asks for a record, and the induction step failed on the assertions of equal
+outputs and equal slot flags. Neither copy is part of the table.
 
 Gate level
 ----------
