@@ -29,6 +29,10 @@ gold-nomatch u_step.root_killed_reg
 gate-nomatch u_step.root_killed_reg
 gold-nomatch u_step.div_killed_reg
 gate-nomatch u_step.div_killed_reg
+# The hand-over is kept with the root state, or the divide stage could take
+# a hand-over from a free cut point while the root stage is idle
+gold-nomatch u_step.hand
+gate-nomatch u_step.hand
 # Port copies of the wrapper inputs
 gold-nomatch u_step.slot_*
 gate-nomatch u_step.slot_*
