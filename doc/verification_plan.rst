@@ -1233,24 +1233,31 @@ unchanged builds are left out.
      - Time
    * - M10
      - ``fp_units``
-     - not finished
-     - none
+     - killed by the multiply vectors of ``tb_fp_pipe``, 2,666 of 100,910
+       wrong (``675f465f`` times ``d7ea20d1`` gave ``ffcc32f2`` instead of
+       negative infinity)
+     - 125 s
    * - M41
      - eqy proof
-     - not finished
-     - none
+     - proved
+     - 91 s
    * - M42
      - eqy proof
-     - not finished
-     - none
+     - proved
+     - 62 s
    * - M43
      - ``gather_fp32_basic``
-     - not finished
-     - none
+     - killed by ``lg_pool_chk`` alone (1 of 20 checks failed):
+       ``u_index.wfree_reg = 0000fff8, 13 free, not 16``
+     - 323 s
    * - M44
      - ``gather_fp32_basic``
-     - not finished
-     - none
+     - killed by ``lg_pool_chk`` alone (1 of 20 checks failed):
+       ``fetch_q_busy = ffff``
+     - 321 s
+
+A top-level row costs about five minutes, most of it the Verilator run of the
+copy, because every unchanged object of the top-level build is reused.
 
 ``make mutants-ci`` over the whole table has not run to its end here, so its
 time on four cores is not known. Two runs on four cores were started. The
@@ -1298,17 +1305,17 @@ well, and so does a named ``make formal`` task that is skipped or missing.
      - 282 s (``run_eqy.py --only M30``)
    * - M41
      - lg_update_step
-     - eqy from reset, abc pdr, 32 partitions
-     - not finished
+     - eqy from reset, abc pdr, 31 partitions
+     - 91 s
    * - M42
      - lg_update_step
-     - eqy from reset, abc pdr, 32 partitions
-     - not finished
+     - eqy from reset, abc pdr, 31 partitions
+     - 62 s
 
-The times were taken one proof at a time on the loaded machine described
-under Runs. The M41 set-up was also run on the fault of today's M35, which
-drops the kill capture of ``root_killed_reg``, and eqy failed on the
-``step_valid`` partition after 460 s, so the proof is not empty.
+The times were taken on the loaded machine described under Runs. The M41
+set-up was also run on the fault of today's M35, which drops the kill capture
+of ``root_killed_reg``, and eqy failed on the ``step_valid`` partition after
+88 s, so the proof is not empty.
 
 M01 is proved by two ``make formal`` tasks (see Formal proofs).
 ``lg_track_nomerge`` compares lg_track_front at full size with a copy that
@@ -1361,8 +1368,10 @@ eqy takes their outputs as shared cut points and proves their inputs equal,
 and ``lg_update_step_units.ys`` connects their resets to the outside reset.
 The state registers and both kill flags are left unmatched, so they stay
 inside partitions, and the abc pdr engine proves each partition unbounded.
-The wide outputs and the pick arbiter are grouped into a few partitions to
-keep the run short.
+The hand-over from the root to the divide stage (``hand``) is left unmatched
+as well. As a cut point it let the divide stage take a hand-over while the
+root stage was idle, and M41 then failed on ``step_valid``. The wide outputs
+and the pick arbiter are grouped into a few partitions to keep the run short.
 
 The M12 proof was run on a copy of the table whose M12 fault is ``if
 (dl_valid) begin``, which loads stage 0 while the pipeline holds. The base
