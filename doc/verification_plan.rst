@@ -1220,8 +1220,10 @@ the release's ``.ci/run``, with the runner that tells a crash from a kill.
 The rows added or changed here were run with ``python3
 dv/mutants/run_mutants.py --jobs 4 --check --only M10,M41,M42,M43,M44`` on
 five cores of a shared machine whose load average stood between 40 and 68.
-The time of a simulation row runs from the copy to the first failure, and the
-unchanged builds are left out.
+M41 and M42 were then proved again with ``python3 dv/mutants/run_eqy.py
+--only M41,M42`` after the hand-over change described under Equivalence
+proofs, and those times are given. The time of a simulation row runs from the
+copy to the first failure, and the unchanged builds are left out.
 
 .. list-table:: Rows run here
    :header-rows: 1
