@@ -1065,7 +1065,7 @@ which changes no fault.
      - Drawn on the second half of a wrapped line, ``(s2_exp_reg >= {3'b000,
        EXP_MAX});``. Before any run it moved to the line the formatter joined
        it into (``wire overflow = ...``) with the same ``>=`` to ``>`` fault.
-     - Run again on its current line in the final ``make mutants-ci``
+     - Run again on its current line and killed (see Runs)
    * - M17
      - Drawn as ``== abort_queue`` to ``!= abort_queue``. When aborts became
        a queue mask, the match became ``abort_mask[...]``, and the fault is
@@ -1103,7 +1103,7 @@ where no other checker or result comparison looks. Both run
 * M43 never returns a freed weight block of lg_index to ``wfree_reg``. The
   case has no weights, so the lost blocks hold no data that is read, and the
   three bags are too few to use up the 16 spare blocks.
-* M44 counts down a finished index stream in every queue but its own
+* M44 counts down a finished read stream in every queue but its own
   (``done_queue != c`` in lg_fetch), so the stream count of queue 0 never
   returns to zero and the counts of the idle queues wrap. Only the abort
   sequencer of lg_reconf reads ``fetch_q_busy``, and the case has no abort.
@@ -1315,7 +1315,7 @@ well, and so does a named ``make formal`` task that is skipped or missing.
      - 62 s
 
 The times were taken on the loaded machine described under Runs. The M41
-set-up was also run on the fault of today's M35, which drops the kill capture
+set-up was also run on the fault of the current M35, which drops the kill capture
 of ``root_killed_reg``, and eqy failed on the ``step_valid`` partition after
 88 s, so the proof is not empty.
 
@@ -1327,9 +1327,10 @@ and next state from every state. ``lg_track_entries`` shows by k-induction
 at 4 entries, which share no state, that an open entry has been allocated
 since reset, and allocation writes the flag. The row used to have a second
 proof, ``M01.ys``, which built the same two parts at the full 512 entries.
-It needed up to 90 minutes on a loaded machine and was too long for CI, so
-it was removed once the ``make formal`` tasks covered the same two facts.
-Its last run here was stopped after 25 minutes, still in the first part.
+Its last passing run took 44 minutes on a loaded machine, under a limit of
+90 minutes, which is too long for CI, so it was removed once the ``make
+formal`` tasks covered the same two facts. A run of it here was stopped after
+25 minutes, still in the first part.
 
 M12 is proved with a miter (``lg_convert_miter.sv``). The runner renames the
 module of the faulty copy to ``lg_convert_gate``, ``M12.ys`` has Yosys build
