@@ -421,14 +421,26 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=per_build) as proof_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         proofs = [proof_pool.submit(proof, row) for row in proved]
-        unit_jobs = {pool.submit(prepare_base, f, per_build, args.timeout): f for f in wanted}
-        top_jobs = {pool.submit(prepare_top_base, b, c, per_build, args.timeout): ('top', b)
-                    for b, c in tops.items() if top_set(c, b)}
+        base_jobs = {pool.submit(prepare_base, f, per_build, args.timeout): f for f in wanted}
+        base_jobs.update({pool.submit(prepare_top_base, b, c, per_build, args.timeout): ('top', b)
+                          for b, c in tops.items() if top_set(c, b)})
+
+        # A row starts as soon as the build it needs is there
+        def key_of(row):
+            top = TOP_TEST.match(row['test'])
+            return ('top', top.group(1)) if top else folders[row['test']]
+
         bases = {}
-        for future, key in list(unit_jobs.items()) + list(top_jobs.items()):
-            bases[key] = future.result()
-        runs = [pool.submit(one, row, bases) for row in simulated]
-        for future in proofs + runs:
+        runs = {}
+        for row in simulated:
+            if key_of(row) not in base_jobs.values():
+                runs[row['id']] = pool.submit(one, row, bases)
+        for future in concurrent.futures.as_completed(base_jobs):
+            bases[base_jobs[future]] = future.result()
+            for row in simulated:
+                if key_of(row) == base_jobs[future]:
+                    runs[row['id']] = pool.submit(one, row, dict(bases))
+        for future in proofs + [runs[row['id']] for row in simulated]:
             report(*future.result())
 
     for row in waived:
