@@ -1033,7 +1033,9 @@ testbench, and an object file is compiled again only when the C++ it comes
 from changed, so a row costs one Verilator run, a few compiles and its test
 up to the first failure. A top-level row reuses the objects of
 ``build/verify/<build>``, which the test step of CI builds at the same time
-under the same lock, and runs its case with ``dv/tests/run_tests.py``.
+under the same lock, and runs its case with ``dv/tests/run_tests.py``. A row
+starts as soon as the build it needs is done, and the proofs start at once
+beside the builds, on half as many workers as there are jobs.
 
 The runner reads a unit test's output as it comes and stops at the first
 ``FAIL`` line. The recipe runs under bash, because a binary that dies on a
