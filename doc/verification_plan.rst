@@ -1263,15 +1263,32 @@ copy to the first failure, and the unchanged builds are left out.
 A top-level row costs about five minutes, most of it the Verilator run of the
 copy, because every unchanged object of the top-level build is reused.
 
-``make mutants-ci`` over the whole table has not run to its end here, so its
-time on four cores is not known. Two runs on four cores were started. The
-first was stopped to change the runner. The second was stopped after 49
-minutes, with six of the unit builds still running. The unchanged builds
-that had finished took 412 s (``fetch_unit``), 602 s (``cache_unit``), 294 s
-(``output_unit``), 375 s (``reduce_unit``) and 1,141 s (``fp_units``), and
-the default top-level build took 2,631 s in a run of its own. In CI the
-top-level build is the one that the test step makes, so the mutant step pays
-for the unit builds, the proofs and the rows.
+The whole table has not yet been run to its end in one ``make mutants-ci``
+here, so the time of that target on four cores is not known. Two such runs on
+cores 0 to 3 were stopped while they were still building the unchanged
+testbenches. The table was then run in two parts with the same runner,
+``python3 dv/mutants/run_mutants.py --jobs 4 --check --only <rows>``: first
+every row but those of ``track_unit`` and ``update_ctl_unit``, and then, once
+those two builds were done, M01 to M03, M33 and M36. The second part
+printed ``5 rows as recorded, 0 not`` after 307 s. When this section was last
+revised, the runner had reported 32 rows as the table records them (25
+killed and 5 proved equivalent, with M13 and M40 waived) and none otherwise,
+in 40 s to 516 s per row, proofs included. It reports in table order, and
+M27 held up the rest. Its copy had crashed with a bus error on reused objects
+and was being built again from scratch, as the runner does for a crash. The
+copies of M28, M29, M31, M32, M34, M35, M37 to M39, M43 and M44 had by then
+failed their tests (M43 and M44 with the pool checker's message), but the
+runner had not yet counted them, so their outcome in this run is not
+recorded here.
+
+The unchanged unit builds took 412 s (``fetch_unit``), 602 s
+(``cache_unit``), 294 s (``output_unit``), 375 s (``reduce_unit``), 1,141 s
+(``fp_units``), 537 s (``regs_unit``), 649 s (``assemble_unit``), 850 s
+(``queue_unit``), about 31 minutes (``track_unit``) and about 23 minutes
+(``update_ctl_unit``) on the loaded machine, and the default top-level build
+took 2,631 s in a run of its own. In CI the top-level build is the one that
+the test step makes, so the mutant step pays for the unit builds, the proofs
+and the rows.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
