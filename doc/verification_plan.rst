@@ -1269,17 +1269,32 @@ cores 0 to 3 were stopped while they were still building the unchanged
 testbenches. The table was then run in two parts with the same runner,
 ``python3 dv/mutants/run_mutants.py --jobs 4 --check --only <rows>``: first
 every row but those of ``track_unit`` and ``update_ctl_unit``, and then, once
-those two builds were done, M01 to M03, M33 and M36. The second part
-printed ``5 rows as recorded, 0 not`` after 307 s. When this section was last
-revised, the runner had reported 32 rows as the table records them (25
-killed and 5 proved equivalent, with M13 and M40 waived) and none otherwise,
-in 40 s to 516 s per row, proofs included. It reports in table order, and
-M27 held up the rest. Its copy had crashed with a bus error on reused objects
-and was being built again from scratch, as the runner does for a crash. The
-copies of M28, M29, M31, M32, M34, M35, M37 to M39, M43 and M44 had by then
-failed their tests (M43 and M44 with the pool checker's message), but the
-runner had not yet counted them, so their outcome in this run is not
-recorded here.
+those two builds were done, M01 to M03, M33 and M36. Together they ran every
+row once, and every row ended as the table records it.
+
+.. list-table:: The table run in two parts
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Part
+     - Time
+     - Runner's count
+   * - 39 rows (all but five)
+     - 1,703 s
+     - ``33 killed, 4 proved equivalent, 2 waived, 0 not killed`` and
+       ``39 rows as recorded, 0 not``
+   * - M01 to M03, M33, M36
+     - 307 s
+     - ``4 killed, 1 proved equivalent, 0 waived, 0 not killed`` and
+       ``5 rows as recorded, 0 not``
+
+Over the 44 rows that makes 37 killed, 5 proved equivalent, 2 waived and
+none not killed. The longest row was M27 (1,281 s), whose copy crashed with a
+bus error on reused objects and was built again from scratch, as the runner
+does for a crash. ``descriptor_read_error`` then killed it. M43 and M44 failed
+with the pool checker's message. Both parts ran on a machine whose load
+average stood near 50, so the times are well above what four free cores
+would give.
 
 The unchanged unit builds took 412 s (``fetch_unit``), 602 s
 (``cache_unit``), 294 s (``output_unit``), 375 s (``reduce_unit``), 1,141 s
