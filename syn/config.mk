@@ -22,17 +22,27 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFO
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 
 # Per-unit floorplans
-# The units have thousands of ports, and a die sized for the cells alone has
-# too few pin slots. A die whose pins fill every slot then fails global
-# routing at its edges, so each unit's die is sized to keep its pins at
-# about half of the slots, on two layers each way.
+# Most modules have thousands of port bits, and a die sized for the cells
+# alone has too few pin slots. A die whose pins fill every slot then fails
+# global routing at its edges, so pins go on two layers each way and the die
+# is sized to keep them at about half of the slots. Modules with a few
+# hundred port bits keep the platform's pin layers (M4 and M5), because with
+# pins on M6 and M7 as well the detailed router stalled in its first pass on
+# lg_fp_add_pipe's 2,600 cells.
+FEW_PORTS = lg_fp_add_pipe lg_fp_mul_pipe lg_reduce_lane lg_track_ring \
+            lg_track_pick lg_output_addr lg_output_stream lg_update_jobs
+ifeq ($(filter $(UNIT),$(FEW_PORTS)),)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
+endif
 
 # The job slots' copies of every job descriptor (job_info, 26,176 bits) are
-# ports of lg_queue, lg_index and lg_output. Their die follows from the pin
-# count alone, with pins one track apart.
-ifneq ($(filter $(UNIT),lg_queue lg_index lg_output),)
+# ports of these modules. Their die follows from the pin count alone, with
+# pins one track apart.
+JOB_INFO_PORTS = lg_queue lg_index lg_output lg_queue_jobs lg_queue_cmpl \
+                 lg_index_frame lg_index_stage lg_output_rec \
+                 lg_assemble_window lg_update_index
+ifneq ($(filter $(UNIT),$(JOB_INFO_PORTS)),)
 export DIE_AREA            = 0 0 360 360
 export CORE_AREA           = 2 2 358 358
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
@@ -42,6 +52,12 @@ else ifeq ($(UNIT),lg_regs)
 export CORE_UTILIZATION   ?= 12
 else
 export CORE_UTILIZATION   ?= 40
+endif
+
+# lg_track_entries is laid out with 64 of its 512 entries, because the full
+# array is far past the size the flow can lay out on these machines
+ifeq ($(UNIT),lg_track_entries)
+export VERILOG_TOP_PARAMS  = NUM_ENTRIES 64 ENTRY_W 6
 endif
 
 export PLACE_DENSITY      ?= 0.55
