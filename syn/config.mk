@@ -24,28 +24,30 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(P
 # Per-unit floorplans
 # Most modules have thousands of port bits, and a die sized for the cells
 # alone has too few pin slots. A die whose pins fill every slot then fails
-# global routing at its edges, so pins go on two layers each way and the die
-# is sized to keep them at about half of the slots. Modules with a few
-# hundred port bits keep the platform's pin layers (M4 and M5), because with
-# pins on M6 and M7 as well the detailed router stalled in its first pass on
-# lg_fp_add_pipe's 2,600 cells.
+# global routing at its edges, so such a die is sized to keep its pins at
+# about half of the slots, one track apart on the platform's pin layers (M4
+# and M5). Pins on M6 and M7 are used only where M4 and M5 cannot hold them,
+# because the detailed router stalls on them. With pins on M6 and M7 as well,
+# the first routing pass of lg_fp_add_pipe (2,400 cells, 101 pins) ran 17
+# minutes with its violations rising, and that of lg_reconf grew to 6.6 GB
+# and was stopped by the kernel.
 FEW_PORTS = lg_fp_add_pipe lg_fp_mul_pipe lg_reduce_lane lg_track_ring \
             lg_track_pick lg_output_addr lg_output_stream lg_update_jobs
 ifeq ($(filter $(UNIT),$(FEW_PORTS)),)
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
 # The job slots' copies of every job descriptor (job_info, 26,176 bits) are
 # ports of these modules. Their die follows from the pin count alone, with
-# pins one track apart.
+# pins on two layers each way.
 JOB_INFO_PORTS = lg_queue lg_index lg_output lg_queue_jobs lg_queue_cmpl \
                  lg_index_frame lg_index_stage lg_output_rec \
                  lg_assemble_window lg_update_index
 ifneq ($(filter $(UNIT),$(JOB_INFO_PORTS)),)
 export DIE_AREA            = 0 0 360 360
 export CORE_AREA           = 2 2 358 358
-export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
 else ifeq ($(UNIT),lg_reconf)
 export CORE_UTILIZATION   ?= 10
 else ifeq ($(UNIT),lg_regs)
