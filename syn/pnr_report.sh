@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Prints one line per module laid out, from its flow run in build/pnr/<module>:
-# cells, area, utilization, DRC count, unrouted nets and worst setup and
-# hold slack (ps) at each corner. A module without a complete run fails.
+# Layout summary of each module from its flow run in build/pnr/<module>
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"

@@ -1,5 +1,4 @@
-# Summary of one routed unit, run inside the flow (make run): cells, area,
-# utilization, unrouted nets and worst setup and hold slack at each corner
+# Summary of one routed module, run inside the flow (make run)
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
