@@ -26,11 +26,10 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(P
 # alone has too few pin slots. A die whose pins fill every slot then fails
 # global routing at its edges, so such a die is sized to keep its pins at
 # about half of the slots, one track apart on the platform's pin layers (M4
-# and M5). Pins on M6 and M7 are used only where M4 and M5 cannot hold them,
-# because the detailed router stalls on them. With pins on M6 and M7 as well,
-# the first routing pass of lg_fp_add_pipe (2,400 cells, 101 pins) ran 17
-# minutes with its violations rising, and that of lg_reconf grew to 6.6 GB
-# and was stopped by the kernel.
+# and M5). Pins on M6 and M7 are used only where M4 and M5 cannot hold them.
+# With pins on M6 and M7 as well, the first detailed routing pass of
+# lg_fp_add_pipe (2,400 cells, 101 pins) ran 17 minutes with its violations
+# rising, and on M4 and M5 alone it took 4 minutes.
 FEW_PORTS = lg_fp_add_pipe lg_fp_mul_pipe lg_reduce_lane lg_track_ring \
             lg_track_pick lg_output_addr lg_output_stream lg_update_jobs
 ifeq ($(filter $(UNIT),$(FEW_PORTS)),)
