@@ -22,26 +22,43 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFO
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 
 # Per-unit floorplans
-# The units have thousands of ports, and a die sized for the cells alone has
-# too few pin slots. A die whose pins fill every slot then fails global
-# routing at its edges, so each unit's die is sized to keep its pins at
-# about half of the slots, on two layers each way.
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
+# Most modules have thousands of port bits, and a die sized for the cells
+# alone has too few pin slots. A die whose pins fill every slot then fails
+# global routing at its edges, so such a die is sized to keep its pins at
+# about half of the slots, one track apart on the platform's pin layers (M4
+# and M5). Pins on M6 and M7 are used only where M4 and M5 cannot hold them.
+# With pins on M6 and M7 as well, the first detailed routing pass of
+# lg_fp_add_pipe (2,400 cells, 101 pins) ran 17 minutes with its violations
+# rising, and on M4 and M5 alone it took 4 minutes.
+FEW_PORTS = lg_fp_add_pipe lg_fp_mul_pipe lg_reduce_lane lg_track_ring \
+            lg_track_pick lg_output_addr lg_output_stream lg_update_jobs
+ifeq ($(filter $(UNIT),$(FEW_PORTS)),)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
 
 # The job slots' copies of every job descriptor (job_info, 26,176 bits) are
-# ports of lg_queue, lg_index and lg_output. Their die follows from the pin
-# count alone, with pins one track apart.
-ifneq ($(filter $(UNIT),lg_queue lg_index lg_output),)
+# ports of these modules. Their die follows from the pin count alone, with
+# pins on two layers each way.
+JOB_INFO_PORTS = lg_queue lg_index lg_output lg_queue_jobs lg_queue_cmpl \
+                 lg_index_frame lg_index_stage lg_output_rec \
+                 lg_assemble_window lg_update_index
+ifneq ($(filter $(UNIT),$(JOB_INFO_PORTS)),)
 export DIE_AREA            = 0 0 360 360
 export CORE_AREA           = 2 2 358 358
-export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
 else ifeq ($(UNIT),lg_reconf)
 export CORE_UTILIZATION   ?= 10
 else ifeq ($(UNIT),lg_regs)
 export CORE_UTILIZATION   ?= 12
 else
 export CORE_UTILIZATION   ?= 40
+endif
+
+# lg_track_entries is laid out with 64 of its 512 entries, because the full
+# array is far past the size the flow can lay out on these machines
+ifeq ($(UNIT),lg_track_entries)
+export VERILOG_TOP_PARAMS  = NUM_ENTRIES 64 ENTRY_W 6
 endif
 
 export PLACE_DENSITY      ?= 0.55
