@@ -593,6 +593,41 @@ its name and value, for example
      - zero (all four update job contexts free)
    * - ``u_index.lane_busy``
      - zero (no bag lane of lg_index holding a bag)
+   * - ``count``, ``walk_pending`` and ``wake_pending`` of
+       ``u_track.u_entries``
+     - zero (no waiter left on any of the 512 entries, no walk or wake to do)
+   * - ``u_track.u_walk.active_reg``, ``u_track.u_ring.run_done_reg``
+     - zero (no waiter walk running, no landing chunk released out of ring
+       order and still held)
+   * - ``lane_busy`` of ``u_assemble.u_window.g_lane[0..7]``
+     - zero (no window slot of any lane ready, ended, in delivery or counted)
+   * - ``pending_reg``, ``stage_valid_reg`` and ``ld_valid_reg`` of
+       ``u_assemble.u_land``
+     - zero (no entry with beats still to land or a landing to report)
+   * - ``u_assemble.u_deliver.ctx_valid_reg``
+     - zero (no row delivery in progress)
+   * - ``lane_active_reg``, ``lane_closing_reg``, ``lane_done_reg``,
+       ``recip_need_reg``, ``recip_active_reg`` and ``stage_valid_reg`` of
+       ``u_reduce``
+     - zero (all eight accumulator lanes free, no MEAN reciprocal owed and
+       the pipeline empty)
+   * - ``u_reduce.u_readout.state_reg``
+     - idle (0)
+   * - ``inflight_reg`` of every job slot in ``u_queue.u_jobs``
+     - zero, because ``queue_quiet`` reads the count of both slots of a
+       queue whether or not they hold a job
+   * - ``update_wait_reg`` and ``update_run_reg`` of ``u_queue.u_jobs``
+     - zero (no UPDATE job waiting or running)
+   * - ``abort_pending_reg`` and ``unstage_pending_reg`` of ``u_queue``
+     - zero (no abort or unstage still to be sent)
+   * - ``reserved_reg`` and ``outstanding_reg`` of ``u_queue.u_cmpl``
+     - zero (no completion record reserved or waiting for its write
+       response)
+   * - ``u_regs.tbl_refcnt``
+     - zero for both generation slots of all 64 tables (no job holds a
+       generation)
+   * - ``u_reconf.retiring_reg``
+     - zero (no old generation left waiting to retire)
 
 The names bound to the checker's ports are present in all four builds
 (``update_q_busy`` is tied to zero without lg_update). The last rows of the
