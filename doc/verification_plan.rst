@@ -630,9 +630,11 @@ its name and value, for example
      - zero (no old generation left waiting to retire)
 
 The names bound to the checker's ports are present in all four builds
-(``update_q_busy`` is tied to zero without lg_update). The last rows of the
-table are not in the architecture's list, so the checker reads them by their
-RTL names, which resolve upward into ``lg_top``. The cache and update
+(``update_q_busy`` is tied to zero without lg_update). The rows from
+``g_cache.u_cache.pending_reg`` down are not in the architecture's list, so
+the checker reads them by their RTL names, which resolve upward into
+``lg_top``. Those of lg_track, lg_assemble, lg_reduce, lg_queue, lg_regs and
+lg_reconf are present in every build. The cache and update
 registers exist only in the builds that have those units, so we read them in
 generate branches selected by ``LG_HAS_CACHE`` and ``LG_HAS_UPDATE``, and a
 build without the unit reports nothing for it. The check runs only at the
@@ -647,6 +649,40 @@ The checks of the cache fills, the update slots and job contexts and the
 index bag lanes have not yet been shown to fail on a planted leak in a copy
 of the RTL. So far they have only been seen to pass, in the top-level tests
 of ``make test-long`` listed under Long set.
+
+The reads of lg_track, lg_assemble, lg_reduce, lg_queue, lg_regs and
+lg_reconf were tried with an uncommitted copy of the checker that ORs a one
+into each of them when the simulation is given a plusarg, and records every
+one seen away from its idle value after reset. With the plusarg,
+``gather_fp32_basic`` failed with all of them in its message, from
+``u_track.u_entries.count has waiters left: entry 0: 1`` to
+``u_reconf.retiring_reg = 0000000000000001``. Without it, the tests below
+passed and saw these reads in use:
+
+.. list-table:: New pool reads seen in use, default build
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reads seen away from idle
+   * - ``gather_fp32_basic``
+     - waiter counts, walks, the ring, window lanes, landing, delivery, the
+       reduction lanes, pipeline and readout, job counts, record slots and
+       writes, reference counts
+   * - ``pool_modes``
+     - the same, and the MEAN reciprocals
+   * - ``update_sgd_repeated_rows``
+     - UPDATE job waiting and running, with the tracker, landing and record
+       reads
+   * - ``abort_all_queues``
+     - aborts pending, with every read of ``gather_fp32_basic`` and the
+       UPDATE job reads
+   * - ``activate_between_index_reads``
+     - a retiring generation, with every read of ``gather_fp32_basic``
+
+The pending wakes of ``u_track.u_entries`` and the pending unstages of
+``u_queue`` were not seen in use in these five tests.
+Leaks of these pools have not been planted in a copy of the RTL.
 
 ``haz_valid`` and ``q_job_busy`` were shown to take part with an uncommitted copy of the
 checker. With bit 2 of ``haz_valid`` forced high, ``gather_fp32_basic``,
@@ -704,20 +740,102 @@ and is reported as known without failing the run. ``dv/run_suite.py`` stops
 an entry after 3,600 seconds and ``dv/tests/run_tests.py`` stops a single
 simulation after 900 seconds, and either limit counts as a failure.
 
-The last run of ``make test-long JOBS=2`` on four cores shared with other
-builds (load average 28 to 47) did not finish. Both entries were stopped by
-the 3,600-second limit, so the run reported ``0 passed, 2 failed`` after 60
-minutes. In that hour ``fp_units_long`` only wrote its vector files and
-checked none of them. ``top_full`` finished 22 of its 80 tests. Of those, 21
-passed and ``wrr_weights_order`` was stopped by the 900-second limit at cycle
-9,760, before any check. The test runner went on after the entry was stopped
-and finished 12 more tests in the next 25 minutes. Eleven passed and
-``define_busy_then_retire`` was stopped by the same limit at cycle 13,955.
-The other 46 tests, the measurements among them, were not run. The FP run
-also went on and checked the adder, multiplier, max, BF16 rounding and divide
-vectors with no error before it was stopped. Its other vector files were not
-checked. The
-measurement tests were last run one by one (README, Measured results).
+The last run of the long set was made on the default build at ``-O0``, on
+five cores shared with other builds (load average 37 to 68). It was not made
+with ``make test-long`` itself, because there ``top_full`` needs far longer
+than the 3,600 seconds that ``dv/run_suite.py`` gives one entry. Its two
+entries were run directly instead, ``make -C dv/unit/fp test-long`` and
+``dv/tests/run_tests.py full --build default``. The top-level tests ran in
+one runner of two jobs for the runs without a measurement and one of a
+single job for the measurements (``--only``), with the limit on one
+simulation raised to 3,000 seconds (6,000 for the measurements).
+
+``fp_units_long`` passed in 89 minutes, vector files and builds included.
+
+.. list-table:: FP32 long vectors
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Vectors checked
+     - Errors
+   * - ``lg_fp_add``
+     - 1,000,909
+     - 0
+   * - ``lg_fp_mul``
+     - 1,000,910
+     - 0
+   * - ``lg_fp_max``
+     - 1,000,912
+     - 0
+   * - ``lg_fp_fp32_to_bf16``
+     - 1,250,072
+     - 0
+   * - ``lg_fp_div``
+     - 1,000,913
+     - 0
+   * - ``lg_fp_sqrt``
+     - 1,000,287
+     - 0
+   * - ``lg_convert``
+     - 199,995 chunks
+     - 0
+
+Of the 95 runs of ``top_full``, 69 were made before the release and all of
+them passed, with no hang and no data mismatch. The longest test without a
+measurement took 647 seconds (``row_straddles_beat_and_page``), so the
+900-second stops of ``wrr_weights_order`` and ``define_busy_then_retire`` in
+earlier runs came from the machine's load and not from the design (323 and
+363 seconds here). Every run used the pool checker with the reads added in
+this release (see Invariants).
+
+.. list-table:: Measurements of the last long run, default build
+   :header-rows: 1
+   :widths: 32 26 14 16 12
+
+   * - Test
+     - Figure
+     - Value
+     - Target
+     - Result
+   * - ``measure_bf16_throughput``
+     - ``row_beat_percent``
+     - 87.5 %
+     - at least 85 %
+     - passed
+   * - ``measure_activation_stall``
+     - ``activation_stall``
+     - 0 cycles
+     - at most 64 cycles
+     - passed
+   * - ``measure_abort_time``
+     - ``abort_cycles_max``
+     - 423 cycles
+     - at most 1,000 cycles
+     - passed
+   * - ``measure_int8_reduction``
+     - ``reduction_percent``
+     - 96.12 %
+     - at least 90 %
+     - passed
+
+These 22 tests were not reached in time: ``cache_abort_hit_copies``,
+``cache_row_spans``, ``hot_rows_oob_and_abort``, ``cache_each_outcome``,
+``invalidate_edge_ranges``, ``cache_fill_lands_in_sweep``,
+``cache_fills_meet_update_invalidations``, ``update_sgd_repeated_rows``,
+``update_adagrad_formats``, ``update_while_gather_in_flight``,
+``update_same_row_twice_gather_in_flight``,
+``update_straddle_slow_second_burst``, ``update_two_queues_same_rows``,
+``update_abort_with_gather_waiting``, ``update_read_and_write_errors``,
+``update_oob_modes``, ``update_repeated_row_order``,
+``update_four_slots_busy``, ``update_gather_random_mix``,
+``update_eight_slots_busy``, ``gather_meets_update_write`` and
+``relaxed_error_bound``. The measurements ``measure_int8_cached``,
+``measure_int8_uncached``, ``measure_bf16_cached`` and
+``measure_update_throughput`` were not run either, so their figures are
+those of the one-by-one runs in the README (Measured results), and
+``measure_int8_cached`` stays listed in ``dv/tests/known_failures.txt`` from
+its last run.
 
 Measurements
 ------------
