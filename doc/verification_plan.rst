@@ -781,13 +781,14 @@ simulation raised to 3,000 seconds (6,000 for the measurements).
      - 199,995 chunks
      - 0
 
-Of the 95 runs of ``top_full``, 69 were made before the release and all of
-them passed, with no hang and no data mismatch. The longest test without a
-measurement took 647 seconds (``row_straddles_beat_and_page``), so the
-900-second stops of ``wrr_weights_order`` and ``define_busy_then_retire`` in
-earlier runs came from the machine's load and not from the design (323 and
-363 seconds here). Every run used the pool checker with the reads added in
-this release (see Invariants).
+Of the 95 runs of ``top_full``, 92 finished before the release. 91 passed
+and ``measure_int8_cached`` failed as listed, with no hang and no data
+mismatch. The longest test without a measurement took 647 seconds
+(``row_straddles_beat_and_page``), so the 900-second stops of
+``wrr_weights_order`` and ``define_busy_then_retire`` in earlier runs came
+from the machine's load and not from the design (323 and 363 seconds here).
+Every run used the pool checker with the reads added in this release (see
+Invariants).
 
 .. list-table:: Measurements of the last long run, default build
    :header-rows: 1
@@ -818,24 +819,25 @@ this release (see Invariants).
      - 96.12 %
      - at least 90 %
      - passed
+   * - ``measure_int8_cached``
+     - ``cached_reduction_percent``
+     - 94.7 %
+     - at least 90 %
+     - met
+   * - ``measure_int8_cached``
+     - ``cached_minus_uncached_percent``
+     - -0.6
+     - at least 0
+     - failed (known)
 
-These 22 tests were not reached in time: ``cache_abort_hit_copies``,
-``cache_row_spans``, ``hot_rows_oob_and_abort``, ``cache_each_outcome``,
-``invalidate_edge_ranges``, ``cache_fill_lands_in_sweep``,
-``cache_fills_meet_update_invalidations``, ``update_sgd_repeated_rows``,
-``update_adagrad_formats``, ``update_while_gather_in_flight``,
-``update_same_row_twice_gather_in_flight``,
-``update_straddle_slow_second_burst``, ``update_two_queues_same_rows``,
-``update_abort_with_gather_waiting``, ``update_read_and_write_errors``,
-``update_oob_modes``, ``update_repeated_row_order``,
-``update_four_slots_busy``, ``update_gather_random_mix``,
-``update_eight_slots_busy``, ``gather_meets_update_write`` and
-``relaxed_error_bound``. The measurements ``measure_int8_cached``,
+Every run without a measurement finished (87 passed, 0 failed, in 86 minutes
+of the two-job runner after its 40-minute build). The measurements
 ``measure_int8_uncached``, ``measure_bf16_cached`` and
-``measure_update_throughput`` were not run either, so their figures are
-those of the one-by-one runs in the README (Measured results), and
-``measure_int8_cached`` stays listed in ``dv/tests/known_failures.txt`` from
-its last run.
+``measure_update_throughput`` did not finish in time, so their figures are
+those of the one-by-one runs in the README (Measured results).
+``measure_int8_cached`` failed again as listed in
+``dv/tests/known_failures.txt``, with the same figures as in its last run
+(94.70 % cached, 95.30 % with the cache off).
 
 Measurements
 ------------
