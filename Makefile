@@ -45,8 +45,10 @@ elab-%:
 test:
 	python3 dv/run_suite.py --set ci --jobs $(JOBS) $(if $(COV_FLAGS),--coverage --timeout 7200)
 
+# The full set's measurements take up to an hour each, so an entry may take
+# four hours here
 test-long:
-	python3 dv/run_suite.py --set long --jobs $(JOBS)
+	python3 dv/run_suite.py --set long --jobs $(JOBS) --timeout 14400
 
 # The CI sets on the coverage builds, then the check below. The table is
 # printed even when a test fails.

@@ -987,14 +987,18 @@ and 200,000 chunks through lg_convert, and ``top_full``, which runs the full
 set of ``dv/tests/tests.txt`` on the default build. The full set is the quick
 set with two more random mixes and the measurements below. A test that is
 known to fail is listed with its reason in ``dv/tests/known_failures.txt``
-and is reported as known without failing the run. ``dv/run_suite.py`` stops
-an entry after 3,600 seconds and ``dv/tests/run_tests.py`` stops a single
-simulation after 900 seconds, and either limit counts as a failure.
+and is reported as known without failing the run. For ``make test-long``,
+``dv/run_suite.py`` stops an entry after four hours and
+``dv/tests/run_tests.py`` stops a single simulation of the full set after
+6,000 seconds (900 seconds in the quick and reduced sets), and either limit
+counts as a failure.
 
 The last run of the long set was made on the default build at ``-O0``, on
 five cores shared with other builds (load average 37 to 68). It was not made
-with ``make test-long`` itself, because there ``top_full`` needs far longer
-than the 3,600 seconds that ``dv/run_suite.py`` gives one entry. Its two
+with ``make test-long`` itself, because there ``top_full`` then needed far
+longer than the 3,600 seconds that ``dv/run_suite.py`` gave one entry (the
+limits above were raised after this run, and ``make test-long`` has not been
+run with them). Its two
 entries were run directly instead, ``make -C dv/unit/fp test-long`` and
 ``dv/tests/run_tests.py full --build default``. The top-level tests ran in
 one runner of two jobs for the runs without a measurement and one of a

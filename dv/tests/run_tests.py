@@ -175,7 +175,8 @@ def main():
     parser.add_argument("--lint", action="store_true",
                         help="build, then fail on any Verilator -Wall warning of the build")
     parser.add_argument("--only", default=None, help="test names, separated by commas")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=None,
+                        help="wall-clock limit of one simulation in seconds (900, or 6000 for the full set)")
     parser.add_argument("--rtl-root", default=ROOT, help="tree that holds rtl/")
     parser.add_argument("--filelist", default=None, help="file list relative to the RTL tree")
     parser.add_argument("--out", default=None, help="build folder")
@@ -220,7 +221,9 @@ def main():
     failed = 0
     expected = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, binary, out, n, s, args.timeout, args.coverage)
+        # The measurements of the full set run for up to an hour each
+        timeout = args.timeout or (6000 if args.set == "full" else 900)
+        futures = [pool.submit(run_one, binary, out, n, s, timeout, args.coverage)
                    for n, s in tests]
         for future in futures:
             name, seed, good, text, spent = future.result()
