@@ -15,11 +15,11 @@ Targets missed
   indices on 256 hot rows) both figures meet the 90 % target, but the
   cached run of ``measure_int8_cached`` (seed 80) reaches 94.70 % against
   95.30 % for the same bags with the cache off, 0.6 points (434 cycles of
-  69,201) below it. ``measure_int8_uncached`` (seed 80) runs the other way,
-  95.21 % cached against 95.04 % with the cache off. Both ran with
-  ``dv/tests/run_tests.py full --only`` on the RTL before this release's
-  lg_update and tag RAM changes, and were not run again. Two design changes
-  brought the load from 87.7 % (cache on) and 89.4 % (cache off) to these
+  69,201) below it, the same figures on the released RTL as before.
+  ``measure_int8_uncached`` (seed 80) runs the other way, 95.21 % cached
+  against 95.04 % with the cache off, measured before this release's
+  lg_update and tag RAM changes (it did not finish in the long run of this
+  release). Two design changes brought the load from 87.7 % (cache on) and 89.4 % (cache off) to these
   figures: merges into landed entries, so a hot row still in the landing
   buffer serves new lookups with no fetch or copy, and cache copies at two
   beats per cycle. The copy-backlog rule (a row found while two hit copies
@@ -50,25 +50,30 @@ Targets missed
   (``dv/tests/cases/cover.py``) were added afterwards and have not been run
   with coverage.
 
-* ``make formal`` fails. Twice with ``FORMAL_JOBS=2`` on four loaded cores
-  (about 29 minutes each), 21 tasks passed and the full-size bounded checks
-  of lg_fetch_port and lg_track ran past the 840 seconds a task may take,
-  mostly while building their models. The lg_fetch_port check passed alone
-  in 506 seconds. Abort progress has no finished proof: its harness is kept
-  and skipped, because an unbounded run went past 20 minutes and a bounded
-  one stopped at frame 17. The tracker's waiter and entry-freeing properties
-  are not proved at a small size, because lg_track, lg_track_front and
-  lg_track_walk have no size parameters. The Murphi models and the track unit
-  test check these properties instead.
+* ``make formal`` passes (24 tasks) but its tracker proofs are shallow. They
+  are bounded from reset, and with every input free they stop at 12 cycles,
+  before the first entry is freed, so the entry-freeing properties rest on the
+  track unit test's concurrent assertions. The 20-cycle abort and walk bounds
+  under fair inputs are proved only for an abort or a lookup in the first two
+  cycles, and the tightest abort bound is not known (12 cycles failed, 16
+  passed 21 steps before the run was stopped). lg_fetch_port has no finished
+  abort-progress proof (it stalls at frame 18) and no unbounded ID-pool
+  proof. Both are in ``make formal-full``, which fails and is outside CI.
+  Abort progress of the other units that hold a queue's resources (lg_index,
+  lg_assemble, lg_reduce, lg_output, lg_cache, lg_update) has no proof. The
+  verification plan (Formal proofs) lists what each proof covers.
 
-* ``make pnr`` has not finished on any unit of this release. lg_reconf
-  (9,451 cells) was placed, passed CTS with no setup violation after 473
-  hold buffers and was globally routed with no overflow, and its detailed
-  routing was still running at release, so its DRC count and final slacks
-  are not known. The other eleven units have not been run with the current
-  configuration and SDC. lg_regs (44,101 cells) is past the 40,000-cell
-  limit and has no reduced size yet. lg_fp_add was laid out to the end
-  before this release, with +1,152 ps worst setup slack.
+* ``make pnr`` has laid out four modules to the end, each clean
+  (lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr and lg_output_stream, in
+  the README). lg_reconf passed CTS with 362 hold buffers and global routing
+  with no overflow, but its first detailed-routing pass left 3,480
+  violations at a 6.7 GB peak, and an earlier attempt was stopped by the
+  kernel's out-of-memory killer. About 5,000 of its 13,359 cells sit within
+  5 um of the die edge, which may crowd its routing; a larger die or
+  ``DONT_BUFFER_PORTS=1`` has not been tried. The other 47 modules of
+  ``syn/pnr_units.txt`` have not been laid out, and the die sizes of the
+  modules that carry the job descriptors are not checked. This is the
+  second attempt at the layouts.
 
 Design limits
 -------------
@@ -128,37 +133,43 @@ Checks not run or not met
   (``SYNTH_HIERARCHICAL=1``), so no optimization crosses them. It has not been
   synthesized flat on the released RTL, because ABC was stopped by the kernel
   at 8 GB and at 11 GB in the two flat runs made beside other work.
-* ``make gate-reset`` and ``make gate-test`` (outside CI) ran on netlists
-  of lg_reconf, lg_regs, lg_assemble and lg_cache, alone and inside the RTL
-  of the rest, made from the RTL before this release's address resets and
-  tag RAM change. The whole engine was not simulated as one netlist, because
-  its compile is estimated at about 7.7 GB, more than could be used beside
-  the other runs. The other eight units' netlists have not been checked at
-  the gate level. The results are in the verification plan (Gate level).
-* ``lg_pool_chk`` reads, at the end of every top-level test, the tracker,
-  landing chunks, read nodes and IDs, index blocks and staging entries,
-  lg_index's bag lanes, every unit's queue-busy bits, the write-hazard table,
-  the job slots, ``queue_q_busy``, ``lane_bank_idle``, and in the builds that
-  have them the cache's fill-pending ways, fill entries and validate queue
-  and the update slots, their hazards and job contexts. The checks added in
-  this release have not been shown to fail on a planted leak, because the
-  planted copies did not finish building. A leaked update slot also holds up
-  its job, so the watchdog would end such a test before the end-of-test
-  check. A pool lost before a reset in mid-test is not seen.
-* Of the 40 mutant rows, 35 are killed by their unit tests in ``make
-  mutants-ci`` with the runner that tells a crash from a kill (the release's
-  ``.ci/run``), M01, M12 and M30 are proved equivalent, and M13 and M40 are
-  waived with their reasons. The M30 proof assumes that ``bag_done`` names
-  only a valid job slot. The output checker asserts this in simulation
-  (``a_bag_done_slot``), and no proof covers it. ``make mutants-eqy`` was
-  not run again on the released RTL.
-* ``make test-long`` has not completed as a whole. On a loaded machine both
-  of its entries stopped at the suite's one-hour limit. 34 of the 80 tests of
-  the full set finished, 32 passed, and ``wrr_weights_order`` and
-  ``define_busy_then_retire`` were stopped by the 900-second wall-clock limit
-  before any check. The FP vector run checked its add, multiply, max,
-  BF16 and divide vectors with no error. The measurements were run one by one
-  (README, Measured results).
+* The whole engine has not been simulated as one netlist at the gate level.
+  Both Icarus compiles of its 2,942,198 cells were stopped near 6 GB when the
+  shared machine ran out of memory (about 7 to 8.5 GB is needed), so ``make
+  gate-reset`` and ``make gate-test`` without ``GATE_MIX`` have not passed.
+  The mixed runs cover lg_top, lg_reduce, lg_reconf, lg_regs, lg_convert and
+  lg_track in both the reset check and the case. lg_update, lg_assemble,
+  lg_queue, lg_cache, lg_output, lg_fetch and lg_index have not been
+  simulated at the gate level on this release's netlists.
+* ``lg_pool_chk`` reads, at the end of every top-level test, the pools of
+  every unit: tracker entries, waiter counts, walks and wakes, landing chunks
+  and the window, delivery and reduction lanes, read nodes and IDs, index
+  blocks, staging entries and bag lanes, the job slots with their in-flight
+  counts and completion records, the generation reference counts, the
+  write-hazard table, and in the builds that have them the cache's
+  fill-pending ways and the update slots and contexts. Two planted leaks
+  (mutant rows M43 and M44, a weight block of lg_index and a stream count of
+  lg_fetch) show that its end-of-test check fails. Its reads of cache fills,
+  update slots, job contexts and bag lanes have not been shown to fail on a
+  planted leak, because a one-line leak there trips another checker or stops
+  the test first. Pending wakes and unstages were never seen active in the
+  five tests that were traced. A pool lost before a reset in mid-test is not
+  seen.
+* The mutant table has 44 rows, and ``make mutants-ci`` runs all of them:
+  37 are killed, M01, M12, M30, M41 and M42 are proved equivalent, and M13
+  and M40 are waived with their reasons. The M30 proof assumes that
+  ``bag_done`` names only a valid job slot, which the output checker asserts
+  in simulation (``a_bag_done_slot``) and no proof covers, and the M01
+  entries proof runs at four entries.
+* ``make test-long`` has not been run to the end as one target. Its two
+  entries were run directly on the released RTL: ``fp_units_long`` passed
+  (about a million vectors per FP32 unit, 0 errors), and 92 of the 95 runs of
+  the full set finished, 91 passed and ``measure_int8_cached`` failed as
+  listed. ``measure_int8_uncached``, ``measure_bf16_cached`` and
+  ``measure_update_throughput`` did not finish before the run was stopped.
+  No run hung and no result mismatched. The limits of ``make test-long``
+  were raised afterwards (four hours an entry, 6,000 seconds a simulation of
+  the full set), which the full set needs on a loaded machine.
 * A top-level test run is stopped after 900 seconds of wall-clock time. With
   the machine loaded far beyond its cores (a load average of about 40), tests
   such as ``pause_two_deep_backlogs`` can run past that limit. They pass in a
@@ -169,6 +180,14 @@ Checks not run or not met
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.
+* A few rules of the interface specification have no top-level check. The
+  write IDs of GATHER results (0) and error records (1) are not compared,
+  because ``check.py`` reads only the IDs of completion records and UPDATE
+  writes. A TBL_CMD write while a command is pending is not tried, because
+  how long a command stays pending is not specified. The testbench ties
+  AWPROT and ARPROT to zero and makes no register write in the first cycle
+  after reset. The 16-bit ring indices are never run past 65,535, and no
+  case reaches a DEFINE that must first report a pending retirement.
 * In CI the reduced builds run the tests whose path differs for them
   (``dv/tests/tests.txt``). The three abort cases of aborts run together
   (``abort_all_queues``, ``abort_wait_write_shared``,

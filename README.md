@@ -56,7 +56,9 @@ What works in this release, each shown by the tests named in
   queues, up to all 16 written back to back, run together, and each queue
   reports ABORTED as soon as its own resources are free.
 
-Open points are in `doc/known_issues.rst`.
+Every rule of the interface specification that can be seen at the ports is
+listed in the verification plan (Features and tests) with the top-level cases
+that check it. Open points are in `doc/known_issues.rst`.
 
 ## Builds
 
@@ -93,10 +95,11 @@ SymbiYosys with yices and bitwuzla, and Verible. Parallel jobs follow
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-check` |
 | `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit or on a run without data |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
-| `make formal` | SymbiYosys proofs at small sizes of the FIFOs, arbiters, table reference counts, lg_fetch_port's ID pool and the tracker (see the known issues) |
-| `make mutants` | deliberate one-line faults, each against its test |
-| `make mutants-ci` | the faults of every unit whose tests pass in CI, each of which must be killed |
-| `make mutants-eqy` | eqy proofs in `dv/mutants/eqy` of the faults the table marks equivalent |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, and the tracker's abort progress bounded under fair inputs (24 tasks) |
+| `make formal-full` | the full-size bounded runs and the proofs that do not finish yet (outside CI, fails today) |
+| `make mutants` | the whole mutant table: each fault against its test and the proof of each row marked equivalent |
+| `make mutants-ci` | the same, failing unless every row ends as the table records and at most two are waived, and printing the counts |
+| `make mutants-eqy` | the equivalence proofs alone, from `dv/mutants/eqy` or the `make formal` tasks a row names |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
 | `make gate-reset`, `make gate-test` | the synthesized netlists in Icarus from an all-X start: the reset check and the case `gate_gather_update` against the reference model (outside CI) |
 
@@ -143,14 +146,17 @@ CI.
 
 Figures are measured by the make target named, with the memory model at a
 fixed 200-cycle read latency where a throughput is given. The `make
-test-long` figures were measured by running its measurement tests on their
-own (`python3 dv/tests/run_tests.py full --build default --only <tests>`),
-because `make test-long` as a whole has not been run to the end (see
-`doc/known_issues.rst`). The UPDATE figures were measured on the released
-lg_update. The other throughput and abort figures were measured before the
-last four changes of this release (Adagrad overlap in lg_update, the shared
-cache tag RAM, an abort that skips the lane in readout and the reset port
-addresses) and were not measured again.
+test-long` figures come from its entries run directly on the released RTL
+(`python3 dv/tests/run_tests.py full --build default`, with the measurements
+one job at a time), because `make test-long` itself has not been run to the
+end (see `doc/known_issues.rst`). That run measured `measure_bf16_throughput`,
+`measure_activation_stall`, `measure_abort_time`, `measure_int8_reduction`
+and `measure_int8_cached` again. `measure_update_throughput` was measured on
+the released lg_update in an earlier run. `measure_bf16_cached` and
+`measure_int8_uncached` did not finish in that run, so their figures were
+measured before four changes of this release (Adagrad overlap in lg_update,
+the shared cache tag RAM, an abort that skips the lane in readout and the
+reset port addresses).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -166,7 +172,6 @@ addresses) and were not measured again.
 | Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
 | UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
-| lg_fp_add, placed and routed at 2.5 ns on ASAP7 | no negative slack | +1,152 ps worst setup slack | `make pnr` |
 | Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,942,464 cells, 508,858 um^2 of cells and macros, 266 macros; no failing endpoint, worst unit slack +403 ps (lg_index), lg_assemble +565 ps, lg_reduce +796 ps | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed in
@@ -229,17 +234,38 @@ arrays stay in flops because the RAM wrappers map only arrays over 4,096
 bits, and a macro would save little or nothing: lg_queue's upper descriptor
 half (16 x 192 bits) and lg_track's span RAM (512 x 6 bits).
 
-`make gate-reset` and `make gate-test` simulate the netlists in Icarus
-Verilog from an all-X start. On netlists of the RTL before this release's
-port address resets and tag RAM change, lg_reconf, lg_regs and lg_assemble
-left reset with every watched output known from the first reset cycle
-(`make gate-reset GATE_UNIT=<unit>`), and the case `gate_gather_update`
-passed its 50 checks in 780 cycles with lg_cache's or lg_reconf's netlist
-inside the RTL of the rest (`make gate-test GATE_MIX=<unit>`). The port
-addresses were X until their first request, in the RTL as well. They are now
-reset, and `make gate-reset GATE_RTL=1` passes. The whole engine has not been
-simulated as one netlist, and `make pnr` has not yet laid out a unit of this
-release to the end (see `doc/known_issues.rst`).
+`make gate-reset` and `make gate-test` simulate the synthesized netlists in
+Icarus Verilog from an all-X start, with cell models built from the ASAP7
+Liberty functions, and share one Icarus build. On this release's netlists,
+lg_convert and lg_track, and separately lg_top, lg_reduce, lg_reconf and
+lg_regs, ran inside the RTL of the rest (`make gate-test GATE_MIX="..."`).
+Each group left reset with every watched output known, and every valid,
+ready and interrupt output low, from the first reset cycle, and passed the
+50 checks of `gate_gather_update` with a dump identical to the RTL run's.
+The whole engine has not been simulated as one netlist, because its compile
+needs about 7 to 8.5 GB and both attempts were stopped near 6 GB on the shared
+machine. lg_update, lg_assemble, lg_queue, lg_cache, lg_output, lg_fetch and
+lg_index have not been simulated at the gate level on this release's
+netlists. The verification plan (Gate level) gives the time and memory of
+every run.
+
+`make pnr` lays out the engine module by module with the stock OpenROAD flow
+on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
+corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
+so they are laid out as the sub-units in `syn/pnr_units.txt` without their
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Four
+modules have been laid out to the end, each with every net routed and no DRC
+violation (`syn/pnr_report.sh`, slacks in ps):
+
+| Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | Wall time |
+|---|---:|---:|---:|---|---|---:|
+| lg_fp_add_pipe | 2,385 | 307 | 42 % | +1,125.8 / +46.0 | +1,570.5 / +22.8 | 923 s |
+| lg_fp_mul_pipe | 5,184 | 636 | 41 % | +429.6 / +46.7 | +1,246.6 / +22.3 | 2,525 s |
+| lg_output_addr | 7,908 | 1,059 | 43 % | +862.2 / +49.1 | +1,726.0 / +19.5 | 2,503 s |
+| lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
+
+lg_reconf and the other 47 modules of the list are not laid out yet (see
+`doc/known_issues.rst`).
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
