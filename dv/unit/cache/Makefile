@@ -5,10 +5,14 @@ $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_sp.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_cache_fill.v $(RTL)/lg_cache_data.v $(RTL)/lg_cache.v
-TESTS := skew same_set span r24 inv_range inv_race define uinv slverr orphan pass backlog hot_rate refill
+TESTS := skew same_set span r24 inv_range inv_race define uinv fill_uinv slverr orphan pass backlog hot_rate refill
 SEEDS ?= 1 2
 
 CHK   := $(ROOT)/dv/checkers/lg_cache_chk.sv $(ROOT)/dv/checkers/lg_cache_bind.sv
+# Coverage builds also count the cache cover points of the verification plan
+ifeq ($(COVERAGE),1)
+CHK   += $(ROOT)/dv/checkers/lg_cover_cache_chk.sv cover_bind.sv
+endif
 
 include ../verilator.mk
 VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt

@@ -902,6 +902,57 @@ module tb_cache;
         drain();
     endtask
 
+    // Fill records that leave in the cycle an update invalidation of their
+    // set is in S2. The fill must not validate its line there, because the
+    // invalidation clears only the records still queued.
+    longint fill_meets_uinv = 0;
+
+    always @(posedge clk) begin
+        if (rst_n && u_dut.val_valid && u_dut.val_ok && !u_dut.sweep_busy && u_dut.s2_uinv
+            && u_dut.s2_set_reg == u_dut.val_set) begin
+            fill_meets_uinv++;
+        end
+    end
+
+    // Misses keep filling one set while updates of rows of that set
+    // invalidate it. Some updated rows are also looked up, so a stale line
+    // left behind would be copied and caught by the beat check.
+    task automatic t_fill_uinv();
+        int set = $urandom_range(0, 127);
+        longint rows[48];
+        int j;
+        bit looking = 1'b1;
+        lat_min = 10;
+        lat_max = 40;
+        for (int i = 0; i < 48; i++) rows[i] = row_in_set(12, 1'b0, set, i);
+        fork
+            begin
+                for (int i = 0; i < 3000; i++) begin
+                    void'(issue(12, 1'b0, rows[$urandom_range(0, 39)]));
+                    if ((i % 16) == 15) begin
+                        while (stim.size() > 8) @(posedge clk);
+                    end
+                end
+                while (stim.size() > 0) @(posedge clk);
+                looking = 1'b0;
+            end
+            while (looking) begin
+                update_row(12, 1'b0, rows[$urandom_range(24, 47)]);
+            end
+        join
+        drain();
+
+        // Every row once more, now that all writes are done
+        for (int i = 0; i < 48; i++) begin
+            j = issue(12, 1'b0, rows[i]);
+            wait_id(j);
+        end
+        drain();
+        $display("fill records leaving beside an invalidation of their set: %0d", fill_meets_uinv);
+        checks++;
+        if (fill_meets_uinv == 0) error("no fill record left in the cycle of an update invalidation of its set");
+    endtask
+
     // A fill that gets SLVERR leaves its line invalid
     task automatic t_slverr();
         int j;
@@ -1106,6 +1157,7 @@ module tb_cache;
             "define":    t_define();
             "inv_race":  t_inv_race();
             "uinv":      t_uinv();
+            "fill_uinv": t_fill_uinv();
             "slverr":    t_slverr();
             "orphan":    t_orphan();
             "pass":      t_pass();
