@@ -115,6 +115,82 @@ def abort_each_lane_state(seed):
 
 
 @case
+def abort_stopped_and_freed_lanes(seed):
+    # Two lane states that only last while a lane waits after its bag has
+    # stopped. In the first rounds the first bag of queue 1 ends on an OOB
+    # index at position 1. Its first index block comes back fast and the
+    # next one, read at the same time, takes 500 to 560 cycles, so the lane
+    # stays busy long after its error record is taken. In the last rounds
+    # every other bag reads a row that returns SLVERR, which stops its lane,
+    # and the write port takes few beats while 2 KB results leave, so the
+    # stopped lanes wait for the output engine to take their records.
+    # Queue 1 is aborted in the middle of every round.
+    c = Case("abort_stopped_and_freed_lanes", seed)
+    c.cfg(rd_lat_min=20, rd_lat_max=60)
+    c.standard_start(queues=(0, 1))
+    c.table(0, gen=1, fmt="FP32", dim=64, rows=512)
+    c.activate(0, 1)
+    wide = c.table(1, gen=1, fmt="FP32", dim=512, rows=256)
+    c.activate(1, 1)
+    for row in range(200, 208):
+        c.row_error(wide, row, ref.RESP_SLVERR)
+
+    # Slow second index block behind an early OOB end
+    block = 256
+    length = 320
+    for delay in (200, 300, 400):
+        bags = []
+        for _ in range(16):
+            bag = [c.rng.randrange(512) for _ in range(length)]
+            bag[1] = 512 + c.rng.randrange(100)
+            bags.append(bag)
+        c.skip_to(PAGE)
+        first = c.next_address
+        for i in range(len(bags)):
+            start = first + 4 * length * i
+            c.line("lat_range", start, start + block, 20, 40)
+        c.line("lat_range", first, first + 4 * length * len(bags), 500, 560)
+        victim = c.submit(1, 0, bags, oob="ERROR", order="RELAXED")
+        victim.may_abort = True
+        c.line("wait_ar", first, first + block, 100000)
+        c.delay(delay)
+        c.abort(1)
+        c.line("lg_queue_resume", 1)
+        c.wait()
+
+    # Lanes stopped by a row error, records queued behind slow result writes
+    for number in range(4):
+        c.submit(0, 0, c.random_bags(512, 16, 4, 12))
+        bags = []
+        for i in range(24):
+            bag = [c.rng.randrange(200)]
+            if i % 2:
+                bag.append(200 + c.rng.randrange(8))
+            bags.append(bag)
+        c.cfg(w_stall=70)
+        victim = c.submit(1, 1, bags, order=("STRICT", "RELAXED")[number % 2])
+        victim.may_abort = True
+        c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
+        c.delay(200 + 100 * number)
+        c.abort_start(1)
+        c.delay(20)
+        c.cfg(w_stall=0)
+        c.abort_wait(1)
+        c.line("lg_queue_resume", 1)
+        c.wait()
+
+    # Both queues run new work after the last RESUME
+    for q in (0, 1):
+        c.submit(q, 0, c.random_bags(512, 8, 1, 6))
+    c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    c.refcounts_zero(0)
+    c.refcounts_zero(1)
+    c.end()
+    return c
+
+
+@case
 def abort_stream_buffer_full(seed):
     # The sink stalls for good while queue 0's 16-beat packets fill the
     # stream buffer, so queue 1's finished stream bags cannot start to leave.
