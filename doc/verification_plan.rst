@@ -2125,6 +2125,11 @@ generate loop into one point, so every combination is written out.
 ``get_coverage()`` returns 0 in Verilator, and the report reads the counts
 from the merged data instead.
 
+``lg_cover_cache_chk`` is also bound to lg_cache in the coverage build of the
+cache unit testbench (``dv/unit/cache/cover_bind.sv``). The report counts a
+point by its label and checker file, so the unit runs add to the same points
+as the top-level runs.
+
 .. list-table:: Cover points
    :header-rows: 1
    :widths: 36 64
@@ -2186,6 +2191,38 @@ from the merged data instead.
    * - ``c_fill_dropped_by_update``
      - A good fill lands in the same cycle as an update invalidation of its
        set and is dropped.
+
+A few points need two events in exactly the same cycle or a lane held in a
+short state, and each has a test written for it:
+
+.. list-table:: Tests aimed at the rare cover points
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover property
+     - Test
+   * - ``c_abort_lane_record_taken``
+     - ``abort_stopped_and_freed_lanes``, first three rounds. The first bag
+       of queue 1 ends on an OOB index at position 1 while its second index
+       block takes 500 to 560 cycles, and the queue is aborted 200 to 400
+       cycles after the first block is requested.
+   * - ``c_abort_lane_stopped``
+     - ``abort_stopped_and_freed_lanes``, last four rounds. Every other bag
+       reads a row that returns SLVERR, which stops its lane, while the
+       write port holds off WREADY in 70 % of cycles under 2 KB results, so
+       the output engine is late to take the error records.
+   * - ``c_fill_dropped_by_update``
+     - The cache unit test ``fill_uinv``. Lookups of 40 rows of one set keep
+       fills of that set leaving while updates of 24 rows of the same set
+       (16 of them also looked up) invalidate it. The test counts the fill
+       records that leave in the cycle of an invalidation of their set and
+       fails if there are none.
+
+Note that an OOB index ends a bag in the index lane (``ended_reg``) and
+never stops it. Only a row read error selected in lg_assemble, or an abort,
+sets ``stopped_reg``. The top-level case
+``cache_fills_meet_update_invalidations`` was written for
+``c_fill_dropped_by_update`` but did not hit it in its last coverage run.
 
 Results
 ~~~~~~~
