@@ -122,8 +122,8 @@ def abort_stopped_and_freed_lanes(seed):
     # next one, read at the same time, takes 500 to 560 cycles, so the lane
     # stays busy long after its error record is taken. In the last rounds
     # every other bag reads a row that returns SLVERR, which stops its lane,
-    # and the write port takes few beats while 2 KB results leave, so the
-    # stopped lanes wait for the output engine to take their records.
+    # and the write port is slowed, so the stopped lanes wait for the output
+    # engine to take their records.
     # Queue 1 is aborted in the middle of every round.
     c = Case("abort_stopped_and_freed_lanes", seed)
     c.cfg(rd_lat_min=20, rd_lat_max=60)
@@ -158,8 +158,12 @@ def abort_stopped_and_freed_lanes(seed):
         c.line("lg_queue_resume", 1)
         c.wait()
 
-    # Lanes stopped by a row error, records queued behind slow result writes
+    # Lanes stopped by a row error, records queued behind a slow write port.
+    # AW is refused outright in even rounds, so the first record the output
+    # engine picks holds it, and WREADY is held off in 70 % of cycles in odd
+    # rounds, so every 2 KB result takes about a hundred cycles.
     for number in range(4):
+        knob = ("aw_stall", "w_stall")[number % 2]
         c.submit(0, 0, c.random_bags(512, 16, 4, 12))
         bags = []
         for i in range(24):
@@ -167,14 +171,14 @@ def abort_stopped_and_freed_lanes(seed):
             if i % 2:
                 bag.append(200 + c.rng.randrange(8))
             bags.append(bag)
-        c.cfg(w_stall=70)
-        victim = c.submit(1, 1, bags, order=("STRICT", "RELAXED")[number % 2])
+        c.cfg(**{knob: (100, 70)[number % 2]})
+        victim = c.submit(1, 1, bags, order=("STRICT", "RELAXED")[number // 2])
         victim.may_abort = True
         c.line("wait_ar", victim.job.idx_base, victim.job.idx_base + 64, 100000)
-        c.delay(200 + 100 * number)
+        c.delay(300)
         c.abort_start(1)
-        c.delay(20)
-        c.cfg(w_stall=0)
+        c.delay(40)
+        c.cfg(**{knob: 0})
         c.abort_wait(1)
         c.line("lg_queue_resume", 1)
         c.wait()
