@@ -2208,9 +2208,11 @@ short state, and each has a test written for it:
        cycles after the first block is requested.
    * - ``c_abort_lane_stopped``
      - ``abort_stopped_and_freed_lanes``, last four rounds. Every other bag
-       reads a row that returns SLVERR, which stops its lane, while the
-       write port holds off WREADY in 70 % of cycles under 2 KB results, so
-       the output engine is late to take the error records.
+       reads a row that returns SLVERR, which stops its lane. The write port
+       refuses AW (two rounds) or holds off WREADY in 70 % of cycles under
+       2 KB results (two rounds), so the output engine is late to take the
+       error records. The queue is aborted 300 cycles after the job's first
+       index read.
    * - ``c_fill_dropped_by_update``
      - The cache unit test ``fill_uinv``. Lookups of 40 rows of one set keep
        fills of that set leaving while updates of 24 rows of the same set

@@ -123,8 +123,7 @@ def abort_stopped_and_freed_lanes(seed):
     # stays busy long after its error record is taken. In the last rounds
     # every other bag reads a row that returns SLVERR, which stops its lane,
     # and the write port is slowed, so the stopped lanes wait for the output
-    # engine to take their records.
-    # Queue 1 is aborted in the middle of every round.
+    # engine to take their records. Queue 1 is aborted in every round.
     c = Case("abort_stopped_and_freed_lanes", seed)
     c.cfg(rd_lat_min=20, rd_lat_max=60)
     c.standard_start(queues=(0, 1))
