@@ -612,7 +612,7 @@ module tb_cache;
     // Update of one row as lg_update runs it: the hazard take marks the
     // row's entries no-fill and holds new lookups, the write follows once
     // they have landed, then the line is invalidated and the hazard released.
-    task automatic update_row(int table_id, bit slot, longint row);
+    task automatic update_row(int table_id, bit slot, longint row, int gap_min = 5, int gap_max = 30);
         key_t key = make_key(table_id, slot, row);
         bit busy;
         @(posedge clk);
@@ -629,7 +629,7 @@ module tb_cache;
             end
         end while (busy);
         write_now[key] = (write_now.exists(key) ? write_now[key] : 0) + 1;
-        wait_cycles($urandom_range(5, 30));
+        wait_cycles($urandom_range(gap_min, gap_max));
         uinv_valid <= 1'b1;
         uinv_table <= 6'(table_id);
         uinv_slot  <= slot;
@@ -936,8 +936,11 @@ module tb_cache;
                 while (stim.size() > 0) @(posedge clk);
                 looking = 1'b0;
             end
+            // Half the invalidations follow the landing within four cycles,
+            // while the row's own fill record may still be queued
             while (looking) begin
-                update_row(12, 1'b0, rows[$urandom_range(24, 47)]);
+                if ($urandom_range(0, 1)) update_row(12, 1'b0, rows[$urandom_range(24, 47)]);
+                else update_row(12, 1'b0, rows[$urandom_range(24, 47)], 0, 4);
             end
         join
         drain();
