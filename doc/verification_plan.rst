@@ -2216,7 +2216,8 @@ short state, and each has a test written for it:
    * - ``c_fill_dropped_by_update``
      - The cache unit test ``fill_uinv``. Lookups of 40 rows of one set keep
        fills of that set leaving while updates of 24 rows of the same set
-       (16 of them also looked up) invalidate it. The test counts the fill
+       (16 of them also looked up) invalidate it. Half the invalidations
+       follow the row's landing within four cycles. The test counts the fill
        records that leave in the cycle of an invalidation of their set and
        fails if there are none.
 
@@ -2225,6 +2226,14 @@ never stops it. Only a row read error selected in lg_assemble, or an abort,
 sets ``stopped_reg``. The top-level case
 ``cache_fills_meet_update_invalidations`` was written for
 ``c_fill_dropped_by_update`` but did not hit it in its last coverage run.
+
+No test tells the same-cycle drop from its absence. With the drop taken out of
+a copy of lg_cache, all 30 cache unit runs still passed, and so did
+``fill_uinv`` with seeds 1 to 6 once it sent invalidations within four cycles
+of the landing. We expect this,
+because the tag match of an update invalidation also covers pending lines and
+its clear takes priority over the validate, so a fill of the updated row is
+dropped either way. The drop only affects fills of other rows of that set.
 
 Results
 ~~~~~~~
