@@ -180,6 +180,14 @@ Checks not run or not met
 * The activation-stall figure compares the longest gap between one queue's
   row reads after an activation with the same before it, so it shows only
   that an activation adds no visible stall.
+* No test tells lg_cache's drop of a fill that leaves in the cycle of an
+  update invalidation of its set (``val_good``) from its absence. With the
+  drop taken out of a copy of lg_cache, every cache unit run still passed,
+  ``fill_uinv`` included. We believe the drop is only conservative, because
+  an update invalidation's tag match also covers pending lines and its clear
+  takes priority over the validate. The point ``c_fill_dropped_by_update`` is
+  hit by the unit test ``fill_uinv`` only, and the top-level case
+  ``cache_fills_meet_update_invalidations`` does not hit it.
 * A few rules of the interface specification have no top-level check. The
   write IDs of GATHER results (0) and error records (1) are not compared,
   because ``check.py`` reads only the IDs of completion records and UPDATE
