@@ -65,15 +65,17 @@ Targets missed
 
 * ``make pnr`` has laid out five modules to the end, each clean
   (lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
-  lg_reduce_lane, in the README). lg_reconf passed CTS with 362 hold buffers and global routing
-  with no overflow, but its first detailed-routing pass left 3,480
-  violations at a 6.7 GB peak, and an earlier attempt was stopped by the
-  kernel's out-of-memory killer. About 5,000 of its 13,359 cells sit within
-  5 um of the die edge, which may crowd its routing; a larger die or
-  ``DONT_BUFFER_PORTS=1`` has not been tried. The other 46 modules of
-  ``syn/pnr_units.txt`` have not been laid out, and the die sizes of the
-  modules that carry the job descriptors are not checked. This is the
-  second attempt at the layouts.
+  lg_reduce_lane, in the README). lg_reconf passed CTS with 362 hold buffers
+  and global routing with no overflow, but its first detailed-routing pass
+  left 3,480 violations at a 6.7 GB peak, and an earlier attempt was stopped
+  by the kernel's out-of-memory killer. About 5,000 of its 13,359 cells sit
+  within 5 um of the die edge, which may crowd its routing. A larger die or
+  ``DONT_BUFFER_PORTS=1`` has not been tried. lg_output_pack went the same
+  way, with 5,139 violations at 80 % of its first detailed-routing pass when
+  the run reached the 6 GB memory limit it was given beside the CI run. The
+  other 45 modules of ``syn/pnr_units.txt`` have not been laid out, and the
+  die sizes of the modules that carry the job descriptors are not checked.
+  This is the second attempt at the layouts.
 
 Design limits
 -------------

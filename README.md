@@ -265,7 +265,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
 
-lg_reconf and the other 46 modules of the list are not laid out yet (see
+lg_reconf, lg_output_pack and the other 45 modules of the list are not laid out yet (see
 `doc/known_issues.rst`).
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
