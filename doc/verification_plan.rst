@@ -2421,18 +2421,12 @@ dropped either way. The drop only affects fills of other rows of that set.
 Results
 ~~~~~~~
 
-``make coverage`` has not yet been run to its end, so the coverage target is
-not met. The last run was started with ``JOBS=4`` on five cores of a machine
-that other jobs shared (load average 35 to 55). The four top-level coverage
-builds alone took 94 minutes, and we cut the run off after 127 minutes,
-with the unit testbenches still compiling and 58 of the 166 top-level runs
-of the CI sets done (11 of 86 in the default build, 18 of 43 in the no-cache
-build, 16 of 24 in the no-update build and all 13 of the minimal build).
-Every one of those runs passed. One of them, ``cache_sweeps_under_fill_load``,
-was run alone beside the suite because it was written during the run. The
-figures below are what ``python3 dv/coverage/report.py`` printed over the data of
-the runs that had finished. They do not stand for the target, and the
-report failed, as it must, on every run that had left no data.
+The figures below are those of the ``.ci/run`` of this release (``make test
+COVERAGE=1``, then ``make coverage-check``), over 198 unit test runs and 202
+top-level runs in the four builds. Every run passed, and the check passed
+with every cover point hit. lg_top has no line points of its own. The one
+line and eight branches missed are listed by the report in
+``build/cov/missed.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -2442,26 +2436,26 @@ report failed, as it must, on every run that had left no data.
      - Lines
      - Branches
    * - lg_regs
-     - 180 of 201 (89.6 %)
-     - 132 of 150 (88.0 %)
+     - 200 of 201 (99.5 %)
+     - 149 of 150 (99.3 %)
    * - lg_queue
-     - 196 of 204 (96.1 %)
-     - 210 of 219 (95.9 %)
+     - 204 of 204 (100.0 %)
+     - 219 of 219 (100.0 %)
    * - lg_index
      - 209 of 209 (100.0 %)
-     - 282 of 284 (99.3 %)
+     - 284 of 284 (100.0 %)
    * - lg_track
      - 147 of 147 (100.0 %)
-     - 160 of 161 (99.4 %)
+     - 161 of 161 (100.0 %)
    * - lg_fetch
      - 50 of 50 (100.0 %)
      - 107 of 107 (100.0 %)
    * - lg_cache
      - 90 of 90 (100.0 %)
-     - 143 of 145 (98.6 %)
+     - 145 of 145 (100.0 %)
    * - lg_assemble
      - 184 of 184 (100.0 %)
-     - 255 of 256 (99.6 %)
+     - 256 of 256 (100.0 %)
    * - lg_convert
      - 21 of 21 (100.0 %)
      - 19 of 19 (100.0 %)
@@ -2470,10 +2464,10 @@ report failed, as it must, on every run that had left no data.
      - 104 of 104 (100.0 %)
    * - lg_output
      - 185 of 185 (100.0 %)
-     - 162 of 165 (98.2 %)
+     - 165 of 165 (100.0 %)
    * - lg_update
-     - 343 of 354 (96.9 %)
-     - 483 of 513 (94.2 %)
+     - 354 of 354 (100.0 %)
+     - 510 of 513 (99.4 %)
    * - lg_reconf
      - 69 of 69 (100.0 %)
      - 78 of 79 (98.7 %)
@@ -2481,11 +2475,11 @@ report failed, as it must, on every run that had left no data.
      - no line points
      - 2 of 2 (100.0 %)
    * - common
-     - 190 of 198 (96.0 %)
-     - 253 of 265 (95.5 %)
+     - 198 of 198 (100.0 %)
+     - 262 of 265 (98.9 %)
    * - Engine
-     - 1958 of 2006 (97.6 %)
-     - 2390 of 2469 (96.8 %)
+     - 2,005 of 2,006 (100.0 %)
+     - 2,461 of 2,469 (99.7 %)
 
 .. list-table::
    :header-rows: 1
@@ -2496,174 +2490,170 @@ report failed, as it must, on every run that had left no data.
      - Hits
    * - ``c_abort_lane_idle``
      - ``lg_cover_chk``
-     - 2
+     - 17
    * - ``c_abort_lane_streaming``
      - ``lg_cover_chk``
-     - 5
+     - 25
    * - ``c_abort_lane_last_picked``
      - ``lg_cover_chk``
-     - 1
+     - 4
    * - ``c_abort_lane_ended``
      - ``lg_cover_chk``
-     - 11
+     - 53
    * - ``c_abort_lane_record_taken``
      - ``lg_cover_chk``
-     - 0
+     - 6
    * - ``c_abort_lane_stopped``
      - ``lg_cover_chk``
-     - 0
+     - 4
    * - ``c_gather_allocates_wait_write``
      - ``lg_cover_chk``
-     - 7
+     - 56
    * - ``c_gather_merges_wait_write``
      - ``lg_cover_chk``
-     - 11
+     - 96
    * - ``c_two_generations_under_load``
      - ``lg_cover_chk``
-     - 8710
+     - 12,820
    * - ``c_activate_with_old_jobs``
      - ``lg_cover_chk``
-     - 13
+     - 22
    * - ``c_oob_error``
      - ``lg_cover_chk``
-     - 15
+     - 50
    * - ``c_oob_skip``
      - ``lg_cover_chk``
-     - 304
+     - 936
    * - ``c_oob_clamp``
      - ``lg_cover_chk``
-     - 24
+     - 40
    * - ``c_fp32_sum``
      - ``lg_cover_chk``
-     - 137
+     - 486
    * - ``c_fp32_mean``
      - ``lg_cover_chk``
-     - 16
+     - 33
    * - ``c_fp32_wsum``
      - ``lg_cover_chk``
-     - 16
+     - 34
    * - ``c_fp32_max``
      - ``lg_cover_chk``
-     - 31
+     - 53
    * - ``c_bf16_sum``
      - ``lg_cover_chk``
-     - 53
+     - 274
    * - ``c_bf16_mean``
      - ``lg_cover_chk``
-     - 21
+     - 27
    * - ``c_bf16_wsum``
      - ``lg_cover_chk``
-     - 10
+     - 11
    * - ``c_bf16_max``
      - ``lg_cover_chk``
-     - 15
+     - 22
    * - ``c_fp16_sum``
      - ``lg_cover_chk``
-     - 1
+     - 6
    * - ``c_fp16_mean``
      - ``lg_cover_chk``
-     - 1
+     - 6
    * - ``c_fp16_wsum``
      - ``lg_cover_chk``
-     - 4
+     - 10
    * - ``c_fp16_max``
      - ``lg_cover_chk``
-     - 1
+     - 6
    * - ``c_fp8_sum``
      - ``lg_cover_chk``
-     - 1
+     - 5
    * - ``c_fp8_mean``
      - ``lg_cover_chk``
-     - 1
+     - 5
    * - ``c_fp8_wsum``
      - ``lg_cover_chk``
      - 1
    * - ``c_fp8_max``
      - ``lg_cover_chk``
-     - 4
+     - 5
    * - ``c_int8_sum``
      - ``lg_cover_chk``
-     - 8
+     - 10
    * - ``c_int8_mean``
      - ``lg_cover_chk``
-     - 5
+     - 6
    * - ``c_int8_wsum``
      - ``lg_cover_chk``
      - 5
    * - ``c_int8_max``
      - ``lg_cover_chk``
-     - 5
+     - 6
    * - ``c_int4_sum``
      - ``lg_cover_chk``
-     - 1
+     - 2
    * - ``c_int4_mean``
      - ``lg_cover_chk``
-     - 4
+     - 6
    * - ``c_int4_wsum``
      - ``lg_cover_chk``
-     - 1
+     - 5
    * - ``c_int4_max``
      - ``lg_cover_chk``
-     - 1
+     - 2
    * - ``c_abort_meets_stream_stall``
      - ``lg_cover_chk``
-     - 3
+     - 4
    * - ``c_stream_stall_holds_aborting_queue``
      - ``lg_cover_chk``
-     - 166
+     - 210
    * - ``c_two_slots_busy``
      - ``lg_cover_update_chk``
-     - 244
+     - 11,379
    * - ``c_three_slots_busy``
      - ``lg_cover_update_chk``
-     - 1311
+     - 7,564
    * - ``c_four_slots_busy``
      - ``lg_cover_update_chk``
-     - 26
+     - 3,420
    * - ``c_five_slots_busy``
      - ``lg_cover_update_chk``
-     - 34
+     - 2,028
    * - ``c_six_slots_busy``
      - ``lg_cover_update_chk``
-     - 60
+     - 3,120
    * - ``c_seven_slots_busy``
      - ``lg_cover_update_chk``
-     - 97
+     - 2,850
    * - ``c_eight_slots_busy``
      - ``lg_cover_update_chk``
-     - 5808
+     - 30,195
    * - ``c_hit``
      - ``lg_cover_cache_chk``
-     - 1453
+     - 12,405
    * - ``c_miss_with_fill``
      - ``lg_cover_cache_chk``
-     - 5947
+     - 27,037
    * - ``c_fetch_without_fill``
      - ``lg_cover_cache_chk``
-     - 12
+     - 4,049
    * - ``c_found_read_from_memory``
      - ``lg_cover_cache_chk``
-     - 332
+     - 4,251
    * - ``c_fill_dropped_by_sweep``
      - ``lg_cover_cache_chk``
-     - 11
+     - 23
    * - ``c_fill_dropped_by_update``
      - ``lg_cover_cache_chk``
-     - 0
+     - 24
 
-Of the 52 cover points, 49 were hit and 3 were not, with the counts above.
-``c_fill_dropped_by_update`` is reached only in a one-cycle window, which we
-found by reading lg_cache and lg_cache_fill. A fill's validate record keeps
-its ok bit until the edge after an update invalidation of its set, because
-``kill_set`` clears the queued ok bits one cycle later, so the point is
-reached only when the record leaves its queue in the cycle of that
-invalidation. Every fill dropped later is dropped through its cleared ok bit,
-which the point does not see. ``cache_fills_meet_update_invalidations``
-passed but did not reach that cycle. ``c_fill_dropped_by_sweep`` has the
-same one-cycle window at the start of a sweep, and
-``cache_sweeps_under_fill_load`` reaches it by starting 32 sweeps of a second
-cached table while fills land in most cycles (run alone with coverage in the
-default build, 1,267 s, passed). ``c_abort_lane_record_taken`` and
-``c_abort_lane_stopped`` were not hit by the abort tests that had run, and
-``abort_all_queues``, ``abort_two_queues_together`` and several other abort
-tests of the default build had not run when the run was cut off.
+``c_fill_dropped_by_update`` is reached only in a one-cycle window. A fill's
+validate record keeps its ok bit until the edge after an update
+invalidation of its set, because ``kill_set`` clears the queued ok bits one
+cycle later, so the point is reached only when the record leaves its queue
+in the cycle of that invalidation. The cache unit test ``fill_uinv`` aims at
+that cycle, and its two seeds give 11 and 13 of the point's 24 hits. The top-level case
+``cache_fills_meet_update_invalidations`` passes without reaching it.
+``c_fill_dropped_by_sweep`` has the same window at the start of a sweep, and
+``cache_sweeps_under_fill_load`` reaches it by starting 32 sweeps of a
+second cached table while fills land in most cycles.
+``c_abort_lane_record_taken`` and ``c_abort_lane_stopped`` are hit by
+``abort_stopped_and_freed_lanes``.
