@@ -37,19 +37,6 @@ Targets missed
   cases of this release. Coverage and the formal proofs are not in CI (see
   below), because either would add at least half an hour.
 
-* ``make coverage`` has not been run to its end, so its 90 % line and
-  branch bound and its cover points are unmet. The one run on a loaded
-  machine was stopped after 68 minutes with two builds still compiling. A
-  run of 44 default-build quick tests alone, without the unit testbenches or
-  the reduced builds, reached 96.7 % of lines and 96.3 % of branches
-  engine-wide (lowest lg_regs with 88.1 % and 86.0 %) and hit 37 of the 52
-  cover points. Nine of the 15 missed points were format and pool pairs
-  (FP8, INT8 and INT4 with the pools no test then gave them), two were
-  fills dropped by a sweep or by an update invalidation, and four belonged
-  to tests that did not run. Cases aimed at these points
-  (``dv/tests/cases/cover.py``) were added afterwards and have not been run
-  with coverage.
-
 * ``make formal`` passes (24 tasks) but its tracker proofs are shallow. They
   are bounded from reset, and with every input free they stop at 12 cycles,
   before the first entry is freed, so the entry-freeing properties rest on the
