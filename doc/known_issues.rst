@@ -29,13 +29,13 @@ Targets missed
   in which they run (about 1.3 points, seen while the test was written), and
   it has not been traced further.
 
-* CI aims at ten minutes on four cores. The last ``.ci/run`` on four cores
-  is given in the README (Running). Two attempts have been made to bring it
-  down: the parallel suite and mutant runners with lint builds reused by the
-  tests, and the models at ``-O0`` with the four steps side by side. The
-  default build's quick set is the longest step, and it grew by the cover
-  cases of this release. Coverage and the formal proofs are not in CI (see
-  below), because either would add at least half an hour.
+* CI aims at ten minutes on four cores. The six-step ``.ci/run`` of this
+  release took 67 minutes 42 seconds, of which the first 48 on four cores and
+  the rest on eight (README, Running). Two attempts have been made to bring
+  it down: the parallel suite and mutant runners with lint builds reused by
+  the tests, and the models at ``-O0`` with the steps side by side. This
+  release runs the CI sets once, on the coverage builds, instead of twice.
+  The default build's quick set on the coverage build is the longest step.
 
 * ``make formal`` passes (24 tasks) but its tracker proofs are shallow. They
   are bounded from reset, and with every input free they stop at 12 cycles,

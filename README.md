@@ -130,17 +130,18 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-CI aims at ten minutes on four cores. The six-step `.ci/run` has not yet
-been timed. The last timed run was of the four steps before it (lint, test,
-elab and mutants-ci), which took 52 minutes 16 seconds on four cores
-(`taskset -c 0-3 bash .ci/run` in a clean clone with an empty `HOME`, while a
-synthesis and timing run used the other four cores). The top-level quick set
-of the default build took 1,352 seconds of it, the reduced sets of the other
-builds 247 to 864 seconds each, and `make mutants-ci` ended last. The
-coverage builds take longer to compile and run than the plain ones, and
-`make formal` now runs beside the other steps, so the six steps will take
-longer than that (see `doc/known_issues.rst`). `make model` is not part of
-CI.
+CI aims at ten minutes on four cores. The six-step `.ci/run` of this release
+ran from a clean clone with an empty `HOME` in 67 minutes 42 seconds. It
+started on four cores (`taskset -c 0-3`) while other work used the rest, and
+after 48 minutes it was given all eight, so its time on four cores alone is
+not known. On the coverage builds the default build's quick set took 2,128
+seconds, the reduced sets 444 to 1,624 seconds each, the unit testbenches 7
+to 432 seconds, and `make mutants-ci` ended last. Lint, test, elab, coverage
+and mutants-ci passed. The formal step failed in that run, because five of
+its tasks ran past the 840 seconds a task may take while their model builds
+competed with the top-level builds. CI now gives each task an hour
+(`FORMAL_TIMEOUT=3600`), and the five tasks passed alone with that limit.
+`make model` is not part of CI.
 
 ## Measured results
 
