@@ -93,7 +93,7 @@ SymbiYosys with yices and bitwuzla, and Verible. Parallel jobs follow
 | `make test` | unit tests, the quick top-level set on the default build and the reduced set on the other builds (with `COVERAGE=1`, the same tests on the coverage builds) |
 | `make test-long` | longer vector sets and the measurements |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-check` |
-| `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit or on a run without data |
+| `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit (unless `dv/coverage/known_misses.txt` lists it with its reason, which it prints; the list is empty) or on a run without data |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
 | `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, and the tracker's abort progress bounded under fair inputs (24 tasks) |
 | `make formal-full` | the full-size bounded runs and the proofs that do not finish yet (outside CI, fails today) |
