@@ -84,7 +84,8 @@ run fails if any of them did. Elab, the proofs and the mutants run at a lower
 priority, so they fill the cores around the top-level builds and tests. The
 tools it expects are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys with yices and bitwuzla, and Verible. Parallel jobs follow
-`nproc`, and `JOBS=n` overrides it.
+`nproc` (in `.ci/run` also at most one job per 5 GB of memory), and `JOBS=n`
+overrides it.
 
 | Target | What it does |
 |---|---|
@@ -140,7 +141,11 @@ to 432 seconds, and `make mutants-ci` ended last. Lint, test, elab, coverage
 and mutants-ci passed. The formal step failed in that run, because five of
 its tasks ran past the 840 seconds a task may take while their model builds
 competed with the top-level builds. CI now gives each task an hour
-(`FORMAL_TIMEOUT=3600`), and the five tasks passed alone with that limit.
+(`FORMAL_TIMEOUT=3600`), and the five tasks passed alone with that limit. A
+second run on all eight cores, with one job per core, had a compiler stopped
+by the kernel for lack of memory (23 GB), so `.ci/run` now also keeps to one
+job per 5 GB, which gives the four jobs of the first run. The task limit and
+the job cap have not been through a whole `.ci/run` since.
 `make model` is not part of CI.
 
 ## Measured results
