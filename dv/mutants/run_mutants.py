@@ -358,6 +358,8 @@ def main():
     parser.add_argument('--only', default='', help='comma-separated row ids')
     parser.add_argument('--check', action='store_true',
                         help='fail unless every row ends as the table records')
+    parser.add_argument('--keep', action='store_true',
+                        help="keep each row's build folder, which is removed once the row ends")
     args = parser.parse_args()
 
     rows = read_table()
@@ -390,6 +392,16 @@ def main():
         return row, status, time.time() - start
 
     def one(row, bases):
+        # The whole table's builds take about 8 GB, so each copy's build
+        # folder goes once its row has ended and only the copy's sources
+        # and the row's log stay
+        try:
+            return run_one(row, bases)
+        finally:
+            if not args.keep:
+                shutil.rmtree(os.path.join(WORK, row['id'], 'build'), ignore_errors=True)
+
+    def run_one(row, bases):
         start = time.time()
         top = TOP_TEST.match(row['test'])
         if top:

@@ -223,6 +223,8 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # The measurements of the full set run for up to an hour each
         timeout = args.timeout or (6000 if args.set == "full" else 900)
+        # The measurements start first, because they set the end of the run
+        tests.sort(key=lambda test: not test[0].startswith("measure_"))
         futures = [pool.submit(run_one, binary, out, n, s, timeout, args.coverage)
                    for n, s in tests]
         for future in futures:
