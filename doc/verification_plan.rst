@@ -2303,13 +2303,14 @@ coverage builds compile. ``lg_cover_chk`` is bound to lg_top and reads the
 lane flags of lg_index, the T3 stage of lg_track and the table slots of
 lg_regs by name, ``lg_cover_update_chk`` is bound to lg_update_slots and
 ``lg_cover_cache_chk`` to lg_cache. Their binds are in
-``dv/checkers/lg_cover_bind.sv``. Verilator merges the cover properties of a
+``dv/checkers/lg_cover_bind.sv`` and, for the cache,
+``dv/checkers/lg_cover_cache_bind.sv``. Verilator merges the cover properties of a
 generate loop into one point, so every combination is written out.
 ``get_coverage()`` returns 0 in Verilator, and the report reads the counts
 from the merged data instead.
 
 ``lg_cover_cache_chk`` is also bound to lg_cache in the coverage build of the
-cache unit testbench (``dv/unit/cache/cover_bind.sv``). The report counts a
+cache unit testbench, through the same bind file. The report counts a
 point by its label and checker file, so the unit runs add to the same points
 as the top-level runs.
 

@@ -29,24 +29,9 @@ bind lg_top lg_cover_chk u_cover_chk (
     .axis_tready  (m_axis_tready)
 );
 
-// Builds without lg_update or lg_cache have no instance of these
+// Builds without lg_update have no instance of this
 bind lg_update_slots lg_cover_update_chk u_cover_update_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .slot_busy(busy_reg)
-);
-
-bind lg_cache lg_cover_cache_chk u_cover_cache_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .look             (s2_look),
-    .found            (found),
-    .hit              (hit),
-    .fill             (fill),
-    .fill_result      (val_valid),
-    .fill_ok          (val_ok),
-    .sweep_busy       (sweep_busy),
-    .update_invalidate(s2_uinv),
-    .lookup_set       (s2_set_reg),
-    .fill_set         (val_set)
 );

@@ -43,6 +43,7 @@ COVER_FILES = [
     "dv/checkers/lg_cover_update_chk.sv",
     "dv/checkers/lg_cover_cache_chk.sv",
     "dv/checkers/lg_cover_bind.sv",
+    "dv/checkers/lg_cover_cache_bind.sv",
 ]
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 

@@ -11,7 +11,7 @@ SEEDS ?= 1 2
 CHK   := $(ROOT)/dv/checkers/lg_cache_chk.sv $(ROOT)/dv/checkers/lg_cache_bind.sv
 # Coverage builds also count the cache cover points of the verification plan
 ifeq ($(COVERAGE),1)
-CHK   += $(ROOT)/dv/checkers/lg_cover_cache_chk.sv cover_bind.sv
+CHK   += $(ROOT)/dv/checkers/lg_cover_cache_chk.sv $(ROOT)/dv/checkers/lg_cover_cache_bind.sv
 endif
 
 include ../verilator.mk

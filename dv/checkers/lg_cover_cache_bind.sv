@@ -1,4 +1,4 @@
-// Cache cover points in the unit coverage build
+// Cache cover points, bound in the top-level and cache unit coverage builds
 bind lg_cache lg_cover_cache_chk u_cover_cache_chk (
     .clk              (clk),
     .rst_n            (rst_n),
