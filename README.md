@@ -73,8 +73,8 @@ that check it. Open points are in `doc/known_issues.rst`.
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python
 packages (numpy, ml-dtypes, softfloatpy, pytest), stops at once if Verilator,
-`verilator_coverage`, slang, Yosys, SymbiYosys or Verible is missing, and
-then runs six steps. `make lint COVERAGE=1`, `make test COVERAGE=1`, `make
+`verilator_coverage`, slang, Yosys, SymbiYosys or Verible is missing or the
+disk is short, and then runs six steps. `make lint COVERAGE=1`, `make test COVERAGE=1`, `make
 elab`, `make formal` and `make mutants-ci` start together, and `make
 coverage-check` starts when the tests end. With `COVERAGE=1` lint and test
 use the coverage builds under `build/cov/`, so the CI sets run once and the
@@ -131,21 +131,19 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-CI aims at ten minutes on four cores. The six-step `.ci/run` of this release
-ran from a clean clone with an empty `HOME` in 67 minutes 42 seconds. It
-started on four cores (`taskset -c 0-3`) while other work used the rest, and
-after 48 minutes it was given all eight, so its time on four cores alone is
-not known. On the coverage builds the default build's quick set took 2,128
-seconds, the reduced sets 444 to 1,624 seconds each, the unit testbenches 7
-to 432 seconds, and `make mutants-ci` ended last. Lint, test, elab, coverage
-and mutants-ci passed. The formal step failed in that run, because five of
-its tasks ran past the 840 seconds a task may take while their model builds
-competed with the top-level builds. CI now gives each task an hour
-(`FORMAL_TIMEOUT=3600`), and the five tasks passed alone with that limit. A
-second run on all eight cores, with one job per core, had a compiler stopped
-by the kernel for lack of memory (23 GB), so `.ci/run` now also keeps to one
-job per 5 GB, which gives the four jobs of the first run. The task limit and
-the job cap have not been through a whole `.ci/run` since.
+CI aims at ten minutes on four cores. The six-step `.ci/run` passed from a
+clean clone with an empty `HOME` in 43 minutes 34 seconds on eight cores
+(four jobs, the cap that 23 GB of memory gives). In that run `make formal`
+took 1,741 seconds for its 24 tasks (the longest, the tracker's cover task,
+1,383 seconds) and `make mutants-ci` ended last. An earlier run that began on
+four cores (`taskset -c 0-3`) and was given all eight after 48 minutes took
+67 minutes 42 seconds, and on the coverage builds its default quick set took
+2,128 seconds, the reduced sets 444 to 1,624 seconds each and the unit
+testbenches 7 to 432 seconds. The time on four cores alone is not known.
+That run left 17 GB of builds, 7.8 GB of them the mutant copies' builds,
+which the mutant runner now removes as each row ends. A run that fills the
+disk fails in its compilers, so `.ci/run` stops at once with less than 12 GB
+free and prints the size of `build/` at the end.
 `make model` is not part of CI.
 
 ## Measured results
