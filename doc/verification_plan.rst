@@ -993,19 +993,15 @@ and is reported as known without failing the run. For ``make test-long``,
 6,000 seconds (900 seconds in the quick and reduced sets), and either limit
 counts as a failure.
 
-The last run of the long set was made on the default build at ``-O0``, on
-five cores shared with other builds (load average 37 to 68). It was not made
-with ``make test-long`` itself, because there ``top_full`` then needed far
-longer than the 3,600 seconds that ``dv/run_suite.py`` gave one entry (the
-limits above were raised after this run, and ``make test-long`` has not been
-run with them). Its two
-entries were run directly instead, ``make -C dv/unit/fp test-long`` and
-``dv/tests/run_tests.py full --build default``. The top-level tests ran in
-one runner of two jobs for the runs without a measurement and one of a
-single job for the measurements (``--only``), with the limit on one
-simulation raised to 3,000 seconds (6,000 for the measurements).
+The last run of the long set was ``make test-long JOBS=4`` on this
+release, on four cores shared with layout runs, proofs and a gate-level
+simulation (load average 11 to 19 on eight cores). It ran to the end in 55
+minutes 36 seconds and passed both entries (``fp_units_long`` in 1,007
+seconds and ``top_full`` in 3,053 seconds, builds included). The
+measurements of the full set start first, because they set the end of the
+run.
 
-``fp_units_long`` passed in 89 minutes, vector files and builds included.
+``fp_units_long`` checked these vectors with no error.
 
 .. list-table:: FP32 long vectors
    :header-rows: 1
@@ -1036,14 +1032,11 @@ simulation raised to 3,000 seconds (6,000 for the measurements).
      - 199,995 chunks
      - 0
 
-Of the 95 runs of ``top_full``, 92 finished before the release. 91 passed
-and ``measure_int8_cached`` failed as listed, with no hang and no data
-mismatch. The longest test without a measurement took 647 seconds
-(``row_straddles_beat_and_page``), so the 900-second stops of
-``wrr_weights_order`` and ``define_busy_then_retire`` in earlier runs came
-from the machine's load and not from the design (323 and 363 seconds here).
-Every run used the pool checker with the reads added in this release (see
-Invariants).
+``top_full`` passed 111 of its 112 runs, and ``measure_int8_cached`` failed
+as listed, with no hang and no data mismatch. The longest test without a
+measurement took 282 seconds (``pause_two_deep_backlogs``) and the longest
+measurement 1,525 seconds (``measure_int8_cached``). Every run used the pool
+checker with all of its reads (see Invariants).
 
 .. list-table:: Measurements of the last long run, default build
    :header-rows: 1
@@ -1085,14 +1078,11 @@ Invariants).
      - at least 0
      - failed (known)
 
-Every run without a measurement finished (87 passed, 0 failed, in 86 minutes
-of the two-job runner after its 40-minute build). The measurements
-``measure_int8_uncached``, ``measure_bf16_cached`` and
-``measure_update_throughput`` did not finish in time, so their figures are
-those of the one-by-one runs in the README (Measured results).
-``measure_int8_cached`` failed again as listed in
-``dv/tests/known_failures.txt``, with the same figures as in its last run
-(94.70 % cached, 95.30 % with the cache off).
+The other measurements of the run (``measure_int8_uncached``,
+``measure_bf16_cached`` and ``measure_update_throughput``) passed with the
+figures in the README (Measured results). ``measure_int8_cached`` failed
+as listed in ``dv/tests/known_failures.txt``, with the same figures as in
+its earlier runs (94.70 % cached, 95.30 % with the cache off).
 
 Measurements
 ------------
@@ -1151,7 +1141,7 @@ with repeats, and eight of them repeat the index before. It reports rows per
 record. There is no target, but every row and state word written is compared
 with the reference model as in the UPDATE tests, so a mismatch fails it.
 
-.. list-table:: Update throughput, default build, seed 82
+.. list-table:: Update throughput, default build, seed 82 (last ``make test-long``)
    :header-rows: 1
    :widths: 40 36 24
 
@@ -1163,13 +1153,13 @@ with the reference model as in the UPDATE tests, so a mismatch fails it.
      - 15.13
    * - ``adagrad_dim128_rows_per_1000_cycles``
      - Row-wise Adagrad, dimension 128
-     - 11.97
+     - 14.99
    * - ``sgd_dim1024_rows_per_1000_cycles``
      - SGD, dimension 1,024
      - 5.01
    * - ``adagrad_dim1024_rows_per_1000_cycles``
      - Row-wise Adagrad, dimension 1,024
-     - 4.97
+     - 4.95
 
 ``relaxed_error_bound`` (quick set) sums long RELAXED bags of FP32 elements
 from about 2^-27 to 2^24 in magnitude, with reads reordered across IDs, and

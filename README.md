@@ -150,17 +150,10 @@ free and prints the size of `build/` at the end.
 
 Figures are measured by the make target named, with the memory model at a
 fixed 200-cycle read latency where a throughput is given. The `make
-test-long` figures come from its entries run directly on the released RTL
-(`python3 dv/tests/run_tests.py full --build default`, with the measurements
-one job at a time), because `make test-long` itself has not been run to the
-end (see `doc/known_issues.rst`). That run measured `measure_bf16_throughput`,
-`measure_activation_stall`, `measure_abort_time`, `measure_int8_reduction`
-and `measure_int8_cached` again. `measure_update_throughput` was measured on
-the released lg_update in an earlier run. `measure_bf16_cached` and
-`measure_int8_uncached` did not finish in that run, so their figures were
-measured before four changes of this release (Adagrad overlap in lg_update,
-the shared cache tag RAM, an abort that skips the lane in readout and the
-reset port addresses).
+test-long` figures come from one run of `make test-long JOBS=4` on this
+release, which ran to the end in 55 minutes 36 seconds on four cores shared
+with other work: `fp_units_long` passed, and the full top-level set passed
+111 of its 112 runs, with `measure_int8_cached` failing as listed.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
