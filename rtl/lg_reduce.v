@@ -6,16 +6,19 @@
 // forwarded back to the adder input so one (lane, group, half) can take a new
 // chunk every four cycles. A bag closes on its end marker once its chunks have
 // been written back, and lg_output then reads it out or discards it.
-module lg_reduce (
+module lg_reduce #(
+    parameter NUM_JOBS = `LG_NUM_JOBS,
+    parameter JOB_W    = `LG_JOB_W
+) (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      abort_valid,
     input  wire [                `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [                `LG_NUM_QUEUES-1:0] reduce_q_busy,
-    input  wire [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire [             NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire                                      frm_valid,
     input  wire [                    `LG_LANE_W-1:0] frm_lane,
-    input  wire [                     `LG_JOB_W-1:0] frm_job,
+    input  wire [                         JOB_W-1:0] frm_job,
     /* verilator lint_off UNUSEDSIGNAL */
     // The bag number matters only to lg_output
     input  wire [                     `LG_BAG_W-1:0] frm_bag,
@@ -24,7 +27,7 @@ module lg_reduce (
     input  wire [                    `LG_LANE_W-1:0] cv_lane,
     /* verilator lint_off UNUSEDSIGNAL */
     // The lane already names the job, and update chunks belong to lg_update
-    input  wire [                     `LG_JOB_W-1:0] cv_job,
+    input  wire [                         JOB_W-1:0] cv_job,
     input  wire                                      cv_update,
     input  wire [                   `LG_USLOT_W-1:0] cv_uslot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -92,7 +95,7 @@ module lg_reduce (
     reg [LANES-1:0] lane_closing_reg;
     reg [LANES-1:0] lane_done_reg;
     reg [LANES-1:0] recip_need_reg;
-    reg [`LG_JOB_W-1:0] lane_job_reg[0:LANES-1];
+    reg [JOB_W-1:0] lane_job_reg[0:LANES-1];
     reg [1:0] lane_pool_reg[0:LANES-1];
     reg [`LG_DIM_W-1:0] lane_dim_reg[0:LANES-1];
     reg [`LG_BAGLEN_W-1:0] lane_count_reg[0:LANES-1];
@@ -444,7 +447,7 @@ module lg_reduce (
                 for (l = 0; l < LANES; l = l + 1) begin
                     if (lane_active_reg[l] && !lane_drop_reg[l] && !lane_closing_reg[l] &&
                         !lane_done_reg[l] && !(lane_reading && (ro_lane == l[`LG_LANE_W-1:0])) &&
-                        abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]]) begin
+                        abort_mask[lane_job_reg[l][JOB_W-1:1]]) begin
                         lane_drop_reg[l]    <= 1'b1;
                         lane_closing_reg[l] <= 1'b1;
                         lane_count_reg[l]   <= {`LG_BAGLEN_W{1'b0}};
@@ -502,7 +505,7 @@ module lg_reduce (
         queue_busy = {`LG_NUM_QUEUES{1'b0}};
         for (l = 0; l < LANES; l = l + 1) begin
             if (lane_active_reg[l]) begin
-                queue_busy[lane_job_reg[l][`LG_JOB_W-1:1]] = 1'b1;
+                queue_busy[lane_job_reg[l][JOB_W-1:1]] = 1'b1;
             end
             cause_flat[l*`LG_EC_W+:`LG_EC_W] = lane_cause_reg[l];
             resp_flat[l*2+:2]                = lane_resp_reg[l];

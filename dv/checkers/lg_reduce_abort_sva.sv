@@ -1,0 +1,62 @@
+`include "lg_defines.vh"
+
+// Abort progress of lg_reduce: a lane that holds a bag of an aborted queue
+// is freed within Bound cycles of the abort
+module lg_reduce_abort_sva #(
+    parameter int Bound = 1000
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   abort_valid,
+    input logic [               `LG_NUM_QUEUES-1:0] abort_mask,
+    input logic [                `LG_NUM_LANES-1:0] lane_active,
+    input logic [                    `LG_JOB_W-1:0] lane_job   [`LG_NUM_LANES],
+    input logic                                   free_valid,
+    input logic [                   `LG_LANE_W-1:0] free_lane
+);
+
+  localparam int Lanes = `LG_NUM_LANES;
+  localparam int AgeW = $clog2(Bound + 1) + 1;
+
+  logic [Lanes-1:0] held;
+  logic [ AgeW-1:0] age  [Lanes];
+
+  // Lanes caught by an abort, from the abort until their free
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+      for (int l = 0; l < Lanes; l++) age[l] <= '0;
+    end else begin
+      for (int l = 0; l < Lanes; l++) begin
+        if (free_valid && free_lane == l[`LG_LANE_W-1:0]) begin
+          held[l] <= 1'b0;
+          age[l]  <= '0;
+        end else if (held[l]) begin
+          if (age[l] <= AgeW'(Bound)) age[l] <= age[l] + 1'b1;
+        end else if (abort_valid && lane_active[l] &&
+                     abort_mask[lane_job[l][`LG_JOB_W-1:1]]) begin
+          held[l] <= 1'b1;
+          age[l]  <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    a_reduce_abort_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) held[l] |-> age[l] < AgeW'(Bound))
+    else $error("lg_reduce lane %0d still holds an aborted bag %0d cycles after the abort", l, Bound);
+  end
+
+endmodule
+
+bind lg_reduce lg_reduce_abort_sva u_abort_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .abort_valid(abort_valid),
+    .abort_mask (abort_mask),
+    .lane_active(lane_active_reg),
+    .lane_job   (lane_job_reg),
+    .free_valid (free_valid),
+    .free_lane  (free_lane)
+);
