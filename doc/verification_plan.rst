@@ -1402,6 +1402,96 @@ allocation since reset, and that allocation writes the flag. Its per-entry
 invariants do not depend on the entry count, because the entries share no
 state.
 
+Abort progress of the other units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Of the units that hold a queue's resources besides lg_track and lg_fetch,
+only lg_reduce has an abort-progress proof so far. Its resource is the bag
+lane: ``reduce_q_busy`` is set while a lane holds a bag of the queue, and a
+lane is free once lg_output has read it out or discarded it. An abort drops
+the queue's open lanes (they close with cause ABORTED once their chunks have
+left the pipeline), and lanes that had already closed, or are being read
+out, finish in the normal way.
+
+The harness (``lg_reduce_abort_formal``) drives lg_reduce alone with 4 jobs
+(``NUM_JOBS`` and ``JOB_W``, module parameters whose defaults are the shipped
+32 jobs and 5 bits), so jobs 0 and 1 belong to queue 0 and jobs 2 and 3 to
+queue 1. Bags go to lanes 0 and 1, or to lane 0 alone, with rows of 64
+elements (one readout group) and every pool mode. Chunks carry free lane
+groups, halves, first-row flags and end markers with a row count and an
+error cause, and their data is left out of the model. Queue 0 is aborted
+once, at a free time. The inputs follow these rules:
+
+* a lane is framed only once lg_output has freed it, and queue 0 frames no
+  bag in or after the cycle of its abort;
+* chunks and the end marker come only for a bag that is framed and not yet
+  ended (chunks of a dropped lane may still come, as they do from
+  lg_assemble's pipeline);
+* a readout is requested only for a finished lane, and the discard flag is
+  free;
+* lg_output requests a finished lane within 2 idle cycles of the readout
+  unit (``SINK_BOUND``), passes over a finished lane at most once, and takes
+  each readout group within 2 cycles.
+
+Under these rules, ``ABORT_BOUND`` cycles after the abort no lane holds a bag
+of queue 0 and ``reduce_q_busy[0]`` is low, and every lane that held a bag
+of queue 0 at the abort has been freed. The second form is the one the
+concurrent checker ``lg_reduce_abort_sva`` states, with the specification's
+bound of 1,000 cycles, in the reduce unit test.
+
+.. list-table:: Abort-progress proof of lg_reduce (``make formal``)
+   :header-rows: 1
+   :widths: 14 30 16 40
+
+   * - Task
+     - Size
+     - Bound
+     - Check and run time
+   * - ``bmc``
+     - lanes 0 and 1, row counts 0 and 1 (no reciprocal)
+     - 40 cycles
+     - bounded (depth 56, ``abc bmc3``), so every abort time from cycle 1
+       to 16, BMC_TIME
+   * - ``mean``
+     - lane 0 alone, row counts 0 to 3 (MEAN bags wait for the reciprocal)
+     - 56 cycles
+     - bounded (depth 72, ``abc bmc3``), abort times 1 to 16, MEAN_TIME
+   * - ``cover``
+     - lanes 0 and 1, row counts 0 to 3
+     - none
+     - cover (depth 32, ``smtbmc yices``), COVER_TIME
+
+The depths reach an abort that meets work in flight. A bag is framed in the
+first cycle after reset, its end marker can be taken two cycles later, and a
+MEAN bag's reciprocal takes 29 cycles, so an abort between cycles 1 and 16
+finds lanes open, closing, waiting for the reciprocal, finished or being read
+out. The bounds were found from counterexamples: BOUND_NOTES
+
+The size leaves three things out, each to keep the depth within a few
+minutes of solver time. Two lanes with MEAN bags of more than one row are
+not run together, because the second lane's reciprocal and readout add
+about 45 cycles to the chain, and a run at a 96-cycle bound took 373 s for
+its 100th step alone. Rows of 128 elements (two readout groups) failed a
+56-cycle bound at step 61, where two MEAN readouts of two groups each follow
+the abort, and were not run at a larger bound. Lanes 2 to 7 are never
+framed. The reduce unit test covers these cases in simulation, where the
+concurrent check ran in the ``abort``, ``abort_mean`` and
+``abort_together`` scenarios with all eight lanes and rows up to 1,024
+elements.
+
+A planted fault in a copy of lg_reduce, which leaves the abort's
+``lane_closing_reg`` write at zero so that a dropped lane never closes,
+fails the ``bmc`` task's assertions at step STEP_FAULT and the concurrent check in
+all three abort scenarios of the reduce unit test (``a_reduce_abort_freed``,
+lanes 7, 0 and 0, 1,000 cycles after the abort). Yosys gives lg_reduce the
+same cells at the default parameters before and after ``NUM_JOBS`` and
+``JOB_W`` were added (19,871 cells after ``proc`` and ``opt -fast``, the same
+count of every cell type).
+
+lg_index, lg_assemble, lg_output, lg_cache and lg_update have no
+abort-progress proof. Their abort handling is checked in simulation only,
+by their unit tests and by the top-level abort tests with ``lg_pool_chk``.
+
 Unfinished proofs
 ~~~~~~~~~~~~~~~~~
 

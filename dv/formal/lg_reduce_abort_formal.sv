@@ -1,13 +1,17 @@
 `include "lg_defines.vh"
 
-// Abort progress of lg_reduce at a small size. Lanes 0 and 1 carry bags of
-// jobs 0 to 3 (queues 0 and 1) with rows of one or two lane groups, and
-// queue 0 is aborted once at a free time. Under the fairness assumptions
-// below, ABORT_BOUND cycles after the abort no lane holds a bag of queue 0.
+// Abort progress of lg_reduce at a small size. Lanes 0 and 1 (or lane 0
+// alone) carry bags of jobs 0 to 3 (queues 0 and 1) with rows of one readout
+// group, or up to two with WIDE_ROWS, and queue 0 is aborted once at a free
+// time. Under the fairness assumptions below, ABORT_BOUND cycles after the
+// abort no lane holds a bag of queue 0. RECIPROCAL set to 0 keeps row counts
+// at 0 and 1, so no MEAN bag waits for the reciprocal.
 module lg_reduce_abort_formal #(
     parameter SINK_BOUND  = 2,
     parameter ABORT_BOUND = 96,
-    parameter RECIPROCAL  = 1
+    parameter RECIPROCAL  = 1,
+    parameter USED_LANES  = 2,
+    parameter WIDE_ROWS   = 0
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -33,20 +37,22 @@ module lg_reduce_abort_formal #(
 );
 
   localparam LANES = `LG_NUM_LANES;
-  localparam USED_LANES = 2;
   localparam JOBS = 4;
   localparam HALF = `LG_LANES / 2;
 
-  // Narrowed inputs. Rows have 64 or 128 elements, so a readout takes one or
-  // two groups, and only the control fields of a chunk are free.
-  wire [`LG_LANE_W-1:0] frm_lane = {{(`LG_LANE_W - 1) {1'b0}}, frm_lane_low};
-  wire [`LG_LANE_W-1:0] cv_lane = {{(`LG_LANE_W - 1) {1'b0}}, cv_lane_low};
+  // Narrowed inputs. Rows have 64 elements, or 128 with WIDE_ROWS, and only
+  // the control fields of a chunk are free.
+  wire frm_lane_bit = USED_LANES > 1 && frm_lane_low;
+  wire cv_lane_bit = USED_LANES > 1 && cv_lane_low;
+  wire ro_req_lane_bit = USED_LANES > 1 && ro_req_lane_low;
+  wire [`LG_LANE_W-1:0] frm_lane = {{(`LG_LANE_W - 1) {1'b0}}, frm_lane_bit};
+  wire [`LG_LANE_W-1:0] cv_lane = {{(`LG_LANE_W - 1) {1'b0}}, cv_lane_bit};
   wire [`LG_GROUP_W-1:0] cv_group = {{(`LG_GROUP_W - 1) {1'b0}}, cv_group_low};
   wire [`LG_LANES-1:0] cv_mask = {{HALF{cv_halves[1]}}, {HALF{cv_halves[0]}}};
   wire [1:0] count_low = RECIPROCAL != 0 ? cv_count_low : {1'b0, cv_count_low[0]};
   wire [`LG_BAGLEN_W-1:0] cv_count = {{(`LG_BAGLEN_W - 2) {1'b0}}, count_low};
   wire [`LG_EC_W-1:0] cv_cause = cv_error ? `LG_EC_ROW_READ : `LG_EC_NONE;
-  wire [`LG_LANE_W-1:0] ro_req_lane = {{(`LG_LANE_W - 1) {1'b0}}, ro_req_lane_low};
+  wire [`LG_LANE_W-1:0] ro_req_lane = {{(`LG_LANE_W - 1) {1'b0}}, ro_req_lane_bit};
 
   reg [JOBS*`LG_JI_W-1:0] job_info;
   integer j;
@@ -55,7 +61,7 @@ module lg_reduce_abort_formal #(
     job_info = {(JOBS * `LG_JI_W) {1'b0}};
     for (j = 0; j < JOBS; j = j + 1) begin
       job_info[j*`LG_JI_W+`LG_JI_POOL+:2] = job_pool[j*2+:2];
-      job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = job_wide[j] ? 11'd128 : 11'd64;
+      job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = (WIDE_ROWS != 0 && job_wide[j]) ? 11'd128 : 11'd64;
     end
   end
 
@@ -120,7 +126,7 @@ module lg_reduce_abort_formal #(
       .ro_last        (ro_last)
   );
 
-  // Reset in the first cycle, free afterwards
+  // Reset in the first cycle only
   reg reset_seen = 1'b0;
 
   always @(posedge clk) begin
@@ -142,8 +148,8 @@ module lg_reduce_abort_formal #(
       bag_open <= {USED_LANES{1'b0}};
     end else begin
       if (abort_now) aborted <= 1'b1;
-      if (cv_take && cv_end) bag_open[cv_lane_low] <= 1'b0;
-      if (frm_valid) bag_open[frm_lane_low] <= 1'b1;
+      if (cv_take && cv_end) bag_open[cv_lane_bit] <= 1'b0;
+      if (frm_valid) bag_open[frm_lane_bit] <= 1'b1;
     end
   end
 
@@ -157,7 +163,7 @@ module lg_reduce_abort_formal #(
         assume (!u_dut.lane_active_reg[frm_lane]);
         assume (!((aborted || abort) && frm_job_low[1] == 1'b0));
       end
-      if (cv_valid && !cv_update) assume (bag_open[cv_lane_low] && u_dut.lane_active_reg[cv_lane]);
+      if (cv_valid && !cv_update) assume (bag_open[cv_lane_bit] && u_dut.lane_active_reg[cv_lane]);
       if (ro_req_valid) assume (lane_done[ro_req_lane]);
     end
   end
@@ -180,7 +186,7 @@ module lg_reduce_abort_formal #(
       req_wait <= (ro_req_ready && any_done && !req_take) ? req_wait + 8'd1 : 8'd0;
       out_wait <= (ro_valid && !ro_ready) ? out_wait + 8'd1 : 8'd0;
       for (j = 0; j < USED_LANES; j = j + 1) begin
-        if (req_take && ro_req_lane_low == j) passed[j] <= 1'b0;
+        if (req_take && ro_req_lane_bit == j) passed[j] <= 1'b0;
         else if (req_take && lane_done[j]) passed[j] <= 1'b1;
       end
     end
@@ -190,7 +196,7 @@ module lg_reduce_abort_formal #(
     if (reset_seen) begin
       if (req_wait >= SINK_BOUND - 1 && ro_req_ready && any_done) assume (ro_req_valid);
       for (j = 0; j < USED_LANES; j = j + 1) begin
-        if (passed[j] && ro_req_valid) assume (ro_req_lane_low == j);
+        if (passed[j] && ro_req_valid) assume (ro_req_lane_bit == j);
       end
       if (out_wait >= SINK_BOUND - 1 && ro_valid) assume (ro_ready);
     end
