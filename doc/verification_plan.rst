@@ -1451,21 +1451,31 @@ bound of 1,000 cycles, in the reduce unit test.
      - lanes 0 and 1, row counts 0 and 1 (no reciprocal)
      - 40 cycles
      - bounded (depth 56, ``abc bmc3``), so every abort time from cycle 1
-       to 16, BMC_TIME
+       to 16, 345 s
    * - ``mean``
      - lane 0 alone, row counts 0 to 3 (MEAN bags wait for the reciprocal)
      - 56 cycles
-     - bounded (depth 72, ``abc bmc3``), abort times 1 to 16, MEAN_TIME
+     - bounded (depth 72, ``abc bmc3``), abort times 1 to 16, 153 s
    * - ``cover``
      - lanes 0 and 1, row counts 0 to 3
      - none
-     - cover (depth 32, ``smtbmc yices``), COVER_TIME
+     - cover (depth 32, ``smtbmc yices``), 144 s
 
 The depths reach an abort that meets work in flight. A bag is framed in the
 first cycle after reset, its end marker can be taken two cycles later, and a
 MEAN bag's reciprocal takes 29 cycles, so an abort between cycles 1 and 16
 finds lanes open, closing, waiting for the reciprocal, finished or being read
-out. The bounds were found from counterexamples: BOUND_NOTES
+out. The bounds come from counterexamples. The ``bmc`` size failed a 28-cycle
+bound in step 33 and the ``mean`` size a 40-cycle bound in step 44, where
+the lane's MEAN bag waits for its reciprocal after the abort. Bounds between
+those and the ones above were not tried. The ``cover`` task reaches an abort
+that finds lanes of both queues busy (step 7) and a lane of queue 0 still
+held 24 cycles after the abort (step 27).
+
+The times are from ``bash dv/formal/run.sh lg_reduce_abort`` (two tasks at a
+time, cores 0 to 3 of a shared machine at a load average near 8), and about
+half of each is Yosys building the model. The ``bmc`` solver took 168 s of
+its time in a separate run.
 
 The size leaves three things out, each to keep the depth within a few
 minutes of solver time. Two lanes with MEAN bags of more than one row are
@@ -1474,14 +1484,14 @@ about 45 cycles to the chain, and a run at a 96-cycle bound took 373 s for
 its 100th step alone. Rows of 128 elements (two readout groups) failed a
 56-cycle bound at step 61, where two MEAN readouts of two groups each follow
 the abort, and were not run at a larger bound. Lanes 2 to 7 are never
-framed. The reduce unit test covers these cases in simulation, where the
-concurrent check ran in the ``abort``, ``abort_mean`` and
-``abort_together`` scenarios with all eight lanes and rows up to 1,024
-elements.
+framed. In simulation the concurrent check runs in every scenario of the
+reduce unit test, and the ``abort``, ``abort_mean`` and ``abort_together``
+scenarios abort queues while all eight lanes hold bags, many of them MEAN
+bags of two or three readout groups (rows of 100 to 132 elements).
 
 A planted fault in a copy of lg_reduce, which leaves the abort's
 ``lane_closing_reg`` write at zero so that a dropped lane never closes,
-fails the ``bmc`` task's assertions at step STEP_FAULT and the concurrent check in
+fails the ``bmc`` task's assertions in step 43 and the concurrent check in
 all three abort scenarios of the reduce unit test (``a_reduce_abort_freed``,
 lanes 7, 0 and 0, 1,000 cycles after the abort). Yosys gives lg_reduce the
 same cells at the default parameters before and after ``NUM_JOBS`` and
