@@ -11,7 +11,8 @@ module lg_track #(
     parameter WAY_W       = 2,
     parameter ENTRY_W     = BUCKET_W + WAY_W,
     parameter NUM_ENTRIES = 1 << ENTRY_W,
-    parameter NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS
+    parameter NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS,
+    parameter CHUNK_W     = `LG_CHUNK_W
 ) (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -57,7 +58,7 @@ module lg_track #(
     output wire [             `LG_TABLE_W-1:0] rq_table,
     output wire                                rq_gen_slot,
     output wire [               `LG_ROW_W-1:0] rq_row,
-    output wire [             `LG_CHUNK_W-1:0] rq_chunk,
+    output wire [                 CHUNK_W-1:0] rq_chunk,
     output wire [             `LG_BEATS_W-1:0] rq_beats,
     output wire                                rq_fill,
     output wire [             NUM_ENTRIES-1:0] entry_orphan,
@@ -71,7 +72,7 @@ module lg_track #(
     input  wire                                wk_ready,
     output wire [            `LG_WAITER_W-1:0] wk_waiter,
     output wire [                 ENTRY_W-1:0] wk_entry,
-    output wire [             `LG_CHUNK_W-1:0] wk_chunk,
+    output wire [                 CHUNK_W-1:0] wk_chunk,
     output wire                                wk_error,
     output wire [                         1:0] wk_resp,
     input  wire                                dd_valid,
@@ -83,9 +84,9 @@ module lg_track #(
     localparam NUM_USLOTS = `LG_NUM_USLOTS;
     localparam KEY_W = `LG_KEY_W;
     localparam COUNT_W = 10;
-    localparam REQ_W = `LG_JOB_W + `LG_TABLE_W + 1 + `LG_ROW_W + `LG_CHUNK_W + `LG_BEATS_W;
+    localparam REQ_W = `LG_JOB_W + `LG_TABLE_W + 1 + `LG_ROW_W + CHUNK_W + `LG_BEATS_W;
     localparam RQ_W = ENTRY_W + REQ_W + 1;
-    localparam DIRECT_W = `LG_WAITER_W + ENTRY_W + `LG_CHUNK_W;
+    localparam DIRECT_W = `LG_WAITER_W + ENTRY_W + CHUNK_W;
     localparam FILL_MAX_BEATS = 8;
 
     integer i;
@@ -117,7 +118,7 @@ module lg_track #(
     reg                       s3_hashed_reg;
     reg  [         WAY_W-1:0] s3_way_reg;
     reg  [  `LG_WAITER_W-1:0] s3_tail_reg;
-    reg  [   `LG_CHUNK_W-1:0] s3_chunk_reg;
+    reg  [       CHUNK_W-1:0] s3_chunk_reg;
     reg  [          WAYS-1:0] s3_take_ways_reg;
 
     wire                      commit;
@@ -163,8 +164,8 @@ module lg_track #(
     wire                      wake_next_valid;
     wire [       ENTRY_W-1:0] wake_next_entry;
 
-    wire [     `LG_CHUNK_W:0] free_chunks;
-    wire [   `LG_CHUNK_W-1:0] first_chunk;
+    wire [         CHUNK_W:0] free_chunks;
+    wire [       CHUNK_W-1:0] first_chunk;
 
     // Lookup front, T0 to T2
     wire                      s2_valid;
@@ -181,7 +182,7 @@ module lg_track #(
     wire                      s2_hashed;
     wire [         WAY_W-1:0] s2_way;
     wire [  `LG_WAITER_W-1:0] s2_tail;
-    wire [   `LG_CHUNK_W-1:0] s2_chunk;
+    wire [       CHUNK_W-1:0] s2_chunk;
     wire [          WAYS-1:0] s2_take_ways;
     wire [`LG_NUM_QUEUES-1:0] front_q_busy;
 
@@ -189,7 +190,8 @@ module lg_track #(
         .BUCKET_W   (BUCKET_W),
         .WAY_W      (WAY_W),
         .ENTRY_W    (ENTRY_W),
-        .NUM_ENTRIES(NUM_ENTRIES)
+        .NUM_ENTRIES(NUM_ENTRIES),
+        .CHUNK_W    (CHUNK_W)
     ) u_front (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -307,7 +309,7 @@ module lg_track #(
 
     wire       need_alloc = s3_valid_reg && !s3_merge_reg;
     wire       entry_ok = s3_hashed_reg || unhashed_valid;
-    wire       chunk_ok = ({{(`LG_CHUNK_W - 5) {1'b0}}, s3_span} <= free_chunks);
+    wire       chunk_ok = ({{(CHUNK_W - 5) {1'b0}}, s3_span} <= free_chunks);
     wire       fifo_ok = s3_hazard || (rq_fifo_ready && !wake_push);
     wire       merge_ok = !s3_direct_reg || direct_ready;
     assign commit = s3_valid_reg && (s3_merge_reg ? merge_ok : (entry_ok && chunk_ok && fifo_ok));
@@ -425,10 +427,12 @@ module lg_track #(
     );
 
     // Landing chunks
-    reg                    release_valid_reg;
-    wire [`LG_CHUNK_W-1:0] release_chunk;
+    reg                release_valid_reg;
+    wire [CHUNK_W-1:0] release_chunk;
 
-    lg_track_ring u_ring (
+    lg_track_ring #(
+        .CHUNK_W(CHUNK_W)
+    ) u_ring (
         .clk          (clk),
         .rst_n        (rst_n),
         .alloc_valid  (alloc_valid),
@@ -469,7 +473,7 @@ module lg_track #(
     end
 
     lg_ram_1r1w #(
-        .WIDTH (`LG_CHUNK_W),
+        .WIDTH (CHUNK_W),
         .DEPTH (N),
         .ADDR_W(ENTRY_W),
         .GROUPS(1)
@@ -495,14 +499,15 @@ module lg_track #(
     wire walk_ready;
     wire [`LG_WAITER_W-1:0] walk_waiter;
     wire [ENTRY_W-1:0] walk_entry;
-    wire [`LG_CHUNK_W-1:0] walk_chunk;
+    wire [CHUNK_W-1:0] walk_chunk;
     wire walk_error;
     wire [1:0] walk_resp;
 
     lg_track_walk #(
         .NUM_ENTRIES(NUM_ENTRIES),
         .ENTRY_W    (ENTRY_W),
-        .NUM_WAITERS(NUM_WAITERS)
+        .NUM_WAITERS(NUM_WAITERS),
+        .CHUNK_W    (CHUNK_W)
     ) u_walk (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -576,8 +581,8 @@ module lg_track #(
 
     assign wk_valid  = rst_n && (walk_valid || direct_valid);
     assign wk_waiter = pick_direct ? direct_out[DIRECT_W-1-:`LG_WAITER_W] : walk_waiter;
-    assign wk_entry  = pick_direct ? direct_out[`LG_CHUNK_W+:ENTRY_W] : walk_entry;
-    assign wk_chunk  = pick_direct ? direct_out[`LG_CHUNK_W-1:0] : walk_chunk;
+    assign wk_entry  = pick_direct ? direct_out[CHUNK_W+:ENTRY_W] : walk_entry;
+    assign wk_chunk  = pick_direct ? direct_out[CHUNK_W-1:0] : walk_chunk;
     assign wk_error  = !pick_direct && walk_error;
     assign wk_resp   = pick_direct ? `LG_AXI_RESP_OKAY : walk_resp;
 

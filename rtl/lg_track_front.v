@@ -10,7 +10,9 @@ module lg_track_front #(
     parameter BUCKET_W    = `LG_ENTRY_W - 2,
     parameter WAY_W       = 2,
     parameter ENTRY_W     = BUCKET_W + WAY_W,
-    parameter NUM_ENTRIES = 1 << ENTRY_W
+    parameter NUM_ENTRIES = 1 << ENTRY_W,
+    parameter CHUNK_W     = `LG_CHUNK_W,
+    parameter NUM_CHUNKS  = 1 << CHUNK_W
 ) (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -52,7 +54,7 @@ module lg_track_front #(
     input  wire                                alloc_valid,
     input  wire [                 ENTRY_W-1:0] alloc_entry,
     input  wire                                alloc_wait,
-    input  wire [             `LG_CHUNK_W-1:0] ring_head,
+    input  wire [                 CHUNK_W-1:0] ring_head,
     // Entry flops and landing
     input  wire [             NUM_ENTRIES-1:0] e_live,
     input  wire [             NUM_ENTRIES-1:0] e_open,
@@ -81,7 +83,7 @@ module lg_track_front #(
     output wire                                s2_hashed,
     output wire [                   WAY_W-1:0] s2_way,
     output wire [            `LG_WAITER_W-1:0] s2_tail,
-    output wire [             `LG_CHUNK_W-1:0] s2_chunk,
+    output wire [                 CHUNK_W-1:0] s2_chunk,
     output wire [              (1<<WAY_W)-1:0] s2_take_ways,
     output wire [          `LG_NUM_QUEUES-1:0] front_q_busy
 );
@@ -90,7 +92,7 @@ module lg_track_front #(
     localparam KEY_W = `LG_KEY_W;
     localparam NUM_BUCKETS = 1 << BUCKET_W;
     localparam WAYS = 1 << WAY_W;
-    localparam [`LG_CHUNK_W:0] MERGE_REACH = `LG_NUM_CHUNKS / 2;
+    localparam [CHUNK_W:0] MERGE_REACH = NUM_CHUNKS / 2;
 
     integer                    i;
     integer                    w;
@@ -133,7 +135,7 @@ module lg_track_front #(
     reg     [       WAY_W-1:0] hist_way_reg;
     reg     [       KEY_W-1:0] hist_key_reg;
     reg     [`LG_WAITER_W-1:0] hist_tail_reg;
-    reg     [ `LG_CHUNK_W-1:0] hist_chunk_reg;
+    reg     [     CHUNK_W-1:0] hist_chunk_reg;
 
     wire                       s0_accept = rst_n && init_done && (!s0_valid_reg || advance);
 
@@ -170,7 +172,7 @@ module lg_track_front #(
     // Bucket RAMs: key, list tail and first chunk of each way
     wire [       WAYS*KEY_W-1:0] key_rd;
     wire [WAYS*`LG_WAITER_W-1:0] tail_rd;
-    wire [ WAYS*`LG_CHUNK_W-1:0] chunk_rd;
+    wire [     WAYS*CHUNK_W-1:0] chunk_rd;
     wire                         key_wr = alloc_valid && t3_hashed;
     wire                         tail_wr = commit && t3_hashed;
     wire [             WAYS-1:0] way_mask = {{(WAYS - 1) {1'b0}}, 1'b1} << t3_way;
@@ -208,7 +210,7 @@ module lg_track_front #(
     );
 
     lg_ram_1r1w #(
-        .WIDTH (WAYS * `LG_CHUNK_W),
+        .WIDTH (WAYS * CHUNK_W),
         .DEPTH (NUM_BUCKETS),
         .ADDR_W(BUCKET_W),
         .GROUPS(WAYS)
@@ -232,8 +234,8 @@ module lg_track_front #(
     reg  [        WAYS-1:0] way_direct;
     reg  [       KEY_W-1:0] way_key                                            [0:WAYS-1];
     reg  [`LG_WAITER_W-1:0] way_tail                                           [0:WAYS-1];
-    reg  [ `LG_CHUNK_W-1:0] way_chunk                                          [0:WAYS-1];
-    reg  [ `LG_CHUNK_W-1:0] way_behind;
+    reg  [     CHUNK_W-1:0] way_chunk                                          [0:WAYS-1];
+    reg  [     CHUNK_W-1:0] way_behind;
     reg  [     ENTRY_W-1:0] way_entry;
     reg                     fwd_alloc;
     reg                     fwd_live;
@@ -264,7 +266,7 @@ module lg_track_front #(
             // selects the result.
             way_key[w]   = key_rd[w*KEY_W+:KEY_W];
             way_tail[w]  = tail_rd[w*`LG_WAITER_W+:`LG_WAITER_W];
-            way_chunk[w] = chunk_rd[w*`LG_CHUNK_W+:`LG_CHUNK_W];
+            way_chunk[w] = chunk_rd[w*CHUNK_W+:CHUNK_W];
             if (hist_valid_reg && (hist_bucket_reg == s2_bucket_reg) && (hist_way_reg == w[WAY_W-1:0])) begin
                 way_tail[w] = hist_tail_reg;
                 if (hist_key_reg_valid) begin
@@ -303,7 +305,7 @@ module lg_track_front #(
             way_match[w] = fwd_live && fwd_hashed && way_key_same[w];
             way_hit[w]   = way_match[w] && fwd_open && !fwd_nomerge && !fwd_foreign
                            && !(s2_update_reg && e_waiting[way_entry] && !fwd_alloc)
-                           && (fwd_alloc || (!e_freeable[way_entry] && (way_behind < MERGE_REACH[`LG_CHUNK_W-1:0])));
+                           && (fwd_alloc || (!e_freeable[way_entry] && (way_behind < MERGE_REACH[CHUNK_W-1:0])));
             way_direct[w] = !fwd_alloc && (e_landed[way_entry] || fwd_landing);
             way_free[w] = !fwd_live;
         end

@@ -7,7 +7,8 @@
 module lg_track_walk #(
     parameter NUM_ENTRIES = `LG_NUM_ENTRIES,
     parameter ENTRY_W     = `LG_ENTRY_W,
-    parameter NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS
+    parameter NUM_WAITERS = `LG_NUM_LANES * 2 * `LG_WIN_SLOTS + `LG_NUM_USLOTS,
+    parameter CHUNK_W     = `LG_CHUNK_W
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -15,7 +16,7 @@ module lg_track_walk #(
     input  wire                      head_wr_valid,
     input  wire [       ENTRY_W-1:0] head_wr_entry,
     input  wire [  `LG_WAITER_W-1:0] head_wr_waiter,
-    input  wire [   `LG_CHUNK_W-1:0] head_wr_chunk,
+    input  wire [       CHUNK_W-1:0] head_wr_chunk,
     input  wire                      next_wr_valid,
     input  wire [  `LG_WAITER_W-1:0] next_wr_from,
     input  wire [  `LG_WAITER_W-1:0] next_wr_waiter,
@@ -38,7 +39,7 @@ module lg_track_walk #(
     input  wire                      wk_ready,
     output wire [  `LG_WAITER_W-1:0] wk_waiter,
     output wire [       ENTRY_W-1:0] wk_entry,
-    output wire [   `LG_CHUNK_W-1:0] wk_chunk,
+    output wire [       CHUNK_W-1:0] wk_chunk,
     output wire                      wk_error,
     output wire [               1:0] wk_resp
 );
@@ -53,7 +54,7 @@ module lg_track_walk #(
 
     wire [`LG_WAITER_W-1:0] head_rd;
     wire [`LG_WAITER_W-1:0] next_rd;
-    wire [ `LG_CHUNK_W-1:0] chunk_rd;
+    wire [     CHUNK_W-1:0] chunk_rd;
     wire [             1:0] resp_rd;
     wire [             9:0] length_rd;
 
@@ -127,7 +128,7 @@ module lg_track_walk #(
     );
 
     lg_ram_1r1w #(
-        .WIDTH (`LG_CHUNK_W),
+        .WIDTH (CHUNK_W),
         .DEPTH (N),
         .ADDR_W(ENTRY_W),
         .GROUPS(1)
