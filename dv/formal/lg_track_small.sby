@@ -1,11 +1,12 @@
-# lg_track at 2 buckets of 2 ways (4 entries) with 4 waiters, bounded from
-# reset. The bmc task leaves every input free for 12 cycles, which reaches
-# the first walks but not the first free (cycle 13). The fair task makes the
-# memory land a fetch within 2 cycles of its request and lg_fetch and
-# lg_assemble take every request and walked waiter at once, lets queue 0
-# abort once, and checks the progress bounds (20 cycles) for 24 cycles. Out-of-range bits of constant selects (the unused
-# job_info) are set to zero instead of free, which keeps a 32k-bit shifter
-# out of the model.
+# lg_track at 2 buckets of 2 ways (4 entries) with 4 waiters and a landing
+# ring of 128 chunks, bounded from reset. The bmc task leaves every input
+# free for 12 cycles, which reaches the first walks but not the first free
+# (cycle 13). The fair task makes the memory land a fetch within 2 cycles of
+# its request and lg_fetch and lg_assemble take every request and walked
+# waiter at once, lets queue 0 abort once, and checks the progress bounds
+# (20 cycles) for 24 cycles. Out-of-range bits of constant selects (the
+# unused job_info) are set to zero instead of free, which keeps a 32k-bit
+# shifter out of the model.
 [tasks]
 bmc
 fair
@@ -25,9 +26,9 @@ fair: abc bmc3
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-fair: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+bmc: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+fair: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
 prep -top lg_track_small_formal
 setundef -zero
 opt -fast

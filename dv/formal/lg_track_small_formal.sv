@@ -11,6 +11,7 @@
 module lg_track_small_formal #(
     parameter BUCKET_W     = 1,
     parameter WAY_W        = 1,
+    parameter CHUNK_W      = `LG_CHUNK_W,
     parameter FAIR         = 0,
     parameter MEM_BOUND    = 2,
     parameter SINK_BOUND   = 1,
@@ -40,7 +41,7 @@ module lg_track_small_formal #(
   localparam N = 1 << ENTRY_W;
   localparam KEY_W = `LG_KEY_W;
   localparam WAITERS = 4;
-  localparam [`LG_CHUNK_W-1:0] MERGE_REACH = `LG_NUM_CHUNKS / 2;
+  localparam [CHUNK_W-1:0] MERGE_REACH = (1 << CHUNK_W) / 2;
 
   // Lookups come from jobs 0 to 3 (queues 0 and 1), tables 0 and 1 of
   // generation slot 0 and rows 0 to 3, and span 1 to 4 beats. The inputs are
@@ -68,7 +69,7 @@ module lg_track_small_formal #(
   wire [    `LG_TABLE_W-1:0] rq_table;
   wire                       rq_gen_slot;
   wire [      `LG_ROW_W-1:0] rq_row;
-  wire [    `LG_CHUNK_W-1:0] rq_chunk;
+  wire [        CHUNK_W-1:0] rq_chunk;
   wire [    `LG_BEATS_W-1:0] rq_beats;
   wire                       rq_fill;
   wire [              N-1:0] entry_orphan;
@@ -77,7 +78,7 @@ module lg_track_small_formal #(
   wire                       wk_valid;
   wire [   `LG_WAITER_W-1:0] wk_waiter;
   wire [        ENTRY_W-1:0] wk_entry;
-  wire [    `LG_CHUNK_W-1:0] wk_chunk;
+  wire [        CHUNK_W-1:0] wk_chunk;
   wire                       wk_error;
   wire [                1:0] wk_resp;
   reg                        dd_valid;
@@ -92,7 +93,8 @@ module lg_track_small_formal #(
   lg_track #(
       .BUCKET_W   (BUCKET_W),
       .WAY_W      (WAY_W),
-      .NUM_WAITERS(WAITERS)
+      .NUM_WAITERS(WAITERS),
+      .CHUNK_W    (CHUNK_W)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -209,7 +211,7 @@ module lg_track_small_formal #(
   // Entry model: key and first chunk at allocation, queues linked, waiters
   // linked and not yet walked or delivered, and the fetch
   reg [    KEY_W-1:0] entry_key     [      0:N-1];
-  reg [`LG_CHUNK_W-1:0] entry_chunk [      0:N-1];
+  reg [      CHUNK_W-1:0] entry_chunk [      0:N-1];
   reg [          1:0] entry_queues  [      0:N-1];
   reg [          2:0] entry_unwalked[      0:N-1];
   reg [          2:0] entry_pending [      0:N-1];
@@ -285,7 +287,7 @@ module lg_track_small_formal #(
   // hashed, mergeable, allocated without waiting for a write, and within
   // merge reach of the ring head. The set only grows by allocation, so it is
   // enough to check each hashed gather allocation against it.
-  wire [`LG_CHUNK_W-1:0] ring_head = u_dut.first_chunk;
+  wire [CHUNK_W-1:0] ring_head = u_dut.first_chunk;
   reg  [        N-1:0] entry_plain;
   reg                  fetch_twice;
 
