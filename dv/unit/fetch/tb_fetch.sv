@@ -20,6 +20,11 @@ module tb_fetch;
     int     max_cycles;
     int     reset_at;
 
+    // Progress bounds of the progress test. Both are the specification's
+    // figure for a whole abort.
+    localparam int RETURN_BOUND = 1000;
+    localparam int ABORT_BOUND = 1000;
+
     bit clk = 1'b0;
     bit rst_n = 1'b0;
     longint cycle = 0;
@@ -644,6 +649,31 @@ module tb_fetch;
                 orphan_pct  = 30;
                 err_period  = 40;
             end
+            "progress": begin
+                // Progress bounds, with AR always taken, a beat offered in
+                // every cycle once a burst's 150 to 200 cycles of latency have
+                // passed, no landing stall, and orphans as in the orphan test.
+                // Rows and stream reads come at about half of the ports'
+                // beat rate, because the memory picks a random ID for each
+                // beat and so can starve one ID for thousands of cycles when
+                // a port is full.
+                set_job(0, `LG_FMT_FP32, 1024, 64'h70_0000_0000 + 4096 - 64, 4100, 64'd1 << 20);
+                set_job(1, `LG_FMT_INT8, 256, 64'h80_0000_0000 + 8, 268, 64'd1 << 20);
+                set_job(2, `LG_FMT_BF16, 128, 64'h90_0000_0000 + 4, 256, 64'd1 << 20);
+                num_jobs    = 3;
+                lat_min     = 150;
+                lat_max     = 200;
+                arready_pct = 100;
+                rvalid_pct  = 100;
+                hold_pct    = 0;
+                fq_pct      = 4;
+                stream_pct  = 3;
+                num_rows    = 1000;
+                num_streams = 300;
+                orphan_pct  = 30;
+                lg_fetch_port_progress_pkg::return_bound = RETURN_BOUND;
+                lg_fetch_port_progress_pkg::abort_bound  = ABORT_BOUND;
+            end
             "errors": begin
                 set_job(0, `LG_FMT_BF16, 128, 64'h50_0000_0000 + 36, 260, 64'd1 << 20);
                 set_job(1, `LG_FMT_INT8, 100, 64'h60_0000_0000 + 8, 108, 64'd1 << 20);
@@ -813,6 +843,12 @@ module tb_fetch;
                  test_name, rows_done, crossing_rows, beats_landed, streams_done, ar_count[0] + ar_count[1], cycle);
         $display("peak per port: %0d/%0d row beats, %0d/%0d bursts outstanding",
                  max_row_beats[0], max_row_beats[1], max_bursts[0], max_bursts[1]);
+        if (test_name == "progress") begin
+            $display("progress: node return %0d cycles at worst (bound %0d), orphan %0d cycles at worst (bound %0d)",
+                     lg_fetch_port_progress_pkg::return_worst, RETURN_BOUND, lg_fetch_port_progress_pkg::abort_worst,
+                     ABORT_BOUND);
+            if (lg_fetch_port_progress_pkg::abort_worst == 0) fail("no orphan had a burst queued or in flight");
+        end
         if (test_name == "cap" && (max_row_beats[0] < 448 || max_row_beats[1] < 448))
             fail("the cap test did not reach the 512-beat limit");
         // Every row beat that was read has landed, so no dropped beat was read
@@ -821,7 +857,8 @@ module tb_fetch;
             $display("orphans: %0d marked, %0d rows with dropped bursts (%0d also with issued ones), %0d beats dropped",
                      orphans_marked, rows_dropped, rows_part_dropped, beats_dropped);
             if (rows_dropped == 0) fail("no orphan burst was dropped");
-            if (rows_part_dropped == 0) fail("no row had both issued and dropped bursts");
+            // The progress test is too lightly loaded to be sure of one
+            if (rows_part_dropped == 0 && test_name == "orphan") fail("no row had both issued and dropped bursts");
         end
         $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
         if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -8,10 +8,11 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_lo
          $(RTL)/lg_track_front.v $(RTL)/lg_track.v
 TESTS := random bucket landmerge full512 hazard take_race release_stall abort cancel \
          wait_orphan take_merge back_to_back invalidate watermark rate reset abort_release \
-         wait_shared haz_gap landfree hot abort_multi
+         wait_shared haz_gap landfree hot abort_multi progress
 SEEDS ?= 1 2
 
-CHK   := $(ROOT)/dv/checkers/lg_track_chk.sv $(ROOT)/dv/checkers/lg_track_formal_sva.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv
+CHK   := $(ROOT)/dv/checkers/lg_track_chk.sv $(ROOT)/dv/checkers/lg_track_formal_sva.sv \
+         $(ROOT)/dv/checkers/lg_track_progress_sva.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv
 
 include ../verilator.mk
 VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
@@ -24,7 +25,7 @@ test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
 	    if $(BUILD)/tb_track +test=$$t +seed=$$s $(call seed_args,$$s) > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "^1 passed" $(BUILD)/$$t.$$s.log; then \
-	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h '^checks\|^rate' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h '^checks\|^rate\|^progress' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
 	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 ERROR $(BUILD)/$$t.$$s.log; \
 	    fi; \

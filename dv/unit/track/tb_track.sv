@@ -25,6 +25,12 @@ module tb_track;
     int     dd_fixed = 0;
     longint max_cycles = 400000;
 
+    // Progress bounds of the progress test. The abort bound is the
+    // specification's figure for a whole abort, and the walk bound is taken
+    // equal to it.
+    localparam int WALK_BOUND = 1000;
+    localparam int ABORT_BOUND = 1000;
+
     bit clk = 1'b0;
     bit rst_n = 1'b0;
     longint cycle = 0;
@@ -1525,6 +1531,37 @@ module tb_track;
     // every read is held. A is an orphan at once, B stays shared with queue
     // 0, and C becomes an orphan with the second abort. A queue stays busy
     // only while one of its orphans is being read.
+    // Progress bounds, with lg_fetch and lg_assemble always ready and every
+    // fetch landing 150 to 200 cycles after its request, near the 200-cycle
+    // latency of the performance targets. Queue 1 is aborted three times in
+    // mid-traffic, and its lanes stay idle until the abort bound has passed.
+    task automatic test_progress();
+        rq_ready_pct = 100;
+        wk_ready_pct = 100;
+        lat_min = 150;
+        lat_max = 200;
+        lg_track_progress_pkg::walk_bound = WALK_BOUND;
+        lg_track_progress_pkg::abort_bound = ABORT_BOUND;
+        for (int l = 0; l < 8; l++) lane_queue[l] = l % 3;
+        fork
+            random_traffic(6000, 48, 6, 8, 0, 0);
+            begin
+                for (int rep = 0; rep < 3; rep++) begin
+                    wait_cycles(1500);
+                    abort_queues(16'h0002);
+                    wait_cycles(ABORT_BOUND + 200);
+                    end_abort(1);
+                end
+            end
+        join
+        drain("progress");
+        checks++;
+        $display("progress: walk %0d cycles at worst (bound %0d), abort %0d cycles at worst (bound %0d)",
+                 lg_track_progress_pkg::walk_worst, WALK_BOUND, lg_track_progress_pkg::abort_worst, ABORT_BOUND);
+        if (lg_track_progress_pkg::abort_worst == 0) fail("no abort found a busy queue");
+        check_pools("progress");
+    endtask
+
     task automatic test_abort_multi();
         longint ra;
         longint rb;
@@ -1655,6 +1692,7 @@ module tb_track;
             "landfree":      test_landfree();
             "hot":           test_hot();
             "abort_multi":   test_abort_multi();
+            "progress":      test_progress();
             default: fail($sformatf("unknown test %s", test_name));
         endcase
         finish_test();

@@ -21,3 +21,7 @@ lint_off -rule PROCASSINIT -file "*tb_track.sv"
 
 // The 32 job slots of job_info are 26,176 bits, and '0 clears them all
 lint_off -rule WIDTHCONCAT -file "*tb_track.sv" -match "*26176*"
+
+// The progress checker's bounds live in a package of the checker's own file,
+// so that a test can set them
+lint_off -rule DECLFILENAME -file "*lg_track_progress_sva.sv" -match "*lg_track_progress_pkg*"
