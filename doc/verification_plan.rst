@@ -1239,19 +1239,24 @@ in the ``*_formal_sva.sv`` checkers of ``dv/checkers/``, which are bound
 into unit testbenches and run in Verilator. lg_fifo, lg_rr_arb and
 lg_fetch_port have theirs in the fetch unit test, lg_track and
 lg_track_entries in the track unit test, lg_wrr_arb in the queue unit test
-and lg_regs_tables in the regs unit test. With the tracker's concurrent
-copies added, ``make -C dv/unit/track test`` passed all 44 of its runs
-(22 tests on two seeds).
+and lg_regs_tables in the regs unit test. With the progress checkers
+added, ``make -C dv/unit/track test`` passed all 46 of its runs (23 tests
+on two seeds) and ``make -C dv/unit/fetch test`` all 16 of its runs (8
+tests on two seeds).
 
 The small sizes come from module parameters whose defaults are the shipped
 sizes: ``NUM_NODES``, ``NUM_IDS`` and the row budget of lg_fetch_port,
-``NUM_ENTRIES`` of lg_track_entries, and ``BUCKET_W``, ``WAY_W`` and
-``NUM_WAITERS`` of lg_track, which passes them down to lg_track_front,
-lg_track_walk and lg_track_pick. The small tracker has 2 buckets of 2 ways
-(4 entries) and 4 waiters. Its landing ring keeps the shipped 512 chunks.
-Yosys gives lg_track the same cells at the default parameters before and
-after the parameters were added (146,701 cells, the same count of every
-cell type).
+``NUM_ENTRIES`` of lg_track_entries, and ``BUCKET_W``, ``WAY_W``,
+``NUM_WAITERS`` and ``CHUNK_W`` of lg_track, which passes them down to
+lg_track_front, lg_track_walk, lg_track_ring and lg_track_pick. The small
+tracker has 2 buckets of 2 ways (4 entries), 4 waiters and a landing ring
+of 128 chunks (``CHUNK_W`` of 7, the smallest the ring's zero-extensions
+allow), which halves its model (2,599 flops after ``memory_map`` instead of
+5,358). Yosys gives lg_track the same cells at the default parameters before
+and after the parameters were added (146,701 cells, the same count of every
+cell type). For ``CHUNK_W`` we compared ``prep -flatten`` of lg_track before
+and after the change, and both have 81,977 cells with the same count of
+every cell type.
 
 .. list-table:: Formal proofs (``make formal``)
    :header-rows: 1
@@ -1264,54 +1269,52 @@ cell type).
    * - lg_fifo
      - depths 3, 4, 8 and 16
      - occupancy, ready and valid, order and data
-     - k-induction (depth 4), 3 to 4 s each, cover (depth 24) 4 s
+     - k-induction (depth 4), 2 to 3 s each, cover (depth 24) 2 s
    * - lg_rr_arb
      - 3, 4, 8, 16 and 24 requesters
      - grants go to requesters one at a time, a held request wins within
        N - 1 grants
-     - k-induction (depth 4), 4 to 19 s each, cover (depth 16) 7 s
+     - k-induction (depth 4), 2 to 16 s each, cover (depth 16) 4 s
    * - lg_wrr_arb
      - 16 queues with 4-bit weights, 4 with 2-bit weights
      - as lg_rr_arb, and a holder takes at most its weight in a row
-     - k-induction (depth 4), 94 s and 5 s, cover (depth 16) 5 s
+     - k-induction (depth 4), 88 s and 4 s, cover (depth 16) 3 s
    * - lg_regs_tables
      - full size (64 tables, two slots)
      - reference counts, the live slot an admission captures and its
        descriptor, for one table chosen freely
-     - k-induction (depth 3), 90 s, cover (depth 12) 12 s
+     - k-induction (depth 3), 52 s, cover (depth 12) 8 s
    * - lg_fetch_port (``small``, ``small_cover``)
      - 4 nodes, 2 IDs, row budget of 3 nodes and 8 beats
      - no node handed out twice, every R beat goes to the oldest burst of its
        ID, the row budget, AR held until taken, one burst followed to its
        landing beats, with entries 0 to 3 aborted at a free time so that
        orphan bursts take the drop path
-     - bounded (depth 9, ``abc bmc3``), 90 s, cover (depth 9) 19 s
+     - bounded (depth 9, ``abc bmc3``), 81 s, cover (depth 9) 13 s
    * - lg_track_entries
      - 4 entries
      - an open entry has been allocated since reset, is live, and is neither
        failed nor an orphan
-     - k-induction (depth 4), 4 s, cover (depth 8) 3 s
+     - k-induction (depth 4), 3 s, cover (depth 8) 2 s
    * - lg_track_front (``lg_track_nomerge``)
      - full size
      - outputs and next state are the same when ``e_nomerge`` is masked by
        ``e_open``
-     - one step from every state, unbounded, 16 s
+     - one step from every state, unbounded, 9 s
    * - lg_track_small (``bmc``)
-     - 4 entries, 4 waiters
+     - 4 entries, 4 waiters, 128 chunks
      - the tracker properties below, every input free
-     - bounded (depth 12, ``abc bmc3``), 129 s
+     - bounded (depth 12, ``abc bmc3``), 94 s
    * - lg_track_small (``fair``, ``cover``)
-     - 4 entries, 4 waiters
+     - 4 entries, 4 waiters, 128 chunks
      - the progress bounds below, under the fairness assumptions below,
        with queue 0 aborted at a free time
-     - bounded (depth 24, ``abc bmc3``), 153 s, cover (depth 11) 454 s
+     - bounded (depth 24, ``abc bmc3``), 109 s, cover (depth 11) 300 s
 
 The times are SymbiYosys's elapsed time per task, as ``make formal`` prints
-them, from one ``make formal`` run (``FORMAL_JOBS=2``) on cores 0 to 4 of a
-shared machine with a load average near 50. The whole run took 583 s and
-passed all 24 tasks. An earlier run on the same machine, before the tracker
-tasks got their present model preparation, passed the other 21 tasks and
-failed the three tracker tasks on the 840-second limit.
+them, from one run of ``dv/formal/run.sh`` (what ``make formal`` runs) with
+``FORMAL_JOBS=2`` on cores 0 to 3 of a shared machine with a load average
+near 17. The whole run took 407 s and passed all 24 tasks.
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables
@@ -1347,8 +1350,8 @@ the first walks (cycle 10) but not the first free (cycle 13). The two
 properties of the free are therefore stated but not yet exercised by the
 proof, and they rest on their concurrent copies in the track unit test
 (``a_track_free_walked``, ``a_track_free_landed`` and
-``a_track_waiter_kept``). A run to depth 14, which reaches the first free,
-took 583 s of solver time on a less loaded machine. ``fair`` goes to 24 cycles under these fairness
+``a_track_waiter_kept``). The attempts to go deeper are listed under
+"Tracker and fetch port depth" below. ``fair`` goes to 24 cycles under these fairness
 assumptions, which hold from reset:
 the memory lands every fetch within 2 cycles of its request (``MEM_BOUND``),
 lg_fetch takes every request and lg_assemble every walked waiter at once
@@ -1376,8 +1379,10 @@ cycles. That no node or ID is given to two bursts at once and that no R
 beat is lost or goes to the wrong burst is thus shown for every input
 sequence of that length, and for longer ones it rests on the concurrent
 assertions of the fetch unit test. That every ID returns to the pool is a
-liveness property, and no finished proof covers it (see below). The fetch
-unit test asserts that every node and ID is free whenever nothing is
+liveness property, and no finished proof covers it (see below). Its bounded
+form is asserted in the fetch unit test's ``progress`` test
+(``a_fetch_node_return``, under "Progress bounds in simulation"). The fetch
+unit test also asserts that every node and ID is free whenever nothing is
 outstanding at the port (``a_pools_return`` in ``lg_fetch_checker``), and
 the top-level tests check every pool once the engine is idle
 (``lg_pool_chk``).
@@ -1401,6 +1406,132 @@ is not empty. ``lg_track_entries`` shows that an entry is open only after an
 allocation since reset, and that allocation writes the flag. Its per-entry
 invariants do not depend on the entry count, because the entries share no
 state.
+
+Tracker and fetch port depth
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We tried several ways to take the tracker proofs past the first free and to
+finish the fetch port's abort progress. None fits the CI budget yet, so
+``make formal`` keeps the depths in the table above. The times below are
+the cumulative solver times that ``abc`` or ``yosys-smtbmc`` printed, on
+cores 0 to 3 of a machine shared with other runs at a load average of 15
+to 18. Each run was stopped by hand where the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - lg_track_small ``bmc``, every input free, 512 chunks
+     - step 12 at 25 s, step 13 still open 2 minutes later, stopped
+   * - the same with 128 chunks
+     - step 12 at 78 s, step 13 (the first free) at 239 s, stopped in
+       step 14
+   * - the ``bmc`` properties under the fairness of ``fair``, no abort,
+       128 chunks
+     - step 12 at 38 s, step 13 at 129 s, stopped in step 14
+   * - the ``bmc`` properties with ``abc pdr``, 128 chunks
+     - still timing out on outputs in frame 5 after 5 minutes, stopped
+   * - ``fair`` with a walk bound of 14 and an abort bound of 16, 128
+       chunks, to 24 cycles
+     - step 19 at 82 s, step 20 at 351 s, stopped in step 21
+   * - ``cover`` to 16 cycles with a cover of an entry allocated again
+       after its free, 128 chunks
+     - the two present covers in steps 8 and 10, the reuse cover not
+       reached by step 14, stopped after 10 minutes in step 15
+   * - lg_fetch_port abort progress (as ``lg_fetch_port_full``
+       ``abort``) with a bound of 8 cycles, to 16 cycles, ``abc bmc3``
+     - fails in step 12. An orphan burst queued behind bursts that each
+       wait for the one-node row budget, with two stream reads ahead of
+       them, is still queued 8 cycles after an abort in cycle 4. The
+       bound of 16 of ``lg_fetch_port_full`` is therefore not far from
+       tight.
+   * - the same with the bound of 16, to 19 cycles, ``smtbmc yices``
+     - step 17 in 96 s, step 18 (the first in which the assertion can
+       fire) still open 5 minutes later, stopped
+
+In every form we tried, the tracker's solver time grew three to four times
+with each step once the first walks were in reach, so a depth that reaches
+a free and a reuse of the freed entry (14 cycles or more) is out of reach
+at this size. The fetch port
+abort run stalls in its first step that can fail, so it stays in
+``make formal-full``. The two tracker harnesses (``lg_track_formal`` at
+full size and ``lg_track_small_formal``) are still separate.
+
+Progress bounds in simulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The progress bounds have concurrent copies in two bound checkers,
+``lg_track_progress_sva`` and ``lg_fetch_port_progress_sva``. A bound
+holds only while the memory answers within a fixed latency and the sinks
+never stall, so each checker keeps its bounds in a package, where they
+start at zero and the checks are off. The ``progress`` test of each unit
+testbench sets them and sets up that environment. Both bounds of each
+test are the specification's 1,000 cycles for an abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Assertion
+     - Property
+     - Worst case seen (seeds 1 and 2)
+   * - ``a_track_walk_bound``
+     - every waiter is walked within 1,000 cycles of its lookup
+     - 562 and 610 cycles
+   * - ``a_track_abort_bound``
+     - 1,000 cycles after an abort, or after the queue's last lookup taken
+       since, the queue has no busy flag and no unwalked waiter
+     - 209 and 260 cycles
+   * - ``a_fetch_node_return``
+     - every read node (and with it its place in its ID's list) is back
+       in the pool within 1,000 cycles of its AR
+     - 728 and 753 cycles
+   * - ``a_fetch_orphan_bound``
+     - 1,000 cycles after an entry becomes an orphan, or after its last
+       burst handed over since, none of its bursts is queued or in flight
+     - 440 and 621 cycles
+
+The track ``progress`` test keeps lg_fetch and lg_assemble always ready
+and lands every fetch 150 to 200 cycles after its request, with random
+gathers on eight lanes of three queues and queue 1 aborted three times.
+The fetch ``progress`` test takes every AR at once, offers a beat in every
+cycle once a burst's 150 to 200 cycles of latency have passed, never holds
+the landing port, marks orphans as the ``orphan`` test does, and sends
+rows and stream reads at about half of the ports' beat rate. At full rate
+the memory model's random choice of ID for each beat starved one ID for
+6,755 cycles in a trial run, so no fixed bound holds there.
+
+Each assertion was shown to fire on a fault planted in a copy of the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Planted fault and result
+   * - ``a_track_walk_bound``
+     - The walk start in lg_track_walk needs an idle walk and a last send
+       at once (``||`` made ``&&``), so no walk starts. The assertion fires
+       in cycle 1,006 of the track ``progress`` test, 1,000 cycles after
+       the first lookup.
+   * - ``a_track_abort_bound``
+     - lg_track also raises ``track_q_busy`` for every queue whose abort is
+       active, so an aborted queue never reads as free. The assertion fires
+       1,000 cycles after the first abort of the track ``progress`` test.
+   * - ``a_fetch_node_return``
+     - RREADY of lg_fetch_port needs ``land_hold`` high instead of low, so
+       no R beat is taken. The assertion fires in cycle 1,008 of the fetch
+       ``progress`` test.
+   * - ``a_fetch_orphan_bound``
+     - The row budget of lg_fetch_port compares the nodes in flight with
+       ``>`` instead of ``<``, so no row burst is issued and an orphan's
+       bursts wait behind the first row burst for ever. The assertion fires
+       in cycle 1,136 of the fetch ``progress`` test.
+
+The faults were applied to copies of the RTL in the build folder and built
+at ``-O0``. They are not in the mutant table.
 
 Unfinished proofs
 ~~~~~~~~~~~~~~~~~
@@ -1442,12 +1573,10 @@ release. The first three have passed when run alone.
        frame 18, the first in which the assertion can fire, after 5
        minutes. An unbounded ``abc pdr`` run went past 20 minutes earlier.
 
-The tracker's progress properties and the ``lg_track_nomerge`` comparison
-have no concurrent copy. The progress bounds hold only under the fairness
-assumptions, which the unit testbenches break on purpose with random
-latency (4 to 40 cycles) and backpressure, and the comparison is between
-two copies of the design. The track unit test instead fails a test whose
-waiters have not all been walked 50,000 cycles into its drain.
+The ``lg_track_nomerge`` comparison has no concurrent copy, because it is
+between two copies of the design. The progress bounds of the tracker and
+the fetch port have theirs in the ``progress`` tests of the unit
+testbenches, described under "Progress bounds in simulation" below.
 
 The RELAXED bound check is itself tested in ``dv/tests/test_check.py``
 (``test_relaxed_bound_catches_wrong_sums``, part of ``make test``). Every
