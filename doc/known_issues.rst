@@ -36,18 +36,37 @@ Targets missed
   release runs the CI sets once, on the coverage builds, instead of twice.
   The default build's quick set on the coverage build is the longest step.
 
-* ``make formal`` passes (24 tasks) but its tracker proofs are shallow. They
+* ``make formal`` passes (27 tasks) but its tracker proofs are shallow. They
   are bounded from reset, and with every input free they stop at 12 cycles,
-  before the first entry is freed, so the entry-freeing properties rest on the
-  track unit test's concurrent assertions. The 20-cycle abort and walk bounds
-  under fair inputs are proved only for an abort or a lookup in the first two
-  cycles, and the tightest abort bound is not known (12 cycles failed, 16
-  passed 21 steps before the run was stopped). lg_fetch_port has no finished
-  abort-progress proof (it stalls at frame 18) and no unbounded ID-pool
-  proof. Both are in ``make formal-full``, which fails and is outside CI.
-  Abort progress of the other units that hold a queue's resources (lg_index,
-  lg_assemble, lg_reduce, lg_output, lg_cache, lg_update) has no proof. The
-  verification plan (Formal proofs) lists what each proof covers.
+  before the first entry is freed (cycle 13), so the entry-freeing
+  properties rest on the track unit test's concurrent assertions. Deeper
+  runs did not fit the CI budget: with the landing ring cut to 128 chunks
+  for the proofs, step 13 with free inputs took 239 seconds and step 14 did
+  not finish, and abc pdr made no progress in five minutes. The 20-cycle
+  abort and walk bounds under fair inputs are proved only for an abort or a
+  lookup in the first two cycles, and the tightest abort bound is not known.
+  lg_fetch_port has no finished abort-progress proof (a 16-cycle bound stalls
+  at step 18 and an 8-cycle bound fails) and no unbounded ID-pool proof.
+  Both are in ``make formal-full``, which fails and is outside CI.
+* Abort progress has a bounded proof at small size for lg_track and
+  lg_reduce only. The lg_reduce proof (4 jobs, one or two bag lanes, rows of
+  one readout group) leaves out two MEAN lanes at once and rows of two
+  readout groups, which the reduce unit test runs in simulation. lg_index,
+  lg_assemble, lg_output and lg_update have no abort-progress proof and were
+  not attempted, because a small harness first needs job-count parameters in
+  each (lg_output and its blocks index the job table in about 50 places).
+  lg_cache holds no per-queue resource. Their abort handling is checked in
+  simulation by their unit tests and the top-level abort tests with
+  ``lg_pool_chk``. The verification plan (Formal proofs) lists what each
+  proof covers.
+* The concurrent copies of the tracker's walk and abort bounds and of
+  lg_fetch_port's node-return and orphan bounds (1,000 cycles each) are
+  checked only in the ``progress`` tests of the track and fetch unit
+  testbenches, which use a fixed-latency memory and sinks that never stall.
+  Elsewhere they are off, because the memory model's random choice of read
+  ID can starve one ID for thousands of cycles when a port is full. The
+  concurrent check of lg_reduce's abort bound runs in the reduce unit test
+  only, not in the top-level tests.
 
 * ``make pnr`` has laid out five modules to the end, each clean
   (lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and

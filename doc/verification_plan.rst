@@ -1304,7 +1304,11 @@ every cell type.
 The times are SymbiYosys's elapsed time per task, as ``make formal`` prints
 them, from one run of ``dv/formal/run.sh`` (what ``make formal`` runs) with
 ``FORMAL_JOBS=2`` on cores 0 to 3 of a shared machine with a load average
-near 17. The whole run took 407 s and passed all 24 tasks.
+near 17. The whole run took 407 s and passed all 24 tasks of the time.
+With the three lg_reduce tasks added (see Abort progress of the other
+units), ``make formal`` with ``FORMAL_JOBS=2`` on cores 0 to 3 passed all 27
+tasks in 355 s, with lg_reduce_abort's ``bmc``, ``mean`` and ``cover`` at
+234, 99 and 87 s and the tracker's cover task at 126 s.
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables

@@ -96,7 +96,7 @@ overrides it.
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-check` |
 | `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit (unless `dv/coverage/known_misses.txt` lists it with its reason, which it prints; the list is empty) or on a run without data |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
-| `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, and the tracker's abort progress bounded under fair inputs (24 tasks) |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, and the abort progress of lg_track and lg_reduce bounded under fair inputs (27 tasks) |
 | `make formal-full` | the full-size bounded runs and the proofs that do not finish yet (outside CI, fails today) |
 | `make mutants` | the whole mutant table: each fault against its test and the proof of each row marked equivalent |
 | `make mutants-ci` | the same, failing unless every row ends as the table records and at most two are waived, and printing the counts |
