@@ -2010,17 +2010,26 @@ carries a register read, as the specification allows. The whole case takes
 780 cycles. In ``make gate-test`` it follows the reset check, starts with
 its own reset and counts its cycles from there.
 
+A case that stalls runs on to its cycle limit, 200,000 cycles unless
+``GATE_MAX_CYCLES`` sets another, and that takes hours on a large netlist.
+An X on a handshake output is reported with the value of every VALID,
+READY and ``irq`` output, and ``GATE_PLUSARGS=+trace_reads`` makes the
+testbench print every read address accepted on the two read ports, which
+shows how far a stalled run got.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 These runs read the netlists of the released RTL, the linked lg_top and the
-twelve unit netlists of one ``make synth`` run. Every cell became a
-primitive. They ran under ``taskset -c 4`` on a machine shared with other
-work, whose load average stayed between 40 and 50 and whose free memory
-often fell below 1 GB, so the times are wall-clock figures of a loaded
-machine. Memory is the peak resident size of the Icarus compile and then of
-the simulation, from ``/usr/bin/time``. Each ``make gate-test`` run below
-also made the reset check, because it runs first in the same simulation.
+twelve unit netlists of one ``make synth`` run, and every cell became a
+primitive. The whole engine ran alone on core 4 (``taskset -c 4``) with a
+10 GB address-space limit. The mixed runs shared cores 0 to 3 with other
+work, and the load average of the machine stayed between 5 and 20, so the
+times are wall-clock figures. Memory is the peak resident size of the
+Icarus compile and then of the simulation, from ``/usr/bin/time``. A
+``make gate-test`` run makes the reset check first in the same simulation,
+so each row gives both results. A run whose case had not ended was stopped
+by hand, and its simulation figures are those up to the stop.
 
 .. list-table:: Engine runs on the released netlists (``make gate-test``)
    :header-rows: 1
@@ -2031,12 +2040,20 @@ also made the reset check, because it runs first in the same simulation.
      - Reset check
      - Case
      - Compile, simulation
+   * - none (whole engine)
+     - lg_top and all twelve units (2,942,198 cells)
+     - pass. Every watched output known, and the VALID, READY and ``irq``
+       outputs low, from reset cycle 1 (``make gate-reset``, 169 s and
+       2.2 GB)
+     - fail. A VALID, READY or ``irq`` output is X from case cycle 60 on,
+       and the case had not ended at case cycle 10,170, where it was
+       stopped
+     - 980 s and 8.3 GB, 1,928 s and 2.2 GB
    * - ``GATE_RTL=1``
      - none
-     - pass, every watched output known and the VALID, READY and ``irq``
-       outputs low from reset cycle 1
+     - pass, as the whole engine
      - pass, 50 checks, 780 cycles
-     - 162 s and 640 MB, 1,345 s and 273 MB
+     - 42 s and 640 MB, 208 s and 273 MB
    * - ``GATE_MIX="lg_convert lg_track"``
      - lg_convert, lg_track (767,208 cells)
      - pass, as the RTL (``make gate-reset``, 441 s and 720 MB)
@@ -2049,19 +2066,56 @@ also made the reset check, because it runs first in the same simulation.
      - pass, 50 checks, 780 cycles, the dump equal line for line to the RTL
        run
      - 852 s and 2.7 GB, 1,186 s and 819 MB
-   * - ``GATE_MIX="lg_update lg_assemble lg_queue lg_cache lg_output
-       lg_fetch lg_index"``
-     - the other seven units (1,465,130 cells)
-     - not run, the compile had not ended in time
-     - not run, the compile had not ended in time
-     - stopped after 2,431 s (16 min of CPU time) at 3.2 GB
+   * - ``GATE_MIX=lg_index``
+     - lg_index (118,344 cells)
+     - pass, as the RTL
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the RTL
+       run
+     - 45 s and 956 MB, 205 s and 350 MB
+   * - ``GATE_MIX=lg_update``
+     - lg_update (442,432 cells)
+     - pass, as the RTL
+     - pass, 50 checks, 780 cycles, the dump equal line for line to the RTL
+       run
+     - 80 s and 1.8 GB, 255 s and 563 MB
+   * - ``GATE_MIX=lg_queue``
+     - lg_queue (185,065 cells)
+     - pass, as the RTL
+     - fail. Both jobs are submitted, but no output write and no completion
+       record follow, and the run ends at the cycle limit
+       (``GATE_MAX_CYCLES=1500``)
+     - 738 s and 1.2 GB, 151 s and 403 MB
+   * - ``GATE_MIX="lg_update lg_queue lg_index"``
+     - lg_update, lg_queue, lg_index (745,841 cells)
+     - pass, as the RTL
+     - fail. The case had not ended at case cycle 15,700, where it was
+       stopped
+     - 1,208 s and 2.6 GB, 1,905 s and 773 MB
+   * - ``GATE_MIX="lg_assemble lg_cache lg_output lg_fetch"``
+     - lg_assemble, lg_cache, lg_output, lg_fetch (719,289 cells)
+     - pass, as the RTL
+     - fail, as lg_queue alone. The run with ``+trace_reads`` ends at the
+       1,500-cycle limit
+     - 238 s and 2.5 GB, 257 s and 746 MB
 
-The three groups together hold every unit's netlist once. lg_top's own
-netlist is 19 cells, the gates that hold its VALID and READY outputs low in
-reset. The third group's compile did not end in time, so lg_update,
-lg_assemble, lg_queue, lg_cache, lg_output, lg_fetch and lg_index have not
-yet been simulated at the gate level on the released netlists.
+Every unit's netlist has now left reset cleanly in Icarus, alone in the
+whole engine and in at least one mixed run. lg_top's own netlist is 19
+cells, the gates that hold its VALID and READY outputs low in reset. The
+case passes with lg_convert, lg_track, lg_top, lg_reduce, lg_reconf,
+lg_regs, lg_index or lg_update as netlists, each time with the dump of the
+RTL run. It stalls with lg_queue's netlist alone and with the group of
+lg_assemble, lg_cache, lg_output and lg_fetch, and in the whole engine,
+which also shows an X on a handshake output from case cycle 60. The cause
+has not been found, so these are open failures of the netlists (or of the
+cell and macro models) and not of the RTL, which passes the same case in
+the same testbench.
 
+In the group of lg_assemble, lg_cache, lg_output and lg_fetch, the read
+trace (``GATE_PLUSARGS=+trace_reads``) shows both descriptors read at
+cycles 239 and 245, as in the RTL run. Its next four reads (index and
+offset lines) come at cycles 273 to 281, one cycle earlier than in the RTL
+run, and no read follows, where the RTL run goes on at cycle 306 with 22
+more reads.
 .. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
    :header-rows: 1
    :widths: 16 12 12 30 30
@@ -2187,22 +2241,25 @@ in this section used netlists of the RTL before this change.
 lg_cache's ``lc_addr`` is an internal address between units, not a port of
 the engine, and is still not reset.
 
-Runs not made
-~~~~~~~~~~~~~
+Runs stopped or not made
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole engine has not been simulated as one netlist. Its 2,942,198 cells
-(the linked lg_top and the twelve unit netlists of the released RTL) became
-primitives in 206 s, a 290 MB netlist, and both Icarus compiles of it were
-stopped before they ended, because the shared machine ran out of memory.
-The first was stopped at 5.9 GB resident after 95 s of CPU time, when
-143 MB were left free on the machine. The second was stopped at 5.96 GB
-after 383 s, when 480 MB were left free. The mixed compiles above take 2.3
-to 2.9 KB per netlist cell beyond the 640 MB of the RTL alone, so the whole
-engine needs about 7 to 8.5 GB. Dropping the netlist's wire declarations in
-favour of implicit nets was tried on lg_reconf as a leaner form and saved
-nothing (37.1 MB against 38.0 MB). A Verilator build of the whole netlist
-for the case was not tried, because the machine had less memory to spare
-than the Icarus compile needed.
+The whole engine's 2,942,198 cells became primitives in 105 s, a 290 MB
+netlist. Two earlier compiles of it beside other work were stopped near
+6 GB when the machine ran out of memory (5.9 GB after 95 s of CPU time with
+143 MB left free, and 5.96 GB after 383 s with 480 MB left free). With
+more memory free the compile ended at 8.3 GB, in line with the 2.3 to
+2.9 KB per cell of the mixed compiles, so no leaner form of the netlist was
+needed. Dropping the netlist's wire declarations in favour of implicit nets
+had been tried on lg_reconf and saved nothing (37.1 MB against 38.0 MB). A
+Verilator build of the netlist was not tried.
+
+The whole-engine case runs at about 5.5 cycles a second. It was stopped at
+case cycle 10,170, after the X above, because reaching the 200,000-cycle
+limit would take about ten hours. Its dump was lost with the stop, so only
+the X messages of its log are known. The group of lg_update, lg_queue and
+lg_index was stopped the same way, before the single-unit runs showed that
+lg_queue alone stalls.
 
 Larger mixed runs were stopped for want of memory before the groups above
 were chosen. The compile of lg_top, lg_reduce, lg_convert, lg_track,

@@ -186,7 +186,7 @@ case "$mode" in
         rm -f "$work/dump.txt" "$work/sim.log" "$work/check.log"
         LG_BUILD=default python3 "$root/dv/tests/gen_case.py" "$case_name" "$seed" "$work"
         (cd "$work" && measured "$work/sim.log" vvp -n "$dir/lg_top.vvp" +reset_check "+case=$work" \
-            "+max_cycles=${GATE_MAX_CYCLES:-200000}" >> "$work/sim.log" 2>&1) || true
+            "+max_cycles=${GATE_MAX_CYCLES:-200000}" ${GATE_PLUSARGS:-} >> "$work/sim.log" 2>&1) || true
         cat "$work/sim.log"
         python3 "$root/dv/tests/check.py" "$work" | tee "$work/check.log"
         grep -q "^PASS" "$work/sim.log" && ! grep -q "^FAIL" "$work/sim.log"

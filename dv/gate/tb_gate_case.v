@@ -187,6 +187,7 @@ module tb_gate_case;
             errors = errors + 1;
             $display("[%0d] ERROR: %0s", cycle, message);
             $fdisplay(dump_fd, "X %0d %0s", cycle, message);
+            $fflush;
         end
     endtask
 
@@ -240,8 +241,29 @@ module tb_gate_case;
                             m_axi_rd1_arvalid, m_axi_rd1_rready, m_axi_wr_awvalid,
                             m_axi_wr_wvalid, m_axi_wr_bready, m_axis_tvalid} === 1'bx) begin
             fail("unknown value on a VALID, READY or irq output");
+            $display("  AXI4-Lite awready %b wready %b bvalid %b arready %b rvalid %b, irq %b", s_axil_awready,
+                     s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq);
+            $display("  rd0 arvalid %b rready %b, rd1 arvalid %b rready %b", m_axi_rd0_arvalid,
+                     m_axi_rd0_rready, m_axi_rd1_arvalid, m_axi_rd1_rready);
+            $display("  wr awvalid %b wvalid %b bready %b, stream tvalid %b", m_axi_wr_awvalid,
+                     m_axi_wr_wvalid, m_axi_wr_bready, m_axis_tvalid);
+            $fflush;
             unknown_count = unknown_count + 1;
         end
+    end
+
+    // Read address trace for a run that stalls (+trace_reads)
+    reg trace_reads = 1'b0;
+
+    initial trace_reads = $test$plusargs("trace_reads");
+
+    always @(posedge clk) begin
+        if (trace_reads && rst_n && m_axi_rd0_arvalid && m_axi_rd0_arready)
+            $display("[%0d] rd0 AR id %0d addr %0h len %0d", cycle, m_axi_rd0_arid, m_axi_rd0_araddr,
+                     m_axi_rd0_arlen);
+        if (trace_reads && rst_n && m_axi_rd1_arvalid && m_axi_rd1_arready)
+            $display("[%0d] rd1 AR id %0d addr %0h len %0d", cycle, m_axi_rd1_arid, m_axi_rd1_araddr,
+                     m_axi_rd1_arlen);
     end
 
     // Read ports: each answers its bursts in order after a fixed latency

@@ -242,18 +242,20 @@ half (16 x 192 bits) and lg_track's span RAM (512 x 6 bits).
 
 `make gate-reset` and `make gate-test` simulate the synthesized netlists in
 Icarus Verilog from an all-X start, with cell models built from the ASAP7
-Liberty functions, and share one Icarus build. On this release's netlists,
-lg_convert and lg_track, and separately lg_top, lg_reduce, lg_reconf and
-lg_regs, ran inside the RTL of the rest (`make gate-test GATE_MIX="..."`).
-Each group left reset with every watched output known, and every valid,
-ready and interrupt output low, from the first reset cycle, and passed the
-50 checks of `gate_gather_update` with a dump identical to the RTL run's.
-The whole engine has not been simulated as one netlist, because its compile
-needs about 7 to 8.5 GB and both attempts were stopped near 6 GB on the shared
-machine. lg_update, lg_assemble, lg_queue, lg_cache, lg_output, lg_fetch and
-lg_index have not been simulated at the gate level on this release's
-netlists. The verification plan (Gate level) gives the time and memory of
-every run.
+Liberty functions, and share one Icarus build. The whole engine as one
+netlist (lg_top and all twelve units, 2,942,198 cells) passes `make
+gate-reset`. Every valid, ready, interrupt and address output is known, and
+every valid, ready and interrupt output low, from the first of the 8 reset
+cycles, well within the specification's reset time. Its compile takes 980 s
+and 8.3 GB, and the check 169 s. The whole engine fails `make gate-test`,
+because a handshake output goes X 60 cycles into `gate_gather_update` and
+the case does not end. With single netlists inside the RTL of the rest
+(`make gate-test GATE_MIX="..."`), the case passes with a dump identical to
+the RTL run's for lg_convert, lg_track, lg_top, lg_reduce, lg_reconf,
+lg_regs, lg_index and lg_update, and stalls after submission for lg_queue
+and for the group of lg_assemble, lg_cache, lg_output and lg_fetch. These
+failures are open (see the known issues). The verification plan (Gate
+level) gives the time and memory of every run.
 
 `make pnr` lays out the engine module by module with the stock OpenROAD flow
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
