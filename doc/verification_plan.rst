@@ -2045,9 +2045,10 @@ by hand, and its simulation figures are those up to the stop.
      - pass. Every watched output known, and the VALID, READY and ``irq``
        outputs low, from reset cycle 1 (``make gate-reset``, 169 s and
        2.2 GB)
-     - fail. A VALID, READY or ``irq`` output is X from case cycle 60 on,
-       and the case had not ended at case cycle 10,170, where it was
-       stopped
+     - fail. A VALID, READY or ``irq`` output is X at case cycles 60 to 69
+       (the testbench reports the first ten). The table commands and both
+       submissions then come at the cycles of the RTL run, but the case had
+       not ended at case cycle 10,170, where it was stopped
      - 980 s and 8.3 GB, 1,928 s and 2.2 GB
    * - ``GATE_RTL=1``
      - none
@@ -2111,7 +2112,7 @@ case passes with lg_convert, lg_track, lg_top, lg_reduce, lg_reconf,
 lg_regs, lg_index, lg_update or lg_fetch as netlists, each time with the dump of the
 RTL run. It stalls with lg_queue's netlist alone and with the group of
 lg_assemble, lg_cache, lg_output and lg_fetch, and in the whole engine,
-which also shows an X on a handshake output from case cycle 60. The cause
+which also shows an X on a handshake output at case cycle 60. The cause
 has not been found, so these are open failures of the netlists (or of the
 cell and macro models) and not of the RTL, which passes the same case in
 the same testbench.
@@ -2262,8 +2263,10 @@ Verilator build of the netlist was not tried.
 
 The whole-engine case runs at about 5.5 cycles a second. It was stopped at
 case cycle 10,170, after the X above, because reaching the 200,000-cycle
-limit would take about ten hours. Its dump was lost with the stop, so only
-the X messages of its log are known. The group of lg_update, lg_queue and
+limit would take about ten hours. Its dump was lost with the stop, so the
+case was run again from the same build without the reset check to a
+400-cycle limit (345 s and 2.2 GB), which gives the cycles in the table.
+That build predates the report of which output is X. The group of lg_update, lg_queue and
 lg_index was stopped the same way, before the single-unit runs showed that
 lg_queue alone stalls.
 
