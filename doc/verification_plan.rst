@@ -2094,10 +2094,11 @@ by hand, and its simulation figures are those up to the stop.
    * - ``GATE_MIX=lg_queue``
      - lg_queue (185,065 cells)
      - pass, as the RTL
-     - fail. Both jobs are submitted, but no output write and no completion
-       record follow, and the run ends at the cycle limit
-       (``GATE_MAX_CYCLES=1500``)
-     - 738 s and 1.2 GB, 151 s and 403 MB
+     - fail. Both jobs are submitted, but no read follows, where the RTL
+       run reads the two descriptors at cycles 239 and 245. The run ends at
+       the cycle limit (``GATE_MAX_CYCLES=1500``)
+     - 738 s and 1.2 GB, 151 s and 403 MB (with ``+trace_reads``, 901 s
+       and 1.2 GB, 116 s and 403 MB)
    * - ``GATE_MIX="lg_update lg_queue lg_index"``
      - lg_update, lg_queue, lg_index (745,841 cells)
      - pass, as the RTL
@@ -2123,7 +2124,8 @@ has not been found, so these are open failures of the netlists (or of the
 cell and macro models) and not of the RTL, which passes the same case in
 the same testbench.
 
-In the group of lg_assemble, lg_cache, lg_output and lg_fetch, the read
+lg_queue's netlist never fetches a descriptor, so its stall comes before
+any read. In the group of lg_assemble, lg_cache, lg_output and lg_fetch, the read
 trace (``GATE_PLUSARGS=+trace_reads``) shows both descriptors read at
 cycles 239 and 245, as in the RTL run. Its next four reads (index and
 offset lines) come at cycles 273 to 281, one cycle earlier than in the RTL
