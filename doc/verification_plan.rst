@@ -2085,6 +2085,12 @@ by hand, and its simulation figures are those up to the stop.
      - pass, 50 checks, 780 cycles, the dump and the read trace equal to the
        RTL run's
      - 41 s and 967 MB, 185 s and 358 MB
+   * - ``GATE_MIX=lg_cache``
+     - lg_cache (143,135 cells)
+     - pass, as the RTL
+     - pass, 50 checks, 780 cycles, the dump and the read trace equal to the
+       RTL run's
+     - 47 s and 1.0 GB, 175 s and 368 MB
    * - ``GATE_MIX=lg_output``
      - lg_output (134,086 cells)
      - pass, as the RTL
@@ -2116,7 +2122,8 @@ Every unit's netlist has now left reset cleanly in Icarus, alone in the
 whole engine and in at least one mixed run. lg_top's own netlist is 19
 cells, the gates that hold its VALID and READY outputs low in reset. The
 case passes with lg_convert, lg_track, lg_top, lg_reduce, lg_reconf,
-lg_regs, lg_index, lg_update, lg_fetch or lg_output as netlists, each time with the dump of the
+lg_regs, lg_index, lg_update, lg_fetch, lg_output or lg_cache as
+netlists, each time with the dump of the
 RTL run. It stalls with lg_queue's netlist alone and with the group of
 lg_assemble, lg_cache, lg_output and lg_fetch, and in the whole engine,
 which also shows an X on a handshake output at case cycle 60. The cause

@@ -252,7 +252,7 @@ because a handshake output goes X 60 cycles into `gate_gather_update` and
 the case does not end. With single netlists inside the RTL of the rest
 (`make gate-test GATE_MIX="..."`), the case passes with a dump identical to
 the RTL run's for lg_convert, lg_track, lg_top, lg_reduce, lg_reconf,
-lg_regs, lg_index, lg_update, lg_fetch and lg_output, and stalls after submission for lg_queue
+lg_regs, lg_index, lg_update, lg_fetch, lg_output and lg_cache, and stalls after submission for lg_queue
 and for the group of lg_assemble, lg_cache, lg_output and lg_fetch. These
 failures are open (see the known issues). The verification plan (Gate
 level) gives the time and memory of every run.
