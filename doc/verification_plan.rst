@@ -2085,6 +2085,12 @@ by hand, and its simulation figures are those up to the stop.
      - pass, 50 checks, 780 cycles, the dump and the read trace equal to the
        RTL run's
      - 41 s and 967 MB, 185 s and 358 MB
+   * - ``GATE_MIX=lg_assemble``
+     - lg_assemble (313,861 cells)
+     - pass, as the RTL
+     - pass, 50 checks, 780 cycles, the dump and the read trace equal to the
+       RTL run's
+     - 47 s and 1.4 GB, 192 s and 452 MB
    * - ``GATE_MIX=lg_cache``
      - lg_cache (143,135 cells)
      - pass, as the RTL
@@ -2118,26 +2124,28 @@ by hand, and its simulation figures are those up to the stop.
        1,500-cycle limit
      - 238 s and 2.5 GB, 257 s and 746 MB
 
-Every unit's netlist has now left reset cleanly in Icarus, alone in the
-whole engine and in at least one mixed run. lg_top's own netlist is 19
-cells, the gates that hold its VALID and READY outputs low in reset. The
-case passes with lg_convert, lg_track, lg_top, lg_reduce, lg_reconf,
-lg_regs, lg_index, lg_update, lg_fetch, lg_output or lg_cache as
-netlists, each time with the dump of the
-RTL run. It stalls with lg_queue's netlist alone and with the group of
-lg_assemble, lg_cache, lg_output and lg_fetch, and in the whole engine,
-which also shows an X on a handshake output at case cycle 60. The cause
-has not been found, so these are open failures of the netlists (or of the
-cell and macro models) and not of the RTL, which passes the same case in
-the same testbench.
+Every unit's netlist has left reset cleanly in Icarus, in the whole
+engine and in at least one mixed run. lg_top's own netlist is 19 cells,
+the gates that hold its VALID and READY outputs low in reset. The case
+passes with the netlists of lg_convert and lg_track, of lg_top, lg_reduce,
+lg_reconf and lg_regs, and of lg_index, lg_update, lg_fetch, lg_output,
+lg_cache or lg_assemble alone, each time with the dump of the RTL run. It stalls with
+lg_queue's netlist alone, with the group of lg_assemble, lg_cache,
+lg_output and lg_fetch, and in the whole engine, which also shows an X on
+a handshake output at case cycle 60. The cause has not been found. These
+are open failures of the netlists, or of the cell and macro models, and
+not of the RTL, which passes the same case in the same testbench.
 
 lg_queue's netlist never fetches a descriptor, so its stall comes before
-any read. In the group of lg_assemble, lg_cache, lg_output and lg_fetch, the read
-trace (``GATE_PLUSARGS=+trace_reads``) shows both descriptors read at
-cycles 239 and 245, as in the RTL run. Its next four reads (index and
-offset lines) come at cycles 273 to 281, one cycle earlier than in the RTL
-run, and no read follows, where the RTL run goes on at cycle 306 with 22
-more reads.
+any read. In the group of lg_assemble, lg_cache, lg_output and lg_fetch,
+the read trace (``GATE_PLUSARGS=+trace_reads``) shows both descriptors
+read at cycles 239 and 245, as in the RTL run. Its next four reads (index
+and offset lines) come at cycles 273 to 281, one cycle earlier than in the
+RTL run, and no read follows, where the RTL run goes on at cycle 306 with
+22 more reads. Yet lg_assemble, lg_cache, lg_output and lg_fetch each pass
+alone with the read trace of the RTL run, so the group's stall needs at
+least two of these netlists together. Pairs of them have not been run.
+
 .. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
    :header-rows: 1
    :widths: 16 12 12 30 30

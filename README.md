@@ -246,16 +246,16 @@ Liberty functions, and share one Icarus build. The whole engine as one
 netlist (lg_top and all twelve units, 2,942,198 cells) passes `make
 gate-reset`. Every valid, ready, interrupt and address output is known, and
 every valid, ready and interrupt output low, from the first of the 8 reset
-cycles, well within the specification's reset time. Its compile takes 980 s
-and 8.3 GB, and the check 169 s. The whole engine fails `make gate-test`,
-because a handshake output goes X 60 cycles into `gate_gather_update` and
-the case does not end. With single netlists inside the RTL of the rest
-(`make gate-test GATE_MIX="..."`), the case passes with a dump identical to
-the RTL run's for lg_convert, lg_track, lg_top, lg_reduce, lg_reconf,
-lg_regs, lg_index, lg_update, lg_fetch, lg_output and lg_cache, and stalls after submission for lg_queue
-and for the group of lg_assemble, lg_cache, lg_output and lg_fetch. These
-failures are open (see the known issues). The verification plan (Gate
-level) gives the time and memory of every run.
+cycles, far inside the specification's reset time. Its compile takes 980 s
+and 8.3 GB, and the check 169 s. The whole engine fails `make gate-test`.
+A handshake output goes X 60 cycles into `gate_gather_update`, and the case
+stalls after both jobs are submitted. With one or a few units' netlists
+inside the RTL of the rest (`make gate-test GATE_MIX="..."`), the case
+passes with a dump identical to the RTL run's for every unit but two.
+lg_queue's netlist never fetches a descriptor. lg_assemble, lg_cache,
+lg_output and lg_fetch each pass alone but stall when run together.
+These failures are open (see the known issues). The verification plan
+(Gate level) gives the time and memory of every run.
 
 `make pnr` lays out the engine module by module with the stock OpenROAD flow
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
