@@ -2029,7 +2029,10 @@ times are wall-clock figures. Memory is the peak resident size of the
 Icarus compile and then of the simulation, from ``/usr/bin/time``. A
 ``make gate-test`` run makes the reset check first in the same simulation,
 so each row gives both results. A run whose case had not ended was stopped
-by hand, and its simulation figures are those up to the stop.
+by hand, and its simulation figures are those up to the stop. The rows of
+lg_convert and lg_track and of lg_top, lg_reduce, lg_reconf and lg_regs
+come from earlier runs on the same netlists, under ``taskset -c 4`` on a
+machine whose load average stayed between 40 and 50.
 
 .. list-table:: Engine runs on the released netlists (``make gate-test``)
    :header-rows: 1
@@ -2120,9 +2123,11 @@ by hand, and its simulation figures are those up to the stop.
    * - ``GATE_MIX="lg_assemble lg_cache lg_output lg_fetch"``
      - lg_assemble, lg_cache, lg_output, lg_fetch (719,289 cells)
      - pass, as the RTL
-     - fail, as lg_queue alone. The run with ``+trace_reads`` ends at the
+     - fail. Both descriptors and four index or offset lines are read, and
+       then the case stalls. The run with ``+trace_reads`` ends at the
        1,500-cycle limit
-     - 238 s and 2.5 GB, 257 s and 746 MB
+     - 238 s and 2.5 GB, 471 s and 746 MB until stopped (with
+       ``+trace_reads``, 175 s and 2.5 GB, 257 s and 746 MB)
 
 Every unit's netlist has left reset cleanly in Icarus, in the whole
 engine and in at least one mixed run. lg_top's own netlist is 19 cells,
