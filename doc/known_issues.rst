@@ -140,14 +140,17 @@ Checks not run or not met
   (``SYNTH_HIERARCHICAL=1``), so no optimization crosses them. It has not been
   synthesized flat on the released RTL, because ABC was stopped by the kernel
   at 8 GB and at 11 GB in the two flat runs made beside other work.
-* The whole engine has not been simulated as one netlist at the gate level.
-  Both Icarus compiles of its 2,942,198 cells were stopped near 6 GB when the
-  shared machine ran out of memory (about 7 to 8.5 GB is needed), so ``make
-  gate-reset`` and ``make gate-test`` without ``GATE_MIX`` have not passed.
-  The mixed runs cover lg_top, lg_reduce, lg_reconf, lg_regs, lg_convert and
-  lg_track in both the reset check and the case. lg_update, lg_assemble,
-  lg_queue, lg_cache, lg_output, lg_fetch and lg_index have not been
-  simulated at the gate level on this release's netlists.
+* The synthesized netlists fail the gate-level case. The whole engine as one
+  netlist passes ``make gate-reset`` (every watched output known from reset
+  cycle 1), but in ``make gate-test`` a valid, ready or interrupt output is
+  X from cycle 60 of ``gate_gather_update``, and the case stalls after both
+  jobs are submitted. lg_queue's netlist alone inside the RTL of the rest
+  never fetches a descriptor. The netlists of lg_assemble, lg_cache,
+  lg_output and lg_fetch each pass alone but stall when run together. The
+  RTL passes the same case in the same testbench. The cause has not been
+  found, so it is not yet known whether this is a fault of the design (for
+  example control logic that reads a register without a reset) or X
+  pessimism of the cell models, and release 1.0 waits on it.
 * ``lg_pool_chk`` reads, at the end of every top-level test, the pools of
   every unit: tracker entries, waiter counts, walks and wakes, landing chunks
   and the window, delivery and reduction lanes, read nodes and IDs, index
