@@ -49,6 +49,18 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 else ifeq ($(UNIT),lg_reconf)
 export CORE_UTILIZATION   ?= 10
+# Its first layout placed the port buffers and about 5,000 of its 13,359
+# cells within 5 um of the die edge, and detailed routing there did not
+# converge. Ports are left unbuffered and the cells spread over the die.
+export DONT_BUFFER_PORTS   = 1
+export PLACE_DENSITY       = 0.30
+else ifeq ($(UNIT),lg_output_pack)
+# At 40 % its 2,666 pins took 45 % of the pin slots, global routing used half
+# of M2 and M3, and detailed routing ended its first pass with over 5,000
+# violations. It gets a larger die and unbuffered ports.
+export CORE_UTILIZATION   ?= 25
+export DONT_BUFFER_PORTS   = 1
+export PLACE_DENSITY       = 0.40
 else ifeq ($(UNIT),lg_regs)
 export CORE_UTILIZATION   ?= 12
 else
@@ -62,6 +74,13 @@ export VERILOG_TOP_PARAMS  = NUM_ENTRIES 64 ENTRY_W 6
 endif
 
 export PLACE_DENSITY      ?= 0.55
+
+# Cells are spaced two sites apart in global placement and one in detailed
+# placement, which eases pin access on M1 and M2. On lg_update_jobs this cut
+# pin access in global routing from 108 s to 39 s, and the violations after
+# the first and second detailed-routing passes from 737 and 69 to 661 and 32.
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN  ?= 20
 
