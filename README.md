@@ -273,7 +273,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 917 s |
 
 The earlier layouts were placed without the cell padding that `syn/config.mk`
-now sets. lg_reconf, lg_output_pack and the other 44 modules of the list are
+now sets. lg_reconf, lg_output_pack and the other 33 modules of the list are
 not laid out yet (see `doc/known_issues.rst`).
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
