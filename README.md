@@ -259,7 +259,7 @@ every run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Six
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Seven
 modules have been laid out to the end, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
 
@@ -269,12 +269,14 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_fp_mul_pipe | 5,184 | 636 | 41 % | +429.6 / +46.7 | +1,246.6 / +22.3 | 2,525 s |
 | lg_output_addr | 7,908 | 1,059 | 43 % | +862.2 / +49.1 | +1,726.0 / +19.5 | 2,503 s |
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
+| lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
 | lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
 | lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 917 s |
 
-The earlier layouts were placed without the cell padding that `syn/config.mk`
-now sets. lg_reconf, lg_output_pack and the other 33 modules of the list are
-not laid out yet (see `doc/known_issues.rst`).
+The first five rows were placed without the cell padding that `syn/config.mk`
+now sets. lg_reconf is laid out with unbuffered ports, and its detailed router
+peaked at 7.1 GB. lg_output_pack and the other 33 modules of the list are not
+laid out yet (see `doc/known_issues.rst`).
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
