@@ -49,9 +49,9 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 else ifeq ($(UNIT),lg_reconf)
 export CORE_UTILIZATION   ?= 10
-# Its first layout placed the port buffers and about 5,000 of its 13,359
-# cells within 5 um of the die edge, and detailed routing there did not
-# converge. Ports are left unbuffered and the cells spread over the die.
+# With buffered ports about 5,000 of its 13,359 cells sat within 5 um of the
+# die edge, and 3,480 violations were left after the first detailed-routing
+# pass. Ports are left unbuffered and the cells spread over the die.
 export DONT_BUFFER_PORTS   = 1
 export PLACE_DENSITY       = 0.30
 else ifeq ($(UNIT),lg_output_pack)
@@ -75,10 +75,11 @@ endif
 
 export PLACE_DENSITY      ?= 0.55
 
-# Cells are spaced two sites apart in global placement and one in detailed
-# placement, which eases pin access on M1 and M2. On lg_update_jobs this cut
-# pin access in global routing from 108 s to 39 s, and the violations after
-# the first and second detailed-routing passes from 737 and 69 to 661 and 32.
+# Every cell is padded by two sites on each side in global placement and one
+# in detailed placement, which eases pin access on M1 and M2. On
+# lg_update_jobs this cut pin access in global routing from 108 s to 39 s,
+# the violations after the first and second detailed-routing passes from 737
+# and 69 to 661 and 32, and the whole run from 1,082 s to 917 s.
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 export SKIP_INCREMENTAL_REPAIR = 1
