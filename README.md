@@ -259,7 +259,7 @@ every run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Seven
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Eight
 modules have been laid out to the end, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
 
@@ -271,11 +271,12 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
 | lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
+| lg_track_pick | 3,185 | 328 | 45 % | +1,313.4 / +62.4 | +1,663.5 / +31.1 | 1,072 s |
 | lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 917 s |
 
 The first five rows were placed without the cell padding that `syn/config.mk`
 now sets. lg_reconf is laid out with unbuffered ports, and its detailed router
-peaked at 7.1 GB. lg_output_pack and the other 33 modules of the list are not
+peaked at 7.1 GB. lg_output_pack and the other 32 modules of the list are not
 laid out yet (see `doc/known_issues.rst`).
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
