@@ -274,8 +274,9 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_track_pick | 3,185 | 328 | 45 % | +1,313.4 / +62.4 | +1,663.5 / +31.1 | 1,072 s |
 | lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 917 s |
 
-The first five rows were placed without the cell padding that `syn/config.mk`
-now sets. lg_reconf is laid out with unbuffered ports, and its detailed router
+lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
+lg_reduce_lane were placed without the cell padding that `syn/config.mk` now
+sets. lg_reconf is laid out with unbuffered ports, and its detailed router
 peaked at 7.1 GB. lg_output_pack and the other 32 modules of the list are not
 laid out yet (see `doc/known_issues.rst`).
 
