@@ -68,19 +68,18 @@ Targets missed
   concurrent check of lg_reduce's abort bound runs in the reduce unit test
   only, not in the top-level tests.
 
-* ``make pnr`` has laid out five modules to the end, each clean
-  (lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
-  lg_reduce_lane, in the README). lg_reconf passed CTS with 362 hold buffers
-  and global routing with no overflow, but its first detailed-routing pass
-  left 3,480 violations at a 6.7 GB peak, and an earlier attempt was stopped
-  by the kernel's out-of-memory killer. About 5,000 of its 13,359 cells sit
-  within 5 um of the die edge, which may crowd its routing. A larger die or
-  ``DONT_BUFFER_PORTS=1`` has not been tried. lg_output_pack went the same
-  way, with 5,139 violations at 80 % of its first detailed-routing pass when
-  the run reached the 6 GB memory limit it was given beside the CI run. The
-  other 45 modules of ``syn/pnr_units.txt`` have not been laid out, and the
-  die sizes of the modules that carry the job descriptors are not checked.
-  This is the second attempt at the layouts.
+* ``make pnr`` has laid out eight modules clean (listed in the README):
+  lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream,
+  lg_reduce_lane, lg_reconf (on its second attempt, with unbuffered ports and
+  a sparser placement), lg_update_jobs and lg_track_pick. lg_output_pack is
+  not laid out after two attempts. The second had a die sized for 25 %
+  utilization and unbuffered ports, and its first detailed-routing pass
+  still ended with 6,652 violations, mostly end-of-line keep-out on M2,
+  before the router was stopped at 7.0 GB as its second pass began. Its best
+  figure is the first attempt's 5,139 violations at 80 % of the first pass.
+  The detailed router of lg_reconf peaked at 7.1 GB. The other 32 modules of
+  ``syn/pnr_units.txt`` have not been laid out, and the die sizes of the
+  modules that carry the job descriptors are not checked.
 
 Design limits
 -------------
