@@ -1750,7 +1750,9 @@ which changes no fault.
    * - M17
      - Drawn as ``== abort_queue`` to ``!= abort_queue``. When aborts became
        a queue mask, the match became ``abort_mask[...]``, and the fault is
-       still the inverted match (``!abort_mask[...]``).
+       still the inverted match (``!abort_mask[...]``). When lg_reduce took
+       its job-count parameters for the abort proof, the slice bound changed
+       from ```LG_JOB_W`` to ``JOB_W`` in both the line and the fault.
      - Same fault on the line that now does the job
    * - M20
      - ``own_result && w_in_ready`` to ``||`` moved from a conditional

@@ -4,7 +4,7 @@
 // order, freed runs are marked at their first chunk in any order, and the
 // tail steps over one freed run per cycle.
 module lg_track_ring #(
-    parameter CHUNK_W = CHUNK_W
+    parameter CHUNK_W = `LG_CHUNK_W
 ) (
     input  wire               clk,
     input  wire               rst_n,
