@@ -17,6 +17,13 @@ import sys
 
 TOKEN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*|[!*+()&|01]|\s+")
 
+# Flop outputs change this long after the clock edge. With no delay, Icarus
+# passes a flop's new value through the gates within the same time step,
+# before the always blocks of RTL modules or the testbench sample that edge,
+# so they would take it one cycle early.
+TIMESCALE = "`timescale 1ns / 1ps\n"
+FLOP_DELAY = "0.1"
+
 
 def open_text(path):
     return gzip.open(path, "rt") if path.endswith(".gz") else open(path)
@@ -170,7 +177,9 @@ def main():
     # Primitives of every cell output that has one
     cells = read_liberty(args.liberty)
     primitives = {}
+    sequential = set()
     with open(args.library, "w") as out:
+        out.write(TIMESCALE)
         for name, cell in sorted(cells.items()):
             if cell["other"]:
                 continue
@@ -189,6 +198,8 @@ def main():
             if not table:
                 continue
             primitives[name] = {}
+            if cell["ff"] is not None:
+                sequential.add(name)
             for output, (pins, text) in table.items():
                 primitives[name][output] = pins if pins is not None else text
                 if pins is not None:
@@ -199,6 +210,7 @@ def main():
     kept = 0
     serial = 0
     with open(args.netlist, "w") as out:
+        out.write(TIMESCALE)
         for path in args.inputs:
             with open(path) as f:
                 lines = iter(f)
@@ -237,8 +249,9 @@ def main():
                             print("%s: %s of %s is not connected" % (path, missing[0], match.group(2)))
                             return 1
                         serial += 1
-                        out.write("  %s_%s g%d (%s, %s);\n" % (cell, output, serial, net,
-                                                             ", ".join(connections[p] for p in pins)))
+                        delay = " #%s" % FLOP_DELAY if cell in sequential else ""
+                        out.write("  %s_%s%s g%d (%s, %s);\n" % (cell, output, delay, serial, net,
+                                                               ", ".join(connections[p] for p in pins)))
                     replaced += 1
     print("%d cells turned into primitives, %d cells kept as modules" % (replaced, kept))
     return 0

@@ -158,7 +158,9 @@ fi
 # its sources are unchanged because the whole engine takes long to compile
 python3 "$root/dv/gate/reset_bench.py" --include $bench_options --defines "$root/rtl/lg_defines.vh" \
     "$ports" "$top" "$dir/tb_gate_reset_check.vh"
-compile="iverilog -g2005 -o $dir/lg_top.vvp -s tb_gate_case -I $root/rtl -I $dir $sources $rtl $root/dv/gate/tb_gate_case.v"
+dump=""
+[ -z "${GATE_DUMP:-}" ] || dump="-DGATE_DUMP_SCOPE=$GATE_DUMP"
+compile="iverilog -g2005 -o $dir/lg_top.vvp -s tb_gate_case $dump -I $root/rtl -I $dir $sources $rtl $root/dv/gate/tb_gate_case.v"
 key=$( (echo "$compile"; md5sum "$root"/dv/gate/* "$root"/rtl/*.vh "$dir/tb_gate_reset_check.vh" $cells \
     $(cat "$dir/rtl_files.txt" 2>/dev/null); [ -z "$gates" ] || stat -c '%n %s %Y' $gates) | md5sum)
 if [ ! -s "$dir/lg_top.vvp" ] || [ "$(cat "$dir/compile.key" 2>/dev/null)" != "$key" ]; then

@@ -266,6 +266,14 @@ module tb_gate_case;
                      m_axi_rd1_arlen);
     end
 
+    // Waveform of one instance for comparing runs (GATE_DUMP=<scope>)
+`ifdef GATE_DUMP_SCOPE
+    initial begin
+        $dumpfile("gate_dump.vcd");
+        $dumpvars(1, `GATE_DUMP_SCOPE);
+    end
+`endif
+
     // Read ports: each answers its bursts in order after a fixed latency
     reg  [63:0] rd_address [0:1][0:255];
     reg  [ 8:0] rd_length  [0:1][0:255];
