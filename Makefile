@@ -103,15 +103,19 @@ pnr:
 # netlists are read from NETLIST_DIR as make synth leaves them. GATE_UNIT
 # names one unit to check alone from reset, and GATE_MIX names units whose
 # netlists run inside the RTL of the rest (see dv/gate/run.sh). gate-test
-# runs the reset check first and shares its compile with gate-reset.
+# runs the reset check first. gate-reset starts every flop from X, and
+# gate-test from random values (GATE_INIT=x starts it from X), because a
+# netlist from X can hold a reset counter at X (verification plan, Gate
+# level).
 NETLIST_DIR ?= $(BUILD)/pnr
 GATE_CASE   ?= gate_gather_update
+GATE_INIT   ?= random
 
 gate-reset:
-	NETLIST_DIR=$(NETLIST_DIR) GATE_UNIT=$(GATE_UNIT) GATE_MIX="$(GATE_MIX)" bash dv/gate/run.sh reset
+	NETLIST_DIR=$(NETLIST_DIR) GATE_UNIT=$(GATE_UNIT) GATE_MIX="$(GATE_MIX)" GATE_INIT=x bash dv/gate/run.sh reset
 
 gate-test:
-	NETLIST_DIR=$(NETLIST_DIR) GATE_MIX="$(GATE_MIX)" bash dv/gate/run.sh case $(GATE_CASE)
+	NETLIST_DIR=$(NETLIST_DIR) GATE_MIX="$(GATE_MIX)" GATE_INIT=$(GATE_INIT) bash dv/gate/run.sh case $(GATE_CASE)
 
 clean:
 	rm -rf $(BUILD)

@@ -2105,12 +2105,14 @@ netlist computes what the RTL does. ``make gate-reset`` runs the reset check
 and ``make gate-test`` runs the same check and then plays the top-level case
 ``gate_gather_update`` in the same simulation. Both read the netlists that
 ``make synth`` leaves in ``build/pnr`` (``NETLIST_DIR`` names another folder)
-and need ``FLOW_HOME`` for the PDK's Liberty files. Every run starts with
-every flop, latch and RAM word at X.
+and need ``FLOW_HOME`` for the PDK's Liberty files. ``make gate-reset``
+starts with every flop, latch and RAM word at X. ``make gate-test`` starts
+every flop from a random value and every RAM word at X, for the reason given
+under Cell and macro models.
 
-At the engine level both targets run one Icarus build of
-``dv/gate/tb_gate_case.v``, selected by ``+reset_check`` and ``+case``. The
-build is kept in ``build/gate/<run>/lg_top.vvp`` and made again only when a
+At the engine level both targets run ``dv/gate/tb_gate_case.v``, selected by
+``+reset_check`` and ``+case``, from two Icarus builds that differ only in
+the flops' initial values. Each build is kept in ``build/gate/<run>/lg_top.vvp`` and made again only when a
 netlist, a testbench file or the RTL changes, because the compile of many
 netlists takes far longer than the simulation. Icarus is capped at 10 GB of
 address space (``GATE_MEMORY_KB`` changes it).
@@ -2136,6 +2138,15 @@ address space (``GATE_MEMORY_KB`` changes it).
    * - ``GATE_CELLS=platform``
      - with any of the above, the PDK's own cell models in place of the
        primitives described below
+   * - ``GATE_INIT=random``
+     - with any of the above but ``GATE_CELLS=platform``, every flop of the
+       netlists starts from a random 0 or 1 drawn from ``GATE_INIT_SEED``
+       (1 unless set) instead of X. ``make gate-test`` sets it unless told
+       otherwise, and ``make gate-reset`` never does
+   * - ``GATE_DUMP=tb_gate_case.u_dut.u_queue``
+     - with any engine run, every net of that instance (the ports and, in a
+       netlist, every internal net) is written to ``gate_dump.vcd`` in the
+       case folder, to compare a netlist run with the RTL run cycle by cycle
 
 Cell and macro models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2149,6 +2160,29 @@ stays known under an unknown select, as the silicon does. A flop without set
 or reset becomes an edge-sensitive primitive. Any other cell would stay an
 instance of the module that Yosys writes from the same Liberty file, and the
 script prints how many cells took each form.
+
+Every flop primitive has a clock-to-output delay of 0.1 ns, and the gates
+have none. Without it Icarus passes a flop's new value through the gates in
+the same time step as the clock edge, before the always blocks of the RTL
+units, the RAM models and the testbench have sampled that edge. Those then
+see a netlist output one cycle early, while the netlist itself sees the RTL
+outputs on time, so a VALID and READY handshake across the boundary can
+lose or repeat a transfer. A four-line example shows it: an RTL register
+fed by a zero-delay flop primitive holds the flop's new value after the
+edge rather than its old one.
+
+A netlist that starts from X does not always leave reset with every reset
+register known, even though the logic is correct. Synthesis folds a
+synchronous reset into the logic of the next value, and for bit 0 of a
+counter with an enable it builds ``(Q | a) & !(Q & b)``, where reset sets
+``a`` to 0 and ``b`` to 1. That is 0 for either value of ``Q``, but a
+four-valued simulator evaluates each gate alone and gets X from an X on
+``Q``, so the flop stays X for as long as the counter is idle. No cell model
+can fix this, because every gate is evaluated exactly. The reset check
+(``make gate-reset``) therefore starts from X, as the sign-off rule asks,
+and the case (``make gate-test``) starts every flop from a random value, as
+the RTL tests do with ``+verilator+rand+reset+2``. The RAM macro models
+still start at X.
 
 The PDK also ships gate-level Verilog models of its RVT cells, built from
 and/or primitives. They give X wherever an X reaches a reconvergent path, so
@@ -2245,7 +2279,10 @@ Gate-level results
 
 These runs read the netlists of the released RTL, the linked lg_top and the
 twelve unit netlists of one ``make synth`` run, and every cell became a
-primitive. The whole engine ran alone on core 4 (``taskset -c 4``) with a
+primitive. The runs of the first table were made with zero-delay flop
+primitives and every flop at X, before the two changes described under
+Cell and macro models, and the runs after them explain their failures. The
+whole engine ran alone on core 4 (``taskset -c 4``) with a
 10 GB address-space limit. The mixed runs shared cores 0 to 3 with other
 work, and the load average of the machine stayed between 5 and 20, so the
 times are wall-clock figures. Memory is the peak resident size of the
@@ -2360,9 +2397,8 @@ lg_reconf and lg_regs, and of lg_index, lg_update, lg_fetch, lg_output,
 lg_cache or lg_assemble alone, each time with the dump of the RTL run. It stalls with
 lg_queue's netlist alone, with the group of lg_assemble, lg_cache,
 lg_output and lg_fetch, and in the whole engine, which also shows an X on
-a handshake output at case cycle 60. The cause has not been found. These
-are open failures of the netlists, or of the cell and macro models, and
-not of the RTL, which passes the same case in the same testbench.
+a handshake output at case cycle 60. The two causes found since are given
+below, and neither is a fault of the design.
 
 lg_queue's netlist never fetches a descriptor, so its stall comes before
 any read. In the group of lg_assemble, lg_cache, lg_output and lg_fetch,
@@ -2373,6 +2409,43 @@ RTL run, and no read follows, where the RTL run goes on at cycle 306 with
 22 more reads. Yet lg_assemble, lg_cache, lg_output and lg_fetch each pass
 alone with the read trace of the RTL run, so the group's stall needs at
 least two of these netlists together. Pairs of them have not been run.
+
+Causes of the case failures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We found both by dumping lg_queue's nets in the RTL run and in the netlist
+run (``GATE_DUMP=tb_gate_case.u_dut.u_queue``), taking every net just
+before each rising clock edge and comparing the two runs edge by edge, and
+then following the first X back through the netlist from driver to driver.
+Edges are counted from the start of the simulation. The case's cycle count
+starts just before edge 610, so case cycle 239, where the RTL run's first
+descriptor read leaves on rd0, follows edge 847, where lg_queue requests it.
+
+lg_queue stalls because bit 0 of its ring heads and completion-ring tails
+stays X after reset. In the netlist run ``sq_req_valid`` turns X at edge
+668, where the RTL run has 0, and the RTL run requests the first descriptor
+at edge 847. The X comes from ``u_fetch.issue_state_reg``, whose next state
+depends on ``need`` and so on ``tail != head`` of queue 1, and bit 0 of
+``u_fetch.head_reg[1]`` (``q_sq_head[16]``) has been X since the start. Its
+flop is fed by an OA21 whose inputs are the flop's own output, a net that
+reset holds at 0 and a NAND of the flop's output with a net that reset
+holds at 1. That is the counter form described under Cell and macro
+models, 0 in reset for either value of the flop and X in simulation. At
+edge 640, after both resets and before any job, 2,009 of the netlist's
+36,647 flops are known. Of the registers that lg_queue resets, bit 0 of
+``head_reg`` of five queues, bit 0 of ``u_cmpl.tail_reg`` of seven queues
+and eight bits of ``u_jobs.inflight_reg`` are still X, while every other
+X flop belongs to a register without a reset (descriptor buffers, job
+records, bag counters loaded with the job). Edge 668 is case cycle 59, and
+the descriptor request passes lg_fetch to a read port in one cycle, so in
+the whole engine the same X would reach the read ports' VALID at case cycle
+60, where the whole-engine run reported its first X. The whole engine has
+not been run again to show this, because its compile needs 8.3 GB.
+
+The group of lg_assemble, lg_cache, lg_output and lg_fetch stalls because
+of the zero-delay flops. Its read trace runs one cycle early from the
+first index read on, and the testbench reports no X on a handshake output.
+With the flop delay, the same group, netlists and testbench pass.
 
 .. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
    :header-rows: 1

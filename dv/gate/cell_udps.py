@@ -12,6 +12,7 @@ Yosys writes from the same Liberty files.
 import argparse
 import gzip
 import itertools
+import random
 import re
 import sys
 
@@ -172,7 +173,10 @@ def main():
     parser.add_argument("netlist", help="file for the rewritten netlists")
     parser.add_argument("inputs", nargs="+", help="synthesized netlists")
     parser.add_argument("--liberty", action="append", required=True)
+    parser.add_argument("--init-seed", type=int,
+                        help="start every flop from a random 0 or 1 drawn from this seed instead of X")
     args = parser.parse_args()
+    draw = random.Random(args.init_seed) if args.init_seed is not None else None
 
     # Primitives of every cell output that has one
     cells = read_liberty(args.liberty)
@@ -204,6 +208,12 @@ def main():
                 primitives[name][output] = pins if pins is not None else text
                 if pins is not None:
                     out.write(text + "\n")
+                if pins is not None and name in sequential:
+                    for value in "01":
+                        variant = text.replace("primitive %s_%s " % (name, output),
+                                               "primitive %s_%s_init%s " % (name, output, value), 1)
+                        variant = variant.replace("    table", "    initial %s = 1'b%s;\n    table" % (output, value), 1)
+                        out.write(variant + "\n")
 
     # Instances of those cells become primitive instances; attributes are dropped
     replaced = 0
@@ -249,9 +259,14 @@ def main():
                             print("%s: %s of %s is not connected" % (path, missing[0], match.group(2)))
                             return 1
                         serial += 1
-                        delay = " #%s" % FLOP_DELAY if cell in sequential else ""
-                        out.write("  %s_%s%s g%d (%s, %s);\n" % (cell, output, delay, serial, net,
-                                                               ", ".join(connections[p] for p in pins)))
+                        delay = ""
+                        variant = ""
+                        if cell in sequential:
+                            delay = " #%s" % FLOP_DELAY
+                            if draw is not None:
+                                variant = "_init%d" % draw.getrandbits(1)
+                        out.write("  %s_%s%s%s g%d (%s, %s);\n" % (cell, output, variant, delay, serial, net,
+                                                                 ", ".join(connections[p] for p in pins)))
                     replaced += 1
     print("%d cells turned into primitives, %d cells kept as modules" % (replaced, kept))
     return 0

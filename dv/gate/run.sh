@@ -91,6 +91,22 @@ else
     done
 fi
 [ "$cell_models" = liberty ] || name="${name}_$cell_models"
+
+# GATE_INIT=random starts every flop of the netlists from a random value drawn
+# from GATE_INIT_SEED, as the RTL tests do, in place of X
+init_options=""
+case "${GATE_INIT:-x}" in
+    x) ;;
+    random)
+        [ "$cell_models" = liberty ] || { echo "GATE_INIT=random needs the Liberty cell models"; exit 1; }
+        init_options="--init-seed ${GATE_INIT_SEED:-1}"
+        name="${name}_random${GATE_INIT_SEED:-1}"
+        ;;
+    *)
+        echo "GATE_INIT must be x or random"
+        exit 1
+        ;;
+esac
 dir="$out/$name"
 mkdir -p "$dir"
 if [ -n "${GATE_RTL:-}${GATE_MIX:-}" ]; then
@@ -119,7 +135,7 @@ primitives() {
     [ "$(cat "$dir/netlist.list" 2>/dev/null)" = "$gates" ] || stale=1
     [ $stale = 1 ] || return 0
     rm -f "$dir/primitives.log"
-    measured "$dir/primitives.log" python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) \
+    measured "$dir/primitives.log" python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) $init_options \
         "$dir/cell_udps.v.tmp" "$dir/netlist.v.tmp" $gates >> "$dir/primitives.log" 2>&1 \
         || { cat "$dir/primitives.log"; echo "cell primitives of $name failed"; exit 1; }
     mv "$dir/cell_udps.v.tmp" "$dir/cell_udps.v"
