@@ -2447,6 +2447,62 @@ of the zero-delay flops. Its read trace runs one cycle early from the
 first index read on, and the testbench reports no X on a handshake output.
 With the flop delay, the same group, netlists and testbench pass.
 
+The runs below were made on the same netlists, beside a CI run, with each
+Icarus process held to two of cores 4 to 7. The lg_queue runs also wrote
+the dump of every lg_queue net, which lengthens their simulation. "Equal to
+the RTL run" means that the dump and the read trace (``+trace_reads``) are
+the same line for line as those of ``GATE_RTL=1``, which passes the case
+with 50 checks in 780 cycles (27 s and 641 MB, 211 s and 273 MB).
+
+.. list-table:: Engine runs on the released netlists with the changed models (``make gate-test``)
+   :header-rows: 1
+   :widths: 26 14 14 26 20
+
+   * - Netlists
+     - Flop delay
+     - Flops start
+     - Case
+     - Compile, simulation
+   * - lg_assemble, lg_cache, lg_output, lg_fetch
+     - none
+     - X
+     - fail. Index and offset reads at cycles 273 to 281, one cycle early,
+       then none until the 1,500-cycle limit
+     - 236 s and 2.5 GB, 239 s and 746 MB
+   * - lg_assemble, lg_cache, lg_output, lg_fetch
+     - 0.1 ns
+     - X
+     - pass, 50 checks, 780 cycles, equal to the RTL run
+     - 157 s and 2.6 GB, 369 s and 787 MB
+   * - lg_queue
+     - none
+     - X
+     - fail. ``sq_req_valid`` X from edge 668 and no read until the
+       1,500-cycle limit
+     - 738 s and 1.2 GB, 106 s and 404 MB
+   * - lg_queue
+     - 0.1 ns
+     - X
+     - fail, as without the delay
+     - 824 s and 1.2 GB, 131 s and 428 MB
+   * - lg_queue
+     - 0.1 ns
+     - random (seed 1)
+     - pass, 50 checks, 780 cycles, equal to the RTL run
+     - 917 s and 1.2 GB, 288 s and 428 MB
+   * - lg_index
+     - 0.1 ns
+     - random (seed 1)
+     - pass, 50 checks, 780 cycles, equal to the RTL run
+     - 46 s and 964 MB, 219 s and 359 MB
+
+The reset check that runs first passed in every one of these runs, with
+every watched output known from reset cycle 1. The whole engine, the group
+of lg_update, lg_queue and lg_index, and the other single units have not
+been run with the changed models. Other units' netlists may hold reset
+registers at X in the same way, which ``make gate-reset`` does not see
+unless such a register drives a watched output.
+
 .. list-table:: Reset check of a unit alone (``make gate-reset GATE_UNIT=<unit>``)
    :header-rows: 1
    :widths: 16 12 12 30 30
