@@ -2167,9 +2167,9 @@ the same time step as the clock edge, before the always blocks of the RTL
 units, the RAM models and the testbench have sampled that edge. Those then
 see a netlist output one cycle early, while the netlist itself sees the RTL
 outputs on time, so a VALID and READY handshake across the boundary can
-lose or repeat a transfer. A four-line example shows it: an RTL register
-fed by a zero-delay flop primitive holds the flop's new value after the
-edge rather than its old one.
+lose or repeat a transfer. In a small Icarus example, an RTL register fed by
+a zero-delay flop primitive took the flop's new value at the edge, and with
+the delay it took the old one.
 
 A netlist that starts from X does not always leave reset with every reset
 register known, even though the logic is correct. Synthesis folds a
