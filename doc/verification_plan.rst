@@ -2189,7 +2189,8 @@ and/or primitives. They give X wherever an X reaches a reconvergent path, so
 they are more pessimistic than the silicon. ``GATE_CELLS=platform`` reads
 them in place of the primitives. We use that as a cross-check of
 ``cell_udps.py``, because a mistake there could hide an X. Its compile takes
-three to four times the memory.
+three to four times the memory. The flop delay and ``GATE_INIT=random``
+belong to the primitives and are not applied to these models.
 
 The netlists instantiate two macros, fakeram7_256x256 and
 fakeregfile_128x64. The PDK's Verilog models of these cannot be used. Its
