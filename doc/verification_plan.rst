@@ -2496,11 +2496,15 @@ with 50 checks in 780 cycles (27 s and 641 MB, 211 s and 273 MB).
      - random (seed 1)
      - pass, 50 checks, 780 cycles, equal to the RTL run
      - 46 s and 964 MB, 219 s and 359 MB
+   * - lg_update, lg_queue, lg_index
+     - 0.1 ns
+     - random (seed 1)
+     - pass, 50 checks, 780 cycles, equal to the RTL run
+     - 1,021 s and 2.7 GB, 391 s and 833 MB
 
 The reset check that runs first passed in every one of these runs, with
-every watched output known from reset cycle 1. The whole engine, the group
-of lg_update, lg_queue and lg_index, and the other single units have not
-been run with the changed models. Other units' netlists may hold reset
+every watched output known from reset cycle 1. The whole engine and the
+other single units and groups have not been run with the changed models. Other units' netlists may hold reset
 registers at X in the same way, which ``make gate-reset`` does not see
 unless such a register drives a watched output.
 
