@@ -12,10 +12,18 @@ Yosys writes from the same Liberty files.
 import argparse
 import gzip
 import itertools
+import random
 import re
 import sys
 
 TOKEN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*|[!*+()&|01]|\s+")
+
+# Flop outputs change this long after the clock edge. With no delay, Icarus
+# passes a flop's new value through the gates within the same time step,
+# before the always blocks of RTL modules or the testbench sample that edge,
+# so they would take it one cycle early.
+TIMESCALE = "`timescale 1ns / 1ps\n"
+FLOP_DELAY = "0.1"
 
 
 def open_text(path):
@@ -165,12 +173,17 @@ def main():
     parser.add_argument("netlist", help="file for the rewritten netlists")
     parser.add_argument("inputs", nargs="+", help="synthesized netlists")
     parser.add_argument("--liberty", action="append", required=True)
+    parser.add_argument("--init-seed", type=int,
+                        help="start every flop from a random 0 or 1 drawn from this seed instead of X")
     args = parser.parse_args()
+    draw = random.Random(args.init_seed) if args.init_seed is not None else None
 
     # Primitives of every cell output that has one
     cells = read_liberty(args.liberty)
     primitives = {}
+    sequential = set()
     with open(args.library, "w") as out:
+        out.write(TIMESCALE)
         for name, cell in sorted(cells.items()):
             if cell["other"]:
                 continue
@@ -189,16 +202,25 @@ def main():
             if not table:
                 continue
             primitives[name] = {}
+            if cell["ff"] is not None:
+                sequential.add(name)
             for output, (pins, text) in table.items():
                 primitives[name][output] = pins if pins is not None else text
                 if pins is not None:
                     out.write(text + "\n")
+                if pins is not None and name in sequential:
+                    for value in "01":
+                        variant = text.replace("primitive %s_%s " % (name, output),
+                                               "primitive %s_%s_init%s " % (name, output, value), 1)
+                        variant = variant.replace("    table", "    initial %s = 1'b%s;\n    table" % (output, value), 1)
+                        out.write(variant + "\n")
 
     # Instances of those cells become primitive instances; attributes are dropped
     replaced = 0
     kept = 0
     serial = 0
     with open(args.netlist, "w") as out:
+        out.write(TIMESCALE)
         for path in args.inputs:
             with open(path) as f:
                 lines = iter(f)
@@ -237,8 +259,14 @@ def main():
                             print("%s: %s of %s is not connected" % (path, missing[0], match.group(2)))
                             return 1
                         serial += 1
-                        out.write("  %s_%s g%d (%s, %s);\n" % (cell, output, serial, net,
-                                                             ", ".join(connections[p] for p in pins)))
+                        delay = ""
+                        variant = ""
+                        if cell in sequential:
+                            delay = " #%s" % FLOP_DELAY
+                            if draw is not None:
+                                variant = "_init%d" % draw.getrandbits(1)
+                        out.write("  %s_%s%s%s g%d (%s, %s);\n" % (cell, output, variant, delay, serial, net,
+                                                                 ", ".join(connections[p] for p in pins)))
                     replaced += 1
     print("%d cells turned into primitives, %d cells kept as modules" % (replaced, kept))
     return 0
