@@ -28,13 +28,14 @@ Targets missed
   in which they run (about 1.3 points, seen while the test was written), and
   it has not been traced further.
 
-* CI aims at ten minutes on four cores. The six-step ``.ci/run`` of this
-  release took 67 minutes 42 seconds, of which the first 48 on four cores and
-  the rest on eight (README, Running). Two attempts have been made to bring
-  it down: the parallel suite and mutant runners with lint builds reused by
-  the tests, and the models at ``-O0`` with the steps side by side. This
-  release runs the CI sets once, on the coverage builds, instead of twice.
-  The default build's quick set on the coverage build is the longest step.
+* With its six steps CI aims at half an hour on four cores. The ``.ci/run`` of this
+  release took 76 minutes 2 seconds on four cores (README, Running), and 43
+  minutes 34 seconds on eight. Two attempts have been made to bring it down:
+  the parallel suite and mutant runners with lint builds reused by the
+  tests, and the models at ``-O0`` with the steps side by side. This release
+  runs the CI sets once, on the coverage builds, instead of twice. The
+  default build's quick set on the coverage build and the tracker's formal
+  cover task are the longest steps.
 
 * ``make formal`` passes (27 tasks) but its tracker proofs are shallow. They
   are bounded from reset, and with every input free they stop at 12 cycles,

@@ -131,19 +131,20 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-CI aims at ten minutes on four cores. The six-step `.ci/run` passed from a
-clean clone with an empty `HOME` in 43 minutes 34 seconds on eight cores
-(four jobs, the cap that 23 GB of memory gives). In that run `make formal`
-took 1,741 seconds for its 24 tasks (the longest, the tracker's cover task,
-1,383 seconds) and `make mutants-ci` ended last. An earlier run that began on
-four cores (`taskset -c 0-3`) and was given all eight after 48 minutes took
-67 minutes 42 seconds, and on the coverage builds its default quick set took
-2,128 seconds, the reduced sets 444 to 1,624 seconds each and the unit
-testbenches 7 to 432 seconds. The time on four cores alone is not known.
-That run left 17 GB of builds, 7.8 GB of them the mutant copies' builds,
-which the mutant runner now removes as each row ends. A run that fills the
-disk fails in its compilers, so `.ci/run` stops at once with less than 12 GB
-free and prints the size of `build/` at the end.
+With its six steps CI aims at half an hour, and it takes far longer. The six-step
+`.ci/run` of this release passed from a clean clone with an empty `HOME` on
+four cores (`taskset -c 0-3`, four jobs) in 76 minutes 2 seconds, while
+gate-level simulations ran on the other four. On the coverage builds the
+default build's quick set took 2,086 seconds, the reduced sets 377 to 1,459
+seconds each and the unit testbenches 5 to 1,202 seconds. `make formal` took
+3,591 seconds for its 27 tasks, the longest (the tracker's cover task) 2,309
+seconds of its one-hour limit, and `make mutants-ci` ended last. An earlier
+run of the same steps on eight cores (four jobs, the cap that 23 GB of
+memory gives) took 43 minutes 34 seconds. The builds of the four-core run
+peaked at 10.2 GB of disk. A run that fills the disk fails in its
+compilers, so `.ci/run` stops at once with less than 12 GB free and prints
+the size of `build/` at the end. The mutant runner removes each copy's build
+once its row ends.
 `make model` is not part of CI.
 
 ## Measured results
