@@ -140,17 +140,14 @@ Checks not run or not met
   (``SYNTH_HIERARCHICAL=1``), so no optimization crosses them. It has not been
   synthesized flat on the released RTL, because ABC was stopped by the kernel
   at 8 GB and at 11 GB in the two flat runs made beside other work.
-* The synthesized netlists fail the gate-level case. The whole engine as one
-  netlist passes ``make gate-reset`` (every watched output known from reset
-  cycle 1), but in ``make gate-test`` a valid, ready or interrupt output is
-  X from cycle 60 of ``gate_gather_update``, and the case stalls after both
-  jobs are submitted. lg_queue's netlist alone inside the RTL of the rest
-  never fetches a descriptor. The netlists of lg_assemble, lg_cache,
-  lg_output and lg_fetch each pass alone but stall when run together. The
-  RTL passes the same case in the same testbench. The cause has not been
-  found, so it is not yet known whether this is a fault of the design (for
-  example control logic that reads a register without a reset) or X
-  pessimism of the cell models, and release 1.0 waits on it.
+* ``make gate-test`` passes on the whole engine only from a random start of
+  the flops. From X, four-valued simulation keeps bit 0 of some of
+  lg_queue's reset counters (its ring heads and tails and in-flight counts)
+  X after reset, because synthesis folds the synchronous reset into the
+  counter logic in a form whose result is 0 for either value of the flop,
+  and the case stalls. The other units' netlists have not been checked for
+  reset registers left X in the same way. ``make gate-reset`` sees such a
+  register only when it drives a watched output.
 * ``lg_pool_chk`` reads, at the end of every top-level test, the pools of
   every unit: tracker entries, waiter counts, walks and wakes, landing chunks
   and the window, delivery and reduction lanes, read nodes and IDs, index

@@ -2503,10 +2503,18 @@ with 50 checks in 780 cycles (27 s and 641 MB, 211 s and 273 MB).
      - random (seed 1)
      - pass, 50 checks, 780 cycles, equal to the RTL run
      - 1,021 s and 2.7 GB, 391 s and 833 MB
+   * - whole engine (lg_top and all twelve units)
+     - 0.1 ns
+     - random (seed 1)
+     - pass, 50 checks, script ended at cycle 780 as in the RTL run (dump
+       not compared line for line)
+     - 1,168 s and 8.5 GB, 484 s and 2.4 GB
 
 The reset check that runs first passed in every one of these runs, with
-every watched output known from reset cycle 1. The whole engine and the
-other single units and groups have not been run with the changed models. Other units' netlists may hold reset
+every watched output known from reset cycle 1. The whole-engine run was
+``make gate-test NETLIST_DIR=...`` on cores 4 to 7 beside a CI run on cores
+0 to 3. The other single units and groups have not been run with the
+changed models. Other units' netlists may hold reset
 registers at X in the same way, which ``make gate-reset`` does not see
 unless such a register drives a watched output.
 

@@ -233,21 +233,23 @@ bits, and a macro would save little or nothing: lg_queue's upper descriptor
 half (16 x 192 bits) and lg_track's span RAM (512 x 6 bits).
 
 `make gate-reset` and `make gate-test` simulate the synthesized netlists in
-Icarus Verilog from an all-X start, with cell models built from the ASAP7
-Liberty functions, and share one Icarus build. The whole engine as one
-netlist (lg_top and all twelve units, 2,942,198 cells) passes `make
-gate-reset`. Every valid, ready, interrupt and address output is known, and
-every valid, ready and interrupt output low, from the first of the 8 reset
-cycles, far inside the specification's reset time. Its compile takes 980 s
-and 8.3 GB, and the check 169 s. The whole engine fails `make gate-test`.
-A handshake output goes X 60 cycles into `gate_gather_update`, and the case
-stalls after both jobs are submitted. With one or a few units' netlists
-inside the RTL of the rest (`make gate-test GATE_MIX="..."`), the case
-passes with a dump identical to the RTL run's for every unit but two.
-lg_queue's netlist never fetches a descriptor. lg_assemble, lg_cache,
-lg_output and lg_fetch each pass alone but stall when run together.
-These failures are open (see the known issues). The verification plan
-(Gate level) gives the time and memory of every run.
+Icarus Verilog, with cell models built from the ASAP7 Liberty functions and
+a 0.1 ns clock-to-output delay on every flop. The whole engine as one
+netlist (lg_top and all twelve units, 2,942,198 cells) passes both.
+`make gate-reset` starts every flop from X, and every valid, ready,
+interrupt and address output is known, and every valid, ready and interrupt
+output low, from the first of the 8 reset cycles, far inside the
+specification's reset time (compile 980 s and 8.3 GB, check 169 s).
+`make gate-test` starts every flop from a random value, as the RTL tests do,
+and `gate_gather_update` passes its 50 checks against the reference model
+and ends at cycle 780 as the RTL run does (compile 1,168 s and 8.5 GB,
+simulation 484 s and 2.4 GB). From X the case stalls, because four-valued
+simulation keeps bit 0 of some of lg_queue's reset counters X where
+synthesis folds the synchronous reset into the counter logic (the gate's
+value is 0 for either value of the flop), and the zero-delay flop models of
+earlier runs let the RTL units sample netlist outputs a cycle early. Neither
+is a fault of the design. The verification plan (Gate level) gives every
+run.
 
 `make pnr` lays out the engine module by module with the stock OpenROAD flow
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
