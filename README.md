@@ -102,7 +102,7 @@ overrides it.
 | `make mutants-ci` | the same, failing unless every row ends as the table records and at most two are waived, and printing the counts |
 | `make mutants-eqy` | the equivalence proofs alone, from `dv/mutants/eqy` or the `make formal` tasks a row names |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
-| `make gate-reset`, `make gate-test` | the synthesized netlists in Icarus from an all-X start: the reset check and the case `gate_gather_update` against the reference model (outside CI) |
+| `make gate-reset`, `make gate-test` | the synthesized netlists in Icarus: the reset check from an all-X start, and the case `gate_gather_update` from a random start against the reference model (outside CI) |
 
 Every testbench is built with Verilator's `--x-assign unique --x-initial
 unique` and run with `+verilator+rand+reset+2` on the test's own seed, so
