@@ -1526,11 +1526,6 @@ module tb_track;
         end
     endtask
 
-    // Queues 1 and 2 are aborted in one cycle and queue 3 in the next. Row A
-    // has waiters of queues 1 and 2, row B of 1 and 0, row C of 2 and 3, and
-    // every read is held. A is an orphan at once, B stays shared with queue
-    // 0, and C becomes an orphan with the second abort. A queue stays busy
-    // only while one of its orphans is being read.
     // Progress bounds, with lg_fetch and lg_assemble always ready and every
     // fetch landing 150 to 200 cycles after its request, near the 200-cycle
     // latency of the performance targets. Queue 1 is aborted three times in
@@ -1562,6 +1557,11 @@ module tb_track;
         check_pools("progress");
     endtask
 
+    // Queues 1 and 2 are aborted in one cycle and queue 3 in the next. Row A
+    // has waiters of queues 1 and 2, row B of 1 and 0, row C of 2 and 3, and
+    // every read is held. A is an orphan at once, B stays shared with queue
+    // 0, and C becomes an orphan with the second abort. A queue stays busy
+    // only while one of its orphans is being read.
     task automatic test_abort_multi();
         longint ra;
         longint rb;
