@@ -15,7 +15,11 @@ module lg_fetch_port #(
     parameter ID_COUNT_W     = 9,
     parameter ROW_NODE_LIMIT = 224,
     parameter ROW_BEAT_LIMIT = 512,
-    parameter ROW_BEAT_W     = 10
+    parameter ROW_BEAT_W     = 10,
+    parameter BURST_DEPTH    = 4,
+    parameter BURST_ADDR_W   = 2,
+    parameter SFIFO_DEPTH    = 4,
+    parameter SFIFO_ADDR_W   = 2
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -71,8 +75,6 @@ module lg_fetch_port #(
     localparam PAGE_ADDR_W = `LG_ADDR_W - 6;
     localparam INFO_W = 1 + `LG_ENTRY_W + `LG_LAND_ADDR_W + `LG_BEATS_W;
     localparam SBEAT_W = `LG_SR_CLIENT_W + `LG_SR_TAG_W + `LG_DATA_W + 2 + 1;
-    localparam SFIFO_DEPTH = 4;
-    localparam SFIFO_ADDR_W = 2;
 
     integer                       i;
 
@@ -166,15 +168,15 @@ module lg_fetch_port #(
     // Row burst queue
     localparam BURST_W = PAGE_ADDR_W + 2 * `LG_BEATS_W + `LG_ENTRY_W + `LG_LAND_ADDR_W;
 
-    wire               bq_valid;
-    wire               bq_ready;
-    wire [BURST_W-1:0] bq_data;
-    wire [        2:0] bq_count;
+    wire                  bq_valid;
+    wire                  bq_ready;
+    wire [   BURST_W-1:0] bq_data;
+    wire [BURST_ADDR_W:0] bq_count;
 
     lg_fifo #(
         .WIDTH (BURST_W),
-        .DEPTH (4),
-        .ADDR_W(2)
+        .DEPTH (BURST_DEPTH),
+        .ADDR_W(BURST_ADDR_W)
     ) u_burst_fifo (
         .clk    (clk),
         .rst_n  (rst_n),

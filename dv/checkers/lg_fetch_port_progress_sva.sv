@@ -16,14 +16,18 @@ endpackage
 // cycles of its AR. An orphan entry has no burst queued or in flight
 // abort_bound cycles after it was marked or after its last burst that
 // lg_fetch handed over since.
-module lg_fetch_port_progress_sva (
+module lg_fetch_port_progress_sva #(
+    parameter int Nodes = 256,
+    parameter int NodeW = 8,
+    parameter int InfoW = 27
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       ar_load,
-    input logic [                7:0] free_node,
-    input logic [               26:0] load_info,
+    input logic [          NodeW-1:0] free_node,
+    input logic [          InfoW-1:0] load_info,
     input logic                       r_pop,
-    input logic [                7:0] r_node,
+    input logic [          NodeW-1:0] r_node,
     input logic                       burst_take,
     input logic [    `LG_ENTRY_W-1:0] burst_entry,
     input logic                       bq_take,
@@ -33,8 +37,6 @@ module lg_fetch_port_progress_sva (
 
   import lg_fetch_port_progress_pkg::*;
 
-  localparam int InfoW = 27;
-  localparam int Nodes = 256;
   localparam int Entries = `LG_NUM_ENTRIES;
 
   logic [Nodes-1:0] busy;
@@ -121,7 +123,11 @@ module lg_fetch_port_progress_sva (
 
 endmodule
 
-bind lg_fetch_port lg_fetch_port_progress_sva u_fetch_port_progress_sva (
+bind lg_fetch_port lg_fetch_port_progress_sva #(
+    .Nodes(NUM_NODES),
+    .NodeW(NODE_W),
+    .InfoW(INFO_W)
+) u_fetch_port_progress_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .ar_load     (ar_load),
