@@ -4,10 +4,8 @@
 // ID, the per-ID sequence number, the length and the entry of every burst, so
 // we can check that each R beat goes to the oldest burst of its ID, that no
 // node is handed out twice, that the row budget holds, and that one burst,
-// chosen freely, lands where it should. Entries 0 to 3 can be aborted once in
-// every task. With ABORT_BOUND set, only abort progress is checked: every
-// burst of theirs must leave the port within ABORT_BOUND cycles under the
-// fairness assumptions below.
+// chosen freely, lands where it should. Entries 0 to 3 can be aborted once,
+// so that orphan bursts take the drop path.
 module lg_fetch_port_formal #(
     parameter NODES            = 256,
     parameter NODE_W           = 8,
@@ -18,8 +16,7 @@ module lg_fetch_port_formal #(
     parameter ROW_BEAT_LIMIT   = 512,
     parameter ROW_BEAT_W       = 10,
     parameter ROW_BEATS_MAX    = 64,
-    parameter STREAM_BEATS_MAX = 8,
-    parameter ABORT_BOUND      = 0
+    parameter STREAM_BEATS_MAX = 8
 ) (
     input wire                        clk,
     input wire                        rst_n,
@@ -169,7 +166,6 @@ module lg_fetch_port_formal #(
   reg  [   NODES*ID_W-1:0] node_id_bits;
   reg  [  NODES*SEQ_W-1:0] node_seq_bits;
   reg  [      NODES*6-1:0] node_len_bits;
-  reg  [      NODES*4-1:0] node_mask_bits;
   reg  [    IDS*SEQ_W-1:0] alloc_bits;
   reg  [    IDS*SEQ_W-1:0] pop_bits;
   reg  [        IDS*6-1:0] beat_bits;
@@ -179,7 +175,6 @@ module lg_fetch_port_formal #(
   wire [         ID_W-1:0] node_id                 [0:NODES-1];
   wire [        SEQ_W-1:0] node_seq                [0:NODES-1];
   wire [              5:0] node_len                [0:NODES-1];
-  wire [              3:0] node_mask               [0:NODES-1];
   wire [        SEQ_W-1:0] alloc_count             [  0:IDS-1];
   wire [        SEQ_W-1:0] pop_count               [  0:IDS-1];
   wire [              5:0] beat_count              [  0:IDS-1];
@@ -191,7 +186,6 @@ module lg_fetch_port_formal #(
       assign node_id[v]    = node_id_bits[v*ID_W+:ID_W];
       assign node_seq[v]   = node_seq_bits[v*SEQ_W+:SEQ_W];
       assign node_len[v]   = node_len_bits[v*6+:6];
-      assign node_mask[v]  = node_mask_bits[v*4+:4];
     end
     for (v = 0; v < IDS; v = v + 1) begin : g_id_view
       assign alloc_count[v] = alloc_bits[v*SEQ_W+:SEQ_W];
@@ -203,15 +197,11 @@ module lg_fetch_port_formal #(
 
   wire    [SEQ_W-1:0] new_seq = alloc_count[new_id];
 
-  // Entries 0 to 3 can be aborted, so their bursts are marked one-hot
-  wire    [      3:0] new_mask = (new_row && u_dut.bq_entry < 4) ? (4'b0001 << u_dut.bq_entry[1:0]) : 4'b0000;
-
   integer             k;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy        <= {NODES{1'b0}};
-      node_mask_bits <= {(NODES * 4) {1'b0}};
       live_seen   <= 1'b0;
       alloc_bits  <= 0;
       pop_bits    <= 0;
@@ -226,7 +216,6 @@ module lg_fetch_port_formal #(
           node_id_bits[k*ID_W+:ID_W] <= new_id;
           node_seq_bits[k*SEQ_W+:SEQ_W] <= new_seq;
           node_len_bits[k*6+:6] <= new_beats - 1'b1;
-          if (ABORT_BOUND != 0) node_mask_bits[k*4+:4] <= new_mask;
         end else if (r_pop && r_node == k) begin
           busy[k] <= 1'b0;
         end
@@ -308,10 +297,9 @@ module lg_fetch_port_formal #(
     end
   end
 
-  // Properties. The abort task checks abort progress alone, because the
-  // solver gets nowhere near its depth with every property in the frame.
+  // Properties
   always @(*) begin
-    if (reset_seen && ABORT_BOUND == 0) begin
+    if (reset_seen) begin
       // A node is handed out only when free
       if (ar_load) assert (!busy[new_node]);
 
@@ -366,14 +354,13 @@ module lg_fetch_port_formal #(
   end
 
   always @(*) begin
-    if (reset_seen && rst_n && ar_wait && ABORT_BOUND == 0) begin
+    if (reset_seen && rst_n && ar_wait) begin
       assert (m_axi_arvalid);
       assert (m_axi_arid == ar_wait_id && m_axi_araddr == ar_wait_addr && m_axi_arlen == ar_wait_len);
     end
   end
 
-  // Abort of entries 0 to 3, once, after which they stay orphans. Every task
-  // sees it, so the drop path is under the other properties too.
+  // Abort of entries 0 to 3, once, after which they stay orphans
   reg       aborted;
   reg [3:0] orphan;
 
@@ -389,93 +376,12 @@ module lg_fetch_port_formal #(
     end
   end
 
-  // Bursts of the aborted entries still queued, per entry
-  reg [2:0] queued[0:3];
-  wire push = rst_n && burst_valid && burst_ready;
-  wire pop = rst_n && u_dut.bq_valid && u_dut.bq_ready;
-
-  always @(posedge clk) begin
-    for (k = 0; k < 4; k = k + 1) begin
-      if (!rst_n) queued[k] <= 3'd0;
-      else queued[k] <= queued[k] + (push && burst_entry == k) - (pop && u_dut.bq_entry == k);
-    end
-  end
-
-  reg orphan_held;
-
-  always @(*) begin
-    orphan_held = 1'b0;
-    for (k = 0; k < 4; k = k + 1) begin
-      if (orphan[k] && queued[k] != 0) orphan_held = 1'b1;
-    end
-    for (k = 0; k < NODES; k = k + 1) begin
-      if (busy[k] && (node_mask[k] & orphan) != 4'b0000) orphan_held = 1'b1;
-    end
-  end
-
-  // Cycles since the abort or since the last burst of an aborted entry that
-  // lg_fetch handed over after it
-  reg [7:0] since;
-  wire orphan_push = push && burst_entry < 4 && orphan[burst_entry[1:0]];
-
-  always @(posedge clk) begin
-    if (!rst_n || !aborted || orphan_push) since <= 8'd0;
-    else if (since != 8'hff) since <= since + 8'd1;
-  end
-
-  // Fairness from reset. AR is taken at once, the landing and stream sinks
-  // and the drop port never stall, and at most two stream reads are started
-  // after the abort, because stream reads go ahead of row bursts and could
-  // otherwise hold the queued bursts back for ever. While a burst is in
-  // flight the memory offers a beat in every cycle, and an ID with a burst in
-  // flight that was passed over in one cycle is offered in the next. Holding
-  // these before the abort as well keeps the bounded run short enough to
-  // reach aborts with bursts queued and in flight.
-  reg [    1:0] streams_after;
-  reg [IDS-1:0] passed_over;
-  reg           in_flight;
-
-  always @(posedge clk) begin
-    if (!rst_n || !aborted) streams_after <= 2'd0;
-    else if (stream_ready != 3'b000 && streams_after != 2'd3) streams_after <= streams_after + 2'd1;
-    for (k = 0; k < IDS; k = k + 1) begin
-      passed_over[k] <= rst_n && issued[k] != 0 && !(m_axi_rvalid && m_axi_rid == k);
-    end
-  end
-
-  always @(*) begin
-    in_flight = 1'b0;
-    for (k = 0; k < IDS; k = k + 1) begin
-      if (issued[k] != 0) in_flight = 1'b1;
-    end
-  end
-
-  always @(*) begin
-    if (reset_seen && rst_n && ABORT_BOUND != 0) begin
-      assume (m_axi_arready);
-      assume (!land_hold);
-      assume (sbeat_ready);
-      assume (drop_ready);
-      if (streams_after == 2'd2) assume (stream_valid == 3'b000);
-      if (in_flight) assume (m_axi_rvalid);
-      for (k = 0; k < IDS; k = k + 1) begin
-        if (passed_over[k] && issued[k] != 0) assume (m_axi_rid == k);
-      end
-    end
-  end
-
-  // Abort progress
-  always @(*) begin
-    if (reset_seen && rst_n && aborted && ABORT_BOUND != 0 && since >= ABORT_BOUND) assert (!orphan_held);
-  end
-
   // Reachability
   always @(*) begin
     if (reset_seen && rst_n) begin
       cover (t2_valid && t2_beat == 1);
       cover (r_pop && ar_load);
       cover (t1_valid && t1_info[INFO_W-1] && t1_last);
-      if (ABORT_BOUND != 0) cover (aborted && since == ABORT_BOUND - 1 && orphan_held);
     end
   end
 

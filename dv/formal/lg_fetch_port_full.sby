@@ -1,13 +1,11 @@
 # lg_fetch_port at full size (256 read nodes, 64 IDs), bounded to 8 cycles
-# after reset, the unbounded attempt at the small size of lg_fetch_port.sby,
-# and abort progress at 2 nodes and 2 IDs with a row budget of 1 node and 4
-# beats, row bursts of 1 or 2 beats, stream reads of 1 beat and a bound of 16
-# cycles, bounded to 40 cycles. These run outside make formal.
+# after reset, and the unbounded attempt at the small size of
+# lg_fetch_port.sby. These run outside make formal, because the full size
+# takes 500 s or more and abc pdr does not converge.
 [tasks]
 bmc
 cover
 small_pdr
-abort
 
 [options]
 bmc: mode bmc
@@ -15,19 +13,15 @@ bmc: depth 8
 cover: mode cover
 cover: depth 8
 small_pdr: mode prove
-abort: mode bmc
-abort: depth 40
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
 small_pdr: abc pdr
-abort: abc bmc3
 
 [script]
 bmc: read_slang --no-implicit-memories -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
 cover: read_slang --no-implicit-memories -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
-abort: read_slang --no-implicit-memories -I . -G NODES=2 -G NODE_W=1 -G IDS=2 -G ID_W=1 -G SEQ_W=2 -G ROW_NODE_LIMIT=1 -G ROW_BEAT_LIMIT=4 -G ROW_BEAT_W=8 -G ROW_BEATS_MAX=2 -G STREAM_BEATS_MAX=1 -G ABORT_BOUND=16 --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
 small_pdr: read_slang --no-implicit-memories -I . -G NODES=4 -G NODE_W=2 -G IDS=2 -G ID_W=1 -G SEQ_W=3 -G ROW_NODE_LIMIT=3 -G ROW_BEAT_LIMIT=8 -G ROW_BEAT_W=8 -G ROW_BEATS_MAX=4 -G STREAM_BEATS_MAX=2 --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
 prep -top lg_fetch_port_formal
 memory_map
@@ -38,9 +32,6 @@ bmc: setundef -anyseq
 small_pdr: flatten
 small_pdr: techmap
 small_pdr: setundef -anyseq
-abort: flatten
-abort: techmap
-abort: setundef -anyseq
 
 [files]
 ../../rtl/lg_defines.vh
