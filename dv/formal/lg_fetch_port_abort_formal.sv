@@ -212,10 +212,10 @@ module lg_fetch_port_abort_formal #(
   // Fairness. The memory leaves an AR waiting for at most MEM_STALL cycles in
   // a row. While a burst is outstanding it leaves the R channel idle with
   // RREADY high in at most MEM_STALL cycles between two beats, and an ID that
-  // was passed over for a beat of another ID is served next. The
-  // landing port, the stream sink and the drop port stall for at most
-  // SINK_STALL cycles in a row. At most STREAMS_AFTER stream reads start after
-  // the abort, because stream reads go ahead of row bursts and could hold a
+  // was passed over for a beat of another ID is served next. The landing
+  // port, the stream sink and the drop port stall for at most SINK_STALL
+  // cycles in a row. At most STREAMS_AFTER stream reads start after the
+  // abort, because stream reads go ahead of row bursts and could hold a
   // queued burst back for ever.
   reg [3:0] ar_stall;
   reg [3:0] r_stall;
