@@ -11,6 +11,8 @@
 bmc
 fair
 cover
+narrow
+narrow_cover
 
 [options]
 bmc: mode bmc
@@ -19,16 +21,24 @@ fair: mode bmc
 fair: depth 24
 cover: mode cover
 cover: depth 11
+narrow: mode bmc
+narrow: depth 18
+narrow_cover: mode cover
+narrow_cover: depth 17
 
 [engines]
 bmc: abc bmc3
 fair: abc bmc3
 cover: smtbmc yices
+narrow: abc bmc3
+narrow_cover: smtbmc yices
 
 [script]
 bmc: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
 fair: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
 cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+narrow: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G NARROW=1 -G MEM_BOUND=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+narrow_cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G NARROW=1 -G MEM_BOUND=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
 prep -top lg_track_small_formal
 setundef -zero
 opt -fast
@@ -42,6 +52,11 @@ fair: memory_map
 fair: opt -fast
 fair: techmap t:$shiftx t:$shift
 fair: setundef -anyseq
+narrow: flatten
+narrow: memory_map
+narrow: opt -fast
+narrow: techmap t:$shiftx t:$shift
+narrow: setundef -anyseq
 
 [files]
 ../../rtl/lg_defines.vh

@@ -7,7 +7,11 @@
 // last waiter has been delivered, and that one key has at most one open fetch.
 // With FAIR set, the memory and the sinks are fair from reset, queue 0 can be
 // aborted once, and only the progress bounds are checked, because the
-// solver does not reach their depth with every property in the frame.
+// solver does not reach their depth with every property in the frame. With
+// NARROW set, one queue looks up two keys of one beat into the lowest free
+// window slot, the sinks are always ready and every fetch lands without
+// error exactly MEM_BOUND cycles after its request, which takes the safety
+// properties past the first free and reuse.
 module lg_track_small_formal #(
     parameter BUCKET_W     = 1,
     parameter WAY_W        = 1,
@@ -16,24 +20,25 @@ module lg_track_small_formal #(
     parameter MEM_BOUND    = 2,
     parameter SINK_BOUND   = 1,
     parameter WALK_BOUND   = 20,
-    parameter ABORT_BOUND  = 20
+    parameter ABORT_BOUND  = 20,
+    parameter NARROW       = 0
 ) (
     input wire                   clk,
     input wire                   rst_n,
-    input wire                   inv_valid,
-    input wire                   inv_table_low,
+    input wire                   inv_valid_in,
+    input wire                   inv_table_low_in,
     input wire [            1:0] inv_slot_mask,
     input wire                   lk_valid,
-    input wire [            1:0] lk_job_low,
-    input wire [            1:0] lk_slot,
-    input wire                   lk_table_low,
-    input wire [            1:0] lk_row_low,
-    input wire [            1:0] lk_beats_less,
-    input wire                   rq_ready,
+    input wire [            1:0] lk_job_low_in,
+    input wire [            1:0] lk_slot_in,
+    input wire                   lk_table_low_in,
+    input wire [            1:0] lk_row_low_in,
+    input wire [            1:0] lk_beats_less_in,
+    input wire                   rq_ready_in,
     input wire                   ld_valid,
     input wire [BUCKET_W+WAY_W-1:0] ld_entry,
-    input wire                   ld_error,
-    input wire                   wk_ready,
+    input wire                   ld_error_in,
+    input wire                   wk_ready_in,
     input wire                   abort
 );
 
@@ -47,6 +52,17 @@ module lg_track_small_formal #(
   // generation slot 0 and rows 0 to 3, and span 1 to 4 beats. The inputs are
   // narrowed here rather than assumed, which keeps the free bits out of the
   // model.
+  wire                   narrow = NARROW != 0;
+  wire                   inv_valid = !narrow && inv_valid_in;
+  wire                   inv_table_low = !narrow && inv_table_low_in;
+  wire [            1:0] lk_job_low = narrow ? 2'd0 : lk_job_low_in;
+  wire                   lk_table_low = !narrow && lk_table_low_in;
+  wire [            1:0] lk_row_low = narrow ? {1'b0, lk_row_low_in[0]} : lk_row_low_in;
+  wire [            1:0] lk_beats_less = narrow ? 2'd0 : lk_beats_less_in;
+  wire                   rq_ready = narrow || rq_ready_in;
+  wire                   wk_ready = narrow || wk_ready_in;
+  wire                   ld_error = !narrow && ld_error_in;
+  reg  [            1:0] lk_slot;
   wire                   lk_gen_slot = 1'b0;
   wire [            1:0] ld_resp = ld_error ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_OKAY;
   wire [  `LG_JOB_W-1:0] lk_job = {{(`LG_JOB_W - 2) {1'b0}}, lk_job_low};
@@ -221,6 +237,17 @@ module lg_track_small_formal #(
 
   integer i;
 
+  // The narrow task takes the lowest free window slot
+  reg [1:0] lowest_free;
+
+  always @(*) begin
+    lowest_free = 2'd0;
+    for (i = WAITERS - 1; i >= 0; i = i - 1) begin
+      if (!waiter_busy[i]) lowest_free = i[1:0];
+    end
+    lk_slot = narrow ? lowest_free : lk_slot_in;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       waiter_busy  <= {WAITERS{1'b0}};
@@ -372,6 +399,14 @@ module lg_track_small_formal #(
     end
   end
 
+  // Fixed memory latency of the narrow task
+  always @(*) begin
+    if (reset_seen && rst_n && narrow) begin
+      if (fetch_due) assume (ld_valid);
+      if (ld_valid) assume (fetch_age[ld_entry] >= MEM_BOUND - 1);
+    end
+  end
+
   // Cycles since the abort
   reg [7:0] since;
 
@@ -404,11 +439,20 @@ module lg_track_small_formal #(
     end
   end
 
+  // Entries freed since reset
+  reg [N-1:0] entry_freed;
+
+  always @(posedge clk) begin
+    if (!rst_n) entry_freed <= {N{1'b0}};
+    else if (free) entry_freed[free_entry] <= 1'b1;
+  end
+
   // Reachability
   always @(*) begin
     if (reset_seen && rst_n) begin
       cover (wk_take && entry_pending[wk_entry] == 3'd2);
       if (FAIR != 0) cover (aborted && since == 4 && queue_held);
+      if (narrow) cover (alloc && entry_freed[u_dut.alloc_entry]);
     end
   end
 
