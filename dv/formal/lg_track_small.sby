@@ -29,9 +29,9 @@ narrow_cover: depth 17
 [engines]
 bmc: abc bmc3
 fair: abc bmc3
-cover: smtbmc yices
+cover: btor btormc
 narrow: abc bmc3
-narrow_cover: smtbmc yices
+narrow_cover: btor btormc
 
 [script]
 bmc: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv

@@ -447,13 +447,24 @@ module lg_track_small_formal #(
     else if (free) entry_freed[free_entry] <= 1'b1;
   end
 
-  // Reachability
+  // Reachability. A cover that a task cannot reach is left out of it,
+  // because btormc reports a cover whose enable is a constant zero as
+  // unreached.
   always @(*) begin
-    if (reset_seen && rst_n) begin
-      cover (wk_take && entry_pending[wk_entry] == 3'd2);
-      if (FAIR != 0) cover (aborted && since == 4 && queue_held);
-      if (narrow) cover (alloc && entry_freed[u_dut.alloc_entry]);
-    end
+    if (reset_seen && rst_n) cover (wk_take && entry_pending[wk_entry] == 3'd2);
   end
+
+  generate
+    if (FAIR != 0) begin : g_abort_cover
+      always @(*) begin
+        if (reset_seen && rst_n) cover (aborted && since == 4 && queue_held);
+      end
+    end
+    if (NARROW != 0) begin : g_reuse_cover
+      always @(*) begin
+        if (reset_seen && rst_n) cover (alloc && entry_freed[u_dut.alloc_entry]);
+      end
+    end
+  endgenerate
 
 endmodule
