@@ -1,12 +1,17 @@
 # lg_track at 2 buckets of 2 ways (4 entries) with 4 waiters and a landing
 # ring of 128 chunks, bounded from reset. The bmc task leaves every input
 # free for 12 cycles, which reaches the first walks but not the first free
-# (cycle 13). The fair task makes the memory land a fetch within 2 cycles of
-# its request and lg_fetch and lg_assemble take every request and walked
-# waiter at once, lets queue 0 abort once, and checks the progress bounds
-# (20 cycles) for 24 cycles. Out-of-range bits of constant selects (the
-# unused job_info) are set to zero instead of free, which keeps a 32k-bit
-# shifter out of the model.
+# (cycle 13). The narrow task checks the same properties for 18 cycles with
+# one queue looking up rows 0 and 1 of one beat, the sinks always ready and
+# every fetch landing without error in the cycle after its request. That
+# reaches the first free (cycle 14) and a new allocation of the freed entry
+# (cycle 16), which narrow_cover shows. The fair task makes the memory land
+# a fetch within 2 cycles of its request and lg_fetch and lg_assemble take
+# every request and walked waiter at once, lets queue 0 abort once, and
+# checks the progress bounds (20 cycles) for 24 cycles. Out-of-range bits of
+# constant selects (the unused job_info) are set to zero instead of free,
+# which keeps a 32k-bit shifter out of the model. The cover tasks run on
+# btormc, which reached their covers several times faster than smtbmc.
 [tasks]
 bmc
 fair
