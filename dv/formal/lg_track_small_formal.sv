@@ -48,10 +48,7 @@ module lg_track_small_formal #(
   localparam WAITERS = 4;
   localparam [CHUNK_W-1:0] MERGE_REACH = (1 << CHUNK_W) / 2;
 
-  // Lookups come from jobs 0 to 3 (queues 0 and 1), tables 0 and 1 of
-  // generation slot 0 and rows 0 to 3, and span 1 to 4 beats. The inputs are
-  // narrowed here rather than assumed, which keeps the free bits out of the
-  // model.
+  // Inputs that the narrow task ties off
   wire                   narrow = NARROW != 0;
   wire                   inv_valid = !narrow && inv_valid_in;
   wire                   inv_table_low = !narrow && inv_table_low_in;
@@ -63,6 +60,11 @@ module lg_track_small_formal #(
   wire                   wk_ready = narrow || wk_ready_in;
   wire                   ld_error = !narrow && ld_error_in;
   reg  [            1:0] lk_slot;
+
+  // Lookups come from jobs 0 to 3 (queues 0 and 1), tables 0 and 1 of
+  // generation slot 0 and rows 0 to 3, and span 1 to 4 beats. The inputs are
+  // narrowed here rather than assumed, which keeps the free bits out of the
+  // model.
   wire                   lk_gen_slot = 1'b0;
   wire [            1:0] ld_resp = ld_error ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_OKAY;
   wire [  `LG_JOB_W-1:0] lk_job = {{(`LG_JOB_W - 2) {1'b0}}, lk_job_low};
