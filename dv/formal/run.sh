@@ -11,7 +11,7 @@ jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_TIMEOUT:-840}
 mkdir -p "$build"
 
-for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc timeout; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla btormc yosys-abc timeout; do
     if ! command -v "$tool" >/dev/null 2>&1; then
         echo "FAIL missing tool $tool"
         exit 1
@@ -55,7 +55,7 @@ if [ ! -s "$list" ]; then
 fi
 
 # The longest tasks start first, so that two runners finish close together
-first="lg_track_small lg_reduce_abort lg_fetch_port lg_wrr_arb lg_regs_tables"
+first="lg_track_small lg_reduce_abort lg_fetch_port_abort lg_fetch_port lg_wrr_arb lg_regs_tables"
 {
     for name in $first; do grep "^$name " "$list"; done
     grep -v -E "^($(echo $first | tr ' ' '|')) " "$list"
