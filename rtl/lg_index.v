@@ -8,70 +8,73 @@
 // blocks reserved before the read is asked for. Each lane changes waiter bank
 // at every framing, so a lane whose bag ended early is framed again once the
 // bank it returns to has no waiters left.
-module lg_index (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             abort_valid,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
-    output wire [       `LG_NUM_QUEUES-1:0] index_q_busy,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                             bag_valid,
-    output wire                             bag_ready,
-    input  wire [            `LG_JOB_W-1:0] bag_job,
-    input  wire [            `LG_BAG_W-1:0] bag_num,
-    input  wire [       `LG_NUM_QUEUES-1:0] q_frame_en,
-    input  wire                             unstage_valid,
-    input  wire [          `LG_QUEUE_W-1:0] unstage_queue,
-    output wire                             si_req_valid,
-    input  wire                             si_req_ready,
-    output wire [           `LG_ADDR_W-1:0] si_req_addr,
-    output wire [          `LG_BEATS_W-1:0] si_req_beats,
-    output wire [         `LG_SR_TAG_W-1:0] si_req_tag,
-    output wire [          `LG_QUEUE_W-1:0] si_req_queue,
-    input  wire                             sr_valid,
-    input  wire [      `LG_SR_CLIENT_W-1:0] sr_client,
-    input  wire [         `LG_SR_TAG_W-1:0] sr_tag,
-    input  wire [           `LG_DATA_W-1:0] sr_data,
-    input  wire [                      1:0] sr_resp,
-    input  wire                             sr_last,
-    output wire                             lk_valid,
-    input  wire                             lk_ready,
-    output wire [            `LG_JOB_W-1:0] lk_job,
-    output wire [           `LG_LANE_W-1:0] lk_lane,
-    output wire                             lk_bank,
-    output wire [            `LG_WIN_W-1:0] lk_slot,
-    output wire [          `LG_TABLE_W-1:0] lk_table,
-    output wire                             lk_gen_slot,
-    output wire [            `LG_ROW_W-1:0] lk_row,
-    output wire [          `LG_BEATS_W-1:0] lk_beats,
-    output wire                             win_valid,
-    output wire [           `LG_LANE_W-1:0] win_lane,
-    output wire [            `LG_WIN_W-1:0] win_slot,
-    output wire                             win_end,
-    output wire [                     31:0] win_weight,
-    output wire [                      5:0] win_offset,
-    output wire [         `LG_BAGLEN_W-1:0] win_count,
-    output wire [             `LG_EC_W-1:0] win_cause,
-    output wire [                      1:0] win_resp,
-    output wire [            `LG_POS_W-1:0] win_pos,
-    output wire                             frm_valid,
-    output wire [           `LG_LANE_W-1:0] frm_lane,
-    output wire [            `LG_JOB_W-1:0] frm_job,
-    output wire [            `LG_BAG_W-1:0] frm_bag,
-    output wire                             frm_bank,
-    input  wire [        `LG_NUM_LANES-1:0] win_retire,
-    input  wire [        `LG_NUM_LANES-1:0] lane_stop,
-    input  wire [      2*`LG_NUM_LANES-1:0] lane_bank_idle,
-    input  wire                             lane_free_valid,
-    input  wire [           `LG_LANE_W-1:0] lane_free_lane
+module lg_index #(
+    parameter NUM_JOBS    = `LG_NUM_JOBS,
+    parameter JOB_W       = `LG_JOB_W,
+    parameter NUM_ENTRIES = 16,
+    parameter ENTRY_W     = 4,
+    parameter NUM_BLOCKS  = 32,
+    parameter BLK_W       = 5
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         abort_valid,
+    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
+    output wire [   `LG_NUM_QUEUES-1:0] index_q_busy,
+    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                         bag_valid,
+    output wire                         bag_ready,
+    input  wire [            JOB_W-1:0] bag_job,
+    input  wire [        `LG_BAG_W-1:0] bag_num,
+    input  wire [   `LG_NUM_QUEUES-1:0] q_frame_en,
+    input  wire                         unstage_valid,
+    input  wire [      `LG_QUEUE_W-1:0] unstage_queue,
+    output wire                         si_req_valid,
+    input  wire                         si_req_ready,
+    output wire [       `LG_ADDR_W-1:0] si_req_addr,
+    output wire [      `LG_BEATS_W-1:0] si_req_beats,
+    output wire [     `LG_SR_TAG_W-1:0] si_req_tag,
+    output wire [      `LG_QUEUE_W-1:0] si_req_queue,
+    input  wire                         sr_valid,
+    input  wire [  `LG_SR_CLIENT_W-1:0] sr_client,
+    input  wire [     `LG_SR_TAG_W-1:0] sr_tag,
+    input  wire [       `LG_DATA_W-1:0] sr_data,
+    input  wire [                  1:0] sr_resp,
+    input  wire                         sr_last,
+    output wire                         lk_valid,
+    input  wire                         lk_ready,
+    output wire [            JOB_W-1:0] lk_job,
+    output wire [       `LG_LANE_W-1:0] lk_lane,
+    output wire                         lk_bank,
+    output wire [        `LG_WIN_W-1:0] lk_slot,
+    output wire [      `LG_TABLE_W-1:0] lk_table,
+    output wire                         lk_gen_slot,
+    output wire [        `LG_ROW_W-1:0] lk_row,
+    output wire [      `LG_BEATS_W-1:0] lk_beats,
+    output wire                         win_valid,
+    output wire [       `LG_LANE_W-1:0] win_lane,
+    output wire [        `LG_WIN_W-1:0] win_slot,
+    output wire                         win_end,
+    output wire [                 31:0] win_weight,
+    output wire [                  5:0] win_offset,
+    output wire [     `LG_BAGLEN_W-1:0] win_count,
+    output wire [         `LG_EC_W-1:0] win_cause,
+    output wire [                  1:0] win_resp,
+    output wire [        `LG_POS_W-1:0] win_pos,
+    output wire                         frm_valid,
+    output wire [       `LG_LANE_W-1:0] frm_lane,
+    output wire [            JOB_W-1:0] frm_job,
+    output wire [        `LG_BAG_W-1:0] frm_bag,
+    output wire                         frm_bank,
+    input  wire [    `LG_NUM_LANES-1:0] win_retire,
+    input  wire [    `LG_NUM_LANES-1:0] lane_stop,
+    input  wire [  2*`LG_NUM_LANES-1:0] lane_bank_idle,
+    input  wire                         lane_free_valid,
+    input  wire [       `LG_LANE_W-1:0] lane_free_lane
 );
 
     localparam LANES = `LG_NUM_LANES;
     localparam LANE_W = `LG_LANE_W;
-    localparam NUM_ENTRIES = 16;
-    localparam ENTRY_W = 4;
-    localparam NUM_BLOCKS = 32;
-    localparam BLK_W = 5;
     localparam RAM_ADDR_W = BLK_W + 2;
     localparam BEAT_W = `LG_ADDR_W - 6;
     localparam ENT_Q_W = NUM_ENTRIES * `LG_QUEUE_W;
@@ -132,7 +135,7 @@ module lg_index (
     wire [    `LG_NUM_QUEUES-1:0] stage_q_busy;
     wire                          frame_avail;
     wire [           ENTRY_W-1:0] frame_entry;
-    wire [         `LG_JOB_W-1:0] frame_job;
+    wire [             JOB_W-1:0] frame_job;
     wire                          sel_dead;
     wire [         `LG_BAG_W-1:0] sel_bag;
     wire [        `LG_ADDR_W-1:0] sel_ia;
@@ -247,7 +250,7 @@ module lg_index (
     wire                   frame_go;
     wire [     LANE_W-1:0] f1_lane;
     wire [    ENTRY_W-1:0] f1_entry;
-    wire [  `LG_JOB_W-1:0] f1_job;
+    wire [      JOB_W-1:0] f1_job;
     wire [`LG_QUEUE_W-1:0] f1_queue;
     wire [`LG_TABLE_W-1:0] f1_table;
     wire                   f1_gen_slot;
@@ -261,7 +264,9 @@ module lg_index (
     wire [           12:0] f1_row_bytes;
 
     lg_index_frame #(
-        .ENTRY_W(ENTRY_W)
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W),
+        .ENTRY_W (ENTRY_W)
     ) u_frame (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -361,6 +366,8 @@ module lg_index (
 
     // Staging pool
     lg_index_stage #(
+        .NUM_JOBS   (NUM_JOBS),
+        .JOB_W      (JOB_W),
         .NUM_ENTRIES(NUM_ENTRIES),
         .ENTRY_W    (ENTRY_W),
         .NUM_BLOCKS (NUM_BLOCKS),
@@ -520,7 +527,9 @@ module lg_index (
     assign s0_iaddr  = lane_pick_iaddr[issue_lane*RAM_ADDR_W+:RAM_ADDR_W];
     assign s0_waddr  = lane_pick_waddr[issue_lane*RAM_ADDR_W+:RAM_ADDR_W];
 
-    lg_index_issue u_issue (
+    lg_index_issue #(
+        .JOB_W(JOB_W)
+    ) u_issue (
         .clk             (clk),
         .rst_n           (rst_n),
         .frame           (frame_go),

@@ -5,41 +5,43 @@
 // job's fields and load the lane, unless the bag's queue was aborted or
 // paused in between. The frame message names the lane's new waiter bank.
 module lg_index_frame #(
-    parameter ENTRY_W = 4
+    parameter NUM_JOBS = `LG_NUM_JOBS,
+    parameter JOB_W    = `LG_JOB_W,
+    parameter ENTRY_W  = 4
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             abort_valid,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
-    input  wire [       `LG_NUM_QUEUES-1:0] q_frame_en,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire [        `LG_NUM_LANES-1:0] free_lanes,
-    input  wire [        `LG_NUM_LANES-1:0] lane_bank,
-    input  wire                             frame_avail,
-    input  wire [              ENTRY_W-1:0] frame_entry,
-    input  wire [            `LG_JOB_W-1:0] frame_job,
-    input  wire                             sel_dead,
-    input  wire [            `LG_BAG_W-1:0] sel_bag,
-    output wire                             frame_go,
-    output wire [           `LG_LANE_W-1:0] frame_lane,
-    output wire [              ENTRY_W-1:0] frame_sel,
-    output wire [            `LG_JOB_W-1:0] frame_job_sel,
-    output wire [          `LG_QUEUE_W-1:0] frame_queue,
-    output wire [          `LG_TABLE_W-1:0] frame_table,
-    output wire                             frame_gen_slot,
-    output wire [                     63:0] frame_pad,
-    output wire [           `LG_ROWS_W-1:0] frame_rows,
-    output wire [                      1:0] frame_oob,
-    output wire                             frame_wsum,
-    output wire                             frame_idx64,
-    output wire [                      5:0] frame_base_low,
-    output wire [                      5:0] frame_stride_low,
-    output wire [                     12:0] frame_row_bytes,
-    output wire                             frm_valid,
-    output wire [           `LG_LANE_W-1:0] frm_lane,
-    output wire [            `LG_JOB_W-1:0] frm_job,
-    output wire [            `LG_BAG_W-1:0] frm_bag,
-    output wire                             frm_bank
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         abort_valid,
+    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [   `LG_NUM_QUEUES-1:0] q_frame_en,
+    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire [    `LG_NUM_LANES-1:0] free_lanes,
+    input  wire [    `LG_NUM_LANES-1:0] lane_bank,
+    input  wire                         frame_avail,
+    input  wire [          ENTRY_W-1:0] frame_entry,
+    input  wire [            JOB_W-1:0] frame_job,
+    input  wire                         sel_dead,
+    input  wire [        `LG_BAG_W-1:0] sel_bag,
+    output wire                         frame_go,
+    output wire [       `LG_LANE_W-1:0] frame_lane,
+    output wire [          ENTRY_W-1:0] frame_sel,
+    output wire [            JOB_W-1:0] frame_job_sel,
+    output wire [      `LG_QUEUE_W-1:0] frame_queue,
+    output wire [      `LG_TABLE_W-1:0] frame_table,
+    output wire                         frame_gen_slot,
+    output wire [                 63:0] frame_pad,
+    output wire [       `LG_ROWS_W-1:0] frame_rows,
+    output wire [                  1:0] frame_oob,
+    output wire                         frame_wsum,
+    output wire                         frame_idx64,
+    output wire [                  5:0] frame_base_low,
+    output wire [                  5:0] frame_stride_low,
+    output wire [                 12:0] frame_row_bytes,
+    output wire                         frm_valid,
+    output wire [       `LG_LANE_W-1:0] frm_lane,
+    output wire [            JOB_W-1:0] frm_job,
+    output wire [        `LG_BAG_W-1:0] frm_bag,
+    output wire                         frm_bank
 );
 
     localparam LANES = `LG_NUM_LANES;
@@ -51,13 +53,13 @@ module lg_index_frame #(
     genvar g;
 
     // Framing, first cycle: choose a free lane and the oldest staged bag
-    reg                 f1_valid_reg;
-    reg [   LANE_W-1:0] f1_lane_reg;
-    reg [  ENTRY_W-1:0] f1_entry_reg;
-    reg [`LG_JOB_W-1:0] f1_job_reg;
+    reg               f1_valid_reg;
+    reg [ LANE_W-1:0] f1_lane_reg;
+    reg [ENTRY_W-1:0] f1_entry_reg;
+    reg [  JOB_W-1:0] f1_job_reg;
 
-    reg                 free_lane_any;
-    reg [   LANE_W-1:0] free_lane;
+    reg               free_lane_any;
+    reg [ LANE_W-1:0] free_lane;
     always @(*) begin
         free_lane_any = 1'b0;
         free_lane     = {LANE_W{1'b0}};
@@ -88,7 +90,7 @@ module lg_index_frame #(
     end
 
     // Framing, second cycle: load the lane unless the bag was aborted or paused
-    wire [`LG_QUEUE_W-1:0] f1_queue = f1_job_reg[`LG_JOB_W-1:1];
+    wire [`LG_QUEUE_W-1:0] f1_queue = f1_job_reg[JOB_W-1:1];
     wire f1_cancel = sel_dead || (abort_valid && abort_mask[f1_queue]) || !q_frame_en[f1_queue];
 
     assign frame_go = f1_valid_reg && !f1_cancel;
@@ -98,11 +100,11 @@ module lg_index_frame #(
     // job_info synthesizes as a shifter across every record.
     localparam FRAME_W = 6 + `LG_DIM_W + `LG_FMT_W + 1 + 2 + `LG_TABLE_W + 1 + 64 + `LG_ROWS_W + 2 + 6;
 
-    wire [`LG_NUM_JOBS*FRAME_W-1:0] frame_fields;
-    reg  [             FRAME_W-1:0] f1_fields;
+    wire [NUM_JOBS*FRAME_W-1:0] frame_fields;
+    reg  [         FRAME_W-1:0] f1_fields;
 
     generate
-        for (g = 0; g < `LG_NUM_JOBS; g = g + 1) begin : g_frame_fields
+        for (g = 0; g < NUM_JOBS; g = g + 1) begin : g_frame_fields
             assign frame_fields[g*FRAME_W+:FRAME_W] = {
                 job_info[g*JI_W+`LG_JI_TBL_BASE+:6],
                 job_info[g*JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W],
@@ -121,8 +123,8 @@ module lg_index_frame #(
 
     always @(*) begin
         f1_fields = {FRAME_W{1'b0}};
-        for (b = 0; b < `LG_NUM_JOBS; b = b + 1) begin
-            f1_fields = f1_fields | (frame_fields[b*FRAME_W+:FRAME_W] & {FRAME_W{f1_job_reg == b[`LG_JOB_W-1:0]}});
+        for (b = 0; b < NUM_JOBS; b = b + 1) begin
+            f1_fields = f1_fields | (frame_fields[b*FRAME_W+:FRAME_W] & {FRAME_W{f1_job_reg == b[JOB_W-1:0]}});
         end
     end
 
@@ -156,7 +158,7 @@ module lg_index_frame #(
     // Framing message
     reg                 frm_valid_reg;
     reg [   LANE_W-1:0] frm_lane_reg;
-    reg [`LG_JOB_W-1:0] frm_job_reg;
+    reg [    JOB_W-1:0] frm_job_reg;
     reg [`LG_BAG_W-1:0] frm_bag_reg;
     reg                 frm_bank_reg;
 

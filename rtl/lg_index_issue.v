@@ -5,12 +5,14 @@
 // row's byte offset and span, and leave as a lookup with its window slot or
 // as an end-of-bag marker. The whole pipeline holds while a lookup waits for
 // the tracker, and items of a lane that has ended or stopped are dropped.
-module lg_index_issue (
+module lg_index_issue #(
+    parameter JOB_W = `LG_JOB_W
+) (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     frame,
     input  wire [   `LG_LANE_W-1:0] frame_lane,
-    input  wire [    `LG_JOB_W-1:0] frame_job,
+    input  wire [        JOB_W-1:0] frame_job,
     input  wire [  `LG_TABLE_W-1:0] frame_table,
     input  wire                     frame_gen_slot,
     input  wire [             63:0] frame_pad,
@@ -41,7 +43,7 @@ module lg_index_issue (
     output wire [`LG_NUM_LANES-1:0] emit_end,
     output wire                     lk_valid,
     input  wire                     lk_ready,
-    output wire [    `LG_JOB_W-1:0] lk_job,
+    output wire [        JOB_W-1:0] lk_job,
     output wire [   `LG_LANE_W-1:0] lk_lane,
     output wire                     lk_bank,
     output wire [    `LG_WIN_W-1:0] lk_slot,
@@ -67,7 +69,7 @@ module lg_index_issue (
     integer                    l;
 
     // Per-lane bag fields
-    reg     [   `LG_JOB_W-1:0] job_reg                                          [0:LANES-1];
+    reg     [       JOB_W-1:0] job_reg                                          [0:LANES-1];
     reg     [ `LG_TABLE_W-1:0] table_reg                                        [0:LANES-1];
     reg     [       LANES-1:0] gen_reg;
     reg     [            63:0] pad_reg                                          [0:LANES-1];

@@ -6,6 +6,8 @@
 // once. Bags of one queue are offered for framing in grant order, and an
 // aborted entry stays allocated until every read it issued has returned.
 module lg_index_stage #(
+    parameter NUM_JOBS    = `LG_NUM_JOBS,
+    parameter JOB_W       = `LG_JOB_W,
     parameter NUM_ENTRIES = 16,
     parameter ENTRY_W     = 4,
     parameter NUM_BLOCKS  = 32,
@@ -17,12 +19,12 @@ module lg_index_stage #(
     input  wire [            `LG_NUM_QUEUES-1:0] abort_mask,
     input  wire                                  unstage_valid,
     input  wire [               `LG_QUEUE_W-1:0] unstage_queue,
-    input  wire [     `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire [         NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire [            `LG_NUM_QUEUES-1:0] q_frame_en,
     output wire [            `LG_NUM_QUEUES-1:0] stage_q_busy,
     input  wire                                  bag_valid,
     output wire                                  bag_ready,
-    input  wire [                 `LG_JOB_W-1:0] bag_job,
+    input  wire [                     JOB_W-1:0] bag_job,
     input  wire [                 `LG_BAG_W-1:0] bag_num,
     input  wire [                     BLK_W-1:0] alloc_iblk,
     input  wire [                     BLK_W-1:0] alloc_wblk,
@@ -48,7 +50,7 @@ module lg_index_stage #(
     input  wire [                           1:0] off_resp,
     output wire                                  frame_avail,
     output wire [                   ENTRY_W-1:0] frame_entry,
-    output wire [                 `LG_JOB_W-1:0] frame_job,
+    output wire [                     JOB_W-1:0] frame_job,
     input  wire [                   ENTRY_W-1:0] sel_entry,
     output wire                                  sel_dead,
     output wire [                 `LG_BAG_W-1:0] sel_bag,
@@ -80,7 +82,7 @@ module lg_index_stage #(
     reg     [ NUM_ENTRIES-1:0] valid_reg;
     reg     [ NUM_ENTRIES-1:0] dead_reg;
     reg     [             2:0] state_reg     [0:NUM_ENTRIES-1];
-    reg     [   `LG_JOB_W-1:0] job_reg       [0:NUM_ENTRIES-1];
+    reg     [       JOB_W-1:0] job_reg       [0:NUM_ENTRIES-1];
     reg     [   `LG_BAG_W-1:0] bag_reg       [0:NUM_ENTRIES-1];
     reg     [ NUM_ENTRIES-1:0] idx64_reg;
     reg     [ NUM_ENTRIES-1:0] wsum_reg;
@@ -134,7 +136,7 @@ module lg_index_stage #(
     // The flag is registered and counts entries leaving this cycle as held,
     // which only delays a grant by one cycle.
     reg  [`LG_NUM_QUEUES-1:0] queue_full_reg;
-    wire [   `LG_QUEUE_W-1:0] bag_queue = bag_job[`LG_JOB_W-1:1];
+    wire [   `LG_QUEUE_W-1:0] bag_queue = bag_job[JOB_W-1:1];
 
     assign bag_ready = rst_n && !(&valid_reg) && !queue_full_reg[bag_queue];
     wire             alloc = bag_valid && bag_ready;
@@ -145,7 +147,7 @@ module lg_index_stage #(
             held_count[j] = {{ENTRY_W{1'b0}}, alloc && (bag_queue == j[`LG_QUEUE_W-1:0])};
             for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
                 held_count[j] = held_count[j] +
-                    {{ENTRY_W{1'b0}}, valid_reg[e] && !dead_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == j[`LG_QUEUE_W-1:0])};
+                    {{ENTRY_W{1'b0}}, valid_reg[e] && !dead_reg[e] && (job_reg[e][JOB_W-1:1] == j[`LG_QUEUE_W-1:0])};
             end
         end
     end
@@ -160,12 +162,12 @@ module lg_index_stage #(
         end
     end
 
-    wire                 grant_dead = abort_valid && abort_mask[bag_job[`LG_JOB_W-1:1]];
+    wire                 grant_dead = abort_valid && abort_mask[bag_job[JOB_W-1:1]];
 
     // Offsets address, one cycle after the grant
     reg                  address_valid_reg;
     reg  [  ENTRY_W-1:0] address_entry_reg;
-    reg  [`LG_JOB_W-1:0] address_job_reg;
+    reg  [    JOB_W-1:0] address_job_reg;
     reg  [`LG_BAG_W-1:0] address_bag_reg;
 
     always @(posedge clk) begin
@@ -190,11 +192,11 @@ module lg_index_stage #(
     localparam GRANT_W = `LG_ADDR_W + 1 + 2;
     localparam PREP_W = 2 * `LG_ADDR_W + 32;
 
-    wire [`LG_NUM_JOBS*GRANT_W-1:0] grant_fields;
-    wire [ `LG_NUM_JOBS*PREP_W-1:0] prep_fields;
+    wire [NUM_JOBS*GRANT_W-1:0] grant_fields;
+    wire [ NUM_JOBS*PREP_W-1:0] prep_fields;
 
     generate
-        for (g = 0; g < `LG_NUM_JOBS; g = g + 1) begin : g_job_fields
+        for (g = 0; g < NUM_JOBS; g = g + 1) begin : g_job_fields
             assign grant_fields[g*GRANT_W+:GRANT_W] = {
                 job_info[g*JI_W+`LG_JI_OFF_BASE+:`LG_ADDR_W],
                 job_info[g*JI_W+`LG_JI_IDX64],
@@ -211,9 +213,9 @@ module lg_index_stage #(
     reg [GRANT_W-1:0] grant_select;
     always @(*) begin
         grant_select = {GRANT_W{1'b0}};
-        for (j = 0; j < `LG_NUM_JOBS; j = j + 1) begin
+        for (j = 0; j < NUM_JOBS; j = j + 1) begin
             grant_select = grant_select |
-                (grant_fields[j*GRANT_W+:GRANT_W] & {GRANT_W{address_job_reg == j[`LG_JOB_W-1:0]}});
+                (grant_fields[j*GRANT_W+:GRANT_W] & {GRANT_W{address_job_reg == j[JOB_W-1:0]}});
         end
     end
 
@@ -270,7 +272,7 @@ module lg_index_stage #(
             assign req_len[g*2+:2] = (want_off0 || want_off1) ? 2'd0 :
                 want_idx ? (idx_last - ia_reg[g][7:6]) : (wgt_last - wa_reg[g][7:6]);
             assign req_blk[g*BLK_W+:BLK_W] = want_idx ? iblk_reg[g] : wblk_reg[g];
-            assign req_queue[g*`LG_QUEUE_W+:`LG_QUEUE_W] = job_reg[g][`LG_JOB_W-1:1];
+            assign req_queue[g*`LG_QUEUE_W+:`LG_QUEUE_W] = job_reg[g][JOB_W-1:1];
             assign take_off0[g] = req_take[g] && want_off0;
             assign take_off1[g] = req_take[g] && !want_off0 && want_off1;
 
@@ -311,13 +313,13 @@ module lg_index_stage #(
         end
     end
 
-    wire [`LG_JOB_W-1:0] prep_job = job_reg[prep_pick];
+    wire [ JOB_W-1:0] prep_job = job_reg[prep_pick];
 
-    reg  [   PREP_W-1:0] prep_select;
+    reg  [PREP_W-1:0] prep_select;
     always @(*) begin
         prep_select = {PREP_W{1'b0}};
-        for (j = 0; j < `LG_NUM_JOBS; j = j + 1) begin
-            prep_select = prep_select | (prep_fields[j*PREP_W+:PREP_W] & {PREP_W{prep_job == j[`LG_JOB_W-1:0]}});
+        for (j = 0; j < NUM_JOBS; j = j + 1) begin
+            prep_select = prep_select | (prep_fields[j*PREP_W+:PREP_W] & {PREP_W{prep_job == j[JOB_W-1:0]}});
         end
     end
 
@@ -424,9 +426,9 @@ module lg_index_stage #(
         end
         for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
             eligible[e] = valid_reg[e] && !dead_reg[e] && (state_reg[e] == ES_STAGED) &&
-                q_frame_en[job_reg[e][`LG_JOB_W-1:1]];
+                q_frame_en[job_reg[e][JOB_W-1:1]];
             for (j = 0; j < NUM_ENTRIES; j = j + 1) begin
-                if (older_col[e][j] && !dead_reg[j] && (job_reg[j][`LG_JOB_W-1:1] == job_reg[e][`LG_JOB_W-1:1])) begin
+                if (older_col[e][j] && !dead_reg[j] && (job_reg[j][JOB_W-1:1] == job_reg[e][JOB_W-1:1])) begin
                     eligible[e] = 1'b0;
                 end
             end
@@ -471,7 +473,7 @@ module lg_index_stage #(
         busy_mask = {`LG_NUM_QUEUES{1'b0}};
         for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
             if (valid_reg[e]) begin
-                busy_mask[job_reg[e][`LG_JOB_W-1:1]] = 1'b1;
+                busy_mask[job_reg[e][JOB_W-1:1]] = 1'b1;
             end
         end
     end
@@ -518,10 +520,10 @@ module lg_index_stage #(
                 end
 
                 // Abort or give-back
-                if (abort_valid && valid_reg[e] && abort_mask[job_reg[e][`LG_JOB_W-1:1]]) begin
+                if (abort_valid && valid_reg[e] && abort_mask[job_reg[e][JOB_W-1:1]]) begin
                     dead_reg[e] <= 1'b1;
                 end
-                if (unstage_valid && valid_reg[e] && (job_reg[e][`LG_JOB_W-1:1] == unstage_queue)) begin
+                if (unstage_valid && valid_reg[e] && (job_reg[e][JOB_W-1:1] == unstage_queue)) begin
                     dead_reg[e] <= 1'b1;
                 end
 
