@@ -11,6 +11,8 @@
 module lg_index #(
     parameter NUM_JOBS    = `LG_NUM_JOBS,
     parameter JOB_W       = `LG_JOB_W,
+    parameter NUM_LANES   = `LG_NUM_LANES,
+    parameter LANE_W      = `LG_LANE_W,
     parameter NUM_ENTRIES = 16,
     parameter ENTRY_W     = 4,
     parameter NUM_BLOCKS  = 32,
@@ -44,7 +46,7 @@ module lg_index #(
     output wire                         lk_valid,
     input  wire                         lk_ready,
     output wire [            JOB_W-1:0] lk_job,
-    output wire [       `LG_LANE_W-1:0] lk_lane,
+    output wire [           LANE_W-1:0] lk_lane,
     output wire                         lk_bank,
     output wire [        `LG_WIN_W-1:0] lk_slot,
     output wire [      `LG_TABLE_W-1:0] lk_table,
@@ -52,7 +54,7 @@ module lg_index #(
     output wire [        `LG_ROW_W-1:0] lk_row,
     output wire [      `LG_BEATS_W-1:0] lk_beats,
     output wire                         win_valid,
-    output wire [       `LG_LANE_W-1:0] win_lane,
+    output wire [           LANE_W-1:0] win_lane,
     output wire [        `LG_WIN_W-1:0] win_slot,
     output wire                         win_end,
     output wire [                 31:0] win_weight,
@@ -62,19 +64,18 @@ module lg_index #(
     output wire [                  1:0] win_resp,
     output wire [        `LG_POS_W-1:0] win_pos,
     output wire                         frm_valid,
-    output wire [       `LG_LANE_W-1:0] frm_lane,
+    output wire [           LANE_W-1:0] frm_lane,
     output wire [            JOB_W-1:0] frm_job,
     output wire [        `LG_BAG_W-1:0] frm_bag,
     output wire                         frm_bank,
-    input  wire [    `LG_NUM_LANES-1:0] win_retire,
-    input  wire [    `LG_NUM_LANES-1:0] lane_stop,
-    input  wire [  2*`LG_NUM_LANES-1:0] lane_bank_idle,
+    input  wire [        NUM_LANES-1:0] win_retire,
+    input  wire [        NUM_LANES-1:0] lane_stop,
+    input  wire [      2*NUM_LANES-1:0] lane_bank_idle,
     input  wire                         lane_free_valid,
-    input  wire [       `LG_LANE_W-1:0] lane_free_lane
+    input  wire [           LANE_W-1:0] lane_free_lane
 );
 
-    localparam LANES = `LG_NUM_LANES;
-    localparam LANE_W = `LG_LANE_W;
+    localparam LANES = NUM_LANES;
     localparam RAM_ADDR_W = BLK_W + 2;
     localparam BEAT_W = `LG_ADDR_W - 6;
     localparam ENT_Q_W = NUM_ENTRIES * `LG_QUEUE_W;
@@ -190,6 +191,7 @@ module lg_index #(
     reg  [  NUM_BLOCKS-1:0] clear_wblk;
 
     lg_index_blocks #(
+        .NUM_LANES  (NUM_LANES),
         .NUM_ENTRIES(NUM_ENTRIES),
         .ENTRY_W    (ENTRY_W),
         .NUM_BLOCKS (NUM_BLOCKS),
@@ -264,9 +266,11 @@ module lg_index #(
     wire [           12:0] f1_row_bytes;
 
     lg_index_frame #(
-        .NUM_JOBS(NUM_JOBS),
-        .JOB_W   (JOB_W),
-        .ENTRY_W (ENTRY_W)
+        .NUM_JOBS (NUM_JOBS),
+        .NUM_LANES(NUM_LANES),
+        .LANE_W   (LANE_W),
+        .JOB_W    (JOB_W),
+        .ENTRY_W  (ENTRY_W)
     ) u_frame (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -528,7 +532,9 @@ module lg_index #(
     assign s0_waddr  = lane_pick_waddr[issue_lane*RAM_ADDR_W+:RAM_ADDR_W];
 
     lg_index_issue #(
-        .JOB_W(JOB_W)
+        .JOB_W    (JOB_W),
+        .NUM_LANES(NUM_LANES),
+        .LANE_W   (LANE_W)
     ) u_issue (
         .clk             (clk),
         .rst_n           (rst_n),

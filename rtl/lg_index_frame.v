@@ -5,9 +5,11 @@
 // job's fields and load the lane, unless the bag's queue was aborted or
 // paused in between. The frame message names the lane's new waiter bank.
 module lg_index_frame #(
-    parameter NUM_JOBS = `LG_NUM_JOBS,
-    parameter JOB_W    = `LG_JOB_W,
-    parameter ENTRY_W  = 4
+    parameter NUM_JOBS  = `LG_NUM_JOBS,
+    parameter JOB_W     = `LG_JOB_W,
+    parameter NUM_LANES = `LG_NUM_LANES,
+    parameter LANE_W    = `LG_LANE_W,
+    parameter ENTRY_W   = 4
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -15,15 +17,15 @@ module lg_index_frame #(
     input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
     input  wire [   `LG_NUM_QUEUES-1:0] q_frame_en,
     input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire [    `LG_NUM_LANES-1:0] free_lanes,
-    input  wire [    `LG_NUM_LANES-1:0] lane_bank,
+    input  wire [        NUM_LANES-1:0] free_lanes,
+    input  wire [        NUM_LANES-1:0] lane_bank,
     input  wire                         frame_avail,
     input  wire [          ENTRY_W-1:0] frame_entry,
     input  wire [            JOB_W-1:0] frame_job,
     input  wire                         sel_dead,
     input  wire [        `LG_BAG_W-1:0] sel_bag,
     output wire                         frame_go,
-    output wire [       `LG_LANE_W-1:0] frame_lane,
+    output wire [           LANE_W-1:0] frame_lane,
     output wire [          ENTRY_W-1:0] frame_sel,
     output wire [            JOB_W-1:0] frame_job_sel,
     output wire [      `LG_QUEUE_W-1:0] frame_queue,
@@ -38,14 +40,13 @@ module lg_index_frame #(
     output wire [                  5:0] frame_stride_low,
     output wire [                 12:0] frame_row_bytes,
     output wire                         frm_valid,
-    output wire [       `LG_LANE_W-1:0] frm_lane,
+    output wire [           LANE_W-1:0] frm_lane,
     output wire [            JOB_W-1:0] frm_job,
     output wire [        `LG_BAG_W-1:0] frm_bag,
     output wire                         frm_bank
 );
 
-    localparam LANES = `LG_NUM_LANES;
-    localparam LANE_W = `LG_LANE_W;
+    localparam LANES = NUM_LANES;
     localparam JI_W = `LG_JI_W;
 
     integer b;

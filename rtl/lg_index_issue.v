@@ -6,64 +6,66 @@
 // as an end-of-bag marker. The whole pipeline holds while a lookup waits for
 // the tracker, and items of a lane that has ended or stopped are dropped.
 module lg_index_issue #(
-    parameter JOB_W = `LG_JOB_W
+    parameter JOB_W     = `LG_JOB_W,
+    parameter NUM_LANES = `LG_NUM_LANES,
+    parameter LANE_W    = `LG_LANE_W
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     frame,
-    input  wire [   `LG_LANE_W-1:0] frame_lane,
-    input  wire [        JOB_W-1:0] frame_job,
-    input  wire [  `LG_TABLE_W-1:0] frame_table,
-    input  wire                     frame_gen_slot,
-    input  wire [             63:0] frame_pad,
-    input  wire [   `LG_ROWS_W-1:0] frame_rows,
-    input  wire [              1:0] frame_oob,
-    input  wire                     frame_wsum,
-    input  wire                     frame_idx64,
-    input  wire [              5:0] frame_base_low,
-    input  wire [              5:0] frame_stride_low,
-    input  wire [             12:0] frame_row_bytes,
-    input  wire [`LG_NUM_LANES-1:0] kill,
-    input  wire [`LG_NUM_LANES-1:0] lane_bank,
-    output wire                     advance,
-    input  wire                     s0_valid,
-    input  wire [   `LG_LANE_W-1:0] s0_lane,
-    input  wire                     s0_end,
-    input  wire [     `LG_EC_W-1:0] s0_cause,
-    input  wire [              1:0] s0_resp,
-    input  wire [             15:0] s0_pos,
-    input  wire [              3:0] s0_ioff,
-    input  wire [              3:0] s0_woff,
-    input  wire [   `LG_DATA_W-1:0] idx_rdata,
-    input  wire [   `LG_DATA_W-1:0] wgt_rdata,
-    output wire [`LG_NUM_LANES-1:0] halt,
-    output wire [`LG_NUM_LANES-1:0] drop_early,
-    output wire [`LG_NUM_LANES-1:0] drop_late,
-    output wire [`LG_NUM_LANES-1:0] emit,
-    output wire [`LG_NUM_LANES-1:0] emit_end,
-    output wire                     lk_valid,
-    input  wire                     lk_ready,
-    output wire [        JOB_W-1:0] lk_job,
-    output wire [   `LG_LANE_W-1:0] lk_lane,
-    output wire                     lk_bank,
-    output wire [    `LG_WIN_W-1:0] lk_slot,
-    output wire [  `LG_TABLE_W-1:0] lk_table,
-    output wire                     lk_gen_slot,
-    output wire [    `LG_ROW_W-1:0] lk_row,
-    output wire [  `LG_BEATS_W-1:0] lk_beats,
-    output wire                     win_valid,
-    output wire [   `LG_LANE_W-1:0] win_lane,
-    output wire [    `LG_WIN_W-1:0] win_slot,
-    output wire                     win_end,
-    output wire [             31:0] win_weight,
-    output wire [              5:0] win_offset,
-    output wire [ `LG_BAGLEN_W-1:0] win_count,
-    output wire [     `LG_EC_W-1:0] win_cause,
-    output wire [              1:0] win_resp,
-    output wire [    `LG_POS_W-1:0] win_pos
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    frame,
+    input  wire [      LANE_W-1:0] frame_lane,
+    input  wire [       JOB_W-1:0] frame_job,
+    input  wire [ `LG_TABLE_W-1:0] frame_table,
+    input  wire                    frame_gen_slot,
+    input  wire [            63:0] frame_pad,
+    input  wire [  `LG_ROWS_W-1:0] frame_rows,
+    input  wire [             1:0] frame_oob,
+    input  wire                    frame_wsum,
+    input  wire                    frame_idx64,
+    input  wire [             5:0] frame_base_low,
+    input  wire [             5:0] frame_stride_low,
+    input  wire [            12:0] frame_row_bytes,
+    input  wire [   NUM_LANES-1:0] kill,
+    input  wire [   NUM_LANES-1:0] lane_bank,
+    output wire                    advance,
+    input  wire                    s0_valid,
+    input  wire [      LANE_W-1:0] s0_lane,
+    input  wire                    s0_end,
+    input  wire [    `LG_EC_W-1:0] s0_cause,
+    input  wire [             1:0] s0_resp,
+    input  wire [            15:0] s0_pos,
+    input  wire [             3:0] s0_ioff,
+    input  wire [             3:0] s0_woff,
+    input  wire [  `LG_DATA_W-1:0] idx_rdata,
+    input  wire [  `LG_DATA_W-1:0] wgt_rdata,
+    output wire [   NUM_LANES-1:0] halt,
+    output wire [   NUM_LANES-1:0] drop_early,
+    output wire [   NUM_LANES-1:0] drop_late,
+    output wire [   NUM_LANES-1:0] emit,
+    output wire [   NUM_LANES-1:0] emit_end,
+    output wire                    lk_valid,
+    input  wire                    lk_ready,
+    output wire [       JOB_W-1:0] lk_job,
+    output wire [      LANE_W-1:0] lk_lane,
+    output wire                    lk_bank,
+    output wire [   `LG_WIN_W-1:0] lk_slot,
+    output wire [ `LG_TABLE_W-1:0] lk_table,
+    output wire                    lk_gen_slot,
+    output wire [   `LG_ROW_W-1:0] lk_row,
+    output wire [ `LG_BEATS_W-1:0] lk_beats,
+    output wire                    win_valid,
+    output wire [      LANE_W-1:0] win_lane,
+    output wire [   `LG_WIN_W-1:0] win_slot,
+    output wire                    win_end,
+    output wire [            31:0] win_weight,
+    output wire [             5:0] win_offset,
+    output wire [`LG_BAGLEN_W-1:0] win_count,
+    output wire [    `LG_EC_W-1:0] win_cause,
+    output wire [             1:0] win_resp,
+    output wire [   `LG_POS_W-1:0] win_pos
 );
 
-    localparam LANES = `LG_NUM_LANES;
+    localparam LANES = NUM_LANES;
     localparam [31:0] FP32_ONE = 32'h3F800000;
 
     integer                    l;
@@ -88,7 +90,7 @@ module lg_index_issue #(
 
     // Stage registers
     reg                        p1_valid_reg;
-    reg     [  `LG_LANE_W-1:0] p1_lane_reg;
+    reg     [      LANE_W-1:0] p1_lane_reg;
     reg                        p1_end_reg;
     reg     [    `LG_EC_W-1:0] p1_cause_reg;
     reg     [             1:0] p1_resp_reg;
@@ -97,7 +99,7 @@ module lg_index_issue #(
     reg     [             3:0] p1_woff_reg;
 
     reg                        p2_valid_reg;
-    reg     [  `LG_LANE_W-1:0] p2_lane_reg;
+    reg     [      LANE_W-1:0] p2_lane_reg;
     reg                        p2_end_reg;
     reg     [    `LG_EC_W-1:0] p2_cause_reg;
     reg     [             1:0] p2_resp_reg;
@@ -106,7 +108,7 @@ module lg_index_issue #(
     reg     [            31:0] p2_weight_reg;
 
     reg                        p3_valid_reg;
-    reg     [  `LG_LANE_W-1:0] p3_lane_reg;
+    reg     [      LANE_W-1:0] p3_lane_reg;
     reg                        p3_end_reg;
     reg     [    `LG_EC_W-1:0] p3_cause_reg;
     reg     [             1:0] p3_resp_reg;
@@ -115,7 +117,7 @@ module lg_index_issue #(
     reg     [            31:0] p3_weight_reg;
 
     reg                        p4_valid_reg;
-    reg     [  `LG_LANE_W-1:0] p4_lane_reg;
+    reg     [      LANE_W-1:0] p4_lane_reg;
     reg                        p4_end_reg;
     reg     [    `LG_EC_W-1:0] p4_cause_reg;
     reg     [             1:0] p4_resp_reg;
@@ -136,7 +138,7 @@ module lg_index_issue #(
     wire [31:0] p1_weight = wsum_reg[p1_lane_reg] ? wgt_rdata[p1_woff_reg*32+:32] : FP32_ONE;
 
     // Stage 2: pad and bounds rules
-    wire [`LG_LANE_W-1:0] r_lane = p2_lane_reg;
+    wire [LANE_W-1:0] r_lane = p2_lane_reg;
     wire r_gone = dead_reg[r_lane] || stop_reg[r_lane] || kill[r_lane];
     wire r_pad = (p2_index_reg == pad_reg[r_lane]);
     wire r_neg = p2_index_reg[63];
@@ -150,7 +152,7 @@ module lg_index_issue #(
         r_neg ? {`LG_ROW_W{1'b0}} : rows_max_reg[r_lane];
 
     // Stage 3: byte offset and span of the row
-    wire [`LG_LANE_W-1:0] s_lane = p3_lane_reg;
+    wire [LANE_W-1:0] s_lane = p3_lane_reg;
     wire s_gone = stop_reg[s_lane] || kill[s_lane];
     wire [5:0] s_product = p3_row_reg[5:0] * stride_low_reg[s_lane];
     wire [5:0] s_offset = base_low_reg[s_lane] + s_product;
@@ -272,14 +274,14 @@ module lg_index_issue #(
             stop_reg <= {LANES{1'b0}};
         end else begin
             for (l = 0; l < LANES; l = l + 1) begin
-                if (frame && (frame_lane == l[`LG_LANE_W-1:0])) begin
+                if (frame && (frame_lane == l[LANE_W-1:0])) begin
                     dead_reg[l] <= 1'b0;
                     stop_reg[l] <= 1'b0;
                 end else begin
                     if (kill[l]) begin
                         stop_reg[l] <= 1'b1;
                     end
-                    if (advance && r_pass && r_fail && (p2_lane_reg == l[`LG_LANE_W-1:0])) begin
+                    if (advance && r_pass && r_fail && (p2_lane_reg == l[LANE_W-1:0])) begin
                         dead_reg[l] <= 1'b1;
                     end
                 end
@@ -289,14 +291,14 @@ module lg_index_issue #(
 
     always @(posedge clk) begin
         for (l = 0; l < LANES; l = l + 1) begin
-            if (frame && (frame_lane == l[`LG_LANE_W-1:0])) begin
+            if (frame && (frame_lane == l[LANE_W-1:0])) begin
                 issued_reg[l] <= {`LG_BAGLEN_W{1'b0}};
                 slot_reg[l]   <= {`LG_WIN_W{1'b0}};
             end else begin
-                if (fire_row && (p4_lane_reg == l[`LG_LANE_W-1:0])) begin
+                if (fire_row && (p4_lane_reg == l[LANE_W-1:0])) begin
                     issued_reg[l] <= issued_reg[l] + 1'b1;
                 end
-                if (fire && (p4_lane_reg == l[`LG_LANE_W-1:0])) begin
+                if (fire && (p4_lane_reg == l[LANE_W-1:0])) begin
                     slot_reg[l] <= slot_reg[l] + 1'b1;
                 end
             end
