@@ -15,6 +15,7 @@ RTL := $(ROOT)/rtl/common/lg_rr_arb.v \
        $(ROOT)/rtl/lg_index.v
 
 TB := tb_index.sv tb_index_tests.svh lg_index_checker.sv
+CHECKERS := $(ROOT)/dv/checkers/lg_index_abort_sva.sv
 
 TESTS := basic edge_bags long_bags idx_width oob_clamp oob_skip oob_error oob_error_lane \
          read_errors malformed span staging_one staging_many pause_share pause_give_back \
@@ -28,11 +29,11 @@ include ../verilator.mk
 
 build: $(SIM)
 
-$(SIM): $(RTL) $(TB) lint_waivers.vlt
+$(SIM): $(RTL) $(TB) $(CHECKERS) lint_waivers.vlt
 	mkdir -p $(OBJ)
 	$(VERILATE) -Wall lint_waivers.vlt \
 		-I$(ROOT)/rtl -I$(CURDIR) --top-module tb_index \
-		-Mdir $(OBJ) -o Vtb_index $(RTL) lg_index_checker.sv tb_index.sv > $(BUILD)/build.log 2>&1 \
+		-Mdir $(OBJ) -o Vtb_index $(RTL) lg_index_checker.sv $(CHECKERS) tb_index.sv > $(BUILD)/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/build.log; exit 1)
 
 lint:

@@ -1,0 +1,105 @@
+`include "lg_defines.vh"
+
+// Abort progress of lg_index: a staging entry or bag lane that holds work of
+// an aborted queue is freed within Bound cycles of the abort
+module lg_index_abort_sva #(
+    parameter int Bound      = 1000,
+    parameter int NumEntries = 16,
+    parameter int EntryW     = 4,
+    parameter int JobW       = `LG_JOB_W
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      abort_valid,
+    input logic [                 `LG_NUM_QUEUES-1:0] abort_mask,
+    input logic                                      grant,
+    input logic [                          EntryW-1:0] grant_entry,
+    input logic [                            JobW-1:0] grant_job,
+    input logic [                      NumEntries-1:0] entry_valid,
+    input logic [                            JobW-1:0] entry_job  [NumEntries],
+    input logic [                  `LG_NUM_LANES-1:0] lane_busy,
+    input logic [`LG_NUM_LANES*`LG_QUEUE_W-1:0] lane_queue
+);
+
+  localparam int Lanes = `LG_NUM_LANES;
+  localparam int AgeW = $clog2(Bound + 1) + 1;
+
+  logic [NumEntries-1:0] entry_held;
+  logic [      AgeW-1:0] entry_age  [NumEntries];
+  logic [     Lanes-1:0] lane_held;
+  logic [      AgeW-1:0] lane_age   [     Lanes];
+
+  // Entries caught by an abort, from the abort until they leave. A bag
+  // granted in the abort cycle is caught too, because the stage marks it dead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_held <= '0;
+      for (int e = 0; e < NumEntries; e++) entry_age[e] <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        automatic logic granted_dead = abort_valid && grant && grant_entry == EntryW'(e) &&
+            abort_mask[grant_job[JobW-1:1]];
+        if (!entry_valid[e] && !granted_dead) begin
+          entry_held[e] <= 1'b0;
+          entry_age[e]  <= '0;
+        end else if (entry_held[e]) begin
+          if (entry_age[e] <= AgeW'(Bound)) entry_age[e] <= entry_age[e] + 1'b1;
+        end else if (granted_dead || abort_valid && abort_mask[entry_job[e][JobW-1:1]]) begin
+          entry_held[e] <= 1'b1;
+          entry_age[e]  <= '0;
+        end
+      end
+    end
+  end
+
+  // Lanes caught by an abort, from the abort until their release
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_held <= '0;
+      for (int l = 0; l < Lanes; l++) lane_age[l] <= '0;
+    end else begin
+      for (int l = 0; l < Lanes; l++) begin
+        if (!lane_busy[l]) begin
+          lane_held[l] <= 1'b0;
+          lane_age[l]  <= '0;
+        end else if (lane_held[l]) begin
+          if (lane_age[l] <= AgeW'(Bound)) lane_age[l] <= lane_age[l] + 1'b1;
+        end else if (abort_valid && abort_mask[lane_queue[l*`LG_QUEUE_W+:`LG_QUEUE_W]]) begin
+          lane_held[l] <= 1'b1;
+          lane_age[l]  <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry
+    a_index_abort_entry_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_held[e] |-> entry_age[e] < AgeW'(Bound))
+    else $error("lg_index staging entry %0d still holds an aborted bag %0d cycles after the abort", e, Bound);
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    a_index_abort_lane_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_held[l] |-> lane_age[l] < AgeW'(Bound))
+    else $error("lg_index lane %0d still holds an aborted bag %0d cycles after the abort", l, Bound);
+  end
+
+endmodule
+
+bind lg_index lg_index_abort_sva #(
+    .NumEntries(NUM_ENTRIES),
+    .EntryW    (ENTRY_W),
+    .JobW      (JOB_W)
+) u_abort_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .abort_valid(abort_valid),
+    .abort_mask (abort_mask),
+    .grant      (u_stage.alloc),
+    .grant_entry(u_stage.free_entry),
+    .grant_job  (bag_job),
+    .entry_valid(u_stage.valid_reg),
+    .entry_job  (u_stage.job_reg),
+    .lane_busy  (lane_busy),
+    .lane_queue (lane_queue)
+);
