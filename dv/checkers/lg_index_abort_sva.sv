@@ -5,8 +5,7 @@
 module lg_index_abort_sva #(
     parameter int Bound      = 1000,
     parameter int NumEntries = 16,
-    parameter int EntryW     = 4,
-    parameter int JobW       = `LG_JOB_W
+    parameter int EntryW     = 4
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -14,9 +13,9 @@ module lg_index_abort_sva #(
     input logic [                 `LG_NUM_QUEUES-1:0] abort_mask,
     input logic                                      grant,
     input logic [                          EntryW-1:0] grant_entry,
-    input logic [                            JobW-1:0] grant_job,
+    input logic [                     `LG_QUEUE_W-1:0] grant_queue,
     input logic [                      NumEntries-1:0] entry_valid,
-    input logic [                            JobW-1:0] entry_job  [NumEntries],
+    input logic [          NumEntries*`LG_QUEUE_W-1:0] entry_queue,
     input logic [                  `LG_NUM_LANES-1:0] lane_busy,
     input logic [`LG_NUM_LANES*`LG_QUEUE_W-1:0] lane_queue
 );
@@ -38,13 +37,13 @@ module lg_index_abort_sva #(
     end else begin
       for (int e = 0; e < NumEntries; e++) begin
         automatic logic granted_dead = abort_valid && grant && grant_entry == EntryW'(e) &&
-            abort_mask[grant_job[JobW-1:1]];
+            abort_mask[grant_queue];
         if (!entry_valid[e] && !granted_dead) begin
           entry_held[e] <= 1'b0;
           entry_age[e]  <= '0;
         end else if (entry_held[e]) begin
           if (entry_age[e] <= AgeW'(Bound)) entry_age[e] <= entry_age[e] + 1'b1;
-        end else if (granted_dead || abort_valid && abort_mask[entry_job[e][JobW-1:1]]) begin
+        end else if (granted_dead || abort_valid && abort_mask[entry_queue[e*`LG_QUEUE_W+:`LG_QUEUE_W]]) begin
           entry_held[e] <= 1'b1;
           entry_age[e]  <= '0;
         end
@@ -88,8 +87,7 @@ endmodule
 
 bind lg_index lg_index_abort_sva #(
     .NumEntries(NUM_ENTRIES),
-    .EntryW    (ENTRY_W),
-    .JobW      (JOB_W)
+    .EntryW    (ENTRY_W)
 ) u_abort_sva (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -97,9 +95,9 @@ bind lg_index lg_index_abort_sva #(
     .abort_mask (abort_mask),
     .grant      (u_stage.alloc),
     .grant_entry(u_stage.free_entry),
-    .grant_job  (bag_job),
+    .grant_queue(u_stage.bag_queue),
     .entry_valid(u_stage.valid_reg),
-    .entry_job  (u_stage.job_reg),
+    .entry_queue(ent_req_queue),
     .lane_busy  (lane_busy),
     .lane_queue (lane_queue)
 );
