@@ -38,9 +38,11 @@ module lg_index_abort_formal #(
     integer l;
     genvar g;
 
-    // Job fields of each queue, chosen once and held: offsets placed so that
-    // a bag's pair can straddle a beat, index and weight arrays so that a bag
-    // can cross a 256-byte block, and free index width, pool and bounds modes
+    // Job fields of each queue. These registers have no reset and only hold
+    // their value, so the solver picks them once. The offset base lets a
+    // bag's pair straddle a beat, and the index and weight bases let a bag
+    // cross a 256-byte block. Tables have 4 rows, so free indices are often
+    // out of bounds.
     reg [3:0] job_off_word[0:1];
     reg [5:0] job_idx_word[0:1];
     reg [5:0] job_wgt_word[0:1];
