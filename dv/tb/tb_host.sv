@@ -28,6 +28,8 @@ module tb_host (
   localparam logic [15:0] RegId = 16'h0000;
   localparam logic [15:0] RegStatus = 16'h0008;
   localparam logic [15:0] RegIrqStatus = 16'h0010;
+  localparam logic [15:0] RegRetiredLo = 16'h0020;
+  localparam logic [15:0] RegRetiredHi = 16'h0024;
   localparam logic [15:0] RegTblBaseLo = 16'h0100;
   localparam logic [15:0] RegTblBaseHi = 16'h0104;
   localparam logic [15:0] RegTblRowsLo = 16'h0108;
@@ -41,6 +43,8 @@ module tb_host (
   localparam logic [15:0] RegInvCountHi = 16'h0128;
   localparam logic [15:0] RegTblCmd = 16'h0130;
   localparam logic [15:0] RegTblCmdStat = 16'h0134;
+  localparam logic [15:0] RegTblSel = 16'h0140;
+  localparam logic [15:0] RegTblInfo = 16'h0144;
   localparam logic [15:0] QueueSqBaseLo = 16'h00;
   localparam logic [15:0] QueueSqBaseHi = 16'h04;
   localparam logic [15:0] QueueSqSize = 16'h08;
@@ -64,6 +68,19 @@ module tb_host (
   int cq_head[16];
   int consumed[16];
   int timeout_cycles = 200000;
+
+  // Long ring runs: doorbells come from the script, the head is read only
+  // when the shadow says the ring may be full, and CQ_HEAD is written once
+  // per drained group of records
+  int ring_batch = 0;
+  int sq_head_seen[16];
+
+  // Register-port protection bits, random per access when axil_prot is set
+  int axil_prot = 0;
+  logic [2:0] aw_prot_value = '0;
+  logic [2:0] ar_prot_value = '0;
+  bit [7:0] aw_prot_seen;
+  bit [7:0] ar_prot_seen;
 
   // A register port that stops answering ends the test at once
   task automatic stop_test(string message);
@@ -92,6 +109,10 @@ module tb_host (
     address_delay = (!quick && chance(30)) ? pick(1, 3) : 0;
     data_delay    = (!quick && chance(30)) ? pick(1, 3) : 0;
     spent         = 0;
+    if (axil_prot != 0) begin
+      aw_prot_value = 3'($urandom);
+      aw_prot_seen[aw_prot_value] = 1'b1;
+    end
     while (!(address_done && data_done)) begin
       bit address_hs;
       bit data_hs;
@@ -139,6 +160,10 @@ module tb_host (
                            output logic [1:0] resp, input bit address_taken = 1'b0,
                            input bit quick = 1'b0);
     int spent;
+    if (axil_prot != 0 && !address_taken) begin
+      ar_prot_value = 3'($urandom);
+      ar_prot_seen[ar_prot_value] = 1'b1;
+    end
     arvalid = !address_taken;
     araddr  = address;
     spent   = 0;
@@ -259,7 +284,9 @@ module tb_host (
     // Wait for a free ring entry
     spent = 0;
     forever begin
+      if (ring_batch != 0 && ((sq_tail[q] - sq_head_seen[q]) & 16'hFFFF) < (1 << sq_log[q])) break;
       reg_read(queue_reg(q, QueueSqHead), head);
+      sq_head_seen[q] = int'(head[15:0]);
       if (((sq_tail[q] - int'(head[15:0])) & 16'hFFFF) < (1 << sq_log[q])) break;
       spent++;
       if (spent > timeout_cycles / 4) begin
@@ -291,6 +318,10 @@ module tb_host (
     mem_write_line(slot + 64, d[1023:512], '1);
     sq_tail[q] = (sq_tail[q] + 1) & 16'hFFFF;
     $fdisplay(dump_fd, "J %0d %0d %0h", cycle, q, tag);
+    if (ring_batch == 0) reg_write(queue_reg(q, QueueSqTail), 32'(sq_tail[q]));
+  endtask
+
+  task automatic lg_doorbell(input int q);
     reg_write(queue_reg(q, QueueSqTail), 32'(sq_tail[q]));
   endtask
 
@@ -478,7 +509,9 @@ module tb_host (
                   line[256*((address/32)%2)+:256]);
         cq_head[q] = (cq_head[q] + 1) & 16'hFFFF;
         consumed[q]++;
-        reg_write(queue_reg(q, QueueCqHead), 32'(cq_head[q]));
+        if (ring_batch == 0 || cq_head[q] == int'(tail[15:0]) || consumed[q] == n)
+          reg_write(queue_reg(q, QueueCqHead), 32'(cq_head[q]));
+        if (ring_batch != 0 && consumed[q] == n) break;
       end
       if (consumed[q] < n && cycle - start > longint'(limit)) begin
         fail($sformatf("queue %0d: %0d of %0d completion records after %0d cycles", q,
@@ -548,6 +581,9 @@ module tb_host (
       "sink_hold": sink_hold = value;
       "ar_log": ar_log = value;
       "timeout": timeout_cycles = value;
+      "ring_batch": ring_batch = value;
+      "axil_prot": axil_prot = value;
+      "max_cycles": tb_top.max_cycles = longint'(value);
       default: fail($sformatf("unknown knob %s", name));
     endcase
   endtask
@@ -586,6 +622,167 @@ module tb_host (
     if (data != expected || resp != 2'b00)
       fail($sformatf("first read after reset of %04h gave %08h (%0d), expected %08h", address,
                      data, resp, expected));
+  endtask
+
+  // Write in the first cycle after reset, with an optional read in the same
+  // cycle: AWREADY, WREADY and ARREADY must all be high at that edge
+  task automatic reset_write(int cycles, logic [15:0] address, logic [31:0] data,
+                             logic [1:0] expected, bit with_read, logic [15:0] read_address,
+                             logic [31:0] read_expected);
+    logic [31:0] read_data;
+    logic [1:0] resp;
+    bit address_done;
+    bit data_done;
+    bit read_done;
+    bit first;
+    int spent;
+    do_reset(cycles);
+    if (axil_prot != 0) begin
+      aw_prot_value = 3'($urandom);
+      ar_prot_value = 3'($urandom);
+      aw_prot_seen[aw_prot_value] = 1'b1;
+      ar_prot_seen[ar_prot_value] = 1'b1;
+    end
+    awvalid = 1'b1;
+    awaddr = address;
+    wvalid = 1'b1;
+    wdata = data;
+    wstrb = 4'hF;
+    arvalid = with_read;
+    araddr = read_address;
+    address_done = 0;
+    data_done = 0;
+    read_done = !with_read;
+    first = 1;
+    spent = 0;
+    while (!(address_done && data_done && read_done)) begin
+      bit address_hs;
+      bit data_hs;
+      bit read_hs;
+      if (++spent > 5000) stop_test($sformatf("first write %04h after reset not accepted", address));
+      #4;
+      address_hs = awvalid && awready;
+      data_hs = wvalid && wready;
+      read_hs = arvalid && arready;
+      if (first) begin
+        if (!address_hs || !data_hs)
+          fail($sformatf("write %04h not accepted in the first cycle after reset (AWREADY %0d WREADY %0d)",
+                         address, address_hs, data_hs));
+        if (with_read && !read_hs)
+          fail($sformatf("read %04h beside the first write not accepted in the first cycle after reset",
+                         read_address));
+        $fdisplay(dump_fd, "FW %0d %0h %0d %0d %0d", cycle, address, address_hs, data_hs, read_hs);
+        first = 0;
+      end
+      @(negedge clk);
+      if (address_hs) begin
+        awvalid = 1'b0;
+        address_done = 1;
+      end
+      if (data_hs) begin
+        wvalid = 1'b0;
+        data_done = 1;
+      end
+      if (read_hs) begin
+        arvalid = 1'b0;
+        read_done = 1;
+      end
+    end
+
+    // Write response
+    bready = 1'b1;
+    spent  = 0;
+    forever begin
+      bit response_hs;
+      if (++spent > 5000) stop_test($sformatf("first write %04h after reset got no response", address));
+      #4;
+      response_hs = bvalid;
+      resp = bresp;
+      @(negedge clk);
+      if (response_hs) break;
+    end
+    bready = 1'b0;
+    if (resp != expected)
+      fail($sformatf("first write after reset of %04h = %08h answered %0d, expected %0d", address,
+                     data, resp, expected));
+    if (with_read) begin
+      axil_read(read_address, read_data, resp, 1'b1);
+      if (read_data != read_expected || resp != 2'b00)
+        fail($sformatf("read of %04h beside the first write gave %08h (%0d), expected %08h",
+                       read_address, read_data, resp, read_expected));
+    end
+  endtask
+
+  // Two TBL_CMD writes back to back. The IRQ_STATUS read after the second
+  // write tells whether the first command was still pending when it came.
+  task automatic tbl_cmd_overlap(logic [31:0] first_command, logic [31:0] second_command,
+                                 int second_table);
+    logic [1:0] first_resp;
+    logic [1:0] second_resp;
+    logic [31:0] status_after;
+    logic [31:0] irq_after;
+    logic [31:0] status_final;
+    logic [31:0] info;
+    int spent;
+    reg_write(RegIrqStatus, 32'h0002_0000);
+    axil_write(RegTblCmd, first_command, first_resp, 4'hF, 1'b1);
+    axil_write(RegTblCmd, second_command, second_resp, 4'hF, 1'b1);
+    fast_read(RegTblCmdStat, status_after);
+    fast_read(RegIrqStatus, irq_after);
+    spent = 0;
+    forever begin
+      fast_read(RegTblCmdStat, status_final);
+      if (status_final[0] == 1'b0) break;
+      if (++spent > timeout_cycles / 4) begin
+        fail($sformatf("table command %08h still pending", second_command));
+        break;
+      end
+    end
+    reg_write(RegTblSel, 32'(second_table));
+    reg_read(RegTblInfo, info);
+    $fdisplay(dump_fd, "TO %0d %0h %0h %0d %0d %0h %0h %0h %0h", cycle, first_command,
+              second_command, first_resp, second_resp, status_after, irq_after, status_final,
+              info);
+  endtask
+
+  // DEFINE written again and again while the target slot still has jobs,
+  // until it is taken. RETIRED and IRQ_STATUS are read once it is.
+  task automatic define_spin(int t, int gen, longint unsigned base, longint unsigned rows,
+                             int dim, int fmt, int stride, int cache, int tries);
+    logic [31:0] status;
+    logic [31:0] retired_lo;
+    logic [31:0] retired_hi;
+    logic [31:0] irq_status;
+    int busy;
+    int spent;
+    reg_write(RegTblBaseLo, base[31:0]);
+    reg_write(RegTblBaseHi, base[63:32]);
+    reg_write(RegTblRowsLo, rows[31:0]);
+    reg_write(RegTblRowsHi, rows[63:32]);
+    reg_write(RegTblDim, 32'(dim));
+    reg_write(RegTblFmt, 32'(fmt | (cache << 8)));
+    reg_write(RegTblStride, 32'(stride));
+    reg_write(RegTblGen, 32'(gen));
+    busy = 0;
+    forever begin
+      fast_write(RegTblCmd, 32'((1 << 8) | t));
+      spent = 0;
+      forever begin
+        fast_read(RegTblCmdStat, status);
+        if (status[0] == 1'b0) break;
+        if (++spent > timeout_cycles / 4) begin
+          fail($sformatf("DEFINE of table %0d still pending", t));
+          break;
+        end
+      end
+      if (status[7:4] != 4'd1 || busy >= tries || stop_request != 0) break;
+      busy++;
+    end
+    fast_read(RegRetiredLo, retired_lo);
+    fast_read(RegRetiredHi, retired_hi);
+    fast_read(RegIrqStatus, irq_status);
+    $fdisplay(dump_fd, "DS %0d %0d %0d %0d %0d %0h %0h %0h", cycle, t, busy, status[7:4],
+              status[13:8], retired_lo, retired_hi, irq_status);
   endtask
 
   task automatic wait_status(logic [15:0] address, logic [31:0] mask, logic [31:0] value,
@@ -659,6 +856,10 @@ module tb_host (
     end
     reg_read(RegIrqStatus, data);
     $fdisplay(dump_fd, "I %0d %0h %0d", cycle, data, irq);
+    if (axil_prot != 0) begin
+      $fdisplay(dump_fd, "M awprot_values %0d", $countones(aw_prot_seen));
+      $fdisplay(dump_fd, "M arprot_values %0d", $countones(ar_prot_seen));
+    end
 
     // Every tracker entry, chunk, read node, ID and staging block is back
     begin
@@ -700,6 +901,14 @@ module tb_host (
         end
         "reset": do_reset(int'(arg[0]));
         "reset_access": reset_access(int'(arg[0]), arg[1][15:0], arg[2][31:0]);
+        "reset_write":
+        reset_write(int'(arg[0]), arg[1][15:0], arg[2][31:0], arg[3][1:0], arg[4][0], arg[5][15:0],
+                    arg[6][31:0]);
+        "tbl_cmd_overlap": tbl_cmd_overlap(arg[0][31:0], arg[1][31:0], int'(arg[2]));
+        "define_spin":
+        define_spin(int'(arg[0]), int'(arg[1]), arg[2], arg[3], int'(arg[4]), int'(arg[5]),
+                    int'(arg[6]), int'(arg[7]), int'(arg[8]));
+        "doorbell": lg_doorbell(int'(arg[0]));
         "wait_init": wait_status(RegStatus, 32'h1, 32'h1, int'(arg[0]), "INIT_DONE");
         "wait_idle": begin
           waiting = 1'b1;
@@ -896,6 +1105,9 @@ module tb_host (
     wdata   = '0;
     wstrb   = '0;
     waiting = 1'b0;
+    // The top level ties AWPROT and ARPROT to zero, so the host forces them
+    force tb_top.s_axil_awprot = aw_prot_value;
+    force tb_top.s_axil_arprot = ar_prot_value;
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
     dump_fd = $fopen({case_dir, "/dump.txt"}, "w");
     load_memory({case_dir, "/mem.txt"});

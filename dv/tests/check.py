@@ -36,6 +36,9 @@ class Dump:
         self.aborts = []
         self.abort_starts = []
         self.read_bursts = []
+        self.overlaps = []
+        self.spins = []
+        self.first_writes = []
         with open(path) as f:
             for text in f:
                 self.parse(text.split())
@@ -80,6 +83,19 @@ class Dump:
             self.read_bursts.append((int(w[1]), int(w[4], 16)))
         elif kind == "J":
             self.submits[int(w[3], 16)] = int(w[1])
+        elif kind == "TO":
+            self.overlaps.append({"cycle": int(w[1]), "first": int(w[2], 16),
+                                  "second": int(w[3], 16), "first_resp": int(w[4]),
+                                  "second_resp": int(w[5]), "status_after": int(w[6], 16),
+                                  "irq_after": int(w[7], 16), "status_final": int(w[8], 16),
+                                  "info": int(w[9], 16)})
+        elif kind == "DS":
+            self.spins.append({"cycle": int(w[1]), "table": int(w[2]), "busy": int(w[3]),
+                               "result": int(w[4]), "result_table": int(w[5]),
+                               "retired": int(w[7], 16) << 32 | int(w[6], 16),
+                               "irq": int(w[8], 16)})
+        elif kind == "FW":
+            self.first_writes.append((int(w[1]), int(w[2], 16), int(w[3]), int(w[4]), int(w[5])))
         elif kind == "DONE":
             self.done = True
 
@@ -138,7 +154,11 @@ class Checker:
             self.fail("testbench: " + message)
         self.expect(d.done, "simulation did not reach the end of its script")
         self.check_table_commands()
+        self.check_overlaps()
+        self.check_define_spins()
+        self.check_first_writes()
         records = self.completion_records()
+        self.check_ring_ids()
         self.check_aborts()
         packets = self.stream_packets()
         for record in self.case.jobs:
@@ -160,6 +180,92 @@ class Checker:
             self.expect((op, t, result) == (wop, wt, wresult),
                         "table command %d (op %d, table %d): result %d, expected %d"
                         % (i, wop, wt, result, wresult))
+
+    def check_overlaps(self):
+        """A TBL_CMD write that meets a pending command answers SLVERR and changes nothing."""
+        want = getattr(self.case, "overlaps", [])
+        seen = self.dump.overlaps
+        self.expect(len(seen) == len(want), "%d TBL_CMD overlaps logged, %d issued"
+                    % (len(seen), len(want)))
+        met = 0
+        for number, (o, w) in enumerate(zip(seen, want)):
+            name = "TBL_CMD %x then %x" % (w["first"], w["second"])
+            first_table = w["first"] & 0x3F
+            second_table = w["second"] & 0x3F
+            first_result, second_result = w["results"]
+            mask, refused, taken = w["info"]
+            self.expect(o["first_resp"] == 0, "%s: first write answered %d" % (name, o["first_resp"]))
+            # Bit 17 still clear after the second write: the first command had not finished
+            pending = not o["irq_after"] >> 17 & 1
+            met += pending
+            if pending:
+                self.expect(o["second_resp"] == 2,
+                            "%s: second write answered %d while the first was pending "
+                            "(TBL_CMD_STAT %x, IRQ_STATUS %x after it), expected SLVERR"
+                            % (name, o["second_resp"], o["status_after"], o["irq_after"]))
+            final_table = o["status_final"] >> 8 & 0x3F
+            final_result = o["status_final"] >> 4 & 0xF
+            if o["second_resp"] == 2:
+                self.expect((final_table, final_result) == (first_table, first_result),
+                            "%s: refused, but the last command shows table %d result %d, "
+                            "expected table %d result %d" % (name, final_table, final_result,
+                                                             first_table, first_result))
+                self.expect(o["info"] & mask == refused,
+                            "%s: refused, but TBL_INFO of table %d reads %x, expected %x under %x"
+                            % (name, second_table, o["info"], refused, mask))
+            elif o["second_resp"] == 0:
+                self.expect((final_table, final_result) == (second_table, second_result),
+                            "%s: taken, but the last command shows table %d result %d, "
+                            "expected table %d result %d" % (name, final_table, final_result,
+                                                             second_table, second_result))
+                self.expect(o["info"] & mask == taken,
+                            "%s: taken, but TBL_INFO of table %d reads %x, expected %x under %x"
+                            % (name, second_table, o["info"], taken, mask))
+            else:
+                self.fail("%s: second write answered %d" % (name, o["second_resp"]))
+        if want:
+            self.dump.measures["tbl_cmd_overlaps_pending"] = met
+            self.expect(met > 0, "no second TBL_CMD write met a pending command, so the "
+                        "refusal was never tried")
+
+    def check_define_spins(self):
+        """A DEFINE taken by a slot whose count reached zero reports its retirement first."""
+        want = getattr(self.case, "spins", [])
+        seen = self.dump.spins
+        self.expect(len(seen) == len(want), "%d repeated DEFINEs logged, %d issued"
+                    % (len(seen), len(want)))
+        busy = 0
+        for s, t in zip(seen, want):
+            busy += s["busy"]
+            name = "DEFINE of table %d after %d BUSY answers" % (t, s["busy"])
+            if not self.expect(s["result"] == 0 and s["result_table"] == t,
+                               "%s: result %d for table %d, expected OK" % (name, s["result"],
+                                                                            s["result_table"])):
+                continue
+            self.expect(s["retired"] >> t & 1,
+                        "%s: taken, but RETIRED bit %d is clear (RETIRED %016x)"
+                        % (name, t, s["retired"]))
+            self.expect(s["irq"] >> 18 & 1, "%s: taken, but IRQ_STATUS bit 18 is clear (%x)"
+                        % (name, s["irq"]))
+        if want:
+            self.dump.measures["define_busy_answers"] = busy
+            self.expect(busy > 0, "every repeated DEFINE was taken at once, so none met a "
+                        "slot still in use")
+
+    def check_first_writes(self):
+        for cycle, address, address_hs, data_hs, read_hs in self.dump.first_writes:
+            self.expect(address_hs and data_hs, "write of %04x at cycle %d not accepted in the "
+                        "first cycle after reset" % (address, cycle))
+
+    def check_ring_ids(self):
+        """Completion rings are written with AWID 2 only."""
+        rings = getattr(self.case, "rings", [])
+        wrong = set()
+        for cycle, burst, awid, address, strb, data in self.dump.beats:
+            if awid != 2 and strb and any(low <= address < high for _, low, high in rings):
+                wrong.add((awid, address))
+        self.expect(not wrong, "%d completion ring beats written with another AWID than 2, "
+                    "first %s" % (len(wrong), sorted(wrong)[:3]))
 
     def completion_records(self):
         by_tag = defaultdict(list)
@@ -289,6 +395,11 @@ class Checker:
             err_once, err_raw, err_bursts, err_touched = self.region(job.err_base + 16 * b, 16)
             self.claim(job.err_base + 16 * b, 16)
             bursts |= err_bursts
+            if err_touched:
+                ids = self.awids(job.err_base + 16 * b, 16)
+                if ids != {1}:
+                    bad_bags.append("bag %d: error record written with AWID %s, expected 1"
+                                    % (b, sorted(ids, key=str)))
             if stopped and b >= rec["bags"]:
                 if job.stream:
                     res_touched = packets.pop((job.queue, job.tag, b), None) is not None
@@ -311,6 +422,11 @@ class Checker:
                 write_resp = self.case.mem.write_resp(address, size)
                 self.claim(address, size)
                 bursts |= res_bursts
+                if res_touched:
+                    ids = self.awids(address, size)
+                    if ids != {0}:
+                        bad_bags.append("bag %d: result written with AWID %s, expected 0"
+                                        % (b, sorted(ids, key=str)))
             if err_touched:
                 errored += 1
                 parsed = ref.parse_error_record(err_raw)

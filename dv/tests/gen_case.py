@@ -14,11 +14,12 @@ import cache  # noqa: E402
 import control  # noqa: E402
 import cover  # noqa: E402
 import gather  # noqa: E402
+import interface  # noqa: E402
 import spec  # noqa: E402
 import update  # noqa: E402
 
 ALL_CASES = {}
-for module in (gather, control, abort, cache, update, cover, spec):
+for module in (gather, control, abort, cache, update, cover, spec, interface):
     ALL_CASES.update(module.CASES)
 
 

@@ -61,6 +61,9 @@ class Case:
         self.spans = {}
         self.read_spans = {}
         self.ratios = {}
+        self.rings = []
+        self.overlaps = []
+        self.spins = []
         build = os.environ.get("LG_BUILD", "default")
         self.build = {"cache": int(build in ("default", "noupdate")),
                       "update": int(build in ("default", "nocache"))}
@@ -99,6 +102,19 @@ class Case:
         else:
             self.line("reset", cycles)
         self.line("wait_init", 600)
+        self.forget()
+
+    def reset_write(self, address, value, resp=0, read=None, cycles=8):
+        """Reset, then write a register in the first cycle after it, with an optional
+        read of (address, value) in the same cycle."""
+        read_address, read_value = read if read else (0, 0)
+        self.line("reset_write", cycles, address, value, resp, 1 if read else 0, read_address,
+                  read_value)
+        self.line("wait_init", 600)
+        self.forget()
+
+    def forget(self):
+        """Bookkeeping of a reset: tables undefined, open jobs may be lost."""
         self.epoch += 1
         for t in list(self.live):
             self.live[t] = 0
@@ -155,6 +171,7 @@ class Case:
         sq = self.alloc(128 << sq_log, 128)
         cq = self.alloc(32 << cq_log, 64)
         self.queues[q] = {"sq": sq, "sq_log": sq_log, "cq": cq, "cq_log": cq_log, "jobs": 0}
+        self.rings.append((q, cq, cq + (32 << cq_log)))
         self.line("queue", q, sq, sq_log, cq, cq_log)
 
     def weight(self, q, w):
@@ -236,6 +253,30 @@ class Case:
     def invalidate(self, t, first, count):
         self.line("lg_invalidate", t, first, count)
         self.table_results.append((3, t, TBL_OK))
+
+    def switch_live(self, t):
+        """Model of an ACTIVATE that the script issues on its own."""
+        self.live[t] = 1 - self.live[t]
+        for record in self.jobs:
+            if record.job.table == t and record.open:
+                record.candidates.append((self.live[t], self.slots[t][self.live[t]]))
+
+    def tbl_cmd_overlap(self, first, second, results, info):
+        """Two TBL_CMD writes back to back. results gives the results of the
+        first and second command, info the (mask, refused, taken) values of
+        TBL_INFO of the second command's table."""
+        self.line("tbl_cmd_overlap", first, second, second & 0x3F)
+        self.overlaps.append({"first": first, "second": second, "results": results,
+                              "info": info})
+
+    def define_spin(self, t, table, tries=4000):
+        """DEFINE repeated while it answers BUSY; the check wants the old slot's
+        retirement reported by the time it is taken."""
+        self.slots.setdefault(t, [None, None])
+        self.line("define_spin", t, table.gen, table.base, table.rows, table.dim, table.fmt,
+                  table.stride, table.cache, tries)
+        self.spins.append(t)
+        self.slots[t][1 - self.live[t]] = table
 
     def write_row(self, table, row, raw):
         self.mem.write(table.row_address(row), raw)

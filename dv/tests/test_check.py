@@ -380,3 +380,88 @@ def test_relaxed_bound_catches_wrong_sums(tmp_path, monkeypatch):
     lines = FakeDump(case).lines
     monkeypatch.undo()
     assert judge(case, lines, tmp_path)
+
+
+def relabel(lines, awid, new_id):
+    """Every burst of one write ID moved to another, address and data lines alike."""
+    first = next(l.split()[2] for l in lines if l.startswith("A") and l.split()[3] == str(awid))
+    out = []
+    for l in lines:
+        w = l.split()
+        if w[0] in ("A", "W", "B") and w[2] == first:
+            w[3] = str(new_id)
+        out.append(" ".join(w))
+    return out
+
+
+def test_gather_write_ids(tmp_path):
+    case = gather.CASES["row_read_errors"](1)
+    lines = FakeDump(case).lines
+    assert judge(case, lines, tmp_path) == []
+    # A result written as an error record, an error record as a result, and a
+    # completion record as a result
+    for awid, new_id in ((0, 1), (1, 0), (2, 0), (0, 3)):
+        failures = judge(case, relabel(lines, awid, new_id), tmp_path)
+        assert any("AWID" in f for f in failures), (awid, new_id, failures)
+
+
+def overlap_line(first, second, second_resp, pending, final_table, final_result, info):
+    irq = 0 if pending else 1 << 17
+    final = final_table << 8 | final_result << 4
+    return "TO 500 %x %x 0 %d 1 %x %x %x" % (first, second, second_resp, irq, final, info)
+
+
+def test_tbl_cmd_overlap_lines(tmp_path):
+    import interface
+    case = interface.CASES["iface_tbl_cmd_while_pending"](1)
+    lines = FakeDump(case).lines
+
+    def logged(choose):
+        out = []
+        for number, o in enumerate(case.overlaps):
+            mask, refused, taken = o["info"]
+            out.append(choose(number, o, refused, taken))
+        return out
+
+    def refused(number, o, info_refused, info_taken):
+        return overlap_line(o["first"], o["second"], 2, True, o["first"] & 0x3F, 0, info_refused)
+
+    def taken(number, o, info_refused, info_taken):
+        return overlap_line(o["first"], o["second"], 0, False, o["second"] & 0x3F, 0, info_taken)
+
+    assert judge(case, logged(refused) + lines, tmp_path) == []
+    # Taken after the first command finished is legal, but some write must meet a pending one
+    mixed = logged(lambda n, *a: refused(n, *a) if n == 0 else taken(n, *a))
+    assert judge(case, mixed + lines, tmp_path) == []
+    assert judge(case, logged(taken) + lines, tmp_path)
+    # Taken while pending, refused but run anyway, or a lost overlap line
+    bad = logged(refused)
+    o = case.overlaps[1]
+    bad[1] = overlap_line(o["first"], o["second"], 0, True, o["second"] & 0x3F, 0, o["info"][2])
+    assert judge(case, bad + lines, tmp_path)
+    bad[1] = overlap_line(o["first"], o["second"], 2, True, o["first"] & 0x3F, 0, o["info"][2])
+    assert judge(case, bad + lines, tmp_path)
+    assert judge(case, logged(refused)[1:] + lines, tmp_path)
+
+
+def test_define_spin_lines(tmp_path):
+    import interface
+    case = interface.CASES["iface_define_reports_retirement"](1)
+    lines = FakeDump(case).lines
+    t = case.spins[0]
+
+    def spins(busy=3, result=0, retired=1 << t, irq=1 << 18):
+        return ["DS 900 %d %d %d %d %x 0 %x" % (t, busy, result, t, retired, irq)
+                for _ in case.spins]
+
+    assert judge(case, spins() + lines, tmp_path) == []
+    for bad in (spins(retired=0), spins(irq=1 << 17), spins(result=1), spins(busy=0),
+                spins()[1:]):
+        assert judge(case, bad + lines, tmp_path), bad
+
+
+def test_first_write_line(tmp_path):
+    case = gather.CASES["gather_fp32_basic"](1)
+    lines = FakeDump(case).lines
+    assert judge(case, ["FW 20 1030 1 1 0"] + lines, tmp_path) == []
+    assert judge(case, ["FW 20 1030 1 0 0"] + lines, tmp_path)
