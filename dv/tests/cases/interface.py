@@ -308,8 +308,10 @@ def iface_define_reports_retirement(seed):
     c.activate(t, 1)
     c.table(t, gen=2, fmt="FP32", dim=16, rows=rows)
     for number in range(6):
+        # Both jobs are admitted once their index arrays are read
         for q in (0, 1):
-            c.submit(q, t, c.random_bags(rows, 10 + 6 * number, 2, 10))
+            job = c.submit(q, t, c.random_bags(rows, 10 + 6 * number, 2, 10)).job
+            c.line("wait_ar", job.idx_base, job.idx_base + 64, 100000)
         c.expect_write(REG_RETIRED_LO, 1 << t)
         c.expect_write(REG_IRQ_STATUS, 1 << 18)
         c.activate(t, number + 2)
