@@ -256,6 +256,7 @@ module tb_host (
     sq_base[q]  = sq;
     sq_log[q]   = sq_entries_log;
     sq_tail[q]  = 0;
+    sq_head_seen[q] = 0;
     cq_base[q]  = cq;
     cq_log[q]   = cq_entries_log;
     cq_head[q]  = 0;
@@ -598,6 +599,7 @@ module tb_host (
     repeat (cycles) @(negedge clk);
     for (int q = 0; q < 16; q++) begin
       sq_tail[q]  = 0;
+      sq_head_seen[q] = 0;
       cq_head[q]  = 0;
       consumed[q] = 0;
       abort_open[q] = 0;
