@@ -34,6 +34,17 @@ module tb_axi_rd_mem #(
   int current;
   int count;
 
+  // Fair mode
+  bit fair;
+  int fair_stall;
+  int ar_low;
+  int r_idle;
+
+  initial begin
+    fair = $test$plusargs("fair");
+    if (!$value$plusargs("fair_stall=%d", fair_stall)) fair_stall = 2;
+  end
+
   function automatic int choose();
     int best;
     int seen;
@@ -42,8 +53,10 @@ module tb_axi_rd_mem #(
     if (r_interleave == 0 && current >= 0) return current;
     for (int id = 0; id < 64; id++) begin
       if (pending[id].size() != 0 && pending[id][0].due <= cycle) begin
-        if (rd_fixed != 0) begin
-          if (best < 0 || pending[id][0].due < pending[best][0].due) best = id;
+        if (rd_fixed != 0 || fair) begin
+          if (best < 0 || pending[id][0].due < pending[best][0].due ||
+              (pending[id][0].due == pending[best][0].due && pending[id][0].serial < pending[best][0].serial))
+            best = id;
         end else begin
           seen++;
           if ($urandom_range(32'(seen - 1)) == 0) best = id;
@@ -61,6 +74,8 @@ module tb_axi_rd_mem #(
       serial = 0;
       current = -1;
       count = 0;
+      ar_low = 0;
+      r_idle = 0;
       arready <= 1'b0;
       rvalid <= 1'b0;
       rlast <= 1'b0;
@@ -110,10 +125,12 @@ module tb_axi_rd_mem #(
       if (!(rvalid && !rready)) begin
         int id;
         id = choose();
-        if (id < 0 || (rd_fixed == 0 && chance(r_gap))) begin
+        if (id < 0 || (rd_fixed == 0 && !(fair && r_idle >= fair_stall) && chance(r_gap))) begin
           rvalid <= 1'b0;
+          r_idle = id < 0 ? 0 : r_idle + 1;
         end else begin
           longint unsigned beat_address;
+          r_idle = 0;
           beat_address = pending[id][0].address + 64'(64 * pending[id][0].beat);
           rvalid <= 1'b1;
           rid <= 6'(id);
@@ -128,7 +145,16 @@ module tb_axi_rd_mem #(
           current = pending[id][0].beat + 1 == pending[id][0].length ? -1 : id;
         end
       end
-      arready <= rd_fixed != 0 || !chance(ar_stall);
+
+      // In fair mode ARREADY and the gaps between R beats of a due burst
+      // last at most fair_stall cycles
+      if (rd_fixed != 0 || (fair && ar_low >= fair_stall) || !chance(ar_stall)) begin
+        arready <= 1'b1;
+        ar_low = 0;
+      end else begin
+        arready <= 1'b0;
+        ar_low++;
+      end
     end
   end
 

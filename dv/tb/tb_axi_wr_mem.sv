@@ -45,6 +45,19 @@ module tb_axi_wr_mem (
   int beat;
   bit [1:0] burst_resp;
 
+  // In fair mode the oldest due response goes first, and AWREADY, WREADY
+  // and the gaps between due responses are low for at most fair_stall cycles
+  bit fair;
+  int fair_stall;
+  int aw_low;
+  int w_low;
+  int b_idle;
+
+  initial begin
+    fair = $test$plusargs("fair");
+    if (!$value$plusargs("fair_stall=%d", fair_stall)) fair_stall = 2;
+  end
+
   function automatic int choose();
     int best;
     int seen;
@@ -52,8 +65,14 @@ module tb_axi_wr_mem (
     seen = 0;
     for (int id = 0; id < 16; id++) begin
       if (responses[id].size() != 0 && responses[id][0].due <= cycle) begin
-        seen++;
-        if ($urandom_range(32'(seen - 1)) == 0) best = id;
+        if (fair) begin
+          if (best < 0 || responses[id][0].due < responses[best][0].due ||
+              (responses[id][0].due == responses[best][0].due && responses[id][0].number < responses[best][0].number))
+            best = id;
+        end else begin
+          seen++;
+          if ($urandom_range(32'(seen - 1)) == 0) best = id;
+        end
       end
     end
     return best;
@@ -66,6 +85,9 @@ module tb_axi_wr_mem (
       for (int id = 0; id < 16; id++) responses[id].delete();
       beat = 0;
       burst_resp = 2'b00;
+      aw_low = 0;
+      w_low = 0;
+      b_idle = 0;
       awready <= 1'b0;
       wready <= 1'b0;
       bvalid <= 1'b0;
@@ -130,16 +152,30 @@ module tb_axi_wr_mem (
       if (!(bvalid && !bready)) begin
         int id;
         id = choose();
-        if (id < 0 || chance(b_gap)) begin
+        if (id < 0 || (!(fair && b_idle >= fair_stall) && chance(b_gap))) begin
           bvalid <= 1'b0;
+          b_idle = id < 0 ? 0 : b_idle + 1;
         end else begin
+          b_idle = 0;
           bvalid <= 1'b1;
           bid <= 4'(id);
           bresp <= responses[id][0].resp;
         end
       end
-      awready <= !chance(aw_stall);
-      wready  <= !chance(w_stall);
+      if ((fair && aw_low >= fair_stall) || !chance(aw_stall)) begin
+        awready <= 1'b1;
+        aw_low = 0;
+      end else begin
+        awready <= 1'b0;
+        aw_low++;
+      end
+      if ((fair && w_low >= fair_stall) || !chance(w_stall)) begin
+        wready <= 1'b1;
+        w_low = 0;
+      end else begin
+        wready <= 1'b0;
+        w_low++;
+      end
     end
   end
 

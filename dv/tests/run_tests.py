@@ -28,7 +28,11 @@ TB_FILES = [
     "dv/checkers/lg_output_stream_chk.sv",
     "dv/checkers/lg_cache_chk.sv",
     "dv/checkers/lg_ujob_chk.sv",
+    "dv/checkers/lg_track_progress_sva.sv",
+    "dv/checkers/lg_fetch_port_progress_sva.sv",
+    "dv/checkers/lg_reduce_abort_sva.sv",
     "dv/checkers/lg_bind.sv",
+    "dv/checkers/lg_progress_bounds.sv",
     "dv/checkers/lg_cache_bind.sv",
     "dv/tb/tb_axi_rd_mem.sv",
     "dv/tb/tb_axi_wr_mem.sv",
@@ -136,8 +140,13 @@ def read_list(path):
 BUILD = "default"
 
 
-def run_one(binary, out, name, seed, timeout, coverage=False):
-    directory = os.path.join(out, "%s_s%d" % (name, seed))
+def label_of(name, fair):
+    return name + ":fair" if fair else name
+
+
+def run_one(binary, out, name, seed, fair, timeout, coverage=False):
+    # A fair run has its own folder, so that it can sit beside the unfair one
+    directory = os.path.join(out, "%s_s%d%s" % (name, seed, "_fair" if fair else ""))
     os.makedirs(directory, exist_ok=True)
     for stale in ("dump.txt", "sim.log", "check.log", "coverage.dat"):
         if os.path.exists(os.path.join(directory, stale)):
@@ -147,24 +156,28 @@ def run_one(binary, out, name, seed, timeout, coverage=False):
                          capture_output=True, text=True,
                          env=dict(os.environ, LG_BUILD=BUILD))
     if gen.returncode != 0:
-        return name, seed, False, "case generation failed:\n" + gen.stdout + gen.stderr, 0
+        return name, seed, fair, False, "case generation failed:\n" + gen.stdout + gen.stderr, 0
     try:
         with open(os.path.join(directory, "sim.log"), "w") as log:
             extra = ["+verilator+coverage+file+" + os.path.join(directory, "coverage.dat")] if coverage else []
+            extra += ["+fair"] if fair else []
             subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + extra,
                            stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=directory)
     except subprocess.TimeoutExpired:
-        return name, seed, False, "simulation exceeded %d s" % timeout, time.time() - start
+        return name, seed, fair, False, "simulation exceeded %d s" % timeout, time.time() - start
     check = subprocess.run([sys.executable, os.path.join(HERE, "check.py"), directory],
                            capture_output=True, text=True)
     text = check.stdout + check.stderr
     with open(os.path.join(directory, "check.log"), "w") as log:
         log.write(text)
+    with open(os.path.join(directory, "sim.log")) as log:
+        lines = log.read().splitlines()
+    if fair:
+        text += "".join("  %s\n" % l for l in lines if l.startswith("progress:"))
     if check.returncode != 0:
-        with open(os.path.join(directory, "sim.log")) as log:
-            tail = [l for l in log.read().splitlines() if "ERROR" in l or "%Error" in l][:5]
+        tail = [l for l in lines if "ERROR" in l or "%Error" in l][:5]
         text += "".join("    sim: %s\n" % l for l in tail)
-    return name, seed, check.returncode == 0, text, time.time() - start
+    return name, seed, fair, check.returncode == 0, text, time.time() - start
 
 
 def main():
@@ -176,6 +189,9 @@ def main():
     parser.add_argument("--lint", action="store_true",
                         help="build, then fail on any Verilator -Wall warning of the build")
     parser.add_argument("--only", default=None, help="test names, separated by commas")
+    parser.add_argument("--fair", action="store_true",
+                        help="run every selected test with the fair memory models and sink, and the "
+                             "progress bounds on")
     parser.add_argument("--timeout", type=int, default=None,
                         help="wall-clock limit of one simulation in seconds (900, or 6000 for the full set)")
     parser.add_argument("--rtl-root", default=ROOT, help="tree that holds rtl/")
@@ -207,13 +223,16 @@ def main():
             print("Verilator -Wall on %s with its testbench: %d warnings" % (filelist, len(warnings)))
             return 1 if warnings else 0
         return 0
-    tests = [(w[0], int(w[2])) for w in read_list(os.path.join(HERE, "tests.txt"))
+    # A fifth column "fair" runs the line with the fair memory models and sink
+    # and the progress bounds on; the builds column must then be given
+    tests = [(w[0], int(w[2]), args.fair or (len(w) > 4 and w[4] == "fair"))
+             for w in read_list(os.path.join(HERE, "tests.txt"))
              if args.set in w[1].split(",") and (args.only is None or w[0] in args.only.split(","))
              and (len(w) < 4 or args.build in w[3].split(","))]
     known = {w[0]: " ".join(w[1:]) for w in read_list(os.path.join(HERE, "known_failures.txt"))}
     if not ok:
         print("build of %s failed, see %s" % (filelist, os.path.join(out, "build.log")))
-        failed_known = [t for t in tests if t[0] in known]
+        failed_known = [t for t in tests if label_of(t[0], t[2]) in known]
         failed = len(tests) - len(failed_known)
         print("0 passed, %d failed (%d known)" % (failed, len(failed_known)))
         return 1
@@ -226,10 +245,11 @@ def main():
         timeout = args.timeout or (6000 if args.set == "full" else 900)
         # The measurements start first, because they set the end of the run
         tests.sort(key=lambda test: not test[0].startswith("measure_"))
-        futures = [pool.submit(run_one, binary, out, n, s, timeout, args.coverage)
-                   for n, s in tests]
+        futures = [pool.submit(run_one, binary, out, n, s, f, timeout, args.coverage)
+                   for n, s, f in tests]
         for future in futures:
-            name, seed, good, text, spent = future.result()
+            name, seed, fair, good, text, spent = future.result()
+            name = label_of(name, fair)
             label = "%s seed %d (%.0f s)" % (name, seed, spent)
             if good:
                 passed += 1

@@ -1,0 +1,39 @@
+// Progress bounds of the top-level testbench
+module lg_progress_bounds;
+  bit fair;
+  int walk;
+  int track_abort;
+  int node_return;
+  int orphan;
+
+  // Bounds are set in fair runs only, because the unfair memory model can
+  // starve one read ID of a full port for thousands of cycles
+  initial begin
+    fair = $test$plusargs("fair");
+    if (!$value$plusargs("walk_bound=%d", walk)) walk = 1000;
+    if (!$value$plusargs("track_abort_bound=%d", track_abort)) track_abort = 1000;
+    if (!$value$plusargs("return_bound=%d", node_return)) node_return = 1000;
+    if (!$value$plusargs("orphan_bound=%d", orphan)) orphan = 1000;
+    if (fair) begin
+      lg_track_progress_pkg::walk_bound = walk;
+      lg_track_progress_pkg::abort_bound = track_abort;
+      lg_fetch_port_progress_pkg::return_bound = node_return;
+      lg_fetch_port_progress_pkg::abort_bound = orphan;
+    end
+  end
+
+  final
+    $display("progress: walk %0d, track abort %0d, node return %0d, orphan %0d cycles at worst (bounds %0d %0d %0d %0d%s)",
+             lg_track_progress_pkg::walk_worst, lg_track_progress_pkg::abort_worst,
+             lg_fetch_port_progress_pkg::return_worst, lg_fetch_port_progress_pkg::abort_worst,
+             walk, track_abort, node_return, orphan, fair ? "" : ", off");
+
+endmodule
+
+bind lg_top lg_progress_bounds u_progress_bounds ();
+
+`verilator_config
+// The progress checkers keep their bounds in packages of their own files, so
+// that this module and the unit tests can set them
+lint_off -rule DECLFILENAME -file "*/dv/checkers/lg_track_progress_sva.sv" -match "*lg_track_progress_pkg*"
+lint_off -rule DECLFILENAME -file "*/dv/checkers/lg_fetch_port_progress_sva.sv" -match "*lg_fetch_port_progress_pkg*"
