@@ -1,6 +1,7 @@
 // Progress bounds of the top-level testbench
 module lg_progress_bounds;
   bit fair;
+  string state;
   int walk;
   int track_abort;
   int node_return;
@@ -22,11 +23,14 @@ module lg_progress_bounds;
     end
   end
 
-  final
-    $display("progress: walk %0d, track abort %0d, node return %0d, orphan %0d cycles at worst (bounds %0d %0d %0d %0d%s)",
+  // Worst cases seen, for the runner's report
+  final begin
+    state = fair ? "on" : "off";
+    $display("progress: walk=%0d track_abort=%0d node_return=%0d orphan=%0d cycles at worst, bounds %0d %0d %0d %0d %s",
              lg_track_progress_pkg::walk_worst, lg_track_progress_pkg::abort_worst,
              lg_fetch_port_progress_pkg::return_worst, lg_fetch_port_progress_pkg::abort_worst,
-             walk, track_abort, node_return, orphan, fair ? "" : ", off");
+             walk, track_abort, node_return, orphan, state);
+  end
 
 endmodule
 
