@@ -5,6 +5,7 @@ module tb_host (
     output logic        awvalid,
     input  logic        awready,
     output logic [15:0] awaddr,
+    output logic [ 2:0] awprot,
     output logic        wvalid,
     input  logic        wready,
     output logic [31:0] wdata,
@@ -15,6 +16,7 @@ module tb_host (
     output logic        arvalid,
     input  logic        arready,
     output logic [15:0] araddr,
+    output logic [ 2:0] arprot,
     input  logic        rvalid,
     output logic        rready,
     input  logic [31:0] rdata,
@@ -81,6 +83,9 @@ module tb_host (
   logic [2:0] ar_prot_value = '0;
   bit [7:0] aw_prot_seen;
   bit [7:0] ar_prot_seen;
+
+  assign awprot = aw_prot_value;
+  assign arprot = ar_prot_value;
 
   // A register port that stops answering ends the test at once
   task automatic stop_test(string message);
@@ -1107,9 +1112,6 @@ module tb_host (
     wdata   = '0;
     wstrb   = '0;
     waiting = 1'b0;
-    // The top level ties AWPROT and ARPROT to zero, so the host forces them
-    force tb_top.s_axil_awprot = aw_prot_value;
-    force tb_top.s_axil_arprot = ar_prot_value;
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
     dump_fd = $fopen({case_dir, "/dump.txt"}, "w");
     load_memory({case_dir, "/mem.txt"});

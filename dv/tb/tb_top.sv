@@ -98,6 +98,7 @@ module tb_top;
       .awvalid(s_axil_awvalid),
       .awready(s_axil_awready),
       .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
       .wvalid (s_axil_wvalid),
       .wready (s_axil_wready),
       .wdata  (s_axil_wdata),
@@ -108,6 +109,7 @@ module tb_top;
       .arvalid(s_axil_arvalid),
       .arready(s_axil_arready),
       .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
       .rvalid (s_axil_rvalid),
       .rready (s_axil_rready),
       .rdata  (s_axil_rdata),
@@ -115,9 +117,6 @@ module tb_top;
       .irq    (irq),
       .waiting(waiting)
   );
-
-  assign s_axil_awprot = 3'b000;
-  assign s_axil_arprot = 3'b000;
 
   tb_axi_rd_mem #(
       .PORT(0)
