@@ -64,7 +64,8 @@ def expected_data(suite_set):
             for words in (line.split() for line in listed("dv/tests/tests.txt")):
                 if test_set not in words[1].split(",") or (len(words) > 3 and build not in words[3].split(",")):
                     continue
-                path = os.path.join(COV, build, "%s_s%s" % (words[0], words[2]), "coverage.dat")
+                fair = "_fair" if len(words) > 4 and words[4] == "fair" else ""
+                path = os.path.join(COV, build, "%s_s%s%s" % (words[0], words[2], fair), "coverage.dat")
                 if not os.path.exists(path) or os.path.getsize(path) == 0:
                     problems.append("%s: %s seed %s left no coverage data" % (name, words[0], words[2]))
                 elif path not in top_files:
