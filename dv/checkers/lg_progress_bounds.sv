@@ -7,14 +7,16 @@ module lg_progress_bounds;
   int node_return;
   int orphan;
 
-  // Bounds are set in fair runs only, because the unfair memory model can
-  // starve one read ID of a full port for thousands of cycles
+  // Bounds are set, and lg_reduce's abort check left on, in fair runs only,
+  // because the unfair memory model can starve one read ID of a full port for
+  // thousands of cycles
   initial begin
     fair = $test$plusargs("fair");
     if (!$value$plusargs("walk_bound=%d", walk)) walk = 1000;
     if (!$value$plusargs("track_abort_bound=%d", track_abort)) track_abort = 1000;
     if (!$value$plusargs("return_bound=%d", node_return)) node_return = 1000;
     if (!$value$plusargs("orphan_bound=%d", orphan)) orphan = 1000;
+    lg_reduce_abort_pkg::enabled = fair;
     if (fair) begin
       lg_track_progress_pkg::walk_bound = walk;
       lg_track_progress_pkg::abort_bound = track_abort;
@@ -41,3 +43,4 @@ bind lg_top lg_progress_bounds u_progress_bounds ();
 // that this module and the unit tests can set them
 lint_off -rule DECLFILENAME -file "*/dv/checkers/lg_track_progress_sva.sv" -match "*lg_track_progress_pkg*"
 lint_off -rule DECLFILENAME -file "*/dv/checkers/lg_fetch_port_progress_sva.sv" -match "*lg_fetch_port_progress_pkg*"
+lint_off -rule DECLFILENAME -file "*/dv/checkers/lg_reduce_abort_sva.sv" -match "*lg_reduce_abort_pkg*"

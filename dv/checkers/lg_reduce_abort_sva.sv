@@ -1,5 +1,11 @@
 `include "lg_defines.vh"
 
+// The top-level testbench turns the check off outside its fair runs, because
+// a sink that stalls without limit can hold an aborted bag's readout
+package lg_reduce_abort_pkg;
+  bit enabled = 1'b1;
+endpackage
+
 // Abort progress of lg_reduce: a lane that holds a bag of an aborted queue
 // is freed within Bound cycles of the abort
 module lg_reduce_abort_sva #(
@@ -44,7 +50,8 @@ module lg_reduce_abort_sva #(
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     a_reduce_abort_freed :
-    assert property (@(posedge clk) disable iff (!rst_n) held[l] |-> age[l] < AgeW'(Bound))
+    assert property (@(posedge clk) disable iff (!rst_n || !lg_reduce_abort_pkg::enabled)
+                      held[l] |-> age[l] < AgeW'(Bound))
     else $error("lg_reduce lane %0d still holds an aborted bag %0d cycles after the abort", l, Bound);
   end
 

@@ -15,3 +15,5 @@ lint_off -rule PROCASSINIT -file "*tb_reduce.sv"
 
 // The 32 job slots of job_info are 26,176 bits, and '0 clears them all
 lint_off -rule WIDTHCONCAT -file "*tb_reduce.sv" -match "*26176*"
+// The abort check keeps its switch in a package of its own file
+lint_off -rule DECLFILENAME -file "*lg_reduce_abort_sva.sv" -match "*lg_reduce_abort_pkg*"
