@@ -5,7 +5,10 @@
 // is shared at burst granularity with error records, completion records and
 // update writes. Stream bags of one job leave in bag order, a lane waiting
 // until the job's next-bag count reaches its bag.
-module lg_output (
+module lg_output #(
+    parameter NUM_JOBS = `LG_NUM_JOBS,
+    parameter JOB_W    = `LG_JOB_W
+) (
     input  wire                               clk,
     input  wire                               rst_n,
     output wire                               m_axi_wr_awvalid,
@@ -35,9 +38,9 @@ module lg_output (
     input  wire                               abort_valid,
     input  wire [         `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [         `LG_NUM_QUEUES-1:0] output_q_busy,
-    input  wire [  `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire [      NUM_JOBS*`LG_JI_W-1:0] job_info,
     output wire                               bag_done_valid,
-    output wire [              `LG_JOB_W-1:0] bag_done_job,
+    output wire [                  JOB_W-1:0] bag_done_job,
     output wire                               bag_done_err,
     input  wire                               cmp_valid,
     output wire                               cmp_ready,
@@ -49,7 +52,7 @@ module lg_output (
     output wire [                        1:0] cmp_done_resp,
     input  wire                               frm_valid,
     input  wire [             `LG_LANE_W-1:0] frm_lane,
-    input  wire [              `LG_JOB_W-1:0] frm_job,
+    input  wire [                  JOB_W-1:0] frm_job,
     input  wire [              `LG_BAG_W-1:0] frm_bag,
     output wire                               lane_free_valid,
     output wire [             `LG_LANE_W-1:0] lane_free_lane,
@@ -82,7 +85,7 @@ module lg_output (
     output wire [                        1:0] uw_done_resp,
     input  wire                               ue_valid,
     output wire                               ue_ready,
-    input  wire [              `LG_JOB_W-1:0] ue_job,
+    input  wire [                  JOB_W-1:0] ue_job,
     input  wire [              `LG_POS_W-1:0] ue_pos,
     input  wire [               `LG_EC_W-1:0] ue_cause,
     input  wire [                        1:0] ue_resp,
@@ -91,7 +94,7 @@ module lg_output (
 );
 
     localparam LANES = `LG_NUM_LANES;
-    localparam JOBS = `LG_NUM_JOBS;
+    localparam JOBS = NUM_JOBS;
     localparam QUEUES = `LG_NUM_QUEUES;
     localparam S_W = `LG_DATA_W + `LG_STRB_W + 1 + `LG_TUSER_W;
     localparam STREAM_DEPTH = 64;
@@ -115,7 +118,7 @@ module lg_output (
     reg  [         LANES-1:0] lane_abort_reg;
     reg  [         LANES-1:0] lane_stream_reg;
     reg  [         LANES-1:0] turn_reg;
-    reg  [     `LG_JOB_W-1:0] lane_job_reg     [0:LANES-1];
+    reg  [         JOB_W-1:0] lane_job_reg     [0:LANES-1];
     reg  [     `LG_BAG_W-1:0] lane_bag_reg     [0:LANES-1];
     reg  [    `LG_ADDR_W-1:0] lane_addr_reg    [0:LANES-1];
     reg  [        ROOM_W-1:0] lane_beats_reg   [0:LANES-1];
@@ -147,7 +150,7 @@ module lg_output (
     // Result engine registers
     reg  [      ENG_W-1:0] eng_state_reg;
     reg  [ `LG_LANE_W-1:0] eng_lane_reg;
-    reg  [  `LG_JOB_W-1:0] eng_job_reg;
+    reg  [      JOB_W-1:0] eng_job_reg;
     reg  [  `LG_BAG_W-1:0] eng_bag_reg;
     reg  [ `LG_ADDR_W-1:0] eng_addr_reg;
     reg  [   `LG_EC_W-1:0] eng_cause_reg;
@@ -162,7 +165,7 @@ module lg_output (
     reg  [            6:0] eng_first_reg;
     reg                    eng_split_reg;
     reg                    eng_second_reg;
-    wire [`LG_QUEUE_W-1:0] eng_queue = eng_job_reg[`LG_JOB_W-1:1];
+    wire [`LG_QUEUE_W-1:0] eng_queue = eng_job_reg[JOB_W-1:1];
 
     // Stream buffer room. A stream bag that will send a packet reserves its
     // beats when it is picked, and each beat taken by the sink gives one back.
@@ -207,7 +210,7 @@ module lg_output (
 
     // Error slot toward the record former
     reg                   slot_valid_reg;
-    reg  [ `LG_JOB_W-1:0] slot_job_reg;
+    reg  [     JOB_W-1:0] slot_job_reg;
     reg  [ `LG_BAG_W-1:0] slot_bag_reg;
     reg  [  `LG_EC_W-1:0] slot_cause_reg;
     reg  [           1:0] slot_resp_reg;
@@ -272,7 +275,7 @@ module lg_output (
     wire cmp_room;
     wire werr_valid;
     wire werr_ready;
-    wire [`LG_JOB_W-1:0] werr_job;
+    wire [JOB_W-1:0] werr_job;
     wire [`LG_BAG_W-1:0] werr_bag;
     wire [1:0] werr_resp;
     wire [`LG_NUM_QUEUES-1:0] pend_q_busy;
@@ -280,12 +283,15 @@ module lg_output (
     // Error record former
     wire record_push;
     wire rec_valid;
-    wire [`LG_JOB_W-1:0] rec_job;
+    wire [JOB_W-1:0] rec_job;
     wire [`LG_ADDR_W-1:0] rec_addr;
     wire [`LG_ER_W-1:0] rec_data;
     wire rec_update;
 
-    lg_output_rec u_rec (
+    lg_output_rec #(
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_rec (
         .clk       (clk),
         .rst_n     (rst_n),
         .job_info  (job_info),
@@ -560,8 +566,7 @@ module lg_output (
         end else begin
             for (l = 0; l < LANES; l = l + 1) begin
                 turn_reg[l] <= (next_bag[lane_job_reg[l]*`LG_BAG_W+:`LG_BAG_W] == lane_bag_reg[l]);
-                if (abort_valid && lane_busy_reg[l] &&
-                    abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]]) begin
+                if (abort_valid && lane_busy_reg[l] && abort_mask[lane_job_reg[l][JOB_W-1:1]]) begin
                     lane_abort_reg[l] <= 1'b1;
                 end
             end
@@ -604,7 +609,10 @@ module lg_output (
         end
     end
 
-    lg_output_resp u_resp (
+    lg_output_resp #(
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_resp (
         .clk             (clk),
         .rst_n           (rst_n),
         .job_valid       (job_valid),
@@ -658,7 +666,7 @@ module lg_output (
         queue_busy = pend_q_busy;
         for (l = 0; l < LANES; l = l + 1) begin
             if (lane_busy_reg[l]) begin
-                queue_busy[lane_job_reg[l][`LG_JOB_W-1:1]] = 1'b1;
+                queue_busy[lane_job_reg[l][JOB_W-1:1]] = 1'b1;
             end
         end
         if (eng_state_reg != ENG_IDLE && eng_state_reg != ENG_SETUP) begin

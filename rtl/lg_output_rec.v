@@ -2,34 +2,37 @@
 
 // Forms 16-byte error records for lanes that ended in error, for results
 // whose write failed and for indices of UPDATE jobs, one record at a time
-module lg_output_rec (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                             slot_valid,
-    output wire                             slot_ready,
-    input  wire [            `LG_JOB_W-1:0] slot_job,
-    input  wire [            `LG_BAG_W-1:0] slot_bag,
-    input  wire [             `LG_EC_W-1:0] slot_cause,
-    input  wire [                      1:0] slot_resp,
-    input  wire [            `LG_POS_W-1:0] slot_pos,
-    input  wire                             werr_valid,
-    output wire                             werr_ready,
-    input  wire [            `LG_JOB_W-1:0] werr_job,
-    input  wire [            `LG_BAG_W-1:0] werr_bag,
-    input  wire [                      1:0] werr_resp,
-    input  wire                             ue_valid,
-    output wire                             ue_ready,
-    input  wire [            `LG_JOB_W-1:0] ue_job,
-    input  wire [            `LG_POS_W-1:0] ue_pos,
-    input  wire [             `LG_EC_W-1:0] ue_cause,
-    input  wire [                      1:0] ue_resp,
-    output wire                             rec_valid,
-    input  wire                             rec_ready,
-    output wire [            `LG_JOB_W-1:0] rec_job,
-    output wire [           `LG_ADDR_W-1:0] rec_addr,
-    output wire [             `LG_ER_W-1:0] rec_data,
-    output wire                             rec_update
+module lg_output_rec #(
+    parameter NUM_JOBS = `LG_NUM_JOBS,
+    parameter JOB_W    = `LG_JOB_W
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                         slot_valid,
+    output wire                         slot_ready,
+    input  wire [            JOB_W-1:0] slot_job,
+    input  wire [        `LG_BAG_W-1:0] slot_bag,
+    input  wire [         `LG_EC_W-1:0] slot_cause,
+    input  wire [                  1:0] slot_resp,
+    input  wire [        `LG_POS_W-1:0] slot_pos,
+    input  wire                         werr_valid,
+    output wire                         werr_ready,
+    input  wire [            JOB_W-1:0] werr_job,
+    input  wire [        `LG_BAG_W-1:0] werr_bag,
+    input  wire [                  1:0] werr_resp,
+    input  wire                         ue_valid,
+    output wire                         ue_ready,
+    input  wire [            JOB_W-1:0] ue_job,
+    input  wire [        `LG_POS_W-1:0] ue_pos,
+    input  wire [         `LG_EC_W-1:0] ue_cause,
+    input  wire [                  1:0] ue_resp,
+    output wire                         rec_valid,
+    input  wire                         rec_ready,
+    output wire [            JOB_W-1:0] rec_job,
+    output wire [       `LG_ADDR_W-1:0] rec_addr,
+    output wire [         `LG_ER_W-1:0] rec_data,
+    output wire                         rec_update
 );
 
     localparam STATE_W = 2;
@@ -39,7 +42,7 @@ module lg_output_rec (
     localparam [STATE_W-1:0] ST_HOLD = 2'd3;
 
     reg [STATE_W-1:0] state_reg;
-    reg [`LG_JOB_W-1:0] job_reg;
+    reg [JOB_W-1:0] job_reg;
     reg [`LG_BAG_W-1:0] bag_reg;
     reg [`LG_EC_W-1:0] cause_reg;
     reg [1:0] resp_reg;
@@ -118,7 +121,7 @@ module lg_output_rec (
         pos_reg,
         8'd0,
         4'd0,
-        job_reg[`LG_JOB_W-1:1],
+        job_reg[JOB_W-1:1],
         6'd0,
         resp_reg,
         {(8 - `LG_EC_W) {1'b0}},

@@ -5,56 +5,59 @@
 // back in order per ID. A result whose write fails is handed on as a WRITE
 // error record, and the pending counts per queue and the next stream bag per
 // job are kept here as well.
-module lg_output_resp (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire [          `LG_NUM_JOBS-1:0] job_valid,
-    input  wire                              result_aw_valid,
-    input  wire [             `LG_JOB_W-1:0] result_aw_job,
-    input  wire [             `LG_BAG_W-1:0] result_aw_bag,
-    input  wire                              result_aw_last,
-    output wire                              result_room,
-    input  wire                              record_aw_valid,
-    input  wire [             `LG_JOB_W-1:0] record_aw_job,
-    input  wire                              record_aw_update,
-    output wire                              record_room,
-    input  wire                              cmp_aw_valid,
-    input  wire [           `LG_QUEUE_W-1:0] cmp_aw_queue,
-    output wire                              cmp_room,
-    input  wire                              work_valid,
-    input  wire [           `LG_QUEUE_W-1:0] work_queue,
-    input  wire                              stream_last,
-    input  wire [             `LG_JOB_W-1:0] stream_job,
-    input  wire                              bag_advance,
-    input  wire [             `LG_JOB_W-1:0] bag_advance_job,
-    input  wire                              m_axi_wr_bvalid,
-    output wire                              m_axi_wr_bready,
-    input  wire [           `LG_WR_ID_W-1:0] m_axi_wr_bid,
-    input  wire [                       1:0] m_axi_wr_bresp,
-    output wire                              werr_valid,
-    input  wire                              werr_ready,
-    output wire [             `LG_JOB_W-1:0] werr_job,
-    output wire [             `LG_BAG_W-1:0] werr_bag,
-    output wire [                       1:0] werr_resp,
-    output wire                              bag_done_valid,
-    output wire [             `LG_JOB_W-1:0] bag_done_job,
-    output wire                              bag_done_err,
-    output wire                              cmp_done_valid,
-    output wire [           `LG_QUEUE_W-1:0] cmp_done_queue,
-    output wire [                       1:0] cmp_done_resp,
-    output wire                              uw_done_valid,
-    output wire [                       1:0] uw_done_resp,
-    output wire                              ue_done_valid,
-    output wire [                       1:0] ue_done_resp,
-    output wire [        `LG_NUM_QUEUES-1:0] pend_q_busy,
-    output wire [`LG_NUM_JOBS*`LG_BAG_W-1:0] next_bag
+module lg_output_resp #(
+    parameter NUM_JOBS = `LG_NUM_JOBS,
+    parameter JOB_W    = `LG_JOB_W
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [          NUM_JOBS-1:0] job_valid,
+    input  wire                          result_aw_valid,
+    input  wire [             JOB_W-1:0] result_aw_job,
+    input  wire [         `LG_BAG_W-1:0] result_aw_bag,
+    input  wire                          result_aw_last,
+    output wire                          result_room,
+    input  wire                          record_aw_valid,
+    input  wire [             JOB_W-1:0] record_aw_job,
+    input  wire                          record_aw_update,
+    output wire                          record_room,
+    input  wire                          cmp_aw_valid,
+    input  wire [       `LG_QUEUE_W-1:0] cmp_aw_queue,
+    output wire                          cmp_room,
+    input  wire                          work_valid,
+    input  wire [       `LG_QUEUE_W-1:0] work_queue,
+    input  wire                          stream_last,
+    input  wire [             JOB_W-1:0] stream_job,
+    input  wire                          bag_advance,
+    input  wire [             JOB_W-1:0] bag_advance_job,
+    input  wire                          m_axi_wr_bvalid,
+    output wire                          m_axi_wr_bready,
+    input  wire [       `LG_WR_ID_W-1:0] m_axi_wr_bid,
+    input  wire [                   1:0] m_axi_wr_bresp,
+    output wire                          werr_valid,
+    input  wire                          werr_ready,
+    output wire [             JOB_W-1:0] werr_job,
+    output wire [         `LG_BAG_W-1:0] werr_bag,
+    output wire [                   1:0] werr_resp,
+    output wire                          bag_done_valid,
+    output wire [             JOB_W-1:0] bag_done_job,
+    output wire                          bag_done_err,
+    output wire                          cmp_done_valid,
+    output wire [       `LG_QUEUE_W-1:0] cmp_done_queue,
+    output wire [                   1:0] cmp_done_resp,
+    output wire                          uw_done_valid,
+    output wire [                   1:0] uw_done_resp,
+    output wire                          ue_done_valid,
+    output wire [                   1:0] ue_done_resp,
+    output wire [    `LG_NUM_QUEUES-1:0] pend_q_busy,
+    output wire [NUM_JOBS*`LG_BAG_W-1:0] next_bag
 );
 
-    localparam JOBS = `LG_NUM_JOBS;
+    localparam JOBS = NUM_JOBS;
     localparam QUEUES = `LG_NUM_QUEUES;
     localparam PEND_W = 8;
-    localparam RB_W = `LG_JOB_W + `LG_BAG_W + 1;
-    localparam WE_W = `LG_JOB_W + `LG_BAG_W + 2;
+    localparam RB_W = JOB_W + `LG_BAG_W + 1;
+    localparam WE_W = JOB_W + `LG_BAG_W + 2;
 
     // Bursts in flight per write ID
     wire                   rb_out_valid;
@@ -62,7 +65,7 @@ module lg_output_resp (
     wire [            4:0] rb_count;
     wire                   rb_pop;
     wire                   eb_out_valid;
-    wire [    `LG_JOB_W:0] eb_out;
+    wire [        JOB_W:0] eb_out;
     wire [            3:0] eb_count;
     wire                   eb_pop;
     wire                   cb_out_valid;
@@ -99,7 +102,7 @@ module lg_output_resp (
 
     // Error records, each marked as a lane's or an UPDATE index's
     lg_fifo #(
-        .WIDTH (`LG_JOB_W + 1),
+        .WIDTH (JOB_W + 1),
         .DEPTH (8),
         .ADDR_W(3)
     ) u_eb_fifo (
@@ -153,14 +156,14 @@ module lg_output_resp (
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign werr_job  = we_out[WE_W-1-:`LG_JOB_W];
+    assign werr_job  = we_out[WE_W-1-:JOB_W];
     assign werr_bag  = we_out[2+:`LG_BAG_W];
     assign werr_resp = we_out[1:0];
 
     // B responses. A stream bag_done waiting in its register holds BREADY low
     // for that cycle, so bag_done never has two sources at once.
     reg                  stream_done_reg;
-    reg  [`LG_JOB_W-1:0] stream_done_job_reg;
+    reg  [    JOB_W-1:0] stream_done_job_reg;
     reg                  result_err_reg;
     reg  [          1:0] result_resp_reg;
 
@@ -168,11 +171,11 @@ module lg_output_resp (
     wire                 b_bad = (m_axi_wr_bresp != `LG_AXI_RESP_OKAY);
     wire                 b_result = b_take && (m_axi_wr_bid == `LG_WID_RESULT) && rb_out_valid;
     wire                 b_any_record = b_take && (m_axi_wr_bid == `LG_WID_ERROR) && eb_out_valid;
-    wire                 b_record = b_any_record && !eb_out[`LG_JOB_W];
-    wire                 b_update_record = b_any_record && eb_out[`LG_JOB_W];
+    wire                 b_record = b_any_record && !eb_out[JOB_W];
+    wire                 b_update_record = b_any_record && eb_out[JOB_W];
     wire                 b_cmp = b_take && (m_axi_wr_bid == `LG_WID_COMPLETION) && cb_out_valid;
     wire                 b_update = b_take && (m_axi_wr_bid == `LG_WID_UPDATE);
-    wire [`LG_JOB_W-1:0] rb_job = rb_out[RB_W-1-:`LG_JOB_W];
+    wire [    JOB_W-1:0] rb_job = rb_out[RB_W-1-:JOB_W];
     wire [`LG_BAG_W-1:0] rb_bag = rb_out[1+:`LG_BAG_W];
     wire                 rb_last = rb_out[0];
     wire                 result_failed = result_err_reg || b_bad;
@@ -202,7 +205,7 @@ module lg_output_resp (
     end
 
     reg                   bag_done_valid_reg;
-    reg [  `LG_JOB_W-1:0] bag_done_job_reg;
+    reg [      JOB_W-1:0] bag_done_job_reg;
     reg                   bag_done_err_reg;
     reg                   cmp_done_valid_reg;
     reg [`LG_QUEUE_W-1:0] cmp_done_queue_reg;
@@ -236,7 +239,7 @@ module lg_output_resp (
         if (result_ok_done) begin
             bag_done_job_reg <= rb_job;
         end else if (b_record) begin
-            bag_done_job_reg <= eb_out[`LG_JOB_W-1:0];
+            bag_done_job_reg <= eb_out[JOB_W-1:0];
         end else begin
             bag_done_job_reg <= stream_done_job_reg;
         end
@@ -261,11 +264,11 @@ module lg_output_resp (
     reg [QUEUES-1:0] pend_busy;
 
     wire inc_aw = result_aw_valid || cmp_aw_valid;
-    wire [`LG_QUEUE_W-1:0] inc_aw_queue = result_aw_valid ? result_aw_job[`LG_JOB_W-1:1] : cmp_aw_queue;
+    wire [`LG_QUEUE_W-1:0] inc_aw_queue = result_aw_valid ? result_aw_job[JOB_W-1:1] : cmp_aw_queue;
     wire dec_b = (b_result && !result_bad_done) || b_record || b_cmp;
-    wire [`LG_QUEUE_W-1:0] dec_b_queue = b_result ? rb_job[`LG_JOB_W-1:1] :
-                                         b_record ? eb_out[`LG_JOB_W-1:1] : cb_out;
-    wire [`LG_QUEUE_W-1:0] dec_stream_queue = stream_job[`LG_JOB_W-1:1];
+    wire [`LG_QUEUE_W-1:0] dec_b_queue = b_result ? rb_job[JOB_W-1:1] :
+                                         b_record ? eb_out[JOB_W-1:1] : cb_out;
+    wire [`LG_QUEUE_W-1:0] dec_stream_queue = stream_job[JOB_W-1:1];
 
     always @(posedge clk) begin : p_pending
         integer q;
@@ -310,7 +313,7 @@ module lg_output_resp (
             for (j = 0; j < JOBS; j = j + 1) begin
                 if (!job_valid[j]) begin
                     next_bag_reg[j] <= {`LG_BAG_W{1'b0}};
-                end else if (bag_advance && (bag_advance_job == j[`LG_JOB_W-1:0])) begin
+                end else if (bag_advance && (bag_advance_job == j[JOB_W-1:0])) begin
                     next_bag_reg[j] <= next_bag_reg[j] + 1'b1;
                 end
             end
