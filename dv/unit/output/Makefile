@@ -10,7 +10,8 @@ RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl
            $(ROOT)/rtl/lg_output_resp.v $(ROOT)/rtl/lg_output_stream.v $(ROOT)/rtl/lg_output_write.v \
            $(ROOT)/rtl/lg_output.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
-CHECKERS := $(ROOT)/dv/checkers/lg_output_chk.sv $(ROOT)/dv/checkers/lg_output_stream_chk.sv
+CHECKERS := $(ROOT)/dv/checkers/lg_output_chk.sv $(ROOT)/dv/checkers/lg_output_stream_chk.sv \
+            $(ROOT)/dv/checkers/lg_output_abort_sva.sv
 
 .PHONY: build test vectors clean
 

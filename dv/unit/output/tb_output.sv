@@ -757,3 +757,17 @@ bind lg_output_stream lg_output_stream_chk #(
     .read_valid(read_valid_reg),
     .out_ready (out_ready)
 );
+
+bind lg_output lg_output_abort_sva #(
+    .JobW(JOB_W)
+) u_abort_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort_valid  (abort_valid),
+    .abort_mask   (abort_mask),
+    .output_q_busy(output_q_busy),
+    .lane_busy    (lane_busy_reg),
+    .lane_job     (lane_job_reg),
+    .free_valid   (lane_free_valid_reg),
+    .free_lane    (lane_free_lane_reg)
+);
