@@ -1,29 +1,24 @@
-# lg_output abort progress with 4 jobs (queues 0 and 1) on lanes 0 and 1.
-# Queue 0 is aborted once at a free time, and the task checks its bound for
-# every abort time up to its depth less the bound.
-# bmc: bound 40 cycles, depth 56.
-# cover: an abort that meets work in flight, depth 24.
+# lg_output abort reachability with 4 jobs (queues 0 and 1) on lanes 0 and 1:
+# queue 0's abort meets its lanes, its results and work of queue 1, depth 24.
+# The bounded progress check is in lg_output_abort_full.sby.
 [tasks]
-bmc
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 64
-cover: mode cover
-cover: depth 24
+mode cover
+depth 24
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-bmc: read_slang -I . -G ABORT_BOUND=48 --top lg_output_abort_formal lg_fifo.v lg_rr_arb.v lg_skid.v lg_ram_1r1w.v lg_fp_fp32_to_bf16.v lg_output_addr.v lg_output_pack.v lg_output_rec.v lg_output_resp.v lg_output_stream.v lg_output_write.v lg_output.v lg_output_abort_formal.sv
-cover: read_slang -I . --top lg_output_abort_formal lg_fifo.v lg_rr_arb.v lg_skid.v lg_ram_1r1w.v lg_fp_fp32_to_bf16.v lg_output_addr.v lg_output_pack.v lg_output_rec.v lg_output_resp.v lg_output_stream.v lg_output_write.v lg_output.v lg_output_abort_formal.sv
+read_slang -I . --top lg_output_abort_formal lg_fifo.v lg_rr_arb.v lg_skid.v lg_ram_1r1w.v lg_fp_fp32_to_bf16.v lg_output_addr.v lg_output_pack.v lg_output_rec.v lg_output_resp.v lg_output_stream.v lg_output_write.v lg_output.v lg_output_abort_formal.sv
 prep -top lg_output_abort_formal
 setundef -zero
 flatten
 opt_clean
+peepopt
+opt -fast
 memory_map
 opt -fast
 techmap t:$shiftx t:$shift
