@@ -3,15 +3,18 @@
 # cycles for every abort time up to cycle 16 (depth 64). It is kept out of
 # make formal because abc bmc3 has not decided its first checked step (50)
 # within 6 minutes.
+[tasks]
+bmc
+
 [options]
-mode bmc
-depth 64
+bmc: mode bmc
+bmc: depth 64
 
 [engines]
-abc bmc3
+bmc: abc bmc3
 
 [script]
-read_slang -I . -G ABORT_BOUND=48 --top lg_output_abort_formal lg_fifo.v lg_rr_arb.v lg_skid.v lg_ram_1r1w.v lg_fp_fp32_to_bf16.v lg_output_addr.v lg_output_pack.v lg_output_rec.v lg_output_resp.v lg_output_stream.v lg_output_write.v lg_output.v lg_output_abort_formal.sv
+bmc: read_slang -I . -G ABORT_BOUND=48 --top lg_output_abort_formal lg_fifo.v lg_rr_arb.v lg_skid.v lg_ram_1r1w.v lg_fp_fp32_to_bf16.v lg_output_addr.v lg_output_pack.v lg_output_rec.v lg_output_resp.v lg_output_stream.v lg_output_write.v lg_output.v lg_output_abort_formal.sv
 prep -top lg_output_abort_formal
 setundef -zero
 flatten
