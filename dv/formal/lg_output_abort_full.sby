@@ -1,20 +1,28 @@
-# lg_output abort progress with 4 jobs (queues 0 and 1) on lanes 0 and 1.
-# Queue 0 is aborted once at a free time, and the task checks a bound of 48
-# cycles for every abort time up to cycle 16 (depth 64). It is kept out of
-# make formal because abc bmc3 has not decided its first checked step (50)
-# within 6 minutes.
+# lg_output abort progress with 4 jobs (queues 0 and 1) on lanes 0 and 1,
+# with queue 0 aborted once at a free time. Both tasks run outside make
+# formal because each takes longer than its share of the CI run.
+# bmc: a bound of 48 cycles for every abort time up to cycle 16, depth 64.
+# abc bmc3 has not decided its first checked step (50) within 6 minutes.
+# cover: the abort meets lanes of both queues (step 3), a result of queue 0
+# waiting for its response (step 7) and work still held 16 cycles after it
+# (step 19), depth 24, 8.5 minutes on a loaded machine.
 [tasks]
 bmc
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 64
+cover: mode cover
+cover: depth 24
 
 [engines]
 bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 bmc: read_slang -I . -G ABORT_BOUND=48 --top lg_output_abort_formal lg_fifo.v lg_rr_arb.v lg_skid.v lg_ram_1r1w.v lg_fp_fp32_to_bf16.v lg_output_addr.v lg_output_pack.v lg_output_rec.v lg_output_resp.v lg_output_stream.v lg_output_write.v lg_output.v lg_output_abort_formal.sv
+cover: read_slang -I . --top lg_output_abort_formal lg_fifo.v lg_rr_arb.v lg_skid.v lg_ram_1r1w.v lg_fp_fp32_to_bf16.v lg_output_addr.v lg_output_pack.v lg_output_rec.v lg_output_resp.v lg_output_stream.v lg_output_write.v lg_output.v lg_output_abort_formal.sv
 prep -top lg_output_abort_formal
 setundef -zero
 flatten
