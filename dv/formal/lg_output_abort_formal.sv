@@ -10,8 +10,7 @@ module lg_output_abort_formal #(
     parameter MEM_BOUND   = 2,
     parameter SINK_BOUND  = 2,
     parameter DONE_BOUND  = 4,
-    parameter ABORT_BOUND = 64,
-    parameter UPDATES     = 1
+    parameter ABORT_BOUND = 64
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -332,7 +331,6 @@ module lg_output_abort_formal #(
         assume (!((aborted || abort) && frm_job[1] == 1'b0));
       end
       if (ro_valid) assume (reading);
-      if (UPDATES == 0) assume (!uw_valid && !ue_valid);
       if (cmp_valid && !last_cmp_valid && (aborted || abort)) assume (cmp_queue_low);
       if (wready) assume (aw_count != 4'd0);
       if (bvalid) assume (b_owed[bid_low] != 4'd0);
