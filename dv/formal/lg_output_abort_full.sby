@@ -2,8 +2,8 @@
 # with queue 0 aborted once at a free time. Both tasks run outside make
 # formal because each takes longer than its share of the CI run.
 # bmc: a bound of 48 cycles for every abort time up to cycle 16, depth 64.
-# abc bmc3 has not decided step 50, the first at which the abort can meet a
-# bag of queue 0, within 6 minutes.
+# abc bmc3 has not decided step 50, the first at which the bound is checked,
+# within 6 minutes.
 # cover: the abort meets lanes of both queues (step 3), a result of queue 0
 # waiting for its response (step 7) and work still held 16 cycles after it
 # (step 19), depth 24, 8.5 minutes on a loaded machine.
