@@ -1,12 +1,17 @@
 `include "lg_defines.vh"
 
-module lg_assemble (
+module lg_assemble #(
+    parameter NUM_JOBS  = `LG_NUM_JOBS,
+    parameter JOB_W     = `LG_JOB_W,
+    parameter WIN_SLOTS = `LG_WIN_SLOTS,
+    parameter WIN_W     = `LG_WIN_W
+) (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      abort_valid,
     input  wire [                `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [                `LG_NUM_QUEUES-1:0] assemble_q_busy,
-    input  wire [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire [             NUM_JOBS*`LG_JI_W-1:0] job_info,
     input  wire [               `LG_NUM_ENTRIES-1:0] entry_orphan,
     input  wire [               `LG_NUM_ENTRIES-1:0] entry_nofill,
     input  wire                                      l0_valid,
@@ -49,7 +54,7 @@ module lg_assemble (
     output wire [                   `LG_ENTRY_W-1:0] dd_entry,
     input  wire                                      win_valid,
     input  wire [                    `LG_LANE_W-1:0] win_lane,
-    input  wire [                     `LG_WIN_W-1:0] win_slot,
+    input  wire [                         WIN_W-1:0] win_slot,
     input  wire                                      win_end,
     input  wire [                              31:0] win_weight,
     input  wire [                               5:0] win_offset,
@@ -60,11 +65,11 @@ module lg_assemble (
     input  wire                                      ul_valid,
     input  wire                                      ul_ready,
     input  wire [                   `LG_USLOT_W-1:0] ul_slot,
-    input  wire [                     `LG_JOB_W-1:0] ul_job,
+    input  wire [                         JOB_W-1:0] ul_job,
     input  wire [                     `LG_ROW_W-1:0] ul_row,
     input  wire                                      frm_valid,
     input  wire [                    `LG_LANE_W-1:0] frm_lane,
-    input  wire [                     `LG_JOB_W-1:0] frm_job,
+    input  wire [                         JOB_W-1:0] frm_job,
     input  wire                                      frm_bank,
     input  wire [                     `LG_BAG_W-1:0] frm_bag,
     output wire [                 `LG_NUM_LANES-1:0] win_retire,
@@ -73,7 +78,7 @@ module lg_assemble (
     output wire                                      dl_valid,
     input  wire                                      dl_ready,
     output wire [                    `LG_LANE_W-1:0] dl_lane,
-    output wire [                     `LG_JOB_W-1:0] dl_job,
+    output wire [                         JOB_W-1:0] dl_job,
     output wire                                      dl_update,
     output wire [                   `LG_USLOT_W-1:0] dl_uslot,
     output wire [                   `LG_GROUP_W-1:0] dl_group,
@@ -107,8 +112,8 @@ module lg_assemble (
     wire                     update_ready;
     wire [              1:0] sel_kind;
     wire [   `LG_LANE_W-1:0] sel_lane;
-    wire [    `LG_WIN_W-1:0] sel_slot;
-    wire [    `LG_JOB_W-1:0] sel_job;
+    wire [        WIN_W-1:0] sel_slot;
+    wire [        JOB_W-1:0] sel_job;
     wire [    `LG_FMT_W-1:0] sel_fmt;
     wire [    `LG_DIM_W-1:0] sel_dim;
     wire                     sel_first;
@@ -127,7 +132,7 @@ module lg_assemble (
     wire                     stale_ready;
     wire [  `LG_ENTRY_W-1:0] stale_entry;
     wire [   `LG_LANE_W-1:0] done_lane;
-    wire [    `LG_WIN_W-1:0] done_slot;
+    wire [        WIN_W-1:0] done_slot;
 
     lg_assemble_land u_land (
         .clk         (clk),
@@ -169,7 +174,12 @@ module lg_assemble (
         .bank_rd_data(bank_rd_data)
     );
 
-    lg_assemble_window u_window (
+    lg_assemble_window #(
+        .NUM_JOBS (NUM_JOBS),
+        .JOB_W    (JOB_W),
+        .WIN_SLOTS(WIN_SLOTS),
+        .WIN_W    (WIN_W)
+    ) u_window (
         .clk            (clk),
         .rst_n          (rst_n),
         .abort_valid    (abort_valid),
@@ -238,7 +248,10 @@ module lg_assemble (
         .done_slot      (done_slot)
     );
 
-    lg_assemble_deliver u_deliver (
+    lg_assemble_deliver #(
+        .JOB_W(JOB_W),
+        .WIN_W(WIN_W)
+    ) u_deliver (
         .clk          (clk),
         .rst_n        (rst_n),
         .sel_valid    (sel_valid),

@@ -8,7 +8,10 @@
 // realigns them. A chunk leaves on dl_* two pipeline advances after issue.
 // A ninth context carries update rows, which lg_reduce never sees, so neither
 // acc_busy nor the spacing rule applies to it.
-module lg_assemble_deliver (
+module lg_assemble_deliver #(
+    parameter JOB_W = `LG_JOB_W,
+    parameter WIN_W = `LG_WIN_W
+) (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      sel_valid,
@@ -16,8 +19,8 @@ module lg_assemble_deliver (
     input  wire [                   `LG_USLOT_W-1:0] sel_uslot,
     input  wire [                               1:0] sel_kind,
     input  wire [                    `LG_LANE_W-1:0] sel_lane,
-    input  wire [                     `LG_WIN_W-1:0] sel_slot,
-    input  wire [                     `LG_JOB_W-1:0] sel_job,
+    input  wire [                         WIN_W-1:0] sel_slot,
+    input  wire [                         JOB_W-1:0] sel_job,
     input  wire [                     `LG_FMT_W-1:0] sel_fmt,
     input  wire [                     `LG_DIM_W-1:0] sel_dim,
     input  wire                                      sel_first,
@@ -36,14 +39,14 @@ module lg_assemble_deliver (
     input  wire [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy,
     output wire                                      done_valid,
     output wire [                    `LG_LANE_W-1:0] done_lane,
-    output wire [                     `LG_WIN_W-1:0] done_slot,
+    output wire [                         WIN_W-1:0] done_slot,
     output wire [                               7:0] bank_rd_en,
     output wire [                           8*7-1:0] bank_rd_row,
     input  wire [                  8*`LG_DATA_W-1:0] bank_rd_data,
     output wire                                      dl_valid,
     input  wire                                      dl_ready,
     output wire [                    `LG_LANE_W-1:0] dl_lane,
-    output wire [                     `LG_JOB_W-1:0] dl_job,
+    output wire [                         JOB_W-1:0] dl_job,
     output wire                                      dl_update,
     output wire [                   `LG_USLOT_W-1:0] dl_uslot,
     output wire [                   `LG_GROUP_W-1:0] dl_group,
@@ -104,8 +107,8 @@ module lg_assemble_deliver (
     reg                        s1_valid_reg;
     reg     [             1:0] s1_kind_reg;
     reg     [       CTX_W-1:0] s1_ctx_reg;
-    reg     [   `LG_WIN_W-1:0] s1_slot_reg;
-    reg     [   `LG_JOB_W-1:0] s1_job_reg;
+    reg     [       WIN_W-1:0] s1_slot_reg;
+    reg     [       JOB_W-1:0] s1_job_reg;
     reg     [   `LG_FMT_W-1:0] s1_fmt_reg;
     reg     [   `LG_DIM_W-1:0] s1_dim_reg;
     reg                        s1_first_reg;
@@ -125,18 +128,18 @@ module lg_assemble_deliver (
 
     always @(posedge clk) begin
         if (sel_valid) begin
-            s1_kind_reg <= sel_kind;
-            s1_ctx_reg <= sel_update ? UPDATE_CTX : {1'b0, sel_lane};
-            s1_slot_reg <= sel_update ? {{(`LG_WIN_W - `LG_USLOT_W) {1'b0}}, sel_uslot} : sel_slot;
-            s1_job_reg <= sel_job;
-            s1_fmt_reg <= sel_fmt;
-            s1_dim_reg <= sel_dim;
-            s1_first_reg <= sel_first;
+            s1_kind_reg      <= sel_kind;
+            s1_ctx_reg       <= sel_update ? UPDATE_CTX : {1'b0, sel_lane};
+            s1_slot_reg      <= sel_update ? {{(WIN_W - `LG_USLOT_W) {1'b0}}, sel_uslot} : sel_slot;
+            s1_job_reg       <= sel_job;
+            s1_fmt_reg       <= sel_fmt;
+            s1_dim_reg       <= sel_dim;
+            s1_first_reg     <= sel_first;
             s1_has_entry_reg <= sel_has_entry;
-            s1_count_reg <= sel_count;
-            s1_cause_reg <= sel_cause;
-            s1_resp_reg <= sel_resp;
-            s1_pos_reg <= sel_pos;
+            s1_count_reg     <= sel_count;
+            s1_cause_reg     <= sel_cause;
+            s1_resp_reg      <= sel_resp;
+            s1_pos_reg       <= sel_pos;
         end
     end
 
@@ -164,8 +167,8 @@ module lg_assemble_deliver (
     reg [NUM_CTX-1:0] ctx_has_entry_reg;
     reg [NUM_CTX-1:0] ctx_fp32_reg;
     reg [1:0] ctx_kind_reg[0:NUM_CTX-1];
-    reg [`LG_WIN_W-1:0] ctx_slot_reg[0:NUM_CTX-1];
-    reg [`LG_JOB_W-1:0] ctx_job_reg[0:NUM_CTX-1];
+    reg [WIN_W-1:0] ctx_slot_reg[0:NUM_CTX-1];
+    reg [JOB_W-1:0] ctx_job_reg[0:NUM_CTX-1];
     reg [`LG_FMT_W-1:0] ctx_fmt_reg[0:NUM_CTX-1];
     reg [`LG_ENTRY_W-1:0] ctx_entry_reg[0:NUM_CTX-1];
     reg [31:0] ctx_weight_reg[0:NUM_CTX-1];
@@ -391,8 +394,8 @@ module lg_assemble_deliver (
     reg                    s3_valid_reg;
     reg [             1:0] s3_kind_reg;
     reg [       CTX_W-1:0] s3_lane_reg;
-    reg [   `LG_WIN_W-1:0] s3_slot_reg;
-    reg [   `LG_JOB_W-1:0] s3_job_reg;
+    reg [       WIN_W-1:0] s3_slot_reg;
+    reg [       JOB_W-1:0] s3_job_reg;
     reg [   `LG_FMT_W-1:0] s3_fmt_reg;
     reg                    s3_first_reg;
     reg                    s3_last_reg;
@@ -470,7 +473,7 @@ module lg_assemble_deliver (
 
     // Output
     reg [`LG_LANE_W-1:0] dl_lane_reg;
-    reg [`LG_JOB_W-1:0] dl_job_reg;
+    reg [JOB_W-1:0] dl_job_reg;
     reg dl_update_reg;
     reg [`LG_USLOT_W-1:0] dl_uslot_reg;
     reg [`LG_GROUP_W-1:0] dl_group_reg;

@@ -10,73 +10,78 @@
 // lanes for the update context in delivery. A walked waiter of a draining lane
 // or of a bank its lane has left never touches a slot and goes straight to a
 // small drop FIFO, which gives its dd.
-module lg_assemble_window (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             abort_valid,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
-    output wire [       `LG_NUM_QUEUES-1:0] assemble_q_busy,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                             frm_valid,
-    input  wire [           `LG_LANE_W-1:0] frm_lane,
-    input  wire [            `LG_JOB_W-1:0] frm_job,
-    input  wire                             frm_bank,
-    input  wire                             win_valid,
-    input  wire [           `LG_LANE_W-1:0] win_lane,
-    input  wire [            `LG_WIN_W-1:0] win_slot,
-    input  wire                             win_end,
-    input  wire [                     31:0] win_weight,
-    input  wire [                      5:0] win_offset,
-    input  wire [         `LG_BAGLEN_W-1:0] win_count,
-    input  wire [             `LG_EC_W-1:0] win_cause,
-    input  wire [                      1:0] win_resp,
-    input  wire [            `LG_POS_W-1:0] win_pos,
-    input  wire                             ul_valid,
-    input  wire                             ul_ready,
-    input  wire [          `LG_USLOT_W-1:0] ul_slot,
-    input  wire [            `LG_JOB_W-1:0] ul_job,
-    input  wire [                      5:0] ul_row_low,
-    input  wire                             wk_valid,
-    output wire                             wk_ready,
-    input  wire [         `LG_WAITER_W-1:0] wk_waiter,
-    input  wire [          `LG_ENTRY_W-1:0] wk_entry,
-    input  wire [          `LG_CHUNK_W-1:0] wk_chunk,
-    input  wire                             wk_error,
-    input  wire [                      1:0] wk_resp,
-    output wire [        `LG_NUM_LANES-1:0] win_retire,
-    output wire [        `LG_NUM_LANES-1:0] lane_stop,
-    output wire [      2*`LG_NUM_LANES-1:0] lane_bank_idle,
-    input  wire                             out_valid,
-    input  wire [           `LG_LANE_W-1:0] out_lane,
-    input  wire                             out_update,
-    input  wire [        `LG_NUM_LANES-1:0] lane_ready,
-    input  wire                             update_ready,
-    output wire                             sel_valid,
-    output wire                             sel_update,
-    output wire [          `LG_USLOT_W-1:0] sel_uslot,
-    output wire [                      1:0] sel_kind,
-    output wire [           `LG_LANE_W-1:0] sel_lane,
-    output wire [            `LG_WIN_W-1:0] sel_slot,
-    output wire                             drop_valid,
-    input  wire                             drop_ready,
-    output wire [          `LG_ENTRY_W-1:0] drop_entry,
-    output wire [            `LG_JOB_W-1:0] sel_job,
-    output wire [            `LG_FMT_W-1:0] sel_fmt,
-    output wire [            `LG_DIM_W-1:0] sel_dim,
-    output wire                             sel_first,
-    output wire                             sel_has_entry,
-    output wire [         `LG_BAGLEN_W-1:0] sel_count,
-    output wire [             `LG_EC_W-1:0] sel_cause,
-    output wire [                      1:0] sel_resp,
-    output wire [            `LG_POS_W-1:0] sel_pos,
-    output wire [          `LG_ENTRY_W-1:0] slot_entry,
-    output wire [          `LG_CHUNK_W-1:0] slot_chunk,
-    output wire [                      1:0] slot_resp,
-    output wire [                     31:0] slot_weight,
-    output wire [                      5:0] slot_offset,
-    input  wire                             done_valid,
-    input  wire [           `LG_LANE_W-1:0] done_lane,
-    input  wire [            `LG_WIN_W-1:0] done_slot
+module lg_assemble_window #(
+    parameter NUM_JOBS  = `LG_NUM_JOBS,
+    parameter JOB_W     = `LG_JOB_W,
+    parameter WIN_SLOTS = `LG_WIN_SLOTS,
+    parameter WIN_W     = `LG_WIN_W
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         abort_valid,
+    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
+    output wire [   `LG_NUM_QUEUES-1:0] assemble_q_busy,
+    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                         frm_valid,
+    input  wire [       `LG_LANE_W-1:0] frm_lane,
+    input  wire [            JOB_W-1:0] frm_job,
+    input  wire                         frm_bank,
+    input  wire                         win_valid,
+    input  wire [       `LG_LANE_W-1:0] win_lane,
+    input  wire [            WIN_W-1:0] win_slot,
+    input  wire                         win_end,
+    input  wire [                 31:0] win_weight,
+    input  wire [                  5:0] win_offset,
+    input  wire [     `LG_BAGLEN_W-1:0] win_count,
+    input  wire [         `LG_EC_W-1:0] win_cause,
+    input  wire [                  1:0] win_resp,
+    input  wire [        `LG_POS_W-1:0] win_pos,
+    input  wire                         ul_valid,
+    input  wire                         ul_ready,
+    input  wire [      `LG_USLOT_W-1:0] ul_slot,
+    input  wire [            JOB_W-1:0] ul_job,
+    input  wire [                  5:0] ul_row_low,
+    input  wire                         wk_valid,
+    output wire                         wk_ready,
+    input  wire [     `LG_WAITER_W-1:0] wk_waiter,
+    input  wire [      `LG_ENTRY_W-1:0] wk_entry,
+    input  wire [      `LG_CHUNK_W-1:0] wk_chunk,
+    input  wire                         wk_error,
+    input  wire [                  1:0] wk_resp,
+    output wire [    `LG_NUM_LANES-1:0] win_retire,
+    output wire [    `LG_NUM_LANES-1:0] lane_stop,
+    output wire [  2*`LG_NUM_LANES-1:0] lane_bank_idle,
+    input  wire                         out_valid,
+    input  wire [       `LG_LANE_W-1:0] out_lane,
+    input  wire                         out_update,
+    input  wire [    `LG_NUM_LANES-1:0] lane_ready,
+    input  wire                         update_ready,
+    output wire                         sel_valid,
+    output wire                         sel_update,
+    output wire [      `LG_USLOT_W-1:0] sel_uslot,
+    output wire [                  1:0] sel_kind,
+    output wire [       `LG_LANE_W-1:0] sel_lane,
+    output wire [            WIN_W-1:0] sel_slot,
+    output wire                         drop_valid,
+    input  wire                         drop_ready,
+    output wire [      `LG_ENTRY_W-1:0] drop_entry,
+    output wire [            JOB_W-1:0] sel_job,
+    output wire [        `LG_FMT_W-1:0] sel_fmt,
+    output wire [        `LG_DIM_W-1:0] sel_dim,
+    output wire                         sel_first,
+    output wire                         sel_has_entry,
+    output wire [     `LG_BAGLEN_W-1:0] sel_count,
+    output wire [         `LG_EC_W-1:0] sel_cause,
+    output wire [                  1:0] sel_resp,
+    output wire [        `LG_POS_W-1:0] sel_pos,
+    output wire [      `LG_ENTRY_W-1:0] slot_entry,
+    output wire [      `LG_CHUNK_W-1:0] slot_chunk,
+    output wire [                  1:0] slot_resp,
+    output wire [                 31:0] slot_weight,
+    output wire [                  5:0] slot_offset,
+    input  wire                         done_valid,
+    input  wire [       `LG_LANE_W-1:0] done_lane,
+    input  wire [            WIN_W-1:0] done_slot
 );
 
     // Slot states
@@ -94,16 +99,16 @@ module lg_assemble_window (
     localparam KIND_ERROR = 2'd2;
     localparam KIND_DROP = 2'd3;
 
-    localparam NUM_SLOTS = `LG_NUM_LANES * `LG_WIN_SLOTS;
-    localparam SLOT_ID_W = `LG_LANE_W + `LG_WIN_W;
-    localparam COUNT_W = `LG_WIN_W + 1;
+    localparam NUM_SLOTS = `LG_NUM_LANES * WIN_SLOTS;
+    localparam SLOT_ID_W = `LG_LANE_W + WIN_W;
+    localparam COUNT_W = WIN_W + 1;
 
     integer                     i;
 
     wire    [  3*NUM_SLOTS-1:0] slot_state;
 
     // Lane registers
-    reg     [    `LG_JOB_W-1:0] lane_job_reg                        [0:`LG_NUM_LANES-1];
+    reg     [        JOB_W-1:0] lane_job_reg                        [0:`LG_NUM_LANES-1];
     reg     [    `LG_FMT_W-1:0] lane_fmt_reg                        [0:`LG_NUM_LANES-1];
     reg     [    `LG_DIM_W-1:0] lane_dim_reg                        [0:`LG_NUM_LANES-1];
     reg     [`LG_NUM_LANES-1:0] lane_relaxed_reg;
@@ -112,12 +117,12 @@ module lg_assemble_window (
     reg     [`LG_NUM_LANES-1:0] lane_stop_reg;
     reg     [`LG_NUM_LANES-1:0] lane_first_reg;
     reg     [`LG_NUM_LANES-1:0] lane_end_valid_reg;
-    reg     [    `LG_WIN_W-1:0] lane_head_reg                       [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] lane_next_reg                       [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] lane_head_reg                       [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] lane_next_reg                       [0:`LG_NUM_LANES-1];
     reg     [      COUNT_W-1:0] lane_pending_reg                    [0:`LG_NUM_LANES-1];
     reg     [      COUNT_W-1:0] lane_count_reg                      [0:`LG_NUM_LANES-1];
     reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg                    [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] lane_end_slot_reg                   [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] lane_end_slot_reg                   [0:`LG_NUM_LANES-1];
     reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg                  [0:`LG_NUM_LANES-1];
     reg     [     `LG_EC_W-1:0] lane_end_cause_reg                  [0:`LG_NUM_LANES-1];
     reg     [              1:0] lane_end_resp_reg                   [0:`LG_NUM_LANES-1];
@@ -126,7 +131,7 @@ module lg_assemble_window (
     // Per-lane candidates, registered
     reg     [`LG_NUM_LANES-1:0] cand_valid_reg;
     reg     [              1:0] cand_kind_reg                       [0:`LG_NUM_LANES-1];
-    reg     [    `LG_WIN_W-1:0] cand_slot_reg                       [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] cand_slot_reg                       [0:`LG_NUM_LANES-1];
     reg     [`LG_NUM_LANES-1:0] cand_pending_reg;
     wire    [`LG_NUM_LANES-1:0] lane_retire;
 
@@ -156,8 +161,8 @@ module lg_assemble_window (
     wire update_in_ready;
     wire wk_update = wk_waiter[`LG_WAITER_W-1];
     wire [`LG_LANE_W-1:0] wk_lane = wk_waiter[`LG_WAITER_W-2-:`LG_LANE_W];
-    wire wk_bank = wk_waiter[`LG_WIN_W];
-    wire [SLOT_ID_W-1:0] wk_id = {wk_lane, wk_waiter[`LG_WIN_W-1:0]};
+    wire wk_bank = wk_waiter[WIN_W];
+    wire [SLOT_ID_W-1:0] wk_id = {wk_lane, wk_waiter[WIN_W-1:0]};
     wire wk_framed = frm_valid && frm_lane == wk_lane;
     wire wk_left = lane_drop_reg[wk_lane] || wk_bank != lane_bank_reg[wk_lane] || wk_framed;
     wire wk_take = wk_valid && (wk_update ? update_in_ready : drop_room_reg);
@@ -208,9 +213,9 @@ module lg_assemble_window (
 
     reg ul_take_reg;
     reg [`LG_USLOT_W-1:0] ul_slot_reg;
-    reg [`LG_JOB_W-1:0] ul_job_reg;
+    reg [JOB_W-1:0] ul_job_reg;
     reg [5:0] ul_row_reg;
-    reg [`LG_JOB_W-1:0] upd_job_reg[0:`LG_NUM_USLOTS-1];
+    reg [JOB_W-1:0] upd_job_reg[0:`LG_NUM_USLOTS-1];
     reg [5:0] upd_offset_reg[0:`LG_NUM_USLOTS-1];
 
     wire [5:0] ul_base = job_info[ul_job_reg*`LG_JI_W+`LG_JI_TBL_BASE+:6];
@@ -258,7 +263,7 @@ module lg_assemble_window (
     wire [`LG_CHUNK_W-1:0] head_chunk = update_head[2+1+`LG_CHUNK_W-1-:`LG_CHUNK_W];
     wire                   head_error = update_head[2];
     wire [            1:0] head_resp = update_head[1:0];
-    wire [  `LG_JOB_W-1:0] head_job = upd_job_reg[head_uslot];
+    wire [      JOB_W-1:0] head_job = upd_job_reg[head_uslot];
 
     // Update rows and lane rows take turns when both wait, so neither starves
     reg                    update_turn_reg;
@@ -366,7 +371,7 @@ module lg_assemble_window (
                     state_reg <= ST_BUSY;
                 end else if (done_valid && done_id == ID) begin
                     state_reg <= ST_DONE;
-                end else if (lane_retire[n/`LG_WIN_SLOTS] && lane_head_reg[n/`LG_WIN_SLOTS] == ID[`LG_WIN_W-1:0]) begin
+                end else if (lane_retire[n/WIN_SLOTS] && lane_head_reg[n/WIN_SLOTS] == ID[WIN_W-1:0]) begin
                     state_reg <= ST_EMPTY;
                 end
             end
@@ -377,56 +382,56 @@ module lg_assemble_window (
 
     // Lanes
     wire [`LG_NUM_QUEUES-1:0] lane_queue_busy[0:`LG_NUM_LANES-1];
-    wire [`LG_QUEUE_W-1:0] frm_queue = frm_job[`LG_JOB_W-1:1];
+    wire [`LG_QUEUE_W-1:0] frm_queue = frm_job[JOB_W-1:1];
     wire frm_aborted = abort_valid && abort_mask[frm_queue];
 
     genvar l;
     generate
         for (l = 0; l < `LG_NUM_LANES; l = l + 1) begin : g_lane
-            wire [`LG_WIN_SLOTS-1:0] ready_vec;
-            wire [`LG_WIN_SLOTS-1:0] error_vec;
-            wire [`LG_WIN_SLOTS-1:0] end_vec;
-            wire [`LG_WIN_SLOTS-1:0] busy_vec;
+            wire [WIN_SLOTS-1:0] ready_vec;
+            wire [WIN_SLOTS-1:0] error_vec;
+            wire [WIN_SLOTS-1:0] end_vec;
+            wire [WIN_SLOTS-1:0] busy_vec;
 
             genvar s;
-            for (s = 0; s < `LG_WIN_SLOTS; s = s + 1) begin : g_slot
-                assign ready_vec[s] = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_READY;
-                assign error_vec[s] = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_ERROR;
-                assign end_vec[s]   = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_END;
-                assign busy_vec[s]  = slot_state[3*(l*`LG_WIN_SLOTS+s)+:3] == ST_BUSY;
+            for (s = 0; s < WIN_SLOTS; s = s + 1) begin : g_slot
+                assign ready_vec[s] = slot_state[3*(l*WIN_SLOTS+s)+:3] == ST_READY;
+                assign error_vec[s] = slot_state[3*(l*WIN_SLOTS+s)+:3] == ST_ERROR;
+                assign end_vec[s]   = slot_state[3*(l*WIN_SLOTS+s)+:3] == ST_END;
+                assign busy_vec[s]  = slot_state[3*(l*WIN_SLOTS+s)+:3] == ST_BUSY;
             end
 
             // Oldest candidate from the head
-            wire [`LG_WIN_SLOTS-1:0] search_vec = lane_drop_reg[l] ? (ready_vec | error_vec | end_vec)
+            wire [WIN_SLOTS-1:0] search_vec = lane_drop_reg[l] ? (ready_vec | error_vec | end_vec)
                                                                     : (ready_vec | error_vec);
-            wire [2*`LG_WIN_SLOTS-1:0] search_twice = {search_vec, search_vec} >> lane_head_reg[l];
-            wire [2*`LG_WIN_SLOTS-1:0] error_twice = {error_vec, error_vec} >> lane_head_reg[l];
-            wire [2*`LG_WIN_SLOTS-1:0] end_twice = {end_vec, end_vec} >> lane_head_reg[l];
-            reg [`LG_WIN_W-1:0] search_offset;
+            wire [2*WIN_SLOTS-1:0] search_twice = {search_vec, search_vec} >> lane_head_reg[l];
+            wire [2*WIN_SLOTS-1:0] error_twice = {error_vec, error_vec} >> lane_head_reg[l];
+            wire [2*WIN_SLOTS-1:0] end_twice = {end_vec, end_vec} >> lane_head_reg[l];
+            reg [WIN_W-1:0] search_offset;
             reg search_found;
 
             always @(*) begin
-                search_offset = {`LG_WIN_W{1'b0}};
+                search_offset = {WIN_W{1'b0}};
                 search_found  = 1'b0;
-                for (i = `LG_WIN_SLOTS - 1; i >= 0; i = i - 1) begin
+                for (i = WIN_SLOTS - 1; i >= 0; i = i - 1) begin
                     if (search_twice[i]) begin
-                        search_offset = i[`LG_WIN_W-1:0];
+                        search_offset = i[WIN_W-1:0];
                         search_found  = 1'b1;
                     end
                 end
             end
 
-            wire [`LG_WIN_W-1:0] oldest_slot = lane_head_reg[l] + search_offset;
-            wire oldest_error = error_twice[{1'b0, search_offset}];
-            wire oldest_end = end_twice[{1'b0, search_offset}];
-            wire [3*`LG_WIN_SLOTS-1:0] lane_states = slot_state[3*l*`LG_WIN_SLOTS+:3*`LG_WIN_SLOTS];
-            wire [2:0] next_state = lane_states[3*lane_next_reg[l]+:3];
-            wire no_pending = (lane_pending_reg[l] == {COUNT_W{1'b0}});
+            wire [      WIN_W-1:0] oldest_slot = lane_head_reg[l] + search_offset;
+            wire                   oldest_error = error_twice[{1'b0, search_offset}];
+            wire                   oldest_end = end_twice[{1'b0, search_offset}];
+            wire [3*WIN_SLOTS-1:0] lane_states = slot_state[3*l*WIN_SLOTS+:3*WIN_SLOTS];
+            wire [            2:0] next_state = lane_states[3*lane_next_reg[l]+:3];
+            wire                   no_pending = (lane_pending_reg[l] == {COUNT_W{1'b0}});
 
-            reg valid_c;
-            reg [1:0] kind_c;
-            reg [`LG_WIN_W-1:0] slot_c;
-            reg pending_c;
+            reg                    valid_c;
+            reg  [            1:0] kind_c;
+            reg  [      WIN_W-1:0] slot_c;
+            reg                    pending_c;
 
             always @(*) begin
                 valid_c   = 1'b0;
@@ -486,7 +491,7 @@ module lg_assemble_window (
             wire frm_hit = frm_valid && frm_lane == l;
             wire win_hit = win_valid && win_lane == l;
             wire sel_hit = sel_fire && lane_pick == l;
-            wire abort_hit = abort_valid && abort_mask[lane_job_reg[l][`LG_JOB_W-1:1]];
+            wire abort_hit = abort_valid && abort_mask[lane_job_reg[l][JOB_W-1:1]];
             wire retire = lane_states[3*lane_head_reg[l]+:3] == ST_DONE;
             wire win_bank = frm_hit ? frm_bank : lane_bank_reg[l];
 
@@ -519,9 +524,9 @@ module lg_assemble_window (
                     lane_end_valid_reg[l] <= 1'b0;
                     lane_relaxed_reg[l]   <= 1'b0;
                     lane_bank_reg[l]      <= 1'b0;
-                    lane_job_reg[l]       <= {`LG_JOB_W{1'b0}};
-                    lane_head_reg[l]      <= {`LG_WIN_W{1'b0}};
-                    lane_next_reg[l]      <= {`LG_WIN_W{1'b0}};
+                    lane_job_reg[l]       <= {JOB_W{1'b0}};
+                    lane_head_reg[l]      <= {WIN_W{1'b0}};
+                    lane_next_reg[l]      <= {WIN_W{1'b0}};
                     lane_pending_reg[l]   <= {COUNT_W{1'b0}};
                     lane_count_reg[l]     <= {COUNT_W{1'b0}};
                     lane_ordinal_reg[l]   <= {`LG_BAGLEN_W{1'b0}};
@@ -628,7 +633,7 @@ module lg_assemble_window (
 
             genvar q;
             for (q = 0; q < `LG_NUM_QUEUES; q = q + 1) begin : g_queue
-                assign lane_queue_busy[l][q] = lane_busy && lane_job_reg[l][`LG_JOB_W-1:1] == q;
+                assign lane_queue_busy[l][q] = lane_busy && lane_job_reg[l][JOB_W-1:1] == q;
             end
         end
     endgenerate
@@ -646,12 +651,12 @@ module lg_assemble_window (
     assign assemble_q_busy = queue_busy;
 
     // Selected item
-    wire [`LG_WIN_W-1:0] pick_slot = cand_slot_reg[lane_pick];
-    wire [`LG_WIN_W-1:0] pick_distance = pick_slot - lane_head_reg[lane_pick];
+    wire [WIN_W-1:0] pick_slot = cand_slot_reg[lane_pick];
+    wire [WIN_W-1:0] pick_distance = pick_slot - lane_head_reg[lane_pick];
 
     wire [`LG_POS_W-1:0] lane_pos = (cand_kind_reg[lane_pick] == KIND_ERROR)
         ? {{(`LG_POS_W - `LG_BAGLEN_W) {1'b0}},
-           lane_ordinal_reg[lane_pick] + {{(`LG_BAGLEN_W - `LG_WIN_W) {1'b0}}, pick_distance}}
+           lane_ordinal_reg[lane_pick] + {{(`LG_BAGLEN_W - WIN_W) {1'b0}}, pick_distance}}
         : lane_end_pos_reg[lane_pick];
 
     assign sel_valid = sel_fire || update_pick;
@@ -675,7 +680,7 @@ module lg_assemble_window (
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The FIFO level is for checkers, and the lane grant is used by its index
-    wire unused_window = (^update_count) ^ (^lane_grant) ^ (^job_info) ^ wk_waiter[`LG_WIN_W];
+    wire unused_window = (^update_count) ^ (^lane_grant) ^ (^job_info) ^ wk_waiter[WIN_W];
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
