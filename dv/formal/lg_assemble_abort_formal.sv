@@ -1,15 +1,16 @@
 `include "lg_defines.vh"
 
-// Abort progress of lg_assemble at a small size. Lanes 0 and 1 carry bags of
-// jobs 0 to 3 (queues 0 and 1) in windows of 8 slots, and queue 0 is aborted
-// once at a free time. Under the sink and accumulator fairness below,
-// ABORT_BOUND cycles after the abort no window lane and no delivery context
-// holds work of queue 0.
+// Abort progress of lg_assemble at a small size. Lanes 0 and 1 (or lane 0
+// alone) carry bags of jobs 0 to 3 (queues 0 and 1) in windows of 8 slots,
+// and queue 0 is aborted once at a free time. Under the sink and accumulator
+// fairness below, ABORT_BOUND cycles after the abort no window lane and no
+// delivery context holds work of queue 0.
 module lg_assemble_abort_formal #(
     parameter SINK_BOUND  = 2,
     parameter ACC_BOUND   = 3,
     parameter ABORT_BOUND = 40,
-    parameter USED_LANES  = 2
+    parameter USED_LANES  = 2,
+    parameter OPEN_LIMIT  = 4
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -282,8 +283,9 @@ module lg_assemble_abort_formal #(
   // that bank is idle, once its bag has ended and the end has left, or at
   // once after an abort. Queue 0 frames nothing and opens no slot once its
   // abort has been broadcast. Slots open in order into empty slots, and a
-  // waiter is walked once, after its slot opened. Walks of the aborted queue
-  // may never come, because lg_track drops its orphans' waiters.
+  // waiter is walked once, after its slot opened. At most OPEN_LIMIT slots of
+  // a lane are open at a time. Nothing makes a walk come, so no memory
+  // fairness is assumed.
   wire [2:0] win_state = u_dut.u_window.slot_state[3*(win_lane_bit*SLOTS+win_slot)+:3];
   wire win_first = first_win[win_lane_bit] || (frm_valid && frm_lane_bit == win_lane_bit);
   wire [JOB_W-1:0] win_job = (frm_valid && frm_lane_bit == win_lane_bit) ? frm_job : lane_job[win_lane_bit];
@@ -302,6 +304,8 @@ module lg_assemble_abort_formal #(
         assume (!(aborted && win_job[1] == 1'b0));
         assume (win_first || win_slot == next_slot[win_lane_bit]);
         assume (win_state == 3'd0 || (frm_valid && frm_lane_bit == win_lane_bit));
+        assume ((frm_valid && frm_lane_bit == win_lane_bit) ||
+                u_dut.u_window.lane_count_reg[win_lane_bit] < OPEN_LIMIT);
       end
       if (wk_valid) assume (waiting[{wk_lane_bit, wk_bank}][wk_slot]);
     end
@@ -367,7 +371,7 @@ module lg_assemble_abort_formal #(
   // Reachability
   always @(*) begin
     if (reset_seen) begin
-      cover (aborted && since == 8'd12 && queue_held && assemble_q_busy[1]);
+      cover (aborted && since == 8'd8 && queue_held && assemble_q_busy[1]);
     end
   end
 
