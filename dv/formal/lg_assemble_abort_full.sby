@@ -1,0 +1,43 @@
+# lg_assemble abort progress with 4 jobs (queues 0 and 1), lane 0 and windows
+# of 8 slots with at most 4 open. Queue 0 is aborted once at a free time, and
+# the bound of 24 cycles is checked for every abort time up to the depth less
+# the bound, so abort times 1 to 4 at depth 29. This task runs in make
+# formal-full because it takes about 7 minutes, most of it in the last two
+# steps, and make formal has no such room left.
+# The landing buffer only feeds row data and landed events, which no property
+# reads, so its instance is deleted before Yosys builds the model. The job
+# descriptor shift is mapped after opt -full, which leaves one wide shifter
+# instead of several.
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 29
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -G ABORT_BOUND=24 -G USED_LANES=1 -I . --top lg_assemble_abort_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_assemble_land.v lg_assemble_window.v lg_assemble_deliver.v lg_assemble.v lg_assemble_abort_formal.sv
+hierarchy -top lg_assemble_abort_formal
+delete t:lg_assemble_land*
+prep -flatten -top lg_assemble_abort_formal
+opt_clean
+setundef -zero
+memory_map
+opt -full
+techmap t:$shiftx t:$shift
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/lg_defines.vh
+../../rtl/common/lg_fifo.v
+../../rtl/common/lg_rr_arb.v
+../../rtl/common/lg_ram_1r1w.v
+../../rtl/lg_assemble_land.v
+../../rtl/lg_assemble_window.v
+../../rtl/lg_assemble_deliver.v
+../../rtl/lg_assemble.v
+lg_assemble_abort_formal.sv
