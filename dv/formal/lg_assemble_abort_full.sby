@@ -2,7 +2,7 @@
 # of 8 slots with at most 4 open. Queue 0 is aborted once at a free time, and
 # the bound of 24 cycles is checked for every abort time up to the depth less
 # the bound, so abort times 1 to 4 at depth 29. This task runs in make
-# formal-full because it takes about 7 minutes, most of it in the last two
+# formal-full because it takes about 6 minutes, most of it in the last two
 # steps, and make formal has no such room left.
 # The landing buffer only feeds row data and landed events, which no property
 # reads, so its instance is deleted before Yosys builds the model. The job
