@@ -6,113 +6,116 @@
 // tracker lookup, writes the row and the state, invalidates the cache line and
 // releases its write hazard. This module holds the arbiters and the output
 // registers that the slots share.
-module lg_update_ctl (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                             abort_valid,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_active,
-    output wire [       `LG_NUM_QUEUES-1:0] update_q_busy,
+module lg_update_ctl #(
+    parameter NUM_JOBS = `LG_NUM_JOBS,
+    parameter JOB_W    = `LG_JOB_W
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                         abort_valid,
+    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [   `LG_NUM_QUEUES-1:0] abort_active,
+    output wire [   `LG_NUM_QUEUES-1:0] update_q_busy,
     // Write hazards
-    input  wire                             haz_take_valid,
-    input  wire [          `LG_USLOT_W-1:0] haz_take_slot,
-    input  wire [       `LG_NUM_USLOTS-1:0] haz_write_ok,
-    output wire                             haz_release_valid,
-    output wire [          `LG_USLOT_W-1:0] haz_release_slot,
+    input  wire                         haz_take_valid,
+    input  wire [      `LG_USLOT_W-1:0] haz_take_slot,
+    input  wire [   `LG_NUM_USLOTS-1:0] haz_write_ok,
+    output wire                         haz_release_valid,
+    output wire [      `LG_USLOT_W-1:0] haz_release_slot,
     // Jobs
-    input  wire                             ujob_valid,
-    output wire                             ujob_ready,
-    input  wire [            `LG_JOB_W-1:0] ujob_job,
-    output wire                             ujob_done_valid,
-    output wire [            `LG_JOB_W-1:0] ujob_done_job,
-    output wire [                      7:0] ujob_done_status,
-    output wire [      `LG_UPD_COUNT_W-1:0] ujob_done_count,
-    output wire [      `LG_UPD_COUNT_W-1:0] ujob_done_errors,
+    input  wire                         ujob_valid,
+    output wire                         ujob_ready,
+    input  wire [            JOB_W-1:0] ujob_job,
+    output wire                         ujob_done_valid,
+    output wire [            JOB_W-1:0] ujob_done_job,
+    output wire [                  7:0] ujob_done_status,
+    output wire [  `LG_UPD_COUNT_W-1:0] ujob_done_count,
+    output wire [  `LG_UPD_COUNT_W-1:0] ujob_done_errors,
     // Stream reads
-    output wire                             su_req_valid,
-    input  wire                             su_req_ready,
-    output wire [           `LG_ADDR_W-1:0] su_req_addr,
-    output wire [          `LG_BEATS_W-1:0] su_req_beats,
-    output wire [         `LG_SR_TAG_W-1:0] su_req_tag,
-    output wire [          `LG_QUEUE_W-1:0] su_req_queue,
-    input  wire                             sr_valid,
-    input  wire [      `LG_SR_CLIENT_W-1:0] sr_client,
-    input  wire [         `LG_SR_TAG_W-1:0] sr_tag,
-    input  wire [           `LG_DATA_W-1:0] sr_data,
-    input  wire [                      1:0] sr_resp,
-    input  wire                             sr_last,
+    output wire                         su_req_valid,
+    input  wire                         su_req_ready,
+    output wire [       `LG_ADDR_W-1:0] su_req_addr,
+    output wire [      `LG_BEATS_W-1:0] su_req_beats,
+    output wire [     `LG_SR_TAG_W-1:0] su_req_tag,
+    output wire [      `LG_QUEUE_W-1:0] su_req_queue,
+    input  wire                         sr_valid,
+    input  wire [  `LG_SR_CLIENT_W-1:0] sr_client,
+    input  wire [     `LG_SR_TAG_W-1:0] sr_tag,
+    input  wire [       `LG_DATA_W-1:0] sr_data,
+    input  wire [                  1:0] sr_resp,
+    input  wire                         sr_last,
     // Row lookup
-    output wire                             ul_valid,
-    input  wire                             ul_ready,
-    output wire [          `LG_USLOT_W-1:0] ul_slot,
-    output wire [            `LG_JOB_W-1:0] ul_job,
-    output wire [          `LG_TABLE_W-1:0] ul_table,
-    output wire                             ul_gen_slot,
-    output wire [            `LG_ROW_W-1:0] ul_row,
-    output wire [          `LG_BEATS_W-1:0] ul_beats,
+    output wire                         ul_valid,
+    input  wire                         ul_ready,
+    output wire [      `LG_USLOT_W-1:0] ul_slot,
+    output wire [            JOB_W-1:0] ul_job,
+    output wire [      `LG_TABLE_W-1:0] ul_table,
+    output wire                         ul_gen_slot,
+    output wire [        `LG_ROW_W-1:0] ul_row,
+    output wire [      `LG_BEATS_W-1:0] ul_beats,
     // Row delivery, watched
-    input  wire                             cv_valid,
-    input  wire                             cv_update,
-    input  wire [          `LG_USLOT_W-1:0] cv_uslot,
-    input  wire                             cv_last,
-    input  wire                             cv_end,
-    input  wire [                      1:0] cv_resp,
-    input  wire                             cv_ready_update,
+    input  wire                         cv_valid,
+    input  wire                         cv_update,
+    input  wire [      `LG_USLOT_W-1:0] cv_uslot,
+    input  wire                         cv_last,
+    input  wire                         cv_end,
+    input  wire [                  1:0] cv_resp,
+    input  wire                         cv_ready_update,
     // Writes
-    output wire                             uw_valid,
-    input  wire                             uw_ready,
-    output wire [           `LG_ADDR_W-1:0] uw_addr,
-    output wire [          `LG_BEATS_W-1:0] uw_beats,
-    output wire [           `LG_DATA_W-1:0] uw_data,
-    output wire [           `LG_STRB_W-1:0] uw_strb,
-    output wire                             uw_last,
-    input  wire                             uw_done_valid,
-    input  wire [                      1:0] uw_done_resp,
-    output wire                             uinv_valid,
-    input  wire                             uinv_ready,
-    output wire [          `LG_TABLE_W-1:0] uinv_table,
-    output wire                             uinv_slot,
-    output wire [            `LG_ROW_W-1:0] uinv_row,
+    output wire                         uw_valid,
+    input  wire                         uw_ready,
+    output wire [       `LG_ADDR_W-1:0] uw_addr,
+    output wire [      `LG_BEATS_W-1:0] uw_beats,
+    output wire [       `LG_DATA_W-1:0] uw_data,
+    output wire [       `LG_STRB_W-1:0] uw_strb,
+    output wire                         uw_last,
+    input  wire                         uw_done_valid,
+    input  wire [                  1:0] uw_done_resp,
+    output wire                         uinv_valid,
+    input  wire                         uinv_ready,
+    output wire [      `LG_TABLE_W-1:0] uinv_table,
+    output wire                         uinv_slot,
+    output wire [        `LG_ROW_W-1:0] uinv_row,
     // Error records
-    output wire                             ue_valid,
-    input  wire                             ue_ready,
-    output wire [            `LG_JOB_W-1:0] ue_job,
-    output wire [            `LG_POS_W-1:0] ue_pos,
-    output wire [             `LG_EC_W-1:0] ue_cause,
-    output wire [                      1:0] ue_resp,
-    input  wire                             ue_done_valid,
-    input  wire [                      1:0] ue_done_resp,
+    output wire                         ue_valid,
+    input  wire                         ue_ready,
+    output wire [            JOB_W-1:0] ue_job,
+    output wire [        `LG_POS_W-1:0] ue_pos,
+    output wire [         `LG_EC_W-1:0] ue_cause,
+    output wire [                  1:0] ue_resp,
+    input  wire                         ue_done_valid,
+    input  wire [                  1:0] ue_done_resp,
     // Data half
-    output wire                             sd_start_valid,
-    output wire [          `LG_USLOT_W-1:0] sd_start_slot,
-    output wire [            `LG_JOB_W-1:0] sd_start_job,
-    output wire [                      5:0] sd_start_grad_offset,
-    output wire [                      5:0] sd_start_row_offset,
-    output wire                             sd_grad_valid,
-    output wire [          `LG_USLOT_W-1:0] sd_grad_slot,
-    output wire [          `LG_BEATS_W-1:0] sd_grad_beat,
-    output wire [           `LG_DATA_W-1:0] sd_grad_data,
-    output wire                             sd_grad_done_valid,
-    output wire [          `LG_USLOT_W-1:0] sd_grad_done_slot,
-    output wire                             sd_state_valid,
-    output wire [          `LG_USLOT_W-1:0] sd_state_slot,
-    output wire [                     31:0] sd_state_value,
-    input  wire                             ds_step_valid,
-    input  wire [          `LG_USLOT_W-1:0] ds_step_slot,
-    input  wire                             ds_done_valid,
-    input  wire [          `LG_USLOT_W-1:0] ds_done_slot,
-    input  wire [                     31:0] ds_done_state,
-    output wire                             sd_write_valid,
-    input  wire                             sd_write_ready,
-    output wire [          `LG_USLOT_W-1:0] sd_write_slot,
-    input  wire                             dw_valid,
-    output wire                             dw_ready,
-    input  wire [           `LG_DATA_W-1:0] dw_data,
-    input  wire [           `LG_STRB_W-1:0] dw_strb,
-    input  wire                             dw_last,
-    output wire                             sd_cancel_valid,
-    output wire [          `LG_USLOT_W-1:0] sd_cancel_slot
+    output wire                         sd_start_valid,
+    output wire [      `LG_USLOT_W-1:0] sd_start_slot,
+    output wire [            JOB_W-1:0] sd_start_job,
+    output wire [                  5:0] sd_start_grad_offset,
+    output wire [                  5:0] sd_start_row_offset,
+    output wire                         sd_grad_valid,
+    output wire [      `LG_USLOT_W-1:0] sd_grad_slot,
+    output wire [      `LG_BEATS_W-1:0] sd_grad_beat,
+    output wire [       `LG_DATA_W-1:0] sd_grad_data,
+    output wire                         sd_grad_done_valid,
+    output wire [      `LG_USLOT_W-1:0] sd_grad_done_slot,
+    output wire                         sd_state_valid,
+    output wire [      `LG_USLOT_W-1:0] sd_state_slot,
+    output wire [                 31:0] sd_state_value,
+    input  wire                         ds_step_valid,
+    input  wire [      `LG_USLOT_W-1:0] ds_step_slot,
+    input  wire                         ds_done_valid,
+    input  wire [      `LG_USLOT_W-1:0] ds_done_slot,
+    input  wire [                 31:0] ds_done_state,
+    output wire                         sd_write_valid,
+    input  wire                         sd_write_ready,
+    output wire [      `LG_USLOT_W-1:0] sd_write_slot,
+    input  wire                         dw_valid,
+    output wire                         dw_ready,
+    input  wire [       `LG_DATA_W-1:0] dw_data,
+    input  wire [       `LG_STRB_W-1:0] dw_strb,
+    input  wire                         dw_last,
+    output wire                         sd_cancel_valid,
+    output wire [      `LG_USLOT_W-1:0] sd_cancel_slot
 );
 
     localparam NS = `LG_NUM_USLOTS;
@@ -167,7 +170,7 @@ module lg_update_ctl (
     wire                      ix_ready;
     wire [               1:0] ix_kind;
     wire [               1:0] ix_ctx;
-    wire [     `LG_JOB_W-1:0] ix_job;
+    wire [         JOB_W-1:0] ix_job;
     wire [     `LG_POS_W-1:0] ix_pos;
     wire [     `LG_KEY_W-1:0] ix_key;
     wire [    `LG_ADDR_W-1:0] ix_row_addr;
@@ -190,12 +193,15 @@ module lg_update_ctl (
     // Job intake. A job of an aborting queue is taken at once and ended
     // without a context, because the front end may be walking another job for
     // far longer than the abort may last.
-    assign ujob_queue    = ujob_job[`LG_JOB_W-1:1];
+    assign ujob_queue    = ujob_job[JOB_W-1:1];
     assign ujob_aborting = abort_active[ujob_queue] || (abort_valid && abort_mask[ujob_queue]);
     assign job_cancel    = ujob_valid && ujob_aborting;
     assign ujob_ready    = fe_take || job_cancel;
 
-    lg_update_index u_index (
+    lg_update_index #(
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_index (
         .clk          (clk),
         .rst_n        (rst_n),
         .job_info     (job_info),
@@ -250,7 +256,7 @@ module lg_update_ctl (
     wire [`LG_BEATS_W-1:0] su_slot_beats;
     wire [`LG_SR_TAG_W-1:0] su_slot_tag;
     wire [`LG_QUEUE_W-1:0] su_slot_queue;
-    wire [`LG_JOB_W-1:0] lookup_job;
+    wire [JOB_W-1:0] lookup_job;
     wire [`LG_KEY_W-1:0] lookup_key;
     wire [`LG_BEATS_W-1:0] lookup_beats;
     wire [`LG_ADDR_W-1:0] write_addr;
@@ -260,15 +266,15 @@ module lg_update_ctl (
     wire [31:0] write_state_value;
     wire [`LG_KEY_W-1:0] inv_key;
     wire [1:0] end_ctx;
-    wire [`LG_JOB_W-1:0] end_job;
+    wire [JOB_W-1:0] end_job;
     wire [`LG_POS_W-1:0] end_pos;
     wire [`LG_EC_W-1:0] end_cause;
     wire [1:0] end_resp;
     wire [`LG_NUM_QUEUES-1:0] slot_q_busy;
 
     // Front end head
-    wire head_dropped = ctx_aborted[ix_ctx] || abort_active[ix_job[`LG_JOB_W-1:1]] ||
-        (abort_valid && abort_mask[ix_job[`LG_JOB_W-1:1]]);
+    wire head_dropped = ctx_aborted[ix_ctx] || abort_active[ix_job[JOB_W-1:1]] ||
+        (abort_valid && abort_mask[ix_job[JOB_W-1:1]]);
     wire head_row = ix_valid && (ix_kind == KIND_ROW) && !head_dropped;
     wire head_record = ix_valid && (ix_kind == KIND_RECORD) && !head_dropped;
 
@@ -304,7 +310,9 @@ module lg_update_ctl (
 
     wire rec_from_slot = end_any && end_needs_record;
 
-    lg_update_jobs u_jobs (
+    lg_update_jobs #(
+        .JOB_W(JOB_W)
+    ) u_jobs (
         .clk             (clk),
         .rst_n           (rst_n),
         .abort_valid     (abort_valid),
@@ -420,7 +428,7 @@ module lg_update_ctl (
 
     reg                    ul_valid_reg;
     reg  [         SW-1:0] ul_slot_reg;
-    reg  [  `LG_JOB_W-1:0] ul_job_reg;
+    reg  [      JOB_W-1:0] ul_job_reg;
     reg  [  `LG_KEY_W-1:0] ul_key_reg;
     reg  [`LG_BEATS_W-1:0] ul_beats_reg;
 
@@ -644,7 +652,9 @@ module lg_update_ctl (
     // ------------------------------------------------------------------
     // Slot table
 
-    lg_update_slots u_slots (
+    lg_update_slots #(
+        .JOB_W(JOB_W)
+    ) u_slots (
         .clk                 (clk),
         .rst_n               (rst_n),
         .abort_valid         (abort_valid),

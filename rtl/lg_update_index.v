@@ -5,48 +5,51 @@
 // to eight beats, and walks the indices in order through the pad and bounds
 // rules and a row address pipeline. Each index leaves as one entry (row,
 // skip or error record) in an output FIFO, and an end entry closes the job.
-module lg_update_index (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                             abort_valid,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_active,
+module lg_update_index #(
+    parameter NUM_JOBS = `LG_NUM_JOBS,
+    parameter JOB_W    = `LG_JOB_W
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                         abort_valid,
+    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [   `LG_NUM_QUEUES-1:0] abort_active,
     // Job intake
-    input  wire                             ujob_valid,
-    output wire                             ujob_ready,
-    input  wire [            `LG_JOB_W-1:0] ujob_job,
-    input  wire                             ctx_free,
-    input  wire [                      1:0] ctx_free_id,
-    output wire                             busy,
-    output wire [          `LG_QUEUE_W-1:0] busy_queue,
+    input  wire                         ujob_valid,
+    output wire                         ujob_ready,
+    input  wire [            JOB_W-1:0] ujob_job,
+    input  wire                         ctx_free,
+    input  wire [                  1:0] ctx_free_id,
+    output wire                         busy,
+    output wire [      `LG_QUEUE_W-1:0] busy_queue,
     // Index stream reads
-    output wire                             req_valid,
-    input  wire                             req_ready,
-    output wire [           `LG_ADDR_W-1:0] req_addr,
-    output wire [          `LG_BEATS_W-1:0] req_beats,
-    output wire [         `LG_SR_TAG_W-1:0] req_tag,
-    input  wire                             beat_valid,
-    input  wire [         `LG_SR_TAG_W-1:0] beat_tag,
-    input  wire [           `LG_DATA_W-1:0] beat_data,
-    input  wire [                      1:0] beat_resp,
-    input  wire                             beat_last,
+    output wire                         req_valid,
+    input  wire                         req_ready,
+    output wire [       `LG_ADDR_W-1:0] req_addr,
+    output wire [      `LG_BEATS_W-1:0] req_beats,
+    output wire [     `LG_SR_TAG_W-1:0] req_tag,
+    input  wire                         beat_valid,
+    input  wire [     `LG_SR_TAG_W-1:0] beat_tag,
+    input  wire [       `LG_DATA_W-1:0] beat_data,
+    input  wire [                  1:0] beat_resp,
+    input  wire                         beat_last,
     // Index entries
-    output wire                             ix_valid,
-    input  wire                             ix_ready,
-    output wire [                      1:0] ix_kind,
-    output wire [                      1:0] ix_ctx,
-    output wire [            `LG_JOB_W-1:0] ix_job,
-    output wire [            `LG_POS_W-1:0] ix_pos,
-    output wire [            `LG_KEY_W-1:0] ix_key,
-    output wire [           `LG_ADDR_W-1:0] ix_row_addr,
-    output wire [           `LG_ADDR_W-1:0] ix_grad_addr,
-    output wire [           `LG_ADDR_W-1:0] ix_state_addr,
-    output wire [          `LG_BEATS_W-1:0] ix_row_beats,
-    output wire [          `LG_BEATS_W-1:0] ix_grad_beats,
-    output wire                             ix_adagrad,
-    output wire [             `LG_EC_W-1:0] ix_cause,
-    output wire [                      1:0] ix_resp
+    output wire                         ix_valid,
+    input  wire                         ix_ready,
+    output wire [                  1:0] ix_kind,
+    output wire [                  1:0] ix_ctx,
+    output wire [            JOB_W-1:0] ix_job,
+    output wire [        `LG_POS_W-1:0] ix_pos,
+    output wire [        `LG_KEY_W-1:0] ix_key,
+    output wire [       `LG_ADDR_W-1:0] ix_row_addr,
+    output wire [       `LG_ADDR_W-1:0] ix_grad_addr,
+    output wire [       `LG_ADDR_W-1:0] ix_state_addr,
+    output wire [      `LG_BEATS_W-1:0] ix_row_beats,
+    output wire [      `LG_BEATS_W-1:0] ix_grad_beats,
+    output wire                         ix_adagrad,
+    output wire [         `LG_EC_W-1:0] ix_cause,
+    output wire [                  1:0] ix_resp
 );
 
     localparam RING = 16;
@@ -75,16 +78,16 @@ module lg_update_index (
     localparam FIELD_W = 64 + 32 + 1 + 64 + 2 + 1 + 64 + 64 + 64 + `LG_ROWS_W + `LG_DIM_W + `LG_FMT_W + 32 +
                          `LG_TABLE_W + 1;
 
-    reg     [`LG_JOB_W-1:0] job_reg;
-    reg     [          1:0] ctx_reg;
-    reg     [  FIELD_W-1:0] field_mux;
-    reg     [  FIELD_W-1:0] fields_reg;
+    reg     [  JOB_W-1:0] job_reg;
+    reg     [        1:0] ctx_reg;
+    reg     [FIELD_W-1:0] field_mux;
+    reg     [FIELD_W-1:0] fields_reg;
 
-    integer                 i;
+    integer               i;
 
     always @(*) begin
         field_mux = {FIELD_W{1'b0}};
-        for (i = 0; i < `LG_NUM_JOBS; i = i + 1) begin
+        for (i = 0; i < NUM_JOBS; i = i + 1) begin
             field_mux = field_mux | ({
                 job_info[i*`LG_JI_W+`LG_JI_IDX_BASE+:64],
                 job_info[i*`LG_JI_W+`LG_JI_NUM_IDX+:32],
@@ -101,7 +104,7 @@ module lg_update_index (
                 job_info[i*`LG_JI_W+`LG_JI_TBL_STRIDE+:32],
                 job_info[i*`LG_JI_W+`LG_JI_TABLE+:`LG_TABLE_W],
                 job_info[i*`LG_JI_W+`LG_JI_GEN_SLOT]
-            } & {FIELD_W{job_reg == i[`LG_JOB_W-1:0]}});
+            } & {FIELD_W{job_reg == i[JOB_W-1:0]}});
         end
     end
 
@@ -120,7 +123,7 @@ module lg_update_index (
     wire [31:0] stride = fields_reg[`LG_TABLE_W+1+:32];
     wire [`LG_TABLE_W-1:0] table_id = fields_reg[1+:`LG_TABLE_W];
     wire gen_slot = fields_reg[0];
-    wire [`LG_QUEUE_W-1:0] queue = job_reg[`LG_JOB_W-1:1];
+    wire [`LG_QUEUE_W-1:0] queue = job_reg[JOB_W-1:1];
 
     // Abort of the job's queue. A job taken while its queue is aborting is
     // cancelled here, since lg_queue holds such a job until it is taken.
@@ -544,7 +547,7 @@ module lg_update_index (
     wire [`LG_BEATS_W-1:0] grad_span = grad_end[12:6] + {6'd0, |grad_end[5:0]};
 
     // Output FIFO
-    localparam ENTRY_W = 2 + 2 + `LG_JOB_W + `LG_POS_W + `LG_KEY_W + 3 * `LG_ADDR_W + 2 * `LG_BEATS_W + 1 +
+    localparam ENTRY_W = 2 + 2 + JOB_W + `LG_POS_W + `LG_KEY_W + 3 * `LG_ADDR_W + 2 * `LG_BEATS_W + 1 +
                          `LG_EC_W + 2;
 
     wire [ENTRY_W-1:0] entry_in = {

@@ -5,7 +5,9 @@
 // error records written, and then reports the job to lg_queue. Error records
 // of every source leave here on ue_*, and their write responses come back in
 // request order.
-module lg_update_jobs (
+module lg_update_jobs #(
+    parameter JOB_W = `LG_JOB_W
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       abort_valid,
@@ -13,7 +15,7 @@ module lg_update_jobs (
     input  wire [ `LG_NUM_QUEUES-1:0] abort_active,
     // Context allocation at intake
     input  wire                       alloc_valid,
-    input  wire [      `LG_JOB_W-1:0] alloc_job,
+    input  wire [          JOB_W-1:0] alloc_job,
     // A job of an aborting queue, taken without a context
     input  wire                       cancel_valid,
     output wire                       free_any,
@@ -33,13 +35,13 @@ module lg_update_jobs (
     output wire                       rec_ready,
     input  wire                       rec_new,
     input  wire [                1:0] rec_ctx,
-    input  wire [      `LG_JOB_W-1:0] rec_job,
+    input  wire [          JOB_W-1:0] rec_job,
     input  wire [      `LG_POS_W-1:0] rec_pos,
     input  wire [       `LG_EC_W-1:0] rec_cause,
     input  wire [                1:0] rec_resp,
     output wire                       ue_valid,
     input  wire                       ue_ready,
-    output wire [      `LG_JOB_W-1:0] ue_job,
+    output wire [          JOB_W-1:0] ue_job,
     output wire [      `LG_POS_W-1:0] ue_pos,
     output wire [       `LG_EC_W-1:0] ue_cause,
     output wire [                1:0] ue_resp,
@@ -50,7 +52,7 @@ module lg_update_jobs (
     /* verilator lint_on UNUSEDSIGNAL */
     // Completion
     output wire                       ujob_done_valid,
-    output wire [      `LG_JOB_W-1:0] ujob_done_job,
+    output wire [          JOB_W-1:0] ujob_done_job,
     output wire [                7:0] ujob_done_status,
     output wire [`LG_UPD_COUNT_W-1:0] ujob_done_count,
     output wire [`LG_UPD_COUNT_W-1:0] ujob_done_errors
@@ -63,14 +65,14 @@ module lg_update_jobs (
     reg  [     NCTX-1:0] active_reg;
     reg  [     NCTX-1:0] fe_done_reg;
     reg  [     NCTX-1:0] aborted_reg;
-    reg  [`LG_JOB_W-1:0] job_reg                            [0:NCTX-1];
+    reg  [    JOB_W-1:0] job_reg                            [0:NCTX-1];
     reg  [    OUT_W-1:0] out_reg                            [0:NCTX-1];
     reg  [       CW-1:0] ended_reg                          [0:NCTX-1];
     reg  [       CW-1:0] errors_reg                         [0:NCTX-1];
 
     // Record register toward lg_output
     reg                  ue_valid_reg;
-    reg  [`LG_JOB_W-1:0] ue_job_reg;
+    reg  [    JOB_W-1:0] ue_job_reg;
     reg  [`LG_POS_W-1:0] ue_pos_reg;
     reg  [ `LG_EC_W-1:0] ue_cause_reg;
     reg  [          1:0] ue_resp_reg;
@@ -162,15 +164,15 @@ module lg_update_jobs (
         end
     end
 
-    reg                  done_valid_reg;
-    reg  [`LG_JOB_W-1:0] done_job_reg;
-    reg  [          7:0] done_status_reg;
-    reg  [       CW-1:0] done_count_reg;
-    reg  [       CW-1:0] done_errors_reg;
+    reg              done_valid_reg;
+    reg  [JOB_W-1:0] done_job_reg;
+    reg  [      7:0] done_status_reg;
+    reg  [   CW-1:0] done_count_reg;
+    reg  [   CW-1:0] done_errors_reg;
 
     // A cancelled job goes first and a finished context waits. Each cancel
     // uses up one offered job, so a context is never held back for long.
-    wire                 done_take = done_found && !cancel_valid;
+    wire             done_take = done_found && !cancel_valid;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -230,8 +232,8 @@ module lg_update_jobs (
                 end else if (alloc_hit) begin
                     active_reg[g] <= 1'b1;
                     fe_done_reg[g] <= 1'b0;
-                    aborted_reg[g] <= (abort_valid && abort_mask[alloc_job[`LG_JOB_W-1:1]]) ||
-                        abort_active[alloc_job[`LG_JOB_W-1:1]];
+                    aborted_reg[g] <= (abort_valid && abort_mask[alloc_job[JOB_W-1:1]]) ||
+                        abort_active[alloc_job[JOB_W-1:1]];
                     out_reg[g] <= {OUT_W{1'b0}};
                     ended_reg[g] <= {CW{1'b0}};
                     errors_reg[g] <= {CW{1'b0}};
@@ -242,8 +244,8 @@ module lg_update_jobs (
                     if (fe_end_valid && (fe_ctx == ID)) begin
                         fe_done_reg[g] <= 1'b1;
                     end
-                    if (active_reg[g] && ((abort_valid && abort_mask[job_reg[g][`LG_JOB_W-1:1]]) ||
-                            abort_active[job_reg[g][`LG_JOB_W-1:1]])) begin
+                    if (active_reg[g] && ((abort_valid && abort_mask[job_reg[g][JOB_W-1:1]]) ||
+                            abort_active[job_reg[g][JOB_W-1:1]])) begin
                         aborted_reg[g] <= 1'b1;
                     end
                     out_reg[g]    <= out_reg[g] + {{(OUT_W - 2) {1'b0}}, out_add}
@@ -267,11 +269,11 @@ module lg_update_jobs (
     always @(*) begin
         q_busy = {`LG_NUM_QUEUES{1'b0}};
         if (done_valid_reg) begin
-            q_busy[done_job_reg[`LG_JOB_W-1:1]] = 1'b1;
+            q_busy[done_job_reg[JOB_W-1:1]] = 1'b1;
         end
         for (c = 0; c < NCTX; c = c + 1) begin
             if (active_reg[c]) begin
-                q_busy[job_reg[c][`LG_JOB_W-1:1]] = 1'b1;
+                q_busy[job_reg[c][JOB_W-1:1]] = 1'b1;
             end
         end
     end

@@ -5,7 +5,9 @@
 // computation, the writes and the invalidation to its hazard release, and
 // raises a request wherever it needs an arbiter of lg_update_ctl. It also
 // feeds the data half with slot starts, gradient beats and state words.
-module lg_update_slots (
+module lg_update_slots #(
+    parameter JOB_W = `LG_JOB_W
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire                      abort_valid,
@@ -15,7 +17,7 @@ module lg_update_slots (
     // Allocation from the front end head
     input  wire                      alloc,
     input  wire [               1:0] ix_ctx,
-    input  wire [     `LG_JOB_W-1:0] ix_job,
+    input  wire [         JOB_W-1:0] ix_job,
     input  wire [     `LG_POS_W-1:0] ix_pos,
     input  wire [     `LG_KEY_W-1:0] ix_key,
     input  wire [    `LG_ADDR_W-1:0] ix_row_addr,
@@ -45,7 +47,7 @@ module lg_update_slots (
     output wire [`LG_NUM_USLOTS-1:0] want_lookup,
     input  wire                      ul_load,
     input  wire [   `LG_USLOT_W-1:0] ul_index,
-    output wire [     `LG_JOB_W-1:0] lookup_job,
+    output wire [         JOB_W-1:0] lookup_job,
     output wire [     `LG_KEY_W-1:0] lookup_key,
     output wire [   `LG_BEATS_W-1:0] lookup_beats,
     input  wire                      haz_take_valid,
@@ -91,14 +93,14 @@ module lg_update_slots (
     input  wire                      end_go,
     input  wire [   `LG_USLOT_W-1:0] end_index,
     output wire [               1:0] end_ctx,
-    output wire [     `LG_JOB_W-1:0] end_job,
+    output wire [         JOB_W-1:0] end_job,
     output wire [     `LG_POS_W-1:0] end_pos,
     output wire [      `LG_EC_W-1:0] end_cause,
     output wire [               1:0] end_resp,
     // Data half
     output wire                      sd_start_valid,
     output wire [   `LG_USLOT_W-1:0] sd_start_slot,
-    output wire [     `LG_JOB_W-1:0] sd_start_job,
+    output wire [         JOB_W-1:0] sd_start_job,
     output wire [               5:0] sd_start_grad_offset,
     output wire [               5:0] sd_start_row_offset,
     output wire                      sd_grad_valid,
@@ -138,7 +140,7 @@ module lg_update_slots (
     reg  [         NS-1:0] released_reg;
     reg  [         NS-1:0] cancelled_reg;
     reg  [            1:0] ctx_reg                                            [0:NS-1];
-    reg  [  `LG_JOB_W-1:0] job_reg                                            [0:NS-1];
+    reg  [      JOB_W-1:0] job_reg                                            [0:NS-1];
     reg  [  `LG_POS_W-1:0] pos_reg                                            [0:NS-1];
     reg  [  `LG_KEY_W-1:0] key_reg                                            [0:NS-1];
     reg  [ `LG_ADDR_W-1:0] row_addr_reg                                       [0:NS-1];
@@ -290,11 +292,11 @@ module lg_update_slots (
     assign sd_state_value     = sd_state_value_reg;
 
     // Slot start
-    reg                 sd_start_valid_reg;
-    reg [       SW-1:0] sd_start_slot_reg;
-    reg [`LG_JOB_W-1:0] sd_start_job_reg;
-    reg [          5:0] sd_start_grad_reg;
-    reg [          5:0] sd_start_row_reg;
+    reg             sd_start_valid_reg;
+    reg [   SW-1:0] sd_start_slot_reg;
+    reg [JOB_W-1:0] sd_start_job_reg;
+    reg [      5:0] sd_start_grad_reg;
+    reg [      5:0] sd_start_row_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -341,8 +343,8 @@ module lg_update_slots (
             wire inv_take_hit = inv_take && (inv_take_slot == ID);
             wire cancel_hit = cancel_any && (cancel_index == ID);
             wire release_hit = release_any && (release_index == ID);
-            wire abort_hit = busy_reg[g] && ((abort_valid && abort_mask[job_reg[g][`LG_JOB_W-1:1]]) ||
-                abort_active[job_reg[g][`LG_JOB_W-1:1]]);
+            wire abort_hit = busy_reg[g] && ((abort_valid && abort_mask[job_reg[g][JOB_W-1:1]]) ||
+                abort_active[job_reg[g][JOB_W-1:1]]);
             wire grad_failed = grad_hit && beat_bad;
             wire state_failed = state_hit && beat_bad;
             wire new_error = (grad_failed || state_failed || row_failed) && !cancelled_reg[g] && !aborted_reg[g];
@@ -478,7 +480,7 @@ module lg_update_slots (
         {grad_addr_reg[su_slot][`LG_ADDR_W-1:6], 6'd0};
     assign su_slot_beats = su_is_state ? 7'd1 : {3'd0, grad_next[su_slot]};
     assign su_slot_tag = {1'b0, su_slot, su_is_state ? REQ_STATE : grad_req_reg[su_slot]};
-    assign su_slot_queue = job_reg[su_slot][`LG_JOB_W-1:1];
+    assign su_slot_queue = job_reg[su_slot][JOB_W-1:1];
 
     assign lookup_job = job_reg[ul_index];
     assign lookup_key = key_reg[ul_index];
@@ -507,7 +509,7 @@ module lg_update_slots (
         q_busy = {`LG_NUM_QUEUES{1'b0}};
         for (i = 0; i < NS; i = i + 1) begin
             if (busy_reg[i]) begin
-                q_busy[job_reg[i][`LG_JOB_W-1:1]] = 1'b1;
+                q_busy[job_reg[i][JOB_W-1:1]] = 1'b1;
             end
         end
     end
