@@ -1,0 +1,48 @@
+# lg_update_ctl abort progress with 4 jobs (queues 0 and 1), eight slots,
+# four contexts and jobs of up to 3 one-beat indices. The data half is cut
+# and its outputs are free. Queue 0 is aborted once at a free time, and the
+# bmc task checks the bound for every abort time up to its depth less the
+# bound. Memory and tracker answers come within 4 cycles and ready signals
+# within 2.
+# bmc: bound 40 cycles, depth 64.
+# cover: an abort that meets slots with lookups out and a job context, and
+# a hazard still held 4 cycles later, depth 24.
+# Yosys alone takes about 3 minutes to build this model and the bmc solver
+# about 8 more, which is past the budget of a make formal task.
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 64
+cover: mode cover
+cover: depth 24
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -I . -G ABORT_BOUND=40 --top lg_update_abort_formal lg_fifo.v lg_skid.v lg_rr_arb.v lg_ram_1r1w.v lg_update_index.v lg_update_jobs.v lg_update_write.v lg_update_slots.v lg_update_ctl.v lg_update_abort_formal.sv
+prep -top lg_update_abort_formal
+setundef -zero
+flatten
+memory_map
+opt -fast
+techmap t:$shiftx t:$shift
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/lg_defines.vh
+../../rtl/common/lg_fifo.v
+../../rtl/common/lg_skid.v
+../../rtl/common/lg_rr_arb.v
+../../rtl/common/lg_ram_1r1w.v
+../../rtl/lg_update_index.v
+../../rtl/lg_update_jobs.v
+../../rtl/lg_update_write.v
+../../rtl/lg_update_slots.v
+../../rtl/lg_update_ctl.v
+lg_update_abort_formal.sv
