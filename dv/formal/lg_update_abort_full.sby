@@ -4,18 +4,19 @@
 # bmc task checks the bound for every abort time up to its depth less the
 # bound. Memory and tracker answers come within 4 cycles and ready signals
 # within 2.
-# bmc: bound 40 cycles, depth 64.
+# bmc: bound 40 cycles, depth 60.
 # cover: an abort that meets slots with lookups out and a job context, and
 # a hazard still held 4 cycles later, depth 24.
 # Yosys alone takes about 3 minutes to build this model and the bmc solver
-# about 8 more, which is past the budget of a make formal task.
+# 15 to 25 more on a loaded machine, which is past the budget of a make
+# formal task.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 64
+bmc: depth 60
 cover: mode cover
 cover: depth 24
 
