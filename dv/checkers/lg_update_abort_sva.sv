@@ -13,7 +13,7 @@ module lg_update_abort_sva #(
     input logic [`LG_NUM_USLOTS-1:0] slot_busy,
     input logic [          JobW-1:0] slot_job      [`LG_NUM_USLOTS],
     input logic [               3:0] context_active,
-    input logic [          JobW-1:0] context_job   [4],
+    input logic [          JobW-1:0] context_job   [             4],
     input logic [`LG_NUM_QUEUES-1:0] update_q_busy
 );
 
@@ -23,11 +23,11 @@ module lg_update_abort_sva #(
   localparam int AgeW = $clog2(Bound + 1) + 1;
 
   logic [   Slots-1:0] slot_held;
-  logic [    AgeW-1:0] slot_age   [   Slots];
+  logic [    AgeW-1:0] slot_age     [   Slots];
   logic [Contexts-1:0] context_held;
-  logic [    AgeW-1:0] context_age[Contexts];
+  logic [    AgeW-1:0] context_age  [Contexts];
   logic [  Queues-1:0] queue_held;
-  logic [    AgeW-1:0] queue_age  [  Queues];
+  logic [    AgeW-1:0] queue_age    [  Queues];
 
   // Slots caught by an abort, from the abort until their end
   always_ff @(posedge clk) begin
@@ -98,7 +98,8 @@ module lg_update_abort_sva #(
   for (genvar c = 0; c < Contexts; c++) begin : g_context
     a_update_abort_context :
     assert property (@(posedge clk) disable iff (!rst_n) context_held[c] |-> context_age[c] < AgeW'(Bound))
-    else $error("update context %0d still holds an aborted job %0d cycles after the abort", c, Bound);
+    else
+      $error("update context %0d still holds an aborted job %0d cycles after the abort", c, Bound);
   end
 
   for (genvar q = 0; q < Queues; q++) begin : g_queue

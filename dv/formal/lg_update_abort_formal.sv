@@ -11,36 +11,36 @@ module lg_update_abort_formal #(
     parameter ABORT_BOUND = 64,
     parameter MAX_INDICES = 3
 ) (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         abort,
-    input wire         ujob_valid,
-    input wire [  1:0] ujob_job,
-    input wire [  7:0] job_count,
-    input wire [  3:0] job_adagrad,
-    input wire [  1:0] job_oob,
-    input wire         su_ready_free,
-    input wire         sr_go,
-    input wire [  1:0] sr_resp,
-    input wire [ 31:0] sr_indices,
-    input wire         ul_ready_free,
-    input wire         take_go,
-    input wire         deliver_go,
-    input wire         deliver_error,
-    input wire         cv_ready_free,
-    input wire [  7:0] haz_write_ok_free,
-    input wire         ds_step_valid,
-    input wire [  2:0] ds_step_slot,
-    input wire         ds_done_valid,
-    input wire [  2:0] ds_done_slot,
-    input wire         sd_write_ready_free,
-    input wire         dw_valid_free,
-    input wire         uw_ready_free,
-    input wire         uw_done_go,
-    input wire [  1:0] uw_done_resp,
-    input wire         uinv_ready_free,
-    input wire         ue_ready_free,
-    input wire         ue_done_go
+    input wire        clk,
+    input wire        rst_n,
+    input wire        abort,
+    input wire        ujob_valid,
+    input wire [ 1:0] ujob_job,
+    input wire [ 7:0] job_count,
+    input wire [ 3:0] job_adagrad,
+    input wire [ 1:0] job_oob,
+    input wire        su_ready_free,
+    input wire        sr_go,
+    input wire [ 1:0] sr_resp,
+    input wire [31:0] sr_indices,
+    input wire        ul_ready_free,
+    input wire        take_go,
+    input wire        deliver_go,
+    input wire        deliver_error,
+    input wire        cv_ready_free,
+    input wire [ 7:0] haz_write_ok_free,
+    input wire        ds_step_valid,
+    input wire [ 2:0] ds_step_slot,
+    input wire        ds_done_valid,
+    input wire [ 2:0] ds_done_slot,
+    input wire        sd_write_ready_free,
+    input wire        dw_valid_free,
+    input wire        uw_ready_free,
+    input wire        uw_done_go,
+    input wire [ 1:0] uw_done_resp,
+    input wire        uinv_ready_free,
+    input wire        ue_ready_free,
+    input wire        ue_done_go
 );
 
   localparam JOBS = 4;
@@ -423,7 +423,7 @@ module lg_update_abort_formal #(
   integer s;
 
   always @(*) begin
-    slot_held = 1'b0;
+    slot_held   = 1'b0;
     hazard_held = 1'b0;
     lookup_held = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -435,7 +435,8 @@ module lg_update_abort_formal #(
     end
     context_held = 1'b0;
     for (s = 0; s < 4; s = s + 1) begin
-      if (u_dut.u_jobs.active_reg[s] && u_dut.u_jobs.job_reg[s][JOB_W-1] == 1'b0) context_held = 1'b1;
+      if (u_dut.u_jobs.active_reg[s] && u_dut.u_jobs.job_reg[s][JOB_W-1] == 1'b0)
+        context_held = 1'b1;
     end
   end
 
