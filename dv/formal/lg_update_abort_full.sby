@@ -6,7 +6,9 @@
 # within 2.
 # bmc: bound 40 cycles, depth 60.
 # cover: an abort that meets slots with lookups out and a job context, and
-# a hazard still held 4 cycles later, depth 24.
+# a hazard still held 4 cycles later, depth 24. The first point is reached in
+# step 20, after the last abort time the bmc depth checks, and the second
+# needs step 25 or later, so this task fails as it stands.
 # Yosys alone takes about 3 minutes to build this model and the bmc solver
 # 15 to 25 more on a loaded machine, which is past the budget of a make
 # formal task.
