@@ -453,6 +453,7 @@ module lg_update_abort_formal #(
   // Reachability
   always @(*) begin
     if (reset_seen) begin
+      cover (abort_now && slot_held);
       cover (abort_now && slot_held && context_held && lookup_held);
       cover (aborted && since == 8'd4 && hazard_held);
     end

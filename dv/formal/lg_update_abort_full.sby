@@ -5,10 +5,11 @@
 # bound. Memory and tracker answers come within 4 cycles and ready signals
 # within 2.
 # bmc: bound 40 cycles, depth 60.
-# cover: an abort that meets slots with lookups out and a job context, and
-# a hazard still held 4 cycles later, depth 24. The first point is reached in
-# step 20, after the last abort time the bmc depth checks, and the second
-# needs step 25 or later, so this task fails as it stands.
+# cover: an abort that meets a slot, one that meets a slot with its lookup
+# out and a job context, and a hazard still held 4 cycles after the abort,
+# depth 26. The first two are reached in steps 18 and 20, so the bmc depth
+# reaches the first only, and the third is not reached, so this task fails
+# as it stands.
 # Yosys alone takes about 3 minutes to build this model and the bmc solver
 # 15 to 25 more on a loaded machine, which is past the budget of a make
 # formal task.
@@ -20,7 +21,7 @@ cover
 bmc: mode bmc
 bmc: depth 60
 cover: mode cover
-cover: depth 24
+cover: depth 26
 
 [engines]
 bmc: abc bmc3
