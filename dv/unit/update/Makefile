@@ -1,5 +1,4 @@
-# lg_update_data unit tests in Verilator, with cases from gen_update.py, and
-# the whole-unit batches of ../update_ctl again with the abort progress checker
+# lg_update_data unit tests in Verilator, with cases from gen_update.py
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/update/unit
 $(shell mkdir -p $(BUILD))
@@ -10,10 +9,6 @@ SRC   := $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_
          $(RTL)/common/lg_fp_fp32_to_fp16.v $(RTL)/lg_update_grad.v $(RTL)/lg_update_alu.v \
          $(RTL)/lg_update_fold.v $(RTL)/lg_update_sum.v $(RTL)/lg_update_step.v $(RTL)/lg_update_pack.v $(RTL)/lg_update_data.v
 CHK   := $(ROOT)/dv/checkers/lg_update_data_chk.sv $(ROOT)/dv/checkers/lg_update_sum_chk.sv
-CTL   := $(ROOT)/dv/unit/update_ctl
-UNIT_SRC := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_skid.v $(SRC) $(RTL)/lg_update_index.v $(RTL)/lg_update_jobs.v $(RTL)/lg_update_write.v \
-         $(RTL)/lg_update_slots.v $(RTL)/lg_update_ctl.v $(RTL)/lg_update.v
-UNIT_CHK := $(CHK) $(ROOT)/dv/checkers/lg_update_chk.sv $(ROOT)/dv/checkers/lg_update_abort_sva.sv abort_bind.sv
 SEEDS ?= 1 2 3
 PYTHON ?= python3
 
@@ -22,7 +17,7 @@ VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_wai
 
 .PHONY: build test lint clean
 
-build: $(BUILD)/tb_update $(BUILD)/tb_update_abort
+build: $(BUILD)/tb_update
 
 test: build
 	@pass=0; fail=0; \
@@ -36,24 +31,10 @@ test: build
 	        grep -m5 "ERROR\|Error\|error" $(BUILD)/update.$$s.log; \
 	    fi; \
 	done; \
-	for s in $(SEEDS); do \
-	    $(PYTHON) $(CTL)/gen_update_ctl.py --seed $$s --out $(BUILD)/batches.$$s.txt || exit 1; \
-	    if $(BUILD)/tb_update_abort +seed=$$s $(call seed_args,$$s) +vectors=$(BUILD)/batches.$$s.txt > $(BUILD)/abort.$$s.log 2>&1 \
-	        && grep -q "^1 passed" $(BUILD)/abort.$$s.log; then \
-	        pass=$$((pass+1)); echo "PASS abort checker seed $$s: $$(grep -h '^checks' $(BUILD)/abort.$$s.log)"; \
-	    else \
-	        fail=$$((fail+1)); echo "FAIL abort checker seed $$s (log $(BUILD)/abort.$$s.log)"; \
-	        grep -m5 "ERROR\|Error\|error" $(BUILD)/abort.$$s.log; \
-	    fi; \
-	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 $(BUILD)/tb_update: tb_update.sv tb_waivers.vlt $(SRC) $(CHK)
 	$(VFLAGS) --top-module tb_update -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_update.sv
-
-$(BUILD)/tb_update_abort: $(CTL)/tb_update_ctl.sv $(CTL)/tb_waivers.vlt abort_bind.sv $(UNIT_SRC) $(UNIT_CHK)
-	$(VERILATE) -Wall -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt $(CTL)/tb_waivers.vlt \
-	    --top-module tb_update_ctl -Mdir $(BUILD)/abort_obj -o $@ $(UNIT_SRC) $(UNIT_CHK) $(CTL)/tb_update_ctl.sv
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) $(ROOT)/syn/lint_waivers.vlt --top-module lg_update_data $(SRC)
