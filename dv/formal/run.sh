@@ -55,7 +55,7 @@ if [ ! -s "$list" ]; then
 fi
 
 # The longest tasks start first, so that two runners finish close together
-first="lg_track_small lg_reduce_abort lg_fetch_port_abort lg_index_abort lg_fetch_port lg_wrr_arb lg_regs_tables"
+first="lg_track_small lg_reduce_abort lg_fetch_port_abort lg_index_abort lg_assemble_abort lg_fetch_port lg_wrr_arb lg_regs_tables"
 {
     for name in $first; do grep "^$name " "$list"; done
     grep -v -E "^($(echo $first | tr ' ' '|')) " "$list"
