@@ -36,6 +36,9 @@ ifeq ($(filter $(UNIT),$(FEW_PORTS)),)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
+# At 40 % the pins of these modules would take about 60 % of the pin slots
+PIN_BOUND = lg_assemble_deliver lg_track_walk
+
 # The job slots' copies of every job descriptor (job_info, 26,176 bits) are
 # ports of these modules. Their die follows from the pin count alone, with
 # pins on two layers each way.
@@ -47,6 +50,7 @@ export DIE_AREA            = 0 0 360 360
 export CORE_AREA           = 2 2 358 358
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
+export PRE_FLOORPLAN_TCL   = $(LG_ROOT)/syn/floorplan_checks.tcl
 else ifeq ($(UNIT),lg_reconf)
 export CORE_UTILIZATION   ?= 10
 # With buffered ports about 5,000 of its 13,359 cells sat within 5 um of the
@@ -61,6 +65,14 @@ else ifeq ($(UNIT),lg_output_pack)
 export CORE_UTILIZATION   ?= 25
 export DONT_BUFFER_PORTS   = 1
 export PLACE_DENSITY       = 0.40
+else ifneq ($(filter $(UNIT),$(PIN_BOUND)),)
+export CORE_UTILIZATION   ?= 25
+else ifeq ($(UNIT),lg_track_front)
+# 5,272 pins on 2,501 um^2 of cells
+export CORE_UTILIZATION   ?= 14
+else ifeq ($(UNIT),lg_queue_admit)
+# 1,891 pins on 1,581 cells: at 40 % the die had 1,612 pin slots
+export CORE_UTILIZATION   ?= 5
 else ifeq ($(UNIT),lg_regs)
 export CORE_UTILIZATION   ?= 12
 else
