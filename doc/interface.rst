@@ -447,8 +447,9 @@ set.
      - Rows INV_FIRST to INV_FIRST + count - 1 of both slots of the table
        are dropped from the row cache, and fetches in flight of the table are
        no longer shared with later lookups. Lookups made after the command
-       finishes read memory. A count of zero finishes at once. The result
-       is OK.
+       finishes read memory. A count of zero sweeps nothing but still
+       finishes a few cycles after the write, so software waits for PENDING
+       to clear as it does for every other command. The result is OK.
 
 After reset no slot is defined and slot 0 is live, so a table needs a DEFINE
 (which writes slot 1) and an ACTIVATE before its first job. Each later DEFINE
