@@ -292,11 +292,13 @@ specification.
      - Every test (``lg_axi_wr_chk``)
    * - Write IDs: 2 for completion records, 3 for UPDATE rows and state, 1
        for UPDATE error records
-     - Every test (``check.py`` takes completion records from AWID 2 only
-       and checks the IDs of UPDATE writes)
+     - Every test (``check.py`` fails a beat into a completion ring with
+       any other AWID than 2 and checks the IDs of UPDATE writes),
+       ``iface_write_ids``
    * - Write IDs: 0 for bag results, 1 for GATHER error records
-     - None. ``lg_axi_wr_chk`` only bounds AWID to 3, and ``check.py`` does
-       not compare these IDs (see Known issues)
+     - Every test (``check.py`` checks the AWID of every byte of a GATHER
+       result and error record), ``iface_write_ids`` (results, OOB,
+       ROW_READ and WRITE records and stream packets in one run)
    * - Stream packets: TDATA packing, TKEEP, TLAST, TUSER fields, bag order
        within a job, no packet for a bag in error, a stalled sink
      - ``output_formats``, ``empty_and_pad_tails``, ``stalled_stream_sink``,
@@ -305,7 +307,9 @@ specification.
    * - Every output low in reset, the register port taking an access in the
        first cycle after reset
      - Every test (the four port checkers), ``init_within_600_cycles``,
-       ``abort_reset_mid_abort``
+       ``abort_reset_mid_abort``, ``iface_axil_prot_first_write`` (a write,
+       three times with a read, in the first cycle after each of five
+       resets)
 
 .. list-table:: Registers
    :header-rows: 1
@@ -346,18 +350,18 @@ specification.
      - ``register_access`` (RUNNING), ``spec_queue_commands`` (PAUSED,
        ERROR with a slot busy, and accepted in IDLE, ERROR and ABORTED)
    * - A write of TBL_CMD while a command is pending answers SLVERR
-     - None. How long a command stays pending is not specified, so no case
-       can be sure to write while it is
+     - ``iface_tbl_cmd_while_pending`` (judged by IRQ_STATUS bit 17, see
+       Interface rule cases)
    * - TBL_CMD with command 0, write-only registers read as zero
      - ``register_access``
    * - AWPROT and ARPROT ignored
-     - None. The testbench ties both to zero
+     - ``iface_axil_prot_first_write`` (all eight values of each)
    * - A size write clears both indices of its ring, ring wrap
      - ``drain_paused_then_new_ring``, ``completion_ring_full``,
        ``spec_register_fields``, ``spec_fence_and_small_rings`` (rings of one
        entry)
    * - Free-running 16-bit ring indices past 65,535
-     - None. A queue would need 65,536 jobs
+     - ``iface_ring_index_wrap`` (full set only)
 
 .. list-table:: Tables
    :header-rows: 1
@@ -380,14 +384,17 @@ specification.
        ``activate_under_load``, ``define_busy_then_retire``,
        ``abort_during_activation``, ``spec_interrupts_and_counts``
    * - A DEFINE that finds an unreported retirement reports it first
-     - None. No sequence of port accesses can be sure to land between a
-       count reaching zero and the report of its retirement
+     - ``iface_define_reports_retirement``, as far as its tries reach. No
+       sequence of port accesses can be sure to land between a count
+       reaching zero and the report of its retirement
    * - INVALIDATE of a range, past the last row, of a table with no slot,
        with a count of zero, in a build without the cache
      - ``cache_invalidate_in_flight``, ``invalidate_edge_ranges``,
        ``cache_each_outcome``, ``cache_fill_lands_in_sweep``,
        ``spec_interrupts_and_counts``, ``spec_invalidate_both_slots`` (lines
-       of the slot that is not live, seen again after it is made live)
+       of the slot that is not live, seen again after it is made live),
+       ``iface_tbl_cmd_while_pending`` (a count of zero still pending after
+       the write response)
    * - The cache never changes a result
      - Every cache case
    * - Rows never cached: cache enable clear, more than eight beats, a
@@ -769,6 +776,145 @@ run once on its own seed in the other builds, with ``dv/tests/run_tests.py
 ``abort_update_gathers_waiting`` have been run in the default and no-cache
 builds, and not yet in the others.
 
+Interface rule cases
+~~~~~~~~~~~~~~~~~~~~
+
+The ``iface_`` cases cover rules of the interface specification that no
+other top-level case checked. They were written from the specification and
+the port list of lg_top alone. The stimulus is in
+``dv/tests/cases/interface.py``, and the checks are in the scoreboard
+(``check.py``) or in the host model (``tb_host.sv``).
+
+.. list-table:: Interface rule cases
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Case (seed)
+     - Stimulus
+     - Check and result
+   * - ``iface_write_ids`` (130)
+     - GATHER jobs to memory and to the stream port with results, OOB,
+       ROW_READ and WRITE error records, and an UPDATE job with error
+       records
+     - Every byte of a GATHER result is written with AWID 0 and every byte
+       of an error record with AWID 1, and every beat into a completion
+       ring carries AWID 2. The scoreboard applies these checks in every
+       case. Passed with 119 checks.
+   * - ``iface_tbl_cmd_while_pending`` (131)
+     - Seven pairs of TBL_CMD writes back to back. The first command is an
+       INVALIDATE of all rows of a cached table, a DEFINE of a cached
+       table, an ACTIVATE under load or an INVALIDATE of zero rows, and the
+       second an ACTIVATE or DEFINE of another table.
+     - IRQ_STATUS bit 17 is cleared before the pair and read after the
+       second write's response. If it is still clear, the first command had
+       not finished and the second write must answer SLVERR and leave
+       TBL_INFO and TBL_CMD_STAT as they were. A write answered OKAY must
+       have run. At least one pair must meet a pending command. Five of the
+       seven pairs did, and all five got SLVERR.
+   * - ``iface_axil_prot_first_write`` (132)
+     - AWPROT and ARPROT random on every register access (host knob
+       ``axil_prot``), over register fields, refused accesses and a whole
+       gather. Five resets, each followed by a write in the first cycle
+       after ``rst_n`` rises, three of them with a read in the same cycle.
+     - Answers as with zero PROT. AWREADY, WREADY and ARREADY are high at
+       the first edge after reset, and the write is answered by the
+       register map and reads back. All eight values of each PROT field
+       were used.
+   * - ``iface_define_reports_retirement`` (133)
+     - Six rounds of jobs on the live slot of table 9, an ACTIVATE of the
+       other slot, and a DEFINE written again and again into the slot that
+       the jobs still hold, a few cycles apart, until it is taken
+     - Every try before the last answers BUSY. The DEFINE that is taken
+       answers OK, with RETIRED bit 9 and IRQ_STATUS bit 18 already set
+       when PENDING clears, and the new generation serves the next round.
+       995 tries answered BUSY.
+   * - ``iface_ring_index_wrap`` (134, full set only)
+     - 65,568 jobs on one queue (SQ of 256 entries, CQ of 16), most of them
+       without bags. Jobs with bags and OOB error records run from index
+       0xFFE0 to 0x001F. The host stops reading records at CQ_HEAD 0xFFF8.
+     - Every record and output as in any case. CQ_TAIL and SQ_HEAD stop at
+       0x0008 (ring full across the wrap, no admission without a free
+       completion entry) and both end at 0x0020. Passed in 936,584 cycles
+       and 3,450 s of wall-clock time on a loaded machine.
+
+The host model drives AWPROT and ARPROT through ports of its own, which
+``tb_top`` wires to lg_top. In the other cases both stay zero.
+
+The specification does not say how long a table command stays pending, so
+each TBL_CMD pair is judged by what the IRQ_STATUS read after it shows, and
+an OKAY is accepted whenever the first command may already have finished.
+Note that a TBL_CMD written right after the write response of an INVALIDATE
+of zero rows was refused, because PENDING stays set for a few cycles (the
+interface specification, Table commands). The specification also does not
+say which rule wins for a TBL_CMD write of command 0 while a command is
+pending, so that write is not tried. The DEFINE case cannot place a try
+exactly in the cycles between the reference count reaching zero and the
+retirement being reported. It makes many tries in each round instead and
+reports how many were refused (``define_busy_answers``).
+
+Only the PROT check was shown to fail on a planted RTL fault, a copy of the
+RTL in which writes with AWPROT 3'b111 never reach lg_regs. The TBL_CMD,
+first-cycle, DEFINE and ring checks were shown to fail on copies of real
+dumps with one answer changed. ``python3 -m pytest dv/ref dv/tests/test_check.py``
+passed 67 tests with the new checks. The ring case simulates about 937,000
+cycles, so it runs in the full set only.
+
+Fair runs
+~~~~~~~~~
+
+The progress bounds of lg_track, lg_fetch_port and lg_reduce hold only when
+the memory answers in fair order and the sinks do not stall for long. A run
+started with ``+fair`` puts the testbench models into that mode, and
+``lg_progress_bounds`` (bound into lg_top) then switches the bounds on (see
+"Progress bounds at the top level"). The runner passes ``+fair`` for a line
+of ``dv/tests/tests.txt`` whose fifth column is ``fair`` (the builds column
+must then be given), or for every selected case with ``--fair``. A fair run
+keeps its own folder (``NAME_sSEED_fair``), whose coverage data
+``dv/coverage/report.py`` merges with the rest, and is reported as
+``NAME:fair``, so the same case also runs unfair in the same set. Without
+``+fair`` the models make the same random draws in the same order as before,
+so the other cases keep their stall patterns.
+
+.. list-table:: Testbench models in fair mode
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Model
+     - Default
+     - With ``+fair``
+   * - ``tb_axi_rd_mem``
+     - Each beat comes from a random ID among those with a burst due.
+       ARREADY and R beats drop out with the case's ``ar_stall`` and
+       ``r_gap`` chances.
+     - The burst that has been due longest is sent first (AR order breaks a
+       tie). ARREADY is low for at most ``fair_stall`` cycles in a row, and
+       so is RVALID while a burst is due.
+   * - ``tb_axi_wr_mem``
+     - A random due response goes first. AWREADY, WREADY and BVALID drop out
+       with ``aw_stall``, ``w_stall`` and ``b_gap``.
+     - The oldest due response goes first. AWREADY, WREADY and BVALID (while
+       a response is due) are low for at most ``fair_stall`` cycles in a row.
+   * - ``tb_axis_sink``
+     - TREADY drops out with ``sink_stall`` and is held low for
+       ``sink_hold`` cycles now and then.
+     - TREADY is low for at most ``fair_stall`` cycles in a row, and a hold
+       is cut short.
+
+``fair_stall`` is 2 unless ``+fair_stall=N`` is given. Read latencies, error
+ranges and every other knob of the case stay as the case sets them. Note
+that a case built around a long stall (``abort_stalled_stream`` and
+``abort_stream_buffer_full`` hold TREADY low) runs a milder scenario in fair
+mode, and its unfair run still covers the stall.
+
+Twenty cases run fair on the default build, each beside its unfair run. To
+keep CI time down, six of them are in the quick set (``random_mix``,
+``update_gather_random_mix``, ``abort_all_queues``,
+``abort_each_lane_state``, ``abort_stalled_stream`` and
+``abort_two_queues_together``), and the other 14 abort cases run fair in the
+full set only. All 20 passed fair on the default build
+(``dv/tests/run_tests.py quick --fair``) in a run made before the set was
+split.
+
 Invariants
 ----------
 
@@ -974,6 +1120,10 @@ Checkers
        lg_output and lg_cache (victim never pending or under copy, no line
        valid and pending, no queue overflow, no copy queued past the backlog,
        a found row that is not copied fetched without a fill).
+   * - Progress bounds
+     - The tracker's walk and abort bounds, lg_fetch_port's node-return and
+       orphan bounds and lg_reduce's abort bound, in fair runs only (see
+       Progress bounds at the top level).
    * - Cover points
      - The cover properties of ``make coverage`` (see Coverage), in the
        coverage builds only.
@@ -985,7 +1135,8 @@ Long set
 ``fp_units_long``, which checks about a million random vectors per FP32 unit
 and 200,000 chunks through lg_convert, and ``top_full``, which runs the full
 set of ``dv/tests/tests.txt`` on the default build. The full set is the quick
-set with two more random mixes and the measurements below. A test that is
+set with two more random mixes, ``iface_ring_index_wrap``, fair runs of the
+14 abort cases that run fair only there, and the measurements below. A test that is
 known to fail is listed with its reason in ``dv/tests/known_failures.txt``
 and is reported as known without failing the run. For ``make test-long``,
 ``dv/run_suite.py`` stops an entry after four hours and
@@ -999,7 +1150,8 @@ simulation (load average 11 to 19 on eight cores). It ran to the end in 55
 minutes 36 seconds and passed both entries (``fp_units_long`` in 1,007
 seconds and ``top_full`` in 3,053 seconds, builds included). The
 measurements of the full set start first, because they set the end of the
-run.
+run. That run was made before the ``iface_`` cases and the fair runs were
+added, and ``make test-long`` has not been run with them.
 
 ``fp_units_long`` checked these vectors with no error.
 
