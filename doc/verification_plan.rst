@@ -1381,7 +1381,10 @@ in the ``*_formal_sva.sv`` checkers of ``dv/checkers/``, which are bound
 into unit testbenches and run in Verilator. lg_fifo, lg_rr_arb and
 lg_fetch_port have theirs in the fetch unit test, lg_track and
 lg_track_entries in the track unit test, lg_wrr_arb in the queue unit test
-and lg_regs_tables in the regs unit test. With the progress checkers
+and lg_regs_tables in the regs unit test. The abort-progress harnesses of
+lg_fetch_port, lg_index, lg_assemble, lg_reduce, lg_output and lg_update
+have theirs in their units' own tests (see "Abort progress of the other
+units"). With the progress checkers
 added, ``make -C dv/unit/track test`` passed all 46 of its runs (23 tests
 on two seeds) and ``make -C dv/unit/fetch test`` all 16 of its runs (8
 tests on two seeds).
@@ -1433,6 +1436,15 @@ every cell type.
        landing beats, with entries 0 to 3 aborted at a free time so that
        orphan bursts take the drop path
      - bounded (depth 9, ``abc bmc3``), 81 s, cover (depth 9) 13 s
+   * - lg_fetch_port (``lg_fetch_port_abort``: ``bmc``, ``sink``,
+       ``cover``)
+     - 2 nodes, 2 IDs, row budget of 1 node and 4 beats, burst queue and
+       stream FIFO of 2 entries
+     - abort progress: 16 cycles (``bmc``) or 22 cycles (``sink``) after
+       entry 0 is aborted, or after its last burst handed over since, no
+       burst of entry 0 is queued or holds a read node
+     - bounded (depth 24 and 30, ``abc bmc3``), 99 s and 163 s, cover
+       (depth 12) 19 s
    * - lg_track_entries
      - 4 entries
      - an open entry has been allocated since reset, is live, and is neither
@@ -1446,21 +1458,51 @@ every cell type.
    * - lg_track_small (``bmc``)
      - 4 entries, 4 waiters, 128 chunks
      - the tracker properties below, every input free
-     - bounded (depth 12, ``abc bmc3``), 94 s
+     - bounded (depth 12, ``abc bmc3``), 122 s
+   * - lg_track_small (``narrow``, ``narrow_cover``)
+     - 4 entries, 4 waiters, 128 chunks
+     - the tracker properties below, with one queue, two keys and a fixed
+       memory latency of one cycle, past the first free and the reuse of
+       the freed entry
+     - bounded (depth 18, ``abc bmc3``), 317 s, cover (depth 17,
+       ``btormc``) 43 s
    * - lg_track_small (``fair``, ``cover``)
      - 4 entries, 4 waiters, 128 chunks
      - the progress bounds below, under the fairness assumptions below,
        with queue 0 aborted at a free time
-     - bounded (depth 24, ``abc bmc3``), 109 s, cover (depth 11) 300 s
+     - bounded (depth 24, ``abc bmc3``), 171 s, cover (depth 11,
+       ``btormc``) 55 s
+   * - lg_index (``lg_index_abort``: ``bmc``, ``cover``)
+     - 4 jobs, 2 staging entries, 2 lanes, 8 blocks, bags of up to 3
+       indices
+     - abort progress of staging entries and bag lanes within 12 cycles
+     - bounded (depth 28, ``abc bmc3``), 79 to 179 s, cover (depth 20) 27
+       to 36 s
+   * - lg_reduce (``lg_reduce_abort``: ``bmc``, ``mean``, ``cover``)
+     - 4 jobs, one or two bag lanes, rows of one readout group
+     - abort progress of bag lanes within 40 cycles (``bmc``) or 56 cycles
+       (``mean``)
+     - bounded (depth 56 and 72, ``abc bmc3``), 345 s and 153 s, cover
+       (depth 32) 144 s
+   * - lg_assemble (``lg_assemble_abort``: ``cover``)
+     - 4 jobs, lanes 0 and 1, windows of 8 slots with at most 4 open
+     - an abort of queue 0 meets work of both queues and is still held 8
+       cycles later
+     - cover (depth 32, ``smtbmc yices``), 128 s
 
-The times are SymbiYosys's elapsed time per task, as ``make formal`` prints
-them, from one run of ``dv/formal/run.sh`` (what ``make formal`` runs) with
-``FORMAL_JOBS=2`` on cores 0 to 3 of a shared machine with a load average
-near 17. The whole run took 407 s and passed all 24 tasks of the time.
-With the three lg_reduce tasks added (see Abort progress of the other
-units), ``make formal`` with ``FORMAL_JOBS=2`` on cores 0 to 3 passed all 27
-tasks in 355 s, with lg_reduce_abort's ``bmc``, ``mean`` and ``cover`` at
-234, 99 and 87 s and the tracker's cover task at 126 s.
+``make formal`` has 35 tasks (``sby --dumptasks`` over every ``.sby`` file
+of ``dv/formal/`` but the ``*_full`` ones), and ``make formal-full`` has 9.
+``run.sh`` starts lg_fetch_port_abort, lg_index_abort and lg_assemble_abort
+among the first tasks. The times are SymbiYosys's elapsed time per task.
+Those of lg_fifo, the arbiters, lg_regs_tables, lg_fetch_port,
+lg_track_entries and lg_track_nomerge come from one run of
+``dv/formal/run.sh`` with ``FORMAL_JOBS=2`` on cores 0 to 3 of a shared
+machine at a load average near 17, which passed the 24 tasks of the time in
+407 s. With the three lg_reduce tasks added, ``make formal`` with
+``FORMAL_JOBS=2`` passed all 27 tasks in 355 s. The other rows come from
+runs of ``dv/formal/run.sh`` on their own files, given in the subsections
+below, one task at a time on machines at load averages of 18 to 22. No run
+of ``make formal`` with all 35 tasks has been made.
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables
@@ -1492,12 +1534,13 @@ the lookup ahead of it in T3 merges into the same entry, so the entry
 becomes busy again beside the new one. Both deliver their own waiters.
 
 ``bmc`` leaves every input free but is bounded to 12 cycles, which reaches
-the first walks (cycle 10) but not the first free (cycle 13). The two
-properties of the free are therefore stated but not yet exercised by the
-proof, and they rest on their concurrent copies in the track unit test
-(``a_track_free_walked``, ``a_track_free_landed`` and
-``a_track_waiter_kept``). The attempts to go deeper are listed under
-"Tracker and fetch port depth" below. ``fair`` goes to 24 cycles under these fairness
+the first walks (cycle 10) but not the first free (cycle 13). With free
+inputs the two properties of the free therefore rest on their concurrent
+copies in the track unit test (``a_track_free_walked``,
+``a_track_free_landed`` and ``a_track_waiter_kept``), and ``narrow`` checks
+them past the first free with most inputs fixed (see "The tracker's free
+and reuse"). The attempts to go deeper with free inputs are listed under
+"Tracker depth" below. ``fair`` goes to 24 cycles under these fairness
 assumptions, which hold from reset:
 the memory lands every fetch within 2 cycles of its request (``MEM_BOUND``),
 lg_fetch takes every request and lg_assemble every walked waiter at once
@@ -1517,15 +1560,16 @@ properties of ``bmc`` added to ``fair``, each step took twice as long as
 the one before, and the run was stopped in step 13. The ``cover`` task shows that a
 waiter merged into an entry with another pending waiter is walked (step 10)
 and that queue 0's resources are still held 4 cycles after its abort
-(step 8). No cover shows a free, because the first free comes in cycle 13
-and a cover run to that depth took longer than the 840-second limit.
+(step 8).
 
 The ID pool of lg_fetch_port is checked at small size to a depth of 9
 cycles. That no node or ID is given to two bursts at once and that no R
 beat is lost or goes to the wrong burst is thus shown for every input
 sequence of that length, and for longer ones it rests on the concurrent
 assertions of the fetch unit test. That every ID returns to the pool is a
-liveness property, and no finished proof covers it (see below). Its bounded
+liveness property, and no unbounded proof covers it (see Unfinished
+proofs). The abort proof of the port (see "Abort progress of lg_fetch_port")
+shows that an orphan's nodes return within its bound. Its bounded
 form is asserted in the fetch unit test's ``progress`` test
 (``a_fetch_node_return``, under "Progress bounds in simulation"). The fetch
 unit test also asserts that every node and ID is free whenever nothing is
@@ -1533,12 +1577,13 @@ outstanding at the port (``a_pools_return`` in ``lg_fetch_checker``), and
 the top-level tests check every pool once the engine is idle
 (``lg_pool_chk``).
 
-Of the resources a queue holds, the proofs cover the tracker's entries,
-waiters and busy flag after an abort, at the small size and within the
-bounds above. They do not cover lg_fetch's IDs and nodes (the fetch port
-abort run below is unfinished), lg_index's window slots, lg_assemble's
-lanes and landing buffer, lg_reduce's accumulators, lg_output's records or
-lg_update's slots. At full size the 1,000-cycle bound of the specification
+Of the resources a queue holds, the proofs of ``make formal`` cover, at
+small sizes and within their bounds, the tracker's entries, waiters and busy
+flag, lg_fetch_port's queued bursts and read nodes, lg_index's staging
+entries and bag lanes, and lg_reduce's bag lanes after an abort.
+lg_assemble's lanes and delivery contexts are proved in ``make
+formal-full``, and the harnesses of lg_output and lg_update have no verdict
+yet (see "Abort progress of the other units"). At full size the 1,000-cycle bound of the specification
 is measured by the top-level abort tests instead (see "Cache, abort and
 pause").
 
@@ -1553,21 +1598,485 @@ allocation since reset, and that allocation writes the flag. Its per-entry
 invariants do not depend on the entry count, because the entries share no
 state.
 
+The tracker's free and reuse
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``narrow`` task checks the same five properties as ``bmc`` in the same
+harness, but it cuts the inputs down until the solver reaches the free and
+the reuse of an entry. The harness parameter ``NARROW`` ties these inputs to
+constants, so that Yosys removes the logic behind them, and adds one
+assumption for the memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Value in ``narrow`` and ``narrow_cover``
+   * - lookups
+     - free in every cycle, job 0 (queue 0), table 0 of generation slot 0,
+       row 0 or 1 (two keys, which hash to the two buckets), one beat
+   * - window slot
+     - the lowest slot not yet walked, so the four waiters are used in
+       order
+   * - ``rq_ready``, ``wk_ready``
+     - always high
+   * - landing
+     - every fetch lands without error exactly one cycle after its request
+       is taken (``MEM_BOUND`` of 1)
+   * - invalidation, abort, updates, hazards
+     - none
+
+The depth is 18 cycles from reset (steps 0 to 17). The cover task
+(``narrow_cover``, depth 17) shows the path that we wanted the proof to
+reach. Lookups start in cycle 2, rows 0 and 1 allocate entries 0 and 2 in
+cycles 6 and 7, and the fetches land in cycles 8 and 9. Entry 0 is walked in
+cycle 11 and freed in cycle 14, and a lookup of row 0 taken in cycle 12
+allocates entry 0 again in cycle 16. The proof therefore covers the first
+free, the allocation of the reused entry and the cycle after it, in which
+a new entry's fetch is requested. It does not reach the reused entry's
+landing, walk or second free, which would need about 23 cycles. From step
+14 on, each step took nearly twice as long as the one before (steps 14 to
+17 took 21, 30, 56 and 92 s of ``abc`` time), so 18 cycles is as deep as
+the task goes in about five minutes on one core.
+
+What ``narrow`` leaves out is what its inputs fix: a second queue, a
+lookup of more than one beat or of more keys, a fetch error, any other
+memory latency, stalls of lg_fetch and lg_assemble, invalidation and
+abort. Those are checked by ``bmc`` (every input free, 12 cycles), by
+``fair`` (abort, 24 cycles) and in simulation by the concurrent copies in
+the track unit test. ``narrow`` adds no new property, so it needs no new
+concurrent copy.
+
+A planted fault in a copy of the RTL shows what the extra depth buys. In
+the copy, the free picker of lg_track takes ``e_freeable`` without masking
+the entry that T3 merges into, so a waiter can be linked to an entry in the
+cycle that frees it. On that copy ``narrow`` fails in step 14, at the
+assertions that a freed entry has no waiter left unwalked or undelivered
+(102 s), while ``bmc`` passes its 12 cycles (60 s). In simulation the same
+copy fails 15 of the 46 runs of the track unit test. The concurrent copy of
+that assertion (``a_track_free_walked``) fires first in 13 of them, and
+``ap_free_idle`` of ``lg_track_chk`` in the other two (``hazard`` seed 1
+and ``invalidate`` seed 2). The copy was built in the build folder at
+``-O0`` and with ``-Wno-fatal``, because the fault leaves ``merge_bit``
+unused and Verilator warns about it. The fault is not in the mutant table.
+
+Both tracker cover tasks run on ``btormc`` (the ``btor`` engine of
+SymbiYosys). The ``cover`` task reaches its two cover points in the same
+steps as before (8 and 10), and ``narrow_cover`` reaches the merged walk in
+step 10 and the reuse in step 16. On one core the ``cover`` task took 142
+and 170 s in two runs with ``smtbmc yices``, and 26 and 55 s in two runs
+with ``btormc``. ``narrow_cover`` took 215 s with ``smtbmc yices`` and 43
+to 53 s with ``btormc``. ``btormc`` was not faster for the ``narrow`` proof
+itself (its first five steps took 50 s), so the bounded tasks stay on
+``abc bmc3``.
+
+The tracker times in the table are from one run of ``dv/formal/run.sh
+lg_track_small`` with ``FORMAL_JOBS=1`` on cores 0 to 4 of a shared
+machine at a load average of 19 to 21, which passed all five tasks in
+708 s. An earlier run of the same tasks at a load average near 24 took 64,
+80, 26, 260 and 53 s (``bmc``, ``fair``, ``cover``, ``narrow``,
+``narrow_cover``), so the figures vary with the load by up to a factor of
+two.
+
 Abort progress of the other units
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Of the units that hold a queue's resources besides lg_track and lg_fetch,
-only lg_reduce has an abort-progress proof so far. Its resource is the bag
-lane: ``reduce_q_busy`` is set while a lane holds a bag of the queue, and a
-lane is free once lg_output has read it out or discarded it. An abort drops
+Besides lg_track, five units hold a queue's resources and have an
+abort-progress harness of their own. Each drives its unit alone at 4 jobs
+(jobs 0 and 1 of queue 0, jobs 2 and 3 of queue 1, or entries 0 and 1 for
+the fetch port), aborts queue 0 once at a free time, and asserts that a
+bounded number of cycles later nothing of queue 0 is held, under fairness
+assumptions on the unit's neighbours. Each has a concurrent copy with the
+specification's bound of 1,000 cycles in its unit test. lg_cache holds no
+per-queue resource.
+
+.. list-table:: Abort-progress proofs
+   :header-rows: 1
+   :widths: 16 30 18 36
+
+   * - Unit
+     - Tasks
+     - Target
+     - Result
+   * - lg_fetch_port
+     - ``lg_fetch_port_abort`` (``bmc``, ``sink``, ``cover``)
+     - ``make formal``
+     - passed, bounds of 16 and 22 cycles at depths 24 and 30
+   * - lg_index
+     - ``lg_index_abort`` (``bmc``, ``cover``)
+     - ``make formal``
+     - passed, bound of 12 cycles at depth 28
+   * - lg_assemble
+     - ``lg_assemble_abort`` (``cover``), ``lg_assemble_abort_full``
+       (``bmc``)
+     - ``make formal``, ``make formal-full``
+     - cover passed, ``bmc`` passed when run alone (bound of 24 cycles at
+       depth 29)
+   * - lg_reduce
+     - ``lg_reduce_abort`` (``bmc``, ``mean``, ``cover``)
+     - ``make formal``
+     - passed, bounds of 40 and 56 cycles at depths 56 and 72
+   * - lg_output
+     - ``lg_output_abort_full`` (``bmc``, ``cover``)
+     - ``make formal-full``
+     - cover passed, ``bmc`` (bound of 48 cycles) undecided
+   * - lg_update
+     - ``lg_update_abort_full`` (``bmc``, ``cover``)
+     - ``make formal-full``
+     - ``bmc`` (bound of 40 cycles) stopped with no counterexample through
+       step 59 and no verdict, cover fails
+
+Abort progress of lg_fetch_port
+"""""""""""""""""""""""""""""""
+
+An abort reaches lg_fetch_port as ``entry_orphan``. A row burst of an
+orphan entry that is still in the burst queue is dropped when it reaches
+the head of the queue, and one that already holds a read node keeps it
+until its last beat is taken, because the memory will answer it anyway.
+The queue's resources in the port are therefore its queued bursts and its
+nodes, and with the nodes their places in the per-ID lists.
+
+The harness (``lg_fetch_port_abort_formal``) drives the port alone at 2
+nodes and 2 IDs with a row budget of 1 node and 4 beats, so one node is
+kept for stream reads. The burst queue and the stream FIFO have 2
+entries each (``BURST_DEPTH`` and ``SFIFO_DEPTH``, module parameters
+whose defaults are the shipped 4). Row bursts have 1 or 2 beats and
+belong to entry 0 or entry 1, where entry 1 stands for every entry that
+is not aborted. Stream reads from the three clients have 1 beat.
+Addresses, landing fields, tags and read data are held constant,
+because no control decision of the port reads them. Entry 0 is aborted
+once, at a free time, and lg_fetch may still hand over bursts of entry 0
+after the abort, as it does for an orphan in its address stages. The
+inputs follow these rules:
+
+* reset is asserted in the first cycle only;
+* the memory answers only bursts whose AR it has taken, in order per ID,
+  with exactly ARLEN + 1 beats;
+* the memory leaves an AR waiting for at most ``MEM_STALL`` cycles in a
+  row, and while a burst is outstanding it leaves the R channel idle with
+  RREADY high in at most ``MEM_STALL`` cycles between two beats;
+* an ID that was passed over for a beat of the other ID is served next;
+* the landing port (``land_hold``), the stream sink and the drop port
+  stall for at most ``SINK_STALL`` cycles in a row;
+* at most two stream reads start after the abort, because stream reads
+  go ahead of row bursts and could otherwise hold a queued burst back
+  for ever.
+
+Under these rules, ``ABORT_BOUND`` cycles after the abort, or after the
+last burst of entry 0 that lg_fetch handed over since, no burst of entry
+0 is in the burst queue and no read node that was loaded with one is
+still taken. The nodes are read from ``node_free_reg`` of the port
+itself, so a node that never returns to the pool fails the proof.
+
+.. list-table:: Abort-progress proof of lg_fetch_port (``make formal``)
+   :header-rows: 1
+   :widths: 14 36 14 36
+
+   * - Task
+     - Fairness
+     - Bound
+     - Check and run time
+   * - ``bmc``
+     - memory stalls of one cycle (``MEM_STALL`` of 1), sinks never
+       stall
+     - 16 cycles
+     - bounded (depth 24, ``abc bmc3``), so every abort from cycle 1 to
+       7, 99 s
+   * - ``sink``
+     - sink stalls of one cycle (``SINK_STALL`` of 1), memory never
+       stalls
+     - 22 cycles
+     - bounded (depth 30, ``abc bmc3``), aborts in cycles 1 to 7, 163 s
+   * - ``cover``
+     - neither side stalls
+     - none
+     - cover (depth 12, ``smtbmc yices``), 19 s
+
+The times are from ``FORMAL_JOBS=1 dv/formal/run.sh lg_fetch_port_abort``
+on cores 0 to 4 of a shared machine at a load average near 18 (281 s in
+all). The ``cover`` task shows that aborts in cycles 1 to 7 meet the port
+busy. In step 5 an abort finds one burst of entry 0 queued, another in
+flight and bursts outstanding on both IDs, and in step 3 a burst of entry 0
+is dropped while another one still takes beats. Its inputs stall nowhere,
+so both bounded tasks allow its traces.
+
+Each bound is the tightest that passes at its size. With a bound of 15
+the ``bmc`` task fails in step 20. There, an abort in cycle 4 finds a
+burst of entry 0 queued behind a burst of entry 1, which waits for the
+one-node row budget while a two-beat row burst and two stream reads
+finish with one-cycle memory stalls, and the orphan is dropped 16 cycles
+after the abort. With a bound of 21 the ``sink`` task fails in step 27.
+With neither side stalling, a bound of 11 passes (depth 19) and one of
+10 fails in step 15. With one-cycle stalls on both sides, a bound of 25
+fails in step 28, and a bound of 30 passed 33 steps and was stopped when
+step 34 had run for over a minute, so that form does not fit the CI
+budget. An ``abc pdr`` run of that form was stopped after 2 minutes in
+frame 32, and one of the ``bmc`` form after 9 minutes in frame 18, so
+each bound is proved only to the depth in the table.
+
+The proof leaves out what the small size cannot show: bursts longer
+than 2 beats, a deeper burst queue, more IDs and the full row budget,
+memory and sink stalls together, stalls longer than one cycle, a second
+abort, and reset after the first cycle. It also stops at the node, so the
+two cycles in which a freed node's last beat still passes read stage one
+and the landing register, and the row budget's release in read stage one,
+are not part of the bound. Its concurrent copy is ``a_fetch_orphan_bound``
+in ``lg_fetch_port_progress_sva`` (see "Progress bounds in simulation").
+
+The planted fault of ``a_fetch_orphan_bound`` also fails the proof. With
+the row budget comparing the nodes in flight with ``>`` instead of ``<`` in
+a copy of lg_fetch_port, no row burst is issued, a burst of entry 1 blocks
+the head of the queue and the orphan behind it stays queued. The ``bmc``
+task then fails in step 19 (21 s) and the ``sink`` task in step 25 (28 s).
+Yosys gives lg_fetch_port the same cells at the default parameters before
+and after ``BURST_DEPTH``, ``BURST_ADDR_W``, ``SFIFO_DEPTH`` and
+``SFIFO_ADDR_W`` were added (3,833 cells after ``prep -flatten``, the same
+count of every cell type). The abort task of ``lg_fetch_port_full.sby`` was
+removed with this proof, and the ``lg_fetch_port`` tasks, whose harness
+still aborts entries 0 to 3 as before, passed in the same run (``small``
+83 s, ``small_cover`` 11 s).
+
+Abort progress of lg_index
+""""""""""""""""""""""""""
+
+lg_index holds a queue's work in two places. A staging entry holds a
+granted bag and one index and one weight block from the grant on, and a bag
+lane holds the bag from its framing until the lane is released. In the
+abort cycle the stage marks the queue's entries dead and the queue's lanes
+stop. A dead entry leaves once none of its offset, index or weight reads is
+out, and gives its two blocks back to the pool. A stopped lane is released
+once its items have left the issue pipeline, its reads have landed,
+lg_output has freed it (``lane_free``) and the bank it returns to is idle.
+``index_q_busy`` shows the queue while either is held.
+
+The harness (``lg_index_abort_formal``) drives lg_index with 4 jobs
+(``NUM_JOBS`` and ``JOB_W``), 2 staging entries (``NUM_ENTRIES``), 2 lanes
+(``NUM_LANES`` and ``LANE_W``) and 8 blocks (``NUM_BLOCKS``). These are
+module parameters of lg_index whose defaults are the shipped 32 jobs, 16
+entries, 8 lanes and 32 blocks, and lg_index passes them to its stage,
+frame, issue and block units. ``ENTRY_W`` and ``BLK_W`` stay at 4 and 5,
+because the stream-read tag packs the entry and block numbers at those
+widths (see Known issues). Each queue has one set of job fields, chosen
+freely once and then held: the offset array base (so that a bag's two
+offsets can straddle a beat), the index and weight array bases (so that a
+bag can cross a 256-byte block), the index width, the pool mode and the
+bounds mode. Offsets are 0 to 3, so a bag has up to 3 indices and can be
+empty or malformed. The index and weight RAMs are cut points, so every
+index and weight the issue pipeline reads is free, and every response beat
+can carry SLVERR. The inputs follow these rules:
+
+* lg_queue grants no bag of queue 0 after the cycle of its abort (a grant
+  in that cycle is allowed, and the stage marks it dead);
+* the stream reader holds up to two reads, takes a request within 2
+  cycles while it has room, and answers in order with each beat within 2
+  cycles (``MEMORY_BOUND``);
+* the tracker takes a lookup within 2 cycles (``SINK_BOUND``);
+* lg_output frees a lane within 2 cycles of its bag ending or stopping
+  (``FREE_BOUND``);
+* the bank a lane returns to shows idle at least once in every 2 cycles
+  after the lane's framing (``BANK_BOUND``), and the lane's current bank
+  shows busy.
+
+Under these rules every staging entry and every lane that holds a bag of
+queue 0 at the abort, and every entry granted to queue 0 in the abort
+cycle, is free 12 cycles after the abort (``ABORT_BOUND``), and
+``index_q_busy[0]`` is low from then on. The concurrent checker
+``lg_index_abort_sva`` states the per-entry and per-lane form with the
+1,000-cycle bound, and it is bound into every run of the index unit test.
+With it, ``make -C dv/unit/index test`` passed all 34 of its runs (26 tests
+on seed 1 and the random test on 8 seeds).
+
+.. list-table:: Abort-progress proof of lg_index (``make formal``)
+   :header-rows: 1
+   :widths: 14 30 16 40
+
+   * - Task
+     - Size
+     - Bound
+     - Check and run time
+   * - ``bmc``
+     - 4 jobs, 2 entries, 2 lanes, 8 blocks
+     - 12 cycles
+     - bounded (depth 28, ``abc bmc3``), so every abort time from cycle
+       1 to 14, 79 to 179 s
+   * - ``cover``
+     - the same
+     - none
+     - cover (depth 20, ``smtbmc yices``), 27 to 36 s
+
+The times are from three runs of ``bash dv/formal/run.sh lg_index_abort``
+with ``FORMAL_JOBS=1`` on cores 0 to 4 of a shared machine at a load
+average near 20. The ``bmc`` task spent 87 s of process time in the slower
+run. The depth reaches an abort that meets work in flight, because a bag
+granted in the first cycle after reset is staged and framed, and its lane
+has a block read out, by cycle 13. The ``cover`` task reaches an abort that
+finds a lane of queue 0 with a block read out (step 13), an abort that
+finds a staging entry and a busy lane together (step 13), and queue 0 still
+held 4 cycles after its abort (step 8). A cover of queue 0 held 6 cycles
+after its abort was not reached by depth 20. The bound of 12 cycles was the
+first one tried, and in a separate run it held through step 29. Smaller
+bounds were not tried.
+
+The size leaves out, to keep the solver time within a few minutes:
+
+* bags of more than 3 indices, so a lane reads at most two beats of a
+  block and never refills a block after its first;
+* more than two lanes and two staging entries, and a third queue;
+* pause and give-back (``q_frame_en`` is high and ``unstage_valid`` low),
+  ``lane_stop`` from lg_assemble, window retirements (``win_retire``,
+  which only matter once a lane has 64 slots open) and stream-read
+  responses to other clients;
+* the block pool count (free blocks against free entries), which the
+  unit test's own checker states as ``a_pool_count``, because with it
+  the solver time to step 21 grew about seven times.
+
+Larger sizes did not fit the budget. With 8 lanes, 32 blocks, bags of up to
+15 indices and the pool count asserted (in a harness that still set
+``ENTRY_W`` to 3), ``abc bmc3`` reached step 20 after 167 s of solver time.
+With 2 lanes and the pool count asserted, step 21 took 62 s, and without it
+9 s.
+
+A planted fault in a copy of lg_index_lane, which leaves the kill's
+``stopped_reg`` write at zero so that a stopped lane is never released,
+fails the ``bmc`` task in step 26 (82 s) and the concurrent check in four
+of the five abort tests of the index unit test (``a_index_abort_lane_freed``
+in ``abort``, ``abort_busy``, ``abort_together`` and ``abort_bank``, 1,000
+cycles after the abort). ``abort_streaming`` fails first on its own check
+that ``index_q_busy`` is clear once every bag has ended. Yosys gives
+lg_index the same cells at the default parameters before and after the
+parameters were added (9,625 cells after ``prep -flatten``, the same count
+of every cell type).
+
+Abort progress of lg_assemble
+"""""""""""""""""""""""""""""
+
+In lg_assemble a queue holds two kinds of resource, the bag lanes of the
+reorder window and the row contexts of the delivery pipeline. An abort
+sets the drop flag of every lane of the queue. A dropped lane sends its
+ready, failed and end slots through delivery as drop items, which release
+their entry on ``dd`` and never reach ``dl_*``, and a row that already
+holds a context leaves in the normal way. Slots still waiting for their
+walk do not count, because the walk is dropped when it comes.
+``assemble_q_busy`` shows the queue until its lanes have nothing left to
+drop or deliver.
+
+The harness (``lg_assemble_abort_formal``) drives lg_assemble with 4 jobs
+and windows of 8 slots (``NUM_JOBS``, ``JOB_W``, ``WIN_SLOTS`` and
+``WIN_W``, module parameters whose defaults are the shipped 32 jobs and 64
+slots). Each job is STRICT or RELAXED and has FP32 rows of 32 or 64
+elements or BF16 rows of 64 or 128, so a row has one or two chunks. Lane
+waiters carry free error flags, and row data is left out. The inputs follow
+these rules:
+
+* a lane is framed into its other bank only when ``lane_bank_idle`` shows
+  that bank idle, and only once its bag has ended and the end item has
+  left on ``dl_*``, or at once if the abort dropped the lane;
+* queue 0 frames nothing in or after the cycle of its abort, and opens no
+  slot after it;
+* slots open in order, into empty slots, at most 4 per lane at a time;
+* a lane waiter is walked at most once, after its slot opened, and nothing
+  makes a walk come, so the proof needs no memory fairness;
+* lg_convert takes a chunk within 2 cycles (``SINK_BOUND``);
+* an accumulator key shows ``acc_busy`` only within 3 cycles of the last
+  chunk delivered to it (``ACC_BOUND``).
+
+Under these rules, ``ABORT_BOUND`` cycles after the abort no lane of queue
+0 is busy and no delivery context holds an item of queue 0. The concurrent
+checker ``lg_assemble_abort_sva`` states the same property for every queue
+with the 1,000-cycle bound, and the assemble unit test binds it. With it
+the unchanged design passed all 26 runs of the assemble unit test.
+
+.. list-table:: Abort-progress proof of lg_assemble
+   :header-rows: 1
+   :widths: 14 30 16 40
+
+   * - Task
+     - Size
+     - Bound
+     - Check and run time
+   * - ``lg_assemble_abort_full`` ``bmc`` (``make formal-full``)
+     - lane 0, 4 open slots
+     - 24 cycles
+     - bounded (depth 29, ``abc bmc3``), so every abort time from cycle
+       1 to 4, 383 s
+   * - ``lg_assemble_abort`` ``cover`` (``make formal``)
+     - lanes 0 and 1, 4 open slots
+     - none
+     - cover (depth 32, ``smtbmc yices``), 128 s
+
+The times are from ``bash dv/formal/run.sh lg_assemble_abort
+lg_assemble_abort_full`` (one task at a time, cores 0 to 4 of a shared
+machine at a load average near 22), which passed both tasks in 511 s. About
+100 s of each task is Yosys building the model, and the ``bmc`` solver
+spends most of its time in steps 27 and 28. The cover (an abort of queue 0
+that meets work of both queues and is still held 8 cycles later) is reached
+in step 11. The bound of 24 cycles was not searched for a smaller value.
+The bounded check is in ``make formal-full`` because it takes about 6
+minutes.
+
+The depth is short. At depth 29 the abort falls in cycles 1 to 4, when a
+bag of queue 0 framed in cycle 1 can only have a few slots open, walked or
+in delivery. Two lanes did not fit in the time. With lanes 0 and 1 and a
+32-cycle bound at depth 48, step 33 (the first one at which the bound
+applies) ran for more than 4 minutes without an answer, and with 8 open
+slots and a 40-cycle bound at depth 64, step 41 ran for more than 6
+minutes.
+
+The landing buffer is deleted from the model in the ``.sby`` script,
+because only row data and landed events leave it and no property reads
+them. Its entries are lg_track's entries, which other queues may share, so
+it holds nothing of a queue. Most of the model-building time goes into
+mapping the shift that picks a job's format and dimension out of
+``job_info``. The proof also leaves out the update context of delivery and
+walked update waiters (lg_update's own abort covers update jobs), the drop
+FIFO that gives ``dd`` for walks of dropped lanes, lanes 2 to 7, windows
+with more than 4 open slots, and aborts after cycle 4. In simulation the
+concurrent check runs in every test of the assemble unit test at full size,
+where the ``abort``, ``aborts`` and ``banks`` tests abort queues while all
+eight lanes hold bags.
+
+A planted fault in a copy of the design sets the drop candidate of a lane
+(``valid_c = search_found`` in the drop branch of ``lg_assemble_window``)
+to 0, so a dropped lane never sends its slots to delivery. The ``bmc`` task
+fails on the copy in step 26 with the progress assertion (150 s). In the
+assemble unit test the concurrent checker fails on the same copy in the
+``aborts`` test (seed 1), with queue 1 still held 1,000 cycles after its
+abort, after the testbench's own 400-cycle check has reported queues 0, 1
+and 3. In the ``abort`` test (seed 1) the copy hangs in lanes stopped by row
+errors, which no abort has reached, so only the testbench's time-out
+reports it. Yosys gives lg_assemble the same cells at the default parameters
+before and after the parameters were added (40,209 cells).
+
+One case was found by reading and is not checked by any proof or assertion.
+lg_reduce frees an aborted lane once its own pipeline drains, without
+waiting for lg_assemble, and the harness (like lg_index after
+``lane_free``) lets such a lane be framed at once. If a drop item or row of
+the old bag is still in a delivery context, its ``done_valid`` could mark
+the new bag's slot of the same number done. lg_index frames a lane on a
+bank only when ``lane_bank_idle`` of that bank is set, and
+lg_assemble_window sets it only when the bank's walk count is zero and the
+lane is quiet (no slot READY, ERROR, END or BUSY, where BUSY is a slot in
+delivery until ``done_valid``, and no item of the lane in the output
+register). Whether drop items of a dropped lane can still give
+``done_valid`` after that was not traced. A cover for a frame during
+delivery did not finish 10 steps in 3 minutes and was taken out of the
+cover task. The top-level abort cases compare every result with the
+reference model.
+
+Abort progress of lg_reduce
+"""""""""""""""""""""""""""
+
+In lg_reduce a queue's resource is the bag lane. ``reduce_q_busy`` is set
+while a lane holds a bag of the queue, and a lane is free once lg_output has
+read it out or discarded it. An abort drops
 the queue's open lanes (they close with cause ABORTED once their chunks have
 left the pipeline), and lanes that had already closed, or are being read
 out, finish in the normal way.
 
-The harness (``lg_reduce_abort_formal``) drives lg_reduce alone with 4 jobs
+The harness (``lg_reduce_abort_formal``) drives lg_reduce with 4 jobs
 (``NUM_JOBS`` and ``JOB_W``, module parameters whose defaults are the shipped
-32 jobs and 5 bits), so jobs 0 and 1 belong to queue 0 and jobs 2 and 3 to
-queue 1. Bags go to lanes 0 and 1, or to lane 0 alone, with rows of 64
+32 jobs and 5 bits). Bags go to lanes 0 and 1, or to lane 0 alone, with rows of 64
 elements (one readout group) and every pool mode. Chunks carry free lane
 groups, halves, first-row flags and end markers with a row count and an
 error cause, and their data is left out of the model. Queue 0 is aborted
@@ -1649,16 +2158,248 @@ same cells at the default parameters before and after ``NUM_JOBS`` and
 ``JOB_W`` were added (19,871 cells after ``proc`` and ``opt -fast``, the same
 count of every cell type).
 
-lg_index, lg_assemble, lg_output, lg_cache and lg_update have no
-abort-progress proof. Their abort handling is checked in simulation only,
-by their unit tests and by the top-level abort tests with ``lg_pool_chk``.
+Abort progress of lg_output
+"""""""""""""""""""""""""""
 
-Tracker and fetch port depth
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+lg_output holds a queue on ``output_q_busy`` while a lane holds a bag of
+the queue, while the result engine works on one of its bags, and while one
+of its results, error records or completion records waits for its write
+response (the per-queue count in lg_output_resp). This is the bit that
+``lg_pool_chk`` reads for the unit. At an abort lg_output marks the queue's
+busy lanes, and a marked lane whose bag finished without an error leaves as
+an ABORTED record instead of a result. A result that has already started is
+written in the normal way, so the abort also waits for its write response.
 
-We tried several ways to take the tracker proofs past the first free and to
-finish the fetch port's abort progress. None fits the CI budget yet, so
-``make formal`` keeps the depths in the table above. The times below are
+The harness (``lg_output_abort_formal``) drives lg_output with 4 jobs
+(``NUM_JOBS`` and ``JOB_W`` of lg_output, lg_output_resp and lg_output_rec,
+module parameters whose defaults are the shipped 32 jobs and 5 bits). Each
+job is fixed at reset with a free output mode (memory or stream), a free
+output format (FP32 or BF16), a row of 4 to 64 elements (one readout group)
+and an output base with free bits 2 to 11, so results start at any word
+offset and can cross a 4 KB boundary. The stride is zero. Bags go to lanes
+0 and 1, each lane finishes with or without an error cause, and completion
+records, one-beat update writes and UPDATE error records arrive at free
+times. Result data is left out of the model. The inputs follow these
+rules:
+
+* a lane is framed only once lg_output has freed it, each job's bags are
+  framed in bag order, and queue 0 frames no bag in or after the cycle of
+  its abort;
+* lg_reduce raises ``lane_done`` only for a framed lane and sends one
+  readout group for each readout that is not a discard;
+* lg_queue offers no new completion record of queue 0 in or after the
+  cycle of the abort;
+* every offer (completion record, update write, UPDATE error record, write
+  response, readout group) is held until it is taken;
+* the memory takes the last W beat of a burst only after its AW, and
+  returns a write response only for a burst whose last beat it has taken,
+  in any order across write IDs.
+
+The fairness assumptions hold from reset. The memory takes every AW and W
+beat and returns a response within 2 cycles (``MEM_BOUND``), the stream
+sink takes a beat within 2 cycles (``SINK_BOUND``), lg_reduce sends each
+readout group within 2 cycles, and every lane of queue 0 that is still open
+at the abort is done within 4 cycles of it (``DONE_BOUND``). The last one
+stands in for the lg_reduce proof, so the engine's abort time is the sum of
+the two units' bounds. The ``bmc`` task asserts that 48 cycles after the
+abort (``ABORT_BOUND``) ``output_q_busy[0]`` is low, and that every lane
+that held a bag of queue 0 at the abort has been freed within 48 cycles. At
+depth 64 this covers every abort time from cycle 1 to 16.
+
+.. list-table:: Abort-progress check of lg_output (``make formal-full``)
+   :header-rows: 1
+   :widths: 14 30 16 40
+
+   * - Task
+     - Size
+     - Bound
+     - Result and run time
+   * - ``bmc``
+     - lanes 0 and 1, 4 jobs, one readout group
+     - 48 cycles
+     - not decided. ``abc bmc3`` passed steps 0 to 49 in 12 s of solver
+       time and was stopped after about 6 minutes in step 50, the first
+       step at which the bound is checked
+   * - ``cover``
+     - as ``bmc``
+     - none
+     - passes (depth 24, ``smtbmc yices``), 515 s
+
+The ``cover`` task shows that the depth reaches an abort that meets the
+unit's work in flight. The abort finds a lane of each queue busy (step 3),
+finds the engine busy and a response of queue 0 outstanding (step 7), and
+queue 0 is still busy 16 cycles after its abort (step 19). The ``bmc`` task
+is undecided, so ``make formal-full`` fails on it, and a run of
+``dv/formal/run.sh`` on the file stopped at its 840-second limit. A smaller
+size was also tried in a copy of the harness, with the memory and sink
+always ready (bounds of 1), lanes done 2 cycles after the abort, a 24-cycle
+bound and depth 32, once without update traffic under ``abc bmc3`` and once
+with it under ``smtbmc yices``. Both passed every step up to 25 and stayed
+in step 26, ``abc bmc3`` for 4 minutes and yices for more than 5 minutes,
+and ``abc pdr`` left the first one undecided after 180 s. Step 26 (step 50
+at the larger size) is the first step at which the bound is checked. There
+the abort comes in cycle 1, when queue 0 cannot yet hold any work, and still
+the step did not finish, while every earlier step took seconds. The cost
+therefore lies in following the unit's counters and FIFO contents across
+the unrolled trace, not in the work the abort meets or in the model's size
+(819 flops and 12,577 AND gates after ``write_aiger`` at the smaller size).
+We do not know whether the bound holds. The model build took 4 to 9 minutes
+of each run on a machine at a load average near 20. The harness was edited
+after these runs, and its current form has only been parsed.
+
+The size leaves out lanes 2 to 7, rows of more than one readout group, a
+nonzero stride, more than one abort, an abort of queue 1, a reset during
+the abort and update bursts of more than one beat. At 2 job bits the queue
+field of an error record is narrower, which changes only record data, and
+the model does not check data.
+
+The concurrent checker ``lg_output_abort_sva`` asserts the lane form and a
+queue form (an aborted queue leaves ``output_q_busy`` within the bound)
+with the 1,000-cycle bound in the output unit test. With it, ``make -C
+dv/unit/output test`` passed all 9 scenarios, two of which
+(``abort_stream`` and ``abort_together``) abort queues that hold finished
+bags behind a stalled sink. A planted fault in a copy of lg_output, which
+leaves marked lanes out of the dispatch (``& ~lane_abort_reg`` added to
+``eligible``), so that an aborted bag is never read out or discarded, stops
+both abort scenarios on ``a_output_abort_lane_free`` for lane 1, 1,000
+cycles after the abort, and the testbench's own 300-cycle abort check fails
+in both as well. The other seven scenarios pass. The ``bmc`` task was not
+run on the copy, because it does not decide on the design either. Yosys
+gives lg_output the same cells at the default parameters before and after
+``NUM_JOBS`` and ``JOB_W`` were added (2,250 cells after ``prep -flatten``,
+the same count of every cell type).
+
+Abort progress of lg_update
+"""""""""""""""""""""""""""
+
+In the update unit a queue holds four kinds of resource, all in the control
+half (lg_update_ctl): the front end while it walks one of the queue's jobs,
+a job context (lg_update_jobs) from intake until the job's completion is
+reported, an update slot (lg_update_slots) from allocation until its end,
+and the slot's write hazard from the tracker's take until the release.
+These are what ``lg_pool_chk`` reads for the unit, and ``update_q_busy`` is
+set while any of them belongs to the queue. On an abort the front end stops
+issuing index reads, waits for the ones in flight and closes the job. A slot
+that has not started its write is cancelled, waits for its gradient and
+state reads and its row delivery to come back, releases its hazard and ends
+with an ABORTED error record. A slot that has started its write finishes it
+as usual. The context completes once the front end has closed the job and
+every record has been written.
+
+The harness (``lg_update_abort_formal``) drives lg_update_ctl with 4 jobs
+(``NUM_JOBS`` and ``JOB_W``, module parameters whose defaults are the
+shipped 32 jobs and 5 bits). All eight slots and four contexts are kept.
+Each job has 0 to 3 indices of FP32 rows of dimension 16 (one beat) in a
+table of 3 rows, so an index of 3 is out of range and takes the job's oob
+rule (a free field). The optimizer of each job is free, so Adagrad slots
+also read and write their state word. Index values are 0 to 3 in every
+lane, so slots of one row meet. The data half (lg_update_data) is cut. Its
+step and done reports are free inputs for any busy slot, and its write
+handshake and row beats are free under the fairness rule below.
+``abort_active[0]`` stays set from the cycle after the abort on. The inputs
+follow these rules:
+
+* no job of queue 0 is offered after the cycle of its abort;
+* the stream-read memory takes a request whenever it holds fewer than 4,
+  within 2 cycles, and answers the oldest one in order, each beat within 4
+  cycles (``MEM_BOUND``), with a free response code;
+* the tracker takes the write hazard of each lookup in order within 4
+  cycles, and then delivers the row (or ends it with a read error) in the
+  same order within 4 cycles;
+* every ready signal (``ul_ready``, ``cv_ready_update``, ``sd_write_ready``,
+  ``uw_ready``, ``uinv_ready``, ``ue_ready``), the data half's row beats and
+  all of ``haz_write_ok`` are high at least once in any 2 cycles
+  (``SINK_BOUND``);
+* write bursts and error records are answered in order within 4 cycles.
+
+Under these rules, 40 cycles (``ABORT_BOUND``) after the abort no slot or
+job context belongs to queue 0, no slot of queue 0 holds a write hazard, and
+``update_q_busy[0]`` is low.
+
+.. list-table:: Abort-progress proof of lg_update (``make formal-full``)
+   :header-rows: 1
+   :widths: 14 30 16 40
+
+   * - Task
+     - Size
+     - Bound
+     - Check and run time
+   * - ``bmc``
+     - as above
+     - 40 cycles
+     - bounded (depth 60, ``abc bmc3``), so every abort time from cycle 1
+       to 18, no counterexample through step 59 and no verdict (see below)
+   * - ``cover``
+     - as above
+     - none
+     - cover (depth 26, ``smtbmc yices``), fails, because one of its three
+       points is not reached, 389 s
+
+The ``bmc`` task was run once, with a depth of 64, and stopped after 27
+minutes (Yosys 3 minutes, then the solver) once step 59 had passed, because
+each further step took over 3 minutes on a machine at a load average near
+20. The steps took about 20 seconds each up to step 41 and grew to 50
+seconds at step 55 and 166 seconds at step 59. The file's depth of 60 is
+what that run checked, but no complete run has ended with sby's PASS, so
+the task's status is not known.
+
+The ``cover`` task shows that the window is short. An abort that meets a
+busy slot of queue 0 is first reached in step 18, the last abort time that
+the checked steps reach, and an abort that meets a slot with its lookup out
+and a context of queue 0 first in step 20, so that case needs a depth of at
+least 62. The third point (a hazard of queue 0 still held 4 cycles after the
+abort) is not reached within the depth of 26, so the task fails. A first
+run at depth 24 with only the second and third points reached the second in
+step 20 (417 s). Neither task was run again at a larger depth. The task is
+in ``make formal-full`` because Yosys takes about 3 minutes to build the
+model (the 512-bit index ring and the 818-bit job fields are read through
+variable part-selects), and the solver needs close to a minute a step past
+step 55.
+
+The proof leaves out the data half and its arithmetic, rows of more than one
+beat (so a write is a single burst and no gradient read spans two
+requests), the memory's reordering across requests, out-of-order hazard
+takes and deliveries, and padding indices. Jobs of queue 1 run without a
+bound of their own and may hold the front end, so the proof covers an abort
+that meets queue 0's work at any stage that the window reaches but not a
+long job of queue 1 ahead of it. No cover shows that the harness still has
+traces past step 26, so a conflict among the assumptions later in the
+window has not been ruled out. The bound of 40 cycles was chosen before any
+run, and tighter bounds were not tried.
+
+The concurrent checker ``lg_update_abort_sva`` follows each slot and context
+that belongs to an aborted queue at the abort, and the queue's
+``update_q_busy`` bit, and checks that each is free within 1,000 cycles. It
+is bound to lg_update_ctl in the update_ctl unit test
+(``dv/unit/update_ctl/abort_bind.sv``), whose whole-unit batches abort
+queues, and it is not bound at the top level. The runs below were made with
+the same checker bound in a second build of the update unit that ran those
+batches. ``make -C dv/unit/update_ctl test`` has not been run with the bind
+since it moved.
+
+A planted fault in a copy of lg_update_jobs, which keeps an aborted context
+from ever being picked as finished (``!aborted_reg[c]`` added to the
+finished-context search), fails the ``bmc`` task's context and
+``update_q_busy[0]`` assertions in step 43 (an abort at cycle 2, 88 seconds
+of solver time after 3 minutes of Yosys). The same fault fails the
+concurrent check in all 3 seeds of the whole-unit batches
+(``a_update_abort_context``, context 0, 1,000 cycles after the abort). That
+fault build was compiled with ``OPT_FAST=-O0`` to save time, which changes
+no behavior. With the checker bound and the design unchanged, all 6 runs
+passed (3 seeds of the data-half cases and 3 seeds of the whole-unit
+batches, whose aborts finished within 441 cycles). Yosys gives lg_update the
+same cells at the default parameters before and after ``NUM_JOBS`` and
+``JOB_W`` were added to lg_update_ctl, lg_update_index, lg_update_jobs and
+lg_update_slots (18,403 cells after ``prep -flatten``, with the same count
+of every cell type).
+
+
+Tracker depth
+^^^^^^^^^^^^^
+
+We tried several ways to take the tracker proofs past the first free with
+every input free. None fits the CI budget, so ``bmc`` keeps its 12 cycles
+and ``narrow`` fixes most inputs instead. The times below are
 the cumulative solver times that ``abc`` or ``yosys-smtbmc`` printed, on
 cores 0 to 3 of a machine shared with other runs at a load average of 15
 to 18. Each run was stopped by hand where the table says so.
@@ -1686,24 +2427,20 @@ to 18. Each run was stopped by hand where the table says so.
        after its free, 128 chunks
      - the two present covers in steps 8 and 10, the reuse cover not
        reached by step 14, stopped after 10 minutes in step 15
-   * - lg_fetch_port abort progress (as ``lg_fetch_port_full``
-       ``abort``) with a bound of 8 cycles, to 16 cycles, ``abc bmc3``
-     - fails in step 12. An orphan burst queued behind bursts that each
-       wait for the one-node row budget, with two stream reads ahead of
-       them, is still queued 8 cycles after an abort in cycle 4. The
-       bound of 16 of ``lg_fetch_port_full`` is therefore not far from
-       tight.
-   * - the same with the bound of 16, to 19 cycles, ``smtbmc yices``
-     - step 17 in 96 s, step 18 (the first in which the assertion can
-       fire) still open 5 minutes later, stopped
 
-In every form we tried, the tracker's solver time grew three to four times
-with each step once the first walks were in reach, so a depth that reaches
-a free and a reuse of the freed entry (14 cycles or more) is out of reach
-at this size. The fetch port
-abort run stalls in its first step that can fail, so it stays in
-``make formal-full``. The two tracker harnesses (``lg_track_formal`` at
-full size and ``lg_track_small_formal``) are still separate.
+With every input free, the tracker's solver time grew three to four times
+with each step once the first walks were in reach, so a free and a reuse of
+the freed entry (14 cycles or more) stay out of reach at this size. With
+the inputs of ``narrow`` (see "The tracker's free and reuse") the growth
+drops to about two times per step, which takes the proof to 18 cycles and
+past the reuse. A first form of that task, with a two-cycle memory latency
+and with the window slot and the landing error left free, still grew by
+three to four times per step (steps 13 and 14 took 10 and 35 s) and was
+stopped in step 15. The two tracker harnesses (``lg_track_formal`` at full
+size and ``lg_track_small_formal``) are still separate, because they follow
+different models (one freely chosen key and entry over wide inputs, against
+every waiter and entry over narrowed keys), and a shared harness would
+change what the full-size task checks.
 
 Progress bounds in simulation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1713,8 +2450,10 @@ The progress bounds have concurrent copies in two bound checkers,
 holds only while the memory answers within a fixed latency and the sinks
 never stall, so each checker keeps its bounds in a package, where they
 start at zero and the checks are off. The ``progress`` test of each unit
-testbench sets them and sets up that environment. Both bounds of each
-test are the specification's 1,000 cycles for an abort.
+testbench sets them and sets up that environment, and at the top level
+``lg_progress_bounds`` sets them in fair runs (see "Progress bounds at the
+top level"). Both bounds of each test are the specification's 1,000 cycles
+for an abort.
 
 .. list-table::
    :header-rows: 1
@@ -1779,12 +2518,145 @@ Each assertion was shown to fire on a fault planted in a copy of the RTL:
 The faults were applied to copies of the RTL in the build folder and built
 at ``-O0``. They are not in the mutant table.
 
+``lg_fetch_port_progress_sva`` takes the node count, the node index width
+and the width of the node record (``Nodes``, ``NodeW`` and ``InfoW``) from
+lg_fetch_port's ``NUM_NODES``, ``NODE_W`` and ``INFO_W`` through its bind,
+so it follows the port at any size. With that change the fetch unit test
+passed all 16 of its runs, and the planted row-budget fault above still
+fires ``a_fetch_orphan_bound`` in cycle 1,136 of the ``progress`` test
+(seed 1). The unit checkers of lg_index, lg_assemble, lg_output and
+lg_update (``lg_index_abort_sva``, ``lg_assemble_abort_sva``,
+``lg_output_abort_sva`` and ``lg_update_abort_sva``) are described with
+their proofs under "Abort progress of the other units".
+
+Progress bounds at the top level
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The top-level testbench binds ``lg_track_progress_sva``,
+``lg_fetch_port_progress_sva`` and ``lg_reduce_abort_sva`` in every build.
+``lg_progress_bounds``, bound into lg_top, reads the plusargs, sets the
+bounds in the checkers' packages and prints the worst case of each bound at
+the end of the run. The four bounds of the track and fetch checkers are
+1,000 cycles each in a fair run (see "Fair runs") and can be changed with
+``+walk_bound``, ``+track_abort_bound``, ``+return_bound`` or
+``+orphan_bound`` (0 turns one off). The lg_reduce bound is a parameter of
+its checker (1,000 cycles), and ``lg_progress_bounds`` clears its package
+switch (``lg_reduce_abort_pkg::enabled``, on by default) unless ``+fair`` is
+given. All five bounds are therefore checked at the top level in fair runs
+only, and since every fair line is on the default build, the reduced builds
+run with them off. The reduce unit test keeps its check on in every run
+(``make -C dv/unit/reduce test`` passed 18 runs with the switch in place).
+
+.. list-table:: Worst cases in the fair runs of the 20 cases
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Assertion
+     - Worst case seen
+     - Case
+   * - ``a_track_walk_bound``
+     - 830 cycles
+     - ``abort_strict_landed_unlanded`` (seed 42)
+   * - ``a_track_abort_bound``
+     - 552 cycles
+     - ``abort_strict_landed_unlanded`` (seed 42)
+   * - ``a_fetch_node_return``
+     - 646 cycles
+     - ``abort_staged_unframed`` (seed 41)
+   * - ``a_fetch_orphan_bound``
+     - 543 cycles
+     - ``abort_strict_landed_unlanded`` (seed 42)
+   * - ``a_reduce_abort_freed``
+     - not recorded by its checker
+     - no abort fired it
+
+These figures come from the run of the 20 cases described under "Fair
+runs", which was made before the lg_reduce switch was added, so the lg_reduce
+check was then on in the unfair runs as well and fired in none of them.
+
+We keep 1,000 cycles for all four track and fetch bounds. A node returns
+after its read latency plus the time its burst waits behind bursts that fell
+due earlier, and a walk adds the tracker lookup, the wait for AR and the
+landing. With both ports full at the 200-cycle latency of the targets
+(``abort_all_queues``, fixed latency), a node took up to 487 cycles and a
+walk 509. The cases with random latencies of up to 600 cycles reached 646
+and 830, so the bound leaves about 170 cycles over a 600-cycle latency, and
+a case with latencies above about 750 cycles would need larger walk and
+node-return bounds. The tracker abort and orphan bounds count from the abort
+(or from the queue's last lookup, or the entry's last burst handed over), so
+they stay below the walk in every case. They were reached in only 11 of the
+20 fair runs. In the other nine every such resource was already free when
+the abort came, so those runs check nothing for these two bounds.
+
+In fair mode the wait of a due burst also has a hard limit in the model.
+Each beat is offered after at most ``fair_stall`` idle cycles, so a due
+burst waits at most three cycles for each beat of the bursts that fell due
+before it, plus the cycles in which the engine holds RREADY low. With the
+512-beat budget of a port's row reads that comes to about 1,530 cycles. The
+runs stay far below it because gaps are rare (``r_gap`` is 10 % by
+default), and it is not the bound we check.
+
+The unfair runs of the same 20 cases reached a walk of 887 cycles
+(``abort_staged_unframed``), a node return of 651
+(``abort_strict_landed_unlanded``), and 410 cycles for the tracker abort and
+401 for an orphan (``abort_row_error_three_queues``), printed by the same
+module with the bounds off. No ID was starved past the bound in those runs,
+but nothing in the unfair model limits the wait, so the bounds stay off
+there.
+
+Each of the four track and fetch bounds was shown to fire on one fault,
+planted in a copy of the read model in the build folder. In the copy, port 0
+never sends an R beat for ID 5, so those bursts never return. The copy was
+built on its own and ran ``abort_all_queues`` (seed 82) in fair mode. The
+first assertion to fail stops the simulation, so each later run turned off
+the bounds that had already fired.
+
+.. list-table:: Planted fault (port 0 never answers ID 5)
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Assertion
+     - Bounds turned off
+     - Result
+   * - ``a_fetch_node_return``
+     - none
+     - fires in cycle 2,288
+   * - ``a_track_walk_bound``
+     - node return
+     - fires in cycle 2,894
+   * - ``a_track_abort_bound``
+     - node return and walk
+     - fires in cycle 3,802
+   * - ``a_fetch_orphan_bound``
+     - node return, walk and tracker abort
+     - fires in cycle 3,803
+   * - ``a_reduce_abort_freed``
+     - all four
+     - does not fire before the run was stopped after 12 minutes (past
+       cycle 3,109)
+
+lg_reduce's bound did not fire on a second planted fault either, a copy of
+the stream sink that never raises TREADY. In fair runs of
+``abort_stalled_stream`` and ``abort_stream_buffer_full`` on that copy the
+aborts finished in 87 and 67 cycles and the assertion stayed quiet, while
+the other stream bags got no record (``abort_stalled_stream`` ended on the
+testbench watchdog). lg_reduce therefore frees an aborted bag's lane without
+waiting for the stream port. We have no fault at the ports that holds a
+reduce lane, and no fault inside lg_reduce was planted for the top level, so
+``a_reduce_abort_freed`` has not been shown to fire at the top level. The
+reduce unit test shows it firing on a fault planted in lg_reduce (see
+"Abort progress of the other units"). The faults were applied to copies in
+the build folder and are not in the mutant table.
+
+
 Unfinished proofs
 ~~~~~~~~~~~~~~~~~
 
-``make formal-full`` runs these tasks outside CI. It fails, because the
-last two have never finished, and it was not run as a whole for this
-release. The first three have passed when run alone.
+``make formal-full`` runs these nine tasks outside CI. It fails, because
+``lg_fetch_port_full`` ``small_pdr`` and ``lg_output_abort_full`` ``bmc``
+have never finished, ``lg_update_abort_full`` ``bmc`` has no verdict and
+its ``cover`` fails. It was not run as a whole for this release. The other
+four tasks have passed when run alone.
 
 .. list-table::
    :header-rows: 1
@@ -1805,24 +2677,35 @@ release. The first three have passed when run alone.
      - The covers at full size (depth 8), 516 s in an earlier run.
    * - ``lg_fetch_port_full`` ``small_pdr``
      - The ID pool at the small size, unbounded with ``abc pdr``. It was
-       stopped after 11 minutes with outputs still open in frame 6.
-   * - ``lg_fetch_port_full`` ``abort``
-     - Abort progress at 2 nodes and 2 IDs: after entries 0 to 3 are
-       aborted, every queued or in-flight burst of theirs leaves the port
-       within 16 cycles of the abort or of the last burst of theirs that
-       lg_fetch hands over after it. The harness states its fairness from
-       reset. AR is taken at once, the landing port, the stream sink and the
-       drop port never stall, at most two stream reads start after the
-       abort, the memory offers a beat in every cycle while a burst is in
-       flight, and an ID passed over in one cycle is offered in the next.
-       With ``abc bmc3`` the run reached frame 17 in 3 s and was still on
-       frame 18, the first in which the assertion can fire, after 5
-       minutes. An unbounded ``abc pdr`` run went past 20 minutes earlier.
+       stopped after 11 minutes with outputs still open in frame 6. A
+       later try on a copy of its harness, with addresses, tags and
+       response codes held constant, the landing address cut to 2 bits and
+       the entry to 3 bits, proved 8 of its outputs and still timed out on
+       the others in frame 5 when it was stopped after 10 minutes, so the
+       task is unchanged.
+   * - ``lg_assemble_abort_full`` ``bmc``
+     - Abort progress of lg_assemble at one lane, bounded to 24 cycles at
+       depth 29. It passed in 383 s alone (see "Abort progress of
+       lg_assemble").
+   * - ``lg_output_abort_full`` ``bmc``
+     - Abort progress of lg_output, bounded to 48 cycles at depth 64.
+       ``abc bmc3`` stayed in step 50, the first step at which the bound is
+       checked, for about 6 minutes, and the run stopped at its 840-second
+       limit (see "Abort progress of lg_output").
+   * - ``lg_output_abort_full`` ``cover``
+     - Passed in 515 s alone (depth 24).
+   * - ``lg_update_abort_full`` ``bmc``
+     - Abort progress of lg_update, bounded to 40 cycles at depth 60. One
+       run was stopped after 27 minutes with no counterexample through step
+       59 and no verdict (see "Abort progress of lg_update").
+   * - ``lg_update_abort_full`` ``cover``
+     - Fails in 389 s, because the point of a hazard still held 4 cycles
+       after the abort is not reached within its depth of 26.
 
 The ``lg_track_nomerge`` comparison has no concurrent copy, because it is
 between two copies of the design. The progress bounds of the tracker and
 the fetch port have theirs in the ``progress`` tests of the unit
-testbenches, described under "Progress bounds in simulation" below.
+testbenches, described under "Progress bounds in simulation".
 
 The RELAXED bound check is itself tested in ``dv/tests/test_check.py``
 (``test_relaxed_bound_catches_wrong_sums``, part of ``make test``). Every
