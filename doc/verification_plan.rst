@@ -1329,8 +1329,8 @@ Models and proofs
 
 ``make model`` runs the Murphi models of the tracker protocol, at most
 ``JOBS`` runs at a time, each on one core, outside CI. ``dv/formal/`` holds
-the SymbiYosys proofs. ``make formal`` runs the small-size tasks and is meant
-to run in CI beside the tests, though ``.ci/run`` does not start it yet.
+the SymbiYosys proofs. ``make formal`` runs the small-size tasks, and
+``.ci/run`` starts it beside the tests with a limit of one hour per task.
 ``make formal-full`` runs the full-size and unfinished tasks outside CI.
 
 Every model run must finish within five minutes on one core, so the message
