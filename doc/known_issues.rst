@@ -37,38 +37,6 @@ Targets missed
   default build's quick set on the coverage build and the tracker's formal
   cover task are the longest steps.
 
-* ``make formal`` passes (27 tasks) but its tracker proofs are shallow. They
-  are bounded from reset, and with every input free they stop at 12 cycles,
-  before the first entry is freed (cycle 13), so the entry-freeing
-  properties rest on the track unit test's concurrent assertions. Deeper
-  runs did not fit the CI budget: with the landing ring cut to 128 chunks
-  for the proofs, step 13 with free inputs took 239 seconds and step 14 did
-  not finish, and abc pdr made no progress in five minutes. The 20-cycle
-  abort and walk bounds under fair inputs are proved only for an abort or a
-  lookup in the first two cycles, and the tightest abort bound is not known.
-  lg_fetch_port has no finished abort-progress proof (a 16-cycle bound stalls
-  at step 18 and an 8-cycle bound fails) and no unbounded ID-pool proof.
-  Both are in ``make formal-full``, which fails and is outside CI.
-* Abort progress has a bounded proof at small size for lg_track and
-  lg_reduce only. The lg_reduce proof (4 jobs, one or two bag lanes, rows of
-  one readout group) leaves out two MEAN lanes at once and rows of two
-  readout groups, which the reduce unit test runs in simulation. lg_index,
-  lg_assemble, lg_output and lg_update have no abort-progress proof and were
-  not attempted, because a small harness first needs job-count parameters in
-  each (lg_output and its blocks index the job table in about 50 places).
-  lg_cache holds no per-queue resource. Their abort handling is checked in
-  simulation by their unit tests and the top-level abort tests with
-  ``lg_pool_chk``. The verification plan (Formal proofs) lists what each
-  proof covers.
-* The concurrent copies of the tracker's walk and abort bounds and of
-  lg_fetch_port's node-return and orphan bounds (1,000 cycles each) are
-  checked only in the ``progress`` tests of the track and fetch unit
-  testbenches, which use a fixed-latency memory and sinks that never stall.
-  Elsewhere they are off, because the memory model's random choice of read
-  ID can starve one ID for thousands of cycles when a port is full. The
-  concurrent check of lg_reduce's abort bound runs in the reduce unit test
-  only, not in the top-level tests.
-
 * ``make pnr`` has laid out eight modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream,
   lg_reduce_lane, lg_reconf (on its second attempt, with unbuffered ports and
@@ -128,10 +96,146 @@ Design limits
   still pending in its set is not filled a second time.
 * lg_cache's ``lc_addr`` (the address it hands lg_fetch) is not reset. It is
   never X while its valid is high, and it is not a port of the engine.
+* An INVALIDATE of zero rows keeps TBL_CMD_STAT.PENDING set for a few cycles
+  after its write response, so a TBL_CMD written at once after it gets
+  SLVERR (``iface_tbl_cmd_while_pending``). Software must wait for PENDING to
+  clear, as for every command.
+* ``ENTRY_W`` and ``BLK_W`` of lg_index work only at their shipped values of
+  4 and 5. lg_index_blocks builds its stream-read tags by concatenation, so
+  a narrower entry or block number moves the tag kind out of bits 7 and 6
+  and responses land in the wrong entry or block (a run of the abort harness
+  with ``ENTRY_W`` of 3 counted an offset response for the wrong entry).
+  Small harnesses therefore shrink ``NUM_ENTRIES`` and ``NUM_BLOCKS`` and
+  keep the two widths.
 
 Checks not run or not met
 -------------------------
 
+* ``make formal`` has 35 tasks. The 27 older ones passed in an earlier whole
+  run and the 8 new ones (``lg_fetch_port_abort``, ``lg_index_abort``,
+  ``lg_assemble_abort`` and the two ``narrow`` tasks of ``lg_track_small``)
+  in runs of their own files, but ``make formal`` has not been run whole
+  with all 35. ``make formal-full`` (9 tasks) has not been run whole either.
+* The tracker proofs are bounded from reset and shallow where the inputs are
+  free. With every input free, ``lg_track_small`` ``bmc`` stops at 12
+  cycles, before the first free (cycle 13). The ``narrow`` task reaches the
+  first free (cycle 14) and the reuse of the freed entry (cycle 16) within
+  its 18 cycles, but only with one queue, rows 0 and 1 of one beat, no fetch
+  error, a fixed one-cycle memory latency, sinks that never stall, and no
+  invalidation or abort. The reused entry's own landing, walk and second
+  free (about cycle 23) are not reached by any proof, and a free under a
+  second queue, an error, a stall or an invalidation rests on the track unit
+  test's concurrent assertions. The 20-cycle abort and walk bounds under
+  fair inputs are proved only for an abort or a lookup in the first two
+  cycles, and the tightest abort bound is not known.
+* The two tracker harnesses (``lg_track_formal`` at full size, used by
+  ``make formal-full``, and ``lg_track_small_formal``) are still separate.
+  They follow different models, so a shared harness would change what the
+  full-size task checks.
+* lg_fetch_port has no unbounded ID-pool proof. ``abc pdr`` at the small
+  size does not converge, and with addresses, tags and most landing bits
+  held constant it proved 8 of the outputs in 10 minutes and left the rest
+  open in frame 5. The full-size ID-pool run takes 500 s or more. Both are
+  in ``make formal-full``, which fails and is outside CI.
+* Abort progress has bounded proofs at small sizes in ``make formal`` for
+  lg_track, lg_fetch_port, lg_index and lg_reduce, and in ``make
+  formal-full`` for lg_assemble. lg_output and lg_update have harnesses in
+  ``make formal-full`` with no verdict (below). lg_cache holds no per-queue
+  resource. What a proof leaves out is checked in simulation, by each unit's
+  concurrent checker at the 1,000-cycle bound in its unit test and by the
+  top-level abort tests with ``lg_pool_chk``. The lg_reduce proof leaves out
+  two MEAN lanes at once and rows of two readout groups.
+* The abort-progress proof of lg_fetch_port (``lg_fetch_port_abort``) is
+  bounded to depths of 24 and 30 cycles, so it checks aborts in cycles 1 to
+  7 only, at 2 nodes, 2 IDs and a 2-entry burst queue, with bursts of at
+  most 2 beats. One task lets the memory stall for one cycle at a time and
+  the other lets the sinks do so, but none has both. With one-cycle stalls
+  on both sides the bound rises above 25 cycles and the run did not finish
+  within the CI budget, so stalls on both sides at once, and longer stalls,
+  are checked only in simulation. The proof also needs at most two stream
+  reads after the abort, because stream reads go ahead of row bursts and a
+  steady stream can hold an orphan's queued burst back without limit.
+* The abort-progress proof of lg_index (``lg_index_abort``, depth 28, so
+  abort times 1 to 14) has 2 staging entries, 2 lanes, 8 blocks and bags of
+  up to 3 indices. It leaves out longer bags (block refills after the
+  first), more lanes and entries, pause and give-back, ``lane_stop``, window
+  retirements and the block pool count.
+* The bounded abort check of lg_assemble (``lg_assemble_abort_full``) has
+  one lane with at most 4 of 8 slots open and aborts in cycles 1 to 4 (depth
+  29, bound 24 cycles), and it is in ``make formal-full`` because it takes
+  about 6 minutes. Two lanes, later aborts and full windows did not finish
+  within several minutes per step. The proof also leaves out the landing
+  buffer (its entries are lg_track's and may be shared, and it is deleted
+  from the model), the update context and walked update waiters, and the
+  drop FIFO of walks for dropped lanes. No bound is proved for the walk
+  counts behind ``lane_bank_idle`` of an aborted lane's bank, because they
+  wait for walks that the proof does not assume will come.
+* A dropped lane of lg_assemble may be framed while its last item is still
+  in delivery, and this was found by reading and has not been checked.
+  lg_reduce frees an aborted lane once its own pipeline drains, and the
+  assemble harness lets such a lane be framed at once. If a drop item or row
+  of the old bag is still in a delivery context, its ``done_valid`` could
+  mark the new bag's slot of the same number done. lg_index frames a lane on
+  a bank only when ``lane_bank_idle`` of that bank is set, which
+  lg_assemble_window gives only when the bank's walk count is zero and the
+  lane is quiet (no slot READY, ERROR, END or BUSY, and no item of the lane
+  in the output register), but whether drop items of a dropped lane can
+  still give ``done_valid`` after that was not traced. No proof or assertion
+  states it, and a cover for the case did not finish 10 steps in 3 minutes.
+  The top-level abort cases compare every result with the reference model
+  and have not shown it.
+* The abort-progress check of lg_output (``lg_output_abort_full``, 4 jobs,
+  two lanes) is undecided. Its ``bmc`` task with a 48-cycle bound stays in
+  step 50, the first step at which the bound is checked, for more than 6
+  minutes, and a smaller run (memory and sink always ready, 24-cycle bound)
+  stayed open in the same way at its step 26 under both ``abc bmc3`` and
+  yices, so it is not known whether the bound holds. Its ``cover`` task
+  passes but takes 515 s, so neither task is in ``make formal``. The
+  harness was edited after these runs and has only been parsed since.
+  lg_output's abort progress rests on ``lg_output_abort_sva`` in the output
+  unit test and on the top-level abort tests.
+* The abort-progress proof of lg_update (``lg_update_abort_full``) is
+  unfinished. Its ``bmc`` task (depth 60, 40-cycle bound) was stopped after
+  27 minutes with no counterexample through step 59, because the steps past
+  55 took 1 to 3 minutes each on a loaded machine, so its status is unknown.
+  Its ``cover`` task fails. An abort that meets a busy slot is first
+  reached at cycle 18, the last abort time that depth 60 checks, one that
+  meets a slot with its lookup out at cycle 20, and a hazard still held 4
+  cycles after an abort is not reached within the depth of 26. The proof
+  therefore reaches aborts that meet the queue's front end, job contexts
+  and a newly allocated slot, but not slots further along, which need a
+  depth of at least 62. It also leaves out the data half, multi-beat rows,
+  reordered memory and tracker answers and jobs of more than 3 indices.
+  ``lg_update_abort_sva`` is bound in the update_ctl unit test, not at the
+  top level, and ``make -C dv/unit/update_ctl test`` has not been run since
+  the bind moved there from a second build of the update unit, where it
+  passed.
+* The tracker's walk and abort bounds, lg_fetch_port's node-return and
+  orphan bounds and lg_reduce's abort bound (1,000 cycles each) are checked
+  at the top level only in fair runs (``+fair``), which are on the default
+  build only. There the memory models serve the burst or response that has
+  been due longest first, and no ready, valid or TREADY stall lasts more
+  than two cycles. Six cases run fair in the quick set and the other 14
+  abort cases in the full set. In the unfair runs the bounds are off,
+  because the read model's random choice of ID can starve one ID of a full
+  port without limit. Judged from the fair runs, the 1,000-cycle bounds hold
+  for read latencies up to about 750 cycles, and no case that runs fair
+  draws one above 600.
+* lg_reduce's abort checker records no worst case, so its margin under the
+  bound at the top level is not known, and it was not shown to fire at the
+  top level. Neither a read that never returns nor a stream sink that never
+  raises TREADY holds a reduce lane past an abort, and no fault inside
+  lg_reduce was planted for the top level.
+* The tracker abort and orphan bounds were reached in only 11 of the 20 fair
+  runs. In the other nine every such resource was already free when the
+  abort arrived, so those runs check nothing for these two bounds.
+* Fair mode cuts TREADY stalls short, so ``abort_stalled_stream`` and
+  ``abort_stream_buffer_full`` do not hold the stream port in their fair
+  runs. Their unfair runs still do.
+* The full set (``make test-long``) has not been run since
+  ``iface_ring_index_wrap`` and the 14 fair runs were added to it. The ring
+  case alone simulates 936,584 cycles and took 3,450 s of wall-clock time on
+  a loaded machine, so it is not in the quick set.
 * The whole-engine timing of ``make synth`` has ideal wires and buffers
   inserted without a placement, so it shows that the logic fits 2.5 ns, not
   that a layout will. Timed with resizing alone, one unbuffered net of
@@ -186,14 +290,19 @@ Checks not run or not met
   takes priority over the validate. The point ``c_fill_dropped_by_update`` is
   hit by the unit test ``fill_uinv`` only, and the top-level case
   ``cache_fills_meet_update_invalidations`` does not hit it.
-* A few rules of the interface specification have no top-level check. The
-  write IDs of GATHER results (0) and error records (1) are not compared,
-  because ``check.py`` reads only the IDs of completion records and UPDATE
-  writes. A TBL_CMD write while a command is pending is not tried, because
-  how long a command stays pending is not specified. The testbench ties
-  AWPROT and ARPROT to zero and makes no register write in the first cycle
-  after reset. The 16-bit ring indices are never run past 65,535, and no
-  case reaches a DEFINE that must first report a pending retirement.
+* The specification does not say how long a table command stays pending,
+  so ``iface_tbl_cmd_while_pending`` accepts an OKAY whenever the first
+  command may already have finished (on seed 131, five of its seven pairs
+  met a pending command and got SLVERR). It also does not say whether a
+  TBL_CMD of command 0 during a pending command answers SLVERR or OKAY, and
+  that write is not tried.
+* No case can place a DEFINE exactly in the cycles between a reference count
+  reaching zero and the retirement being reported, so that rule is checked
+  only as far as the 995 refused tries of ``iface_define_reports_retirement``
+  reach.
+* Only the AWPROT check of the ``iface_`` cases was shown to fail on a
+  planted RTL fault. The TBL_CMD, first-cycle, DEFINE and ring checks were
+  shown to fail on copies of real dumps with one answer changed.
 * In CI the reduced builds run the tests whose path differs for them
   (``dv/tests/tests.txt``). The three abort cases of aborts run together
   (``abort_all_queues``, ``abort_wait_write_shared``,
