@@ -73,7 +73,7 @@ that check it. Open points are in `doc/known_issues.rst`.
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python
 packages (numpy, ml-dtypes, softfloatpy, pytest), stops at once if Verilator,
-`verilator_coverage`, slang, Yosys, SymbiYosys or Verible is missing or the
+`verilator_coverage`, slang, Yosys, SymbiYosys, btormc or Verible is missing or the
 disk is short, and then runs six steps. `make lint COVERAGE=1`, `make test COVERAGE=1`, `make
 elab`, `make formal` and `make mutants-ci` start together, and `make
 coverage-check` starts when the tests end. With `COVERAGE=1` lint and test
@@ -83,7 +83,7 @@ its own log under `build/ci/`, which is printed when the step ends, and the
 run fails if any of them did. Elab, the proofs and the mutants run at a lower
 priority, so they fill the cores around the top-level builds and tests. The
 tools it expects are Verilator 5.052, slang, Yosys with `read_slang`,
-SymbiYosys with yices and bitwuzla, and Verible. Parallel jobs follow
+SymbiYosys with yices, bitwuzla and btormc, and Verible. Parallel jobs follow
 `nproc` (in `.ci/run` also at most one job per 5 GB of memory), and `JOBS=n`
 overrides it.
 
@@ -91,13 +91,13 @@ overrides it.
 |---|---|
 | `make lint` | Verible formatting, then Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | unit tests, the quick top-level set on the default build and the reduced set on the other builds (with `COVERAGE=1`, the same tests on the coverage builds) |
-| `make test-long` | longer vector sets and the measurements |
+| `make test` | unit tests, the quick top-level set on the default build (six of its cases also run fair) and the reduced set on the other builds (with `COVERAGE=1`, the same tests on the coverage builds) |
+| `make test-long` | longer vector sets, the full top-level set (with `iface_ring_index_wrap` and fair runs of 14 more abort cases) and the measurements |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-check` |
 | `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit (unless `dv/coverage/known_misses.txt` lists it with its reason, which it prints; the list is empty) or on a run without data |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
-| `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, and the abort progress of lg_track and lg_reduce bounded under fair inputs (27 tasks) |
-| `make formal-full` | the full-size bounded runs and the proofs that do not finish yet (outside CI, fails today) |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, the abort progress of lg_track, lg_fetch_port, lg_index and lg_reduce bounded under fair inputs, and a cover of lg_assemble's (35 tasks) |
+| `make formal-full` | the full-size bounded runs, the bounded abort check of lg_assemble and the proofs that do not finish yet, among them the abort progress of lg_output and lg_update (9 tasks, outside CI, fails today) |
 | `make mutants` | the whole mutant table: each fault against its test and the proof of each row marked equivalent |
 | `make mutants-ci` | the same, failing unless every row ends as the table records and at most two are waived, and printing the counts |
 | `make mutants-eqy` | the equivalence proofs alone, from `dv/mutants/eqy` or the `make formal` tasks a row names |
@@ -122,6 +122,18 @@ which costs far less compile time than it adds to the runs (`--opt` of
 testbench of the suite at once, top level first, and starts each test run as
 soon as its own build is done. The reduced builds run the reduced set of
 `dv/tests/tests.txt`, which is described in the verification plan.
+
+The `iface_` cases check rules of the interface specification at the ports:
+the write IDs of results, error and completion records, a TBL_CMD written
+while a command is pending, random AWPROT and ARPROT with a register write
+in the first cycle after reset, a DEFINE that must first report a
+retirement, and ring indices past 65,535 (`iface_ring_index_wrap`, full set
+only). A line of `dv/tests/tests.txt` marked `fair` runs its case a second
+time with `+fair`. The memory and sink models then serve the oldest request
+first and stall for at most two cycles, and the progress bounds of the
+tracker, the fetch ports and lg_reduce (1,000 cycles each) are checked.
+Six cases run fair in the quick set and the other 14 abort cases in the full
+set, all on the default build.
 
 A unit testbench sits in `dv/unit/<unit>/` with a Makefile that includes
 `dv/unit/verilator.mk`, provides `build` and `test` targets, takes `BUILD` and
