@@ -1581,11 +1581,11 @@ Of the resources a queue holds, the proofs of ``make formal`` cover, at
 small sizes and within their bounds, the tracker's entries, waiters and busy
 flag, lg_fetch_port's queued bursts and read nodes, lg_index's staging
 entries and bag lanes, and lg_reduce's bag lanes after an abort.
-lg_assemble's lanes and delivery contexts are proved in ``make
+lg_assemble's lanes and delivery contexts are proved at one lane in ``make
 formal-full``, and the harnesses of lg_output and lg_update have no verdict
-yet (see "Abort progress of the other units"). At full size the 1,000-cycle bound of the specification
-is measured by the top-level abort tests instead (see "Cache, abort and
-pause").
+yet (see "Abort progress of the other units"). At full size the 1,000-cycle
+bound of the specification is measured by the top-level abort tests
+instead (see "Cache, abort and pause").
 
 M01 (the nomerge flag of lg_track_entries set in reset) is proved equivalent
 by two of these tasks. ``lg_track_nomerge`` compares lg_track_front, the
