@@ -178,8 +178,9 @@ or path depends on LG_HAS_CACHE or LG_HAS_UPDATE, and a smoke set that runs
 in every build: register access, start-up, one gather, every row format,
 merging, reset in mid-traffic, ``abort_shared_row_slverr`` and one random
 mix. The other quick tests exercise only units that are the same in every
-build, so we run them once. The full set adds longer random mixes and the
-measurements.
+build, so we run them once. The full set adds longer random mixes,
+``iface_ring_index_wrap``, fair runs of 14 abort cases (see "Fair runs")
+and the measurements.
 
 The builds column of ``dv/tests/tests.txt`` keeps each reduced build to what
 differs for it. A test that needs an option runs only where the option is
@@ -1374,6 +1375,8 @@ selects every file but the ``*_full`` ones and ``make formal-full`` only
 those. A task passes only when sby writes its PASS status. A failed or
 unknown result, an error, a missing tool or a run past 840 seconds
 (``FORMAL_TIMEOUT``) fails the task and the target, and no task is skipped.
+The tool check covers sby, Yosys, yosys-smtbmc, yices, bitwuzla, btormc and
+yosys-abc.
 
 Yosys reads only immediate assertions, so each harness states its
 properties that way, and the same properties are written as concurrent SVA
