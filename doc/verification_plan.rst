@@ -1685,9 +1685,8 @@ two.
 Abort progress of the other units
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Besides lg_track, five units hold a queue's resources, and each has an
-abort-progress harness of its own. Each harness drives its unit
-alone with two queues (jobs 0 and 1 of queue 0 and jobs 2 and 3 of queue 1,
+Five units besides lg_track have an abort-progress harness of their own.
+Each harness drives its unit alone with two queues (jobs 0 and 1 of queue 0 and jobs 2 and 3 of queue 1,
 or tracker entries 0 and 1 for the fetch port), aborts queue 0 (entry 0)
 once at a free time, and asserts that a bounded number of cycles later
 nothing of it is held, under fairness assumptions on the unit's
