@@ -170,20 +170,20 @@ Checks not run or not met
   drop FIFO of walks for dropped lanes. No bound is proved for the walk
   counts behind ``lane_bank_idle`` of an aborted lane's bank, because they
   wait for walks that the proof does not assume will come.
-* A dropped lane of lg_assemble may be framed while its last item is still
-  in delivery, and this was found by reading and has not been checked.
-  lg_reduce frees an aborted lane once its own pipeline drains, and the
-  assemble harness lets such a lane be framed at once. If a drop item or row
-  of the old bag is still in a delivery context, its ``done_valid`` could
-  mark the new bag's slot of the same number done. lg_index frames a lane on
-  a bank only when ``lane_bank_idle`` of that bank is set, which
-  lg_assemble_window gives only when the bank's walk count is zero and the
-  lane is quiet (no slot READY, ERROR, END or BUSY, and no item of the lane
-  in the output register), but whether drop items of a dropped lane can
-  still give ``done_valid`` after that was not traced. No proof or assertion
-  states it, and a cover for the case did not finish 10 steps in 3 minutes.
-  The top-level abort cases compare every result with the reference model
-  and have not shown it.
+* The lg_assemble abort harness lets a freed lane be framed at once, so a
+  frame there can meet an item of the old bag still in delivery, whose
+  ``done_valid`` would mark the new bag's slot of the same number done. At
+  the top level lg_index releases a lane only when ``lane_bank_idle`` of
+  the bank it returns to is set, and lg_assemble_window sets it only when
+  that bank's walk count is zero and the lane is quiet: no slot READY,
+  ERROR, END or BUSY (a slot is BUSY from its selection until its
+  ``done_valid``, drop items included) and no item of the lane in the output
+  register. No slot of a quiet lane can turn READY again before the frame,
+  because the walks of a dropped lane go to the drop FIFO without touching
+  a slot. So we believe a frame cannot meet a delivery of its lane. This
+  rests on reading lg_assemble_window and lg_index_lane only; no proof or
+  assertion states it, and a cover for the case in the harness did not
+  finish 10 steps in 3 minutes.
 * The abort-progress check of lg_output (``lg_output_abort_full``, 4 jobs,
   two lanes) is undecided. Its ``bmc`` task with a 48-cycle bound stays in
   step 50, the first step at which the bound is checked, for more than 6
