@@ -2051,21 +2051,19 @@ errors, which no abort has reached, so only the testbench's time-out
 reports it. Yosys gives lg_assemble the same cells at the default parameters
 before and after the parameters were added (40,209 cells).
 
-One case was found by reading and is not checked by any proof or assertion.
-lg_reduce frees an aborted lane once its own pipeline drains, without
-waiting for lg_assemble, and the harness (like lg_index after
-``lane_free``) lets such a lane be framed at once. If a drop item or row of
-the old bag is still in a delivery context, its ``done_valid`` could mark
-the new bag's slot of the same number done. lg_index frames a lane on a
-bank only when ``lane_bank_idle`` of that bank is set, and
-lg_assemble_window sets it only when the bank's walk count is zero and the
-lane is quiet (no slot READY, ERROR, END or BUSY, where BUSY is a slot in
-delivery until ``done_valid``, and no item of the lane in the output
-register). Whether drop items of a dropped lane can still give
-``done_valid`` after that was not traced. A cover for a frame during
-delivery did not finish 10 steps in 3 minutes and was taken out of the
-cover task. The top-level abort cases compare every result with the
-reference model.
+The harness lets a freed lane be framed at once, which lg_index never
+does, so a frame there can meet an item of the old bag still in delivery.
+At the top level lg_index releases a lane only when ``lane_bank_idle`` of
+the bank it returns to is set. lg_assemble_window sets it only when that
+bank's walk count is zero and the lane is quiet (no slot READY, ERROR, END
+or BUSY, where a slot is BUSY from its selection until its ``done_valid``,
+drop items included, and no item of the lane in the output register). No
+slot of a quiet lane can turn READY again, because the walks of a dropped
+lane go to the drop FIFO without touching a slot. We therefore believe a
+frame cannot meet a delivery of its lane, from reading lg_assemble_window
+and lg_index_lane. No proof or assertion states it. A cover for a frame
+during delivery in the harness did not finish 10 steps in 3 minutes and
+was taken out of the cover task.
 
 Abort progress of lg_reduce
 """""""""""""""""""""""""""
