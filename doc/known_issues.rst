@@ -206,10 +206,8 @@ Checks not run or not met
   and a newly allocated slot, but not slots further along, which need a
   depth of at least 62. It also leaves out the data half, multi-beat rows,
   reordered memory and tracker answers and jobs of more than 3 indices.
-  ``lg_update_abort_sva`` is bound in the update_ctl unit test, not at the
-  top level, and ``make -C dv/unit/update_ctl test`` has not been run since
-  the bind moved there from a second build of the update unit, where it
-  passed.
+  ``lg_update_abort_sva`` is bound in the update_ctl unit test (3 of 3
+  seeds passed), not at the top level.
 * The tracker's walk and abort bounds, lg_fetch_port's node-return and
   orphan bounds and lg_reduce's abort bound (1,000 cycles each) are checked
   at the top level only in fair runs (``+fair``), which are on the default
