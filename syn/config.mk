@@ -68,8 +68,11 @@ export PLACE_DENSITY       = 0.40
 else ifneq ($(filter $(UNIT),$(PIN_BOUND)),)
 export CORE_UTILIZATION   ?= 25
 else ifeq ($(UNIT),lg_track_front)
-# 5,272 pins on 2,501 um^2 of cells
+# 5,272 pins on 2,501 um^2 of cells. At the default placement density its
+# global routing ended with 2,907 overflows in local hot spots, 1,796 of them
+# on M6, at 19 % of the routing resources used, so the cells are spread.
 export CORE_UTILIZATION   ?= 14
+export PLACE_DENSITY       = 0.30
 else ifeq ($(UNIT),lg_queue_admit)
 # 1,891 pins on 1,581 cells: at 40 % the die had 1,612 pin slots
 export CORE_UTILIZATION   ?= 5
