@@ -37,30 +37,30 @@ Targets missed
   default build's quick set on the coverage build and the tracker's formal
   cover task are the longest steps.
 
-* ``make pnr`` has laid out ten modules clean (listed in the README):
+* ``make pnr`` has laid out eleven modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_lane, lg_output_addr,
-  lg_output_stream, lg_output_write, lg_reduce_lane, lg_reconf (on its
-  second attempt, with unbuffered ports and a sparser placement),
-  lg_update_jobs and lg_track_pick. lg_output_pack is not laid out after two
-  attempts. The second had a die sized for 25 % utilization and unbuffered
-  ports, and its first detailed-routing pass still ended with 6,652
-  violations, mostly end-of-line keep-out on M2, before the router was
+  lg_output_stream, lg_output_write, lg_queue_admit (on its third run, with
+  a die set by its pins and no hold margin beyond the SDC's), lg_reduce_lane,
+  lg_reconf (on its second attempt, with unbuffered ports and a sparser
+  placement), lg_update_jobs and lg_track_pick. lg_output_pack is not laid
+  out after two attempts. The second had a die sized for 25 % utilization
+  and unbuffered ports, and its first detailed-routing pass still ended with
+  6,652 violations, mostly end-of-line keep-out on M2, before the router was
   stopped at 7.0 GB as its second pass began. Its best figure is the first
   attempt's 5,139 violations at 80 % of the first pass. The detailed router
-  of lg_reconf peaked at 7.1 GB. The other 30 modules of
-  ``syn/pnr_units.txt`` have not been laid out to the end.
+  of lg_reconf peaked at 7.1 GB. lg_track_front failed global routing on
+  its first attempt (2,907 overflows in local hot spots, 1,796 of them on
+  M6, at 19 % of the routing resources), and its second, with the cells
+  spread (``PLACE_DENSITY`` of 0.30), has not finished. The other 28 modules
+  of ``syn/pnr_units.txt`` have not been laid out to the end.
 * The modules that carry the job table (26,176 bits of job records on their
   ports) are slow in the stock flow. ``check_setup`` ran for over 30 minutes
   on lg_output_rec before its floorplan and was stopped, and with that
-  search left out (``syn/floorplan_checks.tcl``) the floorplan's timing
-  repair of lg_index_frame (3,911 cells) ran for over 40 minutes. Their die
-  size (360 by 360 um) has not yet carried one of them through routing.
-* lg_queue_admit (1,581 cells, 1,891 pins) first failed pin placement with
-  1,612 pin slots on its die, and then clock tree synthesis, whose hold
-  repair to the flow's 20 ps margin passed the resizer's buffer limit while
-  every one of its 841 job record outputs already met hold. It now has a
-  sparser die and no hold margin in ``syn/config.mk``, and has not been run
-  again yet.
+  search left out (``syn/floorplan_checks.tcl``) the floorplan of
+  lg_index_frame (3,911 cells) took 36 minutes, most of it in timing repair.
+  Its global placement was stopped after 77 minutes of layout in all, to
+  free its cores. Their die size (360 by 360 um) has not yet carried one of
+  them through routing.
 
 Design limits
 -------------
