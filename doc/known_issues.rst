@@ -29,13 +29,13 @@ Targets missed
   it has not been traced further.
 
 * With its six steps CI aims at half an hour on four cores. The ``.ci/run`` of this
-  release took 76 minutes 2 seconds on four cores (README, Running), and 43
-  minutes 34 seconds on eight. Two attempts have been made to bring it down:
+  release took 76 minutes 10 seconds on four cores (README, Running), and an
+  earlier release's took 43 minutes 34 seconds on eight. Two attempts have been made to bring it down:
   the parallel suite and mutant runners with lint builds reused by the
   tests, and the models at ``-O0`` with the steps side by side. This release
   runs the CI sets once, on the coverage builds, instead of twice. The
-  default build's quick set on the coverage build and the tracker's formal
-  cover task are the longest steps.
+  default build's quick set on the coverage build and the tracker's
+  ``narrow`` proof are the longest steps.
 
 * ``make pnr`` has laid out eleven modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_lane, lg_output_addr,
@@ -123,11 +123,11 @@ Design limits
 Checks not run or not met
 -------------------------
 
-* ``make formal`` has 35 tasks. The 27 older ones passed in an earlier whole
-  run and the 8 new ones (``lg_fetch_port_abort``, ``lg_index_abort``,
-  ``lg_assemble_abort`` and the two ``narrow`` tasks of ``lg_track_small``)
-  in runs of their own files, but ``make formal`` has not been run whole
-  with all 35. ``make formal-full`` (9 tasks) has not been run whole either.
+* ``make formal`` (35 tasks) passed whole in this release's ``.ci/run`` on
+  four shared cores in 4,155 seconds, its longest task (the tracker's
+  ``narrow``) taking 2,501 seconds of the one-hour limit per task, against
+  317 seconds alone on one core. ``make formal-full`` (9 tasks) has not been
+  run whole.
 * The tracker proofs are bounded from reset and shallow where the inputs are
   free. With every input free, ``lg_track_small`` ``bmc`` stops at 12
   cycles, before the first free (cycle 13). The ``narrow`` task reaches the

@@ -145,15 +145,15 @@ with its waivers and their reasons in a `.vlt` file beside it where it needs any
 
 With its six steps CI aims at half an hour, and it takes far longer. The six-step
 `.ci/run` of this release passed from a clean clone with an empty `HOME` on
-four cores (`taskset -c 0-3`, four jobs) in 76 minutes 2 seconds, while
-gate-level simulations ran on the other four. On the coverage builds the
-default build's quick set took 2,086 seconds, the reduced sets 377 to 1,459
-seconds each and the unit testbenches 5 to 1,202 seconds. `make formal` took
-3,591 seconds for its 27 tasks, the longest (the tracker's cover task) 2,309
-seconds of its one-hour limit, and `make mutants-ci` ended last. An earlier
-run of the same steps on eight cores (four jobs, the cap that 23 GB of
-memory gives) took 43 minutes 34 seconds. The builds of the four-core run
-peaked at 10.2 GB of disk. A run that fills the disk fails in its
+four cores (`taskset -c 0-3`, four jobs) in 76 minutes 10 seconds, while
+layouts ran on three other cores. On the coverage builds the default build's
+quick set took 2,619 seconds, the reduced sets 522 to 1,636 seconds each and
+the unit testbenches 5 to 1,318 seconds. `make formal` took 4,155 seconds for
+its 35 tasks, the longest (the tracker's `narrow` task, 317 seconds alone on
+one core) 2,501 seconds of its one-hour limit, and `make mutants-ci` ended
+last. An earlier run of the same steps on eight cores (four jobs, the cap
+that 23 GB of memory gives) took 43 minutes 34 seconds. The builds of the
+four-core run peaked at 8.7 GB of disk. A run that fills the disk fails in its
 compilers, so `.ci/run` stops at once with less than 12 GB free and prints
 the size of `build/` at the end. The mutant runner removes each copy's build
 once its row ends.
