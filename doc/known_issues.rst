@@ -51,8 +51,10 @@ Targets missed
   of lg_reconf peaked at 7.1 GB. lg_track_front failed global routing on
   its first attempt (2,907 overflows in local hot spots, 1,796 of them on
   M6, at 19 % of the routing resources), and its second, with the cells
-  spread (``PLACE_DENSITY`` of 0.30), has not finished. The other 28 modules
-  of ``syn/pnr_units.txt`` have not been laid out to the end.
+  spread (``PLACE_DENSITY`` of 0.30), has not finished. lg_index_blocks
+  failed global routing on its first attempt the same way (922 overflows,
+  603 of them on M6, with no layer past 46 % used). The other 27 modules of
+  ``syn/pnr_units.txt`` have not been laid out to the end.
 * The modules that carry the job table (26,176 bits of job records on their
   ports) are slow in the stock flow. ``check_setup`` ran for over 30 minutes
   on lg_output_rec before its floorplan and was stopped, and with that
