@@ -50,8 +50,9 @@ Targets missed
   attempt's 5,139 violations at 80 % of the first pass. The detailed router
   of lg_reconf peaked at 7.1 GB. lg_track_front failed global routing on
   its first attempt (2,907 overflows in local hot spots, 1,796 of them on
-  M6, at 19 % of the routing resources), and its second, with the cells
-  spread (``PLACE_DENSITY`` of 0.30), has not finished. lg_index_blocks
+  M6, at 19 % of the routing resources). Its second, with the cells spread
+  (``PLACE_DENSITY`` of 0.30), passed global routing and had not finished
+  detailed routing when this release was made. lg_index_blocks
   failed global routing on its first attempt the same way (922 overflows,
   603 of them on M6, with no layer past 46 % used). The other 27 modules of
   ``syn/pnr_units.txt`` have not been laid out to the end.
