@@ -37,9 +37,9 @@ Targets missed
   default build's quick set on the coverage build and the tracker's
   ``narrow`` proof are the longest steps.
 
-* ``make pnr`` has laid out eleven modules clean (listed in the README):
+* ``make pnr`` has laid out twelve modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_lane, lg_output_addr,
-  lg_output_stream, lg_output_write, lg_queue_admit (on its third run, with
+  lg_output_resp, lg_output_stream, lg_output_write, lg_queue_admit (on its third run, with
   a die set by its pins and no hold margin beyond the SDC's), lg_reduce_lane,
   lg_reconf (on its second attempt, with unbuffered ports and a sparser
   placement), lg_update_jobs and lg_track_pick. lg_output_pack is not laid
@@ -54,7 +54,7 @@ Targets missed
   (``PLACE_DENSITY`` of 0.30), passed global routing and had not finished
   detailed routing when this release was made. lg_index_blocks
   failed global routing on its first attempt the same way (922 overflows,
-  603 of them on M6, with no layer past 46 % used). The other 27 modules of
+  603 of them on M6, with no layer past 46 % used). The other 26 modules of
   ``syn/pnr_units.txt`` have not been laid out to the end.
 * The modules that carry the job table (26,176 bits of job records on their
   ports) are slow in the stock flow. ``check_setup`` ran for over 30 minutes

@@ -267,7 +267,7 @@ run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Eleven
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Twelve
 modules have been laid out to the end, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
 
@@ -277,6 +277,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_fp_mul_pipe | 5,184 | 636 | 41 % | +429.6 / +46.7 | +1,246.6 / +22.3 | 2,525 s |
 | lg_index_lane | 5,600 | 597 | 47 % | +658.7 / +42.1 | +1,089.4 / +19.3 | 3,245 s |
 | lg_output_addr | 7,908 | 1,059 | 43 % | +862.2 / +49.1 | +1,726.0 / +19.5 | 2,503 s |
+| lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,555 s |
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
 | lg_queue_admit | 876 | 107 | 4 % | +513.0 / 0.0 | +1,018.7 / 0.0 | 632 s |
@@ -292,11 +293,11 @@ peaked at 7.1 GB. lg_queue_admit repairs hold with no margin beyond the
 SDC's uncertainty, so its hold slack is zero at both corners, because its
 pins set its die (4 % utilization) and buffering its 841 job record outputs
 to the flow's 20 ps margin passed the resizer's buffer limit.
-lg_index_lane and lg_output_write were laid out from the
+lg_index_lane, lg_output_write and lg_output_resp were laid out from the
 RTL before lg_index and lg_output took their size parameters, which leave
 their cells unchanged at the defaults, with two or three layouts running
 side by side on three cores beside other work, which set the wall times.
-lg_output_pack and the other 29 modules of the list are not laid out yet
+lg_output_pack and the other 28 modules of the list are not laid out yet
 (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
