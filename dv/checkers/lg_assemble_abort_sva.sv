@@ -16,11 +16,11 @@ module lg_assemble_abort_sva #(
 );
 
   localparam int Queues = `LG_NUM_QUEUES;
-  localparam int AgeW = $clog2(Bound + 1) + 1;
 
   // Queues with work in a window lane or a lane's delivery context. The last
   // context carries update rows and belongs to lg_update's own abort.
   logic [Queues-1:0] queue_busy;
+  logic [Queues-1:0] late;
 
   always_comb begin
     queue_busy = assemble_q_busy;
@@ -30,31 +30,20 @@ module lg_assemble_abort_sva #(
   end
 
   // Queues caught by an abort, from the abort until nothing of them is left
-  logic [Queues-1:0] held;
-  logic [  AgeW-1:0] age  [Queues];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-      for (int q = 0; q < Queues; q++) age[q] <= '0;
-    end else begin
-      for (int q = 0; q < Queues; q++) begin
-        if (!queue_busy[q]) begin
-          held[q] <= 1'b0;
-          age[q]  <= '0;
-        end else if (held[q]) begin
-          if (age[q] <= AgeW'(Bound)) age[q] <= age[q] + 1'b1;
-        end else if (abort_valid && abort_mask[q]) begin
-          held[q] <= 1'b1;
-          age[q]  <= '0;
-        end
-      end
-    end
-  end
+  lg_abort_hold #(
+      .Count(Queues),
+      .Bound(Bound)
+  ) u_queue_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .catch(abort_valid ? abort_mask : '0),
+      .free (~queue_busy),
+      .late (late)
+  );
 
   for (genvar q = 0; q < Queues; q++) begin : g_queue
     a_assemble_abort_freed :
-    assert property (@(posedge clk) disable iff (!rst_n) held[q] |-> age[q] < AgeW'(Bound))
+    assert property (@(posedge clk) disable iff (!rst_n) !late[q])
     else $error("lg_assemble still holds work of aborted queue %0d %0d cycles after its abort", q, Bound);
   end
 

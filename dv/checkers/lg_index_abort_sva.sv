@@ -21,65 +21,62 @@ module lg_index_abort_sva #(
 );
 
   localparam int Lanes = `LG_NUM_LANES;
-  localparam int AgeW = $clog2(Bound + 1) + 1;
 
-  logic [NumEntries-1:0] entry_held;
-  logic [      AgeW-1:0] entry_age  [NumEntries];
-  logic [     Lanes-1:0] lane_held;
-  logic [      AgeW-1:0] lane_age   [     Lanes];
+  logic [NumEntries-1:0] entry_catch;
+  logic [NumEntries-1:0] entry_free;
+  logic [NumEntries-1:0] entry_late;
+  logic [     Lanes-1:0] lane_catch;
+  logic [     Lanes-1:0] lane_late;
 
   // Entries caught by an abort, from the abort until they leave. A bag
   // granted in the abort cycle is caught too, because the stage marks it dead.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_held <= '0;
-      for (int e = 0; e < NumEntries; e++) entry_age[e] <= '0;
-    end else begin
-      for (int e = 0; e < NumEntries; e++) begin
-        automatic logic granted_dead = abort_valid && grant && grant_entry == EntryW'(e) &&
-            abort_mask[grant_queue];
-        if (!entry_valid[e] && !granted_dead) begin
-          entry_held[e] <= 1'b0;
-          entry_age[e]  <= '0;
-        end else if (entry_held[e]) begin
-          if (entry_age[e] <= AgeW'(Bound)) entry_age[e] <= entry_age[e] + 1'b1;
-        end else if (granted_dead || abort_valid && abort_mask[entry_queue[e*`LG_QUEUE_W+:`LG_QUEUE_W]]) begin
-          entry_held[e] <= 1'b1;
-          entry_age[e]  <= '0;
-        end
-      end
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      automatic logic granted_dead = abort_valid && grant && grant_entry == EntryW'(e) &&
+          abort_mask[grant_queue];
+      entry_free[e]  = !entry_valid[e] && !granted_dead;
+      entry_catch[e] = granted_dead || abort_valid && abort_mask[entry_queue[e*`LG_QUEUE_W+:`LG_QUEUE_W]];
     end
   end
 
+  lg_abort_hold #(
+      .Count(NumEntries),
+      .Bound(Bound)
+  ) u_entry_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .catch(entry_catch),
+      .free (entry_free),
+      .late (entry_late)
+  );
+
   // Lanes caught by an abort, from the abort until their release
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lane_held <= '0;
-      for (int l = 0; l < Lanes; l++) lane_age[l] <= '0;
-    end else begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (!lane_busy[l]) begin
-          lane_held[l] <= 1'b0;
-          lane_age[l]  <= '0;
-        end else if (lane_held[l]) begin
-          if (lane_age[l] <= AgeW'(Bound)) lane_age[l] <= lane_age[l] + 1'b1;
-        end else if (abort_valid && abort_mask[lane_queue[l*`LG_QUEUE_W+:`LG_QUEUE_W]]) begin
-          lane_held[l] <= 1'b1;
-          lane_age[l]  <= '0;
-        end
-      end
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_catch[l] = abort_valid && abort_mask[lane_queue[l*`LG_QUEUE_W+:`LG_QUEUE_W]];
     end
   end
+
+  lg_abort_hold #(
+      .Count(Lanes),
+      .Bound(Bound)
+  ) u_lane_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .catch(lane_catch),
+      .free (~lane_busy),
+      .late (lane_late)
+  );
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_entry
     a_index_abort_entry_freed :
-    assert property (@(posedge clk) disable iff (!rst_n) entry_held[e] |-> entry_age[e] < AgeW'(Bound))
+    assert property (@(posedge clk) disable iff (!rst_n) !entry_late[e])
     else $error("lg_index staging entry %0d still holds an aborted bag %0d cycles after the abort", e, Bound);
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     a_index_abort_lane_freed :
-    assert property (@(posedge clk) disable iff (!rst_n) lane_held[l] |-> lane_age[l] < AgeW'(Bound))
+    assert property (@(posedge clk) disable iff (!rst_n) !lane_late[l])
     else $error("lg_index lane %0d still holds an aborted bag %0d cycles after the abort", l, Bound);
   end
 

@@ -19,62 +19,52 @@ module lg_output_abort_sva #(
 
   localparam int Queues = `LG_NUM_QUEUES;
   localparam int Lanes = `LG_NUM_LANES;
-  localparam int AgeW = $clog2(Bound + 1) + 1;
 
-  logic [Queues-1:0] queue_held;
-  logic [  AgeW-1:0] queue_age  [Queues];
-  logic [ Lanes-1:0] lane_held;
-  logic [  AgeW-1:0] lane_age   [ Lanes];
+  logic [Queues-1:0] queue_late;
+  logic [ Lanes-1:0] lane_catch;
+  logic [ Lanes-1:0] lane_free;
+  logic [ Lanes-1:0] lane_late;
 
   // Queues from the abort until output_q_busy first shows them free
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_held <= '0;
-      for (int q = 0; q < Queues; q++) queue_age[q] <= '0;
-    end else begin
-      for (int q = 0; q < Queues; q++) begin
-        if (!output_q_busy[q]) begin
-          queue_held[q] <= 1'b0;
-          queue_age[q]  <= '0;
-        end else if (queue_held[q]) begin
-          if (queue_age[q] <= AgeW'(Bound)) queue_age[q] <= queue_age[q] + 1'b1;
-        end else if (abort_valid && abort_mask[q]) begin
-          queue_held[q] <= 1'b1;
-          queue_age[q]  <= '0;
-        end
-      end
+  lg_abort_hold #(
+      .Count(Queues),
+      .Bound(Bound)
+  ) u_queue_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .catch(abort_valid ? abort_mask : '0),
+      .free (~output_q_busy),
+      .late (queue_late)
+  );
+
+  // Lanes caught by an abort, from the abort until their free
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_free[l]  = free_valid && free_lane == l[`LG_LANE_W-1:0];
+      lane_catch[l] = abort_valid && lane_busy[l] && abort_mask[lane_job[l][JobW-1:1]];
     end
   end
 
-  // Lanes caught by an abort, from the abort until their free
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lane_held <= '0;
-      for (int l = 0; l < Lanes; l++) lane_age[l] <= '0;
-    end else begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (free_valid && free_lane == l[`LG_LANE_W-1:0]) begin
-          lane_held[l] <= 1'b0;
-          lane_age[l]  <= '0;
-        end else if (lane_held[l]) begin
-          if (lane_age[l] <= AgeW'(Bound)) lane_age[l] <= lane_age[l] + 1'b1;
-        end else if (abort_valid && lane_busy[l] && abort_mask[lane_job[l][JobW-1:1]]) begin
-          lane_held[l] <= 1'b1;
-          lane_age[l]  <= '0;
-        end
-      end
-    end
-  end
+  lg_abort_hold #(
+      .Count(Lanes),
+      .Bound(Bound)
+  ) u_lane_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .catch(lane_catch),
+      .free (lane_free),
+      .late (lane_late)
+  );
 
   for (genvar q = 0; q < Queues; q++) begin : g_queue
     a_output_abort_queue_free :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_held[q] |-> queue_age[q] < AgeW'(Bound))
+    assert property (@(posedge clk) disable iff (!rst_n) !queue_late[q])
     else $error("lg_output still shows aborted queue %0d busy %0d cycles after the abort", q, Bound);
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     a_output_abort_lane_free :
-    assert property (@(posedge clk) disable iff (!rst_n) lane_held[l] |-> lane_age[l] < AgeW'(Bound))
+    assert property (@(posedge clk) disable iff (!rst_n) !lane_late[l])
     else $error("lg_output lane %0d still holds an aborted bag %0d cycles after the abort", l, Bound);
   end
 

@@ -22,36 +22,33 @@ module lg_reduce_abort_sva #(
 );
 
   localparam int Lanes = `LG_NUM_LANES;
-  localparam int AgeW = $clog2(Bound + 1) + 1;
 
-  logic [Lanes-1:0] held;
-  logic [ AgeW-1:0] age  [Lanes];
+  logic [Lanes-1:0] catch;
+  logic [Lanes-1:0] free;
+  logic [Lanes-1:0] late;
 
   // Lanes caught by an abort, from the abort until their free
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-      for (int l = 0; l < Lanes; l++) age[l] <= '0;
-    end else begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (free_valid && free_lane == l[`LG_LANE_W-1:0]) begin
-          held[l] <= 1'b0;
-          age[l]  <= '0;
-        end else if (held[l]) begin
-          if (age[l] <= AgeW'(Bound)) age[l] <= age[l] + 1'b1;
-        end else if (abort_valid && lane_active[l] &&
-                     abort_mask[lane_job[l][`LG_JOB_W-1:1]]) begin
-          held[l] <= 1'b1;
-          age[l]  <= '0;
-        end
-      end
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      free[l]  = free_valid && free_lane == l[`LG_LANE_W-1:0];
+      catch[l] = abort_valid && lane_active[l] && abort_mask[lane_job[l][`LG_JOB_W-1:1]];
     end
   end
 
+  lg_abort_hold #(
+      .Count(Lanes),
+      .Bound(Bound)
+  ) u_lane_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .catch(catch),
+      .free (free),
+      .late (late)
+  );
+
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     a_reduce_abort_freed :
-    assert property (@(posedge clk) disable iff (!rst_n || !lg_reduce_abort_pkg::enabled)
-                      held[l] |-> age[l] < AgeW'(Bound))
+    assert property (@(posedge clk) disable iff (!rst_n || !lg_reduce_abort_pkg::enabled) !late[l])
     else $error("lg_reduce lane %0d still holds an aborted bag %0d cycles after the abort", l, Bound);
   end
 

@@ -30,6 +30,7 @@ TB_FILES = [
     "dv/checkers/lg_ujob_chk.sv",
     "dv/checkers/lg_track_progress_sva.sv",
     "dv/checkers/lg_fetch_port_progress_sva.sv",
+    "dv/checkers/lg_abort_hold.sv",
     "dv/checkers/lg_reduce_abort_sva.sv",
     "dv/checkers/lg_bind.sv",
     "dv/checkers/lg_progress_bounds.sv",

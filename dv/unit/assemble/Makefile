@@ -6,7 +6,8 @@ RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_assemble_land.v $(RTL)/lg_assemble_window.v $(RTL)/lg_assemble_deliver.v \
          $(RTL)/lg_assemble.v
-CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv $(ROOT)/dv/checkers/lg_assemble_abort_sva.sv \
+CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv $(ROOT)/dv/checkers/lg_abort_hold.sv \
+         $(ROOT)/dv/checkers/lg_assemble_abort_sva.sv \
          lg_assemble_abort_bind.sv
 TESTS := strict relaxed errors corners abort aborts banks busy busyrate reset rate landrate update
 SEEDS ?= 1 2

@@ -15,7 +15,7 @@ RTL := $(ROOT)/rtl/common/lg_rr_arb.v \
        $(ROOT)/rtl/lg_index.v
 
 TB := tb_index.sv tb_index_tests.svh lg_index_checker.sv
-CHECKERS := $(ROOT)/dv/checkers/lg_index_abort_sva.sv
+CHECKERS := $(ROOT)/dv/checkers/lg_abort_hold.sv $(ROOT)/dv/checkers/lg_index_abort_sva.sv
 
 TESTS := basic edge_bags long_bags idx_width oob_clamp oob_skip oob_error oob_error_lane \
          read_errors malformed span staging_one staging_many pause_share pause_give_back \

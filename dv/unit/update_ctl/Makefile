@@ -12,7 +12,8 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_skid.v $(RTL)/common/lg_rr_arb
          $(RTL)/lg_update_index.v $(RTL)/lg_update_jobs.v $(RTL)/lg_update_write.v \
          $(RTL)/lg_update_slots.v $(RTL)/lg_update_ctl.v $(RTL)/lg_update.v
 CHK   := $(ROOT)/dv/checkers/lg_update_chk.sv $(ROOT)/dv/checkers/lg_update_data_chk.sv \
-         $(ROOT)/dv/checkers/lg_update_sum_chk.sv $(ROOT)/dv/checkers/lg_update_abort_sva.sv abort_bind.sv
+         $(ROOT)/dv/checkers/lg_update_sum_chk.sv $(ROOT)/dv/checkers/lg_abort_hold.sv \
+         $(ROOT)/dv/checkers/lg_update_abort_sva.sv abort_bind.sv
 SEEDS ?= 1 2 3
 PYTHON ?= python3
 
