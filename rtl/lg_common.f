@@ -6,6 +6,7 @@ rtl/common/lg_lowest.v
 rtl/common/lg_wrr_arb.v
 rtl/common/lg_ram_sp.v
 rtl/common/lg_ram_1r1w.v
+rtl/common/lg_job_ctx.v
 rtl/common/lg_fp_lzc.v
 rtl/common/lg_fp_add_pipe.v
 rtl/common/lg_fp_mul_pipe.v

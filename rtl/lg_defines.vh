@@ -188,6 +188,70 @@
 `define LG_JI_TBL_STRIDE   785
 `define LG_JI_TBL_CACHE    817
 
+// Job context slices. Admission composes the job record above and each unit
+// stores only its own slice of it, in the same cycle, at the slot written.
+
+// lg_index
+`define LG_XI_W            359
+`define LG_XI_IDX_BASE     0
+`define LG_XI_OFF_BASE     64
+`define LG_XI_WGT_BASE     128
+`define LG_XI_PAD          192
+`define LG_XI_NUM_IDX      256
+`define LG_XI_TBL_ROWS     288
+`define LG_XI_TBL_DIM      321
+`define LG_XI_TBL_FMT      332
+`define LG_XI_BASE_LO      335
+`define LG_XI_STRIDE_LO    341
+`define LG_XI_TABLE        347
+`define LG_XI_GEN_SLOT     353
+`define LG_XI_IDX64        354
+`define LG_XI_POOL         355
+`define LG_XI_OOB          357
+
+// lg_assemble
+`define LG_XA_W            27
+`define LG_XA_BASE_LO      0
+`define LG_XA_STRIDE_LO    6
+`define LG_XA_TBL_DIM      12
+`define LG_XA_TBL_FMT      23
+`define LG_XA_RELAXED      26
+
+// lg_reduce
+`define LG_XR_W            13
+`define LG_XR_POOL         0
+`define LG_XR_TBL_DIM      2
+
+// lg_output
+`define LG_XO_W            205
+`define LG_XO_OUT_BASE     0
+`define LG_XO_ERR_BASE     64
+`define LG_XO_OUT_STRIDE   128
+`define LG_XO_TAG          160
+`define LG_XO_TBL_DIM      192
+`define LG_XO_OUT_BF16     203
+`define LG_XO_OUT_STREAM   204
+
+// lg_update
+`define LG_XU_W            506
+`define LG_XU_IDX_BASE     0
+`define LG_XU_GRAD_BASE    64
+`define LG_XU_STATE_BASE   128
+`define LG_XU_TBL_BASE     192
+`define LG_XU_PAD          256
+`define LG_XU_NUM_IDX      320
+`define LG_XU_LR           352
+`define LG_XU_EPS          384
+`define LG_XU_TBL_STRIDE   416
+`define LG_XU_TBL_ROWS     448
+`define LG_XU_TBL_DIM      481
+`define LG_XU_TBL_FMT      492
+`define LG_XU_TABLE        495
+`define LG_XU_GEN_SLOT     501
+`define LG_XU_IDX64        502
+`define LG_XU_OOB          503
+`define LG_XU_OPT          505
+
 // Completion record (32 bytes, bit offsets)
 `define LG_CR_W            256
 `define LG_CR_TAG          0
