@@ -156,7 +156,15 @@ module lg_top (
     wire [                `LG_NUM_USLOTS-1:0] haz_write_ok;
     wire                                      haz_release_valid;
     wire [                   `LG_USLOT_W-1:0] haz_release_slot;
-    wire [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
+    wire                                      jctx_valid;
+    wire [                     `LG_JOB_W-1:0] jctx_job;
+    wire [                      `LG_JI_W-1:0] jctx_info;
+    wire [                  `LG_NUM_JOBS-1:0] job_valid;
+    wire [                      `LG_XI_W-1:0] jctx_index;
+    wire [                      `LG_XA_W-1:0] jctx_assemble;
+    wire [                      `LG_XR_W-1:0] jctx_reduce;
+    wire [                      `LG_XO_W-1:0] jctx_output;
+    wire [                      `LG_XU_W-1:0] jctx_update;
     wire                                      trk_init_done;
     wire                                      fetch_init_done;
     wire                                      upd_present;
@@ -241,7 +249,8 @@ module lg_top (
     wire                                      fq_valid;
     wire                                      fq_ready;
     wire [                   `LG_ENTRY_W-1:0] fq_entry;
-    wire [                     `LG_JOB_W-1:0] fq_job;
+    wire [                   `LG_TABLE_W-1:0] fq_table;
+    wire                                      fq_gen_slot;
     wire [                     `LG_ROW_W-1:0] fq_row;
     wire [                   `LG_CHUNK_W-1:0] fq_chunk;
     wire [                   `LG_BEATS_W-1:0] fq_beats;
@@ -403,21 +412,73 @@ module lg_top (
 
     // Nothing is valid or ready, and irq is low, while in reset
     assign m_axi_rd0_arvalid = m_axi_rd0_arvalid_unit & rst_n;
-    assign m_axi_rd0_rready  = m_axi_rd0_rready_unit & rst_n;
+    assign m_axi_rd0_rready = m_axi_rd0_rready_unit & rst_n;
     assign m_axi_rd1_arvalid = m_axi_rd1_arvalid_unit & rst_n;
-    assign m_axi_rd1_rready  = m_axi_rd1_rready_unit & rst_n;
-    assign m_axi_wr_awvalid  = m_axi_wr_awvalid_unit & rst_n;
-    assign m_axi_wr_bready   = m_axi_wr_bready_unit & rst_n;
-    assign m_axi_wr_wvalid   = m_axi_wr_wvalid_unit & rst_n;
-    assign m_axis_tvalid     = m_axis_tvalid_unit & rst_n;
-    assign s_axil_arready    = s_axil_arready_unit & rst_n;
-    assign s_axil_awready    = s_axil_awready_unit & rst_n;
-    assign s_axil_bvalid     = s_axil_bvalid_unit & rst_n;
-    assign s_axil_rvalid     = s_axil_rvalid_unit & rst_n;
-    assign s_axil_wready     = s_axil_wready_unit & rst_n;
-    assign irq               = irq_unit & rst_n;
+    assign m_axi_rd1_rready = m_axi_rd1_rready_unit & rst_n;
+    assign m_axi_wr_awvalid = m_axi_wr_awvalid_unit & rst_n;
+    assign m_axi_wr_bready = m_axi_wr_bready_unit & rst_n;
+    assign m_axi_wr_wvalid = m_axi_wr_wvalid_unit & rst_n;
+    assign m_axis_tvalid = m_axis_tvalid_unit & rst_n;
+    assign s_axil_arready = s_axil_arready_unit & rst_n;
+    assign s_axil_awready = s_axil_awready_unit & rst_n;
+    assign s_axil_bvalid = s_axil_bvalid_unit & rst_n;
+    assign s_axil_rvalid = s_axil_rvalid_unit & rst_n;
+    assign s_axil_wready = s_axil_wready_unit & rst_n;
+    assign irq = irq_unit & rst_n;
 
-    assign cv_ready          = cv_update ? cv_ready_update : cv_ready_reduce;
+    assign cv_ready = cv_update ? cv_ready_update : cv_ready_reduce;
+
+    // Job context slices
+    assign jctx_index[`LG_XI_IDX_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_IDX_BASE+:`LG_ADDR_W];
+    assign jctx_index[`LG_XI_OFF_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_OFF_BASE+:`LG_ADDR_W];
+    assign jctx_index[`LG_XI_WGT_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_WGT_BASE+:`LG_ADDR_W];
+    assign jctx_index[`LG_XI_PAD+:64] = jctx_info[`LG_JI_PAD+:64];
+    assign jctx_index[`LG_XI_NUM_IDX+:32] = jctx_info[`LG_JI_NUM_IDX+:32];
+    assign jctx_index[`LG_XI_TBL_ROWS+:`LG_ROWS_W] = jctx_info[`LG_JI_TBL_ROWS+:`LG_ROWS_W];
+    assign jctx_index[`LG_XI_TBL_DIM+:`LG_DIM_W] = jctx_info[`LG_JI_TBL_DIM+:`LG_DIM_W];
+    assign jctx_index[`LG_XI_TBL_FMT+:`LG_FMT_W] = jctx_info[`LG_JI_TBL_FMT+:`LG_FMT_W];
+    assign jctx_index[`LG_XI_BASE_LO+:6] = jctx_info[`LG_JI_TBL_BASE+:6];
+    assign jctx_index[`LG_XI_STRIDE_LO+:6] = jctx_info[`LG_JI_TBL_STRIDE+:6];
+    assign jctx_index[`LG_XI_TABLE+:`LG_TABLE_W] = jctx_info[`LG_JI_TABLE+:`LG_TABLE_W];
+    assign jctx_index[`LG_XI_GEN_SLOT] = jctx_info[`LG_JI_GEN_SLOT];
+    assign jctx_index[`LG_XI_IDX64] = jctx_info[`LG_JI_IDX64];
+    assign jctx_index[`LG_XI_POOL+:2] = jctx_info[`LG_JI_POOL+:2];
+    assign jctx_index[`LG_XI_OOB+:2] = jctx_info[`LG_JI_OOB+:2];
+
+    assign jctx_assemble[`LG_XA_BASE_LO+:6] = jctx_info[`LG_JI_TBL_BASE+:6];
+    assign jctx_assemble[`LG_XA_STRIDE_LO+:6] = jctx_info[`LG_JI_TBL_STRIDE+:6];
+    assign jctx_assemble[`LG_XA_TBL_DIM+:`LG_DIM_W] = jctx_info[`LG_JI_TBL_DIM+:`LG_DIM_W];
+    assign jctx_assemble[`LG_XA_TBL_FMT+:`LG_FMT_W] = jctx_info[`LG_JI_TBL_FMT+:`LG_FMT_W];
+    assign jctx_assemble[`LG_XA_RELAXED] = jctx_info[`LG_JI_RELAXED];
+
+    assign jctx_reduce[`LG_XR_POOL+:2] = jctx_info[`LG_JI_POOL+:2];
+    assign jctx_reduce[`LG_XR_TBL_DIM+:`LG_DIM_W] = jctx_info[`LG_JI_TBL_DIM+:`LG_DIM_W];
+
+    assign jctx_output[`LG_XO_OUT_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_OUT_BASE+:`LG_ADDR_W];
+    assign jctx_output[`LG_XO_ERR_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_ERR_BASE+:`LG_ADDR_W];
+    assign jctx_output[`LG_XO_OUT_STRIDE+:32] = jctx_info[`LG_JI_OUT_STRIDE+:32];
+    assign jctx_output[`LG_XO_TAG+:32] = jctx_info[`LG_JI_TAG+:32];
+    assign jctx_output[`LG_XO_TBL_DIM+:`LG_DIM_W] = jctx_info[`LG_JI_TBL_DIM+:`LG_DIM_W];
+    assign jctx_output[`LG_XO_OUT_BF16] = jctx_info[`LG_JI_OUT_BF16];
+    assign jctx_output[`LG_XO_OUT_STREAM] = jctx_info[`LG_JI_OUT_STREAM];
+
+    assign jctx_update[`LG_XU_IDX_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_IDX_BASE+:`LG_ADDR_W];
+    assign jctx_update[`LG_XU_GRAD_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_WGT_BASE+:`LG_ADDR_W];
+    assign jctx_update[`LG_XU_STATE_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_STATE_BASE+:`LG_ADDR_W];
+    assign jctx_update[`LG_XU_TBL_BASE+:`LG_ADDR_W] = jctx_info[`LG_JI_TBL_BASE+:`LG_ADDR_W];
+    assign jctx_update[`LG_XU_PAD+:64] = jctx_info[`LG_JI_PAD+:64];
+    assign jctx_update[`LG_XU_NUM_IDX+:32] = jctx_info[`LG_JI_NUM_IDX+:32];
+    assign jctx_update[`LG_XU_LR+:32] = jctx_info[`LG_JI_LR+:32];
+    assign jctx_update[`LG_XU_EPS+:32] = jctx_info[`LG_JI_EPS+:32];
+    assign jctx_update[`LG_XU_TBL_STRIDE+:32] = jctx_info[`LG_JI_TBL_STRIDE+:32];
+    assign jctx_update[`LG_XU_TBL_ROWS+:`LG_ROWS_W] = jctx_info[`LG_JI_TBL_ROWS+:`LG_ROWS_W];
+    assign jctx_update[`LG_XU_TBL_DIM+:`LG_DIM_W] = jctx_info[`LG_JI_TBL_DIM+:`LG_DIM_W];
+    assign jctx_update[`LG_XU_TBL_FMT+:`LG_FMT_W] = jctx_info[`LG_JI_TBL_FMT+:`LG_FMT_W];
+    assign jctx_update[`LG_XU_TABLE+:`LG_TABLE_W] = jctx_info[`LG_JI_TABLE+:`LG_TABLE_W];
+    assign jctx_update[`LG_XU_GEN_SLOT] = jctx_info[`LG_JI_GEN_SLOT];
+    assign jctx_update[`LG_XU_IDX64] = jctx_info[`LG_JI_IDX64];
+    assign jctx_update[`LG_XU_OOB+:2] = jctx_info[`LG_JI_OOB+:2];
+    assign jctx_update[`LG_XU_OPT] = jctx_info[`LG_JI_OPT];
 
     lg_regs u_regs (
         .clk             (clk),
@@ -581,7 +642,10 @@ module lg_top (
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
         .queue_q_busy    (queue_q_busy),
-        .job_info        (job_info),
+        .jctx_valid      (jctx_valid),
+        .jctx_job        (jctx_job),
+        .jctx_info       (jctx_info),
+        .job_valid       (job_valid),
         .trk_init_done   (trk_init_done),
         .fetch_init_done (fetch_init_done),
         .upd_present     (upd_present),
@@ -633,7 +697,10 @@ module lg_top (
         .abort_valid    (abort_valid),
         .abort_mask     (abort_mask),
         .index_q_busy   (index_q_busy),
-        .job_info       (job_info),
+        .jctx_valid     (jctx_valid),
+        .jctx_job       (jctx_job),
+        .jctx_info      (jctx_index),
+        .job_valid      (job_valid),
         .bag_valid      (bag_valid),
         .bag_ready      (bag_ready),
         .bag_job        (bag_job),
@@ -703,7 +770,10 @@ module lg_top (
         .haz_write_ok     (haz_write_ok),
         .haz_release_valid(haz_release_valid),
         .haz_release_slot (haz_release_slot),
-        .job_info         (job_info),
+        .jctx_valid       (jctx_valid),
+        .jctx_job         (jctx_job),
+        .jctx_cache       (jctx_info[`LG_JI_TBL_CACHE]),
+        .job_valid        (job_valid),
         .trk_init_done    (trk_init_done),
         .lk_valid         (lk_valid),
         .lk_ready         (lk_ready),
@@ -787,7 +857,11 @@ module lg_top (
         .abort_valid      (abort_valid),
         .abort_mask       (abort_mask),
         .fetch_q_busy     (fetch_q_busy),
-        .job_info         (job_info),
+        .geo_wr_valid     (tbl_wr_valid),
+        .geo_wr_table     (tbl_wr_table),
+        .geo_wr_slot      (tbl_wr_slot),
+        .geo_wr_base      (tbl_wr_desc[`LG_TD_BASE+:`LG_ADDR_W]),
+        .geo_wr_stride    (tbl_wr_desc[`LG_TD_STRIDE+:32]),
         .fetch_init_done  (fetch_init_done),
         .sq_req_valid     (sq_req_valid),
         .sq_req_ready     (sq_req_ready),
@@ -816,7 +890,8 @@ module lg_top (
         .fq_valid         (fq_valid),
         .fq_ready         (fq_ready),
         .fq_entry         (fq_entry),
-        .fq_job           (fq_job),
+        .fq_table         (fq_table),
+        .fq_gen_slot      (fq_gen_slot),
         .fq_row           (fq_row),
         .fq_chunk         (fq_chunk),
         .fq_beats         (fq_beats),
@@ -848,7 +923,10 @@ module lg_top (
         .abort_valid    (abort_valid),
         .abort_mask     (abort_mask),
         .assemble_q_busy(assemble_q_busy),
-        .job_info       (job_info),
+        .jctx_valid     (jctx_valid),
+        .jctx_job       (jctx_job),
+        .jctx_info      (jctx_assemble),
+        .job_valid      (job_valid),
         .entry_orphan   (entry_orphan),
         .entry_nofill   (entry_nofill),
         .l0_valid       (l0_valid),
@@ -941,7 +1019,6 @@ module lg_top (
     lg_convert u_convert (
         .clk      (clk),
         .rst_n    (rst_n),
-        .job_info (job_info),
         .dl_valid (dl_valid),
         .dl_ready (dl_ready),
         .dl_lane  (dl_lane),
@@ -988,7 +1065,10 @@ module lg_top (
         .abort_valid    (abort_valid),
         .abort_mask     (abort_mask),
         .reduce_q_busy  (reduce_q_busy),
-        .job_info       (job_info),
+        .jctx_valid     (jctx_valid),
+        .jctx_job       (jctx_job),
+        .jctx_info      (jctx_reduce),
+        .job_valid      (job_valid),
         .frm_valid      (frm_valid),
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
@@ -1058,7 +1138,10 @@ module lg_top (
         .abort_valid     (abort_valid),
         .abort_mask      (abort_mask),
         .output_q_busy   (output_q_busy),
-        .job_info        (job_info),
+        .jctx_valid      (jctx_valid),
+        .jctx_job        (jctx_job),
+        .jctx_info       (jctx_output),
+        .job_valid       (job_valid),
         .bag_done_valid  (bag_done_valid),
         .bag_done_job    (bag_done_job),
         .bag_done_err    (bag_done_err),
@@ -1122,7 +1205,6 @@ module lg_top (
                 .cinv_first    (cinv_first),
                 .cinv_count    (cinv_count),
                 .cinv_done     (cinv_done),
-                .job_info      (job_info),
                 .rq_valid      (rq_valid),
                 .rq_ready      (rq_ready),
                 .rq_entry      (rq_entry),
@@ -1136,7 +1218,8 @@ module lg_top (
                 .fq_valid      (fq_valid),
                 .fq_ready      (fq_ready),
                 .fq_entry      (fq_entry),
-                .fq_job        (fq_job),
+                .fq_table      (fq_table),
+                .fq_gen_slot   (fq_gen_slot),
                 .fq_row        (fq_row),
                 .fq_chunk      (fq_chunk),
                 .fq_beats      (fq_beats),
@@ -1175,23 +1258,24 @@ module lg_top (
 
         end else begin : g_no_cache
             // Lookups go straight to the fetch unit
-            assign fq_valid   = rq_valid;
-            assign rq_ready   = fq_ready;
-            assign fq_entry   = rq_entry;
-            assign fq_job     = rq_job;
-            assign fq_row     = rq_row;
-            assign fq_chunk   = rq_chunk;
-            assign fq_beats   = rq_beats;
-            assign lc_valid   = 1'b0;
-            assign lc_entry   = {`LG_ENTRY_W{1'b0}};
-            assign lc_addr    = {`LG_LAND_ADDR_W{1'b0}};
-            assign lc_pair    = 1'b0;
-            assign lc_data    = {2 * `LG_DATA_W{1'b0}};
-            assign lc_resp    = 2'b00;
-            assign lc_beats   = {`LG_BEATS_W{1'b0}};
-            assign cinv_ready = 1'b1;
-            assign cinv_done  = cinv_valid;
-            assign uinv_ready = 1'b1;
+            assign fq_valid    = rq_valid;
+            assign rq_ready    = fq_ready;
+            assign fq_entry    = rq_entry;
+            assign fq_table    = rq_table;
+            assign fq_gen_slot = rq_gen_slot;
+            assign fq_row      = rq_row;
+            assign fq_chunk    = rq_chunk;
+            assign fq_beats    = rq_beats;
+            assign lc_valid    = 1'b0;
+            assign lc_entry    = {`LG_ENTRY_W{1'b0}};
+            assign lc_addr     = {`LG_LAND_ADDR_W{1'b0}};
+            assign lc_pair     = 1'b0;
+            assign lc_data     = {2 * `LG_DATA_W{1'b0}};
+            assign lc_resp     = 2'b00;
+            assign lc_beats    = {`LG_BEATS_W{1'b0}};
+            assign cinv_ready  = 1'b1;
+            assign cinv_done   = cinv_valid;
+            assign uinv_ready  = 1'b1;
         end
 
         if (`LG_HAS_UPDATE) begin : g_update
@@ -1210,7 +1294,10 @@ module lg_top (
                 .haz_write_ok     (haz_write_ok),
                 .haz_release_valid(haz_release_valid),
                 .haz_release_slot (haz_release_slot),
-                .job_info         (job_info),
+                .jctx_valid       (jctx_valid),
+                .jctx_job         (jctx_job),
+                .jctx_info        (jctx_update),
+                .job_valid        (job_valid),
                 .upd_present      (upd_present),
                 .ujob_valid       (ujob_valid),
                 .ujob_ready       (ujob_ready),

@@ -24,7 +24,8 @@ bind lg_top lg_cover_chk u_cover_chk (
     .table_live   (u_regs.u_tables.live_reg),
     .flip_valid   (u_regs.u_tables.flip_valid),
     .flip_table   (u_regs.u_tables.flip_table),
-    .job_info     (job_info),
+    .jctx_valid   (jctx_valid),
+    .jctx_info    (jctx_info),
     .axis_tvalid  (m_axis_tvalid),
     .axis_tready  (m_axis_tready)
 );

@@ -26,7 +26,8 @@ module lg_cover_chk #(
     input logic [                 `LG_NUM_TABLES-1:0] table_live,
     input logic                                       flip_valid,
     input logic [                    `LG_TABLE_W-1:0] flip_table,
-    input logic [        `LG_NUM_JOBS*`LG_JI_W-1:0]   job_info,
+    input logic                                       jctx_valid,
+    input logic [                   `LG_JI_W-1:0]     jctx_info,
     input logic                                       axis_tvalid,
     input logic                                       axis_tready
 );
@@ -93,32 +94,22 @@ module lg_cover_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) old_slot_busy_at_flip);
 
   // Gather jobs as they are admitted: bounds mode, row format and pool mode
-  logic [`LG_NUM_JOBS-1:0] job_valid;
-  logic [`LG_NUM_JOBS-1:0] job_valid_last;
   logic [              2:0] admitted_oob;
   logic [              5:0] admitted_format_pool [4];
 
   always_comb begin
+    logic [1:0] oob;
+    logic [1:0] pool;
+    logic [`LG_FMT_W-1:0] format;
     admitted_oob = '0;
-    for (int pool = 0; pool < 4; pool++) admitted_format_pool[pool] = '0;
-    for (int job = 0; job < `LG_NUM_JOBS; job++) begin
-      logic [1:0] oob;
-      logic [1:0] pool;
-      logic [`LG_FMT_W-1:0] format;
-      oob = job_info[job*`LG_JI_W+`LG_JI_OOB+:2];
-      pool = job_info[job*`LG_JI_W+`LG_JI_POOL+:2];
-      format = job_info[job*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W];
-      job_valid[job] = job_info[job*`LG_JI_W+`LG_JI_VALID];
-      if (job_valid[job] && !job_valid_last[job] && !job_info[job*`LG_JI_W+`LG_JI_OP]) begin
-        if (oob < 2'd3) admitted_oob[oob] = 1'b1;
-        if (format < 3'd6) admitted_format_pool[pool][format] = 1'b1;
-      end
+    for (int p = 0; p < 4; p++) admitted_format_pool[p] = '0;
+    oob = jctx_info[`LG_JI_OOB+:2];
+    pool = jctx_info[`LG_JI_POOL+:2];
+    format = jctx_info[`LG_JI_TBL_FMT+:`LG_FMT_W];
+    if (jctx_valid && jctx_info[`LG_JI_OP] == `LG_OP_GATHER) begin
+      if (oob < 2'd3) admitted_oob[oob] = 1'b1;
+      if (format < 3'd6) admitted_format_pool[pool][format] = 1'b1;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) job_valid_last <= '0;
-    else job_valid_last <= job_valid;
   end
 
   c_oob_error :

@@ -33,7 +33,7 @@ module lg_output_chk (
     input logic                         ro_valid,
     input logic                         ro_ready,
     input logic                         ro_last,
-    input logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input logic [           `LG_NUM_JOBS-1:0] job_valid,
     input logic                         bag_done_valid,
     input logic [        `LG_JOB_W-1:0] bag_done_job,
     input logic                         cmp_valid,
@@ -159,7 +159,7 @@ module lg_output_chk (
   // would make it ask for a completion record
   a_bag_done_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bag_done_valid |-> job_info[bag_done_job*`LG_JI_W+`LG_JI_VALID])
+    bag_done_valid |-> job_valid[bag_done_job])
   else $error("lg_output: bag_done for job slot %0d, which is not valid", bag_done_job);
 
   // Completion records
