@@ -524,6 +524,63 @@ records of that set and answers with ``uinv_ready`` in the same cycle.
      - 32 records
      - flops
 
+Job contexts
+------------
+
+Every unit that needs fields of a job keeps its own copy of them, one entry
+per job slot, in an ``lg_job_ctx`` register file. Admission composes the
+whole record once (job descriptor and the captured table descriptor) and sends
+it with the slot number on ``jctx_*``. The top level cuts out each unit's
+slice, so a unit has input pins only for the fields it reads, and every
+context is written on the same clock edge as lg_queue sets the slot's valid
+bit. There is no register stage on the way, so no unit can see a valid job
+before its own fields are written, and lg_queue's free-slot, FENCE, drain and
+abort decisions see the new job in the next cycle like everything else.
+
+.. list-table:: Job context of each unit
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Fields kept per job slot
+   * - lg_queue
+     - operation, bag count, tag, table, generation and generation slot
+   * - lg_index
+     - index, offset and weight bases, index count, index width, pooling,
+       bounds mode, pad, table rows, dimension, format, the low six bits of
+       table base and stride, table and generation slot (``LG_XI_*``)
+   * - lg_track
+     - cache enable
+   * - lg_assemble
+     - low base and stride bits, dimension, format, STRICT or RELAXED
+       (``LG_XA_*``)
+   * - lg_reduce
+     - pooling and dimension (``LG_XR_*``)
+   * - lg_output
+     - output base and stride, error base, tag, dimension, BF16 output,
+       stream output (``LG_XO_*``)
+   * - lg_update
+     - index, gradient and state bases, table base and stride, pad, index
+       count, index width, learning rate, epsilon, optimizer, bounds mode,
+       rows, dimension, format, table and generation slot (``LG_XU_*``)
+
+A context is read only for work of a live job: a bag in a lane, an update
+slot, a record being written. Work that can outlive its job never names the
+job slot. A tracker entry is the case to watch: a WAIT_WRITE entry or a
+request queued behind a full read port can still be waiting after every bag
+that wanted it has ended, its job has completed and the slot holds a new job
+of another table. Fetch requests therefore carry the key (table, generation
+slot, row) and the exact beat count, and lg_fetch reads base and stride from
+its own 128-entry copy per (table, generation slot), written by the DEFINE
+that wrote the descriptor store. A DEFINE is refused while its slot is
+referenced and marks that slot's tracker entries no-merge and no-fill, so a
+late fetch that reads the newer geometry lands in an entry that no lookup can
+reach. lg_cache and lg_convert read no job field (the format rides on the
+chunk tag), so they have no context.
+
+``lg_job_ctx_chk`` is bound to every context and asserts that a write lands
+only on a free slot and that a read used for work names a valid slot.
+
 Unit interfaces
 ---------------
 
@@ -577,11 +634,22 @@ each time it is framed.
      - regs, reconf
      - Table commands from the staging registers and their results, the
        descriptor-store write, the live flip and the retirement event.
-   * - ``job_info``
-     - queue, all
-     - One ``LG_JI_W``-bit record per job slot with the job descriptor and the
-       captured table descriptor. It is valid from admission until the slot is
-       freed and never changes in between.
+   * - ``jctx_valid``, ``jctx_job``, ``jctx_info``
+     - queue, index, track, assemble, reduce, output, update
+     - The job-context write of one admission: the job slot and the record
+       that admission composes (``LG_JI_*``). Each unit takes only its own
+       slice (``LG_XI_*``, ``LG_XA_*``, ``LG_XR_*``, ``LG_XO_*``,
+       ``LG_XU_*``, and the cache-enable bit for lg_track) and stores it on
+       the same clock edge as lg_queue stores its own fields and sets the
+       slot's valid bit. A slot is written only while it is free.
+   * - ``job_valid``
+     - queue, index, track, assemble, reduce, output, update
+     - One bit per job slot, set from the context write until the slot is
+       freed after its completion record and its reference-count decrement.
+   * - ``geo_wr_*``
+     - reconf, fetch
+     - The descriptor-store write of an accepted DEFINE, which also writes
+       base and stride of that (table, generation slot) into lg_fetch.
    * - ``bag_*``
      - queue, index
      - Bag grants in weighted round robin. A grant is taken when lg_index has
@@ -654,8 +722,8 @@ each time it is framed.
      - The update's single lookup that takes the write hazard.
    * - ``rq_*``
      - track, cache
-     - Fetch request of a new entry: entry, job slot, key, first landing chunk,
-       beats, and whether it may fill the cache. Beat ``k`` of the entry lands
+     - Fetch request of a new entry: entry, key (table, generation slot,
+       row), first landing chunk, beats, and whether it may fill the cache. Beat ``k`` of the entry lands
        at landing address ``(chunk * 2 + k) mod 1024``.
    * - ``fq_*``
      - cache, fetch
