@@ -36,7 +36,10 @@ module lg_queue (
     input  wire                                 abort_done_valid,
     input  wire [              `LG_QUEUE_W-1:0] abort_done_queue,
     output wire [           `LG_NUM_QUEUES-1:0] queue_q_busy,
-    output wire [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    output wire                                 jctx_valid,
+    output wire [                `LG_JOB_W-1:0] jctx_job,
+    output wire [                 `LG_JI_W-1:0] jctx_info,
+    output wire [             `LG_NUM_JOBS-1:0] job_valid,
     input  wire                                 trk_init_done,
     input  wire                                 fetch_init_done,
     input  wire                                 upd_present,
@@ -85,40 +88,39 @@ module lg_queue (
     localparam NQ = `LG_NUM_QUEUES;
     localparam DESC_W = `LG_JD_EPS + 32;
 
-    wire                    init_done = trk_init_done && fetch_init_done;
+    wire                   init_done = trk_init_done && fetch_init_done;
 
     // Queue states
-    reg  [    `LG_QS_W-1:0] state_reg                                    [0:NQ-1];
-    reg  [             7:0] cause_reg                                    [0:NQ-1];
-    reg  [          NQ-1:0] abort_pending_reg;
-    reg  [          NQ-1:0] abort_wrap_reg;
-    reg                     abort_pulse_reg;
-    reg  [          NQ-1:0] unstage_pending_reg;
-    reg                     unstage_valid_reg;
-    reg  [ `LG_QUEUE_W-1:0] unstage_queue_reg;
-    reg                     abort_req_valid_reg;
-    reg  [ `LG_QUEUE_W-1:0] abort_req_queue_reg;
-    reg                     err_pulse_reg;
+    reg  [   `LG_QS_W-1:0] state_reg                                    [0:NQ-1];
+    reg  [            7:0] cause_reg                                    [0:NQ-1];
+    reg  [         NQ-1:0] abort_pending_reg;
+    reg  [         NQ-1:0] abort_wrap_reg;
+    reg                    abort_pulse_reg;
+    reg  [         NQ-1:0] unstage_pending_reg;
+    reg                    unstage_valid_reg;
+    reg  [`LG_QUEUE_W-1:0] unstage_queue_reg;
+    reg                    abort_req_valid_reg;
+    reg  [`LG_QUEUE_W-1:0] abort_req_queue_reg;
+    reg                    err_pulse_reg;
 
-    wire [          NQ-1:0] running;
-    wire [          NQ-1:0] paused;
-    wire [          NQ-1:0] frame_en;
-    wire [          NQ-1:0] fetch_en;
-    wire [          NQ-1:0] keep_en;
-    wire [          NQ-1:0] desc_err;
-    wire [          NQ-1:0] write_err;
-    wire [          NQ-1:0] offer_busy;
-    wire [          NQ-1:0] update_offered;
-    wire [          NQ-1:0] queue_quiet;
-    wire [          NQ-1:0] cq_room;
-    wire [          NQ-1:0] cq_settled;
-    wire [          NQ-1:0] desc_valid;
-    wire [          NQ-1:0] desc_fence;
-    wire [        NQ*4-1:0] weight;
-    wire [`LG_NUM_JOBS-1:0] job_valid;
+    wire [         NQ-1:0] running;
+    wire [         NQ-1:0] paused;
+    wire [         NQ-1:0] frame_en;
+    wire [         NQ-1:0] fetch_en;
+    wire [         NQ-1:0] keep_en;
+    wire [         NQ-1:0] desc_err;
+    wire [         NQ-1:0] write_err;
+    wire [         NQ-1:0] offer_busy;
+    wire [         NQ-1:0] update_offered;
+    wire [         NQ-1:0] queue_quiet;
+    wire [         NQ-1:0] cq_room;
+    wire [         NQ-1:0] cq_settled;
+    wire [         NQ-1:0] desc_valid;
+    wire [         NQ-1:0] desc_fence;
+    wire [       NQ*4-1:0] weight;
 
-    wire                    admit_busy;
-    wire [ `LG_QUEUE_W-1:0] admit_queue;
+    wire                   admit_busy;
+    wire [`LG_QUEUE_W-1:0] admit_queue;
 
     genvar q;
 
@@ -362,6 +364,12 @@ module lg_queue (
     wire                   job_wr_valid;
     wire [  `LG_JOB_W-1:0] job_wr_job;
     wire [   `LG_JI_W-1:0] job_wr_info;
+    wire                   job_wr_op;
+    wire [  `LG_BAG_W-1:0] job_wr_bags;
+    wire [           31:0] job_wr_tag;
+    wire [  `LG_GEN_W-1:0] job_wr_gen;
+    wire [`LG_TABLE_W-1:0] job_wr_table;
+    wire                   job_wr_gen_slot;
     wire                   rel_req_valid;
     wire                   rel_req_ready;
     wire [`LG_TABLE_W-1:0] rel_req_table;
@@ -376,42 +384,54 @@ module lg_queue (
     lg_queue_admit #(
         .DESC_W(DESC_W)
     ) u_admit (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .q_running    (running),
-        .init_done    (init_done),
-        .upd_present  (upd_present),
-        .desc_valid   (desc_valid),
-        .desc_fence   (desc_fence),
-        .cq_room      (cq_room),
-        .cq_settled   (cq_settled),
-        .job_valid    (job_valid),
-        .rd_en        (desc_rd_en),
-        .rd_queue     (desc_rd_queue),
-        .rd_desc      (desc_rd_data),
-        .consume_valid(consume_valid),
-        .consume_queue(consume_queue),
-        .busy         (admit_busy),
-        .busy_queue   (admit_queue),
-        .adm_valid    (adm_valid),
-        .adm_table    (adm_table),
-        .adm_slot     (adm_slot),
-        .adm_defined  (adm_defined),
-        .adm_desc     (adm_desc),
-        .job_wr_valid (job_wr_valid),
-        .job_wr_job   (job_wr_job),
-        .job_wr_info  (job_wr_info),
-        .rel_req_valid(rel_req_valid),
-        .rel_req_ready(rel_req_ready),
-        .rel_req_table(rel_req_table),
-        .rel_req_slot (rel_req_slot),
-        .rej_valid    (rej_valid),
-        .rej_ready    (rej_ready),
-        .rej_queue    (rej_queue),
-        .rej_tag      (rej_tag),
-        .rej_cause    (rej_cause),
-        .rej_table    (rej_table)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .q_running      (running),
+        .init_done      (init_done),
+        .upd_present    (upd_present),
+        .desc_valid     (desc_valid),
+        .desc_fence     (desc_fence),
+        .cq_room        (cq_room),
+        .cq_settled     (cq_settled),
+        .job_valid      (job_valid),
+        .rd_en          (desc_rd_en),
+        .rd_queue       (desc_rd_queue),
+        .rd_desc        (desc_rd_data),
+        .consume_valid  (consume_valid),
+        .consume_queue  (consume_queue),
+        .busy           (admit_busy),
+        .busy_queue     (admit_queue),
+        .adm_valid      (adm_valid),
+        .adm_table      (adm_table),
+        .adm_slot       (adm_slot),
+        .adm_defined    (adm_defined),
+        .adm_desc       (adm_desc),
+        .job_wr_valid   (job_wr_valid),
+        .job_wr_job     (job_wr_job),
+        .job_wr_info    (job_wr_info),
+        .job_wr_op      (job_wr_op),
+        .job_wr_bags    (job_wr_bags),
+        .job_wr_tag     (job_wr_tag),
+        .job_wr_gen     (job_wr_gen),
+        .job_wr_table   (job_wr_table),
+        .job_wr_gen_slot(job_wr_gen_slot),
+        .rel_req_valid  (rel_req_valid),
+        .rel_req_ready  (rel_req_ready),
+        .rel_req_table  (rel_req_table),
+        .rel_req_slot   (rel_req_slot),
+        .rej_valid      (rej_valid),
+        .rej_ready      (rej_ready),
+        .rej_queue      (rej_queue),
+        .rej_tag        (rej_tag),
+        .rej_cause      (rej_cause),
+        .rej_table      (rej_table)
     );
+
+    // Every unit stores its slice of the record on the edge where the slot
+    // turns valid here
+    assign jctx_valid = job_wr_valid;
+    assign jctx_job   = job_wr_job;
+    assign jctx_info  = job_wr_info;
 
     // Job slots
     wire                       rec_take_valid;
@@ -428,7 +448,8 @@ module lg_queue (
         .rst_n           (rst_n),
         .wr_valid        (job_wr_valid),
         .wr_job          (job_wr_job),
-        .wr_info         (job_wr_info),
+        .wr_op           (job_wr_op),
+        .wr_bags         (job_wr_bags),
         .frame_en        (frame_en),
         .weight          (weight),
         .abort_mark_valid(abort_req_valid_reg),
@@ -442,7 +463,6 @@ module lg_queue (
         .rec_take_job    (rec_take_job),
         .free_valid      (free_valid),
         .free_job        (free_job),
-        .job_info        (job_info),
         .job_valid       (job_valid),
         .rec_want        (rec_want),
         .rec_status      (rec_status),
@@ -481,7 +501,13 @@ module lg_queue (
         .cq_room       (cq_room),
         .cq_settled    (cq_settled),
         .cq_tail       (q_cq_tail),
-        .job_info      (job_info),
+        .job_valid     (job_valid),
+        .wr_valid      (job_wr_valid),
+        .wr_job        (job_wr_job),
+        .wr_tag        (job_wr_tag),
+        .wr_gen        (job_wr_gen),
+        .wr_table      (job_wr_table),
+        .wr_gen_slot   (job_wr_gen_slot),
         .rec_want      (rec_want),
         .rec_status    (rec_status),
         .rec_bags      (rec_bags),

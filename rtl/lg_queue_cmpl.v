@@ -18,10 +18,13 @@ module lg_queue_cmpl (
     output wire [           `LG_NUM_QUEUES-1:0] cq_room,
     output wire [           `LG_NUM_QUEUES-1:0] cq_settled,
     output wire [        `LG_NUM_QUEUES*16-1:0] cq_tail,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The record takes a few fields of each job slot
-    input  wire [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             `LG_NUM_JOBS-1:0] job_valid,
+    input  wire                                 wr_valid,
+    input  wire [                `LG_JOB_W-1:0] wr_job,
+    input  wire [                         31:0] wr_tag,
+    input  wire [                `LG_GEN_W-1:0] wr_gen,
+    input  wire [              `LG_TABLE_W-1:0] wr_table,
+    input  wire                                 wr_gen_slot,
     input  wire [             `LG_NUM_JOBS-1:0] rec_want,
     input  wire [           `LG_NUM_JOBS*8-1:0] rec_status,
     input  wire [          `LG_NUM_JOBS*32-1:0] rec_bags,
@@ -124,28 +127,30 @@ module lg_queue_cmpl (
     assign rec_take_job   = select_job;
     assign rej_ready      = select && select_reject;
 
-    // Job fields per slot, selected with AND-OR multiplexers because an
-    // indexed part-select of job_info synthesizes as a shifter across every
-    // record
+    // Job fields, read for the record taken and for the response's release
     localparam FIELD_W = 32 + `LG_GEN_W + `LG_TABLE_W + 1;
 
-    wire    [`LG_NUM_JOBS*FIELD_W-1:0] job_fields;
-    reg     [             FIELD_W-1:0] select_fields;
-    reg     [             FIELD_W-1:0] done_fields;
+    wire    [  FIELD_W-1:0] select_fields;
+    wire    [  FIELD_W-1:0] done_fields;
+    wire                    done_release;
+    wire    [`LG_JOB_W-1:0] done_job;
 
-    integer                            i;
-    genvar j;
+    integer                 i;
 
-    generate
-        for (j = 0; j < `LG_NUM_JOBS; j = j + 1) begin : g_fields
-            assign job_fields[j*FIELD_W+:FIELD_W] = {
-                job_info[j*`LG_JI_W+`LG_JI_TAG+:32],
-                job_info[j*`LG_JI_W+`LG_JI_GEN+:`LG_GEN_W],
-                job_info[j*`LG_JI_W+`LG_JI_TABLE+:`LG_TABLE_W],
-                job_info[j*`LG_JI_W+`LG_JI_GEN_SLOT]
-            };
-        end
-    endgenerate
+    lg_job_ctx #(
+        .WIDTH(FIELD_W),
+        .READS(2)
+    ) u_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (wr_valid),
+        .wr_job   (wr_job),
+        .wr_data  ({wr_tag, wr_gen, wr_table, wr_gen_slot}),
+        .rd_valid ({done_release, rec_take_valid}),
+        .rd_job   ({done_job, select_job}),
+        .rd_data  ({done_fields, select_fields})
+    );
 
     // Record contents
     wire [           31:0] select_tag = select_fields[FIELD_W-1-:32];
@@ -269,19 +274,10 @@ module lg_queue_cmpl (
 
     // Write response
     wire done_reject = pending_head[SRC_W-1];
-    wire [`LG_JOB_W-1:0] done_job = pending_head[`LG_JOB_W-1:0];
+    assign done_job = pending_head[`LG_JOB_W-1:0];
     wire [`LG_QUEUE_W-1:0] done_queue = done_reject ? done_job[`LG_QUEUE_W-1:0] : done_job[`LG_JOB_W-1:1];
     wire done_ok = !cmp_done_resp[1];
-    wire done_release = cmp_done_valid && !done_reject;
-
-    always @(*) begin
-        select_fields = {FIELD_W{1'b0}};
-        done_fields   = {FIELD_W{1'b0}};
-        for (i = 0; i < `LG_NUM_JOBS; i = i + 1) begin
-            select_fields = select_fields | (job_fields[i*FIELD_W+:FIELD_W] & {FIELD_W{select_job == i[`LG_JOB_W-1:0]}});
-            done_fields   = done_fields | (job_fields[i*FIELD_W+:FIELD_W] & {FIELD_W{done_job == i[`LG_JOB_W-1:0]}});
-        end
-    end
+    assign done_release  = cmp_done_valid && !done_reject;
 
     assign free_valid    = done_release;
     assign free_job      = done_job;

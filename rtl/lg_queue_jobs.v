@@ -6,61 +6,60 @@
 // to the update unit instead. A job asks for its completion record once all
 // of its bags are done, its update has finished or its queue's abort is done.
 module lg_queue_jobs (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             wr_valid,
-    input  wire [            `LG_JOB_W-1:0] wr_job,
-    input  wire [             `LG_JI_W-1:0] wr_info,
-    input  wire [       `LG_NUM_QUEUES-1:0] frame_en,
-    input  wire [     `LG_NUM_QUEUES*4-1:0] weight,
-    input  wire                             abort_mark_valid,
-    input  wire [          `LG_QUEUE_W-1:0] abort_mark_queue,
-    input  wire                             abort_done_valid,
-    input  wire [          `LG_QUEUE_W-1:0] abort_done_queue,
-    input  wire [       `LG_NUM_QUEUES-1:0] offer_cancel,
-    input  wire                             unstage_valid,
-    input  wire [          `LG_QUEUE_W-1:0] unstage_queue,
-    input  wire                             rec_take_valid,
-    input  wire [            `LG_JOB_W-1:0] rec_take_job,
-    input  wire                             free_valid,
-    input  wire [            `LG_JOB_W-1:0] free_job,
-    output wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    output wire [         `LG_NUM_JOBS-1:0] job_valid,
-    output wire [         `LG_NUM_JOBS-1:0] rec_want,
-    output wire [       `LG_NUM_JOBS*8-1:0] rec_status,
-    output wire [      `LG_NUM_JOBS*32-1:0] rec_bags,
-    output wire [      `LG_NUM_JOBS*32-1:0] rec_err_bags,
-    output wire [       `LG_NUM_QUEUES-1:0] offer_busy,
-    output wire [       `LG_NUM_QUEUES-1:0] update_offered,
-    output wire [       `LG_NUM_QUEUES-1:0] queue_quiet,
-    output wire                             bag_valid,
-    input  wire                             bag_ready,
-    output wire [            `LG_JOB_W-1:0] bag_job,
-    output wire [            `LG_BAG_W-1:0] bag_num,
-    input  wire                             frm_valid,
-    input  wire [            `LG_JOB_W-1:0] frm_job,
-    input  wire                             bag_done_valid,
-    input  wire [            `LG_JOB_W-1:0] bag_done_job,
-    input  wire                             bag_done_err,
-    output wire                             ujob_valid,
-    input  wire                             ujob_ready,
-    output wire [            `LG_JOB_W-1:0] ujob_job,
-    input  wire                             ujob_done_valid,
-    input  wire [            `LG_JOB_W-1:0] ujob_done_job,
-    input  wire [                      7:0] ujob_done_status,
-    input  wire [      `LG_UPD_COUNT_W-1:0] ujob_done_count,
-    input  wire [      `LG_UPD_COUNT_W-1:0] ujob_done_errors
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        wr_valid,
+    input  wire [       `LG_JOB_W-1:0] wr_job,
+    input  wire                        wr_op,
+    input  wire [       `LG_BAG_W-1:0] wr_bags,
+    input  wire [  `LG_NUM_QUEUES-1:0] frame_en,
+    input  wire [`LG_NUM_QUEUES*4-1:0] weight,
+    input  wire                        abort_mark_valid,
+    input  wire [     `LG_QUEUE_W-1:0] abort_mark_queue,
+    input  wire                        abort_done_valid,
+    input  wire [     `LG_QUEUE_W-1:0] abort_done_queue,
+    input  wire [  `LG_NUM_QUEUES-1:0] offer_cancel,
+    input  wire                        unstage_valid,
+    input  wire [     `LG_QUEUE_W-1:0] unstage_queue,
+    input  wire                        rec_take_valid,
+    input  wire [       `LG_JOB_W-1:0] rec_take_job,
+    input  wire                        free_valid,
+    input  wire [       `LG_JOB_W-1:0] free_job,
+    output wire [    `LG_NUM_JOBS-1:0] job_valid,
+    output wire [    `LG_NUM_JOBS-1:0] rec_want,
+    output wire [  `LG_NUM_JOBS*8-1:0] rec_status,
+    output wire [ `LG_NUM_JOBS*32-1:0] rec_bags,
+    output wire [ `LG_NUM_JOBS*32-1:0] rec_err_bags,
+    output wire [  `LG_NUM_QUEUES-1:0] offer_busy,
+    output wire [  `LG_NUM_QUEUES-1:0] update_offered,
+    output wire [  `LG_NUM_QUEUES-1:0] queue_quiet,
+    output wire                        bag_valid,
+    input  wire                        bag_ready,
+    output wire [       `LG_JOB_W-1:0] bag_job,
+    output wire [       `LG_BAG_W-1:0] bag_num,
+    input  wire                        frm_valid,
+    input  wire [       `LG_JOB_W-1:0] frm_job,
+    input  wire                        bag_done_valid,
+    input  wire [       `LG_JOB_W-1:0] bag_done_job,
+    input  wire                        bag_done_err,
+    output wire                        ujob_valid,
+    input  wire                        ujob_ready,
+    output wire [       `LG_JOB_W-1:0] ujob_job,
+    input  wire                        ujob_done_valid,
+    input  wire [       `LG_JOB_W-1:0] ujob_done_job,
+    input  wire [                 7:0] ujob_done_status,
+    input  wire [ `LG_UPD_COUNT_W-1:0] ujob_done_count,
+    input  wire [ `LG_UPD_COUNT_W-1:0] ujob_done_errors
 );
 
     localparam NQ = `LG_NUM_QUEUES;
     localparam NJ = `LG_NUM_JOBS;
     localparam INFLIGHT_W = 16;
-    localparam INFO_W = `LG_JI_W - 1;
     localparam STAGED_W = 4;
     localparam [STAGED_W-1:0] STAGE_CAP = `LG_STAGE_PER_QUEUE;
 
     // Slot records and counters
-    wire [  NJ*INFO_W-1:0] info_flat;
+    reg  [         NJ-1:0] op_reg;
     reg  [         NJ-1:0] valid_reg;
     reg  [         NJ-1:0] more_reg;
     reg  [         NJ-1:0] want_reg;
@@ -95,17 +94,14 @@ module lg_queue_jobs (
 
     generate
         for (j = 0; j < NJ; j = j + 1) begin : g_view
-            wire [`LG_JI_W-1:1] info = info_flat[j*INFO_W+:INFO_W];
-
-            assign candidate[j]        = valid_reg[j] && (info[`LG_JI_OP] == `LG_OP_GATHER)
+            assign candidate[j]        = valid_reg[j] && (op_reg[j] == `LG_OP_GATHER)
                                          && more_reg[j] && !closed_reg[j];
             assign update_candidate[j] = update_wait_reg[j] && frame_en[j/2];
-            assign job_info[j*`LG_JI_W+:`LG_JI_W] = {info, valid_reg[j]};
             assign rec_err_bags[j*32+:32] = err_bags_reg[j];
             assign rec_bags[j*32+:32] = done_bags_reg[j];
             assign rec_status[j*8+:8] = aborted_reg[j] ?
                 `LG_CS_ABORTED
-                : (info[`LG_JI_OP] == `LG_OP_UPDATE) ?
+                : (op_reg[j] == `LG_OP_UPDATE) ?
                     update_status_reg[j] : (err_bags_reg[j] != {`LG_BAG_W{1'b0}}) ?
                 `LG_CS_ERRORS
                 : `LG_CS_OK;
@@ -267,8 +263,7 @@ module lg_queue_jobs (
     end
 
     // Per-slot state
-    wire [`LG_BAG_W-1:0] wr_bags = wr_info[`LG_JI_BAGS+:`LG_BAG_W];
-    wire                 wr_update = (wr_info[`LG_JI_OP] == `LG_OP_UPDATE);
+    wire wr_update = (wr_op == `LG_OP_UPDATE);
 
     generate
         for (j = 0; j < NJ; j = j + 1) begin : g_slot
@@ -383,20 +378,9 @@ module lg_queue_jobs (
                 end
             end
 
-            // Job records are flops in the slot, because every unit reads all
-            // 32 of them at once
-            reg [`LG_JI_W-1:1] info_reg;
-
             always @(posedge clk) begin
                 if (wr_hit) begin
-                    info_reg <= wr_info[`LG_JI_W-1:1];
-                end
-            end
-
-            assign info_flat[j*INFO_W+:INFO_W] = info_reg;
-
-            always @(posedge clk) begin
-                if (wr_hit) begin
+                    op_reg[j]            <= wr_op;
                     next_bag_reg[j]      <= {`LG_BAG_W{1'b0}};
                     last_bag_reg[j]      <= wr_bags - 1'b1;
                     done_bags_reg[j]     <= {`LG_BAG_W{1'b0}};
@@ -426,6 +410,6 @@ module lg_queue_jobs (
         end
     endgenerate
 
-    wire unused_bits = |{wrr_grant, update_grant, wr_info[`LG_JI_VALID]};
+    wire unused_bits = |{wrr_grant, update_grant};
 
 endmodule

@@ -6,7 +6,12 @@ module lg_queue_jobs_miter (
     input wire rst_n,
     input wire wr_valid,
     input wire [            `LG_JOB_W-1:0] wr_job,
-    input wire [             `LG_JI_W-1:0] wr_info,
+    input wire wr_op,
+    input wire [            `LG_BAG_W-1:0] wr_bags,
+    input wire [                     31:0] wr_tag,
+    input wire [            `LG_GEN_W-1:0] wr_gen,
+    input wire [          `LG_TABLE_W-1:0] wr_table,
+    input wire wr_gen_slot,
     input wire [       `LG_NUM_QUEUES-1:0] frame_en,
     input wire [     `LG_NUM_QUEUES*4-1:0] weight,
     input wire abort_mark_valid,
@@ -46,8 +51,6 @@ module lg_queue_jobs_miter (
     input wire [                          1:0] cmp_done_resp
 );
 
-    wire [`LG_NUM_JOBS*`LG_JI_W-1:0] gold_job_info;
-    wire [`LG_NUM_JOBS*`LG_JI_W-1:0] gate_job_info;
     wire [         `LG_NUM_JOBS-1:0] gold_job_valid;
     wire [         `LG_NUM_JOBS-1:0] gate_job_valid;
     wire [         `LG_NUM_JOBS-1:0] gold_rec_want;
@@ -114,7 +117,8 @@ module lg_queue_jobs_miter (
         .rst_n (rst_n),
         .wr_valid (wr_valid),
         .wr_job (wr_job),
-        .wr_info (wr_info),
+        .wr_op (wr_op),
+        .wr_bags (wr_bags),
         .frame_en (frame_en),
         .weight (weight),
         .abort_mark_valid (abort_mark_valid),
@@ -128,7 +132,6 @@ module lg_queue_jobs_miter (
         .rec_take_job (gold_rec_take_job),
         .free_valid (gold_free_valid),
         .free_job (gold_free_job),
-        .job_info (gold_job_info),
         .job_valid (gold_job_valid),
         .rec_want (gold_rec_want),
         .rec_status (gold_rec_status),
@@ -160,7 +163,8 @@ module lg_queue_jobs_miter (
         .rst_n (rst_n),
         .wr_valid (wr_valid),
         .wr_job (wr_job),
-        .wr_info (wr_info),
+        .wr_op (wr_op),
+        .wr_bags (wr_bags),
         .frame_en (frame_en),
         .weight (weight),
         .abort_mark_valid (abort_mark_valid),
@@ -174,7 +178,6 @@ module lg_queue_jobs_miter (
         .rec_take_job (gate_rec_take_job),
         .free_valid (gate_free_valid),
         .free_job (gate_free_job),
-        .job_info (gate_job_info),
         .job_valid (gate_job_valid),
         .rec_want (gate_rec_want),
         .rec_status (gate_rec_status),
@@ -211,7 +214,13 @@ module lg_queue_jobs_miter (
         .cq_room (gold_cq_room),
         .cq_settled (gold_cq_settled),
         .cq_tail (gold_cq_tail),
-        .job_info (gold_job_info),
+        .job_valid (gold_job_valid),
+        .wr_valid (wr_valid),
+        .wr_job (wr_job),
+        .wr_tag (wr_tag),
+        .wr_gen (wr_gen),
+        .wr_table (wr_table),
+        .wr_gen_slot (wr_gen_slot),
         .rec_want (gold_rec_want),
         .rec_status (gold_rec_status),
         .rec_bags (gold_rec_bags),
@@ -255,7 +264,13 @@ module lg_queue_jobs_miter (
         .cq_room (gate_cq_room),
         .cq_settled (gate_cq_settled),
         .cq_tail (gate_cq_tail),
-        .job_info (gate_job_info),
+        .job_valid (gate_job_valid),
+        .wr_valid (wr_valid),
+        .wr_job (wr_job),
+        .wr_tag (wr_tag),
+        .wr_gen (wr_gen),
+        .wr_table (wr_table),
+        .wr_gen_slot (wr_gen_slot),
         .rec_want (gate_rec_want),
         .rec_status (gate_rec_status),
         .rec_bags (gate_rec_bags),
@@ -294,10 +309,10 @@ module lg_queue_jobs_miter (
     localparam NQ = `LG_NUM_QUEUES;
 
     // Outputs other than rec_status, which only lg_queue_cmpl reads
-    wire outputs_same = ({gold_job_info, gold_job_valid, gold_rec_want, gold_rec_bags, gold_rec_err_bags,
+    wire outputs_same = ({gold_job_valid, gold_rec_want, gold_rec_bags, gold_rec_err_bags,
                           gold_offer_busy, gold_queue_quiet, gold_bag_valid, gold_bag_job, gold_bag_num,
                           gold_ujob_valid, gold_ujob_job} ==
-                         {gate_job_info, gate_job_valid, gate_rec_want, gate_rec_bags, gate_rec_err_bags,
+                         {gate_job_valid, gate_rec_want, gate_rec_bags, gate_rec_err_bags,
                           gate_offer_busy, gate_queue_quiet, gate_bag_valid, gate_bag_job, gate_bag_num,
                           gate_ujob_valid, gate_ujob_job}) &&
                         ({gold_cq_room, gold_cq_settled, gold_cq_tail, gold_rec_take_valid, gold_rec_take_job,
@@ -313,7 +328,7 @@ module lg_queue_jobs_miter (
 `define LG_CMPL_SAME(path) (gold_cmpl.path == gate_cmpl.path)
 
     // Slot flags, offers and arbiters
-    wire control_same = `LG_SAME(valid_reg) && `LG_SAME(want_reg) && `LG_SAME(closed_reg) &&
+    wire control_same = `LG_SAME(valid_reg) && `LG_SAME(op_reg) && `LG_SAME(want_reg) && `LG_SAME(closed_reg) &&
                         `LG_SAME(update_wait_reg) && `LG_SAME(update_run_reg) && `LG_SAME(older_reg) &&
                         `LG_SAME(last_grant_reg) && `LG_SAME(bag_valid_reg) && `LG_SAME(bag_job_reg) &&
                         `LG_SAME(bag_num_reg) && `LG_SAME(ujob_valid_reg) && `LG_SAME(ujob_job_reg) &&
@@ -321,7 +336,7 @@ module lg_queue_jobs_miter (
                         `LG_SAME(u_wrr.holding_reg) && `LG_SAME(u_wrr.u_rr.ptr_reg) &&
                         `LG_SAME(u_update_arb.ptr_reg);
 
-    // Slot records, and more_reg, aborted_reg and rec_status of valid slots
+    // Slot counters and contexts, and more_reg, aborted_reg and rec_status of valid slots
     wire [NJ-1:0] slots_same;
     wire [NJ-1:0] valid_same;
     wire [NJ-1:0] idle_clear;
@@ -334,7 +349,7 @@ module lg_queue_jobs_miter (
             assign slots_same[j] = `LG_SAME(update_status_reg[j]) && `LG_SAME(next_bag_reg[j]) &&
                                    `LG_SAME(last_bag_reg[j]) && `LG_SAME(done_bags_reg[j]) &&
                                    `LG_SAME(err_bags_reg[j]) && `LG_SAME(inflight_reg[j]) &&
-                                   `LG_SAME(g_slot[j].info_reg);
+                                   `LG_CMPL_SAME(u_ctx.ctx_reg[j]);
             assign valid_same[j] = !gold.valid_reg[j] ||
                                    (`LG_SAME(more_reg[j]) && `LG_SAME(aborted_reg[j]) &&
                                     (gold_rec_status[j*8+:8] == gate_rec_status[j*8+:8]));

@@ -13,6 +13,6 @@ lint_off -rule MULTIDRIVENPROC -file "*tb_queue.sv" -match "*'tj'*"
 // of the field they fill
 lint_off -rule UNUSEDSIGNAL -file "*tb_queue.sv" -match "Bits of function variable are not used*"
 
-// The checker reads only the job information fields that its rules name
-lint_off -rule UNUSEDSIGNAL -file "*lg_queue_chk.sv" -match "*'bag_info'*"
-lint_off -rule UNUSEDSIGNAL -file "*lg_queue_chk.sv" -match "*'ujob_info'*"
+// The shared context checker takes the context width with the other
+// parameters of the module it is bound to, and checks only slot numbers
+lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"

@@ -45,7 +45,10 @@ module tb_queue;
     logic                       abort_done_valid;
     logic [`LG_QUEUE_W-1:0]     abort_done_queue;
     logic [NQ-1:0]              queue_q_busy;
-    logic [NJ*JI_W-1:0]         job_info;
+    logic                       jctx_valid;
+    logic [`LG_JOB_W-1:0]       jctx_job;
+    logic [JI_W-1:0]            jctx_info;
+    logic [NJ-1:0]              job_valid;
     logic                       trk_init_done;
     logic                       fetch_init_done;
     logic                       upd_present;
@@ -121,7 +124,10 @@ module tb_queue;
         .abort_done_valid(abort_done_valid),
         .abort_done_queue(abort_done_queue),
         .queue_q_busy    (queue_q_busy),
-        .job_info        (job_info),
+        .jctx_valid      (jctx_valid),
+        .jctx_job        (jctx_job),
+        .jctx_info       (jctx_info),
+        .job_valid       (job_valid),
         .trk_init_done   (trk_init_done),
         .fetch_init_done (fetch_init_done),
         .upd_present     (upd_present),
@@ -299,6 +305,8 @@ module tb_queue;
         int ucount;
         int uerrs;
         bit rec_seen;
+        int rec_status;
+        int rec_gen;
         bit cmp_done_seen;
     } tjob_t;
 
@@ -550,16 +558,38 @@ module tb_queue;
     int next_bag[NJ];
     longint unsigned admit_cycle[NJ];
 
+    // Records as the units store them from the context write
+    logic [JI_W-1:0] ctx_info[NJ];
+    logic [JI_W-1:0] unit_info;
+
+    always @(posedge clk) begin
+        if (jctx_valid) ctx_info[jctx_job] <= jctx_info;
+    end
+
     function automatic logic [JI_W-1:0] info_of(int j);
-        return job_info[j*JI_W+:JI_W];
+        return ctx_info[j];
     endfunction
 
-    task automatic check_admission(int j);
-        logic [JI_W-1:0] ji;
+    // A unit's context, read where lg_index takes a bag
+    lg_job_ctx #(
+        .WIDTH(JI_W),
+        .READS(1)
+    ) u_unit_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  (jctx_info),
+        .rd_valid (bag_valid && bag_ready),
+        .rd_job   (bag_job),
+        .rd_data  (unit_info)
+    );
+
+    task automatic check_admission(int j, logic [JI_W-1:0] ji);
         int unsigned tag;
         desc_t d;
         int q;
-        ji = info_of(j);
         tag = ji[`LG_JI_TAG+:32];
         q = j / 2;
         if (!tj.exists(tag)) begin
@@ -572,36 +602,37 @@ module tb_queue;
         if (tj[tag].cause != 0) fail($sformatf("tag %0d admitted, expected reject cause %0d", tag, tj[tag].cause));
         if (tj[tag].seq <= last_admit_seq[q]) fail($sformatf("tag %0d admitted out of ring order", tag));
         last_admit_seq[q] = tj[tag].seq;
-        if (ji[`LG_JI_OP] != d.op[0]) fail("job_info op");
-        if (ji[`LG_JI_TABLE+:6] != d.tbl[5:0]) fail("job_info table");
-        if (ji[`LG_JI_IDX64] != d.flags[1]) fail("job_info idx64");
-        if (ji[`LG_JI_RELAXED] != d.flags[2]) fail("job_info relaxed");
-        if (ji[`LG_JI_OUT_BF16] != d.flags[3]) fail("job_info out_bf16");
-        if (ji[`LG_JI_OUT_STREAM] != d.flags[4]) fail("job_info out_stream");
-        if (ji[`LG_JI_POOL+:2] != d.pool[1:0]) fail("job_info pool");
-        if (ji[`LG_JI_OOB+:2] != d.oob[1:0]) fail("job_info oob");
-        if (ji[`LG_JI_OPT] != d.opt[0]) fail("job_info opt");
-        if (ji[`LG_JI_PAD+:64] != d.pad) fail("job_info pad");
-        if (ji[`LG_JI_BAGS+:32] != d.bags) fail("job_info bags");
-        if (ji[`LG_JI_NUM_IDX+:32] != d.num_idx) fail("job_info num_idx");
-        if (ji[`LG_JI_IDX_BASE+:64] != d.idx_base) fail("job_info idx_base");
-        if (ji[`LG_JI_OFF_BASE+:64] != d.off_base) fail("job_info off_base");
-        if (ji[`LG_JI_WGT_BASE+:64] != d.wgt_base) fail("job_info wgt_base");
-        if (ji[`LG_JI_OUT_BASE+:64] != d.out_base) fail("job_info out_base");
-        if (ji[`LG_JI_OUT_STRIDE+:32] != d.out_stride) fail("job_info out_stride");
-        if (ji[`LG_JI_ERR_BASE+:64] != d.err_base) fail("job_info err_base");
-        if (ji[`LG_JI_STATE_BASE+:64] != d.state_base) fail("job_info state_base");
-        if (ji[`LG_JI_LR+:32] != d.lr) fail("job_info lr");
-        if (ji[`LG_JI_EPS+:32] != d.eps) fail("job_info eps");
+        if (ji[`LG_JI_VALID] != 1'b1) fail("jctx_info valid bit");
+        if (ji[`LG_JI_OP] != d.op[0]) fail("jctx_info op");
+        if (ji[`LG_JI_TABLE+:6] != d.tbl[5:0]) fail("jctx_info table");
+        if (ji[`LG_JI_IDX64] != d.flags[1]) fail("jctx_info idx64");
+        if (ji[`LG_JI_RELAXED] != d.flags[2]) fail("jctx_info relaxed");
+        if (ji[`LG_JI_OUT_BF16] != d.flags[3]) fail("jctx_info out_bf16");
+        if (ji[`LG_JI_OUT_STREAM] != d.flags[4]) fail("jctx_info out_stream");
+        if (ji[`LG_JI_POOL+:2] != d.pool[1:0]) fail("jctx_info pool");
+        if (ji[`LG_JI_OOB+:2] != d.oob[1:0]) fail("jctx_info oob");
+        if (ji[`LG_JI_OPT] != d.opt[0]) fail("jctx_info opt");
+        if (ji[`LG_JI_PAD+:64] != d.pad) fail("jctx_info pad");
+        if (ji[`LG_JI_BAGS+:32] != d.bags) fail("jctx_info bags");
+        if (ji[`LG_JI_NUM_IDX+:32] != d.num_idx) fail("jctx_info num_idx");
+        if (ji[`LG_JI_IDX_BASE+:64] != d.idx_base) fail("jctx_info idx_base");
+        if (ji[`LG_JI_OFF_BASE+:64] != d.off_base) fail("jctx_info off_base");
+        if (ji[`LG_JI_WGT_BASE+:64] != d.wgt_base) fail("jctx_info wgt_base");
+        if (ji[`LG_JI_OUT_BASE+:64] != d.out_base) fail("jctx_info out_base");
+        if (ji[`LG_JI_OUT_STRIDE+:32] != d.out_stride) fail("jctx_info out_stride");
+        if (ji[`LG_JI_ERR_BASE+:64] != d.err_base) fail("jctx_info err_base");
+        if (ji[`LG_JI_STATE_BASE+:64] != d.state_base) fail("jctx_info state_base");
+        if (ji[`LG_JI_LR+:32] != d.lr) fail("jctx_info lr");
+        if (ji[`LG_JI_EPS+:32] != d.eps) fail("jctx_info eps");
         if (last_adm_table != int'(d.tbl)) fail("admission asked for another table");
-        if (ji[`LG_JI_GEN_SLOT] != last_adm_slot) fail("job_info generation slot");
-        if (ji[`LG_JI_GEN+:16] != last_adm_desc[`LG_TD_GEN+:16]) fail("job_info generation");
-        if (ji[`LG_JI_TBL_BASE+:64] != last_adm_desc[`LG_TD_BASE+:64]) fail("job_info table base");
-        if (ji[`LG_JI_TBL_ROWS+:33] != last_adm_desc[`LG_TD_ROWS+:33]) fail("job_info table rows");
-        if (ji[`LG_JI_TBL_DIM+:11] != last_adm_desc[`LG_TD_DIM+:11]) fail("job_info table dim");
-        if (ji[`LG_JI_TBL_FMT+:3] != last_adm_desc[`LG_TD_FMT+:3]) fail("job_info table format");
-        if (ji[`LG_JI_TBL_STRIDE+:32] != last_adm_desc[`LG_TD_STRIDE+:32]) fail("job_info table stride");
-        if (ji[`LG_JI_TBL_CACHE] != last_adm_desc[`LG_TD_CACHE]) fail("job_info table cache");
+        if (ji[`LG_JI_GEN_SLOT] != last_adm_slot) fail("jctx_info generation slot");
+        if (ji[`LG_JI_GEN+:16] != last_adm_desc[`LG_TD_GEN+:16]) fail("jctx_info generation");
+        if (ji[`LG_JI_TBL_BASE+:64] != last_adm_desc[`LG_TD_BASE+:64]) fail("jctx_info table base");
+        if (ji[`LG_JI_TBL_ROWS+:33] != last_adm_desc[`LG_TD_ROWS+:33]) fail("jctx_info table rows");
+        if (ji[`LG_JI_TBL_DIM+:11] != last_adm_desc[`LG_TD_DIM+:11]) fail("jctx_info table dim");
+        if (ji[`LG_JI_TBL_FMT+:3] != last_adm_desc[`LG_TD_FMT+:3]) fail("jctx_info table format");
+        if (ji[`LG_JI_TBL_STRIDE+:32] != last_adm_desc[`LG_TD_STRIDE+:32]) fail("jctx_info table stride");
+        if (ji[`LG_JI_TBL_CACHE] != last_adm_desc[`LG_TD_CACHE]) fail("jctx_info table cache");
 
         // FENCE: every earlier job of the queue has its record written
         if (d.flags[0]) begin
@@ -613,39 +644,44 @@ module tb_queue;
         end
         if (!(trk_init_done && fetch_init_done)) fail("admission before init done");
 
+        // The generation a record must name is the live one of our own table
+        // store when the job asked for its table
         tj[tag].admitted = 1;
         tj[tag].job = j;
-        tj[tag].gen = int'(ji[`LG_JI_GEN+:16]);
-        tj[tag].slot = int'(ji[`LG_JI_GEN_SLOT]);
+        tj[tag].gen = int'(last_adm_desc[`LG_TD_GEN+:16]);
+        tj[tag].slot = int'(last_adm_slot);
         job_tag[j] = int'(tag);
         next_bag[j] = 0;
         admit_cycle[j] = cycle;
     endtask
 
+    // Context write: one per admission, into a free slot whose valid bit
+    // rises on the same edge
+    logic jctx_prev;
+    logic [`LG_JOB_W-1:0] jctx_job_prev;
+    int jctx_writes;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             valid_prev <= '0;
+            jctx_prev <= 1'b0;
         end else begin
-            for (int j = 0; j < NJ; j++) begin
-                if (info_of(j)[`LG_JI_VALID] && !valid_prev[j]) check_admission(j);
-                if (info_of(j)[`LG_JI_VALID] != q_job_busy[j]) fail("q_job_busy differs from job_info valid");
+            if (jctx_valid) begin
+                if (job_valid[jctx_job]) fail($sformatf("context write into valid job slot %0d", jctx_job));
+                check_admission(int'(jctx_job), jctx_info);
+                jctx_writes++;
             end
-            valid_prev <= q_job_busy;
-        end
-    end
-
-    // A job slot record never changes while valid
-    logic [NJ*JI_W-1:0] info_prev;
-
-    always @(posedge clk) begin
-        if (rst_n) begin
+            if (job_valid != q_job_busy) fail("job_valid differs from q_job_busy");
             for (int j = 0; j < NJ; j++) begin
-                if (valid_prev[j] && info_of(j)[`LG_JI_VALID] && info_of(j) != info_prev[j*JI_W+:JI_W]) begin
-                    fail($sformatf("job slot %0d record changed while valid", j));
+                if (job_valid[j] && !valid_prev[j] && !(jctx_prev && int'(jctx_job_prev) == j)) begin
+                    fail($sformatf("job slot %0d turned valid without a context write", j));
                 end
             end
+            if (jctx_prev && !job_valid[jctx_job_prev]) fail("job slot not valid on the edge of its context write");
+            valid_prev <= job_valid;
+            jctx_prev <= jctx_valid;
+            jctx_job_prev <= jctx_job;
         end
-        info_prev <= job_info;
     end
 
     // ------------------------------------------------------------------
@@ -707,7 +743,7 @@ module tb_queue;
         for (int k = 0; k < 2; k++) begin
             int j;
             j = 2 * q + k;
-            if (info_of(j)[`LG_JI_VALID]) begin
+            if (job_valid[j]) begin
                 int unsigned tag;
                 tag = job_tag[j];
                 if (info_of(j)[`LG_JI_OP] == `LG_OP_GATHER) begin
@@ -746,7 +782,8 @@ module tb_queue;
         bag_t b;
         j = int'(bag_job);
         tag = info_of(j)[`LG_JI_TAG+:32];
-        if (!info_of(j)[`LG_JI_VALID]) fail($sformatf("bag grant for empty job slot %0d", j));
+        if (!job_valid[j]) fail($sformatf("bag grant for empty job slot %0d", j));
+        if (unit_info != info_of(j)) fail($sformatf("unit context of job slot %0d differs from its write", j));
         else if (info_of(j)[`LG_JI_OP] != `LG_OP_GATHER) fail("bag grant for an UPDATE job");
         if (int'(bag_num) != next_bag[j]) begin
             fail($sformatf("job slot %0d granted bag %0d, expected %0d", j, bag_num, next_bag[j]));
@@ -758,7 +795,7 @@ module tb_queue;
         begin
             int other;
             other = j ^ 1;
-            if (info_of(other)[`LG_JI_VALID] && admit_cycle[other] < admit_cycle[j]
+            if (job_valid[other] && admit_cycle[other] < admit_cycle[j]
                 && info_of(other)[`LG_JI_OP] == `LG_OP_GATHER
                 && next_bag[other] < int'(info_of(other)[`LG_JI_BAGS+:32])
                 && !tj[job_tag[other]].aborted) begin
@@ -844,7 +881,7 @@ module tb_queue;
                 ujob_t u;
                 int j;
                 j = int'(ujob_job);
-                if (!info_of(j)[`LG_JI_VALID] || info_of(j)[`LG_JI_OP] != `LG_OP_UPDATE) begin
+                if (!job_valid[j] || info_of(j)[`LG_JI_OP] != `LG_OP_UPDATE) begin
                     fail($sformatf("update hand-off of job slot %0d that is not an UPDATE job", j));
                 end
                 u.job = j;
@@ -922,6 +959,8 @@ module tb_queue;
         t = tj[tag];
         if (t.rec_seen) fail($sformatf("second record for tag %0d", tag));
         tj[tag].rec_seen = 1;
+        tj[tag].rec_status = int'(r[`LG_CR_STATUS+:8]);
+        tj[tag].rec_gen = int'(r[`LG_CR_GEN+:16]);
         if (t.queue != q) fail($sformatf("record of tag %0d on queue %0d", tag, q));
         if (r[`LG_CR_QUEUE+:8] != 8'(q)) fail("record queue field");
         if (r[`LG_CR_TABLE+:8] != 8'(t.d.tbl)) fail("record table field");
@@ -1975,6 +2014,87 @@ module tb_queue;
         end_test();
     endtask
 
+    // Wait for the context write of a job of queue q and return at the first
+    // negative edge after it, when the job's slot has just turned valid
+    task automatic wait_admission(int q, output int job);
+        while (!(jctx_valid && int'(jctx_job) / 2 == q)) tick();
+        job = int'(jctx_job);
+        tick();
+        if (!job_valid[job]) fail($sformatf("job slot %0d not valid in the cycle after its write", job));
+    endtask
+
+    // Drain and abort written in the cycle after an admission, with no other
+    // job in the queue: the queue must count the new job at once
+    task automatic test_command_after_admit(bit abort);
+        int unsigned tag;
+        int job;
+        begin_test(abort ? "abort_after_admission" : "drain_after_admission");
+        define_table(12, 0, `LG_FMT_FP32, 3);
+        setup_queue(6, 4, 4, 1);
+        command(6, `LG_QC_RESUME);
+        bag_lat_max = 100;
+        submit(6, gather_desc(12, 12), tag);
+        wait_admission(6, job);
+        if (tj[tag].job != job) fail("the submitted job is not the one admitted");
+        command(6, abort ? `LG_QC_ABORT : `LG_QC_DRAIN);
+        if (state_of(6) != (abort ? `LG_QS_ABORTING : `LG_QS_DRAINING)) fail("command did not take effect");
+        tick(3);
+        if (state_of(6) != (abort ? `LG_QS_ABORTING : `LG_QS_DRAINING)) begin
+            fail("queue left its command state with the new job still open");
+        end
+        wait_state(6, abort ? `LG_QS_ABORTED : `LG_QS_IDLE, 20000);
+        if (!tj[tag].cmp_done_seen) fail("queue finished its command before the new job's record was written");
+        if (abort) begin
+            if (tj[tag].rec_status != int'(`LG_CS_ABORTED)) fail($sformatf("new job ended with status %0d, not ABORTED", tj[tag].rec_status));
+            command(6, `LG_QC_RESUME);
+        end else begin
+            if (tj[tag].rec_status != int'(`LG_CS_OK)) fail($sformatf("drained job ended with status %0d", tj[tag].rec_status));
+            if (tj[tag].done != 12) fail($sformatf("drained job ended after %0d of 12 bags", tj[tag].done));
+        end
+        wait_records(20000);
+        final_checks();
+        end_test();
+    endtask
+
+    // Back-to-back jobs in one job slot, each admitted on the other
+    // generation slot of the table. FENCE holds each job until the record of
+    // the one before is written, so every job lands in the slot just freed.
+    task automatic test_slot_generations();
+        int unsigned tags[8];
+        int job;
+        int first_job;
+        desc_t d;
+        begin_test("slot_reuse_generations");
+        define_table(21, 0, `LG_FMT_FP32, 40);
+        define_table(21, 1, `LG_FMT_FP32, 41);
+        setup_queue(8, 4, 4, 1);
+        command(8, `LG_QC_RESUME);
+        bag_lat_max = 10;
+        cmp_lat_max = 4;
+        p_cmp_ready = 100;
+        for (int i = 0; i < 8; i++) begin
+            d = gather_desc(21, $urandom_range(3, 1));
+            d.flags = d.flags | 1;
+            submit(8, d, tags[i]);
+        end
+        for (int i = 0; i < 8; i++) begin
+            wait_admission(8, job);
+            if (i == 0) first_job = job;
+            else if (job != first_job) fail($sformatf("job %0d admitted into slot %0d, not %0d", i, job, first_job));
+            if (tj[tags[i]].gen != 40 + (i % 2)) fail($sformatf("job %0d admitted on generation %0d", i, tj[tags[i]].gen));
+            // Switch generations while the job runs, so the next one takes the other slot
+            live[21] = !live[21];
+        end
+        wait_records(20000);
+        for (int i = 0; i < 8; i++) begin
+            if (tj[tags[i]].rec_gen != 40 + (i % 2)) begin
+                fail($sformatf("record of job %0d names generation %0d, expected %0d", i, tj[tags[i]].rec_gen, 40 + (i % 2)));
+            end
+        end
+        final_checks();
+        end_test();
+    endtask
+
     string only;
 
     function automatic bit selected(string name);
@@ -2011,6 +2131,9 @@ module tb_queue;
         if (selected("generation_capture")) test_generations();
         if (selected("random_mix")) test_random();
         if (selected("reset_mid_traffic")) test_reset();
+        if (selected("drain_after_admission")) test_command_after_admit(0);
+        if (selected("abort_after_admission")) test_command_after_admit(1);
+        if (selected("slot_reuse_generations")) test_slot_generations();
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "lg_queue unit tests failed");
         $finish;
