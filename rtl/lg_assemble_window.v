@@ -16,72 +16,75 @@ module lg_assemble_window #(
     parameter WIN_SLOTS = `LG_WIN_SLOTS,
     parameter WIN_W     = `LG_WIN_W
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         abort_valid,
-    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
-    output wire [   `LG_NUM_QUEUES-1:0] assemble_q_busy,
-    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                         frm_valid,
-    input  wire [       `LG_LANE_W-1:0] frm_lane,
-    input  wire [            JOB_W-1:0] frm_job,
-    input  wire                         frm_bank,
-    input  wire                         win_valid,
-    input  wire [       `LG_LANE_W-1:0] win_lane,
-    input  wire [            WIN_W-1:0] win_slot,
-    input  wire                         win_end,
-    input  wire [                 31:0] win_weight,
-    input  wire [                  5:0] win_offset,
-    input  wire [     `LG_BAGLEN_W-1:0] win_count,
-    input  wire [         `LG_EC_W-1:0] win_cause,
-    input  wire [                  1:0] win_resp,
-    input  wire [        `LG_POS_W-1:0] win_pos,
-    input  wire                         ul_valid,
-    input  wire                         ul_ready,
-    input  wire [      `LG_USLOT_W-1:0] ul_slot,
-    input  wire [            JOB_W-1:0] ul_job,
-    input  wire [                  5:0] ul_row_low,
-    input  wire                         wk_valid,
-    output wire                         wk_ready,
-    input  wire [     `LG_WAITER_W-1:0] wk_waiter,
-    input  wire [      `LG_ENTRY_W-1:0] wk_entry,
-    input  wire [      `LG_CHUNK_W-1:0] wk_chunk,
-    input  wire                         wk_error,
-    input  wire [                  1:0] wk_resp,
-    output wire [    `LG_NUM_LANES-1:0] win_retire,
-    output wire [    `LG_NUM_LANES-1:0] lane_stop,
-    output wire [  2*`LG_NUM_LANES-1:0] lane_bank_idle,
-    input  wire                         out_valid,
-    input  wire [       `LG_LANE_W-1:0] out_lane,
-    input  wire                         out_update,
-    input  wire [    `LG_NUM_LANES-1:0] lane_ready,
-    input  wire                         update_ready,
-    output wire                         sel_valid,
-    output wire                         sel_update,
-    output wire [      `LG_USLOT_W-1:0] sel_uslot,
-    output wire [                  1:0] sel_kind,
-    output wire [       `LG_LANE_W-1:0] sel_lane,
-    output wire [            WIN_W-1:0] sel_slot,
-    output wire                         drop_valid,
-    input  wire                         drop_ready,
-    output wire [      `LG_ENTRY_W-1:0] drop_entry,
-    output wire [            JOB_W-1:0] sel_job,
-    output wire [        `LG_FMT_W-1:0] sel_fmt,
-    output wire [        `LG_DIM_W-1:0] sel_dim,
-    output wire                         sel_first,
-    output wire                         sel_has_entry,
-    output wire [     `LG_BAGLEN_W-1:0] sel_count,
-    output wire [         `LG_EC_W-1:0] sel_cause,
-    output wire [                  1:0] sel_resp,
-    output wire [        `LG_POS_W-1:0] sel_pos,
-    output wire [      `LG_ENTRY_W-1:0] slot_entry,
-    output wire [      `LG_CHUNK_W-1:0] slot_chunk,
-    output wire [                  1:0] slot_resp,
-    output wire [                 31:0] slot_weight,
-    output wire [                  5:0] slot_offset,
-    input  wire                         done_valid,
-    input  wire [       `LG_LANE_W-1:0] done_lane,
-    input  wire [            WIN_W-1:0] done_slot
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       abort_valid,
+    input  wire [ `LG_NUM_QUEUES-1:0] abort_mask,
+    output wire [ `LG_NUM_QUEUES-1:0] assemble_q_busy,
+    input  wire                       jctx_valid,
+    input  wire [          JOB_W-1:0] jctx_job,
+    input  wire [       `LG_XA_W-1:0] jctx_info,
+    input  wire [       NUM_JOBS-1:0] job_valid,
+    input  wire                       frm_valid,
+    input  wire [     `LG_LANE_W-1:0] frm_lane,
+    input  wire [          JOB_W-1:0] frm_job,
+    input  wire                       frm_bank,
+    input  wire                       win_valid,
+    input  wire [     `LG_LANE_W-1:0] win_lane,
+    input  wire [          WIN_W-1:0] win_slot,
+    input  wire                       win_end,
+    input  wire [               31:0] win_weight,
+    input  wire [                5:0] win_offset,
+    input  wire [   `LG_BAGLEN_W-1:0] win_count,
+    input  wire [       `LG_EC_W-1:0] win_cause,
+    input  wire [                1:0] win_resp,
+    input  wire [      `LG_POS_W-1:0] win_pos,
+    input  wire                       ul_valid,
+    input  wire                       ul_ready,
+    input  wire [    `LG_USLOT_W-1:0] ul_slot,
+    input  wire [          JOB_W-1:0] ul_job,
+    input  wire [                5:0] ul_row_low,
+    input  wire                       wk_valid,
+    output wire                       wk_ready,
+    input  wire [   `LG_WAITER_W-1:0] wk_waiter,
+    input  wire [    `LG_ENTRY_W-1:0] wk_entry,
+    input  wire [    `LG_CHUNK_W-1:0] wk_chunk,
+    input  wire                       wk_error,
+    input  wire [                1:0] wk_resp,
+    output wire [  `LG_NUM_LANES-1:0] win_retire,
+    output wire [  `LG_NUM_LANES-1:0] lane_stop,
+    output wire [2*`LG_NUM_LANES-1:0] lane_bank_idle,
+    input  wire                       out_valid,
+    input  wire [     `LG_LANE_W-1:0] out_lane,
+    input  wire                       out_update,
+    input  wire [  `LG_NUM_LANES-1:0] lane_ready,
+    input  wire                       update_ready,
+    output wire                       sel_valid,
+    output wire                       sel_update,
+    output wire [    `LG_USLOT_W-1:0] sel_uslot,
+    output wire [                1:0] sel_kind,
+    output wire [     `LG_LANE_W-1:0] sel_lane,
+    output wire [          WIN_W-1:0] sel_slot,
+    output wire                       drop_valid,
+    input  wire                       drop_ready,
+    output wire [    `LG_ENTRY_W-1:0] drop_entry,
+    output wire [          JOB_W-1:0] sel_job,
+    output wire [      `LG_FMT_W-1:0] sel_fmt,
+    output wire [      `LG_DIM_W-1:0] sel_dim,
+    output wire                       sel_first,
+    output wire                       sel_has_entry,
+    output wire [   `LG_BAGLEN_W-1:0] sel_count,
+    output wire [       `LG_EC_W-1:0] sel_cause,
+    output wire [                1:0] sel_resp,
+    output wire [      `LG_POS_W-1:0] sel_pos,
+    output wire [    `LG_ENTRY_W-1:0] slot_entry,
+    output wire [    `LG_CHUNK_W-1:0] slot_chunk,
+    output wire [                1:0] slot_resp,
+    output wire [               31:0] slot_weight,
+    output wire [                5:0] slot_offset,
+    input  wire                       done_valid,
+    input  wire [     `LG_LANE_W-1:0] done_lane,
+    input  wire [          WIN_W-1:0] done_slot
 );
 
     // Slot states
@@ -211,16 +214,19 @@ module lg_assemble_window #(
     // low six bits of base + row * stride matter for the offset.
     localparam UPD_W = `LG_USLOT_W + `LG_ENTRY_W + `LG_CHUNK_W + 1 + 2;
 
-    reg ul_take_reg;
-    reg [`LG_USLOT_W-1:0] ul_slot_reg;
-    reg [JOB_W-1:0] ul_job_reg;
-    reg [5:0] ul_row_reg;
-    reg [JOB_W-1:0] upd_job_reg[0:`LG_NUM_USLOTS-1];
-    reg [5:0] upd_offset_reg[0:`LG_NUM_USLOTS-1];
+    reg                    ul_take_reg;
+    reg  [`LG_USLOT_W-1:0] ul_slot_reg;
+    reg  [      JOB_W-1:0] ul_job_reg;
+    reg  [            5:0] ul_row_reg;
+    reg  [      JOB_W-1:0] upd_job_reg                             [0:`LG_NUM_USLOTS-1];
+    reg  [            5:0] upd_offset_reg                          [0:`LG_NUM_USLOTS-1];
+    reg  [  `LG_FMT_W-1:0] upd_fmt_reg                             [0:`LG_NUM_USLOTS-1];
+    reg  [  `LG_DIM_W-1:0] upd_dim_reg                             [0:`LG_NUM_USLOTS-1];
 
-    wire [5:0] ul_base = job_info[ul_job_reg*`LG_JI_W+`LG_JI_TBL_BASE+:6];
-    wire [5:0] ul_stride = job_info[ul_job_reg*`LG_JI_W+`LG_JI_TBL_STRIDE+:6];
-    wire [5:0] ul_product = ul_row_reg * ul_stride;
+    wire [   `LG_XA_W-1:0] ul_ctx;
+    wire [            5:0] ul_base = ul_ctx[`LG_XA_BASE_LO+:6];
+    wire [            5:0] ul_stride = ul_ctx[`LG_XA_STRIDE_LO+:6];
+    wire [            5:0] ul_product = ul_row_reg * ul_stride;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -234,8 +240,32 @@ module lg_assemble_window #(
         if (ul_take_reg) begin
             upd_job_reg[ul_slot_reg]    <= ul_job_reg;
             upd_offset_reg[ul_slot_reg] <= ul_base + ul_product;
+            upd_fmt_reg[ul_slot_reg]    <= ul_ctx[`LG_XA_TBL_FMT+:`LG_FMT_W];
+            upd_dim_reg[ul_slot_reg]    <= ul_ctx[`LG_XA_TBL_DIM+:`LG_DIM_W];
         end
     end
+
+    // Job contexts, read at framing and at an update lookup. An update row
+    // keeps its format and dimension in its slot from the lookup on, because
+    // its delivery can come after an abort has ended the job.
+    wire [`LG_XA_W-1:0] frm_ctx;
+
+    lg_job_ctx #(
+        .WIDTH   (`LG_XA_W),
+        .READS   (2),
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_job_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  (jctx_info),
+        .rd_valid ({ul_take_reg, frm_valid}),
+        .rd_job   ({ul_job_reg, frm_job}),
+        .rd_data  ({ul_ctx, frm_ctx})
+    );
 
     // Walked update waiters: slot, entry, first chunk, error and response
     wire             update_valid;
@@ -535,7 +565,7 @@ module lg_assemble_window #(
                     if (frm_hit) begin
                         lane_bank_reg[l]    <= frm_bank;
                         lane_job_reg[l]     <= frm_job;
-                        lane_relaxed_reg[l] <= job_info[frm_job*`LG_JI_W+`LG_JI_RELAXED];
+                        lane_relaxed_reg[l] <= frm_ctx[`LG_XA_RELAXED];
                     end
                     if (win_hit) begin
                         lane_fresh_reg[l] <= 1'b0;
@@ -600,8 +630,8 @@ module lg_assemble_window #(
 
             always @(posedge clk) begin
                 if (frm_hit) begin
-                    lane_fmt_reg[l] <= job_info[frm_job*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W];
-                    lane_dim_reg[l] <= job_info[frm_job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
+                    lane_fmt_reg[l] <= frm_ctx[`LG_XA_TBL_FMT+:`LG_FMT_W];
+                    lane_dim_reg[l] <= frm_ctx[`LG_XA_TBL_DIM+:`LG_DIM_W];
                 end
                 if (win_hit && win_end) begin
                     lane_end_slot_reg[l]  <= win_slot;
@@ -666,10 +696,8 @@ module lg_assemble_window #(
     assign sel_lane = update_pick ? {`LG_LANE_W{1'b0}} : lane_pick;
     assign sel_slot = pick_slot;
     assign sel_job = update_pick ? head_job : lane_job_reg[lane_pick];
-    assign sel_fmt = update_pick ? job_info[head_job*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] :
-        lane_fmt_reg[lane_pick];
-    assign sel_dim = update_pick ? job_info[head_job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] :
-        lane_dim_reg[lane_pick];
+    assign sel_fmt = update_pick ? upd_fmt_reg[head_uslot] : lane_fmt_reg[lane_pick];
+    assign sel_dim = update_pick ? upd_dim_reg[head_uslot] : lane_dim_reg[lane_pick];
     assign sel_first = update_pick || lane_first_reg[lane_pick];
     assign sel_has_entry = update_pick || cand_pending_reg[lane_pick];
     assign sel_count = update_pick ? {`LG_BAGLEN_W{1'b0}} : lane_end_count_reg[lane_pick];
@@ -679,8 +707,10 @@ module lg_assemble_window #(
     assign sel_pos = update_pick ? {`LG_POS_W{1'b0}} : lane_pos;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // The FIFO level is for checkers, and the lane grant is used by its index
-    wire unused_window = (^update_count) ^ (^lane_grant) ^ (^job_info) ^ wk_waiter[WIN_W];
+    // The FIFO level is for checkers, and the lane grant is used by its index.
+    // Framing needs no base or stride, an update lookup no order flag.
+    wire unused_window = (^update_count) ^ (^lane_grant) ^ wk_waiter[WIN_W] ^
+        (^frm_ctx[`LG_XA_TBL_DIM-1:0]) ^ ul_ctx[`LG_XA_RELAXED];
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

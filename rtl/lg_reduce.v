@@ -15,7 +15,10 @@ module lg_reduce #(
     input  wire                                      abort_valid,
     input  wire [                `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [                `LG_NUM_QUEUES-1:0] reduce_q_busy,
-    input  wire [             NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                                      jctx_valid,
+    input  wire [                         JOB_W-1:0] jctx_job,
+    input  wire [                      `LG_XR_W-1:0] jctx_info,
+    input  wire [                      NUM_JOBS-1:0] job_valid,
     input  wire                                      frm_valid,
     input  wire [                    `LG_LANE_W-1:0] frm_lane,
     input  wire [                         JOB_W-1:0] frm_job,
@@ -478,12 +481,32 @@ module lg_reduce #(
         end
     end
 
-    // Lane fields from the job slot and the reciprocal
+    // Job contexts, read once per bag at framing
+    wire [`LG_XR_W-1:0] frm_ctx;
+
+    lg_job_ctx #(
+        .WIDTH   (`LG_XR_W),
+        .READS   (1),
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_job_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  (jctx_info),
+        .rd_valid (frm_valid),
+        .rd_job   (frm_job),
+        .rd_data  (frm_ctx)
+    );
+
+    // Lane fields from the job context and the reciprocal
     always @(posedge clk) begin
         if (frm_valid) begin
             lane_job_reg[frm_lane]  <= frm_job;
-            lane_pool_reg[frm_lane] <= job_info[frm_job*`LG_JI_W+`LG_JI_POOL+:2];
-            lane_dim_reg[frm_lane]  <= job_info[frm_job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
+            lane_pool_reg[frm_lane] <= frm_ctx[`LG_XR_POOL+:2];
+            lane_dim_reg[frm_lane]  <= frm_ctx[`LG_XR_TBL_DIM+:`LG_DIM_W];
         end
         if (in_close && (cv_count == {{(`LG_BAGLEN_W - 1) {1'b0}}, 1'b1})) begin
             lane_recip_reg[cv_lane] <= FP_ONE;

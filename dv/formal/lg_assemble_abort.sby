@@ -16,7 +16,7 @@ depth 32
 smtbmc yices
 
 [script]
-read_slang -I . --top lg_assemble_abort_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_assemble_land.v lg_assemble_window.v lg_assemble_deliver.v lg_assemble.v lg_assemble_abort_formal.sv
+read_slang -I . --top lg_assemble_abort_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_job_ctx.v lg_assemble_land.v lg_assemble_window.v lg_assemble_deliver.v lg_assemble.v lg_assemble_abort_formal.sv
 hierarchy -top lg_assemble_abort_formal
 delete t:lg_assemble_land*
 prep -flatten -top lg_assemble_abort_formal
@@ -33,6 +33,7 @@ setundef -anyseq
 ../../rtl/common/lg_fifo.v
 ../../rtl/common/lg_rr_arb.v
 ../../rtl/common/lg_ram_1r1w.v
+../../rtl/common/lg_job_ctx.v
 ../../rtl/lg_assemble_land.v
 ../../rtl/lg_assemble_window.v
 ../../rtl/lg_assemble_deliver.v

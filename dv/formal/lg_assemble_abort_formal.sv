@@ -18,6 +18,8 @@ module lg_assemble_abort_formal #(
     input wire [3:0] job_relaxed,
     input wire [3:0] job_wide,
     input wire [3:0] job_fp32,
+    input wire       jctx_valid,
+    input wire [1:0] jctx_job,
     input wire       frm_valid,
     input wire       frm_lane_low,
     input wire [1:0] frm_job,
@@ -59,7 +61,7 @@ module lg_assemble_abort_formal #(
     if (reset_seen) assume (rst_n);
   end
 
-  // Jobs, fixed from reset. Rows are FP32 of 32 or 64 elements or BF16 of 64
+  // Job fields, fixed from reset. Rows are FP32 of 32 or 64 elements or BF16 of 64
   // or 128, so a row has one or two chunks.
   reg [3:0] relaxed_reg;
   reg [3:0] wide_reg;
@@ -73,16 +75,22 @@ module lg_assemble_abort_formal #(
     end
   end
 
-  reg [JOBS*`LG_JI_W-1:0] job_info;
+  // Admission writes each job's context once, into a free slot, and sets
+  // its valid bit on the same edge. Jobs stay valid to the end.
+  reg [JOBS-1:0] job_valid;
+  reg [`LG_XA_W-1:0] jctx_info;
+
+  always @(posedge clk) begin
+    if (!rst_n) job_valid <= {JOBS{1'b0}};
+    else if (jctx_valid) job_valid[jctx_job] <= 1'b1;
+  end
 
   always @(*) begin
-    job_info = {(JOBS * `LG_JI_W) {1'b0}};
-    for (k = 0; k < JOBS; k = k + 1) begin
-      job_info[k*`LG_JI_W+`LG_JI_RELAXED] = relaxed_reg[k];
-      job_info[k*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] = fp32_reg[k] ? `LG_FMT_FP32 : `LG_FMT_BF16;
-      job_info[k*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] =
-          fp32_reg[k] ? (wide_reg[k] ? 11'd64 : 11'd32) : (wide_reg[k] ? 11'd128 : 11'd64);
-    end
+    jctx_info = {`LG_XA_W{1'b0}};
+    jctx_info[`LG_XA_RELAXED] = relaxed_reg[jctx_job];
+    jctx_info[`LG_XA_TBL_FMT+:`LG_FMT_W] = fp32_reg[jctx_job] ? `LG_FMT_FP32 : `LG_FMT_BF16;
+    jctx_info[`LG_XA_TBL_DIM+:`LG_DIM_W] =
+        fp32_reg[jctx_job] ? (wide_reg[jctx_job] ? 11'd64 : 11'd32) : (wide_reg[jctx_job] ? 11'd128 : 11'd64);
   end
 
   // Abort of queue 0, once
@@ -130,7 +138,10 @@ module lg_assemble_abort_formal #(
       .abort_valid    (abort_now),
       .abort_mask     (abort_mask),
       .assemble_q_busy(assemble_q_busy),
-      .job_info       (job_info),
+      .jctx_valid     (jctx_valid),
+      .jctx_job       (jctx_job),
+      .jctx_info      (jctx_info),
+      .job_valid      (job_valid),
       .entry_orphan   ({`LG_NUM_ENTRIES{1'b0}}),
       .entry_nofill   ({`LG_NUM_ENTRIES{1'b0}}),
       .l0_valid       (1'b0),
@@ -292,7 +303,9 @@ module lg_assemble_abort_formal #(
 
   always @(*) begin
     if (reset_seen) begin
+      if (jctx_valid) assume (!job_valid[jctx_job]);
       if (frm_valid) begin
+        assume (job_valid[frm_job]);
         assume (frm_bank != lane_bank[frm_lane_bit]);
         assume (lane_bank_idle[2*frm_lane_bit+frm_bank]);
         assume ((end_out[frm_lane_bit] && (!bag_open[frm_lane_bit] || lane_stop[frm_lane_bit])) ||

@@ -2,7 +2,7 @@
 # of 8 slots with at most 4 open. Queue 0 is aborted once at a free time, and
 # the bound of 24 cycles is checked for every abort time up to the depth less
 # the bound, so abort times 1 to 4 at depth 29. This task runs in make
-# formal-full because it takes about 6 minutes, most of it in the last two
+# formal-full because it takes about three minutes, most of it in the last two
 # steps, and make formal has no such room left.
 # The landing buffer only feeds row data and landed events, which no property
 # reads, so its instance is deleted before Yosys builds the model. The job
@@ -19,7 +19,7 @@ depth 29
 abc bmc3
 
 [script]
-read_slang -G ABORT_BOUND=24 -G USED_LANES=1 -I . --top lg_assemble_abort_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_assemble_land.v lg_assemble_window.v lg_assemble_deliver.v lg_assemble.v lg_assemble_abort_formal.sv
+read_slang -G ABORT_BOUND=24 -G USED_LANES=1 -I . --top lg_assemble_abort_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_job_ctx.v lg_assemble_land.v lg_assemble_window.v lg_assemble_deliver.v lg_assemble.v lg_assemble_abort_formal.sv
 hierarchy -top lg_assemble_abort_formal
 delete t:lg_assemble_land*
 prep -flatten -top lg_assemble_abort_formal
@@ -36,6 +36,7 @@ setundef -anyseq
 ../../rtl/common/lg_fifo.v
 ../../rtl/common/lg_rr_arb.v
 ../../rtl/common/lg_ram_1r1w.v
+../../rtl/common/lg_job_ctx.v
 ../../rtl/lg_assemble_land.v
 ../../rtl/lg_assemble_window.v
 ../../rtl/lg_assemble_deliver.v

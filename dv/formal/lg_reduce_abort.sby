@@ -24,9 +24,9 @@ mean: abc bmc3
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -I . -G ABORT_BOUND=40 -G RECIPROCAL=0 --top lg_reduce_abort_formal lg_fp_lzc.v lg_fp_mul_pipe.v lg_fp_mul.v lg_fp_add_pipe.v lg_fp_add.v lg_fp_max.v lg_fp_recip.v lg_rr_arb.v lg_ram_1r1w.v lg_reduce_lane.v lg_reduce_readout.v lg_reduce.v lg_reduce_abort_formal.sv
-mean: read_slang -I . -G ABORT_BOUND=56 -G USED_LANES=1 --top lg_reduce_abort_formal lg_fp_lzc.v lg_fp_mul_pipe.v lg_fp_mul.v lg_fp_add_pipe.v lg_fp_add.v lg_fp_max.v lg_fp_recip.v lg_rr_arb.v lg_ram_1r1w.v lg_reduce_lane.v lg_reduce_readout.v lg_reduce.v lg_reduce_abort_formal.sv
-cover: read_slang -I . --top lg_reduce_abort_formal lg_fp_lzc.v lg_fp_mul_pipe.v lg_fp_mul.v lg_fp_add_pipe.v lg_fp_add.v lg_fp_max.v lg_fp_recip.v lg_rr_arb.v lg_ram_1r1w.v lg_reduce_lane.v lg_reduce_readout.v lg_reduce.v lg_reduce_abort_formal.sv
+bmc: read_slang -I . -G ABORT_BOUND=40 -G RECIPROCAL=0 --top lg_reduce_abort_formal lg_fp_lzc.v lg_fp_mul_pipe.v lg_fp_mul.v lg_fp_add_pipe.v lg_fp_add.v lg_fp_max.v lg_fp_recip.v lg_rr_arb.v lg_ram_1r1w.v lg_job_ctx.v lg_reduce_lane.v lg_reduce_readout.v lg_reduce.v lg_reduce_abort_formal.sv
+mean: read_slang -I . -G ABORT_BOUND=56 -G USED_LANES=1 --top lg_reduce_abort_formal lg_fp_lzc.v lg_fp_mul_pipe.v lg_fp_mul.v lg_fp_add_pipe.v lg_fp_add.v lg_fp_max.v lg_fp_recip.v lg_rr_arb.v lg_ram_1r1w.v lg_job_ctx.v lg_reduce_lane.v lg_reduce_readout.v lg_reduce.v lg_reduce_abort_formal.sv
+cover: read_slang -I . --top lg_reduce_abort_formal lg_fp_lzc.v lg_fp_mul_pipe.v lg_fp_mul.v lg_fp_add_pipe.v lg_fp_add.v lg_fp_max.v lg_fp_recip.v lg_rr_arb.v lg_ram_1r1w.v lg_job_ctx.v lg_reduce_lane.v lg_reduce_readout.v lg_reduce.v lg_reduce_abort_formal.sv
 prep -top lg_reduce_abort_formal
 setundef -zero
 flatten
@@ -47,6 +47,7 @@ setundef -anyseq
 ../../rtl/common/lg_fp_recip.v
 ../../rtl/common/lg_rr_arb.v
 ../../rtl/common/lg_ram_1r1w.v
+../../rtl/common/lg_job_ctx.v
 ../../rtl/lg_reduce_lane.v
 ../../rtl/lg_reduce_readout.v
 ../../rtl/lg_reduce.v

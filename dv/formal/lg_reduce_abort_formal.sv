@@ -19,8 +19,10 @@ module lg_reduce_abort_formal #(
     input wire       frm_valid,
     input wire       frm_lane_low,
     input wire [1:0] frm_job_low,
-    input wire [7:0] job_pool,
-    input wire [3:0] job_wide,
+    input wire       jctx_valid,
+    input wire [1:0] jctx_job,
+    input wire [1:0] jctx_pool,
+    input wire       jctx_wide,
     input wire       cv_valid,
     input wire       cv_update,
     input wire       cv_lane_low,
@@ -54,15 +56,17 @@ module lg_reduce_abort_formal #(
   wire [`LG_EC_W-1:0] cv_cause = cv_error ? `LG_EC_ROW_READ : `LG_EC_NONE;
   wire [`LG_LANE_W-1:0] ro_req_lane = {{(`LG_LANE_W - 1) {1'b0}}, ro_req_lane_bit};
 
-  reg [JOBS*`LG_JI_W-1:0] job_info;
+  // Admission writes each job's context once, into a free slot, and sets
+  // its valid bit on the same edge, so a job's pooling and dimension are
+  // fixed from then on. Jobs stay valid to the end.
+  reg [JOBS-1:0] job_valid;
+  wire [`LG_DIM_W-1:0] jctx_dim = (WIDE_ROWS != 0 && jctx_wide) ? 11'd128 : 11'd64;
+  wire [`LG_XR_W-1:0] jctx_info = {jctx_dim, jctx_pool};
   integer j;
 
-  always @(*) begin
-    job_info = {(JOBS * `LG_JI_W) {1'b0}};
-    for (j = 0; j < JOBS; j = j + 1) begin
-      job_info[j*`LG_JI_W+`LG_JI_POOL+:2] = job_pool[j*2+:2];
-      job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = (WIDE_ROWS != 0 && job_wide[j]) ? 11'd128 : 11'd64;
-    end
+  always @(posedge clk) begin
+    if (!rst_n) job_valid <= {JOBS{1'b0}};
+    else if (jctx_valid) job_valid[jctx_job] <= 1'b1;
   end
 
   // Abort of queue 0, once
@@ -86,7 +90,10 @@ module lg_reduce_abort_formal #(
       .abort_valid    (abort_now),
       .abort_mask     (abort_mask),
       .reduce_q_busy  (reduce_q_busy),
-      .job_info       (job_info),
+      .jctx_valid     (jctx_valid),
+      .jctx_job       (jctx_job),
+      .jctx_info      (jctx_info),
+      .job_valid      (job_valid),
       .frm_valid      (frm_valid),
       .frm_lane       (frm_lane),
       .frm_job        (frm_job_low),
@@ -159,7 +166,9 @@ module lg_reduce_abort_formal #(
   // is requested only for a finished lane.
   always @(*) begin
     if (reset_seen) begin
+      if (jctx_valid) assume (!job_valid[jctx_job]);
       if (frm_valid) begin
+        assume (job_valid[frm_job_low]);
         assume (!u_dut.lane_active_reg[frm_lane]);
         assume (!((aborted || abort) && frm_job_low[1] == 1'b0));
       end

@@ -3,10 +3,11 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/assemble
 $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
-SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v \
+SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_job_ctx.v \
          $(RTL)/lg_assemble_land.v $(RTL)/lg_assemble_window.v $(RTL)/lg_assemble_deliver.v \
          $(RTL)/lg_assemble.v
 CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv $(ROOT)/dv/checkers/lg_abort_hold.sv \
+         $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv \
          $(ROOT)/dv/checkers/lg_assemble_abort_sva.sv \
          lg_assemble_abort_bind.sv
 TESTS := strict relaxed errors corners abort aborts banks busy busyrate reset rate landrate update
@@ -35,7 +36,7 @@ $(BUILD)/tb_assemble: tb_assemble.sv tb_waivers.vlt $(SRC) $(CHK)
 	$(VFLAGS) --top-module tb_assemble -Mdir $(BUILD)/obj -o $@ $(SRC) $(CHK) tb_assemble.sv
 
 lint:
-	verilator --lint-only -Wall -I$(RTL) --top-module lg_assemble $(SRC)
+	verilator --lint-only -Wall -I$(RTL) $(ROOT)/syn/lint_waivers.vlt --top-module lg_assemble $(SRC)
 	slang -q -I$(RTL) --top lg_assemble $(SRC) $(CHK)
 
 clean:

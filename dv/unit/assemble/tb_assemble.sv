@@ -43,7 +43,10 @@ module tb_assemble;
     logic                                      abort_valid;
     logic [                `LG_NUM_QUEUES-1:0] abort_mask;
     wire  [                `LG_NUM_QUEUES-1:0] assemble_q_busy;
-    logic [         `LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
+    logic                                      jctx_valid;
+    logic [                     `LG_JOB_W-1:0] jctx_job;
+    logic [                      `LG_XA_W-1:0] jctx_info;
+    logic [                  `LG_NUM_JOBS-1:0] job_valid;
     logic [               `LG_NUM_ENTRIES-1:0] entry_orphan;
     logic [               `LG_NUM_ENTRIES-1:0] entry_nofill;
     logic                                      l0_valid;
@@ -138,7 +141,10 @@ module tb_assemble;
         .abort_valid    (abort_valid),
         .abort_mask     (abort_mask),
         .assemble_q_busy(assemble_q_busy),
-        .job_info       (job_info),
+        .jctx_valid     (jctx_valid),
+        .jctx_job       (jctx_job),
+        .jctx_info      (jctx_info),
+        .job_valid      (job_valid),
         .entry_orphan   (entry_orphan),
         .entry_nofill   (entry_nofill),
         .l0_valid       (l0_valid),
@@ -1185,15 +1191,38 @@ module tb_assemble;
     end
 
     // Scenarios
+    // Job contexts, written after reset as lg_queue admits the jobs
+    logic [`LG_XA_W-1:0] ctx_info[`LG_NUM_JOBS];
+    logic [`LG_NUM_JOBS-1:0] ctx_set;
+
     function automatic void set_job(int j, int fmt, int dim, bit relaxed, longint unsigned base, longint unsigned stride);
         jobs[j] = '{fmt: fmt, dim: dim, relaxed: relaxed, base: base, stride: stride, rows: 1 << 20};
-        job_info[j*`LG_JI_W+`LG_JI_VALID] = 1'b1;
-        job_info[j*`LG_JI_W+`LG_JI_RELAXED] = relaxed;
-        job_info[j*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] = fmt;
-        job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = dim;
-        job_info[j*`LG_JI_W+`LG_JI_TBL_BASE+:64] = base;
-        job_info[j*`LG_JI_W+`LG_JI_TBL_STRIDE+:32] = stride;
+        ctx_info[j] = '0;
+        ctx_info[j][`LG_XA_RELAXED] = relaxed;
+        ctx_info[j][`LG_XA_TBL_FMT+:`LG_FMT_W] = fmt;
+        ctx_info[j][`LG_XA_TBL_DIM+:`LG_DIM_W] = dim;
+        ctx_info[j][`LG_XA_BASE_LO+:6] = base[5:0];
+        ctx_info[j][`LG_XA_STRIDE_LO+:6] = stride[5:0];
+        ctx_set[j] = 1'b1;
     endfunction
+
+    // The valid bit rises on the edge that writes the context. The job table
+    // is lg_queue's, so the jobs stay admitted across this unit's own reset.
+    always @(posedge clk) begin
+        if (jctx_valid) job_valid[jctx_job] <= 1'b1;
+    end
+
+    task automatic admit_jobs();
+        for (int j = 0; j < `LG_NUM_JOBS; j++) begin
+            if (!ctx_set[j]) continue;
+            @(negedge clk);
+            jctx_valid = 1'b1;
+            jctx_job   = j[`LG_JOB_W-1:0];
+            jctx_info  = ctx_info[j];
+        end
+        @(negedge clk);
+        jctx_valid = 1'b0;
+    endtask
 
     function automatic int pick_dim(int fmt);
         int choices[] = '{4, 8, 28, 32, 60, 64, 100, 128, 132, 256, 500, 1024};
@@ -1256,7 +1285,7 @@ module tb_assemble;
         abort_plan.delete();
         reset_at     = -1;
         max_cycles   = 400000;
-        job_info     = '0;
+        ctx_set      = '0;
         bad_resp.delete();
 
         case (test_name)
@@ -1441,9 +1470,14 @@ module tb_assemble;
         foreach (queue_abort_at[q]) queue_abort_at[q] = -1;
         for (int u = 0; u < `LG_NUM_USLOTS; u++) uslots[u].busy = 0;
         foreach (busy_until[k]) busy_until[k] = 0;
+        jctx_valid   = 1'b0;
+        jctx_job     = '0;
+        jctx_info    = '0;
+        job_valid    = '0;
         setup();
         repeat (5) @(negedge clk);
         rst_n = 1'b1;
+        admit_jobs();
         if (reset_at > 0) begin
             run_traffic(reset_at);
             reset_in_traffic();

@@ -22,5 +22,5 @@ lint_off -rule UNDRIVEN -file "*tb_assemble.sv" -match "*'__Vincrement*"
 // The clock, counters and measurement totals start from their declarations
 lint_off -rule PROCASSINIT -file "*tb_assemble.sv"
 
-// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
-lint_off -rule WIDTHCONCAT -file "*tb_assemble.sv" -match "*26176*"
+// The context checker takes the width only to match the context's parameters
+lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"

@@ -52,7 +52,6 @@ module tb_convert;
     lg_convert u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
-        .job_info ('0),
         .dl_valid (dl_valid),
         .dl_ready (dl_ready),
         .dl_lane  (dl_lane),

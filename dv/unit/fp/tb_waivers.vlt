@@ -25,6 +25,3 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_fp_pipe.sv" -match "*'moved'*"
 // root read only a part of in_a
 lint_off -rule UNUSEDSIGNAL -file "*tb_fp_iter.sv" -match "*'in_a'*"
 lint_off -rule UNUSEDSIGNAL -file "*tb_fp_iter.sv" -match "*'in_b'*"
-
-// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
-lint_off -rule WIDTHCONCAT -file "*tb_convert.sv" -match "*26176*"

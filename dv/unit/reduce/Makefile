@@ -9,6 +9,7 @@ VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common $(ROOT)/syn/lint_waiv
 RTL     := $(ROOT)/rtl/lg_reduce_lane.v $(ROOT)/rtl/lg_reduce_readout.v $(ROOT)/rtl/lg_reduce.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
 CHECKERS := $(ROOT)/dv/checkers/lg_reduce_chk.sv $(ROOT)/dv/checkers/lg_abort_hold.sv \
+            $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv \
             $(ROOT)/dv/checkers/lg_reduce_abort_sva.sv
 
 .PHONY: build test vectors clean

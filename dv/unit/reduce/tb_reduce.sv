@@ -14,7 +14,11 @@ module tb_reduce;
     // Stimulus
     logic                                 abort_valid = 1'b0;
     logic [           `LG_NUM_QUEUES-1:0] abort_mask = '0;
-    logic [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
+    logic                                 jctx_valid = 1'b0;
+    logic [                `LG_JOB_W-1:0] jctx_job = '0;
+    logic [                 `LG_XR_W-1:0] jctx_info = '0;
+    logic [             `LG_NUM_JOBS-1:0] job_valid = '0;
+    logic                                 job_retire = 1'b0;
     logic                                 frm_valid = 1'b0;
     logic [               `LG_LANE_W-1:0] frm_lane = '0;
     logic [                `LG_JOB_W-1:0] frm_job = '0;
@@ -62,7 +66,10 @@ module tb_reduce;
         .abort_valid    (abort_valid),
         .abort_mask     (abort_mask),
         .reduce_q_busy  (reduce_q_busy),
-        .job_info       (job_info),
+        .jctx_valid     (jctx_valid),
+        .jctx_job       (jctx_job),
+        .jctx_info      (jctx_info),
+        .job_valid      (job_valid),
         .frm_valid      (frm_valid),
         .frm_lane       (frm_lane),
         .frm_job        (frm_job),
@@ -248,6 +255,34 @@ module tb_reduce;
         end
     endtask
 
+    // Job slots as lg_queue keeps them. The valid bit rises on the edge that
+    // writes the context, and the job table is not reset with this unit.
+    int job_pool[`LG_NUM_JOBS];
+
+    always @(posedge clk) begin
+        if (job_retire) job_valid[jctx_job] <= 1'b0;
+        if (jctx_valid) job_valid[jctx_job] <= 1'b1;
+    end
+
+    // The vectors give a slot a new job while bags of the old one may still
+    // be open, so the old job completes for one cycle before the new one is
+    // admitted. lg_reduce reads the context only at framing.
+    task automatic admit(input int job, input int pool, input int dim);
+        jctx_job = job[`LG_JOB_W-1:0];
+        if (job_valid[job]) begin
+            job_retire = 1'b1;
+            @(negedge clk);
+            job_retire = 1'b0;
+        end
+        jctx_valid = 1'b1;
+        jctx_info  = '0;
+        jctx_info[`LG_XR_POOL+:2] = pool[1:0];
+        jctx_info[`LG_XR_TBL_DIM+:`LG_DIM_W] = dim[`LG_DIM_W-1:0];
+        job_pool[job] = pool;
+        @(negedge clk);
+        jctx_valid = 1'b0;
+    endtask
+
     // One transfer on cv_*, from one falling edge to the one after acceptance
     task automatic send_cv();
         bit taken;
@@ -281,9 +316,7 @@ module tb_reduce;
             case (op)
                 "J": begin
                     code = $fscanf(fd, "%d %d %d", job, pool, dim);
-                    job_info[job*`LG_JI_W+`LG_JI_VALID] = 1'b1;
-                    job_info[job*`LG_JI_W+`LG_JI_POOL+:2] = pool[1:0];
-                    job_info[job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = dim[`LG_DIM_W-1:0];
+                    admit(job, pool, dim);
                 end
                 "F": begin
                     code = $fscanf(fd, "%d %d %d", lane, job, bag);
@@ -292,7 +325,7 @@ module tb_reduce;
                     lane_queue[lane] = job >> 1;
                     lane_busy[lane]  = 1'b1;
                     lane_taken[lane] = 1'b0;
-                    bag_pool[bag]    = int'(job_info[job*`LG_JI_W+`LG_JI_POOL+:2]);
+                    bag_pool[bag]    = job_pool[job];
                     frm_valid = 1'b1;
                     frm_lane  = lane[`LG_LANE_W-1:0];
                     frm_job   = job[`LG_JOB_W-1:0];
