@@ -6,72 +6,104 @@
 // once the gradient is in, runs the row chunks through the 16-lane arithmetic
 // and streams the updated row out in the table format when it is told to.
 module lg_update_data (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       jctx_valid,
+    input  wire [      `LG_JOB_W-1:0] jctx_job,
+    input  wire [       `LG_XU_W-1:0] jctx_info,
+    input  wire [   `LG_NUM_JOBS-1:0] job_valid,
     // Slot start
-    input  wire                             sd_start_valid,
-    input  wire [          `LG_USLOT_W-1:0] sd_start_slot,
-    input  wire [            `LG_JOB_W-1:0] sd_start_job,
-    input  wire [                      5:0] sd_start_grad_offset,
-    input  wire [                      5:0] sd_start_row_offset,
+    input  wire                       sd_start_valid,
+    input  wire [    `LG_USLOT_W-1:0] sd_start_slot,
+    input  wire [      `LG_JOB_W-1:0] sd_start_job,
+    input  wire [                5:0] sd_start_grad_offset,
+    input  wire [                5:0] sd_start_row_offset,
     // Gradient beats
-    input  wire                             sd_grad_valid,
-    input  wire [          `LG_USLOT_W-1:0] sd_grad_slot,
-    input  wire [          `LG_BEATS_W-1:0] sd_grad_beat,
-    input  wire [           `LG_DATA_W-1:0] sd_grad_data,
-    input  wire                             sd_grad_done_valid,
-    input  wire [          `LG_USLOT_W-1:0] sd_grad_done_slot,
+    input  wire                       sd_grad_valid,
+    input  wire [    `LG_USLOT_W-1:0] sd_grad_slot,
+    input  wire [    `LG_BEATS_W-1:0] sd_grad_beat,
+    input  wire [     `LG_DATA_W-1:0] sd_grad_data,
+    input  wire                       sd_grad_done_valid,
+    input  wire [    `LG_USLOT_W-1:0] sd_grad_done_slot,
     // State word
-    input  wire                             sd_state_valid,
-    input  wire [          `LG_USLOT_W-1:0] sd_state_slot,
-    input  wire [                     31:0] sd_state_value,
+    input  wire                       sd_state_valid,
+    input  wire [    `LG_USLOT_W-1:0] sd_state_slot,
+    input  wire [               31:0] sd_state_value,
     // Step factor known
-    output wire                             ds_step_valid,
-    output wire [          `LG_USLOT_W-1:0] ds_step_slot,
+    output wire                       ds_step_valid,
+    output wire [    `LG_USLOT_W-1:0] ds_step_slot,
     // Row from lg_convert
-    input  wire                             cv_valid,
-    input  wire                             cv_update,
-    input  wire [          `LG_USLOT_W-1:0] cv_uslot,
-    input  wire [          `LG_GROUP_W-1:0] cv_group,
-    input  wire [            `LG_LANES-1:0] cv_mask,
-    input  wire                             cv_first,
-    input  wire                             cv_last,
-    input  wire [      `LG_LANE_DATA_W-1:0] cv_data,
-    input  wire                             cv_end,
-    output wire                             cv_ready_update,
+    input  wire                       cv_valid,
+    input  wire                       cv_update,
+    input  wire [    `LG_USLOT_W-1:0] cv_uslot,
+    input  wire [    `LG_GROUP_W-1:0] cv_group,
+    input  wire [      `LG_LANES-1:0] cv_mask,
+    input  wire                       cv_first,
+    input  wire                       cv_last,
+    input  wire [`LG_LANE_DATA_W-1:0] cv_data,
+    input  wire                       cv_end,
+    output wire                       cv_ready_update,
     // Row computed
-    output wire                             ds_done_valid,
-    output wire [          `LG_USLOT_W-1:0] ds_done_slot,
-    output wire [                     31:0] ds_done_state,
+    output wire                       ds_done_valid,
+    output wire [    `LG_USLOT_W-1:0] ds_done_slot,
+    output wire [               31:0] ds_done_state,
     // Write-out
-    input  wire                             sd_write_valid,
-    output wire                             sd_write_ready,
-    input  wire [          `LG_USLOT_W-1:0] sd_write_slot,
-    output wire                             dw_valid,
-    input  wire                             dw_ready,
-    output wire [           `LG_DATA_W-1:0] dw_data,
-    output wire [           `LG_STRB_W-1:0] dw_strb,
-    output wire                             dw_last,
+    input  wire                       sd_write_valid,
+    output wire                       sd_write_ready,
+    input  wire [    `LG_USLOT_W-1:0] sd_write_slot,
+    output wire                       dw_valid,
+    input  wire                       dw_ready,
+    output wire [     `LG_DATA_W-1:0] dw_data,
+    output wire [     `LG_STRB_W-1:0] dw_strb,
+    output wire                       dw_last,
     // Cancel
-    input  wire                             sd_cancel_valid,
-    input  wire [          `LG_USLOT_W-1:0] sd_cancel_slot
+    input  wire                       sd_cancel_valid,
+    input  wire [    `LG_USLOT_W-1:0] sd_cancel_slot
 );
 
     localparam SLOTS = `LG_NUM_USLOTS;
 
-    integer                 s;
+    integer s;
 
     // Job fields of the starting slot
-    wire    [ `LG_JI_W-1:0] start_job_info = job_info[sd_start_job*`LG_JI_W+:`LG_JI_W];
-    wire    [`LG_FMT_W-1:0] start_format = start_job_info[`LG_JI_TBL_FMT+:`LG_FMT_W];
-    wire    [`LG_DIM_W-1:0] start_dim = start_job_info[`LG_JI_TBL_DIM+:`LG_DIM_W];
-    wire                    start_adagrad = start_job_info[`LG_JI_OPT] == `LG_OPT_ADAGRAD;
-    wire    [         31:0] start_lr = start_job_info[`LG_JI_LR+:32];
-    wire    [         31:0] start_eps = start_job_info[`LG_JI_EPS+:32];
+    localparam FIELD_W = `LG_FMT_W + `LG_DIM_W + 1 + 32 + 32;
+
+    wire [FIELD_W-1:0] start_fields;
+    wire [`LG_FMT_W-1:0] start_format;
+    wire [`LG_DIM_W-1:0] start_dim;
+    wire start_opt;
+    wire [31:0] start_lr;
+    wire [31:0] start_eps;
+    wire start_adagrad = start_opt == `LG_OPT_ADAGRAD;
+    wire [FIELD_W-1:0] start_write = {
+        jctx_info[`LG_XU_TBL_FMT+:`LG_FMT_W],
+        jctx_info[`LG_XU_TBL_DIM+:`LG_DIM_W],
+        jctx_info[`LG_XU_OPT],
+        jctx_info[`LG_XU_LR+:32],
+        jctx_info[`LG_XU_EPS+:32]
+    };
+
+    // The read is qualified with the reset because the state is random before
+    // the first reset edge, and nothing read then is used
+    lg_job_ctx #(
+        .WIDTH(FIELD_W),
+        .READS(1)
+    ) u_job_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  (start_write),
+        .rd_valid (rst_n && sd_start_valid),
+        .rd_job   (sd_start_job),
+        .rd_data  (start_fields)
+    );
+
+    assign {start_format, start_dim, start_opt, start_lr, start_eps} = start_fields;
 
     // Slots that forget everything this cycle
-    reg     [    SLOTS-1:0] kill_mask;
+    reg [SLOTS-1:0] kill_mask;
 
     always @(*) begin
         for (s = 0; s < SLOTS; s = s + 1) begin
@@ -347,5 +379,12 @@ module lg_update_data (
         .step_rd_grant(step_rd_grant),
         .rd_data      (rd_data)
     );
+
+    // The front end reads the rest of the slice
+    wire unused_fields = |{
+        jctx_info[`LG_XU_LR-1:0],
+        jctx_info[`LG_XU_TBL_DIM-1:`LG_XU_EPS+32],
+        jctx_info[`LG_XU_OPT-1:`LG_XU_TBL_FMT+`LG_FMT_W]
+    };
 
 endmodule

@@ -9,47 +9,50 @@ module lg_update_index #(
     parameter NUM_JOBS = `LG_NUM_JOBS,
     parameter JOB_W    = `LG_JOB_W
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                         abort_valid,
-    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
-    input  wire [   `LG_NUM_QUEUES-1:0] abort_active,
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      jctx_valid,
+    input  wire [         JOB_W-1:0] jctx_job,
+    input  wire [      `LG_XU_W-1:0] jctx_info,
+    input  wire [      NUM_JOBS-1:0] job_valid,
+    input  wire                      abort_valid,
+    input  wire [`LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [`LG_NUM_QUEUES-1:0] abort_active,
     // Job intake
-    input  wire                         ujob_valid,
-    output wire                         ujob_ready,
-    input  wire [            JOB_W-1:0] ujob_job,
-    input  wire                         ctx_free,
-    input  wire [                  1:0] ctx_free_id,
-    output wire                         busy,
-    output wire [      `LG_QUEUE_W-1:0] busy_queue,
+    input  wire                      ujob_valid,
+    output wire                      ujob_ready,
+    input  wire [         JOB_W-1:0] ujob_job,
+    input  wire                      ctx_free,
+    input  wire [               1:0] ctx_free_id,
+    output wire                      busy,
+    output wire [   `LG_QUEUE_W-1:0] busy_queue,
     // Index stream reads
-    output wire                         req_valid,
-    input  wire                         req_ready,
-    output wire [       `LG_ADDR_W-1:0] req_addr,
-    output wire [      `LG_BEATS_W-1:0] req_beats,
-    output wire [     `LG_SR_TAG_W-1:0] req_tag,
-    input  wire                         beat_valid,
-    input  wire [     `LG_SR_TAG_W-1:0] beat_tag,
-    input  wire [       `LG_DATA_W-1:0] beat_data,
-    input  wire [                  1:0] beat_resp,
-    input  wire                         beat_last,
+    output wire                      req_valid,
+    input  wire                      req_ready,
+    output wire [    `LG_ADDR_W-1:0] req_addr,
+    output wire [   `LG_BEATS_W-1:0] req_beats,
+    output wire [  `LG_SR_TAG_W-1:0] req_tag,
+    input  wire                      beat_valid,
+    input  wire [  `LG_SR_TAG_W-1:0] beat_tag,
+    input  wire [    `LG_DATA_W-1:0] beat_data,
+    input  wire [               1:0] beat_resp,
+    input  wire                      beat_last,
     // Index entries
-    output wire                         ix_valid,
-    input  wire                         ix_ready,
-    output wire [                  1:0] ix_kind,
-    output wire [                  1:0] ix_ctx,
-    output wire [            JOB_W-1:0] ix_job,
-    output wire [        `LG_POS_W-1:0] ix_pos,
-    output wire [        `LG_KEY_W-1:0] ix_key,
-    output wire [       `LG_ADDR_W-1:0] ix_row_addr,
-    output wire [       `LG_ADDR_W-1:0] ix_grad_addr,
-    output wire [       `LG_ADDR_W-1:0] ix_state_addr,
-    output wire [      `LG_BEATS_W-1:0] ix_row_beats,
-    output wire [      `LG_BEATS_W-1:0] ix_grad_beats,
-    output wire                         ix_adagrad,
-    output wire [         `LG_EC_W-1:0] ix_cause,
-    output wire [                  1:0] ix_resp
+    output wire                      ix_valid,
+    input  wire                      ix_ready,
+    output wire [               1:0] ix_kind,
+    output wire [               1:0] ix_ctx,
+    output wire [         JOB_W-1:0] ix_job,
+    output wire [     `LG_POS_W-1:0] ix_pos,
+    output wire [     `LG_KEY_W-1:0] ix_key,
+    output wire [    `LG_ADDR_W-1:0] ix_row_addr,
+    output wire [    `LG_ADDR_W-1:0] ix_grad_addr,
+    output wire [    `LG_ADDR_W-1:0] ix_state_addr,
+    output wire [   `LG_BEATS_W-1:0] ix_row_beats,
+    output wire [   `LG_BEATS_W-1:0] ix_grad_beats,
+    output wire                      ix_adagrad,
+    output wire [      `LG_EC_W-1:0] ix_cause,
+    output wire [               1:0] ix_resp
 );
 
     localparam RING = 16;
@@ -74,39 +77,51 @@ module lg_update_index #(
 
     reg [2:0] state_reg;
 
-    // Job fields, selected with an AND-OR multiplexer
+    // Job fields that the front end reads, one context entry per job slot
     localparam FIELD_W = 64 + 32 + 1 + 64 + 2 + 1 + 64 + 64 + 64 + `LG_ROWS_W + `LG_DIM_W + `LG_FMT_W + 32 +
                          `LG_TABLE_W + 1;
 
-    reg     [  JOB_W-1:0] job_reg;
-    reg     [        1:0] ctx_reg;
-    reg     [FIELD_W-1:0] field_mux;
-    reg     [FIELD_W-1:0] fields_reg;
+    reg [JOB_W-1:0] job_reg;
+    reg [1:0] ctx_reg;
+    reg [FIELD_W-1:0] fields_reg;
+    wire [FIELD_W-1:0] fields_read;
 
-    integer               i;
+    wire [FIELD_W-1:0] fields_write = {
+        jctx_info[`LG_XU_IDX_BASE+:64],
+        jctx_info[`LG_XU_NUM_IDX+:32],
+        jctx_info[`LG_XU_IDX64],
+        jctx_info[`LG_XU_PAD+:64],
+        jctx_info[`LG_XU_OOB+:2],
+        jctx_info[`LG_XU_OPT],
+        jctx_info[`LG_XU_GRAD_BASE+:64],
+        jctx_info[`LG_XU_STATE_BASE+:64],
+        jctx_info[`LG_XU_TBL_BASE+:64],
+        jctx_info[`LG_XU_TBL_ROWS+:`LG_ROWS_W],
+        jctx_info[`LG_XU_TBL_DIM+:`LG_DIM_W],
+        jctx_info[`LG_XU_TBL_FMT+:`LG_FMT_W],
+        jctx_info[`LG_XU_TBL_STRIDE+:32],
+        jctx_info[`LG_XU_TABLE+:`LG_TABLE_W],
+        jctx_info[`LG_XU_GEN_SLOT]
+    };
 
-    always @(*) begin
-        field_mux = {FIELD_W{1'b0}};
-        for (i = 0; i < NUM_JOBS; i = i + 1) begin
-            field_mux = field_mux | ({
-                job_info[i*`LG_JI_W+`LG_JI_IDX_BASE+:64],
-                job_info[i*`LG_JI_W+`LG_JI_NUM_IDX+:32],
-                job_info[i*`LG_JI_W+`LG_JI_IDX64],
-                job_info[i*`LG_JI_W+`LG_JI_PAD+:64],
-                job_info[i*`LG_JI_W+`LG_JI_OOB+:2],
-                job_info[i*`LG_JI_W+`LG_JI_OPT],
-                job_info[i*`LG_JI_W+`LG_JI_WGT_BASE+:64],
-                job_info[i*`LG_JI_W+`LG_JI_STATE_BASE+:64],
-                job_info[i*`LG_JI_W+`LG_JI_TBL_BASE+:64],
-                job_info[i*`LG_JI_W+`LG_JI_TBL_ROWS+:`LG_ROWS_W],
-                job_info[i*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W],
-                job_info[i*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W],
-                job_info[i*`LG_JI_W+`LG_JI_TBL_STRIDE+:32],
-                job_info[i*`LG_JI_W+`LG_JI_TABLE+:`LG_TABLE_W],
-                job_info[i*`LG_JI_W+`LG_JI_GEN_SLOT]
-            } & {FIELD_W{job_reg == i[JOB_W-1:0]}});
-        end
-    end
+    // The read is qualified with the reset because the state is random before
+    // the first reset edge, and nothing read then is used
+    lg_job_ctx #(
+        .WIDTH   (FIELD_W),
+        .READS   (1),
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_job_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  (fields_write),
+        .rd_valid (rst_n && (state_reg == FE_CAPTURE)),
+        .rd_job   (job_reg),
+        .rd_data  (fields_read)
+    );
 
     wire [63:0] idx_base = fields_reg[FIELD_W-1-:64];
     wire [31:0] num_idx = fields_reg[FIELD_W-65-:32];
@@ -333,7 +348,7 @@ module lg_update_index #(
             ctx_reg <= ctx_free_id;
         end
         if (state_reg == FE_CAPTURE) begin
-            fields_reg <= field_mux;
+            fields_reg <= fields_read;
         end
         if (state_reg == FE_SIZE) begin
             rd_addr_reg <= {idx_base[`LG_ADDR_W-1:6], 6'd0};
@@ -593,5 +608,8 @@ module lg_update_index #(
     assign busy_queue = queue;
 
     wire unused_bits = |{out_in_ready, rows_last_reg[63:32], rd_addr_reg[5:0], beat_tag[`LG_SR_TAG_W-1:RING_W]};
+
+    // The data half reads lr and eps
+    wire unused_fields = |jctx_info[`LG_XU_TBL_STRIDE-1:`LG_XU_LR];
 
 endmodule

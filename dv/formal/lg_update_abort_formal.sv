@@ -2,9 +2,11 @@
 
 // Abort progress of lg_update_ctl at a small size: 4 jobs (queues 0 and 1),
 // all eight slots and four contexts, FP32 rows of dimension 16 (one beat) and
-// up to MAX_INDICES indices per job. The data half is left out and its
-// outputs are free. Queue 0 is aborted once at a free time, and ABORT_BOUND
-// cycles later the unit holds no slot, hazard, context or front end of it.
+// up to MAX_INDICES indices per job. A job's fields are written into the job
+// context when it is admitted and stay fixed until it is done. The data half
+// is left out and its outputs are free. Queue 0 is aborted once at a free
+// time, and ABORT_BOUND cycles later the unit holds no slot, hazard, context
+// or front end of it.
 module lg_update_abort_formal #(
     parameter MEM_BOUND   = 4,
     parameter SINK_BOUND  = 2,
@@ -14,11 +16,13 @@ module lg_update_abort_formal #(
     input wire        clk,
     input wire        rst_n,
     input wire        abort,
+    input wire        admit,
+    input wire [ 1:0] admit_job,
+    input wire [ 1:0] admit_count,
+    input wire        admit_adagrad,
+    input wire [ 1:0] admit_oob,
     input wire        ujob_valid,
     input wire [ 1:0] ujob_job,
-    input wire [ 7:0] job_count,
-    input wire [ 3:0] job_adagrad,
-    input wire [ 1:0] job_oob,
     input wire        su_ready_free,
     input wire        sr_go,
     input wire [ 1:0] sr_resp,
@@ -49,24 +53,47 @@ module lg_update_abort_formal #(
   localparam SLOT_W = `LG_USLOT_W;
   localparam READS = 4;
 
-  // Job fields: FP32 rows of 64 bytes at stride 64 in a table of 4 rows
-  reg [JOBS*`LG_JI_W-1:0] job_info;
+  // Admission. A free slot is written with the job's fields and stays
+  // valid until the unit reports the job done. Queue 0 admits nothing after
+  // its abort.
+  reg [JOBS-1:0] job_valid;
+  reg [JOBS-1:0] job_offered;
+  reg aborted;
+  wire ujob_ready;
+  wire ujob_done_valid;
+  wire [JOB_W-1:0] ujob_done_job;
+  wire admit_now = rst_n && admit && !job_valid[admit_job] && !(aborted && admit_job[1] == 1'b0);
   integer j;
 
-  always @(*) begin
-    job_info = {(JOBS * `LG_JI_W) {1'b0}};
-    for (j = 0; j < JOBS; j = j + 1) begin
-      job_info[j*`LG_JI_W+`LG_JI_NUM_IDX+:32] = {30'd0, job_count[j*2+:2]};
-      job_info[j*`LG_JI_W+`LG_JI_OPT] = job_adagrad[j];
-      job_info[j*`LG_JI_W+`LG_JI_OOB+:2] = job_oob;
-      job_info[j*`LG_JI_W+`LG_JI_PAD+:64] = {64{1'b1}};
-      job_info[j*`LG_JI_W+`LG_JI_TBL_ROWS+:`LG_ROWS_W] = 3;
-      job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = 16;
-      job_info[j*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] = `LG_FMT_FP32;
-      job_info[j*`LG_JI_W+`LG_JI_TBL_STRIDE+:32] = 64;
-      job_info[j*`LG_JI_W+`LG_JI_STATE_BASE+:64] = 64'h1000;
-      job_info[j*`LG_JI_W+`LG_JI_WGT_BASE+:64] = 64'h2000;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid   <= {JOBS{1'b0}};
+      job_offered <= {JOBS{1'b0}};
+    end else begin
+      if (ujob_done_valid) begin
+        job_valid[ujob_done_job]   <= 1'b0;
+        job_offered[ujob_done_job] <= 1'b0;
+      end
+      if (admit_now) job_valid[admit_job] <= 1'b1;
+      if (ujob_valid && ujob_ready) job_offered[ujob_job] <= 1'b1;
     end
+  end
+
+  // Job fields: FP32 rows of 64 bytes at stride 64 in a table of 4 rows
+  reg [`LG_XU_W-1:0] jctx_info;
+
+  always @(*) begin
+    jctx_info = {`LG_XU_W{1'b0}};
+    jctx_info[`LG_XU_NUM_IDX+:32] = {30'd0, admit_count};
+    jctx_info[`LG_XU_OPT] = admit_adagrad;
+    jctx_info[`LG_XU_OOB+:2] = admit_oob;
+    jctx_info[`LG_XU_PAD+:64] = {64{1'b1}};
+    jctx_info[`LG_XU_TBL_ROWS+:`LG_ROWS_W] = 3;
+    jctx_info[`LG_XU_TBL_DIM+:`LG_DIM_W] = 16;
+    jctx_info[`LG_XU_TBL_FMT+:`LG_FMT_W] = `LG_FMT_FP32;
+    jctx_info[`LG_XU_TBL_STRIDE+:32] = 64;
+    jctx_info[`LG_XU_STATE_BASE+:64] = 64'h1000;
+    jctx_info[`LG_XU_GRAD_BASE+:64] = 64'h2000;
   end
 
   // Index beats: sixteen 32-bit indices of 0 to 3, where 3 is out of range
@@ -77,14 +104,12 @@ module lg_update_abort_formal #(
   end
 
   // Abort of queue 0, once, and the level lg_reconf keeps up after it
-  reg aborted;
   wire abort_now = rst_n && abort && !aborted;
   wire [`LG_NUM_QUEUES-1:0] abort_mask = {{(`LG_NUM_QUEUES - 1) {1'b0}}, 1'b1};
   wire [`LG_NUM_QUEUES-1:0] abort_active = {{(`LG_NUM_QUEUES - 1) {1'b0}}, aborted};
 
   // Unit ports
   wire [`LG_NUM_QUEUES-1:0] update_q_busy;
-  wire ujob_ready;
   wire su_req_valid;
   wire su_req_ready;
   wire [`LG_BEATS_W-1:0] su_req_beats;
@@ -121,7 +146,10 @@ module lg_update_abort_formal #(
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .job_info            (job_info),
+      .jctx_valid          (admit_now),
+      .jctx_job            (admit_job),
+      .jctx_info           (jctx_info),
+      .job_valid           (job_valid),
       .abort_valid         (abort_now),
       .abort_mask          (abort_mask),
       .abort_active        (abort_active),
@@ -134,8 +162,8 @@ module lg_update_abort_formal #(
       .ujob_valid          (ujob_valid),
       .ujob_ready          (ujob_ready),
       .ujob_job            (ujob_job),
-      .ujob_done_valid     (),
-      .ujob_done_job       (),
+      .ujob_done_valid     (ujob_done_valid),
+      .ujob_done_job       (ujob_done_job),
       .ujob_done_status    (),
       .ujob_done_count     (),
       .ujob_done_errors    (),
@@ -393,13 +421,14 @@ module lg_update_abort_formal #(
     end
   end
 
-  // What lg_queue and the data half promise. No job of queue 0 is offered
-  // after the cycle of its abort, a job has at most MAX_INDICES indices, and
-  // the data half reports only on busy slots.
+  // What lg_queue and the data half promise. A job is offered once, while it
+  // is valid, and no job of queue 0 after the cycle of its abort. A job has at
+  // most MAX_INDICES indices, and the data half reports only on busy slots.
   always @(*) begin
     if (reset_seen) begin
+      if (ujob_valid) assume (job_valid[ujob_job] && !job_offered[ujob_job]);
       if (ujob_valid && aborted) assume (ujob_job[1] == 1'b1);
-      for (j = 0; j < JOBS; j = j + 1) assume (job_count[j*2+:2] <= MAX_INDICES);
+      if (admit) assume (admit_count <= MAX_INDICES);
       if (ds_step_valid) assume (u_dut.u_slots.busy_reg[ds_step_slot]);
       if (ds_done_valid) assume (u_dut.u_slots.busy_reg[ds_done_slot]);
     end

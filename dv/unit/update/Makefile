@@ -3,12 +3,13 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/update/unit
 $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
-SRC   := $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_fp_lzc.v $(RTL)/common/lg_fp_add_pipe.v \
+SRC   := $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_job_ctx.v $(RTL)/common/lg_fp_lzc.v $(RTL)/common/lg_fp_add_pipe.v \
          $(RTL)/common/lg_fp_mul_pipe.v $(RTL)/common/lg_fp_recip.v $(RTL)/common/lg_fp_round.v \
          $(RTL)/common/lg_fp_sqrt.v $(RTL)/common/lg_fp_div.v $(RTL)/common/lg_fp_fp32_to_bf16.v \
          $(RTL)/common/lg_fp_fp32_to_fp16.v $(RTL)/lg_update_grad.v $(RTL)/lg_update_alu.v \
          $(RTL)/lg_update_fold.v $(RTL)/lg_update_sum.v $(RTL)/lg_update_step.v $(RTL)/lg_update_pack.v $(RTL)/lg_update_data.v
-CHK   := $(ROOT)/dv/checkers/lg_update_data_chk.sv $(ROOT)/dv/checkers/lg_update_sum_chk.sv
+CHK   := $(ROOT)/dv/checkers/lg_update_data_chk.sv $(ROOT)/dv/checkers/lg_update_sum_chk.sv \
+         $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv
 SEEDS ?= 1 2 3
 PYTHON ?= python3
 

@@ -24,7 +24,10 @@ module tb_update;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
+  logic                              jctx_valid;
+  logic [           `LG_JOB_W-1:0]   jctx_job;
+  logic [            `LG_XU_W-1:0]   jctx_info;
+  logic [        `LG_NUM_JOBS-1:0]   job_valid;
   logic                              sd_start_valid;
   logic [         `LG_USLOT_W-1:0]   sd_start_slot;
   logic [           `LG_JOB_W-1:0]   sd_start_job;
@@ -218,18 +221,21 @@ module tb_update;
     end
   endfunction
 
-  // Job slot record of case i
-  task automatic set_job(int i);
-    logic [`LG_JI_W-1:0] info;
-    info = '0;
-    info[`LG_JI_VALID] = 1'b1;
-    info[`LG_JI_OP] = `LG_OP_UPDATE;
-    info[`LG_JI_OPT] = c_opt[i][0];
-    info[`LG_JI_LR+:32] = c_lr[i];
-    info[`LG_JI_EPS+:32] = c_eps[i];
-    info[`LG_JI_TBL_DIM+:`LG_DIM_W] = c_dim[i][`LG_DIM_W-1:0];
-    info[`LG_JI_TBL_FMT+:`LG_FMT_W] = c_fmt[i][`LG_FMT_W-1:0];
-    job_info[c_job[i]*`LG_JI_W+:`LG_JI_W] = info;
+  // Context write of case i's job, as lg_queue makes it at admission
+  task automatic write_job(int i);
+    @(negedge clk);
+    jctx_info = '0;
+    jctx_info[`LG_XU_OPT] = c_opt[i][0];
+    jctx_info[`LG_XU_LR+:32] = c_lr[i];
+    jctx_info[`LG_XU_EPS+:32] = c_eps[i];
+    jctx_info[`LG_XU_TBL_DIM+:`LG_DIM_W] = c_dim[i][`LG_DIM_W-1:0];
+    jctx_info[`LG_XU_TBL_FMT+:`LG_FMT_W] = c_fmt[i][`LG_FMT_W-1:0];
+    jctx_job = c_job[i][`LG_JOB_W-1:0];
+    jctx_valid = 1;
+    @(posedge clk);
+    job_valid[c_job[i]] <= 1'b1;
+    @(negedge clk);
+    jctx_valid = 0;
   endtask
 
   function automatic bit case_finished(int i);
@@ -246,8 +252,8 @@ module tb_update;
     int cands[$];
     logic [`LG_LANE_DATA_W-1:0] junk;
 
+    for (int i = 0; i < n_cases; i++) write_job(i);
     for (int i = 0; i < n_cases; i++) begin
-      set_job(i);
       started[i] = 0;
       start_at[i] = $urandom_range(0, 150) + 2 * i;
       next_grad[i] = 0;
@@ -519,6 +525,7 @@ module tb_update;
       if (all_done && !cv_valid && writing < 0) begin
         $display("batch %s: %0d slots in %0d cycles", name, n_cases, cycle - batch_start);
         repeat (4) @(posedge clk);
+        job_valid <= '0;
         return;
       end
     end
@@ -539,7 +546,10 @@ module tb_update;
     fd = $fopen(vectors, "r");
     if (fd == 0) $fatal(1, "cannot open %s", vectors);
 
-    job_info = '0;
+    jctx_valid = 0;
+    jctx_job = 0;
+    jctx_info = '0;
+    job_valid <= '0;
     sd_start_valid = 0;
     sd_grad_valid = 0;
     sd_grad_done_valid = 0;

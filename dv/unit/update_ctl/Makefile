@@ -4,7 +4,7 @@ BUILD ?= $(ROOT)/build/update_ctl/unit
 $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
 SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_skid.v $(RTL)/common/lg_rr_arb.v \
-         $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_fp_lzc.v $(RTL)/common/lg_fp_add_pipe.v \
+         $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_job_ctx.v $(RTL)/common/lg_fp_lzc.v $(RTL)/common/lg_fp_add_pipe.v \
          $(RTL)/common/lg_fp_mul_pipe.v $(RTL)/common/lg_fp_recip.v $(RTL)/common/lg_fp_round.v \
          $(RTL)/common/lg_fp_sqrt.v $(RTL)/common/lg_fp_div.v $(RTL)/common/lg_fp_fp32_to_bf16.v \
          $(RTL)/common/lg_fp_fp32_to_fp16.v $(RTL)/lg_update_grad.v $(RTL)/lg_update_alu.v \
@@ -13,7 +13,8 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_skid.v $(RTL)/common/lg_rr_arb
          $(RTL)/lg_update_slots.v $(RTL)/lg_update_ctl.v $(RTL)/lg_update.v
 CHK   := $(ROOT)/dv/checkers/lg_update_chk.sv $(ROOT)/dv/checkers/lg_update_data_chk.sv \
          $(ROOT)/dv/checkers/lg_update_sum_chk.sv $(ROOT)/dv/checkers/lg_abort_hold.sv \
-         $(ROOT)/dv/checkers/lg_update_abort_sva.sv abort_bind.sv
+         $(ROOT)/dv/checkers/lg_update_abort_sva.sv abort_bind.sv \
+         $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv
 SEEDS ?= 1 2 3
 PYTHON ?= python3
 

@@ -40,7 +40,10 @@ module tb_update_ctl;
   logic [           `LG_NUM_USLOTS-1:0] haz_write_ok;
   wire                                  haz_release_valid;
   wire  [              `LG_USLOT_W-1:0] haz_release_slot;
-  logic [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
+  logic                                 jctx_valid;
+  logic [                `LG_JOB_W-1:0] jctx_job;
+  logic [                 `LG_XU_W-1:0] jctx_info;
+  logic [             `LG_NUM_JOBS-1:0] job_valid;
   wire                                  upd_present;
   logic                                 ujob_valid;
   wire                                  ujob_ready;
@@ -246,6 +249,7 @@ module tb_update_ctl;
   int d_count[JOBS];
   int d_errors[JOBS];
   bit d_seen[JOBS];
+  bit job_done[JOBS];
   int d_seen_count[JOBS];
   int d_seen_errors[JOBS];
   int d_seen_status[JOBS];
@@ -360,31 +364,33 @@ module tb_update_ctl;
     return -1;
   endfunction
 
-  task automatic set_job(int i);
-    logic [`LG_JI_W-1:0] info;
-    info = '0;
-    info[`LG_JI_VALID] = 1'b1;
-    info[`LG_JI_OP] = `LG_OP_UPDATE;
-    info[`LG_JI_TABLE+:`LG_TABLE_W] = j_table[i][`LG_TABLE_W-1:0];
-    info[`LG_JI_GEN_SLOT] = j_gen[i][0];
-    info[`LG_JI_TAG+:32] = 32'h1000 + i;
-    info[`LG_JI_IDX64] = j_idx64[i][0];
-    info[`LG_JI_OOB+:2] = j_oob[i][1:0];
-    info[`LG_JI_OPT] = j_opt[i][0];
-    info[`LG_JI_PAD+:64] = j_pad[i];
-    info[`LG_JI_NUM_IDX+:32] = j_count[i];
-    info[`LG_JI_IDX_BASE+:64] = j_idx_base[i];
-    info[`LG_JI_WGT_BASE+:64] = j_grad_base[i];
-    info[`LG_JI_ERR_BASE+:64] = 64'h0;
-    info[`LG_JI_STATE_BASE+:64] = j_state_base[i];
-    info[`LG_JI_LR+:32] = j_lr[i];
-    info[`LG_JI_EPS+:32] = j_eps[i];
-    info[`LG_JI_TBL_BASE+:64] = j_tbl_base[i];
-    info[`LG_JI_TBL_ROWS+:`LG_ROWS_W] = j_rows[i][`LG_ROWS_W-1:0];
-    info[`LG_JI_TBL_DIM+:`LG_DIM_W] = j_dim[i][`LG_DIM_W-1:0];
-    info[`LG_JI_TBL_FMT+:`LG_FMT_W] = j_fmt[i][`LG_FMT_W-1:0];
-    info[`LG_JI_TBL_STRIDE+:32] = j_stride[i][31:0];
-    job_info[j_slot[i]*`LG_JI_W+:`LG_JI_W] = info;
+  // Context write of job i, as lg_queue makes it at admission
+  task automatic write_job(int i);
+    jctx_info = '0;
+    jctx_info[`LG_XU_TABLE+:`LG_TABLE_W] = j_table[i][`LG_TABLE_W-1:0];
+    jctx_info[`LG_XU_GEN_SLOT] = j_gen[i][0];
+    jctx_info[`LG_XU_IDX64] = j_idx64[i][0];
+    jctx_info[`LG_XU_OOB+:2] = j_oob[i][1:0];
+    jctx_info[`LG_XU_OPT] = j_opt[i][0];
+    jctx_info[`LG_XU_PAD+:64] = j_pad[i];
+    jctx_info[`LG_XU_NUM_IDX+:32] = j_count[i];
+    jctx_info[`LG_XU_IDX_BASE+:64] = j_idx_base[i];
+    jctx_info[`LG_XU_GRAD_BASE+:64] = j_grad_base[i];
+    jctx_info[`LG_XU_STATE_BASE+:64] = j_state_base[i];
+    jctx_info[`LG_XU_LR+:32] = j_lr[i];
+    jctx_info[`LG_XU_EPS+:32] = j_eps[i];
+    jctx_info[`LG_XU_TBL_BASE+:64] = j_tbl_base[i];
+    jctx_info[`LG_XU_TBL_ROWS+:`LG_ROWS_W] = j_rows[i][`LG_ROWS_W-1:0];
+    jctx_info[`LG_XU_TBL_DIM+:`LG_DIM_W] = j_dim[i][`LG_DIM_W-1:0];
+    jctx_info[`LG_XU_TBL_FMT+:`LG_FMT_W] = j_fmt[i][`LG_FMT_W-1:0];
+    jctx_info[`LG_XU_TBL_STRIDE+:32] = j_stride[i][31:0];
+    jctx_job = j_slot[i][`LG_JOB_W-1:0];
+    jctx_valid = 1;
+    @(posedge clk);
+    #1;
+    cycle++;
+    job_valid[j_slot[i]] = 1'b1;
+    jctx_valid = 0;
   endtask
 
   function automatic int row_bytes(int i);
@@ -773,6 +779,7 @@ module tb_update_ctl;
       checks++;
       if (!job_taken[job] || d_seen[job]) fail($sformatf("completion of job %0d out of turn", job));
       d_seen[job] = 1;
+      job_done[job] = 1;
       if (abort_job >= 0 && j_abort[abort_job] == 4 && job == j_slot[abort_job]) begin
         if (cycle - held_offer_cycle > held_done_max) held_done_max = cycle - held_offer_cycle;
         if (cycle - held_offer_cycle > HELD_DONE_MAX)
@@ -901,6 +908,10 @@ module tb_update_ctl;
 
   task automatic drive();
     int pick;
+
+    // A completed job's slot is free from the edge after its completion
+    for (int j = 0; j < JOBS; j++) if (job_done[j]) job_valid[j] = 1'b0;
+    job_done = '{default: 0};
 
     // Job offers, in batch order, each held until the edge that takes it
     if (!ujob_valid || job_taken[ujob_job]) begin
@@ -1132,7 +1143,7 @@ module tb_update_ctl;
   task automatic run_batch();
     longint start = cycle;
     bit all_done;
-    for (int i = 0; i < n_jobs; i++) set_job(i);
+    for (int i = 0; i < n_jobs; i++) write_job(i);
     for (int j = 0; j < JOBS; j++) job_taken[j] = 0;
     for (int q = 0; q < QUEUES; q++) begin
       jobs_open_of_queue[q] = 0;
@@ -1220,7 +1231,11 @@ module tb_update_ctl;
     fd = $fopen(vectors, "r");
     if (fd == 0) $fatal(1, "cannot open %s", vectors);
 
-    for (int j = 0; j < JOBS; j++) job_info[j*`LG_JI_W+:`LG_JI_W] = '0;
+    jctx_valid = 0;
+    jctx_job = 0;
+    jctx_info = '0;
+    job_valid = '0;
+    job_done = '{default: 0};
     abort_valid = 0;
     abort_queue = 0;
     abort_active = '0;
