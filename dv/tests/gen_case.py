@@ -15,11 +15,14 @@ import control  # noqa: E402
 import cover  # noqa: E402
 import gather  # noqa: E402
 import interface  # noqa: E402
+import review_admit  # noqa: E402
+import review_fetch  # noqa: E402
 import spec  # noqa: E402
 import update  # noqa: E402
 
 ALL_CASES = {}
-for module in (gather, control, abort, cache, update, cover, spec, interface):
+for module in (gather, control, abort, cache, update, cover, spec, interface, review_fetch,
+               review_admit):
     ALL_CASES.update(module.CASES)
 
 
