@@ -239,7 +239,6 @@ module lg_top (
     wire                                      rq_valid;
     wire                                      rq_ready;
     wire [                   `LG_ENTRY_W-1:0] rq_entry;
-    wire [                     `LG_JOB_W-1:0] rq_job;
     wire [                   `LG_TABLE_W-1:0] rq_table;
     wire                                      rq_gen_slot;
     wire [                     `LG_ROW_W-1:0] rq_row;
@@ -796,7 +795,6 @@ module lg_top (
         .rq_valid         (rq_valid),
         .rq_ready         (rq_ready),
         .rq_entry         (rq_entry),
-        .rq_job           (rq_job),
         .rq_table         (rq_table),
         .rq_gen_slot      (rq_gen_slot),
         .rq_row           (rq_row),
@@ -1208,7 +1206,6 @@ module lg_top (
                 .rq_valid      (rq_valid),
                 .rq_ready      (rq_ready),
                 .rq_entry      (rq_entry),
-                .rq_job        (rq_job),
                 .rq_table      (rq_table),
                 .rq_gen_slot   (rq_gen_slot),
                 .rq_row        (rq_row),

@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_update_data.v" -match "*'cv_first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lg_job_ctx.v" -match "*'rst_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lg_job_ctx.v" -match "*'rd_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lg_job_ctx.v" -match "*'job_valid'*"
+
+// The admitted record's valid, opcode, generation and bag count stay inside
+// lg_queue, and builds without lg_update or lg_cache leave their slices unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'jctx_info'*"

@@ -21,6 +21,3 @@ lint_off -rule UNDRIVEN -file "*tb_assemble.sv" -match "*'__Vincrement*"
 
 // The clock, counters and measurement totals start from their declarations
 lint_off -rule PROCASSINIT -file "*tb_assemble.sv"
-
-// The context checker takes the width only to match the context's parameters
-lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"

@@ -12,7 +12,3 @@ lint_off -rule MULTIDRIVENPROC -file "*tb_queue.sv" -match "*'tj'*"
 // Tasks take int arguments, as the firmware calls do, and use only the bits
 // of the field they fill
 lint_off -rule UNUSEDSIGNAL -file "*tb_queue.sv" -match "Bits of function variable are not used*"
-
-// The shared context checker takes the context width with the other
-// parameters of the module it is bound to, and checks only slot numbers
-lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"

@@ -12,8 +12,5 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_reduce.sv" -match "Bits of *"
 
 // The clock, cycle count and rate counters start from their declarations
 lint_off -rule PROCASSINIT -file "*tb_reduce.sv"
-
-// The context checker takes the width only to match the context's parameters
-lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"
 // The abort check keeps its switch in a package of its own file
 lint_off -rule DECLFILENAME -file "*lg_reduce_abort_sva.sv" -match "*lg_reduce_abort_pkg*"

@@ -9,7 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_update.sv" -match "Bits of *"
 
 // The clock starts low by its declaration and one block toggles it
 lint_off -rule PROCASSINIT -file "*tb_update.sv" -match "*'clk'*"
-
-// The context checker takes the width so that its binding matches the
-// context, and looks only at the slot numbers
-lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"

@@ -12,7 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_update_ctl.sv" -match "Bits of signal are
 // drives them afterwards
 lint_off -rule PROCASSINIT -file "*tb_update_ctl.sv" -match "*'clk'*"
 lint_off -rule PROCASSINIT -file "*tb_update_ctl.sv" -match "*'rst_n'*"
-
-// The context checker takes the width so that its binding matches the
-// context, and looks only at the slot numbers
-lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"
