@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 COVERAGE  ?= 0
 COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage)
 
-.PHONY: all lint lint-format elab test test-long coverage coverage-check model formal formal-full mutants mutants-ci mutants-eqy mutants-draw synth pnr gate-reset gate-test clean
+.PHONY: all lint lint-format elab test test-long coverage coverage-check model formal formal-full mutants mutants-ci mutants-eqy mutants-draw synth port-bits pnr gate-reset gate-test clean
 
 all: lint elab test
 
@@ -94,6 +94,11 @@ mutants-draw:
 # engine, or the modules named in SYNTH_TOPS (for example lg_track).
 synth:
 	bash syn/run_synth.sh $(SYNTH_TOPS)
+
+# Input and output port bits of lg_top and each unit, from the elaborated
+# default build alone, in under a minute
+port-bits:
+	YOSYS=$(YOSYS) bash syn/port_bits.sh $(BUILD)/ports/port_bits.txt
 
 # Every module of syn/pnr_units.txt, then the layout summary
 pnr:

@@ -119,20 +119,50 @@ time_design() {
     echo "timing paths in $report"
 }
 
+# Port bits of a module's own section of the synthesis statistics
+stat_ports() {
+    awk -v module="$2" '
+        /^=== / { section = $2 }
+        section == module && /port bits$/ { print $1; found = 1; exit }
+        END { if (!found) exit 1 }' "$1" || { echo "no port bits of $2 in $1" >&2; return 1; }
+}
+
 # Cells, flip-flops, cell area and macros of each unit's own netlist, from
-# its synthesis statistics
+# its synthesis statistics, and its input and output bits from the port
+# table of the elaborated RTL. lg_top's cells leave out the units, which
+# are black boxes in its run.
 unit_table() {
-    local unit totals cells flops area macros
-    printf '%-12s %9s %9s %12s %7s\n' unit cells flops area_um2 macros
+    local port_table=$1
+    shift
+    local unit stat totals cells flops area macros bits inputs outputs netlist_bits
+    printf '%-12s %9s %9s %12s %7s %9s %9s\n' unit cells flops area_um2 macros in_bits out_bits
     for unit in "$@"; do
-        totals=$(stat_totals "$root/build/pnr/$unit/reports/asap7/$unit/base/synth_stat.txt") || return 1
+        stat="$root/build/pnr/$unit/reports/asap7/$unit/base/synth_stat.txt"
+        totals=$(stat_totals "$stat") || return 1
         read -r cells flops area macros <<<"$totals"
-        printf '%-12s %9d %9d %12.0f %7d\n' "$unit" "$cells" "$flops" "$area" "$macros"
+        [ "$unit" != lg_top ] || cells=$((cells - $(echo $whole_units | wc -w)))
+
+        # A netlist reused through SYNTH_ONLY can be older than the RTL
+        bits=$(awk -v unit="$unit" '$1 == unit { print $2, $3 }' "$port_table")
+        [ -n "$bits" ] || { echo "no port bits of $unit in $port_table" >&2; return 1; }
+        read -r inputs outputs <<<"$bits"
+        netlist_bits=$(stat_ports "$stat" "$unit") || return 1
+        if [ "$netlist_bits" -ne $((inputs + outputs)) ]; then
+            echo "$unit has $netlist_bits port bits in its netlist and $((inputs + outputs)) in the RTL" >&2
+            return 1
+        fi
+
+        printf '%-12s %9d %9d %12.0f %7d %9d %9d\n' "$unit" "$cells" "$flops" "$area" "$macros" "$inputs" "$outputs"
     done
 }
 
 if [ $# -eq 0 ]; then
-    # Whole engine, unit by unit
+    # Whole engine, unit by unit. The port bits come first, so RTL that does
+    # not elaborate stops the run before hours of synthesis.
+    dir="$root/build/pnr/whole"
+    mkdir -p "$dir"
+    LG_ROOT="$root" bash "$root/syn/port_bits.sh" "$dir/port_bits.txt" $whole_units lg_top >/dev/null
+
     jobs="${SYNTH_JOBS:-4}"
     export NUM_CORES="${NUM_CORES:-2}"
     pids=()
@@ -168,8 +198,6 @@ if [ $# -eq 0 ]; then
 
     # OpenROAD's Verilog reader takes no parameter values on an instance,
     # and the units' netlists have none, so the values are dropped
-    dir="$root/build/pnr/whole"
-    mkdir -p "$dir"
     python3 - "$(netlist_of lg_top)" "$dir/lg_top.v" <<'PY'
 import re
 import sys
@@ -185,7 +213,7 @@ PY
     done
     LG_MAX_ENDPOINTS="${LG_MAX_ENDPOINTS:-10000}" \
         time_design lg_top "$dir" "$netlists" "$stats" "$(echo $whole_units | wc -w)"
-    unit_table $whole_units | tee "$dir/units.txt"
+    unit_table "$dir/port_bits.txt" $whole_units lg_top | tee "$dir/units.txt"
 else
     for top in "$@"; do
         synth_one "$top"
