@@ -39,19 +39,7 @@ endif
 # At 40 % the pins of these modules would take about 60 % of the pin slots
 PIN_BOUND = lg_assemble_deliver lg_track_walk
 
-# The job slots' copies of every job descriptor (job_info, 26,176 bits) are
-# ports of these modules. Their die follows from the pin count alone, with
-# pins on two layers each way.
-JOB_INFO_PORTS = lg_queue lg_index lg_output lg_queue_jobs lg_queue_cmpl \
-                 lg_index_frame lg_index_stage lg_output_rec \
-                 lg_assemble_window lg_update_index
-ifneq ($(filter $(UNIT),$(JOB_INFO_PORTS)),)
-export DIE_AREA            = 0 0 360 360
-export CORE_AREA           = 2 2 358 358
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
-export PRE_FLOORPLAN_TCL   = $(LG_ROOT)/syn/floorplan_checks.tcl
-else ifeq ($(UNIT),lg_reconf)
+ifeq ($(UNIT),lg_reconf)
 export CORE_UTILIZATION   ?= 10
 # With buffered ports about 5,000 of its 13,359 cells sat within 5 um of the
 # die edge, and 3,480 violations were left after the first detailed-routing
