@@ -67,12 +67,31 @@ module lg_index_blocks #(
     localparam RAM_ADDR_W = BLK_W + 2;
     localparam BEAT_W = `LG_ADDR_W - 6;
     localparam AGENTS = NUM_ENTRIES + LANES;
-    localparam AGENT_W = 5;
+    localparam AGENT_W = $clog2(AGENTS);
 
-    // Stream-read tag kinds in tag bits 7:6
-    localparam [1:0] TAG_OFF = 2'd0;
-    localparam [1:0] TAG_IDX = 2'd1;
-    localparam [1:0] TAG_WGT = 2'd2;
+    // Stream-read tag fields. The kind sits in the top bits. An offset tag
+    // carries the half of the pair below it and the staging entry at the
+    // bottom, and an index or weight tag carries the block at the bottom.
+    localparam TAG_W = `LG_SR_TAG_W;
+    localparam TAG_KIND_W = 2;
+    localparam TAG_KIND_LSB = TAG_W - TAG_KIND_W;
+    localparam TAG_PART_BIT = TAG_KIND_LSB - 1;
+    localparam TAG_ENTRY_LSB = 0;
+    localparam TAG_ENTRY_W = ENTRY_W;
+    localparam TAG_BLK_LSB = 0;
+    localparam TAG_BLK_W = BLK_W;
+
+    localparam [TAG_KIND_W-1:0] TAG_OFF = 2'd0;
+    localparam [TAG_KIND_W-1:0] TAG_IDX = 2'd1;
+    localparam [TAG_KIND_W-1:0] TAG_WGT = 2'd2;
+
+    // Verilog-2005 has no elaboration error, so a layout that overruns the
+    // tag instantiates a module that does not exist and stops elaboration
+    generate
+        if ((TAG_ENTRY_LSB + TAG_ENTRY_W > TAG_PART_BIT) || (TAG_BLK_LSB + TAG_BLK_W > TAG_KIND_LSB)) begin : g_tag_check
+            lg_index_blocks_tag_overflow u_tag_overflow ();
+        end
+    endgenerate
 
     integer                    b;
 
@@ -112,8 +131,8 @@ module lg_index_blocks #(
         end
     end
 
-    wire [             1:0] rsp_kind = rsp_tag_reg[7:6];
-    wire [       BLK_W-1:0] rsp_blk = rsp_tag_reg[BLK_W-1:0];
+    wire [  TAG_KIND_W-1:0] rsp_kind = rsp_tag_reg[TAG_KIND_LSB+:TAG_KIND_W];
+    wire [       BLK_W-1:0] rsp_blk = rsp_tag_reg[TAG_BLK_LSB+:TAG_BLK_W];
     wire                    rsp_off = rsp_valid_reg && (rsp_kind == TAG_OFF);
     wire                    rsp_idx = rsp_valid_reg && (rsp_kind == TAG_IDX);
     wire                    rsp_wgt = rsp_valid_reg && (rsp_kind == TAG_WGT);
@@ -129,7 +148,7 @@ module lg_index_blocks #(
     wire [      AGENTS-1:0] agent_request = {lane_req_valid, ent_req_valid};
     wire [      AGENTS-1:0] agent_grant;
     /* verilator lint_off UNUSEDSIGNAL */
-    // The top bit only separates lanes from entries, which the grant vector already does
+    // The one-hot grant already names the agent
     wire [     AGENT_W-1:0] agent_index;
     /* verilator lint_on UNUSEDSIGNAL */
     wire                    agent_any;
@@ -163,6 +182,7 @@ module lg_index_blocks #(
     reg                   pick_wgt;
     reg [      BLK_W-1:0] pick_blk;
     reg [`LG_QUEUE_W-1:0] pick_queue;
+    reg [    ENTRY_W-1:0] pick_entry;
     always @(*) begin
         pick_beat  = {BEAT_W{1'b0}};
         pick_len   = 2'd0;
@@ -171,8 +191,10 @@ module lg_index_blocks #(
         pick_wgt   = 1'b0;
         pick_blk   = {BLK_W{1'b0}};
         pick_queue = {`LG_QUEUE_W{1'b0}};
+        pick_entry = {ENTRY_W{1'b0}};
         for (b = 0; b < NUM_ENTRIES; b = b + 1) begin
             if (agent_grant[b]) begin
+                pick_entry = b[ENTRY_W-1:0];
                 pick_beat  = ent_req_beat[b*BEAT_W+:BEAT_W];
                 pick_len   = ent_req_len[b*2+:2];
                 pick_off   = ent_req_off[b];
@@ -193,8 +215,19 @@ module lg_index_blocks #(
         end
     end
 
-    wire [`LG_SR_TAG_W-1:0] pick_tag = pick_off ? {TAG_OFF, pick_part, 1'b0, agent_index[ENTRY_W-1:0]} :
-        {(pick_wgt ? TAG_WGT : TAG_IDX), 1'b0, pick_blk};
+    reg [`LG_SR_TAG_W-1:0] pick_tag;
+    always @(*) begin
+        pick_tag = {`LG_SR_TAG_W{1'b0}};
+        if (pick_off) begin
+            pick_tag[TAG_KIND_LSB+:TAG_KIND_W]   = TAG_OFF;
+            pick_tag[TAG_PART_BIT]               = pick_part;
+            pick_tag[TAG_ENTRY_LSB+:TAG_ENTRY_W] = pick_entry;
+        end else begin
+            pick_tag[TAG_KIND_LSB+:TAG_KIND_W] = pick_wgt ? TAG_WGT : TAG_IDX;
+            pick_tag[TAG_BLK_LSB+:TAG_BLK_W]   = pick_blk;
+        end
+    end
+
     wire pick_iblk = req_take && !pick_off && !pick_wgt;
     wire pick_wblk = req_take && !pick_off && pick_wgt;
 
@@ -325,8 +358,8 @@ module lg_index_blocks #(
     assign wblk_eresp = wresp_reg;
 
     assign off_valid  = rsp_off;
-    assign off_entry  = rsp_tag_reg[ENTRY_W-1:0];
-    assign off_part   = rsp_tag_reg[5];
+    assign off_entry  = rsp_tag_reg[TAG_ENTRY_LSB+:TAG_ENTRY_W];
+    assign off_part   = rsp_tag_reg[TAG_PART_BIT];
     assign off_data   = rsp_data_reg;
     assign off_resp   = rsp_resp_reg;
 

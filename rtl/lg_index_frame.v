@@ -11,56 +11,66 @@ module lg_index_frame #(
     parameter LANE_W    = `LG_LANE_W,
     parameter ENTRY_W   = 4
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         abort_valid,
-    input  wire [   `LG_NUM_QUEUES-1:0] abort_mask,
-    input  wire [   `LG_NUM_QUEUES-1:0] q_frame_en,
-    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire [        NUM_LANES-1:0] free_lanes,
-    input  wire [        NUM_LANES-1:0] lane_bank,
-    input  wire                         frame_avail,
-    input  wire [          ENTRY_W-1:0] frame_entry,
-    input  wire [            JOB_W-1:0] frame_job,
-    input  wire                         sel_dead,
-    input  wire [        `LG_BAG_W-1:0] sel_bag,
-    output wire                         frame_go,
-    output wire [           LANE_W-1:0] frame_lane,
-    output wire [          ENTRY_W-1:0] frame_sel,
-    output wire [            JOB_W-1:0] frame_job_sel,
-    output wire [      `LG_QUEUE_W-1:0] frame_queue,
-    output wire [      `LG_TABLE_W-1:0] frame_table,
-    output wire                         frame_gen_slot,
-    output wire [                 63:0] frame_pad,
-    output wire [       `LG_ROWS_W-1:0] frame_rows,
-    output wire [                  1:0] frame_oob,
-    output wire                         frame_wsum,
-    output wire                         frame_idx64,
-    output wire [                  5:0] frame_base_low,
-    output wire [                  5:0] frame_stride_low,
-    output wire [                 12:0] frame_row_bytes,
-    output wire                         frm_valid,
-    output wire [           LANE_W-1:0] frm_lane,
-    output wire [            JOB_W-1:0] frm_job,
-    output wire [        `LG_BAG_W-1:0] frm_bag,
-    output wire                         frm_bank
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      abort_valid,
+    input  wire [`LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [`LG_NUM_QUEUES-1:0] q_frame_en,
+    input  wire                      jctx_valid,
+    input  wire [         JOB_W-1:0] jctx_job,
+    input  wire [               5:0] jctx_base_low,
+    input  wire [               5:0] jctx_stride_low,
+    input  wire [     `LG_DIM_W-1:0] jctx_dim,
+    input  wire [     `LG_FMT_W-1:0] jctx_fmt,
+    input  wire                      jctx_idx64,
+    input  wire [               1:0] jctx_pool,
+    input  wire [   `LG_TABLE_W-1:0] jctx_table,
+    input  wire                      jctx_gen_slot,
+    input  wire [              63:0] jctx_pad,
+    input  wire [    `LG_ROWS_W-1:0] jctx_rows,
+    input  wire [               1:0] jctx_oob,
+    input  wire [      NUM_JOBS-1:0] job_valid,
+    input  wire [     NUM_LANES-1:0] free_lanes,
+    input  wire [     NUM_LANES-1:0] lane_bank,
+    input  wire                      frame_avail,
+    input  wire [       ENTRY_W-1:0] frame_entry,
+    input  wire [         JOB_W-1:0] frame_job,
+    input  wire                      sel_dead,
+    input  wire [     `LG_BAG_W-1:0] sel_bag,
+    output wire                      frame_go,
+    output wire [        LANE_W-1:0] frame_lane,
+    output wire [       ENTRY_W-1:0] frame_sel,
+    output wire [         JOB_W-1:0] frame_job_sel,
+    output wire [   `LG_QUEUE_W-1:0] frame_queue,
+    output wire [   `LG_TABLE_W-1:0] frame_table,
+    output wire                      frame_gen_slot,
+    output wire [              63:0] frame_pad,
+    output wire [    `LG_ROWS_W-1:0] frame_rows,
+    output wire [               1:0] frame_oob,
+    output wire                      frame_wsum,
+    output wire                      frame_idx64,
+    output wire [               5:0] frame_base_low,
+    output wire [               5:0] frame_stride_low,
+    output wire [              12:0] frame_row_bytes,
+    output wire                      frm_valid,
+    output wire [        LANE_W-1:0] frm_lane,
+    output wire [         JOB_W-1:0] frm_job,
+    output wire [     `LG_BAG_W-1:0] frm_bag,
+    output wire                      frm_bank
 );
 
     localparam LANES = NUM_LANES;
-    localparam JI_W = `LG_JI_W;
 
-    integer b;
-    integer l;
-    genvar g;
+    integer               l;
 
     // Framing, first cycle: choose a free lane and the oldest staged bag
-    reg               f1_valid_reg;
-    reg [ LANE_W-1:0] f1_lane_reg;
-    reg [ENTRY_W-1:0] f1_entry_reg;
-    reg [  JOB_W-1:0] f1_job_reg;
+    reg                   f1_valid_reg;
+    reg     [ LANE_W-1:0] f1_lane_reg;
+    reg     [ENTRY_W-1:0] f1_entry_reg;
+    reg     [  JOB_W-1:0] f1_job_reg;
 
-    reg               free_lane_any;
-    reg [ LANE_W-1:0] free_lane;
+    reg                   free_lane_any;
+    reg     [ LANE_W-1:0] free_lane;
     always @(*) begin
         free_lane_any = 1'b0;
         free_lane     = {LANE_W{1'b0}};
@@ -96,38 +106,39 @@ module lg_index_frame #(
 
     assign frame_go = f1_valid_reg && !f1_cancel;
 
-    // Bag fields of the job. The fields are gathered per job slot first and
-    // selected with an AND-OR multiplexer, because an indexed part-select of
-    // job_info synthesizes as a shifter across every record.
+    // Bag fields of the job, read only for a bag that is framed
     localparam FRAME_W = 6 + `LG_DIM_W + `LG_FMT_W + 1 + 2 + `LG_TABLE_W + 1 + 64 + `LG_ROWS_W + 2 + 6;
 
-    wire [NUM_JOBS*FRAME_W-1:0] frame_fields;
-    reg  [         FRAME_W-1:0] f1_fields;
+    wire [FRAME_W-1:0] f1_fields;
 
-    generate
-        for (g = 0; g < NUM_JOBS; g = g + 1) begin : g_frame_fields
-            assign frame_fields[g*FRAME_W+:FRAME_W] = {
-                job_info[g*JI_W+`LG_JI_TBL_BASE+:6],
-                job_info[g*JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W],
-                job_info[g*JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W],
-                job_info[g*JI_W+`LG_JI_IDX64],
-                job_info[g*JI_W+`LG_JI_POOL+:2],
-                job_info[g*JI_W+`LG_JI_TABLE+:`LG_TABLE_W],
-                job_info[g*JI_W+`LG_JI_GEN_SLOT],
-                job_info[g*JI_W+`LG_JI_PAD+:64],
-                job_info[g*JI_W+`LG_JI_TBL_ROWS+:`LG_ROWS_W],
-                job_info[g*JI_W+`LG_JI_OOB+:2],
-                job_info[g*JI_W+`LG_JI_TBL_STRIDE+:6]
-            };
-        end
-    endgenerate
-
-    always @(*) begin
-        f1_fields = {FRAME_W{1'b0}};
-        for (b = 0; b < NUM_JOBS; b = b + 1) begin
-            f1_fields = f1_fields | (frame_fields[b*FRAME_W+:FRAME_W] & {FRAME_W{f1_job_reg == b[JOB_W-1:0]}});
-        end
-    end
+    lg_job_ctx #(
+        .WIDTH   (FRAME_W),
+        .READS   (1),
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_frame_ctx (
+        .clk(clk),
+        .rst_n(rst_n),
+        .job_valid(job_valid),
+        .wr_valid(jctx_valid),
+        .wr_job(jctx_job),
+        .wr_data({
+            jctx_base_low,
+            jctx_dim,
+            jctx_fmt,
+            jctx_idx64,
+            jctx_pool,
+            jctx_table,
+            jctx_gen_slot,
+            jctx_pad,
+            jctx_rows,
+            jctx_oob,
+            jctx_stride_low
+        }),
+        .rd_valid(rst_n && frame_go),
+        .rd_job(f1_job_reg),
+        .rd_data(f1_fields)
+    );
 
     wire [            5:0] f1_base_low;
     wire [  `LG_DIM_W-1:0] f1_dim;

@@ -19,7 +19,15 @@ module lg_index_stage #(
     input  wire [            `LG_NUM_QUEUES-1:0] abort_mask,
     input  wire                                  unstage_valid,
     input  wire [               `LG_QUEUE_W-1:0] unstage_queue,
-    input  wire [         NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                                  jctx_valid,
+    input  wire [                     JOB_W-1:0] jctx_job,
+    input  wire [                `LG_ADDR_W-1:0] jctx_off_base,
+    input  wire [                `LG_ADDR_W-1:0] jctx_idx_base,
+    input  wire [                `LG_ADDR_W-1:0] jctx_wgt_base,
+    input  wire [                          31:0] jctx_num_idx,
+    input  wire                                  jctx_idx64,
+    input  wire [                           1:0] jctx_pool,
+    input  wire [                  NUM_JOBS-1:0] job_valid,
     input  wire [            `LG_NUM_QUEUES-1:0] q_frame_en,
     output wire [            `LG_NUM_QUEUES-1:0] stage_q_busy,
     input  wire                                  bag_valid,
@@ -69,8 +77,7 @@ module lg_index_stage #(
 );
 
     localparam BEAT_W = `LG_ADDR_W - 6;
-    localparam JI_W = `LG_JI_W;
-    localparam [ENTRY_W:0] QUEUE_CAP = `LG_STAGE_PER_QUEUE;
+    localparam [31:0] QUEUE_CAP = `LG_STAGE_PER_QUEUE;
 
     localparam [2:0] ES_ADDRESS = 3'd0;
     localparam [2:0] ES_OFFSETS = 3'd1;
@@ -157,7 +164,7 @@ module lg_index_stage #(
             queue_full_reg <= {`LG_NUM_QUEUES{1'b0}};
         end else begin
             for (j = 0; j < `LG_NUM_QUEUES; j = j + 1) begin
-                queue_full_reg[j] <= (held_count[j] >= QUEUE_CAP);
+                queue_full_reg[j] <= ({{(31 - ENTRY_W) {1'b0}}, held_count[j]} >= QUEUE_CAP);
             end
         end
     end
@@ -186,38 +193,34 @@ module lg_index_stage #(
         end
     end
 
-    // Job fields per slot, selected with AND-OR multiplexers because an
-    // indexed part-select of job_info synthesizes as a shifter across every
-    // record
+    // Job contexts. The grant read takes the offsets array and the index
+    // width one cycle after the grant, and the preparation read takes the
+    // index and weight arrays and the index count.
     localparam GRANT_W = `LG_ADDR_W + 1 + 2;
     localparam PREP_W = 2 * `LG_ADDR_W + 32;
 
-    wire [NUM_JOBS*GRANT_W-1:0] grant_fields;
-    wire [ NUM_JOBS*PREP_W-1:0] prep_fields;
+    wire [GRANT_W-1:0] grant_select;
+    wire [ PREP_W-1:0] prep_select;
+    // The context checker samples the first edge before reset has cleared
+    // the valid flags, so every read valid is also qualified by rst_n
+    wire               grant_read = rst_n && address_valid_reg && !dead_reg[address_entry_reg];
 
-    generate
-        for (g = 0; g < NUM_JOBS; g = g + 1) begin : g_job_fields
-            assign grant_fields[g*GRANT_W+:GRANT_W] = {
-                job_info[g*JI_W+`LG_JI_OFF_BASE+:`LG_ADDR_W],
-                job_info[g*JI_W+`LG_JI_IDX64],
-                job_info[g*JI_W+`LG_JI_POOL+:2]
-            };
-            assign prep_fields[g*PREP_W+:PREP_W] = {
-                job_info[g*JI_W+`LG_JI_IDX_BASE+:`LG_ADDR_W],
-                job_info[g*JI_W+`LG_JI_WGT_BASE+:`LG_ADDR_W],
-                job_info[g*JI_W+`LG_JI_NUM_IDX+:32]
-            };
-        end
-    endgenerate
-
-    reg [GRANT_W-1:0] grant_select;
-    always @(*) begin
-        grant_select = {GRANT_W{1'b0}};
-        for (j = 0; j < NUM_JOBS; j = j + 1) begin
-            grant_select = grant_select |
-                (grant_fields[j*GRANT_W+:GRANT_W] & {GRANT_W{address_job_reg == j[JOB_W-1:0]}});
-        end
-    end
+    lg_job_ctx #(
+        .WIDTH   (GRANT_W),
+        .READS   (1),
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_grant_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  ({jctx_off_base, jctx_idx64, jctx_pool}),
+        .rd_valid (grant_read),
+        .rd_job   (address_job_reg),
+        .rd_data  (grant_select)
+    );
 
     wire [`LG_ADDR_W-1:0] grant_off_base;
     wire                  grant_idx64;
@@ -313,15 +316,26 @@ module lg_index_stage #(
         end
     end
 
-    wire [ JOB_W-1:0] prep_job = job_reg[prep_pick];
+    wire [JOB_W-1:0] prep_job = job_reg[prep_pick];
 
-    reg  [PREP_W-1:0] prep_select;
-    always @(*) begin
-        prep_select = {PREP_W{1'b0}};
-        for (j = 0; j < NUM_JOBS; j = j + 1) begin
-            prep_select = prep_select | (prep_fields[j*PREP_W+:PREP_W] & {PREP_W{prep_job == j[JOB_W-1:0]}});
-        end
-    end
+    wire             prep_read = rst_n && prep_pick_valid;
+
+    lg_job_ctx #(
+        .WIDTH   (PREP_W),
+        .READS   (1),
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_prep_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  ({jctx_idx_base, jctx_wgt_base, jctx_num_idx}),
+        .rd_valid (prep_read),
+        .rd_job   (prep_job),
+        .rd_data  (prep_select)
+    );
 
     // Preparation stage 1
     reg                  p1_valid_reg;

@@ -1,11 +1,14 @@
 `include "lg_defines.vh"
 
 // Abort progress of lg_index at a small size. Jobs 0 to 3 (queues 0 and 1)
-// send bags into two staging entries and two lanes, and queue 0 is aborted
-// once at a free time. Under the memory, sink and output fairness below,
-// ABORT_BOUND cycles after the abort no staging entry or bag lane holds work
-// of queue 0.
+// are admitted at free times and send bags into two staging entries and two
+// lanes, and queue 0 is aborted once at a free time. Under the memory, sink
+// and output fairness below, ABORT_BOUND cycles after the abort no staging
+// entry or bag lane holds work of queue 0, and no job context is read at a
+// slot that holds no job, including a slot of queue 0 retired after its
+// abort and admitted again.
 module lg_index_abort_formal #(
+    parameter ENTRY_W      = 4,
     parameter MEMORY_BOUND = 2,
     parameter SINK_BOUND   = 2,
     parameter FREE_BOUND   = 2,
@@ -15,6 +18,16 @@ module lg_index_abort_formal #(
     input wire                     clk,
     input wire                     rst_n,
     input wire                     abort,
+    input wire                     admit,
+    input wire [              1:0] admit_job,
+    input wire [              3:0] admit_off_word,
+    input wire [              5:0] admit_idx_word,
+    input wire [              5:0] admit_wgt_word,
+    input wire                     admit_idx64,
+    input wire [              1:0] admit_pool,
+    input wire [              1:0] admit_oob,
+    input wire                     retire,
+    input wire                     retire_low,
     input wire                     bag_valid,
     input wire [              1:0] bag_job,
     input wire                     bag_low,
@@ -38,45 +51,39 @@ module lg_index_abort_formal #(
     integer l;
     genvar g;
 
-    // Job fields of each queue. These registers have no reset and only hold
-    // their value, so the solver picks them once. The offset base lets a
-    // bag's pair straddle a beat, and the index and weight bases let a bag
-    // cross a 256-byte block. Tables have 4 rows, so free indices are often
-    // out of bounds.
-    reg [3:0] job_off_word[0:1];
-    reg [5:0] job_idx_word[0:1];
-    reg [5:0] job_wgt_word[0:1];
-    reg [1:0] job_idx64;
-    reg [1:0] job_pool    [0:1];
-    reg [1:0] job_oob     [0:1];
-
-    always @(posedge clk) begin
-        for (j = 0; j < 2; j = j + 1) begin
-            job_off_word[j] <= job_off_word[j];
-            job_idx_word[j] <= job_idx_word[j];
-            job_wgt_word[j] <= job_wgt_word[j];
-            job_pool[j]     <= job_pool[j];
-            job_oob[j]      <= job_oob[j];
-        end
-        job_idx64 <= job_idx64;
-    end
-
-    reg [JOBS*`LG_JI_W-1:0] job_info;
+    // Admission and retirement. A job's fields are free when it is
+    // admitted. Queue 0's jobs may end once lg_index no longer holds the
+    // queue after its abort, as lg_queue waits at least that long before
+    // the ABORTED records, and a slot may then take a new job. The offset
+    // base lets a bag's pair straddle a beat, and the index and weight
+    // bases let a bag cross a 256-byte block. Tables have 4 rows, so free
+    // indices are often out of bounds.
+    reg  [    JOBS-1:0] job_valid;
+    wire                jctx_valid = rst_n && admit && !job_valid[admit_job];
+    wire                retire_now;
+    wire [         1:0] retire_job = {1'b0, retire_low};
+    reg  [`LG_XI_W-1:0] jctx_info;
 
     always @(*) begin
-        job_info = {(JOBS * `LG_JI_W) {1'b0}};
-        for (j = 0; j < JOBS; j = j + 1) begin
-            job_info[j*`LG_JI_W+`LG_JI_VALID] = 1'b1;
-            job_info[j*`LG_JI_W+`LG_JI_IDX64] = job_idx64[j/2];
-            job_info[j*`LG_JI_W+`LG_JI_POOL+:2] = job_pool[j/2];
-            job_info[j*`LG_JI_W+`LG_JI_OOB+:2] = job_oob[j/2];
-            job_info[j*`LG_JI_W+`LG_JI_PAD+:64] = {64{1'b1}};
-            job_info[j*`LG_JI_W+`LG_JI_NUM_IDX+:32] = 32'd16;
-            job_info[j*`LG_JI_W+`LG_JI_OFF_BASE+:`LG_ADDR_W] = {58'd1, job_off_word[j/2], 2'b00};
-            job_info[j*`LG_JI_W+`LG_JI_IDX_BASE+:`LG_ADDR_W] = {54'd2, job_idx_word[j/2], 4'b0000};
-            job_info[j*`LG_JI_W+`LG_JI_WGT_BASE+:`LG_ADDR_W] = {54'd3, job_wgt_word[j/2], 4'b0000};
-            job_info[j*`LG_JI_W+`LG_JI_TBL_ROWS+:`LG_ROWS_W] = 33'd4;
-            job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = 11'd64;
+        jctx_info                              = {`LG_XI_W{1'b0}};
+        jctx_info[`LG_XI_IDX_BASE+:`LG_ADDR_W] = {54'd2, admit_idx_word, 4'b0000};
+        jctx_info[`LG_XI_OFF_BASE+:`LG_ADDR_W] = {58'd1, admit_off_word, 2'b00};
+        jctx_info[`LG_XI_WGT_BASE+:`LG_ADDR_W] = {54'd3, admit_wgt_word, 4'b0000};
+        jctx_info[`LG_XI_PAD+:64]              = {64{1'b1}};
+        jctx_info[`LG_XI_NUM_IDX+:32]          = 32'd16;
+        jctx_info[`LG_XI_TBL_ROWS+:`LG_ROWS_W] = 33'd4;
+        jctx_info[`LG_XI_TBL_DIM+:`LG_DIM_W]   = 11'd64;
+        jctx_info[`LG_XI_IDX64]                = admit_idx64;
+        jctx_info[`LG_XI_POOL+:2]              = admit_pool;
+        jctx_info[`LG_XI_OOB+:2]               = admit_oob;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            job_valid <= {JOBS{1'b0}};
+        end else begin
+            if (jctx_valid) job_valid[admit_job] <= 1'b1;
+            if (retire_now) job_valid[retire_job] <= 1'b0;
         end
     end
 
@@ -116,7 +123,7 @@ module lg_index_abort_formal #(
         .NUM_JOBS   (JOBS),
         .JOB_W      (2),
         .NUM_ENTRIES(ENTRIES),
-        .ENTRY_W    (4),
+        .ENTRY_W    (ENTRY_W),
         .NUM_LANES  (LANES),
         .LANE_W     (1),
         .NUM_BLOCKS (BLOCKS),
@@ -127,7 +134,10 @@ module lg_index_abort_formal #(
         .abort_valid    (abort_now),
         .abort_mask     (abort_mask),
         .index_q_busy   (index_q_busy),
-        .job_info       (job_info),
+        .jctx_valid     (jctx_valid),
+        .jctx_job       (admit_job),
+        .jctx_info      (jctx_info),
+        .job_valid      (job_valid),
         .bag_valid      (bag_valid),
         .bag_ready      (bag_ready),
         .bag_job        (bag_job),
@@ -277,13 +287,15 @@ module lg_index_abort_formal #(
     endgenerate
 
     // What lg_queue, the stream reader, the tracker and lg_output promise.
-    // Queue 0 is granted nothing after the cycle of its abort. The reader
+    // Only admitted jobs are granted bags, and queue 0 is granted nothing
+    // after the cycle of its abort. The reader
     // takes a request within MEMORY_BOUND cycles while it has room and sends
     // each beat within MEMORY_BOUND cycles. The tracker takes a lookup within
     // SINK_BOUND cycles, and lg_output frees a lane within FREE_BOUND cycles
     // of its bag ending or stopping.
     always @(*) begin
         if (reset_seen) begin
+            if (bag_valid) assume (job_valid[bag_job]);
             if (bag_valid && aborted) assume (bag_job[1] == 1'b1);
             if (ready_wait >= MEMORY_BOUND - 1 && si_req_valid && !fifo_full) assume (mem_ready);
             if (beat_wait >= MEMORY_BOUND - 1 && !fifo_empty) assume (mem_valid);
@@ -295,6 +307,15 @@ module lg_index_abort_formal #(
     always @(posedge clk) begin
         if (!rst_n) aborted <= 1'b0;
         else if (abort_now) aborted <= 1'b1;
+    end
+
+    assign retire_now = rst_n && retire && aborted && !index_q_busy[0] && job_valid[retire_job];
+
+    reg [1:0] retired;
+
+    always @(posedge clk) begin
+        if (!rst_n) retired <= 2'b00;
+        else if (retire_now) retired[retire_low] <= 1'b1;
     end
 
     // Cycles since the abort
@@ -358,6 +379,15 @@ module lg_index_abort_formal #(
         end
     end
 
+    // Context reads at admitted slots only
+    always @(*) begin
+        if (reset_seen) begin
+            if (u_dut.u_stage.u_grant_ctx.rd_valid) assert (job_valid[u_dut.u_stage.u_grant_ctx.rd_job]);
+            if (u_dut.u_stage.u_prep_ctx.rd_valid) assert (job_valid[u_dut.u_stage.u_prep_ctx.rd_job]);
+            if (u_dut.u_frame.u_frame_ctx.rd_valid) assert (job_valid[u_dut.u_frame.u_frame_ctx.rd_job]);
+        end
+    end
+
     // Reachability
     wire read_pending = |(~u_dut.u_blocks.iempty_reg & ~u_dut.u_blocks.ifull_reg);
 
@@ -366,6 +396,7 @@ module lg_index_abort_formal #(
             cover (abort_now && u_dut.lane_q_mask[0] && read_pending);
             cover (abort_now && u_dut.u_stage.valid_reg != 0 && u_dut.lane_busy != 0);
             cover (aborted && since == 8'd4 && index_q_busy[0]);
+            cover (jctx_valid && !admit_job[1] && retired[admit_job[0]] && u_dut.lane_busy != 0);
         end
     end
 

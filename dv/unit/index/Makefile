@@ -7,6 +7,7 @@ SIM   := $(OBJ)/Vtb_index
 
 RTL := $(ROOT)/rtl/common/lg_rr_arb.v \
        $(ROOT)/rtl/common/lg_ram_1r1w.v \
+       $(ROOT)/rtl/common/lg_job_ctx.v \
        $(ROOT)/rtl/lg_index_stage.v \
        $(ROOT)/rtl/lg_index_lane.v \
        $(ROOT)/rtl/lg_index_issue.v \
@@ -15,12 +16,13 @@ RTL := $(ROOT)/rtl/common/lg_rr_arb.v \
        $(ROOT)/rtl/lg_index.v
 
 TB := tb_index.sv tb_index_tests.svh lg_index_checker.sv
-CHECKERS := $(ROOT)/dv/checkers/lg_abort_hold.sv $(ROOT)/dv/checkers/lg_index_abort_sva.sv
+CHECKERS := $(ROOT)/dv/checkers/lg_abort_hold.sv $(ROOT)/dv/checkers/lg_index_abort_sva.sv \
+            $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv
 
 TESTS := basic edge_bags long_bags idx_width oob_clamp oob_skip oob_error oob_error_lane \
          read_errors malformed span staging_one staging_many pause_share pause_give_back \
          window_limit rate lane_stop lane_stop_slow queue_order abort abort_busy abort_streaming \
-         abort_together abort_bank reset
+         abort_together abort_bank reset slot_reuse
 RANDOM_SEEDS := 1 2 3 4 5 6 7 8
 
 include ../verilator.mk
@@ -37,7 +39,7 @@ $(SIM): $(RTL) $(TB) $(CHECKERS) lint_waivers.vlt
 		|| (tail -40 $(BUILD)/build.log; exit 1)
 
 lint:
-	verilator --lint-only -Wall -I$(ROOT)/rtl --top-module lg_index $(RTL)
+	verilator --lint-only -Wall $(ROOT)/syn/lint_waivers.vlt -I$(ROOT)/rtl --top-module lg_index $(RTL)
 	slang -q -I$(ROOT)/rtl --top lg_index $(RTL)
 
 test: build

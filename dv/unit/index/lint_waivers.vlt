@@ -9,5 +9,6 @@ lint_off -rule BLKSEQ -file "*tb_index.sv"
 // arrays of 8 lanes or 32 job slots, so only their low bits are read
 lint_off -rule UNUSEDSIGNAL -file "*tb_index*" -match "Bits of *"
 
-// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
-lint_off -rule WIDTHCONCAT -file "*tb_index.sv" -match "*26176*"
+// The context checker takes the context's WIDTH with its other parameters
+// so that one bind fits every instance, and has no use for it
+lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"

@@ -4,7 +4,6 @@
 module tb_index;
 
     localparam int LANES = `LG_NUM_LANES;
-    localparam int JI_W = `LG_JI_W;
     localparam int NUM_JOBS = `LG_NUM_JOBS;
 
     localparam int BAG_GRANTED = 1;
@@ -25,7 +24,10 @@ module tb_index;
     logic                             abort_valid;
     logic [       `LG_NUM_QUEUES-1:0] abort_mask;
     logic [       `LG_NUM_QUEUES-1:0] index_q_busy;
-    logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
+    logic                             jctx_valid;
+    logic [            `LG_JOB_W-1:0] jctx_job;
+    logic [             `LG_XI_W-1:0] jctx_info;
+    logic [         `LG_NUM_JOBS-1:0] job_valid;
     logic                             bag_valid;
     logic                             bag_ready;
     logic [            `LG_JOB_W-1:0] bag_job;
@@ -79,6 +81,10 @@ module tb_index;
     initial begin
         abort_valid = 1'b0;
         abort_mask = '0;
+        jctx_valid = 1'b0;
+        jctx_job = '0;
+        jctx_info = '0;
+        job_valid = '0;
         bag_valid = 1'b0;
         bag_job = '0;
         bag_num = '0;
@@ -105,7 +111,10 @@ module tb_index;
         .abort_valid    (abort_valid),
         .abort_mask     (abort_mask),
         .index_q_busy   (index_q_busy),
-        .job_info       (job_info),
+        .jctx_valid     (jctx_valid),
+        .jctx_job       (jctx_job),
+        .jctx_info      (jctx_info),
+        .job_valid      (job_valid),
         .bag_valid      (bag_valid),
         .bag_ready      (bag_ready),
         .bag_job        (bag_job),
@@ -258,27 +267,59 @@ module tb_index;
 
     job_t jobs[NUM_JOBS];
 
+    // Job slots as lg_queue keeps them. An admission writes the slot's
+    // context on the clock edge at which its valid bit rises, and a
+    // completion or the end of an abort clears the valid bit.
+    logic [`LG_XI_W-1:0] admit_info[$];
+    int                  admit_job [$];
+    int                  retire_job_q[$];
+
+    always @(posedge clk) begin
+        jctx_valid <= 1'b0;
+        if (jctx_valid) begin
+            job_valid[jctx_job] <= 1'b1;
+        end
+        if (retire_job_q.size() != 0) begin
+            automatic int j = retire_job_q.pop_front();
+            job_valid[j] <= 1'b0;
+        end
+        if (admit_job.size() != 0) begin
+            jctx_valid <= 1'b1;
+            jctx_job   <= `LG_JOB_W'(admit_job.pop_front());
+            jctx_info  <= admit_info.pop_front();
+        end
+    end
+
+    task automatic retire_job(int j);
+        retire_job_q.push_back(j);
+        wait (!job_valid[j]);
+    endtask
+
+    // A slot that still holds a job is retired first
     task automatic apply_job(int j);
-        int   o = j * JI_W;
-        job_t spec = jobs[j];
-        job_info[o+`LG_JI_VALID]              = 1'b1;
-        job_info[o+`LG_JI_OP]                 = `LG_OP_GATHER;
-        job_info[o+`LG_JI_TABLE+:`LG_TABLE_W] = spec.table_id[`LG_TABLE_W-1:0];
-        job_info[o+`LG_JI_GEN_SLOT]           = spec.gen;
-        job_info[o+`LG_JI_IDX64]              = spec.idx64;
-        job_info[o+`LG_JI_POOL+:2]            = spec.pool;
-        job_info[o+`LG_JI_OOB+:2]             = spec.oob;
-        job_info[o+`LG_JI_PAD+:64]            = spec.pad;
-        job_info[o+`LG_JI_BAGS+:32]           = spec.bags[31:0];
-        job_info[o+`LG_JI_NUM_IDX+:32]        = spec.num_idx[31:0];
-        job_info[o+`LG_JI_IDX_BASE+:64]       = spec.idx_base;
-        job_info[o+`LG_JI_OFF_BASE+:64]       = spec.off_base;
-        job_info[o+`LG_JI_WGT_BASE+:64]       = spec.wgt_base;
-        job_info[o+`LG_JI_TBL_BASE+:64]       = spec.tbl_base;
-        job_info[o+`LG_JI_TBL_ROWS+:33]       = spec.rows[32:0];
-        job_info[o+`LG_JI_TBL_DIM+:11]        = spec.dim[10:0];
-        job_info[o+`LG_JI_TBL_FMT+:3]         = spec.fmt[2:0];
-        job_info[o+`LG_JI_TBL_STRIDE+:32]     = spec.stride[31:0];
+        job_t                spec = jobs[j];
+        logic [`LG_XI_W-1:0] info = '0;
+        info[`LG_XI_IDX_BASE+:64]       = spec.idx_base;
+        info[`LG_XI_OFF_BASE+:64]       = spec.off_base;
+        info[`LG_XI_WGT_BASE+:64]       = spec.wgt_base;
+        info[`LG_XI_PAD+:64]            = spec.pad;
+        info[`LG_XI_NUM_IDX+:32]        = spec.num_idx[31:0];
+        info[`LG_XI_TBL_ROWS+:33]       = spec.rows[32:0];
+        info[`LG_XI_TBL_DIM+:11]        = spec.dim[10:0];
+        info[`LG_XI_TBL_FMT+:3]         = spec.fmt[2:0];
+        info[`LG_XI_BASE_LO+:6]         = spec.tbl_base[5:0];
+        info[`LG_XI_STRIDE_LO+:6]       = spec.stride[5:0];
+        info[`LG_XI_TABLE+:`LG_TABLE_W] = spec.table_id[`LG_TABLE_W-1:0];
+        info[`LG_XI_GEN_SLOT]           = spec.gen;
+        info[`LG_XI_IDX64]              = spec.idx64;
+        info[`LG_XI_POOL+:2]            = spec.pool;
+        info[`LG_XI_OOB+:2]             = spec.oob;
+        if (job_valid[j]) begin
+            retire_job(j);
+        end
+        admit_info.push_back(info);
+        admit_job.push_back(j);
+        wait (job_valid[j]);
     endtask
 
     // Every array of job slot j lies in the 4 GB window (j + 1) << 32
@@ -1003,6 +1044,8 @@ module tb_index;
     end
 
     // Test helpers
+    // Job slots are left as they are, so that a test can have a bag on offer
+    // in the first cycle after reset
     task automatic do_reset(int cycles);
         rst_n <= 1'b0;
         repeat (cycles) @(posedge clk);

@@ -558,6 +558,8 @@ task automatic test_abort();
     if (count_state(BAG_ENDED) != 60) begin
         fail($sformatf("%0d of queue 5's 60 bags ended", count_state(BAG_ENDED)));
     end
+    retire_job(6);
+    retire_job(10);
 
     // Every block came back to the pool
     lat_min = 4;
@@ -768,12 +770,14 @@ task automatic test_reset();
     grant_bags(0, 0, 60);
     repeat (2500) @(posedge clk);
     grant_q.delete();
+    // Bags are written off only once the reset is in, because a grant or a
+    // frame message of the edge that starts it is still seen by the models
+    do_reset(3);
     foreach (bag_state[key]) begin
         if (bag_state[key] == BAG_GRANTED || bag_state[key] == BAG_FRAMED) begin
             bag_state[key] = BAG_DROPPED;
         end
     end
-    do_reset(3);
     wait_settled(1000);
     bag_state.delete();
     simple_job(2, 1'b1, `LG_POOL_SUM, `LG_OOB_SKIP, 20, 0, 60, 100000);
@@ -807,11 +811,82 @@ task automatic test_queue_order();
     end
 endtask
 
+// Forgets the bags of a retired job, so that its slot can take new ones
+function automatic void forget_job(int j);
+    longint unsigned keys[$];
+    foreach (bag_state[key]) begin
+        if (int'(key >> 40) == j) begin
+            keys.push_back(key);
+        end
+    end
+    foreach (keys[i]) begin
+        bag_state.delete(keys[i]);
+        grant_cycle.delete(keys[i]);
+    end
+endfunction
+
+// Slot 6 takes a new job the cycle after its old job's last bag ends, while
+// queue 4 keeps the lanes and the staging pool busy. Old and new jobs differ
+// in every field lg_index reads, and their indices are chosen so that rows,
+// pads and bounds come out differently under the other job's fields.
+task automatic test_slot_reuse();
+    longint total = 0;
+    simple_job(9, 1'b0, `LG_POOL_SUM, `LG_OOB_SKIP, 120, 10, 60, 100000);
+    grant_bags(9, 0, 120);
+    for (int round = 0; round < 6; round++) begin
+        int     lens  [$];
+        longint vals  [$];
+        bit     second = round[0];
+        int     nbags = $urandom_range(6, 16);
+        if (round != 0) begin
+            while (count_job_state(6, BAG_ENDED) != int'(jobs[6].bags)) begin
+                @(posedge clk);
+            end
+            retire_job(6);
+            forget_job(6);
+        end
+        if (second) begin
+            new_job(6, 1'b1, `LG_POOL_WSUM, `LG_OOB_CLAMP, 64'd7, 200000);
+            jobs[6].fmt = int'(`LG_FMT_INT8);
+        end else begin
+            new_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 64'hFFFF_FFFF_FFFF_FFFF, 1000);
+            jobs[6].fmt = int'(`LG_FMT_FP32);
+        end
+        jobs[6].table_id = 20 + round;
+        jobs[6].gen      = second;
+        for (int b = 0; b < nbags; b++) begin
+            lens.push_back($urandom_range(0, 30));
+            for (int i = 0; i < lens[b]; i++) begin
+                case ($urandom_range(0, 39))
+                    0: vals.push_back(-1);
+                    1: vals.push_back(7);
+                    2: vals.push_back(longint'($urandom_range(1000, 199999)));
+                    default: vals.push_back(longint'($urandom_range(0, 999)));
+                endcase
+            end
+        end
+        build_bags(6, lens, vals);
+        grant_bags(6, 0, longint'(nbags));
+        total += longint'(nbags);
+    end
+    wait_settled(400000);
+    if (count_job_state(6, BAG_ENDED) != int'(jobs[6].bags)) begin
+        fail($sformatf("%0d of the last job's %0d bags ended", count_job_state(6, BAG_ENDED), jobs[6].bags));
+    end
+    if (count_job_state(9, BAG_ENDED) != 120) begin
+        fail($sformatf("%0d of job 9's 120 bags ended", count_job_state(9, BAG_ENDED)));
+    end
+    if (frames != total + 120) begin
+        fail($sformatf("%0d frames, expected %0d", frames, total + 120));
+    end
+endtask
+
 // Everything at once
 task automatic test_random();
     int     jobs_used [$];
     int     first_slot[8];
     grant_t order     [8] [$];
+    bit     retired   [NUM_JOBS];
     int     total = 0;
     for (int n = 0; n < 12; n++) begin
         int j;
@@ -843,6 +918,7 @@ task automatic test_random();
             end
         end
         build_bags(j, lens, vals);
+        jobs_used.push_back(j);
         if ($urandom_range(0, 3) == 0) begin
             set_offset(j, longint'($urandom_range(1, nbags - 1)), -1);
         end
@@ -885,6 +961,19 @@ task automatic test_random();
         if (t % 5000 == 4999) begin
             q_frame_en <= '1;
         end
+
+        // A job whose bags have all ended leaves its slot, as its
+        // completion record would free it
+        if (t % 16 == 0) begin
+            foreach (jobs_used[i]) begin
+                automatic int j = jobs_used[i];
+                if (job_valid[j] && !retired[j] &&
+                    count_job_state(j, BAG_ENDED) + count_job_state(j, BAG_STOPPED) == int'(jobs[j].bags)) begin
+                    retired[j] = 1'b1;
+                    retire_job_q.push_back(j);
+                end
+            end
+        end
         if ($urandom_range(1, 100) <= 1) begin
             p_lk_ready = $urandom_range(20, 100);
             p_retire   = $urandom_range(20, 100);
@@ -925,6 +1014,7 @@ task automatic run_test(string name);
         "abort_together": test_abort_together();
         "abort_bank": test_abort_bank();
         "reset": test_reset();
+        "slot_reuse": test_slot_reuse();
         "random": test_random();
         default: fail({"unknown test ", name});
     endcase
