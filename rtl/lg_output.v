@@ -38,7 +38,10 @@ module lg_output #(
     input  wire                               abort_valid,
     input  wire [         `LG_NUM_QUEUES-1:0] abort_mask,
     output wire [         `LG_NUM_QUEUES-1:0] output_q_busy,
-    input  wire [      NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                               jctx_valid,
+    input  wire [                  JOB_W-1:0] jctx_job,
+    input  wire [               `LG_XO_W-1:0] jctx_info,
+    input  wire [               NUM_JOBS-1:0] job_valid,
     output wire                               bag_done_valid,
     output wire [                  JOB_W-1:0] bag_done_job,
     output wire                               bag_done_err,
@@ -124,9 +127,23 @@ module lg_output #(
     reg  [        ROOM_W-1:0] lane_beats_reg   [0:LANES-1];
     wire [JOBS*`LG_BAG_W-1:0] next_bag;
 
-    wire                      addr_valid;
-    wire [    `LG_LANE_W-1:0] addr_lane;
-    wire [    `LG_ADDR_W-1:0] addr_value;
+    // Job context, read at framing, at engine setup and by the record former
+    localparam CTX_READS = 3;
+
+    wire [      CTX_READS-1:0] ctx_rd_valid;
+    wire [CTX_READS*JOB_W-1:0] ctx_rd_job;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each read port uses only the fields its step needs
+    wire [       `LG_XO_W-1:0] frm_ctx;
+    wire [       `LG_XO_W-1:0] setup_ctx;
+    wire [       `LG_XO_W-1:0] rec_ctx;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                       rec_ctx_valid;
+    wire [          JOB_W-1:0] rec_ctx_job;
+
+    wire                       addr_valid;
+    wire [     `LG_LANE_W-1:0] addr_lane;
+    wire [     `LG_ADDR_W-1:0] addr_value;
 
     lg_output_addr u_addr (
         .clk      (clk),
@@ -134,16 +151,16 @@ module lg_output #(
         .in_valid (frm_valid),
         .in_lane  (frm_lane),
         .in_bag   (frm_bag),
-        .in_stride(job_info[frm_job*`LG_JI_W+`LG_JI_OUT_STRIDE+:32]),
-        .in_base  (job_info[frm_job*`LG_JI_W+`LG_JI_OUT_BASE+:`LG_ADDR_W]),
+        .in_stride(frm_ctx[`LG_XO_OUT_STRIDE+:32]),
+        .in_base  (frm_ctx[`LG_XO_OUT_BASE+:`LG_ADDR_W]),
         .out_valid(addr_valid),
         .out_lane (addr_lane),
         .out_addr (addr_value)
     );
 
     // Packet length of a framed bag in beats
-    wire [  `LG_DIM_W-1:0] frm_dim = job_info[frm_job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
-    wire                   frm_bf16 = job_info[frm_job*`LG_JI_W+`LG_JI_OUT_BF16];
+    wire [  `LG_DIM_W-1:0] frm_dim = frm_ctx[`LG_XO_TBL_DIM+:`LG_DIM_W];
+    wire                   frm_bf16 = frm_ctx[`LG_XO_OUT_BF16];
     wire [           12:0] frm_bytes = frm_bf16 ? {1'b0, frm_dim, 1'b0} : {frm_dim, 2'b00};
     wire [     ROOM_W-1:0] frm_beats = frm_bytes[12:6] + {6'd0, |frm_bytes[5:0]};
 
@@ -167,12 +184,35 @@ module lg_output #(
     reg                    eng_second_reg;
     wire [`LG_QUEUE_W-1:0] eng_queue = eng_job_reg[JOB_W-1:1];
 
+    // Context read ports
+    wire                   setup = (eng_state_reg == ENG_SETUP);
+
+    assign ctx_rd_valid = {rec_ctx_valid, setup, frm_valid};
+    assign ctx_rd_job   = {rec_ctx_job, lane_job_reg[eng_lane_reg], frm_job};
+
+    lg_job_ctx #(
+        .WIDTH   (`LG_XO_W),
+        .READS   (CTX_READS),
+        .NUM_JOBS(NUM_JOBS),
+        .JOB_W   (JOB_W)
+    ) u_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  (jctx_info),
+        .rd_valid (ctx_rd_valid),
+        .rd_job   (ctx_rd_job),
+        .rd_data  ({rec_ctx, setup_ctx, frm_ctx})
+    );
+
     // Stream buffer room. A stream bag that will send a packet reserves its
     // beats when it is picked, and each beat taken by the sink gives one back.
-    reg  [     ROOM_W-1:0] stream_used_reg;
-    wire [     ROOM_W-1:0] stream_room = STREAM_DEPTH[ROOM_W-1:0] - stream_used_reg;
-    reg  [      LANES-1:0] stream_fits;
-    reg  [      LANES-1:0] lane_packet;
+    reg  [ROOM_W-1:0] stream_used_reg;
+    wire [ROOM_W-1:0] stream_room = STREAM_DEPTH[ROOM_W-1:0] - stream_used_reg;
+    reg  [ LANES-1:0] stream_fits;
+    reg  [ LANES-1:0] lane_packet;
 
     always @(*) begin : p_stream_fits
         integer l;
@@ -289,36 +329,38 @@ module lg_output #(
     wire rec_update;
 
     lg_output_rec #(
-        .NUM_JOBS(NUM_JOBS),
-        .JOB_W   (JOB_W)
+        .JOB_W(JOB_W)
     ) u_rec (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .job_info  (job_info),
-        .slot_valid(slot_valid_reg),
-        .slot_ready(slot_ready),
-        .slot_job  (slot_job_reg),
-        .slot_bag  (slot_bag_reg),
-        .slot_cause(slot_cause_reg),
-        .slot_resp (slot_resp_reg),
-        .slot_pos  (slot_pos_reg),
-        .werr_valid(werr_valid),
-        .werr_ready(werr_ready),
-        .werr_job  (werr_job),
-        .werr_bag  (werr_bag),
-        .werr_resp (werr_resp),
-        .ue_valid  (ue_valid),
-        .ue_ready  (ue_ready),
-        .ue_job    (ue_job),
-        .ue_pos    (ue_pos),
-        .ue_cause  (ue_cause),
-        .ue_resp   (ue_resp),
-        .rec_valid (rec_valid),
-        .rec_ready (record_push),
-        .rec_job   (rec_job),
-        .rec_addr  (rec_addr),
-        .rec_data  (rec_data),
-        .rec_update(rec_update)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .ctx_valid   (rec_ctx_valid),
+        .ctx_job     (rec_ctx_job),
+        .ctx_err_base(rec_ctx[`LG_XO_ERR_BASE+:`LG_ADDR_W]),
+        .ctx_tag     (rec_ctx[`LG_XO_TAG+:32]),
+        .slot_valid  (slot_valid_reg),
+        .slot_ready  (slot_ready),
+        .slot_job    (slot_job_reg),
+        .slot_bag    (slot_bag_reg),
+        .slot_cause  (slot_cause_reg),
+        .slot_resp   (slot_resp_reg),
+        .slot_pos    (slot_pos_reg),
+        .werr_valid  (werr_valid),
+        .werr_ready  (werr_ready),
+        .werr_job    (werr_job),
+        .werr_bag    (werr_bag),
+        .werr_resp   (werr_resp),
+        .ue_valid    (ue_valid),
+        .ue_ready    (ue_ready),
+        .ue_job      (ue_job),
+        .ue_pos      (ue_pos),
+        .ue_cause    (ue_cause),
+        .ue_resp     (ue_resp),
+        .rec_valid   (rec_valid),
+        .rec_ready   (record_push),
+        .rec_job     (rec_job),
+        .rec_addr    (rec_addr),
+        .rec_data    (rec_data),
+        .rec_update  (rec_update)
     );
 
     wire [`LG_ADDR_W-1:0] result_aw_addr = eng_second_reg ?
@@ -485,14 +527,14 @@ module lg_output #(
         if (pick) begin
             eng_lane_reg <= pick_lane;
         end
-        if (eng_state_reg == ENG_SETUP) begin
-            eng_job_reg <= lane_job_reg[eng_lane_reg];
-            eng_bag_reg <= lane_bag_reg[eng_lane_reg];
-            eng_addr_reg <= lane_addr_reg[eng_lane_reg];
+        if (setup) begin
+            eng_job_reg    <= lane_job_reg[eng_lane_reg];
+            eng_bag_reg    <= lane_bag_reg[eng_lane_reg];
+            eng_addr_reg   <= lane_addr_reg[eng_lane_reg];
             eng_stream_reg <= lane_stream_reg[eng_lane_reg];
-            eng_tag_reg <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_TAG+:32];
-            eng_dim_reg <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W];
-            eng_bf16_reg <= job_info[lane_job_reg[eng_lane_reg]*`LG_JI_W+`LG_JI_OUT_BF16];
+            eng_tag_reg    <= setup_ctx[`LG_XO_TAG+:32];
+            eng_dim_reg    <= setup_ctx[`LG_XO_TBL_DIM+:`LG_DIM_W];
+            eng_bf16_reg   <= setup_ctx[`LG_XO_OUT_BF16];
             // A finished bag of an aborted queue that has not started leaves
             // as an ABORTED record.
             if (lane_abort_reg[eng_lane_reg] &&
@@ -580,7 +622,7 @@ module lg_output #(
                 lane_busy_reg[frm_lane]    <= 1'b1;
                 lane_addr_ok_reg[frm_lane] <= 1'b0;
                 lane_abort_reg[frm_lane]   <= 1'b0;
-                lane_stream_reg[frm_lane]  <= job_info[frm_job*`LG_JI_W+`LG_JI_OUT_STREAM];
+                lane_stream_reg[frm_lane]  <= frm_ctx[`LG_XO_OUT_STREAM];
                 turn_reg[frm_lane]         <= 1'b0;
             end
         end
@@ -599,16 +641,6 @@ module lg_output #(
 
     // Responses and accounting
     wire work_valid = error_done || ((eng_state_reg == ENG_REQ) && ro_req_take && eng_stream_reg);
-    reg [JOBS-1:0] job_valid;
-
-    always @(*) begin : p_job_valid
-        integer j;
-
-        for (j = 0; j < JOBS; j = j + 1) begin
-            job_valid[j] = job_info[j*`LG_JI_W+`LG_JI_VALID];
-        end
-    end
-
     lg_output_resp #(
         .NUM_JOBS(NUM_JOBS),
         .JOB_W   (JOB_W)

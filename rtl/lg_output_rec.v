@@ -3,36 +3,38 @@
 // Forms 16-byte error records for lanes that ended in error, for results
 // whose write failed and for indices of UPDATE jobs, one record at a time
 module lg_output_rec #(
-    parameter NUM_JOBS = `LG_NUM_JOBS,
-    parameter JOB_W    = `LG_JOB_W
+    parameter JOB_W = `LG_JOB_W
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire [NUM_JOBS*`LG_JI_W-1:0] job_info,
-    input  wire                         slot_valid,
-    output wire                         slot_ready,
-    input  wire [            JOB_W-1:0] slot_job,
-    input  wire [        `LG_BAG_W-1:0] slot_bag,
-    input  wire [         `LG_EC_W-1:0] slot_cause,
-    input  wire [                  1:0] slot_resp,
-    input  wire [        `LG_POS_W-1:0] slot_pos,
-    input  wire                         werr_valid,
-    output wire                         werr_ready,
-    input  wire [            JOB_W-1:0] werr_job,
-    input  wire [        `LG_BAG_W-1:0] werr_bag,
-    input  wire [                  1:0] werr_resp,
-    input  wire                         ue_valid,
-    output wire                         ue_ready,
-    input  wire [            JOB_W-1:0] ue_job,
-    input  wire [        `LG_POS_W-1:0] ue_pos,
-    input  wire [         `LG_EC_W-1:0] ue_cause,
-    input  wire [                  1:0] ue_resp,
-    output wire                         rec_valid,
-    input  wire                         rec_ready,
-    output wire [            JOB_W-1:0] rec_job,
-    output wire [       `LG_ADDR_W-1:0] rec_addr,
-    output wire [         `LG_ER_W-1:0] rec_data,
-    output wire                         rec_update
+    input  wire                  clk,
+    input  wire                  rst_n,
+    output wire                  ctx_valid,
+    output wire [     JOB_W-1:0] ctx_job,
+    input  wire [`LG_ADDR_W-1:0] ctx_err_base,
+    input  wire [          31:0] ctx_tag,
+    input  wire                  slot_valid,
+    output wire                  slot_ready,
+    input  wire [     JOB_W-1:0] slot_job,
+    input  wire [ `LG_BAG_W-1:0] slot_bag,
+    input  wire [  `LG_EC_W-1:0] slot_cause,
+    input  wire [           1:0] slot_resp,
+    input  wire [ `LG_POS_W-1:0] slot_pos,
+    input  wire                  werr_valid,
+    output wire                  werr_ready,
+    input  wire [     JOB_W-1:0] werr_job,
+    input  wire [ `LG_BAG_W-1:0] werr_bag,
+    input  wire [           1:0] werr_resp,
+    input  wire                  ue_valid,
+    output wire                  ue_ready,
+    input  wire [     JOB_W-1:0] ue_job,
+    input  wire [ `LG_POS_W-1:0] ue_pos,
+    input  wire [  `LG_EC_W-1:0] ue_cause,
+    input  wire [           1:0] ue_resp,
+    output wire                  rec_valid,
+    input  wire                  rec_ready,
+    output wire [     JOB_W-1:0] rec_job,
+    output wire [`LG_ADDR_W-1:0] rec_addr,
+    output wire [  `LG_ER_W-1:0] rec_data,
+    output wire                  rec_update
 );
 
     localparam STATE_W = 2;
@@ -102,14 +104,16 @@ module lg_output_rec #(
             update_reg <= take_ue;
         end
         if (state_reg == ST_LOOK) begin
-            base_reg <= job_info[job_reg*`LG_JI_W+`LG_JI_ERR_BASE+:`LG_ADDR_W];
-            tag_reg  <= job_info[job_reg*`LG_JI_W+`LG_JI_TAG+:32];
+            base_reg <= ctx_err_base;
+            tag_reg  <= ctx_tag;
         end
         if (state_reg == ST_ADD) begin
             addr_reg <= base_reg + {{(`LG_ADDR_W - `LG_BAG_W - 4) {1'b0}}, bag_reg, 4'b0000};
         end
     end
 
+    assign ctx_valid = (state_reg == ST_LOOK);
+    assign ctx_job = job_reg;
     assign slot_ready = take_slot;
     assign werr_ready = take_werr;
     assign ue_ready = take_ue;

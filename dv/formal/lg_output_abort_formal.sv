@@ -1,10 +1,11 @@
 `include "lg_defines.vh"
 
 // Abort progress of lg_output at a small size. Jobs 0 and 1 (queue 0) and 2
-// and 3 (queue 1) send bags to lanes 0 to USED_LANES-1, and queue 0 is
-// aborted once at a free time. Under the fairness assumptions below,
-// ABORT_BOUND cycles after the abort output_q_busy[0] is low, and every lane
-// that held a bag of queue 0 at the abort has been freed.
+// and 3 (queue 1) are admitted at free times, each with one context write,
+// and send bags to lanes 0 to USED_LANES-1. Queue 0 is aborted once at a
+// free time. Under the fairness assumptions below, ABORT_BOUND cycles after
+// the abort output_q_busy[0] is low, and every lane that held a bag of
+// queue 0 at the abort has been freed.
 module lg_output_abort_formal #(
     parameter USED_LANES  = 2,
     parameter MEM_BOUND   = 2,
@@ -15,10 +16,12 @@ module lg_output_abort_formal #(
     input wire        clk,
     input wire        rst_n,
     input wire        abort,
-    input wire [ 3:0] job_stream,
-    input wire [ 3:0] job_bf16,
-    input wire [15:0] job_dim_low,
-    input wire [39:0] job_base_low,
+    input wire        jctx_valid,
+    input wire [ 1:0] jctx_job,
+    input wire        jctx_stream,
+    input wire        jctx_bf16,
+    input wire [ 3:0] jctx_dim_low,
+    input wire [ 9:0] jctx_base_low,
     input wire        frm_valid,
     input wire [ 1:0] frm_lane_low,
     input wire [ 1:0] frm_job,
@@ -43,39 +46,29 @@ module lg_output_abort_formal #(
   localparam JOB_W = 2;
   localparam COUNT_W = 4;
   localparam FIFO_DEPTH = 8;
+  localparam CTX_READS = 3;
 
   integer j;
   integer l;
 
-  // Job table, fixed at reset
-  reg [3:0] stream_reg;
-  reg [3:0] bf16_reg;
-  reg [15:0] dim_reg;
-  reg [39:0] base_reg;
-  reg [JOBS*`LG_JI_W-1:0] job_info;
+  // Context write. A slot is written once and its job stays valid to the
+  // end of the trace, so its fields never change after the write. Rows are
+  // 4 to 64 elements, so every readout is one group. The stride is zero, so
+  // every bag of a job writes at the job's base.
+  reg [JOBS-1:0] job_valid;
+  reg [`LG_XO_W-1:0] jctx_info;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      stream_reg <= job_stream;
-      bf16_reg   <= job_bf16;
-      dim_reg    <= job_dim_low;
-      base_reg   <= job_base_low;
-    end
+    if (!rst_n) job_valid <= {JOBS{1'b0}};
+    else if (jctx_valid) job_valid[jctx_job] <= 1'b1;
   end
 
-  // Rows of 4 to 64 elements, so every readout is one group. The stride is
-  // zero, so every bag of a job writes at the job's base.
-  genvar g;
-
-  for (g = 0; g < JOBS; g = g + 1) begin : g_job
-    always @(*) begin
-      job_info[g*`LG_JI_W+:`LG_JI_W] = {`LG_JI_W{1'b0}};
-      job_info[g*`LG_JI_W+`LG_JI_VALID] = 1'b1;
-      job_info[g*`LG_JI_W+`LG_JI_OUT_STREAM] = stream_reg[g];
-      job_info[g*`LG_JI_W+`LG_JI_OUT_BF16] = bf16_reg[g];
-      job_info[g*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = {4'd0, {1'b0, dim_reg[g*4+:4]} + 5'd1, 2'b00};
-      job_info[g*`LG_JI_W+`LG_JI_OUT_BASE+2+:10] = base_reg[g*10+:10];
-    end
+  always @(*) begin
+    jctx_info = {`LG_XO_W{1'b0}};
+    jctx_info[`LG_XO_OUT_STREAM] = jctx_stream;
+    jctx_info[`LG_XO_OUT_BF16] = jctx_bf16;
+    jctx_info[`LG_XO_TBL_DIM+:`LG_DIM_W] = {4'd0, {1'b0, jctx_dim_low} + 5'd1, 2'b00};
+    jctx_info[`LG_XO_OUT_BASE+2+:10] = jctx_base_low;
   end
 
   // Abort of queue 0, once
@@ -155,7 +148,10 @@ module lg_output_abort_formal #(
       .abort_valid     (abort_now),
       .abort_mask      (abort_mask),
       .output_q_busy   (output_q_busy),
-      .job_info        (job_info),
+      .jctx_valid      (jctx_valid),
+      .jctx_job        (jctx_job),
+      .jctx_info       (jctx_info),
+      .job_valid       (job_valid),
       .bag_done_valid  (),
       .bag_done_job    (),
       .bag_done_err    (),
@@ -317,20 +313,29 @@ module lg_output_abort_formal #(
     else if (since != 8'hff) since <= since + 8'd1;
   end
 
-  // Interface rules. lg_index frames a lane only after lg_output has freed
-  // it, a job's bags in order, and nothing of queue 0 from the abort on.
+  // Interface rules. lg_queue writes a context only into a free slot and
+  // admits nothing of queue 0 from the abort on. lg_index frames a lane only
+  // after lg_output has freed it, bags of admitted jobs only, a job's bags in
+  // order, and nothing of queue 0 from the abort on. lg_update reports
+  // errors only for admitted jobs.
   // lg_reduce raises lane_done only for an open lane and sends one group
   // for each readout. lg_queue offers no new completion record of queue 0
   // after the abort. The memory takes a last beat only after its burst's AW
   // and answers only a burst whose last beat it has taken.
   always @(*) begin
     if (reset_seen) begin
+      if (jctx_valid) begin
+        assume (!job_valid[jctx_job]);
+        assume (!((aborted || abort) && jctx_job[1] == 1'b0));
+      end
       if (frm_valid) begin
+        assume (job_valid[frm_job]);
         assume (!u_dut.lane_busy_reg[frm_lane] && !open[frm_lane] && !done[frm_lane]);
         assume (framed[frm_job] != {COUNT_W{1'b1}});
         assume (!((aborted || abort) && frm_job[1] == 1'b0));
       end
       if (ro_valid) assume (reading);
+      if (ue_valid) assume (job_valid[ue_job]);
       if (cmp_valid && !last_cmp_valid && (aborted || abort)) assume (cmp_queue_low);
       if (wready) assume (aw_count != 4'd0);
       if (bvalid) assume (b_owed[bid_low] != 4'd0);
@@ -402,9 +407,12 @@ module lg_output_abort_formal #(
     end
   end
 
-  // Progress
+  // Progress, and context reads at admitted jobs only
   always @(*) begin
     if (reset_seen) begin
+      for (j = 0; j < CTX_READS; j = j + 1) begin
+        if (u_dut.ctx_rd_valid[j]) assert (job_valid[u_dut.ctx_rd_job[j*JOB_W+:JOB_W]]);
+      end
       if (aborted && since >= ABORT_BOUND) assert (!output_q_busy[0]);
       for (l = 0; l < LANES; l = l + 1) begin
         if (lane_held[l]) assert (lane_age[l] < ABORT_BOUND);

@@ -8,10 +8,11 @@ include ../verilator.mk
 VFLAGS  := $(VERILATE) -I$(ROOT)/rtl -y $(ROOT)/rtl/common $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt
 RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl/lg_output_rec.v \
            $(ROOT)/rtl/lg_output_resp.v $(ROOT)/rtl/lg_output_stream.v $(ROOT)/rtl/lg_output_write.v \
-           $(ROOT)/rtl/lg_output.v
+           $(ROOT)/rtl/lg_output.v $(ROOT)/rtl/common/lg_job_ctx.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
 CHECKERS := $(ROOT)/dv/checkers/lg_output_chk.sv $(ROOT)/dv/checkers/lg_output_stream_chk.sv \
-            $(ROOT)/dv/checkers/lg_abort_hold.sv $(ROOT)/dv/checkers/lg_output_abort_sva.sv
+            $(ROOT)/dv/checkers/lg_abort_hold.sv $(ROOT)/dv/checkers/lg_output_abort_sva.sv \
+            $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv
 
 .PHONY: build test vectors clean
 

@@ -56,6 +56,7 @@ class Scenario:
         self.jobs = {}
         self.bad = []
         self.next_bag = {}
+        self.epoch = {}
         self.cmp_next = 0x4000_0000
 
     def put(self, addr, data):
@@ -76,6 +77,7 @@ class Scenario:
         self.jobs[job] = {"dim": dim, "bf16": bf16, "stream": stream, "stride": stride,
                           "base": base, "err": err_base, "tag": tag}
         self.next_bag[job] = 0
+        self.epoch[job] = self.epoch.get(job, -1) + 1
         self.done.setdefault(job, [0, 0])
         self.lines.append(f"J {job} {tag:08x} {dim} {int(bf16)} {int(stream)} {base:x} {stride} {err_base:x}")
 
@@ -85,7 +87,7 @@ class Scenario:
                 bytes([cause, resp, job >> 1, 0]) + pos.to_bytes(4, "little"))
         self.put(info["err"] + 16 * bag, data)
         self.done.setdefault(job, [0, 0])[1] += 1
-        self.discard[bag_key(job, bag)] = 1 if cause != EC_WRITE else 0
+        self.discard[self.key(job, bag)] = 1 if cause != EC_WRITE else 0
 
     def bag(self, lane, job, cause=0, resp=0, pos=0, delay=None, write_error=0, aborted=False,
             done_after=None):
@@ -118,7 +120,7 @@ class Scenario:
             user = (bag << 40) | (info["tag"] << 8) | (job >> 1)
             self.packets.append((job, bag, user, data))
             self.done.setdefault(job, [0, 0])[0] += 1
-            self.discard[bag_key(job, bag)] = 0
+            self.discard[self.key(job, bag)] = 0
             return bag
         addr = info["base"] + bag * info["stride"]
         if write_error:
@@ -128,7 +130,7 @@ class Scenario:
         else:
             self.put(addr, data)
             self.done.setdefault(job, [0, 0])[0] += 1
-            self.discard[bag_key(job, bag)] = 0
+            self.discard[self.key(job, bag)] = 0
         return bag
 
     def completion(self, queue, error=0):
@@ -153,6 +155,15 @@ class Scenario:
                 if (strb >> i) & 1:
                     self.put(addr + 64 * beat + i, bytes([data[i]]))
         self.updates += 1
+
+    def key(self, job, bag):
+        # A slot that is admitted again starts its bags from 0, so the
+        # admission count tells its jobs apart
+        return (job, self.epoch[job], bag)
+
+    def retire(self, job):
+        # The slot is freed once every bag given to it so far has ended
+        self.lines.append(f"F {job} {sum(self.done[job])}")
 
     def reset(self, cycles):
         # Work before a reset is not checked, only what follows it
@@ -186,14 +197,10 @@ class Scenario:
         for queue, error in self.cmp:
             out.append(f"K {queue} {error}")
         for key, value in sorted(self.discard.items()):
-            out.append(f"Z {key[0]} {key[1]} {value}")
+            out.append(f"Z {key[0]} {key[1]} {key[2]} {value}")
         out.append(f"V {self.updates}")
         with open(os.path.join(folder, self.name + ".exp"), "w") as handle:
             handle.write("\n".join(out + ["Q"]) + "\n")
-
-
-def bag_key(job, bag):
-    return (job, bag)
 
 
 def lane_cycle():
@@ -201,6 +208,20 @@ def lane_cycle():
     while True:
         yield lane
         lane = (lane + 1) % LANES
+
+
+def reuse_bag(scn, lane, job, step):
+    # Every fourth bag ends in a lane error and every fifth result write of a
+    # memory job fails, so records of both jobs of a slot are written
+    if step % 4 == 3:
+        cause = scn.rng.choice([1, 2, 3, 4])
+        resp = scn.rng.choice([2, 3]) if cause in (3, 4) else 0
+        pos = scn.rng.getrandbits(16) if cause in (1, 3) else 0
+        scn.bag(lane, job, cause, resp, pos)
+    elif step % 5 == 2 and not scn.jobs[job]["stream"]:
+        scn.bag(lane, job, write_error=2)
+    else:
+        scn.bag(lane, job)
 
 
 def build(folder):
@@ -371,6 +392,38 @@ def build(folder):
     scn.reset(4)
     scn.bag(5, 3, done_after=0)
     scn.bag(6, 3, done_after=1)
+    scenarios.append(scn)
+
+    # Job slots completed and admitted again in the next cycle, each time
+    # with another output base, stride, error base, tag, row size and format:
+    # memory to memory (4), stream to stream (7), memory to stream (9) and
+    # stream to memory (2). The sink is stalled while the old jobs end, so
+    # their packets are still buffered when the new jobs arrive, and the
+    # stream order of slot 7 must start again at bag 0.
+    scn = Scenario("reuse", 10)
+    lanes = lane_cycle()
+    scn.lines.append("G 0")
+    scn.job(4, 64, False, False, stride=260, base=0x5_0000_0F00, err_base=0x8400_0000)
+    scn.job(7, 100, True, True, err_base=0x8700_0000)
+    scn.job(9, 68, True, False, stride=140, base=0x9_0000_0000, err_base=0x8900_0000)
+    scn.job(2, 32, False, True, err_base=0x8200_0000)
+    old_bags = [4, 7, 9, 2, 4, 7, 9, 4, 2, 9, 7, 2]
+    for step, job in enumerate(old_bags):
+        reuse_bag(scn, next(lanes), job, step)
+    for job, fields in ((4, dict(dim=256, bf16=True, stream=False, stride=1028,
+                                 base=0x24_0000_0FC0, err_base=0x9400_0000)),
+                        (7, dict(dim=36, bf16=False, stream=True, err_base=0x9700_0000)),
+                        (9, dict(dim=8, bf16=False, stream=True, err_base=0x9900_0000)),
+                        (2, dict(dim=1024, bf16=True, stream=False, stride=2112,
+                                 base=0x22_0000_0800, err_base=0x9200_0000))):
+        scn.retire(job)
+        scn.job(job, **fields)
+        if not fields["stream"]:
+            reuse_bag(scn, next(lanes), job, 0)
+    scn.lines.append("W 200")
+    scn.lines.append("G 40")
+    for step in range(24):
+        reuse_bag(scn, next(lanes), scn.rng.choice([4, 7, 9, 2]), step + 1)
     scenarios.append(scn)
 
     for scn in scenarios:

@@ -40,7 +40,12 @@ module tb_output;
     logic [           `LG_NUM_QUEUES-1:0] abort_mask = '0;
     logic [           `LG_NUM_QUEUES-1:0] abort_waiting = '0;
     wire  [           `LG_NUM_QUEUES-1:0] output_q_busy;
-    logic [    `LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
+    logic                                 jctx_valid = 1'b0;
+    logic [                `LG_JOB_W-1:0] jctx_job = '0;
+    logic [                 `LG_XO_W-1:0] jctx_info = '0;
+    logic [             `LG_NUM_JOBS-1:0] job_valid = '0;
+    logic                                 retire_valid = 1'b0;
+    logic [                `LG_JOB_W-1:0] retire_job = '0;
     wire                                  bag_done_valid;
     wire  [                `LG_JOB_W-1:0] bag_done_job;
     wire                                  bag_done_err;
@@ -109,6 +114,14 @@ module tb_output;
 
     always @(posedge clk) cycle <= cycle + 1;
 
+    // Admission sets a slot's valid bit on the edge that writes its context,
+    // and completion clears it. Only lg_output is reset here, so the slots
+    // outlive its resets.
+    always @(posedge clk) begin
+        if (jctx_valid) job_valid[jctx_job] <= 1'b1;
+        if (retire_valid) job_valid[retire_job] <= 1'b0;
+    end
+
     // Expected images
     byte    exp_mem[longint];
     byte    mem[longint];
@@ -119,6 +132,7 @@ module tb_output;
     int     exp_cmp_queue[$];
     int     exp_cmp_error[$];
     int     exp_discard[longint];
+    int     job_epoch[`LG_NUM_JOBS] = '{default: -1};
     int     exp_updates = 0;
     int     got_updates = 0;
     int     pkt_count = 0;
@@ -132,8 +146,14 @@ module tb_output;
     longint bad_hi[$];
     int     bad_resp[$];
 
+    // A slot admitted again numbers its bags from 0, so the admission count
+    // of the slot is part of a bag's key
+    function automatic longint bag_key(input int job, input int epoch, input longint bag);
+        return ((longint'(epoch) * `LG_NUM_JOBS + job) <<< 32) + bag;
+    endfunction
+
     task automatic load_expected(input string path);
-        int fd, code, job, ok, err, len, queue, value;
+        int fd, code, job, epoch, ok, err, len, queue, value;
         byte op;
         longint addr, bag;
         logic [71:0] user;
@@ -170,8 +190,8 @@ module tb_output;
                     exp_cmp_error.push_back(value);
                 end
                 "Z": begin
-                    code = $fscanf(fd, "%d %d %d", job, bag, value);
-                    exp_discard[longint'(job) * 64'h1_0000_0000 + bag] = value;
+                    code = $fscanf(fd, "%d %d %d %d", job, epoch, bag, value);
+                    exp_discard[bag_key(job, epoch, bag)] = value;
                 end
                 "V": code = $fscanf(fd, "%d", exp_updates);
                 default: $fatal(1, "bad expected line %c", op);
@@ -185,6 +205,7 @@ module tb_output;
     bit          lane_armed[LANES];
     int          lane_timer[LANES];
     int          lane_job[LANES];
+    int          lane_epoch[LANES];
     longint      lane_bag[LANES];
     int          lane_dim[LANES];
     logic [31:0] lane_words[LANES][1024];
@@ -214,7 +235,7 @@ module tb_output;
             int lane;
             longint key;
             lane = int'(ro_req_lane);
-            key = longint'(lane_job[lane]) * 64'h1_0000_0000 + lane_bag[lane];
+            key = bag_key(lane_job[lane], lane_epoch[lane], lane_bag[lane]);
             if (!lane_done[lane]) fail($sformatf("ro_req for lane %0d not done", lane));
             if (lane_read[lane]) fail($sformatf("second ro_req for lane %0d", lane));
             if (!checking) begin
@@ -505,6 +526,8 @@ module tb_output;
     end
 
     // Scenario
+    int job_dim[`LG_NUM_JOBS];
+
     task automatic play(input string path);
         int fd, code, job, dim, bf16, stream, stride, lane, cause, resp, delay, count, queue, beats, len;
         byte op;
@@ -522,14 +545,22 @@ module tb_output;
             case (op)
                 "J": begin
                     code = $fscanf(fd, "%d %h %d %d %d %h %d %h", job, tag, dim, bf16, stream, base, stride, err_base);
-                    job_info[job*`LG_JI_W+`LG_JI_VALID] = 1'b1;
-                    job_info[job*`LG_JI_W+`LG_JI_TAG+:32] = tag;
-                    job_info[job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = dim[`LG_DIM_W-1:0];
-                    job_info[job*`LG_JI_W+`LG_JI_OUT_BF16] = bf16[0];
-                    job_info[job*`LG_JI_W+`LG_JI_OUT_STREAM] = stream[0];
-                    job_info[job*`LG_JI_W+`LG_JI_OUT_BASE+:64] = base;
-                    job_info[job*`LG_JI_W+`LG_JI_OUT_STRIDE+:32] = stride;
-                    job_info[job*`LG_JI_W+`LG_JI_ERR_BASE+:64] = err_base;
+                    if (job_valid[job]) $fatal(1, "job slot %0d admitted twice", job);
+                    jctx_valid = 1'b1;
+                    jctx_job   = job[`LG_JOB_W-1:0];
+                    jctx_info  = '0;
+                    jctx_info[`LG_XO_TAG+:32] = tag;
+                    jctx_info[`LG_XO_TBL_DIM+:`LG_DIM_W] = dim[`LG_DIM_W-1:0];
+                    jctx_info[`LG_XO_OUT_BF16] = bf16[0];
+                    jctx_info[`LG_XO_OUT_STREAM] = stream[0];
+                    jctx_info[`LG_XO_OUT_BASE+:64] = base;
+                    jctx_info[`LG_XO_OUT_STRIDE+:32] = stride;
+                    jctx_info[`LG_XO_ERR_BASE+:64] = err_base;
+                    job_dim[job] = dim;
+                    job_epoch[job]++;
+                    @(negedge clk);
+                    jctx_valid = 1'b0;
+                    jctx_info  = 'x;
                 end
                 "B": begin
                     code = $fscanf(fd, "%d %d %d %d %d %d %d %d", lane, job, bag, cause, resp, pos, delay, count);
@@ -542,8 +573,9 @@ module tb_output;
                     lane_busy[lane]  = 1'b1;
                     lane_read[lane]  = 1'b0;
                     lane_job[lane]   = job;
+                    lane_epoch[lane] = job_epoch[job];
                     lane_bag[lane]   = bag;
-                    lane_dim[lane]   = int'(job_info[job*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W]);
+                    lane_dim[lane]   = job_dim[job];
                     lane_cause[lane*`LG_EC_W+:`LG_EC_W] = cause[`LG_EC_W-1:0];
                     lane_resp[lane*2+:2] = resp[1:0];
                     lane_pos[lane*`LG_POS_W+:`LG_POS_W] = pos[`LG_POS_W-1:0];
@@ -623,6 +655,16 @@ module tb_output;
                     checking = 1'b1;
                 end
                 "G": code = $fscanf(fd, "%d", sink_pct);
+                "F": begin
+                    // Completion of a job once the given number of its bags have ended
+                    code = $fscanf(fd, "%d %d", job, count);
+                    while (got_ok[job] + got_err[job] < count) @(negedge clk);
+                    retire_valid = 1'b1;
+                    retire_job   = job[`LG_JOB_W-1:0];
+                    @(negedge clk);
+                    retire_valid = 1'b0;
+                    last_progress = cycle;
+                end
                 "W": begin
                     code = $fscanf(fd, "%d", count);
                     repeat (count) @(negedge clk);

@@ -24,6 +24,3 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_output.sv" -match "*'ue_done_resp'*"
 
 // Port signals and counters start from their declarations
 lint_off -rule PROCASSINIT -file "*tb_output.sv"
-
-// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
-lint_off -rule WIDTHCONCAT -file "*tb_output.sv" -match "*26176*"
