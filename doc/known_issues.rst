@@ -56,14 +56,6 @@ Targets missed
   failed global routing on its first attempt the same way (922 overflows,
   603 of them on M6, with no layer past 46 % used). The other 26 modules of
   ``syn/pnr_units.txt`` have not been laid out to the end.
-* The modules that carry the job table (26,176 bits of job records on their
-  ports) are slow in the stock flow. ``check_setup`` ran for over 30 minutes
-  on lg_output_rec before its floorplan and was stopped, and with that
-  search left out (``syn/floorplan_checks.tcl``) the floorplan of
-  lg_index_frame (3,911 cells) took 36 minutes, most of it in timing repair.
-  Its global placement was stopped after 77 minutes of layout in all, to
-  free its cores. Their die size (360 by 360 um) has not yet carried one of
-  them through routing.
 
 Design limits
 -------------
@@ -115,13 +107,6 @@ Design limits
   after its write response, so a TBL_CMD written at once after it gets
   SLVERR (``iface_tbl_cmd_while_pending``). Software must wait for PENDING to
   clear, as for every command.
-* ``ENTRY_W`` and ``BLK_W`` of lg_index work only at their shipped values of
-  4 and 5. lg_index_blocks builds its stream-read tags by concatenation, so
-  a narrower entry or block number moves the tag kind out of bits 7 and 6
-  and responses land in the wrong entry or block (a run of the abort harness
-  with ``ENTRY_W`` of 3 counted an offset response for the wrong entry).
-  Small harnesses therefore shrink ``NUM_ENTRIES`` and ``NUM_BLOCKS`` and
-  keep the two widths.
 
 Checks not run or not met
 -------------------------
@@ -200,28 +185,27 @@ Checks not run or not met
   assertion states it, and a cover for the case in the harness did not
   finish 10 steps in 3 minutes.
 * The abort-progress check of lg_output (``lg_output_abort_full``, 4 jobs,
-  two lanes) is undecided. Its ``bmc`` task with a 48-cycle bound stays in
-  step 50, the first step at which the bound is checked, for more than 6
-  minutes, and a smaller run (memory and sink always ready, 24-cycle bound)
-  stayed open in the same way at its step 26 under both ``abc bmc3`` and
-  yices, so it is not known whether the bound holds. Its ``cover`` task
-  passes but takes 515 s, so neither task is in ``make formal``. The
-  harness was edited after these runs and has only been parsed since.
+  two lanes) is undecided. On the harness that admits jobs through the
+  context write, its ``bmc`` task (48-cycle bound, depth 64) was stopped in
+  step 42 at a 2,400-second limit, before step 50, the first step at which
+  the bound is checked, and a smaller task (``bmc_small``: memory and sink
+  always ready, 32-cycle bound) stayed in its first bound step, 34, until
+  the same limit. So it is not known whether the bound holds. Its ``cover``
+  task passes in 296 s. None of the three tasks is in ``make formal``.
   lg_output's abort progress rests on ``lg_output_abort_sva`` in the output
   unit test and on the top-level abort tests.
 * The abort-progress proof of lg_update (``lg_update_abort_full``) is
-  unfinished. Its ``bmc`` task (depth 60, 40-cycle bound) was stopped after
-  27 minutes with no counterexample through step 59, because the steps past
-  55 took 1 to 3 minutes each on a loaded machine, so its status is unknown.
-  Its ``cover`` task fails. An abort that meets a busy slot is first
-  reached at cycle 18, the last abort time that depth 60 checks, one that
-  meets a slot with its lookup out at cycle 20, and a hazard still held 4
-  cycles after an abort is not reached within the depth of 26. The proof
-  therefore reaches aborts that meet the queue's front end, job contexts
-  and a newly allocated slot, but not slots further along, which need a
-  depth of at least 62. It also leaves out the data half, multi-beat rows,
-  reordered memory and tracker answers and jobs of more than 3 indices.
-  ``lg_update_abort_sva`` is bound in the update_ctl unit test (3 of 3
+  bounded and short. Its ``bmc`` task (depth 60, 40-cycle bound) passed in
+  5 minutes 21 seconds on the job-context harness, so every abort time from
+  cycle 1 to 18 is checked. Its ``cover`` task fails: an abort that meets a
+  busy slot is first reached at cycle 18 and one that meets a slot with its
+  lookup out at cycle 20, and a hazard still held 4 cycles after an abort
+  is not reached within its depth of 26. The proof therefore reaches aborts
+  that meet the queue's front end, job contexts and a newly allocated slot,
+  but not slots further along, which need a depth of at least 62. It also
+  leaves out the data half, multi-beat rows, reordered memory and tracker
+  answers and jobs of more than 3 indices, and the harness offers each job
+  once. ``lg_update_abort_sva`` is bound in the update_ctl unit test (3 of 3
   seeds passed), not at the top level.
 * The tracker's walk and abort bounds, lg_fetch_port's node-return and
   orphan bounds and lg_reduce's abort bound (1,000 cycles each) are checked

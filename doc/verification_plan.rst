@@ -2176,7 +2176,9 @@ written in the normal way, so the abort also waits for its write response.
 The harness (``lg_output_abort_formal``) drives lg_output with 4 jobs
 (``NUM_JOBS`` and ``JOB_W`` of lg_output, lg_output_resp and lg_output_rec,
 module parameters whose defaults are the shipped 32 jobs and 5 bits). Each
-job is fixed at reset with a free output mode (memory or stream), a free
+job is admitted at a free time by one context write, as lg_queue makes it,
+and its slot is never written again, so its fields stay fixed. A job has a
+free output mode (memory or stream), a free
 output format (FP32 or BF16), a row of 4 to 64 elements (one readout group)
 and an output base with free bits 2 to 11, so results start at any word
 offset and can cross a 4 KB boundary. The stride is zero. Bags go to lanes
@@ -2220,20 +2222,27 @@ depth 64 this covers every abort time from cycle 1 to 16.
    * - ``bmc``
      - lanes 0 and 1, 4 jobs, one readout group
      - 48 cycles
-     - not decided. ``abc bmc3`` passed steps 0 to 49 in 12 s of solver
-       time and was stopped after about 6 minutes in step 50, the first
-       step at which the bound is checked
+     - not decided. ``abc bmc3`` passed steps 0 to 41 and was stopped in
+       step 42 at a 2,400-second limit, before step 50, the first step at
+       which the bound is checked
+   * - ``bmc_small``
+     - as ``bmc``, memory and sink always ready, lanes of queue 0 done 2
+       cycles after the abort
+     - 32 cycles
+     - not decided. Steps 0 to 33 passed in 112 s, and the run stayed in
+       step 34, the first bound step, until the 2,400-second limit
    * - ``cover``
      - as ``bmc``
      - none
-     - passes (depth 24, ``smtbmc yices``), 515 s
+     - passes (depth 24, ``smtbmc yices``), 296 s
 
 The ``cover`` task shows that the depth reaches an abort that meets the
-unit's work in flight. The abort finds a lane of each queue busy (step 3),
-finds the engine busy and a response of queue 0 outstanding (step 7), and
-queue 0 is still busy 16 cycles after its abort (step 19). The ``bmc`` task
-is undecided, so ``make formal-full`` fails on it, and a run of
-``dv/formal/run.sh`` on the file stopped at its 840-second limit. A smaller
+unit's work in flight, with its points reached in steps 4, 8 and 19. The
+``bmc`` tasks are undecided, so ``make formal-full`` fails on them. Since
+the harness admits jobs at free times through the context write and
+asserts that every context read is at a valid slot, each step near step 40
+takes about 10 minutes, where the harness of the shared record bus passed
+steps 0 to 49 in 12 s. Before that change a smaller
 size was also tried in a copy of the harness, with the memory and sink
 always ready (bounds of 1), lanes done 2 cycles after the abort, a 24-cycle
 bound and depth 32, once without update traffic under ``abc bmc3`` and once
@@ -2247,8 +2256,7 @@ therefore lies in following the unit's counters and FIFO contents across
 the unrolled trace, not in the work the abort meets or in the model's size
 (819 flops and 12,577 AND gates after ``write_aiger`` at the smaller size).
 We do not know whether the bound holds. The model build took 4 to 9 minutes
-of each run on a machine at a load average near 20. The harness was edited
-after these runs, and its current form has only been parsed.
+of each run on a machine at a load average near 20.
 
 The size leaves out lanes 2 to 7, rows of more than one readout group, a
 nonzero stride, more than one abort, an abort of queue 1, a reset during
@@ -2259,14 +2267,15 @@ the model does not check data.
 The concurrent checker ``lg_output_abort_sva`` asserts the lane form and a
 queue form (an aborted queue leaves ``output_q_busy`` within the bound)
 with the 1,000-cycle bound in the output unit test. With it, ``make -C
-dv/unit/output test`` passed all 9 scenarios, two of which
+dv/unit/output test`` passed all 10 scenarios, two of which
 (``abort_stream`` and ``abort_together``) abort queues that hold finished
 bags behind a stalled sink. A planted fault in a copy of lg_output, which
 leaves marked lanes out of the dispatch (``& ~lane_abort_reg`` added to
 ``eligible``), so that an aborted bag is never read out or discarded, stops
 both abort scenarios on ``a_output_abort_lane_free`` for lane 1, 1,000
 cycles after the abort, and the testbench's own 300-cycle abort check fails
-in both as well. The other seven scenarios pass. The ``bmc`` task was not
+in both as well. The other seven scenarios passed in that run, which was
+made before the ``reuse`` scenario was added. The ``bmc`` task was not
 run on the copy, because it does not decide on the design either. Yosys
 gives lg_output the same cells at the default parameters before and after
 ``NUM_JOBS`` and ``JOB_W`` were added (2,250 cells after ``prep -flatten``,
@@ -2331,20 +2340,20 @@ job context belongs to queue 0, no slot of queue 0 holds a write hazard, and
      - as above
      - 40 cycles
      - bounded (depth 60, ``abc bmc3``), so every abort time from cycle 1
-       to 18, no counterexample through step 59 and no verdict (see below)
+       to 18, passed in 321 s
    * - ``cover``
      - as above
      - none
      - cover (depth 26, ``smtbmc yices``), fails, because one of its three
        points is not reached, 389 s
 
-The ``bmc`` task was run once, with a depth of 64, and stopped after 27
-minutes (Yosys 3 minutes, then the solver) once step 59 had passed, because
-each further step took over 3 minutes on a machine at a load average near
-20. The steps took about 20 seconds each up to step 41 and grew to 50
-seconds at step 55 and 166 seconds at step 59. The file's depth of 60 is
-what that run checked, but no complete run has ended with sby's PASS, so
-the task's status is not known.
+The harness drives the job context write that lg_queue makes at admission,
+so each job's fields stay fixed from its write on, and it offers each job
+once. On this harness the ``bmc`` task passed at depth 60 in 5 minutes 21
+seconds. An earlier run on the harness of the shared record bus, whose
+fields were free inputs at every cycle, was stopped after 27 minutes with
+no counterexample through step 59, because Yosys took about 3 minutes to
+build the model and each step past 55 took 1 to 3 minutes.
 
 The ``cover`` task shows that the window is short. An abort that meets a
 busy slot of queue 0 is first reached in step 18, the last abort time that
@@ -2354,10 +2363,8 @@ least 62. The third point (a hazard of queue 0 still held 4 cycles after the
 abort) is not reached within the depth of 26, so the task fails. A first
 run at depth 24 with only the second and third points reached the second in
 step 20 (417 s). Neither task was run again at a larger depth. The task is
-in ``make formal-full`` because Yosys takes about 3 minutes to build the
-model (the 512-bit index ring and the 818-bit job fields are read through
-variable part-selects), and the solver needs close to a minute a step past
-step 55.
+in ``make formal-full`` because the ``bmc`` task alone takes over 5
+minutes, and the 512-bit index ring is read through variable part-selects.
 
 The proof leaves out the data half and its arithmetic, rows of more than one
 beat (so a write is a single burst and no gradient read spans two
@@ -2655,11 +2662,11 @@ the build folder and are not in the mutant table.
 Unfinished proofs
 ~~~~~~~~~~~~~~~~~
 
-``make formal-full`` runs these nine tasks outside CI. It fails, because
-``lg_fetch_port_full`` ``small_pdr`` and ``lg_output_abort_full`` ``bmc``
-have never finished, ``lg_update_abort_full`` ``bmc`` has no verdict and
-its ``cover`` fails. It was not run as a whole for this release. The other
-four tasks have passed when run alone.
+``make formal-full`` runs these ten tasks outside CI. It fails, because
+``lg_fetch_port_full`` ``small_pdr`` and the ``bmc`` and ``bmc_small``
+tasks of ``lg_output_abort_full`` have never finished, and
+``lg_update_abort_full`` ``cover`` fails. It was not run as a whole for
+this release. The other five tasks have passed when run alone.
 
 .. list-table::
    :header-rows: 1
@@ -2692,15 +2699,15 @@ four tasks have passed when run alone.
        lg_assemble").
    * - ``lg_output_abort_full`` ``bmc``
      - Abort progress of lg_output, bounded to 48 cycles at depth 64.
-       ``abc bmc3`` stayed in step 50, the first step at which the bound is
-       checked, for about 6 minutes, and the run stopped at its 840-second
-       limit (see "Abort progress of lg_output").
+       ``abc bmc3`` was stopped in step 42 at a 2,400-second limit, before
+       the first step at which the bound is checked (see "Abort progress of
+       lg_output"). ``bmc_small`` stayed in its first bound step, 34, until
+       the same limit.
    * - ``lg_output_abort_full`` ``cover``
      - Passed in 515 s alone (depth 24).
    * - ``lg_update_abort_full`` ``bmc``
-     - Abort progress of lg_update, bounded to 40 cycles at depth 60. One
-       run was stopped after 27 minutes with no counterexample through step
-       59 and no verdict (see "Abort progress of lg_update").
+     - Abort progress of lg_update, bounded to 40 cycles at depth 60. It
+       passed in 321 s alone (see "Abort progress of lg_update").
    * - ``lg_update_abort_full`` ``cover``
      - Fails in 389 s, because the point of a hazard still held 4 cycles
        after the abort is not reached within its depth of 26.

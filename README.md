@@ -102,6 +102,7 @@ overrides it.
 | `make mutants-ci` | the same, failing unless every row ends as the table records and at most two are waived, and printing the counts |
 | `make mutants-eqy` | the equivalence proofs alone, from `dv/mutants/eqy` or the `make formal` tasks a row names |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (needs `FLOW_HOME`) |
+| `make port-bits` | input and output port bits of lg_top and each unit, counted on the elaborated default build (about half a minute, no `FLOW_HOME` needed) |
 | `make gate-reset`, `make gate-test` | the synthesized netlists in Icarus: the reset check from an all-X start, and the case `gate_gather_update` from a random start against the reference model (outside CI) |
 
 Every testbench is built with Verilator's `--x-assign unique --x-initial
@@ -284,7 +285,9 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
 | lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
 | lg_track_pick | 3,185 | 328 | 45 % | +1,313.4 / +62.4 | +1,663.5 / +31.1 | 1,072 s |
+| lg_track_ring | 20,079 | 2,993 | 41 % | +429.5 / +48.1 | +1,520.0 / +18.1 | 2,706 s |
 | lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 917 s |
+| lg_update_step | 11,479 | 1,393 | 43 % | +717.4 / +63.1 | +1,312.3 / +25.9 | 996 s |
 
 lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
 lg_reduce_lane were placed without the cell padding that `syn/config.mk` now
@@ -302,13 +305,13 @@ lg_output_pack and the other 28 modules of the list are not laid out yet
 
 A module's die follows from its cells and, for most modules, from its pins.
 Modules whose pins would take more than about half of the pin slots at 40 %
-utilization get a sparser die in `syn/config.mk`. The modules that carry
-the job table (26,176 bits of job records on their ports) have a fixed die
-of 360 by 360 um with pins on four layers, and they run `check_setup`
-without its search for unconstrained endpoints (`syn/floorplan_checks.tcl`),
-which ran for over 30 minutes on lg_output_rec before its floorplan began.
-That search reports ports and registers that no constraint reaches, and
-`syn/lg.sdc` gives every port a delay and every register the one clock.
+utilization get a sparser die in `syn/config.mk`. The modules that carried
+the job records on their ports (lg_queue_jobs, lg_queue_cmpl,
+lg_index_frame, lg_index_stage, lg_output_rec, lg_assemble_window and
+lg_update_index) had a fixed die of 360 by 360 um. Since each unit keeps
+its own job context, the widest of them has 5,305 input bits (lg_queue_cmpl,
+from 31,388), so they now take their die from their cells and pins like the
+others. None of them has been laid out since.
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
