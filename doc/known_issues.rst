@@ -37,12 +37,14 @@ Targets missed
   default build's quick set on the coverage build and the tracker's
   ``narrow`` proof are the longest steps.
 
-* ``make pnr`` has laid out twelve modules clean (listed in the README):
+* ``make pnr`` has laid out fourteen modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_lane, lg_output_addr,
   lg_output_resp, lg_output_stream, lg_output_write, lg_queue_admit (on its third run, with
   a die set by its pins and no hold margin beyond the SDC's), lg_reduce_lane,
   lg_reconf (on its second attempt, with unbuffered ports and a sparser
-  placement), lg_update_jobs and lg_track_pick. lg_output_pack is not laid
+  placement), lg_update_jobs, lg_update_step, lg_track_pick and
+  lg_track_ring. lg_queue_admit's layout is of the RTL before each unit
+  kept its own job context, and its ports have changed since. lg_output_pack is not laid
   out after two attempts. The second had a die sized for 25 % utilization
   and unbuffered ports, and its first detailed-routing pass still ended with
   6,652 violations, mostly end-of-line keep-out on M2, before the router was
@@ -54,8 +56,11 @@ Targets missed
   (``PLACE_DENSITY`` of 0.30), passed global routing and had not finished
   detailed routing when this release was made. lg_index_blocks
   failed global routing on its first attempt the same way (922 overflows,
-  603 of them on M6, with no layer past 46 % used). The other 26 modules of
-  ``syn/pnr_units.txt`` have not been laid out to the end.
+  603 of them on M6, with no layer past 46 % used). The first layout of
+  lg_reduce_readout (98,692 cells) was stopped by the kernel for lack of
+  memory in detailed routing at a peak of 14.8 GB, beside other work, and
+  is being run again. The other 25 modules of ``syn/pnr_units.txt`` have
+  not been laid out to the end.
 
 Design limits
 -------------

@@ -268,7 +268,7 @@ run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Twelve
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Fourteen
 modules have been laid out to the end, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
 
@@ -295,12 +295,15 @@ sets. lg_reconf is laid out with unbuffered ports, and its detailed router
 peaked at 7.1 GB. lg_queue_admit repairs hold with no margin beyond the
 SDC's uncertainty, so its hold slack is zero at both corners, because its
 pins set its die (4 % utilization) and buffering its 841 job record outputs
-to the flow's 20 ps margin passed the resizer's buffer limit.
-lg_index_lane, lg_output_write and lg_output_resp were laid out from the
+to the flow's 20 ps margin passed the resizer's buffer limit. Its layout
+is of the RTL before each unit kept its own job context, and its ports
+have changed since, so it is to be laid out again. lg_track_ring and
+lg_update_step were laid out two at a time on two cores each, beside other
+work. lg_index_lane, lg_output_write and lg_output_resp were laid out from the
 RTL before lg_index and lg_output took their size parameters, which leave
 their cells unchanged at the defaults, with two or three layouts running
 side by side on three cores beside other work, which set the wall times.
-lg_output_pack and the other 28 modules of the list are not laid out yet
+lg_output_pack and the other 26 modules of the list are not laid out yet
 (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
