@@ -56,11 +56,15 @@ Targets missed
   (``PLACE_DENSITY`` of 0.30), passed global routing and had not finished
   detailed routing when this release was made. lg_index_blocks
   failed global routing on its first attempt the same way (922 overflows,
-  603 of them on M6, with no layer past 46 % used). The first layout of
-  lg_reduce_readout (98,692 cells) was stopped by the kernel for lack of
-  memory in detailed routing at a peak of 14.8 GB, beside other work, and
-  is being run again. The other 25 modules of ``syn/pnr_units.txt`` have
-  not been laid out to the end.
+  603 of them on M6, with no layer past 46 % used). lg_reduce_readout
+  (98,692 cells) and lg_update_sum (159,351 cells) do not fit this
+  machine's 23 GB in detailed routing: lg_reduce_readout's router was
+  stopped by the kernel at 14.8 GB and at 21.4 GB in two runs beside other
+  work, and lg_update_sum's at 22.9 GB. Both passed global routing. They
+  need a machine with more memory or a smaller layout unit. The first
+  layout of lg_queue_fetch (23,392 cells at 40 %) failed global routing
+  with 14 overflows (9 on M6, at 22 % of the routing resources). The other
+  24 modules of ``syn/pnr_units.txt`` have not been laid out to the end.
 
 Design limits
 -------------
