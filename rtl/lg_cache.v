@@ -8,73 +8,69 @@
 // as it lands) or a fetch without a fill, which is also what a hit becomes
 // while the copy queue is backed up. Other requests skip the pipeline.
 module lg_cache (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             cinv_valid,
-    output wire                             cinv_ready,
-    input  wire [          `LG_TABLE_W-1:0] cinv_table,
-    input  wire [                      1:0] cinv_slot_mask,
-    input  wire [            `LG_ROW_W-1:0] cinv_first,
-    input  wire [           `LG_ROWS_W-1:0] cinv_count,
-    output wire                             cinv_done,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Cache enable is applied by the tracker
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                             rq_valid,
-    output wire                             rq_ready,
-    input  wire [          `LG_ENTRY_W-1:0] rq_entry,
-    input  wire [            `LG_JOB_W-1:0] rq_job,
-    input  wire [          `LG_TABLE_W-1:0] rq_table,
-    input  wire                             rq_gen_slot,
-    input  wire [            `LG_ROW_W-1:0] rq_row,
-    input  wire [          `LG_CHUNK_W-1:0] rq_chunk,
-    input  wire [          `LG_BEATS_W-1:0] rq_beats,
-    input  wire                             rq_fill,
-    output wire                             fq_valid,
-    input  wire                             fq_ready,
-    output wire [          `LG_ENTRY_W-1:0] fq_entry,
-    output wire [            `LG_JOB_W-1:0] fq_job,
-    output wire [            `LG_ROW_W-1:0] fq_row,
-    output wire [          `LG_CHUNK_W-1:0] fq_chunk,
-    output wire [          `LG_BEATS_W-1:0] fq_beats,
-    input  wire [      `LG_NUM_ENTRIES-1:0] entry_orphan,
-    input  wire [      `LG_NUM_ENTRIES-1:0] entry_nofill,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       cinv_valid,
+    output wire                       cinv_ready,
+    input  wire [    `LG_TABLE_W-1:0] cinv_table,
+    input  wire [                1:0] cinv_slot_mask,
+    input  wire [      `LG_ROW_W-1:0] cinv_first,
+    input  wire [     `LG_ROWS_W-1:0] cinv_count,
+    output wire                       cinv_done,
+    input  wire                       rq_valid,
+    output wire                       rq_ready,
+    input  wire [    `LG_ENTRY_W-1:0] rq_entry,
+    input  wire [    `LG_TABLE_W-1:0] rq_table,
+    input  wire                       rq_gen_slot,
+    input  wire [      `LG_ROW_W-1:0] rq_row,
+    input  wire [    `LG_CHUNK_W-1:0] rq_chunk,
+    input  wire [    `LG_BEATS_W-1:0] rq_beats,
+    input  wire                       rq_fill,
+    output wire                       fq_valid,
+    input  wire                       fq_ready,
+    output wire [    `LG_ENTRY_W-1:0] fq_entry,
+    output wire [    `LG_TABLE_W-1:0] fq_table,
+    output wire                       fq_gen_slot,
+    output wire [      `LG_ROW_W-1:0] fq_row,
+    output wire [    `LG_CHUNK_W-1:0] fq_chunk,
+    output wire [    `LG_BEATS_W-1:0] fq_beats,
+    input  wire [`LG_NUM_ENTRIES-1:0] entry_orphan,
+    input  wire [`LG_NUM_ENTRIES-1:0] entry_nofill,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the low landing address bits and the data of a beat are needed
-    input  wire                             l0_valid,
-    input  wire [          `LG_ENTRY_W-1:0] l0_entry,
-    input  wire [      `LG_LAND_ADDR_W-1:0] l0_addr,
-    input  wire [           `LG_DATA_W-1:0] l0_data,
-    input  wire [                      1:0] l0_resp,
-    input  wire [          `LG_BEATS_W-1:0] l0_beats,
-    input  wire                             l1_valid,
-    input  wire [          `LG_ENTRY_W-1:0] l1_entry,
-    input  wire [      `LG_LAND_ADDR_W-1:0] l1_addr,
-    input  wire [           `LG_DATA_W-1:0] l1_data,
-    input  wire [                      1:0] l1_resp,
-    input  wire [          `LG_BEATS_W-1:0] l1_beats,
+    input  wire                       l0_valid,
+    input  wire [    `LG_ENTRY_W-1:0] l0_entry,
+    input  wire [`LG_LAND_ADDR_W-1:0] l0_addr,
+    input  wire [     `LG_DATA_W-1:0] l0_data,
+    input  wire [                1:0] l0_resp,
+    input  wire [    `LG_BEATS_W-1:0] l0_beats,
+    input  wire                       l1_valid,
+    input  wire [    `LG_ENTRY_W-1:0] l1_entry,
+    input  wire [`LG_LAND_ADDR_W-1:0] l1_addr,
+    input  wire [     `LG_DATA_W-1:0] l1_data,
+    input  wire [                1:0] l1_resp,
+    input  wire [    `LG_BEATS_W-1:0] l1_beats,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                             lc_valid,
-    input  wire                             lc_ready,
-    output wire [          `LG_ENTRY_W-1:0] lc_entry,
-    output wire [      `LG_LAND_ADDR_W-1:0] lc_addr,
-    output wire                             lc_pair,
-    output wire [         2*`LG_DATA_W-1:0] lc_data,
-    output wire [                      1:0] lc_resp,
-    output wire [          `LG_BEATS_W-1:0] lc_beats,
-    input  wire                             ld_valid,
-    input  wire [          `LG_ENTRY_W-1:0] ld_entry,
-    input  wire                             ld_error,
+    output wire                       lc_valid,
+    input  wire                       lc_ready,
+    output wire [    `LG_ENTRY_W-1:0] lc_entry,
+    output wire [`LG_LAND_ADDR_W-1:0] lc_addr,
+    output wire                       lc_pair,
+    output wire [   2*`LG_DATA_W-1:0] lc_data,
+    output wire [                1:0] lc_resp,
+    output wire [    `LG_BEATS_W-1:0] lc_beats,
+    input  wire                       ld_valid,
+    input  wire [    `LG_ENTRY_W-1:0] ld_entry,
+    input  wire                       ld_error,
     /* verilator lint_off UNUSEDSIGNAL */
     // The error flag is enough to fail a fill
-    input  wire [                      1:0] ld_resp,
+    input  wire [                1:0] ld_resp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                             uinv_valid,
-    output wire                             uinv_ready,
-    input  wire [          `LG_TABLE_W-1:0] uinv_table,
-    input  wire                             uinv_slot,
-    input  wire [            `LG_ROW_W-1:0] uinv_row
+    input  wire                       uinv_valid,
+    output wire                       uinv_ready,
+    input  wire [    `LG_TABLE_W-1:0] uinv_table,
+    input  wire                       uinv_slot,
+    input  wire [      `LG_ROW_W-1:0] uinv_row
 );
 
     localparam SETS = `LG_CACHE_SETS;
@@ -83,7 +79,7 @@ module lg_cache (
     localparam WAY_W = `LG_CACHE_WAY_W;
     localparam LINES = SETS * WAYS;
     localparam TAG_W = `LG_KEY_W - SET_W;
-    localparam FQ_W = `LG_ENTRY_W + `LG_JOB_W + `LG_ROW_W + `LG_CHUNK_W + `LG_BEATS_W;
+    localparam FQ_W = `LG_ENTRY_W + `LG_TABLE_W + 1 + `LG_ROW_W + `LG_CHUNK_W + `LG_BEATS_W;
     localparam MISS_DEPTH = 8;
     localparam CQ_DEPTH = 8;
     localparam COPY_BACKLOG = `LG_CACHE_COPY_BACKLOG;
@@ -167,7 +163,8 @@ module lg_cache (
     reg [SET_W-1:0] s1_set_reg;
     reg [TAG_W-1:0] s1_tag_reg;
     reg [`LG_ENTRY_W-1:0] s1_entry_reg;
-    reg [`LG_JOB_W-1:0] s1_job_reg;
+    reg [`LG_TABLE_W-1:0] s1_table_reg;
+    reg s1_gen_slot_reg;
     reg [`LG_ROW_W-1:0] s1_row_reg;
     reg [`LG_CHUNK_W-1:0] s1_chunk_reg;
     reg [`LG_BEATS_W-1:0] s1_beats_reg;
@@ -176,7 +173,8 @@ module lg_cache (
     reg [SET_W-1:0] s2_set_reg;
     reg [TAG_W-1:0] s2_tag_reg;
     reg [`LG_ENTRY_W-1:0] s2_entry_reg;
-    reg [`LG_JOB_W-1:0] s2_job_reg;
+    reg [`LG_TABLE_W-1:0] s2_table_reg;
+    reg s2_gen_slot_reg;
     reg [`LG_ROW_W-1:0] s2_row_reg;
     reg [`LG_CHUNK_W-1:0] s2_chunk_reg;
     reg [`LG_BEATS_W-1:0] s2_beats_reg;
@@ -266,13 +264,14 @@ module lg_cache (
 
     always @(posedge clk) begin
         if (s0_op != OP_NONE) begin
-            s1_set_reg   <= s0_set;
-            s1_tag_reg   <= s0_tag;
-            s1_entry_reg <= rq_entry;
-            s1_job_reg   <= rq_job;
-            s1_row_reg   <= rq_row;
-            s1_chunk_reg <= rq_chunk;
-            s1_beats_reg <= rq_beats;
+            s1_set_reg      <= s0_set;
+            s1_tag_reg      <= s0_tag;
+            s1_entry_reg    <= rq_entry;
+            s1_table_reg    <= rq_table;
+            s1_gen_slot_reg <= rq_gen_slot;
+            s1_row_reg      <= rq_row;
+            s1_chunk_reg    <= rq_chunk;
+            s1_beats_reg    <= rq_beats;
         end
     end
 
@@ -307,16 +306,17 @@ module lg_cache (
 
     always @(posedge clk) begin
         if (s1_op_reg != OP_NONE) begin
-            s2_set_reg   <= s1_set_reg;
-            s2_tag_reg   <= s1_tag_reg;
-            s2_entry_reg <= s1_entry_reg;
-            s2_job_reg   <= s1_job_reg;
-            s2_row_reg   <= s1_row_reg;
-            s2_chunk_reg <= s1_chunk_reg;
-            s2_beats_reg <= s1_beats_reg;
-            s2_match_reg <= s1_match;
-            s2_ge_reg    <= s1_ge;
-            s2_diff_reg  <= s1_diff;
+            s2_set_reg      <= s1_set_reg;
+            s2_tag_reg      <= s1_tag_reg;
+            s2_entry_reg    <= s1_entry_reg;
+            s2_table_reg    <= s1_table_reg;
+            s2_gen_slot_reg <= s1_gen_slot_reg;
+            s2_row_reg      <= s1_row_reg;
+            s2_chunk_reg    <= s1_chunk_reg;
+            s2_beats_reg    <= s1_beats_reg;
+            s2_match_reg    <= s1_match;
+            s2_ge_reg       <= s1_ge;
+            s2_diff_reg     <= s1_diff;
         end
     end
 
@@ -581,15 +581,17 @@ module lg_cache (
         .DEPTH (MISS_DEPTH),
         .ADDR_W(3)
     ) u_miss_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .s_valid(miss),
         .s_ready(miss_ready),
-        .s_data ({s2_entry_reg, s2_job_reg, s2_row_reg, s2_chunk_reg, s2_beats_reg}),
+        .s_data({
+            s2_entry_reg, s2_table_reg, s2_gen_slot_reg, s2_row_reg, s2_chunk_reg, s2_beats_reg
+        }),
         .m_valid(miss_valid),
         .m_ready(miss_pop),
-        .m_data (miss_data),
-        .count  (miss_count)
+        .m_data(miss_data),
+        .count(miss_count)
     );
 
     lg_fifo #(
@@ -601,7 +603,7 @@ module lg_cache (
         .rst_n  (rst_n),
         .s_valid(rq_valid && !qualify),
         .s_ready(bypass_ready),
-        .s_data ({rq_entry, rq_job, rq_row, rq_chunk, rq_beats}),
+        .s_data ({rq_entry, rq_table, rq_gen_slot, rq_row, rq_chunk, rq_beats}),
         .m_valid(bypass_valid),
         .m_ready(bypass_pop),
         .m_data (bypass_data),
@@ -624,6 +626,6 @@ module lg_cache (
 
     assign rq_ready = rst_n && (qualify ? go_look : bypass_ready);
     assign fq_valid = rst_n && (miss_valid || bypass_valid);
-    assign {fq_entry, fq_job, fq_row, fq_chunk, fq_beats} = pick_miss ? miss_data : bypass_data;
+    assign {fq_entry, fq_table, fq_gen_slot, fq_row, fq_chunk, fq_beats} = pick_miss ? miss_data : bypass_data;
 
 endmodule

@@ -1,103 +1,117 @@
 `include "lg_defines.vh"
 
 module lg_fetch (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    output wire                             m_axi_rd0_arvalid,
-    input  wire                             m_axi_rd0_arready,
-    output wire [          `LG_RD_ID_W-1:0] m_axi_rd0_arid,
-    output wire [           `LG_ADDR_W-1:0] m_axi_rd0_araddr,
-    output wire [                      7:0] m_axi_rd0_arlen,
-    output wire [                      2:0] m_axi_rd0_arsize,
-    output wire [                      1:0] m_axi_rd0_arburst,
-    output wire [                      3:0] m_axi_rd0_arcache,
-    output wire [                      2:0] m_axi_rd0_arprot,
-    input  wire                             m_axi_rd0_rvalid,
-    output wire                             m_axi_rd0_rready,
-    input  wire [          `LG_RD_ID_W-1:0] m_axi_rd0_rid,
-    input  wire [           `LG_DATA_W-1:0] m_axi_rd0_rdata,
-    input  wire [                      1:0] m_axi_rd0_rresp,
-    input  wire                             m_axi_rd0_rlast,
-    output wire                             m_axi_rd1_arvalid,
-    input  wire                             m_axi_rd1_arready,
-    output wire [          `LG_RD_ID_W-1:0] m_axi_rd1_arid,
-    output wire [           `LG_ADDR_W-1:0] m_axi_rd1_araddr,
-    output wire [                      7:0] m_axi_rd1_arlen,
-    output wire [                      2:0] m_axi_rd1_arsize,
-    output wire [                      1:0] m_axi_rd1_arburst,
-    output wire [                      3:0] m_axi_rd1_arcache,
-    output wire [                      2:0] m_axi_rd1_arprot,
-    input  wire                             m_axi_rd1_rvalid,
-    output wire                             m_axi_rd1_rready,
-    input  wire [          `LG_RD_ID_W-1:0] m_axi_rd1_rid,
-    input  wire [           `LG_DATA_W-1:0] m_axi_rd1_rdata,
-    input  wire [                      1:0] m_axi_rd1_rresp,
-    input  wire                             m_axi_rd1_rlast,
-    input  wire                             abort_valid,
-    input  wire [       `LG_NUM_QUEUES-1:0] abort_mask,
-    output wire [       `LG_NUM_QUEUES-1:0] fetch_q_busy,
-    input  wire [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
-    output wire                             fetch_init_done,
-    input  wire                             sq_req_valid,
-    output wire                             sq_req_ready,
-    input  wire [           `LG_ADDR_W-1:0] sq_req_addr,
-    input  wire [          `LG_BEATS_W-1:0] sq_req_beats,
-    input  wire [         `LG_SR_TAG_W-1:0] sq_req_tag,
-    input  wire [          `LG_QUEUE_W-1:0] sq_req_queue,
-    input  wire                             si_req_valid,
-    output wire                             si_req_ready,
-    input  wire [           `LG_ADDR_W-1:0] si_req_addr,
-    input  wire [          `LG_BEATS_W-1:0] si_req_beats,
-    input  wire [         `LG_SR_TAG_W-1:0] si_req_tag,
-    input  wire [          `LG_QUEUE_W-1:0] si_req_queue,
-    input  wire                             su_req_valid,
-    output wire                             su_req_ready,
-    input  wire [           `LG_ADDR_W-1:0] su_req_addr,
-    input  wire [          `LG_BEATS_W-1:0] su_req_beats,
-    input  wire [         `LG_SR_TAG_W-1:0] su_req_tag,
-    input  wire [          `LG_QUEUE_W-1:0] su_req_queue,
-    output wire                             sr_valid,
-    output wire [      `LG_SR_CLIENT_W-1:0] sr_client,
-    output wire [         `LG_SR_TAG_W-1:0] sr_tag,
-    output wire [           `LG_DATA_W-1:0] sr_data,
-    output wire [                      1:0] sr_resp,
-    output wire                             sr_last,
-    input  wire                             fq_valid,
-    output wire                             fq_ready,
-    input  wire [          `LG_ENTRY_W-1:0] fq_entry,
-    input  wire [            `LG_JOB_W-1:0] fq_job,
-    input  wire [            `LG_ROW_W-1:0] fq_row,
-    input  wire [          `LG_CHUNK_W-1:0] fq_chunk,
-    input  wire [          `LG_BEATS_W-1:0] fq_beats,
-    input  wire [      `LG_NUM_ENTRIES-1:0] entry_orphan,
-    input  wire [      `LG_NUM_ENTRIES-1:0] entry_nofill,
-    output wire                             l0_valid,
-    output wire [          `LG_ENTRY_W-1:0] l0_entry,
-    output wire [      `LG_LAND_ADDR_W-1:0] l0_addr,
-    output wire [           `LG_DATA_W-1:0] l0_data,
-    output wire [                      1:0] l0_resp,
-    output wire [          `LG_BEATS_W-1:0] l0_beats,
-    output wire                             l1_valid,
-    output wire [          `LG_ENTRY_W-1:0] l1_entry,
-    output wire [      `LG_LAND_ADDR_W-1:0] l1_addr,
-    output wire [           `LG_DATA_W-1:0] l1_data,
-    output wire [                      1:0] l1_resp,
-    output wire [          `LG_BEATS_W-1:0] l1_beats,
-    input  wire                             l0_hold,
-    input  wire                             l1_hold,
-    output wire                             drop_valid,
-    output wire [          `LG_ENTRY_W-1:0] drop_entry,
-    output wire [          `LG_BEATS_W-1:0] drop_beats,
-    output wire [          `LG_BEATS_W-1:0] drop_total
+    input  wire                       clk,
+    input  wire                       rst_n,
+    output wire                       m_axi_rd0_arvalid,
+    input  wire                       m_axi_rd0_arready,
+    output wire [    `LG_RD_ID_W-1:0] m_axi_rd0_arid,
+    output wire [     `LG_ADDR_W-1:0] m_axi_rd0_araddr,
+    output wire [                7:0] m_axi_rd0_arlen,
+    output wire [                2:0] m_axi_rd0_arsize,
+    output wire [                1:0] m_axi_rd0_arburst,
+    output wire [                3:0] m_axi_rd0_arcache,
+    output wire [                2:0] m_axi_rd0_arprot,
+    input  wire                       m_axi_rd0_rvalid,
+    output wire                       m_axi_rd0_rready,
+    input  wire [    `LG_RD_ID_W-1:0] m_axi_rd0_rid,
+    input  wire [     `LG_DATA_W-1:0] m_axi_rd0_rdata,
+    input  wire [                1:0] m_axi_rd0_rresp,
+    input  wire                       m_axi_rd0_rlast,
+    output wire                       m_axi_rd1_arvalid,
+    input  wire                       m_axi_rd1_arready,
+    output wire [    `LG_RD_ID_W-1:0] m_axi_rd1_arid,
+    output wire [     `LG_ADDR_W-1:0] m_axi_rd1_araddr,
+    output wire [                7:0] m_axi_rd1_arlen,
+    output wire [                2:0] m_axi_rd1_arsize,
+    output wire [                1:0] m_axi_rd1_arburst,
+    output wire [                3:0] m_axi_rd1_arcache,
+    output wire [                2:0] m_axi_rd1_arprot,
+    input  wire                       m_axi_rd1_rvalid,
+    output wire                       m_axi_rd1_rready,
+    input  wire [    `LG_RD_ID_W-1:0] m_axi_rd1_rid,
+    input  wire [     `LG_DATA_W-1:0] m_axi_rd1_rdata,
+    input  wire [                1:0] m_axi_rd1_rresp,
+    input  wire                       m_axi_rd1_rlast,
+    input  wire                       abort_valid,
+    input  wire [ `LG_NUM_QUEUES-1:0] abort_mask,
+    output wire [ `LG_NUM_QUEUES-1:0] fetch_q_busy,
+    input  wire                       geo_wr_valid,
+    input  wire [    `LG_TABLE_W-1:0] geo_wr_table,
+    input  wire                       geo_wr_slot,
+    input  wire [     `LG_ADDR_W-1:0] geo_wr_base,
+    input  wire [               31:0] geo_wr_stride,
+    output wire                       fetch_init_done,
+    input  wire                       sq_req_valid,
+    output wire                       sq_req_ready,
+    input  wire [     `LG_ADDR_W-1:0] sq_req_addr,
+    input  wire [    `LG_BEATS_W-1:0] sq_req_beats,
+    input  wire [   `LG_SR_TAG_W-1:0] sq_req_tag,
+    input  wire [    `LG_QUEUE_W-1:0] sq_req_queue,
+    input  wire                       si_req_valid,
+    output wire                       si_req_ready,
+    input  wire [     `LG_ADDR_W-1:0] si_req_addr,
+    input  wire [    `LG_BEATS_W-1:0] si_req_beats,
+    input  wire [   `LG_SR_TAG_W-1:0] si_req_tag,
+    input  wire [    `LG_QUEUE_W-1:0] si_req_queue,
+    input  wire                       su_req_valid,
+    output wire                       su_req_ready,
+    input  wire [     `LG_ADDR_W-1:0] su_req_addr,
+    input  wire [    `LG_BEATS_W-1:0] su_req_beats,
+    input  wire [   `LG_SR_TAG_W-1:0] su_req_tag,
+    input  wire [    `LG_QUEUE_W-1:0] su_req_queue,
+    output wire                       sr_valid,
+    output wire [`LG_SR_CLIENT_W-1:0] sr_client,
+    output wire [   `LG_SR_TAG_W-1:0] sr_tag,
+    output wire [     `LG_DATA_W-1:0] sr_data,
+    output wire [                1:0] sr_resp,
+    output wire                       sr_last,
+    input  wire                       fq_valid,
+    output wire                       fq_ready,
+    input  wire [    `LG_ENTRY_W-1:0] fq_entry,
+    input  wire [    `LG_TABLE_W-1:0] fq_table,
+    input  wire                       fq_gen_slot,
+    input  wire [      `LG_ROW_W-1:0] fq_row,
+    input  wire [    `LG_CHUNK_W-1:0] fq_chunk,
+    input  wire [    `LG_BEATS_W-1:0] fq_beats,
+    input  wire [`LG_NUM_ENTRIES-1:0] entry_orphan,
+    input  wire [`LG_NUM_ENTRIES-1:0] entry_nofill,
+    output wire                       l0_valid,
+    output wire [    `LG_ENTRY_W-1:0] l0_entry,
+    output wire [`LG_LAND_ADDR_W-1:0] l0_addr,
+    output wire [     `LG_DATA_W-1:0] l0_data,
+    output wire [                1:0] l0_resp,
+    output wire [    `LG_BEATS_W-1:0] l0_beats,
+    output wire                       l1_valid,
+    output wire [    `LG_ENTRY_W-1:0] l1_entry,
+    output wire [`LG_LAND_ADDR_W-1:0] l1_addr,
+    output wire [     `LG_DATA_W-1:0] l1_data,
+    output wire [                1:0] l1_resp,
+    output wire [    `LG_BEATS_W-1:0] l1_beats,
+    input  wire                       l0_hold,
+    input  wire                       l1_hold,
+    output wire                       drop_valid,
+    output wire [    `LG_ENTRY_W-1:0] drop_entry,
+    output wire [    `LG_BEATS_W-1:0] drop_beats,
+    output wire [    `LG_BEATS_W-1:0] drop_total
 );
 
     localparam PAGE_ADDR_W = `LG_ADDR_W - 6;
+    localparam GEO_W = `LG_ADDR_W + 32;
+    localparam GEO_ADDR_W = `LG_TABLE_W + 1;
 
     // Row address
     //
-    // row x stride is split into four 16 x 16 products in A2 and summed in
-    // A3. The 64-bit base add has a stage of its own (A4) because it does
-    // not fit behind the product sum in one cycle.
+    // A0 holds the request while the geometry RAM is read, A1 registers base
+    // and stride, row x stride is split into four 16 x 16 products in A2 and
+    // summed in A3. The 64-bit base add has a stage of its own (A4) because it
+    // does not fit behind the product sum in one cycle.
+    reg a0_valid_reg;
+    reg [`LG_ENTRY_W-1:0] a0_entry_reg;
+    reg [`LG_CHUNK_W-1:0] a0_chunk_reg;
+    reg [`LG_BEATS_W-1:0] a0_beats_reg;
+    reg [`LG_ROW_W-1:0] a0_row_reg;
+
     reg a1_valid_reg;
     reg [`LG_ENTRY_W-1:0] a1_entry_reg;
     reg [`LG_CHUNK_W-1:0] a1_chunk_reg;
@@ -149,23 +163,48 @@ module lg_fetch (
     wire a3_ready = !a3_valid_reg || a4_ready;
     wire a2_ready = !a2_valid_reg || a3_ready;
     wire a1_ready = !a1_valid_reg || a2_ready;
+    wire a0_ready = !a0_valid_reg || a1_ready;
 
-    assign fq_ready = a1_ready;
+    assign fq_ready = a0_ready;
 
-    // Table fields of the requesting job
-    wire [`LG_ADDR_W-1:0] job_base = job_info[fq_job*`LG_JI_W+`LG_JI_TBL_BASE+:`LG_ADDR_W];
-    wire [          31:0] job_stride = job_info[fq_job*`LG_JI_W+`LG_JI_TBL_STRIDE+:32];
+    // Geometry per (table, generation slot)
+    //
+    // Written at each accepted DEFINE and read when a request enters A0. The
+    // RAM output holds while A0 stalls, so it stays lined up with A0. A write
+    // in the cycle of the read returns the old geometry, which is harmless
+    // because the define has marked that slot's entries no-merge and no-fill.
+    wire [GEO_W-1:0] geo_data;
+
+    lg_ram_1r1w #(
+        .WIDTH (GEO_W),
+        .DEPTH (2 * `LG_NUM_TABLES),
+        .ADDR_W(GEO_ADDR_W),
+        .GROUPS(1)
+    ) u_geometry (
+        .clk    (clk),
+        .wr_en  (rst_n && geo_wr_valid),
+        .wr_mask(1'b1),
+        .wr_addr({geo_wr_table, geo_wr_slot}),
+        .wr_data({geo_wr_stride, geo_wr_base}),
+        .rd_en  (a0_ready),
+        .rd_addr({fq_table, fq_gen_slot}),
+        .rd_data(geo_data)
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            a0_valid_reg    <= 1'b0;
             a1_valid_reg    <= 1'b0;
             a2_valid_reg    <= 1'b0;
             a3_valid_reg    <= 1'b0;
             a4_valid_reg    <= 1'b0;
             split_valid_reg <= 1'b0;
         end else begin
+            if (a0_ready) begin
+                a0_valid_reg <= fq_valid;
+            end
             if (a1_ready) begin
-                a1_valid_reg <= fq_valid;
+                a1_valid_reg <= a0_valid_reg;
             end
             if (a2_ready) begin
                 a2_valid_reg <= a1_valid_reg;
@@ -183,13 +222,19 @@ module lg_fetch (
     end
 
     always @(posedge clk) begin
+        if (a0_ready) begin
+            a0_entry_reg <= fq_entry;
+            a0_chunk_reg <= fq_chunk;
+            a0_beats_reg <= fq_beats;
+            a0_row_reg   <= fq_row;
+        end
         if (a1_ready) begin
-            a1_entry_reg  <= fq_entry;
-            a1_chunk_reg  <= fq_chunk;
-            a1_beats_reg  <= fq_beats;
-            a1_row_reg    <= fq_row;
-            a1_stride_reg <= job_stride;
-            a1_base_reg   <= job_base;
+            a1_entry_reg  <= a0_entry_reg;
+            a1_chunk_reg  <= a0_chunk_reg;
+            a1_beats_reg  <= a0_beats_reg;
+            a1_row_reg    <= a0_row_reg;
+            a1_stride_reg <= geo_data[`LG_ADDR_W+:32];
+            a1_base_reg   <= geo_data[`LG_ADDR_W-1:0];
         end
         if (a2_ready) begin
             a2_entry_reg     <= a1_entry_reg;
@@ -534,7 +579,7 @@ module lg_fetch (
     /* verilator lint_off UNUSEDSIGNAL */
     // Abort needs nothing here beyond the orphan drops, and stream addresses
     // are beat aligned.
-    wire unused_fetch = abort_valid ^ (^abort_mask) ^ (^entry_nofill) ^ (^job_info)
+    wire unused_fetch = abort_valid ^ (^abort_mask) ^ (^entry_nofill)
                         ^ (^sq_req_addr[5:0]) ^ (^si_req_addr[5:0]) ^ (^su_req_addr[5:0]);
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -31,7 +31,10 @@ module lg_track #(
     output wire [          `LG_NUM_USLOTS-1:0] haz_write_ok,
     input  wire                                haz_release_valid,
     input  wire [             `LG_USLOT_W-1:0] haz_release_slot,
-    input  wire [   `LG_NUM_JOBS*`LG_JI_W-1:0] job_info,
+    input  wire                                jctx_valid,
+    input  wire [               `LG_JOB_W-1:0] jctx_job,
+    input  wire                                jctx_cache,
+    input  wire [            `LG_NUM_JOBS-1:0] job_valid,
     output wire                                trk_init_done,
     input  wire                                lk_valid,
     output wire                                lk_ready,
@@ -54,7 +57,6 @@ module lg_track #(
     output wire                                rq_valid,
     input  wire                                rq_ready,
     output wire [                 ENTRY_W-1:0] rq_entry,
-    output wire [               `LG_JOB_W-1:0] rq_job,
     output wire [             `LG_TABLE_W-1:0] rq_table,
     output wire                                rq_gen_slot,
     output wire [               `LG_ROW_W-1:0] rq_row,
@@ -84,7 +86,7 @@ module lg_track #(
     localparam NUM_USLOTS = `LG_NUM_USLOTS;
     localparam KEY_W = `LG_KEY_W;
     localparam COUNT_W = 10;
-    localparam REQ_W = `LG_JOB_W + `LG_TABLE_W + 1 + `LG_ROW_W + CHUNK_W + `LG_BEATS_W;
+    localparam REQ_W = `LG_TABLE_W + 1 + `LG_ROW_W + CHUNK_W + `LG_BEATS_W;
     localparam RQ_W = ENTRY_W + REQ_W + 1;
     localparam DIRECT_W = `LG_WAITER_W + ENTRY_W + CHUNK_W;
     localparam FILL_MAX_BEATS = 8;
@@ -107,7 +109,9 @@ module lg_track #(
     reg                       s3_valid_reg;
     reg                       s3_update_reg;
     reg  [   `LG_USLOT_W-1:0] s3_uslot_reg;
-    reg  [     `LG_JOB_W-1:0] s3_job_reg;
+    reg  [   `LG_QUEUE_W-1:0] s3_queue_reg;
+    reg                       s3_cache_reg;
+    reg                       s3_stale_reg;
     reg  [  `LG_WAITER_W-1:0] s3_waiter_reg;
     reg  [         KEY_W-1:0] s3_key_reg;
     reg  [      BUCKET_W-1:0] s3_bucket_reg;
@@ -124,7 +128,7 @@ module lg_track #(
     wire                      commit;
     wire                      advance = !s3_valid_reg || commit;
     wire                      take_now;
-    wire [   `LG_QUEUE_W-1:0] s3_queue = s3_job_reg[`LG_JOB_W-1:1];
+    wire [   `LG_QUEUE_W-1:0] s3_queue = s3_queue_reg;
     wire [   `LG_USLOT_W-1:0] take_slot = s3_uslot_reg;
 
     // Entry flops
@@ -171,7 +175,12 @@ module lg_track #(
     wire                      s2_valid;
     wire                      s2_update;
     wire [   `LG_USLOT_W-1:0] s2_uslot;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Past T2 a lookup needs only its queue, not the job slot
     wire [     `LG_JOB_W-1:0] s2_job;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                      s2_cache;
+    wire                      s2_stale;
     wire [  `LG_WAITER_W-1:0] s2_waiter;
     wire [         KEY_W-1:0] s2_key;
     wire [      BUCKET_W-1:0] s2_bucket;
@@ -185,6 +194,28 @@ module lg_track #(
     wire [       CHUNK_W-1:0] s2_chunk;
     wire [          WAYS-1:0] s2_take_ways;
     wire [`LG_NUM_QUEUES-1:0] front_q_busy;
+
+    // Cache enable of each job
+    //
+    // We read it as a lookup is taken and carry it down the front. Reading it
+    // in T3 is not safe, because a lookup can reach T3 after its bag has ended
+    // early and the job slot holds a new job.
+    wire                      lk_cache;
+
+    lg_job_ctx #(
+        .WIDTH(1),
+        .READS(1)
+    ) u_job_ctx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .job_valid(job_valid),
+        .wr_valid (jctx_valid),
+        .wr_job   (jctx_job),
+        .wr_data  (jctx_cache),
+        .rd_valid (lk_valid && lk_ready),
+        .rd_job   (lk_job),
+        .rd_data  (lk_cache)
+    );
 
     lg_track_front #(
         .BUCKET_W   (BUCKET_W),
@@ -200,6 +231,7 @@ module lg_track #(
         .lk_valid      (lk_valid),
         .lk_ready      (lk_ready),
         .lk_job        (lk_job),
+        .lk_cache      (lk_cache),
         .lk_lane       (lk_lane),
         .lk_bank       (lk_bank),
         .lk_slot       (lk_slot),
@@ -215,6 +247,9 @@ module lg_track #(
         .ul_gen_slot   (ul_gen_slot),
         .ul_row        (ul_row),
         .ul_beats      (ul_beats),
+        .inv_valid     (inv_valid),
+        .inv_table     (inv_table),
+        .inv_slot_mask (inv_slot_mask),
         .haz_key       (haz_key),
         .take_valid    (take_now),
         .take_slot     (take_slot),
@@ -247,6 +282,8 @@ module lg_track #(
         .s2_update     (s2_update),
         .s2_uslot      (s2_uslot),
         .s2_job        (s2_job),
+        .s2_cache      (s2_cache),
+        .s2_stale      (s2_stale),
         .s2_waiter     (s2_waiter),
         .s2_key        (s2_key),
         .s2_bucket     (s2_bucket),
@@ -320,12 +357,10 @@ module lg_track #(
     assign alloc_wait = s3_hazard;
     assign take_now = commit && s3_update_reg;
 
-    wire s3_cache_en = job_info[s3_job_reg*`LG_JI_W+`LG_JI_TBL_CACHE];
-
     // A lookup of an aborting queue that allocates becomes an orphan at once,
     // because the abort's own marking has already passed.
     assign alloc_orphan = abort_active[s3_queue];
-    assign alloc_fill = s3_hashed_reg && !s3_hazard && !s3_update_reg && s3_cache_en && !alloc_orphan
+    assign alloc_fill = s3_hashed_reg && !s3_hazard && !s3_update_reg && s3_cache_reg && !alloc_orphan
                         && (s3_beats_reg <= FILL_MAX_BEATS[`LG_BEATS_W-1:0]);
 
     // The take marks every live entry of the key found in the bucket
@@ -336,11 +371,19 @@ module lg_track #(
         end
     endgenerate
 
+    // An invalidate that passes a stalled T3 marks its allocation, as the
+    // front does for T0 to T2
+    wire s3_inv = inv_valid && (s3_key_reg[KEY_W-1-:`LG_TABLE_W] == inv_table) && inv_slot_mask[s3_key_reg[`LG_ROW_W]];
+
     always @(posedge clk) begin
         if (!rst_n) begin
             s3_valid_reg <= 1'b0;
+            s3_stale_reg <= 1'b0;
         end else if (advance) begin
             s3_valid_reg <= s2_valid;
+            s3_stale_reg <= s2_stale;
+        end else if (s3_inv) begin
+            s3_stale_reg <= 1'b1;
         end
     end
 
@@ -348,7 +391,8 @@ module lg_track #(
         if (advance) begin
             s3_update_reg    <= s2_update;
             s3_uslot_reg     <= s2_uslot;
-            s3_job_reg       <= s2_job;
+            s3_queue_reg     <= s2_job[`LG_JOB_W-1:1];
+            s3_cache_reg     <= s2_cache;
             s3_waiter_reg    <= s2_waiter;
             s3_key_reg       <= s2_key;
             s3_bucket_reg    <= s2_bucket;
@@ -377,6 +421,7 @@ module lg_track #(
         .alloc_hashed    (s3_hashed_reg),
         .alloc_update    (s3_update_reg),
         .alloc_fill      (alloc_fill),
+        .alloc_stale     (s3_stale_reg),
         .alloc_wait_slot (alloc_wait_slot),
         .alloc_table     (s3_key_reg[KEY_W-1-:`LG_TABLE_W]),
         .alloc_gen_slot  (s3_key_reg[`LG_ROW_W]),
@@ -622,7 +667,7 @@ module lg_track #(
         end
     end
 
-    wire [REQ_W-1:0] s3_req = {s3_job_reg, s3_key_reg, first_chunk, s3_beats_reg};
+    wire [REQ_W-1:0] s3_req = {s3_key_reg, first_chunk, s3_beats_reg};
 
     lg_ram_1r1w #(
         .WIDTH (REQ_W),
@@ -666,7 +711,7 @@ module lg_track #(
         .count  (rq_count)
     );
 
-    assign {rq_entry, rq_job, rq_table, rq_gen_slot, rq_row, rq_chunk, rq_beats, rq_fill} = rq_out;
+    assign {rq_entry, rq_table, rq_gen_slot, rq_row, rq_chunk, rq_beats, rq_fill} = rq_out;
 
     // Hazard take and the allocation-order watermark per update slot. The
     // take waits for every unlanded entry of its key in the bucket and for

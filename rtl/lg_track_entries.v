@@ -20,6 +20,7 @@ module lg_track_entries #(
     input  wire                      alloc_hashed,
     input  wire                      alloc_update,
     input  wire                      alloc_fill,
+    input  wire                      alloc_stale,
     input  wire [   `LG_USLOT_W-1:0] alloc_wait_slot,
     input  wire [   `LG_TABLE_W-1:0] alloc_table,
     input  wire                      alloc_gen_slot,
@@ -116,10 +117,11 @@ module lg_track_entries #(
             wire is_live = (state_reg[e] != `LG_TS_FREE);
             wire is_wait = (state_reg[e] == `LG_TS_WAIT_WRITE);
 
-            // Invalidate covers an entry allocated in the same cycle. Both
-            // matches are formed ahead of T3's commit, which only selects one.
+            // Invalidate covers an entry allocated in the same cycle, and one
+            // whose lookup it passed in T0 to T3 (alloc_stale). Both matches
+            // are formed ahead of T3's commit, which only selects one.
             wire entry_inv_match = is_live && (table_reg[e] == inv_table) && inv_slot_mask[gen_slot_reg[e]];
-            wire inv_hit = inv_valid && (is_alloc ? alloc_inv_match : entry_inv_match);
+            wire inv_hit = is_alloc ? (inv_valid && alloc_inv_match) || alloc_stale : inv_valid && entry_inv_match;
 
             // Abort orphans unlanded entries of a newly aborted queue that
             // no running queue waits on, counting a link made in the same

@@ -22,6 +22,7 @@ module lg_track_front #(
     input  wire                                lk_valid,
     output wire                                lk_ready,
     input  wire [               `LG_JOB_W-1:0] lk_job,
+    input  wire                                lk_cache,
     input  wire [              `LG_LANE_W-1:0] lk_lane,
     input  wire                                lk_bank,
     input  wire [               `LG_WIN_W-1:0] lk_slot,
@@ -37,6 +38,10 @@ module lg_track_front #(
     input  wire                                ul_gen_slot,
     input  wire [               `LG_ROW_W-1:0] ul_row,
     input  wire [             `LG_BEATS_W-1:0] ul_beats,
+    // Invalidate of table slots
+    input  wire                                inv_valid,
+    input  wire [             `LG_TABLE_W-1:0] inv_table,
+    input  wire [                         1:0] inv_slot_mask,
     // Hazard keys and the take in T3
     input  wire [`LG_NUM_USLOTS*`LG_KEY_W-1:0] haz_key,
     input  wire                                take_valid,
@@ -73,6 +78,8 @@ module lg_track_front #(
     output wire                                s2_update,
     output wire [             `LG_USLOT_W-1:0] s2_uslot,
     output wire [               `LG_JOB_W-1:0] s2_job,
+    output wire                                s2_cache,
+    output wire                                s2_stale,
     output wire [            `LG_WAITER_W-1:0] s2_waiter,
     output wire [               `LG_KEY_W-1:0] s2_key,
     output wire [                BUCKET_W-1:0] s2_bucket,
@@ -102,6 +109,8 @@ module lg_track_front #(
     reg                        s0_update_reg;
     reg     [ `LG_USLOT_W-1:0] s0_uslot_reg;
     reg     [   `LG_JOB_W-1:0] s0_job_reg;
+    reg                        s0_cache_reg;
+    reg                        s0_stale_reg;
     reg     [`LG_WAITER_W-1:0] s0_waiter_reg;
     reg     [ `LG_TABLE_W-1:0] s0_table_reg;
     reg                        s0_gen_reg;
@@ -112,6 +121,8 @@ module lg_track_front #(
     reg                        s1_update_reg;
     reg     [ `LG_USLOT_W-1:0] s1_uslot_reg;
     reg     [   `LG_JOB_W-1:0] s1_job_reg;
+    reg                        s1_cache_reg;
+    reg                        s1_stale_reg;
     reg     [`LG_WAITER_W-1:0] s1_waiter_reg;
     reg     [       KEY_W-1:0] s1_key_reg;
     reg     [    BUCKET_W-1:0] s1_bucket_reg;
@@ -122,6 +133,8 @@ module lg_track_front #(
     reg                        s2_update_reg;
     reg     [ `LG_USLOT_W-1:0] s2_uslot_reg;
     reg     [   `LG_JOB_W-1:0] s2_job_reg;
+    reg                        s2_cache_reg;
+    reg                        s2_stale_reg;
     reg     [`LG_WAITER_W-1:0] s2_waiter_reg;
     reg     [       KEY_W-1:0] s2_key_reg;
     reg     [    BUCKET_W-1:0] s2_bucket_reg;
@@ -321,20 +334,46 @@ module lg_track_front #(
         end
     end
 
+    // Invalidates met in T0 to T2
+    //
+    // A lookup that an invalidate of its table slot passes here allocates
+    // its entry no-merge and no-fill, as if the entry had been live then.
+    // Otherwise a lookup of an ended bag could open an entry of a redefined
+    // slot, with the old span, to lookups of the new definition.
+    wire [`LG_TABLE_W-1:0] in_table = in_take ? ul_table : lk_table;
+    wire in_gen = in_take ? ul_gen_slot : lk_gen_slot;
+    wire in_inv = inv_valid && (in_table == inv_table) && inv_slot_mask[in_gen];
+    wire                   s0_inv = s0_stale_reg || (inv_valid && (s0_table_reg == inv_table) && inv_slot_mask[s0_gen_reg]);
+    wire                   s1_inv = s1_stale_reg || (inv_valid && (s1_key_reg[KEY_W-1-:`LG_TABLE_W] == inv_table)
+                                                     && inv_slot_mask[s1_key_reg[`LG_ROW_W]]);
+    wire                   s2_inv = s2_stale_reg || (inv_valid && (s2_key_reg[KEY_W-1-:`LG_TABLE_W] == inv_table)
+                                                     && inv_slot_mask[s2_key_reg[`LG_ROW_W]]);
+
     // Pipeline registers
     always @(posedge clk) begin
         if (!rst_n) begin
             s0_valid_reg   <= 1'b0;
             s1_valid_reg   <= 1'b0;
             s2_valid_reg   <= 1'b0;
+            s0_stale_reg   <= 1'b0;
+            s1_stale_reg   <= 1'b0;
+            s2_stale_reg   <= 1'b0;
             hist_valid_reg <= 1'b0;
         end else begin
             if (s0_accept) begin
                 s0_valid_reg <= in_take || lk_take;
+                s0_stale_reg <= in_inv;
+            end else begin
+                s0_stale_reg <= s0_inv;
             end
             if (advance) begin
                 s1_valid_reg <= s0_valid_reg;
                 s2_valid_reg <= s1_valid_reg;
+                s1_stale_reg <= s0_inv;
+                s2_stale_reg <= s1_inv;
+            end else begin
+                s1_stale_reg <= s1_inv;
+                s2_stale_reg <= s2_inv;
             end
             if (hist0_valid) begin
                 hist_valid_reg <= 1'b1;
@@ -348,6 +387,7 @@ module lg_track_front #(
                 s0_update_reg <= 1'b1;
                 s0_uslot_reg  <= ul_slot;
                 s0_job_reg    <= ul_job;
+                s0_cache_reg  <= 1'b0;
                 s0_waiter_reg <= {1'b1, {(`LG_WAITER_W - 1 - `LG_USLOT_W) {1'b0}}, ul_slot};
                 s0_table_reg  <= ul_table;
                 s0_gen_reg    <= ul_gen_slot;
@@ -357,6 +397,7 @@ module lg_track_front #(
                 s0_update_reg <= 1'b0;
                 s0_uslot_reg  <= {`LG_USLOT_W{1'b0}};
                 s0_job_reg    <= lk_job;
+                s0_cache_reg  <= lk_cache;
                 s0_waiter_reg <= {1'b0, lk_lane, lk_bank, lk_slot};
                 s0_table_reg  <= lk_table;
                 s0_gen_reg    <= lk_gen_slot;
@@ -369,6 +410,7 @@ module lg_track_front #(
             s1_update_reg <= s0_update_reg;
             s1_uslot_reg  <= s0_uslot_reg;
             s1_job_reg    <= s0_job_reg;
+            s1_cache_reg  <= s0_cache_reg;
             s1_waiter_reg <= s0_waiter_reg;
             s1_key_reg    <= s0_key;
             s1_bucket_reg <= s0_bucket;
@@ -378,6 +420,7 @@ module lg_track_front #(
             s2_update_reg <= s1_update_reg;
             s2_uslot_reg  <= s1_uslot_reg;
             s2_job_reg    <= s1_job_reg;
+            s2_cache_reg  <= s1_cache_reg;
             s2_waiter_reg <= s1_waiter_reg;
             s2_key_reg    <= s1_key_reg;
             s2_bucket_reg <= s1_bucket_reg;
@@ -419,6 +462,8 @@ module lg_track_front #(
     assign s2_update    = s2_update_reg;
     assign s2_uslot     = s2_uslot_reg;
     assign s2_job       = s2_job_reg;
+    assign s2_cache     = s2_cache_reg;
+    assign s2_stale     = s2_inv;
     assign s2_waiter    = s2_waiter_reg;
     assign s2_key       = s2_key_reg;
     assign s2_bucket    = s2_bucket_reg;

@@ -258,25 +258,3 @@ bind lg_queue lg_ujob_chk u_ujob_chk (
     .ujob_job  (ujob_job)
 );
 
-bind lg_track lg_track_chk u_track_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .commit           (commit),
-    .t3_update        (s3_update_reg),
-    .t3_merge         (s3_merge_reg),
-    .t3_direct        (s3_direct_reg),
-    .t3_key           (s3_key_reg),
-    .t3_target        (s3_target),
-    .t3_way_entry     ({s3_bucket_reg, s3_way_reg}),
-    .t3_valid         (s3_valid_reg),
-    .haz_valid        (haz_valid),
-    .haz_key          (haz_key),
-    .haz_release_valid(haz_release_valid),
-    .haz_release_slot (haz_release_slot),
-    .waiting          (e_waiting),
-    .landed           (e_landed),
-    .orphan           (entry_orphan),
-    .count            (e_count),
-    .free_valid       (free_valid),
-    .free_entry       (free_entry)
-);

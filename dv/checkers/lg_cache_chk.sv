@@ -1,40 +1,42 @@
 `include "lg_defines.vh"
 
 // Handshake and line-state rules of lg_cache, bound to the cache instance
-module lg_cache_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         rq_ready,
-    input logic         fq_valid,
-    input logic         fq_ready,
-    input logic [ 61:0] fq_payload,
-    input logic         lc_valid,
-    input logic         lc_ready,
-    input logic [1050:0] lc_payload,
-    input logic         cinv_ready,
-    input logic         cinv_done,
-    input logic         sweep_active,
-    input logic         uinv_valid,
-    input logic         uinv_ready,
-    input logic [511:0] line_valid,
-    input logic [511:0] line_pending,
-    input logic         fill,
-    input logic [  1:0] victim,
-    input logic [  3:0] set_pending,
-    input logic [  3:0] copy_busy,
-    input logic         found,
-    input logic         hit,
-    input logic [  1:0] hit_way,
-    input logic [  3:0] set_valid,
-    input logic         miss,
-    input logic         miss_ready,
-    input logic         copy_push,
-    input logic [  3:0] copy_count,
-    input logic         lc_push,
-    input logic         lc_room,
-    input logic         vq_push,
-    input logic         vq_pop,
-    input logic [  5:0] vq_count
+module lg_cache_chk #(
+    parameter FQ_W = `LG_ENTRY_W + `LG_TABLE_W + 1 + `LG_ROW_W + `LG_CHUNK_W + `LG_BEATS_W
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            rq_ready,
+    input logic            fq_valid,
+    input logic            fq_ready,
+    input logic [FQ_W-1:0] fq_payload,
+    input logic            lc_valid,
+    input logic            lc_ready,
+    input logic [  1050:0] lc_payload,
+    input logic            cinv_ready,
+    input logic            cinv_done,
+    input logic            sweep_active,
+    input logic            uinv_valid,
+    input logic            uinv_ready,
+    input logic [   511:0] line_valid,
+    input logic [   511:0] line_pending,
+    input logic            fill,
+    input logic [     1:0] victim,
+    input logic [     3:0] set_pending,
+    input logic [     3:0] copy_busy,
+    input logic            found,
+    input logic            hit,
+    input logic [     1:0] hit_way,
+    input logic [     3:0] set_valid,
+    input logic            miss,
+    input logic            miss_ready,
+    input logic            copy_push,
+    input logic [     3:0] copy_count,
+    input logic            lc_push,
+    input logic            lc_room,
+    input logic            vq_push,
+    input logic            vq_pop,
+    input logic [     5:0] vq_count
 );
 
     localparam int COPY_DEPTH = 8;
@@ -46,9 +48,13 @@ module lg_cache_chk (
 
     // Handshakes hold their payload until taken
     a_fq_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) fq_valid && !fq_ready |=> fq_valid && $stable(fq_payload));
+    assert property (@(posedge clk) disable iff (!rst_n) fq_valid && !fq_ready |=> fq_valid && $stable(
+        fq_payload
+    ));
     a_lc_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) lc_valid && !lc_ready |=> lc_valid && $stable(lc_payload));
+    assert property (@(posedge clk) disable iff (!rst_n) lc_valid && !lc_ready |=> lc_valid && $stable(
+        lc_payload
+    ));
     a_uinv_ready :
     assert property (@(posedge clk) disable iff (!rst_n) uinv_ready |-> uinv_valid);
     a_cinv_done :

@@ -44,7 +44,6 @@ module lg_track_formal (
   wire                       ul_ready;
   wire                       rq_valid;
   wire [    `LG_ENTRY_W-1:0] rq_entry;
-  wire [      `LG_JOB_W-1:0] rq_job;
   wire [    `LG_TABLE_W-1:0] rq_table;
   wire                       rq_gen_slot;
   wire [      `LG_ROW_W-1:0] rq_row;
@@ -61,7 +60,8 @@ module lg_track_formal (
   wire                       wk_error;
   wire [                1:0] wk_resp;
 
-  // Updates, hazards and aborts are held off, and no table uses the cache
+  // Updates, hazards and aborts are held off. No context is written, so each
+  // job keeps its free initial cache enable for the whole run.
   lg_track u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -80,7 +80,10 @@ module lg_track_formal (
       .haz_write_ok  (haz_write_ok),
       .haz_release_valid(1'b0),
       .haz_release_slot({`LG_USLOT_W{1'b0}}),
-      .job_info      ({(`LG_NUM_JOBS * `LG_JI_W) {1'b0}}),
+      .jctx_valid    (1'b0),
+      .jctx_job      ({`LG_JOB_W{1'b0}}),
+      .jctx_cache    (1'b0),
+      .job_valid     ({`LG_NUM_JOBS{1'b1}}),
       .trk_init_done (trk_init_done),
       .lk_valid      (lk_valid),
       .lk_ready      (lk_ready),
@@ -103,7 +106,6 @@ module lg_track_formal (
       .rq_valid      (rq_valid),
       .rq_ready      (rq_ready),
       .rq_entry      (rq_entry),
-      .rq_job        (rq_job),
       .rq_table      (rq_table),
       .rq_gen_slot   (rq_gen_slot),
       .rq_row        (rq_row),

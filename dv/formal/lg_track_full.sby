@@ -13,7 +13,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top lg_track_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_formal.sv
+read_slang -I . --top lg_track_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_job_ctx.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_formal.sv
 prep -top lg_track_formal
 setundef -zero
 opt -fast
@@ -23,6 +23,7 @@ opt -fast
 ../../rtl/common/lg_fifo.v
 ../../rtl/common/lg_ram_1r1w.v
 ../../rtl/common/lg_lowest.v
+../../rtl/common/lg_job_ctx.v
 ../../rtl/lg_track_pick.v
 ../../rtl/lg_track_ring.v
 ../../rtl/lg_track_walk.v

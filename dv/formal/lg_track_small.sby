@@ -9,8 +9,7 @@
 # a fetch within 2 cycles of its request and lg_fetch and lg_assemble take
 # every request and walked waiter at once, lets queue 0 abort once, and
 # checks the progress bounds (20 cycles) for 24 cycles. Out-of-range bits of
-# constant selects (the unused job_info) are set to zero instead of free,
-# which keeps a 32k-bit shifter out of the model. The cover tasks run on
+# constant selects are set to zero instead of free. The cover tasks run on
 # btormc, which reached their covers several times faster than smtbmc.
 [tasks]
 bmc
@@ -39,11 +38,11 @@ narrow: abc bmc3
 narrow_cover: btor btormc
 
 [script]
-bmc: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-fair: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-narrow: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G NARROW=1 -G MEM_BOUND=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
-narrow_cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G NARROW=1 -G MEM_BOUND=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+bmc: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_job_ctx.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+fair: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_job_ctx.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G FAIR=1 -G MEM_BOUND=2 -G SINK_BOUND=1 -G WALK_BOUND=20 -G ABORT_BOUND=20 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_job_ctx.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+narrow: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G NARROW=1 -G MEM_BOUND=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_job_ctx.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
+narrow_cover: read_slang -I . -G BUCKET_W=1 -G WAY_W=1 -G CHUNK_W=7 -G NARROW=1 -G MEM_BOUND=1 --top lg_track_small_formal lg_fifo.v lg_ram_1r1w.v lg_lowest.v lg_job_ctx.v lg_track_pick.v lg_track_ring.v lg_track_walk.v lg_track_entries.v lg_track_front.v lg_track.v lg_track_small_formal.sv
 prep -top lg_track_small_formal
 setundef -zero
 opt -fast
@@ -68,6 +67,7 @@ narrow: setundef -anyseq
 ../../rtl/common/lg_fifo.v
 ../../rtl/common/lg_ram_1r1w.v
 ../../rtl/common/lg_lowest.v
+../../rtl/common/lg_job_ctx.v
 ../../rtl/lg_track_pick.v
 ../../rtl/lg_track_ring.v
 ../../rtl/lg_track_walk.v

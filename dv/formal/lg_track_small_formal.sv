@@ -83,7 +83,6 @@ module lg_track_small_formal #(
   wire                       ul_ready;
   wire                       rq_valid;
   wire [        ENTRY_W-1:0] rq_entry;
-  wire [      `LG_JOB_W-1:0] rq_job;
   wire [    `LG_TABLE_W-1:0] rq_table;
   wire                       rq_gen_slot;
   wire [      `LG_ROW_W-1:0] rq_row;
@@ -107,7 +106,8 @@ module lg_track_small_formal #(
   wire                       abort_now = FAIR != 0 && rst_n && abort && !aborted;
   wire [ `LG_NUM_QUEUES-1:0] abort_bits = {{(`LG_NUM_QUEUES - 1) {1'b0}}, abort_now || aborted};
 
-  // Updates and hazards are held off, and no table uses the cache
+  // Updates and hazards are held off. No context is written, so each job
+  // keeps its free initial cache enable for the whole run.
   lg_track #(
       .BUCKET_W   (BUCKET_W),
       .WAY_W      (WAY_W),
@@ -131,7 +131,10 @@ module lg_track_small_formal #(
       .haz_write_ok     (haz_write_ok),
       .haz_release_valid(1'b0),
       .haz_release_slot ({`LG_USLOT_W{1'b0}}),
-      .job_info         ({(`LG_NUM_JOBS * `LG_JI_W) {1'b0}}),
+      .jctx_valid       (1'b0),
+      .jctx_job         ({`LG_JOB_W{1'b0}}),
+      .jctx_cache       (1'b0),
+      .job_valid        ({`LG_NUM_JOBS{1'b1}}),
       .trk_init_done    (trk_init_done),
       .lk_valid         (lk_valid),
       .lk_ready         (lk_ready),
@@ -154,7 +157,6 @@ module lg_track_small_formal #(
       .rq_valid         (rq_valid),
       .rq_ready         (rq_ready),
       .rq_entry         (rq_entry),
-      .rq_job           (rq_job),
       .rq_table         (rq_table),
       .rq_gen_slot      (rq_gen_slot),
       .rq_row           (rq_row),
@@ -336,9 +338,65 @@ module lg_track_small_formal #(
     end
   end
 
+  // Lookups from their take to their T3 commit, oldest first, with whether
+  // an invalidate of their table slot has come since the take
+  localparam PIPE = 5;
+  reg [PIPE-1:0] pipe_table;
+  reg [PIPE-1:0] pipe_seen;
+  reg [     2:0] pipe_count;
+  reg [PIPE-1:0] pipe_table_next;
+  reg [PIPE-1:0] pipe_seen_next;
+  reg [     2:0] pipe_count_next;
+  reg            stale_alloc_reg;
+  reg [ENTRY_W-1:0] stale_entry_reg;
+
+  always @(*) begin
+    pipe_table_next = pipe_table;
+    pipe_count_next = pipe_count;
+    for (i = 0; i < PIPE; i = i + 1) begin
+      pipe_seen_next[i] = pipe_seen[i] || (inv_valid && pipe_table[i] == inv_table_low && inv_slot_mask[lk_gen_slot]);
+    end
+    if (link && pipe_count != 3'd0) begin
+      pipe_table_next = pipe_table_next >> 1;
+      pipe_seen_next  = pipe_seen_next >> 1;
+      pipe_count_next = pipe_count_next - 3'd1;
+    end
+    if (lk_take && pipe_count_next < PIPE) begin
+      pipe_table_next[pipe_count_next] = lk_table_low;
+      pipe_seen_next[pipe_count_next]  = inv_valid && lk_table_low == inv_table_low && inv_slot_mask[lk_gen_slot];
+      pipe_count_next = pipe_count_next + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_count      <= 3'd0;
+      pipe_table      <= {PIPE{1'b0}};
+      pipe_seen       <= {PIPE{1'b0}};
+      stale_alloc_reg <= 1'b0;
+    end else begin
+      pipe_count      <= pipe_count_next;
+      pipe_table      <= pipe_table_next;
+      pipe_seen       <= pipe_seen_next;
+      stale_alloc_reg <= alloc && pipe_count != 3'd0 && pipe_seen[0];
+    end
+    stale_entry_reg <= u_dut.alloc_entry;
+  end
+
   // Properties
   always @(*) begin
     if (reset_seen && rst_n && FAIR == 0) begin
+      // The order model keeps step with the pipeline
+      assert (pipe_count < PIPE);
+      if (link) begin
+        assert (pipe_count != 3'd0);
+        assert (pipe_table[0] == u_dut.s3_key_reg[KEY_W-`LG_TABLE_W]);
+      end
+
+      // A lookup that an invalidate of its table slot passed between its
+      // take and T3 allocates a no-merge, no-fill entry
+      if (stale_alloc_reg) assert (u_dut.e_nomerge[stale_entry_reg] && entry_nofill[stale_entry_reg]);
+
       // A fetch is requested once per allocation, for the entry's own key
       if (rq_take) begin
         assert (!fetch_open[rq_entry]);

@@ -34,6 +34,7 @@ TB_FILES = [
     "dv/checkers/lg_reduce_abort_sva.sv",
     "dv/checkers/lg_job_ctx_chk.sv",
     "dv/checkers/lg_bind.sv",
+    "dv/checkers/lg_track_bind.sv",
     "dv/checkers/lg_job_ctx_bind.sv",
     "dv/checkers/lg_progress_bounds.sv",
     "dv/checkers/lg_cache_bind.sv",

@@ -32,11 +32,9 @@ module tb_cache;
     logic [         `LG_ROW_W-1:0]     cinv_first = '0;
     logic [        `LG_ROWS_W-1:0]     cinv_count = '0;
     wire                               cinv_done;
-    logic [`LG_NUM_JOBS*`LG_JI_W-1:0]  job_info = '0;
     logic                              rq_valid = 1'b0;
     wire                               rq_ready;
     logic [       `LG_ENTRY_W-1:0]     rq_entry = '0;
-    logic [         `LG_JOB_W-1:0]     rq_job = '0;
     logic [       `LG_TABLE_W-1:0]     rq_table = '0;
     logic                              rq_gen_slot = 1'b0;
     logic [         `LG_ROW_W-1:0]     rq_row = '0;
@@ -46,7 +44,8 @@ module tb_cache;
     wire                               fq_valid;
     logic                              fq_ready = 1'b0;
     wire  [       `LG_ENTRY_W-1:0]     fq_entry;
-    wire  [         `LG_JOB_W-1:0]     fq_job;
+    wire  [       `LG_TABLE_W-1:0]     fq_table;
+    wire                               fq_gen_slot;
     wire  [         `LG_ROW_W-1:0]     fq_row;
     wire  [       `LG_CHUNK_W-1:0]     fq_chunk;
     wire  [       `LG_BEATS_W-1:0]     fq_beats;
@@ -97,11 +96,9 @@ module tb_cache;
         .cinv_first    (cinv_first),
         .cinv_count    (cinv_count),
         .cinv_done     (cinv_done),
-        .job_info      (job_info),
         .rq_valid      (rq_valid),
         .rq_ready      (rq_ready),
         .rq_entry      (rq_entry),
-        .rq_job        (rq_job),
         .rq_table      (rq_table),
         .rq_gen_slot   (rq_gen_slot),
         .rq_row        (rq_row),
@@ -111,7 +108,8 @@ module tb_cache;
         .fq_valid      (fq_valid),
         .fq_ready      (fq_ready),
         .fq_entry      (fq_entry),
-        .fq_job        (fq_job),
+        .fq_table      (fq_table),
+        .fq_gen_slot   (fq_gen_slot),
         .fq_row        (fq_row),
         .fq_chunk      (fq_chunk),
         .fq_beats      (fq_beats),
@@ -373,8 +371,10 @@ module tb_cache;
                 checks++;
                 if (ents[e].state != E_WAIT || ents[e].src != 0) begin
                     error($sformatf("fetch request of entry %0d in state %0d source %0d", e, ents[e].state, ents[e].src));
-                end else if ((fq_row != ents[e].key[31:0]) || (fq_chunk != ents[e].chunk) || (fq_beats != ents[e].beats)) begin
-                    error($sformatf("fetch request of entry %0d carries the wrong row, chunk or beats", e));
+                end else if ((fq_table != 6'(ents[e].key >> 33)) || (fq_gen_slot != ents[e].key[32])
+                             || (fq_row != ents[e].key[31:0]) || (fq_chunk != ents[e].chunk)
+                             || (fq_beats != ents[e].beats)) begin
+                    error($sformatf("fetch request of entry %0d carries the wrong key, chunk or beats", e));
                 end else begin
                     burst_t b;
                     automatic int split = $urandom_range(0, ents[e].beats);
@@ -522,7 +522,6 @@ module tb_cache;
                     cur_e = e;
                     rq_valid    <= 1'b1;
                     rq_entry    <= e;
-                    rq_job      <= 5'(e % 32);
                     rq_table    <= 6'(s.key >> 33);
                     rq_gen_slot <= s.key[32];
                     rq_row      <= s.key[31:0];

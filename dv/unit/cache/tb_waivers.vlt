@@ -11,10 +11,6 @@ lint_off -rule WIDTHEXPAND -file "*tb_cache.sv"
 lint_off -rule WIDTHTRUNC -file "*tb_cache.sv"
 lint_off -rule UNUSEDSIGNAL -file "*tb_cache.sv" -match "Bits of *"
 
-// The fill request's job only passes through to lg_fetch, which this
-// testbench replaces
-lint_off -rule UNUSEDSIGNAL -file "*tb_cache.sv" -match "*'fq_job'*"
-
 // Stimulus signals and counters start from their declarations
 lint_off -rule PROCASSINIT -file "*tb_cache.sv"
 
@@ -23,6 +19,3 @@ lint_off -rule PROCASSINIT -file "*tb_cache.sv"
 // test process
 lint_off -rule MULTIDRIVEN -file "*tb_cache.sv" -match "*'tb_cache.entry_orphan'*"
 lint_off -rule MULTIDRIVEN -file "*tb_cache.sv" -match "*'tb_cache.entry_nofill'*"
-
-// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
-lint_off -rule WIDTHCONCAT -file "*tb_cache.sv" -match "*26176*"

@@ -52,7 +52,11 @@ module tb_fetch;
     logic                             abort_valid;
     logic [          `LG_QUEUE_W-1:0] abort_queue;
     wire  [       `LG_NUM_QUEUES-1:0] fetch_q_busy;
-    logic [`LG_NUM_JOBS*`LG_JI_W-1:0] job_info;
+    logic                             geo_wr_valid;
+    logic [          `LG_TABLE_W-1:0] geo_wr_table;
+    logic                             geo_wr_slot;
+    logic [           `LG_ADDR_W-1:0] geo_wr_base;
+    logic [                     31:0] geo_wr_stride;
     wire                              fetch_init_done;
     logic                             sreq_valid [0:2];
     wire                              sreq_ready [0:2];
@@ -68,7 +72,8 @@ module tb_fetch;
     logic                             fq_valid;
     wire                              fq_ready;
     logic [          `LG_ENTRY_W-1:0] fq_entry;
-    logic [            `LG_JOB_W-1:0] fq_job;
+    logic [          `LG_TABLE_W-1:0] fq_table;
+    logic                             fq_gen_slot;
     logic [            `LG_ROW_W-1:0] fq_row;
     logic [          `LG_CHUNK_W-1:0] fq_chunk;
     logic [          `LG_BEATS_W-1:0] fq_beats;
@@ -122,7 +127,11 @@ module tb_fetch;
         .abort_valid      (abort_valid),
         .abort_mask     (`LG_NUM_QUEUES'(1) << abort_queue),
         .fetch_q_busy     (fetch_q_busy),
-        .job_info         (job_info),
+        .geo_wr_valid     (geo_wr_valid),
+        .geo_wr_table     (geo_wr_table),
+        .geo_wr_slot      (geo_wr_slot),
+        .geo_wr_base      (geo_wr_base),
+        .geo_wr_stride    (geo_wr_stride),
         .fetch_init_done  (fetch_init_done),
         .sq_req_valid     (sreq_valid[0]),
         .sq_req_ready     (sreq_ready[0]),
@@ -151,7 +160,8 @@ module tb_fetch;
         .fq_valid         (fq_valid),
         .fq_ready         (fq_ready),
         .fq_entry         (fq_entry),
-        .fq_job           (fq_job),
+        .fq_table         (fq_table),
+        .fq_gen_slot      (fq_gen_slot),
         .fq_row           (fq_row),
         .fq_chunk         (fq_chunk),
         .fq_beats         (fq_beats),
@@ -206,8 +216,11 @@ module tb_fetch;
         return ^addr[63:12];
     endfunction
 
-    // Jobs and rows, from the specification
+    // Tables and rows, from the specification. Each test table sits at its own
+    // (table, generation slot), whose geometry is written before its rows.
     typedef struct {
+        int              table_id;
+        int              slot;
         int              fmt;
         int              dim;
         longint unsigned base;
@@ -230,14 +243,19 @@ module tb_fetch;
 
     function automatic void set_job(int j, int fmt, int dim, longint unsigned base, longint unsigned stride,
                                     longint unsigned rows);
-        jobs[j] = '{fmt: fmt, dim: dim, base: base, stride: stride, rows: rows};
-        job_info[j*`LG_JI_W+`LG_JI_VALID] = 1'b1;
-        job_info[j*`LG_JI_W+`LG_JI_TBL_FMT+:`LG_FMT_W] = fmt[`LG_FMT_W-1:0];
-        job_info[j*`LG_JI_W+`LG_JI_TBL_DIM+:`LG_DIM_W] = dim[`LG_DIM_W-1:0];
-        job_info[j*`LG_JI_W+`LG_JI_TBL_BASE+:64] = base;
-        job_info[j*`LG_JI_W+`LG_JI_TBL_STRIDE+:32] = stride[31:0];
-        job_info[j*`LG_JI_W+`LG_JI_TBL_ROWS+:33] = rows[32:0];
+        // Neighbours share a table or a slot, so a wrong address bit shows
+        jobs[j] = '{table_id: (37 * (j / 2) + 5) % `LG_NUM_TABLES, slot: (j % 2), fmt: fmt, dim: dim, base: base,
+                    stride: stride, rows: rows};
     endfunction
+
+    // Geometry write, as lg_reconf does at a define
+    task automatic write_geometry(int j);
+        geo_wr_valid  = 1'b1;
+        geo_wr_table  = jobs[j].table_id[`LG_TABLE_W-1:0];
+        geo_wr_slot   = jobs[j].slot[0];
+        geo_wr_base   = jobs[j].base;
+        geo_wr_stride = jobs[j].stride[31:0];
+    endtask
 
     // Expected landing beats, keyed by entry and landing address
     typedef struct {
@@ -254,6 +272,7 @@ module tb_fetch;
     int     rows_sent = 0;
     int     rows_done = 0;
     int     entry_total[`LG_NUM_ENTRIES];
+    int     entry_job[`LG_NUM_ENTRIES];
     int     entry_dropped[`LG_NUM_ENTRIES];
     longint orphan_at[`LG_NUM_ENTRIES];
     int     orphan_pct = 0;
@@ -343,6 +362,11 @@ module tb_fetch;
                 hold_run[p] = l_hold[p] ? hold_run[p] + 1 : 0;
             end
             s_fq = fq_valid && fq_ready;
+            if (s_fq && geo_wr_valid) begin
+                geo_races++;
+                if (geo_wr_table == fq_table) geo_races_table++;
+                if (geo_wr_slot == fq_gen_slot) geo_races_slot++;
+            end
             for (int c = 0; c < 3; c++) s_sq[c] = sreq_valid[c] && sreq_ready[c];
             if (sr_valid) check_stream();
             if (drop_valid) check_drop();
@@ -472,6 +496,49 @@ module tb_fetch;
         end
     endfunction
 
+    // Geometry test. Before each row request the geometry of its table slot
+    // is rewritten, and while the request waits for fq_ready another slot
+    // gets a new base and stride in every cycle.
+    bit     geo_test = 0;
+    int     geo_next = -1;
+    bit     geo_fresh = 0;
+    int     geo_pending = -1;
+    longint geo_races = 0;
+    longint geo_races_table = 0;
+    longint geo_races_slot = 0;
+    longint geo_rewrites = 0;
+    longint geo_rewrites_busy = 0;
+
+    function automatic void new_geometry(int j);
+        jobs[j].base   = 64'h1_0000_0000 * (j + 1) + 4 * $urandom_range(100000);
+        jobs[j].stride = row_bytes(jobs[j].fmt, jobs[j].dim) + 4 * $urandom_range(5000);
+    endfunction
+
+    task automatic drive_geometry();
+        int other;
+        geo_wr_valid = 1'b0;
+        if (!fq_valid) geo_pending = -1;
+        geo_fresh = 0;
+        if (!fq_valid && geo_next < 0 && rows_sent < num_rows && free_entries.size() > 0) begin
+            int busy = 0;
+            geo_next = $urandom_range(num_jobs - 1);
+            for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
+                if (entry_left[e] > 0 && entry_job[e] != geo_next) busy++;
+            end
+            geo_rewrites++;
+            if (busy > 0) geo_rewrites_busy++;
+            new_geometry(geo_next);
+            write_geometry(geo_next);
+            geo_fresh = 1;
+            return;
+        end
+        // Any slot but the one of the waiting or next request
+        do other = $urandom_range(num_jobs - 1);
+        while (other == geo_next || other == geo_pending);
+        new_geometry(other);
+        write_geometry(other);
+    endtask
+
     // Drive at the falling edge
     task automatic drive();
         // Memory side
@@ -527,8 +594,10 @@ module tb_fetch;
                 orphans_marked++;
             end
         end
-        if (!fq_valid && rows_sent < num_rows && free_entries.size() > 0 && $urandom_range(99) < fq_pct) begin
-            int j = $urandom_range(num_jobs - 1);
+        if (geo_test) drive_geometry();
+        if (!fq_valid && rows_sent < num_rows && free_entries.size() > 0 && (geo_test ? geo_next >= 0 && !geo_fresh
+                                                                          : $urandom_range(99) < fq_pct)) begin
+            int j = geo_test ? geo_next : $urandom_range(num_jobs - 1);
             int e = free_entries.pop_front();
             longint unsigned row = pick_row(j);
             longint unsigned addr = jobs[j].base + row * jobs[j].stride;
@@ -538,11 +607,15 @@ module tb_fetch;
             if ((first >> 12) != ((first + 64 * (beats - 1)) >> 12)) crossing_rows++;
             fq_valid = 1'b1;
             fq_entry = e;
-            fq_job   = j;
+            fq_table    = jobs[j].table_id[`LG_TABLE_W-1:0];
+            fq_gen_slot = jobs[j].slot[0];
             fq_row   = row[31:0];
             fq_chunk = chunk;
             fq_beats = beats;
+            geo_pending = j;
+            geo_next = -1;
             entry_left[e] = beats;
+            entry_job[e] = j;
             entry_total[e] = beats;
             entry_dropped[e] = 0;
             for (int k = 0; k < beats; k++) begin
@@ -600,7 +673,6 @@ module tb_fetch;
         err_period  = 0;
         max_cycles  = 400000;
         reset_at    = -1;
-        job_info    = '0;
         num_jobs    = 0;
         case (test_name)
             "corners": begin
@@ -674,6 +746,18 @@ module tb_fetch;
                 lg_fetch_port_progress_pkg::return_bound = RETURN_BOUND;
                 lg_fetch_port_progress_pkg::abort_bound  = ABORT_BOUND;
             end
+            "geometry": begin
+                for (int j = 0; j < 8; j++) begin
+                    int fmt = $urandom_range(5);
+                    int dim = 4 * $urandom_range(64, 1);
+                    if (fmt == `LG_FMT_INT4 && dim % 8 != 0) dim += 4;
+                    set_job(j, fmt, dim, 64'h1_0000_0000 * (j + 1), row_bytes(fmt, dim), 64'd1 << 20);
+                end
+                num_jobs    = 8;
+                geo_test    = 1;
+                arready_pct = 40;
+                num_rows    = 1500;
+            end
             "errors": begin
                 set_job(0, `LG_FMT_BF16, 128, 64'h50_0000_0000 + 36, 260, 64'd1 << 20);
                 set_job(1, `LG_FMT_INT8, 100, 64'h60_0000_0000 + 8, 108, 64'd1 << 20);
@@ -725,9 +809,16 @@ module tb_fetch;
             orphan_at[e]     = -1;
             entry_dropped[e] = 0;
         end
+        geo_wr_valid = 1'b0;
         setup();
         repeat (5) @(negedge clk);
         rst_n = 1'b1;
+        for (int j = 0; j < num_jobs; j++) begin
+            @(negedge clk);
+            write_geometry(j);
+        end
+        @(negedge clk);
+        geo_wr_valid = 1'b0;
         if (reset_at > 0) begin
             run_traffic(reset_at);
             reset_in_traffic();
@@ -762,7 +853,8 @@ module tb_fetch;
             cycle++;
             fq_valid = $urandom_range(1);
             fq_entry = $urandom;
-            fq_job   = $urandom;
+            fq_table    = $urandom;
+            fq_gen_slot = $urandom;
             fq_row   = $urandom;
             fq_chunk = $urandom;
             fq_beats = $urandom_range(65, 1);
@@ -848,6 +940,14 @@ module tb_fetch;
                      lg_fetch_port_progress_pkg::return_worst, RETURN_BOUND, lg_fetch_port_progress_pkg::abort_worst,
                      ABORT_BOUND);
             if (lg_fetch_port_progress_pkg::abort_worst == 0) fail("no orphan had a burst queued or in flight");
+        end
+        if (geo_test) begin
+            $display("geometry: %0d rows taken while another slot was written (%0d of the same table, %0d of the same slot)",
+                     geo_races, geo_races_table, geo_races_slot);
+            $display("geometry: %0d of %0d slots rewritten ahead of their next row while rows of other slots were in flight",
+                     geo_rewrites_busy, geo_rewrites);
+            if (geo_races_table == 0 || geo_races_slot == 0) fail("geometry test: a write beside a row request was never seen");
+            if (geo_rewrites_busy == 0) fail("geometry test: no slot was rewritten while rows of other slots were in flight");
         end
         if (test_name == "cap" && (max_row_beats[0] < 448 || max_row_beats[1] < 448))
             fail("the cap test did not reach the 512-beat limit");

@@ -17,8 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*tb_fetch.sv" -match "*'fetch_q_busy'*"
 // The clock and the reset counters start from their declarations
 lint_off -rule PROCASSINIT -file "*tb_fetch.sv"
 
-// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
-lint_off -rule WIDTHCONCAT -file "*tb_fetch.sv" -match "*26176*"
 
 // The progress checker's bounds live in a package of the checker's own file,
 // so that a test can set them

@@ -3,16 +3,18 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/track/unit
 $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
-SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_lowest.v \
+SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_lowest.v $(RTL)/common/lg_job_ctx.v \
          $(RTL)/lg_track_pick.v $(RTL)/lg_track_entries.v $(RTL)/lg_track_ring.v $(RTL)/lg_track_walk.v \
          $(RTL)/lg_track_front.v $(RTL)/lg_track.v
 TESTS := random bucket landmerge full512 hazard take_race release_stall abort cancel \
          wait_orphan take_merge back_to_back invalidate watermark rate reset abort_release \
-         wait_shared haz_gap landfree hot abort_multi progress
+         wait_shared haz_gap landfree hot abort_multi progress inv_pipe cache_ctx
 SEEDS ?= 1 2
 
-CHK   := $(ROOT)/dv/checkers/lg_track_chk.sv $(ROOT)/dv/checkers/lg_track_formal_sva.sv \
-         $(ROOT)/dv/checkers/lg_track_progress_sva.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv
+CHK   := $(ROOT)/dv/checkers/lg_track_chk.sv $(ROOT)/dv/checkers/lg_track_bind.sv \
+         $(ROOT)/dv/checkers/lg_track_formal_sva.sv \
+         $(ROOT)/dv/checkers/lg_track_progress_sva.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv \
+         $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv
 
 include ../verilator.mk
 VFLAGS := $(VERILATE) -I$(RTL) $(ROOT)/syn/lint_waivers.vlt $(ROOT)/syn/lint_waivers_tb.vlt tb_waivers.vlt

@@ -55,7 +55,10 @@ module tb_track;
     wire  [          `LG_NUM_USLOTS-1:0] haz_write_ok;
     logic                                haz_release_valid = 1'b0;
     logic [             `LG_USLOT_W-1:0] haz_release_slot = '0;
-    logic [   `LG_NUM_JOBS*`LG_JI_W-1:0] job_info = '0;
+    logic                                jctx_valid = 1'b0;
+    logic [               `LG_JOB_W-1:0] jctx_job = '0;
+    logic                                jctx_cache = 1'b0;
+    logic [            `LG_NUM_JOBS-1:0] job_valid = '0;
     wire                                 trk_init_done;
     logic                                lk_valid = 1'b0;
     wire                                 lk_ready;
@@ -78,7 +81,6 @@ module tb_track;
     wire                                 rq_valid;
     logic                                rq_ready = 1'b0;
     wire  [             `LG_ENTRY_W-1:0] rq_entry;
-    wire  [               `LG_JOB_W-1:0] rq_job;
     wire  [             `LG_TABLE_W-1:0] rq_table;
     wire                                 rq_gen_slot;
     wire  [               `LG_ROW_W-1:0] rq_row;
@@ -120,7 +122,10 @@ module tb_track;
         .haz_write_ok  (haz_write_ok),
         .haz_release_valid(haz_release_valid),
         .haz_release_slot(haz_release_slot),
-        .job_info      (job_info),
+        .jctx_valid    (jctx_valid),
+        .jctx_job      (jctx_job),
+        .jctx_cache    (jctx_cache),
+        .job_valid     (job_valid),
         .trk_init_done (trk_init_done),
         .lk_valid      (lk_valid),
         .lk_ready      (lk_ready),
@@ -143,7 +148,6 @@ module tb_track;
         .rq_valid      (rq_valid),
         .rq_ready      (rq_ready),
         .rq_entry      (rq_entry),
-        .rq_job        (rq_job),
         .rq_table      (rq_table),
         .rq_gen_slot   (rq_gen_slot),
         .rq_row        (rq_row),
@@ -347,6 +351,7 @@ module tb_track;
     int     rq_count = 0;
     int     rq_per_key[longint];
     longint t_inv[64][2];
+    bit     expect_fill[longint];
 
     typedef struct {
         int     entry;
@@ -492,6 +497,13 @@ module tb_track;
             inc[e].dead    = 1'b0;
             inc[e].torn    = 1'b0;
             inc[e].fill    = rq_fill;
+            if (expect_fill.exists(key)) begin
+                if (rq_fill != expect_fill[key]) begin
+                    fail($sformatf("row %h fetched with fill %0d, its job's cache enable is %0d", key, rq_fill,
+                                   expect_fill[key]));
+                end
+                expect_fill.delete(key);
+            end
             f.entry = e;
             f.key   = key;
             f.t0    = cycle + $urandom_range(lat_max, lat_min);
@@ -1346,6 +1358,98 @@ module tb_track;
         ddq.delete();
     endtask
 
+    // An invalidate of a row's table slot meets the row's lookup at every
+    // stage from its take to after its allocation. A second lookup of the row
+    // taken after the invalidate must get an entry of its own, so the row is
+    // fetched twice whichever stage the first lookup was in.
+    int stale_allocs = 0;
+    always @(posedge clk) begin
+        if (rst_n && dut.alloc_valid && dut.s3_stale_reg) stale_allocs++;
+    end
+
+    task automatic test_inv_pipe();
+        rq_ready_pct = 100;
+        for (int d = 0; d <= 8; d++) begin
+            for (int rep = 0; rep < 3; rep++) begin
+                longint row;
+                longint key;
+                longint t_take;
+                int     first;
+                row = 64'h3000 + longint'(d * 8 + rep) * 64;
+                key = make_key(5, 1, row);
+                hold_land = 1'b1;
+                for (int i = 0; i < NE; i++) land_allowed[i] = 1'b0;
+                queue_gather(0, 5, 1, row, 2);
+                first = issue_q[issue_q.size()-1].waiter;
+                while (!wt[first].issued) @(posedge clk);
+                t_take = wt[first].t_accept;
+                while (cycle < t_take + d - 1) @(posedge clk);
+                @(negedge clk);
+                inv_valid     = 1'b1;
+                inv_table     = 5;
+                inv_slot_mask = 2'b10;
+                t_inv[5][1]   = cycle + 1;
+                @(posedge clk);
+                queue_gather(1, 5, 1, row, 2);
+                while (issue_q.size() != 0) @(posedge clk);
+                wait_cycles(8);
+                drain("inv_pipe");
+                checks++;
+                if (rq_per_key[key] != 2) begin
+                    fail($sformatf("offset %0d: row fetched %0d times around an invalidate, expected 2", d, rq_per_key[key]));
+                end
+            end
+        end
+        checks++;
+        $display("inv_pipe: %0d allocations of lookups that an invalidate passed in the pipeline", stale_allocs);
+        if (stale_allocs == 0) fail("no invalidate met a lookup between its take and its allocation");
+        for (int t = 0; t < 64; t++) t_inv[t][1] = 0;
+        check_pools("inv_pipe");
+    endtask
+
+    // Cache enable comes from each job's own context, written at admission.
+    // Lanes of two jobs take rows of one table, and every new hashed row of
+    // the job without the cache goes to lg_cache without a fill.
+    task automatic write_context(int job, bit cache);
+        @(negedge clk);
+        job_valid[job] = 1'b0;
+        @(negedge clk);
+        jctx_valid = 1'b1;
+        jctx_job   = job[`LG_JOB_W-1:0];
+        jctx_cache = cache;
+        @(negedge clk);
+        jctx_valid     = 1'b0;
+        job_valid[job] = 1'b1;
+    endtask
+
+    task automatic test_cache_ctx();
+        for (int round = 0; round < 4; round++) begin
+            int off_job;
+            int on_job;
+            off_job = 2 * (round + 2);
+            on_job  = 2 * (round + 6);
+            write_context(off_job, 1'b0);
+            write_context(on_job, 1'b1);
+            lane_queue[0] = off_job / 2;
+            lane_queue[1] = on_job / 2;
+            for (int i = 0; i < 100; i++) begin
+                bit     off;
+                longint row;
+                off = $urandom_range(1, 0);
+                row = 64'h5000 + longint'(round * 1000 + i) * 3;
+                expect_fill[make_key(2, 0, row)] = !off;
+                queue_gather(off ? 0 : 1, 2, 0, row, $urandom_range(8, 1));
+            end
+            drain("cache_ctx");
+            checks++;
+            if (expect_fill.size() != 0) fail($sformatf("%0d rows of the cache test were never fetched", expect_fill.size()));
+            write_context(off_job, 1'b1);
+        end
+        lane_queue[0] = 0;
+        lane_queue[1] = 0;
+        check_pools("cache_ctx");
+    endtask
+
     task automatic test_invalidate();
         random_traffic(2000, 12, 4, 8, 0, 15);
         check_pools("invalidate");
@@ -1662,12 +1766,20 @@ module tb_track;
             t_inv[t][0] = 0;
             t_inv[t][1] = 0;
         end
-        // cache enabled on every job slot
-        for (int j = 0; j < `LG_NUM_JOBS; j++) job_info[j*`LG_JI_W+`LG_JI_TBL_CACHE] = 1'b1;
-
         repeat (4) @(posedge clk);
         rst_n = 1'b1;
         while (!trk_init_done) @(posedge clk);
+
+        // Every job slot admitted with the cache enabled
+        for (int j = 0; j < `LG_NUM_JOBS; j++) begin
+            jctx_valid <= 1'b1;
+            jctx_job   <= j[`LG_JOB_W-1:0];
+            jctx_cache <= 1'b1;
+            @(posedge clk);
+            job_valid[j] <= 1'b1;
+        end
+        jctx_valid <= 1'b0;
+        @(posedge clk);
 
         case (test_name)
             "random":        test_random();
@@ -1683,6 +1795,8 @@ module tb_track;
             "take_merge":    test_take_merge();
             "back_to_back":  test_back_to_back();
             "invalidate":    test_invalidate();
+            "inv_pipe":      test_inv_pipe();
+            "cache_ctx":     test_cache_ctx();
             "watermark":     test_watermark();
             "rate":          test_rate();
             "reset":         test_reset();
@@ -1699,26 +1813,3 @@ module tb_track;
     end
 
 endmodule
-
-bind lg_track lg_track_chk u_track_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .commit           (commit),
-    .t3_update        (s3_update_reg),
-    .t3_merge         (s3_merge_reg),
-    .t3_direct        (s3_direct_reg),
-    .t3_key           (s3_key_reg),
-    .t3_target        (s3_target),
-    .t3_way_entry     ({s3_bucket_reg, s3_way_reg}),
-    .t3_valid         (s3_valid_reg),
-    .haz_valid        (haz_valid),
-    .haz_key          (haz_key),
-    .haz_release_valid(haz_release_valid),
-    .haz_release_slot (haz_release_slot),
-    .waiting          (e_waiting),
-    .landed           (e_landed),
-    .orphan           (entry_orphan),
-    .count            (e_count),
-    .free_valid       (free_valid),
-    .free_entry       (free_entry)
-);

@@ -11,16 +11,17 @@ lint_off -rule WIDTHEXPAND -file "*tb_track.sv"
 lint_off -rule WIDTHTRUNC -file "*tb_track.sv"
 lint_off -rule UNUSEDSIGNAL -file "*tb_track.sv" -match "Bits of *"
 
-// The request's job and no-fill flag are for lg_cache, which this testbench
-// replaces with a plain fetch model
-lint_off -rule UNUSEDSIGNAL -file "*tb_track.sv" -match "*'rq_job'*"
+// The no-fill flags are for lg_cache, which this testbench replaces with a
+// plain fetch model
 lint_off -rule UNUSEDSIGNAL -file "*tb_track.sv" -match "*'entry_nofill'*"
+
+// The context checker takes the context width for its binds but checks only
+// slot numbers
+lint_off -rule UNUSEDPARAM -file "*lg_job_ctx_chk.sv" -match "*'WIDTH'*"
 
 // The clock, cycle count and case counters start from their declarations
 lint_off -rule PROCASSINIT -file "*tb_track.sv"
 
-// The 32 job slots of job_info are 26,176 bits, and '0 clears them all
-lint_off -rule WIDTHCONCAT -file "*tb_track.sv" -match "*26176*"
 
 // The progress checker's bounds live in a package of the checker's own file,
 // so that a test can set them
