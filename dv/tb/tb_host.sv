@@ -527,6 +527,187 @@ module tb_host (
     end
   endtask
 
+  // Queue commands at a set offset from the AR of a job's descriptor. With
+  // the descriptor's latency fixed and the engine otherwise quiet, admission
+  // follows that AR by a fixed delay, so trials at consecutive offsets put
+  // the command in every cycle around it. admit_delay, the AR-to-SQ_HEAD
+  // delay that the first job measures, is late by up to one fast read.
+  longint unsigned admit_ar_cycle;
+  int admit_delay = -1;
+  int admit_last_offset[5] = '{default: -100};
+  bit admit_last_taken[5];
+  int admit_edge[5] = '{default: -100};
+  bit admit_edge_covered[5];
+
+  task automatic admit_watch(input longint unsigned low, input longint unsigned high);
+    watch_lo = low;
+    watch_hi = high;
+    watch_hits = 0;
+    admit_ar_cycle = 0;
+    fork
+      begin
+        longint unsigned give_up;
+        give_up = cycle + 20000;
+        while (watch_hits == 0 && cycle < give_up && stop_request == 0) @(negedge clk);
+        if (watch_hits != 0) admit_ar_cycle = cycle;
+      end
+    join_none
+  endtask
+
+  task automatic admit_ring(input int q, input longint unsigned low, input longint unsigned high,
+                            output bit seen);
+    longint unsigned start;
+    admit_watch(low, high);
+    fast_write(queue_reg(q, QueueSqTail), 32'(sq_tail[q]));
+    start = cycle;
+    while (admit_ar_cycle == 0 && cycle - start < 20000 && stop_request == 0) @(negedge clk);
+    seen = admit_ar_cycle != 0;
+    if (!seen)
+      fail($sformatf("queue %0d: no read of the descriptor at %0h after the doorbell", q, low));
+  endtask
+
+  task automatic admit_calibrate(input int q, input longint unsigned low,
+                                 input longint unsigned high);
+    logic [31:0] head_before;
+    logic [31:0] head;
+    bit seen;
+    fast_read(queue_reg(q, QueueSqHead), head_before);
+    admit_ring(q, low, high, seen);
+    if (!seen) return;
+    forever begin
+      fast_read(queue_reg(q, QueueSqHead), head);
+      if (head[15:0] != head_before[15:0]) break;
+      if (cycle - admit_ar_cycle > 20000 || stop_request != 0) begin
+        fail($sformatf("queue %0d: SQ_HEAD still %0h after the descriptor read", q, head[15:0]));
+        return;
+      end
+    end
+    admit_delay = int'(cycle - admit_ar_cycle);
+    $fdisplay(dump_fd, "M admit_delay %0d", admit_delay);
+  endtask
+
+  task automatic admit_command(input int q, input int command, input int offset,
+                               input longint unsigned low, input longint unsigned high);
+    logic [31:0] head_before;
+    logic [31:0] tail_before;
+    logic [31:0] head_after;
+    logic [31:0] head_final;
+    logic [31:0] tail_after;
+    logic [31:0] status;
+    logic [31:0] engine_status;
+    longint unsigned target;
+    longint unsigned taken;
+    bit others;
+    bit seen;
+    bit admitted;
+    int at;
+    at = admit_delay + offset;
+    if (admit_delay < 0 || at < 0) begin
+      fail("queue command after admission without a calibrated admission delay");
+      return;
+    end
+    fast_read(queue_reg(q, QueueSqHead), head_before);
+    fast_read(queue_reg(q, QueueCqTail), tail_before);
+    if (command == 4) begin
+      others = 0;
+      foreach (abort_open[i]) others |= abort_open[i];
+      if (!others) fast_write(RegIrqStatus, 32'h0008_0000);
+    end
+
+    // Doorbell, descriptor AR, then the command at its offset
+    admit_ring(q, low, high, seen);
+    if (!seen) return;
+    target = admit_ar_cycle + longint'(at);
+    if (cycle > target) begin
+      fail($sformatf("queue %0d: offset %0d already passed when the command could start", q,
+                     offset));
+      return;
+    end
+    while (cycle < target) @(negedge clk);
+    taken = cycle;
+    if (command == 4) begin
+      abort_start[q] = cycle;
+      abort_open[q]  = 1;
+    end
+    fast_write(queue_reg(q, QueueCmd), 32'(command));
+    fast_read(queue_reg(q, QueueSqHead), head_after);
+    fast_read(queue_reg(q, QueueStatus), status);
+    fast_read(RegStatus, engine_status);
+    admitted = head_after[15:0] != head_before[15:0];
+    $fdisplay(dump_fd, "K %0d admit_q%0d_cmd%0d_at%0d_%0s", taken, q, command, offset,
+              admitted ? "admitted" : "waiting");
+
+    // Admission edge: not admitted at offset k - 1 and admitted at k, then
+    // admitted again at k + 1, covers the cycle right after admission
+    // whichever of the two wins a tie
+    if (offset == admit_last_offset[command] + 1) begin
+      if (admit_last_taken[command] && !admitted)
+        fail($sformatf("queue %0d: job admitted before a command at offset %0d but not at %0d",
+                       q, offset - 1, offset));
+      if (!admit_last_taken[command] && admitted) admit_edge[command] = offset;
+      if (admitted && offset == admit_edge[command] + 1) admit_edge_covered[command] = 1;
+    end
+    admit_last_offset[command] = offset;
+    admit_last_taken[command]  = admitted;
+
+    if (admitted && status[6:5] == 2'b00)
+      fail($sformatf("queue %0d: Q_STATUS %0h shows no busy job slot right after an admission", q,
+                     status));
+    if (admitted && engine_status[1])
+      fail($sformatf("STATUS.IDLE set right after an admission on queue %0d", q));
+
+    if (command == 3) begin
+      forever begin
+        if (status[2:0] == 3'd0) break;
+        if (cycle - taken > longint'(timeout_cycles) || stop_request != 0) begin
+          fail($sformatf("queue %0d never IDLE after DRAIN (state %0d)", q, status[2:0]));
+          return;
+        end
+        fast_read(queue_reg(q, QueueStatus), status);
+      end
+      fast_read(queue_reg(q, QueueCqTail), tail_after);
+      fast_read(queue_reg(q, QueueSqHead), head_final);
+      if (admitted && tail_after[15:0] == tail_before[15:0])
+        fail($sformatf({"queue %0d IDLE (Q_STATUS %0h) %0d cycles after a DRAIN at offset %0d, ",
+                        "while the job admitted before it has no completion record"}, q, status,
+                       cycle - taken, offset));
+      if (!admitted && head_final[15:0] != head_before[15:0])
+        fail($sformatf("queue %0d admitted a job after DRAIN was taken", q));
+      $fdisplay(dump_fd, "Q %0d %0d drain 0", cycle, q);
+    end else begin
+      logic [511:0] line;
+      longint unsigned address;
+      $fdisplay(dump_fd, "Q %0d %0d abort_start 0", taken, q);
+      lg_queue_abort_wait(q);
+      fast_read(queue_reg(q, QueueSqHead), head_final);
+      fast_read(queue_reg(q, QueueCqTail), tail_after);
+      fast_read(queue_reg(q, QueueStatus), status);
+      if (head_final[15:0] != head_after[15:0])
+        fail($sformatf("queue %0d admitted a job after ABORT was taken", q));
+      if (status[6:5] != 2'b00)
+        fail($sformatf("queue %0d ABORTED with a job slot busy (Q_STATUS %0h)", q, status));
+      if (admitted) begin
+        address = cq_base[q] + 64'(32 * (tail_before[15:0] % (1 << cq_log[q])));
+        line = mem_read_line(address);
+        if (tail_after[15:0] != 16'(tail_before[15:0] + 1))
+          fail($sformatf("queue %0d ABORTED with CQ_TAIL %0h, expected %0h for the admitted job",
+                         q, tail_after[15:0], 16'(tail_before[15:0] + 1)));
+        else if (line[256*((address/32)%2)+32+:8] != 8'd3)
+          fail($sformatf("queue %0d: job admitted right before ABORT completed with status %0d", q,
+                         line[256*((address/32)%2)+32+:8]));
+      end else if (tail_after[15:0] != tail_before[15:0]) begin
+        fail($sformatf("queue %0d: completion record for a job that ABORT kept out", q));
+      end
+    end
+  endtask
+
+  task automatic admit_report();
+    if (admit_last_offset[3] != -100)
+      $fdisplay(dump_fd, "M drain_edge_covered %0d", admit_edge_covered[3]);
+    if (admit_last_offset[4] != -100)
+      $fdisplay(dump_fd, "M abort_edge_covered %0d", admit_edge_covered[4]);
+  endtask
+
   // Script
 
   int fd;
@@ -1000,6 +1181,15 @@ module tb_host (
           void'($sscanf(line, "abort_report %s", name));
           $fdisplay(dump_fd, "M %s %0d", name, abort_worst);
           abort_worst = 0;
+        end
+        "admit_calibrate": admit_calibrate(int'(arg[0]), arg[1], arg[2]);
+        "admit_command":
+        admit_command(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3], arg[4]);
+        "admit_report": admit_report();
+        "reads_done": begin
+          if (busy_open.exists(arg[0]))
+            fail($sformatf("%0d reads of range %0h..%0h still open", busy_open[arg[0]], arg[1],
+                           arg[2]));
         end
         "lg_set_weight": lg_set_weight(int'(arg[0]), int'(arg[1]));
         "wait_cq": begin

@@ -64,6 +64,7 @@ class Case:
         self.rings = []
         self.overlaps = []
         self.spins = []
+        self.watched = []
         build = os.environ.get("LG_BUILD", "default")
         self.build = {"cache": int(build in ("default", "noupdate")),
                       "update": int(build in ("default", "nocache"))}
@@ -159,6 +160,35 @@ class Case:
 
     def abort_wait(self, q):
         self.line("lg_queue_abort_wait", q)
+
+    def watch_reads(self, low, high):
+        """Count the reads of a range that are in flight; returns a key for reads_done."""
+        key = (1 << 40) + len(self.watched)
+        self.watched.append((low, high))
+        self.line("busy_range", low, high, high - low, key)
+        return key
+
+    def reads_done(self, key):
+        """Fail unless every read of a watched range has had its last beat."""
+        low, high = self.watched[key - (1 << 40)]
+        self.line("reads_done", key, low, high)
+
+    def descriptor_range(self, record):
+        ring = self.queues[record.job.queue]
+        address = ring["sq"] + 128 * (record.ring_index % (1 << ring["sq_log"]))
+        return address, address + 128
+
+    def admit_calibrate(self, record):
+        """Ring the doorbell of a job submitted with ring_batch set, and time its
+        admission from the AR of its descriptor."""
+        low, high = self.descriptor_range(record)
+        self.line("admit_calibrate", record.job.queue, low, high)
+
+    def admit_command(self, record, command, offset):
+        """Ring the doorbell of a job submitted with ring_batch set and write Q_CMD
+        (3 DRAIN, 4 ABORT) offset cycles after its calibrated admission."""
+        low, high = self.descriptor_range(record)
+        self.line("admit_command", record.job.queue, command, offset, low, high)
 
     def refcounts_zero(self, t, limit=4000):
         """Both slots of table t are released once every record is consumed."""
