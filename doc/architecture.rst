@@ -575,7 +575,10 @@ its own 128-entry copy per (table, generation slot), written by the DEFINE
 that wrote the descriptor store. A DEFINE is refused while its slot is
 referenced and marks that slot's tracker entries no-merge and no-fill, so a
 late fetch that reads the newer geometry lands in an entry that no lookup can
-reach. lg_cache and lg_convert read no job field (the format rides on the
+reach. The mark also covers lookups of the slot that are still in T0 to T3
+when the invalidation comes: each stage keeps a sticky bit set by a matching
+invalidation, and the entry such a lookup allocates is no-merge and no-fill
+from the start. lg_cache and lg_convert read no job field (the format rides on the
 chunk tag), so they have no context.
 
 ``lg_job_ctx_chk`` is bound to every context and asserts that a write lands
@@ -840,7 +843,8 @@ each time it is framed.
    * - ``inv_*``, ``cinv_*``
      - reconf, track, cache
      - Invalidation: every tracker entry of a table's slots becomes no-merge
-       and no-fill in one cycle, and the cache sweeps a row range.
+       and no-fill in one cycle, and so does every entry that a lookup of
+       those slots then in T0 to T3 allocates. The cache sweeps a row range.
        ``cinv_valid`` rises in the cycle of ``inv_valid``, and ``cinv_done``
        is a one-cycle pulse after the sweep's last set.
    * - ``haz_*``
