@@ -1,8 +1,8 @@
 # lg_index abort progress with 4 jobs (queues 0 and 1), 2 staging entries,
 # 2 lanes and 8 blocks, bags of up to 3 indices. Jobs are admitted at free
 # times, and queue 0 is aborted once at a free time, after which its slots
-# may retire and take new jobs. The bmc tasks check the 12-cycle bound for
-# every abort time from cycle 1 to 14 (depth 28) and that job contexts are
+# may retire and take new jobs. The bmc tasks check the 15-cycle bound for
+# every abort time from cycle 1 to 14 (depth 31) and that job contexts are
 # read only at slots that hold a job. The index and weight RAMs are cut, so
 # their read data is free.
 # cover: an abort that meets a lane with a read out, depth 20.
@@ -16,7 +16,7 @@ cover_entry3 reach entry3
 
 [options]
 check: mode bmc
-check: depth 28
+check: depth 31
 reach: mode cover
 reach: depth 20
 

@@ -13,7 +13,17 @@ module lg_index_abort_formal #(
     parameter SINK_BOUND   = 2,
     parameter FREE_BOUND   = 2,
     parameter BANK_BOUND   = 2,
-    parameter ABORT_BOUND  = 12
+    // Cycles from the abort until a queue 0 lane goes idle, at worst. A read
+    // the lane asks for in the abort cycle waits in the request register
+    // behind two reads in the memory queue, any of them queue 1's. Each read
+    // is at most 2 beats, as 3 indices of 8 bytes or 3 weights of 4 bytes
+    // touch two beats at most, so 6 beats are served in order. The first
+    // comes in the cycle after the abort and the rest one per MEMORY_BOUND
+    // cycles (1 + 5 x 2 = 11). The response register and the block's full
+    // flag add 2, the bank the lane returns to may show idle BANK_BOUND - 1
+    // cycles late, and busy drops a cycle after that (11 + 2 + 1 + 1 = 15).
+    // A staging entry needs no bank and leaves a cycle sooner.
+    parameter ABORT_BOUND  = 15
 ) (
     input wire                     clk,
     input wire                     rst_n,
