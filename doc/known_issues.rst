@@ -164,15 +164,15 @@ Checks not run or not met
   are checked only in simulation. The proof also needs at most two stream
   reads after the abort, because stream reads go ahead of row bursts and a
   steady stream can hold an orphan's queued burst back without limit.
-* The abort-progress proof of lg_index (``lg_index_abort``, depth 28, so
+* The abort-progress proof of lg_index (``lg_index_abort``, depth 31, so
   abort times 1 to 14) has 2 staging entries, 2 lanes, 8 blocks and bags of
   up to 3 indices. It leaves out longer bags (block refills after the
   first), more lanes and entries, pause and give-back, ``lane_stop``, window
   retirements and the block pool count.
 * The bounded abort check of lg_assemble (``lg_assemble_abort_full``) has
   one lane with at most 4 of 8 slots open and aborts in cycles 1 to 4 (depth
-  29, bound 24 cycles), and it is in ``make formal-full`` because it takes
-  about 6 minutes. Two lanes, later aborts and full windows did not finish
+  29, bound 24 cycles), and it is in ``make formal-full``, where it passed
+  in 166 s. Two lanes, later aborts and full windows did not finish
   within several minutes per step. The proof also leaves out the landing
   buffer (its entries are lg_track's and may be shared, and it is deleted
   from the model), the update context and walked update waiters, and the

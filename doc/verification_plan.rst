@@ -1475,12 +1475,13 @@ every cell type.
        with queue 0 aborted at a free time
      - bounded (depth 24, ``abc bmc3``), 171 s, cover (depth 11,
        ``btormc``) 55 s
-   * - lg_index (``lg_index_abort``: ``bmc``, ``cover``)
+   * - lg_index (``lg_index_abort``: ``bmc``, ``bmc_entry3``, ``cover``,
+       ``cover_entry3``)
      - 4 jobs, 2 staging entries, 2 lanes, 8 blocks, bags of up to 3
-       indices
-     - abort progress of staging entries and bag lanes within 12 cycles
-     - bounded (depth 28, ``abc bmc3``), 79 to 179 s, cover (depth 20) 27
-       to 36 s
+       indices, ``ENTRY_W`` of 4 and of 3
+     - abort progress of staging entries and bag lanes within 15 cycles
+     - bounded (depth 31, ``abc bmc3``), 84 to 94 s, cover (depth 20) 11
+       to 12 s
    * - lg_reduce (``lg_reduce_abort``: ``bmc``, ``mean``, ``cover``)
      - 4 jobs, one or two bag lanes, rows of one readout group
      - abort progress of bag lanes within 40 cycles (``bmc``) or 56 cycles
@@ -1709,9 +1710,10 @@ per-queue resource.
      - ``make formal``
      - passed, bounds of 16 and 22 cycles at depths 24 and 30
    * - lg_index
-     - ``lg_index_abort`` (``bmc``, ``cover``)
+     - ``lg_index_abort`` (``bmc``, ``bmc_entry3``, ``cover``,
+       ``cover_entry3``)
      - ``make formal``
-     - passed, bound of 12 cycles at depth 28
+     - passed, bound of 15 cycles at depth 31
    * - lg_assemble
      - ``lg_assemble_abort`` (``cover``), ``lg_assemble_abort_full``
        (``bmc``)
@@ -1860,16 +1862,19 @@ The harness (``lg_index_abort_formal``) drives lg_index with 4 jobs
 (``NUM_LANES`` and ``LANE_W``) and 8 blocks (``NUM_BLOCKS``). These are
 module parameters of lg_index whose defaults are the shipped 32 jobs, 16
 entries, 8 lanes and 32 blocks, and lg_index passes them to its stage,
-frame, issue and block units. ``ENTRY_W`` and ``BLK_W`` stay at 4 and 5,
-because the stream-read tag packs the entry and block numbers at those
-widths (see Known issues). Each queue has one set of job fields, chosen
-freely once and then held: the offset array base (so that a bag's two
+frame, issue and block units. The stream-read tag is built from named
+fields, so ``ENTRY_W`` and ``BLK_W`` work below their shipped 4 and 5, and
+the ``_entry3`` tasks run the same harness at an ``ENTRY_W`` of 3. Jobs are
+admitted at free times through the context write, each with its own
+fields, which then stay fixed: the offset array base (so that a bag's two
 offsets can straddle a beat), the index and weight array bases (so that a
 bag can cross a 256-byte block), the index width, the pool mode and the
 bounds mode. Offsets are 0 to 3, so a bag has up to 3 indices and can be
 empty or malformed. The index and weight RAMs are cut points, so every
 index and weight the issue pipeline reads is free, and every response beat
-can carry SLVERR. The inputs follow these rules:
+can carry SLVERR. Once ``index_q_busy[0]`` is low after the abort, queue
+0's slots may retire and take new jobs, and every context read is asserted
+to name a slot that holds a job. The inputs follow these rules:
 
 * lg_queue grants no bag of queue 0 after the cycle of its abort (a grant
   in that cycle is allowed, and the stage marks it dead);
@@ -1885,11 +1890,11 @@ can carry SLVERR. The inputs follow these rules:
 
 Under these rules every staging entry and every lane that holds a bag of
 queue 0 at the abort, and every entry granted to queue 0 in the abort
-cycle, is free 12 cycles after the abort (``ABORT_BOUND``), and
+cycle, is free 15 cycles after the abort (``ABORT_BOUND``), and
 ``index_q_busy[0]`` is low from then on. The concurrent checker
 ``lg_index_abort_sva`` states the per-entry and per-lane form with the
 1,000-cycle bound, and it is bound into every run of the index unit test.
-With it, ``make -C dv/unit/index test`` passed all 34 of its runs (26 tests
+With it, ``make -C dv/unit/index test`` passed all 35 of its runs (27 tests
 on seed 1 and the random test on 8 seeds).
 
 .. list-table:: Abort-progress proof of lg_index (``make formal``)
@@ -1900,28 +1905,37 @@ on seed 1 and the random test on 8 seeds).
      - Size
      - Bound
      - Check and run time
-   * - ``bmc``
-     - 4 jobs, 2 entries, 2 lanes, 8 blocks
-     - 12 cycles
-     - bounded (depth 28, ``abc bmc3``), so every abort time from cycle
-       1 to 14, 79 to 179 s
-   * - ``cover``
+   * - ``bmc``, ``bmc_entry3``
+     - 4 jobs, 2 entries, 2 lanes, 8 blocks, ``ENTRY_W`` of 4 and of 3
+     - 15 cycles
+     - bounded (depth 31, ``abc bmc3``), so every abort time from cycle
+       1 to 14, 94 s and 84 s
+   * - ``cover``, ``cover_entry3``
      - the same
      - none
-     - cover (depth 20, ``smtbmc yices``), 27 to 36 s
+     - cover (depth 20, ``smtbmc yices``), 12 s and 11 s
 
-The times are from three runs of ``bash dv/formal/run.sh lg_index_abort``
-with ``FORMAL_JOBS=1`` on cores 0 to 4 of a shared machine at a load
-average near 20. The ``bmc`` task spent 87 s of process time in the slower
-run. The depth reaches an abort that meets work in flight, because a bag
-granted in the first cycle after reset is staged and framed, and its lane
-has a block read out, by cycle 13. The ``cover`` task reaches an abort that
-finds a lane of queue 0 with a block read out (step 13), an abort that
-finds a staging entry and a busy lane together (step 13), and queue 0 still
-held 4 cycles after its abort (step 8). A cover of queue 0 held 6 cycles
-after its abort was not reached by depth 20. The bound of 12 cycles was the
-first one tried, and in a separate run it held through step 29. Smaller
-bounds were not tried.
+The bound is counted from the harness rules, not taken from a run. A read
+that a lane asks for in the abort cycle can wait in the request register
+behind the two reads that the stream reader holds, and each of the three is
+at most 2 beats, because a bag of up to 3 indices of 8 bytes, or of 3
+weights of 4 bytes, touches two beats at most. The six beats come in order,
+the first in the cycle after the abort and the rest one every 2 cycles (11
+cycles). The response register and the block's full flag add 2, the bank
+the lane returns to can show idle a cycle late, and the lane's busy flag
+drops a cycle after that, for 15 in all. The depth is the last abort time
+checked plus the bound plus 2. The first run after the job-context change
+kept the earlier bound of 12 cycles at depth 28 and failed both ``bmc``
+tasks in step 27, where a lane of queue 0 waited for two staged 2-beat
+index reads and its own 1-beat weight read and was freed 13 cycles after
+the abort. The earlier harness, with one fixed set of fields per queue and
+32-bit indices, never reached that case. In copies of the harness, bounds
+of 14 and 13 cycles also passed, so the count is not shown to be tight.
+The times are from one run of ``bash dv/formal/run.sh lg_index_abort`` on
+a shared machine. The ``cover`` task reaches an abort that finds a lane of
+queue 0 with a block read out, an abort that finds a staging entry and a
+busy lane together, queue 0 still held 4 cycles after its abort, and a
+retired slot of queue 0 taking a new job while a lane is busy.
 
 The size leaves out, to keep the solver time within a few minutes:
 
@@ -2004,11 +2018,13 @@ the unchanged design passed all 26 runs of the assemble unit test.
      - lane 0, 4 open slots
      - 24 cycles
      - bounded (depth 29, ``abc bmc3``), so every abort time from cycle
-       1 to 4, 383 s
+       1 to 4, 166 s on the context harness (383 s on the harness of the
+       shared record bus)
    * - ``lg_assemble_abort`` ``cover`` (``make formal``)
      - lanes 0 and 1, 4 open slots
      - none
-     - cover (depth 32, ``smtbmc yices``), 128 s
+     - cover (depth 32, ``smtbmc yices``), 21 s on the context harness
+       (128 s before)
 
 The times are from ``bash dv/formal/run.sh lg_assemble_abort
 lg_assemble_abort_full`` (one task at a time, cores 0 to 4 of a shared
@@ -2017,8 +2033,9 @@ machine at a load average near 22), which passed both tasks in 511 s. About
 spends most of its time in steps 27 and 28. The cover (an abort of queue 0
 that meets work of both queues and is still held 8 cycles later) is reached
 in step 11. The bound of 24 cycles was not searched for a smaller value.
-The bounded check is in ``make formal-full`` because it takes about 6
-minutes.
+The bounded check is in ``make formal-full`` because it took about 6
+minutes on the harness of the shared record bus. On the context harness it
+passed in 166 s, and it has not been moved into ``make formal``.
 
 The depth is short. At depth 29 the abort falls in cycles 1 to 4, when a
 bag of queue 0 framed in cycle 1 can only have a few slots open, walked or
@@ -2031,9 +2048,10 @@ minutes.
 The landing buffer is deleted from the model in the ``.sby`` script,
 because only row data and landed events leave it and no property reads
 them. Its entries are lg_track's entries, which other queues may share, so
-it holds nothing of a queue. Most of the model-building time goes into
-mapping the shift that picks a job's format and dimension out of
-``job_info``. The proof also leaves out the update context of delivery and
+it holds nothing of a queue. The harness writes each job's format and
+dimension into lg_assemble's own context at admission, as lg_queue does,
+and the model no longer maps a shift of those fields out of the whole
+record bus, which took most of the model-building time before. The proof also leaves out the update context of delivery and
 walked update waiters (lg_update's own abort covers update jobs), the drop
 FIFO that gives ``dd`` for walks of dropped lanes, lanes 2 to 7, windows
 with more than 4 open slots, and aborts after cycle 4. In simulation the
@@ -2695,7 +2713,7 @@ this release. The other five tasks have passed when run alone.
        task is unchanged.
    * - ``lg_assemble_abort_full`` ``bmc``
      - Abort progress of lg_assemble at one lane, bounded to 24 cycles at
-       depth 29. It passed in 383 s alone (see "Abort progress of
+       depth 29. It passed in 166 s alone (see "Abort progress of
        lg_assemble").
    * - ``lg_output_abort_full`` ``bmc``
      - Abort progress of lg_output, bounded to 48 cycles at depth 64.
