@@ -6,7 +6,8 @@ the requirements and the plan. Each finding below was shown with a concrete
 failing case and the plan was changed. A second review of the plan added
 findings R2-1 to R2-6, and a review of the later plan changes (merges into
 landed entries, cache copies at two beats per cycle, hazard decisions in T3,
-aborts together, Adagrad at beat rate) added R3-1 to R3-5. Rows T-1 and on
+aborts together, Adagrad at beat rate) added R3-1 to R3-5. A review of the
+change that gave each unit its own job context added R4-1 to R4-7. Rows T-1 and on
 are design faults that tests and checks found later. The last column
 names the test or run that covers the finding and says where that check has
 not been built yet.
@@ -324,6 +325,91 @@ target, and *minor* otherwise.
      - Top-level ``abort_wait_write_shared`` (280 cycles) and the R3-5 phase
        of ``measure_abort_time``. lg_index unit test ``abort_bank`` and
        lg_assemble unit test ``banks``.
+   * - R4-1
+     - Queue 3's job in slot 6 (table 5) leaves a lookup of row r in a
+       WAIT_WRITE entry behind an UPDATE of r. Its bag ends early (OOB
+       error, or an abort of queue 3 while queue 5 shares the entry), the
+       job completes, and a job of table 7 is admitted into slot 6. When
+       the hazard is released, lg_fetch reads base and stride at slot 6 and
+       fetches table 7's bytes into the entry, which a later lookup of
+       table 5's row r merges into and the cache keeps. A request held
+       behind a full read port has the same exposure.
+     - serious
+     - lg_fetch takes base and stride from its own copy per (table,
+       generation slot), written at DEFINE, never by job slot. A DEFINE is
+       refused while its slot is referenced and marks the slot's entries
+       no-merge and no-fill, including lookups then in T0 to T3.
+     - Top-level ``readmit_after_shared_abort`` and
+       ``readmit_after_shared_abort_cached`` (abort with a shared entry,
+       table 7's jobs in both slots before the fetch, cache off and on)
+       passed on the RTL before the change and pass after it.
+       ``readmit_after_oob_error``, ``readmit_behind_full_port`` and their
+       cached twins fail their own check that the re-admission came before
+       the fetch, on both RTLs: the out-of-range bag's error record waits
+       until its entry lands, so its job cannot complete first, and they
+       are listed in ``dv/tests/known_failures.txt``. lg_fetch unit test
+       ``geometry``, lg_track unit test ``inv_pipe`` and assertion
+       ``ap_define_marks_pipeline``, which found that lookups in T0 to T3
+       escaped the mark.
+   * - R4-2
+     - The plan gave lg_update no index count and no index width, so an
+       UPDATE could not be split or stopped.
+     - serious
+     - Both fields are in lg_update's context.
+     - The UPDATE tests of the quick set with 32- and 64-bit indices, run
+       after the change.
+   * - R4-3
+     - Aborted queue 3 has look-ahead index blocks and UPDATE gradient reads
+       outstanding. If the abort finished before they return, a new job in
+       the same slot would stage the old indices or take the old gradient.
+     - serious
+     - The abort waits for the queue's stream reads, counted per queue in
+       lg_fetch.
+     - Top-level ``abort_reuse_slot_index_reads`` and
+       ``abort_reuse_slot_gradient_reads`` (reads of 560 to 640 cycles
+       outstanding at the abort, new jobs admitted at once into both slots
+       after RESUME), passing before and after the change.
+   * - R4-4
+     - A copy one register late hides a just-admitted job from drain, abort
+       and FENCE checks for a cycle.
+     - minor
+     - Every context is written on the edge that sets the slot valid, and
+       lg_queue's checks use its own state. The queue also turns IDLE after
+       a DRAIN only once an admission already under way has ended.
+     - Top-level ``drain_cycle_after_admission`` and
+       ``abort_cycle_after_admission`` (the command written at every offset
+       from 12 cycles before to 4 after the admission). The drain case
+       found a queue IDLE with a job still running when DRAIN came in the
+       three cycles before the slot was set, on the RTL before the change
+       and after it, which the drain condition now fixes. lg_queue unit
+       tests ``drain_after_admission`` and ``abort_after_admission``, and
+       ``lg_job_ctx_chk`` on every context.
+   * - R4-5
+     - The whole record sent to every unit leaves hundreds of dead input
+       pins per unit.
+     - minor
+     - Each unit gets its own slice.
+     - ``make port-bits``: lg_index takes 1,039 input bits (26,818 before),
+       lg_output 3,756 (29,689) and lg_queue drives 2,120 output bits
+       (27,440). The README gives every unit.
+   * - R4-6
+     - The plan gave lg_convert no format and lg_fetch no beat count.
+     - minor
+     - lg_convert keeps the format on the chunk tag, and requests keep the
+       exact beat count.
+     - The row format and 4 KB boundary tests of the quick set
+       (``row_formats``, ``formats_every_pool``,
+       ``row_straddles_beat_and_page``).
+   * - R4-7
+     - A slot freed at the record's issue, before the reference-count
+       decrement, would let a new admission decrement the wrong generation.
+     - minor
+     - A slot is written again only after the completion record and the
+       decrement.
+     - Top-level ``slot_reuse_across_activation`` (seven jobs back to back
+       in one slot with a new generation defined and activated between each
+       two, reference counts zero at the end). lg_queue unit test
+       ``slot_reuse_generations`` and assertion ``a_slot_reuse``.
    * - T-1
      - Queue 1 is aborted while lg_output reads out a finished bag of it. The
        lane in readout is still active in lg_reduce with ``lane_done``

@@ -159,6 +159,11 @@ module lg_queue (
             wire fetch_fail = desc_err[q] && ((state == `LG_QS_RUNNING) || (state == `LG_QS_PAUSED)
                                               || (state == `LG_QS_DRAINING));
             wire idle_jobs = !job_valid[2*q] && !job_valid[2*q+1];
+
+            // An admission already past its check when DRAIN is taken still
+            // fills a slot, so the queue turns IDLE only once it has ended
+            wire drain_end = (state == `LG_QS_DRAINING) && idle_jobs
+                             && !(admit_busy && (admit_queue == q));
             wire do_abort = command && (q_cmd_op == `LG_QC_ABORT) && !aborting && (state != `LG_QS_IDLE);
             wire do_resume = command && (q_cmd_op == `LG_QC_RESUME) && (state != `LG_QS_RUNNING)
                              && (state != `LG_QS_ABORTING);
@@ -197,7 +202,7 @@ module lg_queue (
                         state_reg[q] <= `LG_QS_DRAINING;
                     end else if (abort_end) begin
                         state_reg[q] <= `LG_QS_ABORTED;
-                    end else if ((state == `LG_QS_DRAINING) && idle_jobs) begin
+                    end else if (drain_end) begin
                         state_reg[q] <= `LG_QS_IDLE;
                     end
 
