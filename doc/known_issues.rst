@@ -61,9 +61,12 @@ Targets missed
   machine's 23 GB in detailed routing: lg_reduce_readout's router was
   stopped by the kernel at 14.8 GB and at 21.4 GB in two runs beside other
   work, and lg_update_sum's at 22.9 GB. Both passed global routing. They
-  need a machine with more memory or a smaller layout unit. The first
-  layout of lg_queue_fetch (23,392 cells at 40 %) failed global routing
-  with 14 overflows (9 on M6, at 22 % of the routing resources). The other
+  need a machine with more memory or a smaller layout unit. lg_queue_fetch
+  (23,392 cells) failed global routing twice: at 40 % utilization with 14
+  overflows (9 on M6, at 22 % of the routing resources), its best figure,
+  and on a larger die at 30 % with 1,832 (1,056 on M6), so the sparser die
+  made it worse. Its local M6 hot spots look like those of lg_track_front
+  and lg_index_blocks, and their cause has not been traced. The other
   24 modules of ``syn/pnr_units.txt`` have not been laid out to the end.
 
 Design limits
