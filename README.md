@@ -55,6 +55,11 @@ What works in this release, each shown by the tests named in
   ABORTED with IRQ_STATUS bit 19); reset in mid-traffic. Aborts of several
   queues, up to all 16 written back to back, run together, and each queue
   reports ABORTED as soon as its own resources are free.
+- Job contexts per unit: admission ends in one context write, and each unit
+  that reads job fields stores only its own slice of the record in that
+  cycle, so no unit takes the 26,176 bits of all 32 job records. Row fetches
+  take base and stride from lg_fetch's own copy per table generation, so a
+  fetch that outlives its job reads the right table.
 
 Every rule of the interface specification that can be seen at the ports is
 listed in the verification plan (Features and tests) with the top-level cases
@@ -97,7 +102,7 @@ overrides it.
 | `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit (unless `dv/coverage/known_misses.txt` lists it with its reason, which it prints; the list is empty) or on a run without data |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
 | `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, the abort progress of lg_track, lg_fetch_port, lg_index and lg_reduce bounded under fair inputs, and a cover of lg_assemble's (35 tasks) |
-| `make formal-full` | the full-size bounded runs, the bounded abort check of lg_assemble and the proofs that do not finish yet, among them the abort progress of lg_output and lg_update (9 tasks, outside CI, fails today) |
+| `make formal-full` | the full-size bounded runs, the bounded abort check of lg_assemble and the proofs that do not finish yet, among them the abort progress of lg_output and lg_update (10 tasks, outside CI, fails today on the three tasks that do not finish and one failing cover) |
 | `make mutants` | the whole mutant table: each fault against its test and the proof of each row marked equivalent |
 | `make mutants-ci` | the same, failing unless every row ends as the table records and at most two are waived, and printing the counts |
 | `make mutants-eqy` | the equivalence proofs alone, from `dv/mutants/eqy` or the `make formal` tasks a row names |
@@ -207,11 +212,10 @@ table below in `units.txt`. Resource sharing (SHARE) is left out of
 synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
 whole engine in one Yosys run of 77 minutes.
 
-The figures are from one `ABC_AREA=1 make synth` run of the released RTL,
-its units run two or three at a time on four cores beside other work. The
-one difference is lg_track_entries, which has since taken size parameters
-for the formal proofs, with the shipped sizes as defaults and no change of
-logic, and lg_track was not synthesized again. A unit
+The figures are from one `ABC_AREA=1 make synth` run of the RTL before each
+unit kept its own job context (the job records then went to ten units on
+one bus), and `make synth` has not been run on the current RTL. Its units
+ran two or three at a time on four cores beside other work. A unit
 took from 36 seconds (lg_reconf) to two hours (lg_track, whose FSM
 optimization alone took 50 minutes), and lg_reduce's hierarchical run took
 32 minutes with a peak of 2.2 GB.
@@ -234,11 +238,35 @@ linked timing took about 33 minutes.
 | lg_fetch | 128,211 | 20,324 | 18,804 | 4 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
 | lg_output | 134,097 | 7,208 | 18,265 | 11 | The stream buffer is in macros. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
 | lg_index | 118,360 | 12,099 | 19,006 | 16 | Index and weight blocks are macros. The 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
-| lg_queue | 185,073 | 36,647 | 29,260 | 8 | The 32 job records (26,144 bits) are read at about a dozen job numbers per cycle by eight units, and 32 words would fill a quarter of a macro for each reader. |
+| lg_queue | 185,073 | 36,647 | 29,260 | 8 | In the RTL of these figures the 32 job records (26,144 bits) were read at about a dozen job numbers per cycle by eight units, and 32 words would fill a quarter of a macro for each reader. The units now keep their own contexts. |
 | lg_convert | 444,265 | 30,597 | 49,795 | 0 | Every flip-flop is a stage of the 64 lanes' multiply and add pipelines, the stage-0 register or the two-entry output skid, written every cycle. |
 | lg_reconf | 7,737 | 791 | 967 | 0 | Command, abort and hazard-key registers, under 800 bits in all. |
 | lg_regs | 42,671 | 6,076 | 6,503 | 3 | Descriptors are a macro. Ring registers of the 16 queues go out whole on `q_cfg`, and the per-slot generations and counts are read at three slots per cycle. |
 | lg_top | 31 | 0 | 2 | 0 | |
+
+The input and output port bits of every unit, before and after each unit
+took its own job context, are counted by `make port-bits` on the elaborated
+default build:
+
+| Unit | In bits before | Out bits before | In bits now | Out bits now |
+|---|---:|---:|---:|---:|
+| lg_regs | 1,104 | 6,270 | 1,104 | 6,270 |
+| lg_reconf | 3,434 | 692 | 3,434 | 692 |
+| lg_queue | 3,624 | 27,440 | 3,624 | 2,120 |
+| lg_index | 26,818 | 308 | 1,039 | 308 |
+| lg_track | 26,686 | 1,199 | 549 | 1,194 |
+| lg_fetch | 28,582 | 1,837 | 2,512 | 1,837 |
+| lg_cache | 28,484 | 1,121 | 2,303 | 1,123 |
+| lg_assemble | 29,857 | 1,337 | 3,746 | 1,337 |
+| lg_convert | 27,441 | 2,219 | 1,265 | 2,219 |
+| lg_reduce | 28,460 | 2,699 | 2,335 | 2,699 |
+| lg_output | 29,689 | 1,367 | 3,756 | 1,367 |
+| lg_update | 29,343 | 972 | 3,711 | 972 |
+| lg_top | 1,137 | 1,544 | 1,137 | 1,544 |
+
+`make synth` now prints the same two columns beside the cells and flops of
+each unit, and fails if a unit's netlist has another number of port bits
+than its RTL, as a netlist reused through `SYNTH_ONLY` can.
 
 Area is the cell and macro area from the synthesis statistics. Two smaller
 arrays stay in flops because the RAM wrappers map only arrays over 4,096
