@@ -777,6 +777,67 @@ run once on its own seed in the other builds, with ``dv/tests/run_tests.py
 ``abort_update_gathers_waiting`` have been run in the default and no-cache
 builds, and not yet in the others.
 
+Job contexts and row geometry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit keeps its own context of the jobs it serves, written in the
+admission cycle, and lg_fetch takes row base and stride by table generation.
+The cases below check the orderings that this relies on. They are in the
+quick set, and the ones whose path passes through lg_cache also run in the
+no-cache build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Stimulus and check
+   * - ``readmit_after_shared_abort`` (and ``_cached``)
+     - Queue 3's gather of row r of table 5 waits behind an UPDATE of r
+       (4,000-cycle read latency on r's line) while queue 5 shares the
+       entry. Queue 3 is aborted, both its slots take jobs of table 7
+       (another base and stride), and then the hazard is released. The case
+       fails unless both table 7 records come before the first read of r,
+       and no read may touch table 7's rows up to r. Queue 5's bags must
+       reduce table 5's row as updated, with the cache off and on.
+   * - ``readmit_after_oob_error`` (and ``_cached``)
+     - The same, with queue 3's bag ended by an out-of-range index instead
+       of an abort. Fails today, because the bag's error record waits until
+       its entry lands, so the re-admission cannot come before the fetch
+       (``dv/tests/known_failures.txt``).
+   * - ``readmit_behind_full_port`` (and ``_cached``)
+     - The same with r's request held behind 80 eight-beat rows of a
+       5,000-cycle latency on its port. Fails today for the same reason.
+   * - ``abort_reuse_slot_index_reads``, ``abort_reuse_slot_gradient_reads``
+     - Both slots of queue 1 have index, offset or gradient reads of 560 to
+       640 cycles out when the queue is aborted. At ABORTED no read of the
+       old jobs may be open. After RESUME new jobs are admitted at once into
+       both slots and their results or updated rows are compared with the
+       model.
+   * - ``drain_cycle_after_admission``, ``abort_cycle_after_admission``
+     - The delay from a job's descriptor read to its admission is measured
+       on a quiet engine, and DRAIN or ABORT is then written at every offset
+       from 12 cycles before to 4 after it. The case fails unless one offset
+       left the job out and the next two let it in. A drained queue must
+       not be IDLE before the admitted job's record, and an aborted one must
+       end the job ABORTED with no slot busy.
+   * - ``slot_reuse_across_activation``
+     - Seven jobs of table 0 run back to back in one slot while a long job
+       of table 1 holds the other, with a new generation defined and
+       activated between each two. Every DEFINE must answer OK, results and
+       generations match the model, and both reference counts end at zero.
+
+On the RTL before the change, ``drain_cycle_after_admission`` failed: a
+DRAIN taken in the three cycles before the slot was set left the queue IDLE
+with the job running. The same case failed on the first job-context RTL,
+and passed once a draining queue waited for an admission under way. The
+abort and slot-reuse cases passed on both. ``lg_job_ctx_chk`` is bound to
+every context in every top-level and unit run, and asserts that a write
+lands only on a free slot and a read names a valid one. The unit tests add
+``slot_reuse`` (lg_index), ``reuse`` (lg_output), ``geometry`` (lg_fetch),
+``inv_pipe`` and ``cache_ctx`` (lg_track), and ``drain_after_admission``,
+``abort_after_admission`` and ``slot_reuse_generations`` (lg_queue).
+
 Interface rule cases
 ~~~~~~~~~~~~~~~~~~~~
 
