@@ -5,6 +5,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'cinv_slot_mask'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'cinv_first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'cinv_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'jctx_update'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'ujob_job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'su_req_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lg_top.v" -match "*'rq_table'*"

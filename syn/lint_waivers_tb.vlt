@@ -62,3 +62,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/dv/tb/tb_host.sv" -match "*'poll_resp'*"
 // The update checker sees whole write addresses but checks only the page
 // offset bits that decide a 4 KB split
 lint_off -rule UNUSEDSIGNAL -file "*/dv/checkers/lg_update_chk.sv" -match "*'uw_addr'*"
+
+// The admission cover points read only the opcode, bounds mode, pool mode
+// and row format of the admitted record
+lint_off -rule UNUSEDSIGNAL -file "*/dv/checkers/lg_cover_chk.sv" -match "*'jctx_info'*"
