@@ -123,11 +123,11 @@ Design limits
 Checks not run or not met
 -------------------------
 
-* ``make formal`` (35 tasks) passed whole in this release's ``.ci/run`` on
-  four shared cores in 4,155 seconds, its longest task (the tracker's
-  ``narrow``) taking 2,501 seconds of the one-hour limit per task, against
-  317 seconds alone on one core. ``make formal-full`` (9 tasks) has not been
-  run whole.
+* ``make formal`` (37 tasks) passed whole in this release's ``.ci/run`` on
+  eight cores in 1,297 seconds, its longest task (the tracker's ``narrow``)
+  taking 810 seconds of the one-hour limit per task, against 317 seconds
+  alone on one core. ``make formal-full`` (10 tasks) has not been run
+  whole.
 * The tracker proofs are bounded from reset and shallow where the inputs are
   free. With every input free, ``lg_track_small`` ``bmc`` stops at 12
   cycles, before the first free (cycle 13). The ``narrow`` task reaches the

@@ -1555,8 +1555,8 @@ every cell type.
        cycles later
      - cover (depth 32, ``smtbmc yices``), 128 s
 
-``make formal`` has 35 tasks (``sby --dumptasks`` over every ``.sby`` file
-of ``dv/formal/`` but the ``*_full`` ones), and ``make formal-full`` has 9.
+``make formal`` has 37 tasks (``sby --dumptasks`` over every ``.sby`` file
+of ``dv/formal/`` but the ``*_full`` ones), and ``make formal-full`` has 10.
 ``run.sh`` starts lg_fetch_port_abort, lg_index_abort and lg_assemble_abort
 among the first tasks. The times are SymbiYosys's elapsed time per task.
 Those of lg_fifo, the arbiters, lg_regs_tables, lg_fetch_port,
@@ -1567,9 +1567,10 @@ machine at a load average near 17, which passed the 24 tasks of the time in
 ``FORMAL_JOBS=2`` passed all 27 tasks in 355 s. The other rows come from
 runs of ``dv/formal/run.sh`` on their own files, given in the subsections
 below, one task at a time on machines at load averages of 18 to 22. In
-this release's ``.ci/run`` on four shared cores, ``make formal`` passed all
-35 tasks in 4,155 s, with the tracker's ``narrow`` task at 2,501 s and
-lg_reduce's ``bmc`` at 1,638 s the longest.
+this release's ``.ci/run`` on eight cores, ``make formal`` passed all 37
+tasks in 1,297 s, with the tracker's ``narrow`` task at 810 s the longest.
+In the run of the release before it on four shared cores it passed 35
+tasks in 4,155 s, with ``narrow`` at 2,501 s.
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables

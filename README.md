@@ -101,7 +101,7 @@ overrides it.
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-check` |
 | `make coverage-check` | merges the data of the last coverage run, prints lines and branches per unit and the count of each cover point, and fails below 90 % of lines or branches, on a cover point not hit (unless `dv/coverage/known_misses.txt` lists it with its reason, which it prints; the list is empty) or on a run without data |
 | `make model` | Murphi models of the tracker protocol (needs the Debian package rumur), each within five minutes on one core |
-| `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, the abort progress of lg_track, lg_fetch_port, lg_index and lg_reduce bounded under fair inputs, and a cover of lg_assemble's (35 tasks) |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFOs, arbiters and table reference counts unbounded, lg_fetch_port's ID pool and the tracker's waiters and entries bounded, the abort progress of lg_track, lg_fetch_port, lg_index and lg_reduce bounded under fair inputs, and a cover of lg_assemble's (37 tasks) |
 | `make formal-full` | the full-size bounded runs, the bounded abort check of lg_assemble and the proofs that do not finish yet, among them the abort progress of lg_output and lg_update (10 tasks, outside CI, fails today on the three tasks that do not finish and one failing cover) |
 | `make mutants` | the whole mutant table: each fault against its test and the proof of each row marked equivalent |
 | `make mutants-ci` | the same, failing unless every row ends as the table records and at most two are waived, and printing the counts |
@@ -149,17 +149,21 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-With its six steps CI aims at half an hour, and it takes far longer. The six-step
-`.ci/run` of this release passed from a clean clone with an empty `HOME` on
-four cores (`taskset -c 0-3`, four jobs) in 76 minutes 10 seconds, while
-layouts ran on three other cores. On the coverage builds the default build's
+With its six steps CI aims at half an hour. The six-step `.ci/run` of this
+release passed from a clean clone with an empty `HOME` on eight cores (four
+jobs, the cap that 23 GB of memory gives) in 25 minutes 19 seconds, with
+no other work on the machine. On its coverage builds the default build's
+top-level sets took 870 seconds, the reduced builds' 337 to 572 seconds,
+`make formal` 1,297 seconds for its 37 tasks (the tracker's `narrow` task
+810 seconds the longest), and `make mutants-ci` ended last. This release
+has not been run on four cores. The run of the release before it on four
+cores (`taskset -c 0-3`, four jobs) took 76 minutes 10 seconds, while
+layouts ran on three other cores. On its coverage builds the default build's
 quick set took 2,619 seconds, the reduced sets 522 to 1,636 seconds each and
 the unit testbenches 5 to 1,318 seconds. `make formal` took 4,155 seconds for
 its 35 tasks, the longest (the tracker's `narrow` task, 317 seconds alone on
 one core) 2,501 seconds of its one-hour limit, and `make mutants-ci` ended
-last. An earlier run of the same steps on eight cores (four jobs, the cap
-that 23 GB of memory gives) took 43 minutes 34 seconds. The builds of the
-four-core run peaked at 8.7 GB of disk. A run that fills the disk fails in its
+last. The builds of that four-core run peaked at 8.7 GB of disk. A run that fills the disk fails in its
 compilers, so `.ci/run` stops at once with less than 12 GB free and prints
 the size of `build/` at the end. The mutant runner removes each copy's build
 once its row ends.
