@@ -3,10 +3,11 @@ Known issues
 
 Each entry is a limit of the design as built, a check that was not run, or a
 target that is missed, with its reason. Figures name the make target that
-measured them. The one top-level test listed as failing in
-``dv/tests/known_failures.txt`` is the cache comparison of
-``measure_int8_cached`` in ``make test-long``. No test of ``make test``
-fails.
+measured them. The top-level tests listed as failing in
+``dv/tests/known_failures.txt`` are the cache comparison of
+``measure_int8_cached`` in ``make test-long`` and four cases of the quick
+set that cannot reach the ordering they were written for (below). No other
+test of ``make test`` fails.
 
 Targets missed
 --------------
@@ -122,6 +123,34 @@ Design limits
 
 Checks not run or not met
 -------------------------
+
+* ``readmit_after_oob_error``, ``readmit_behind_full_port`` and their
+  ``_cached`` twins fail their own check that a job of another table was
+  admitted into the slot before the fetch of a row that an ended bag still
+  waited for. An out-of-range bag's error record is written only after the
+  entry of its earlier row lands, so its job cannot complete first, and the
+  window is never reached. The same cases with an abort in place of the
+  error reach it and pass. ``make synth`` has not been run on the RTL with
+  job contexts, so the flip-flop counts and the whole-engine timing at
+  2.5 ns in the README are of the RTL before it.
+* Points found by reasoning or by probes and not tested: a lookup in T2 of
+  a running queue may be able to merge into an entry that T3 allocates as
+  an orphan in the same cycle, because the forwarded no-merge of an
+  allocation in lg_track_front uses only ``t3_update``. A geometry write
+  and a row request of the same (table, generation slot) in one cycle give
+  the old geometry, which is safe only because a DEFINE is refused while the
+  slot is referenced and marks its entries. In a probe with a 5,000-cycle
+  read latency (outside the requirement's conditions), an abort of a queue
+  whose row request was held behind a full port and shared with another
+  queue took 4,054 cycles, and an index read of that queue waited about
+  4,500 cycles behind row traffic on its port, although the plan keeps 32
+  read nodes per port for stream reads.
+* The admission-edge cases (``drain_cycle_after_admission``,
+  ``abort_cycle_after_admission``) calibrate the admission delay on a quiet
+  engine with fixed memory timing, so they say nothing about the same
+  ordering under load. The index unit test's reset leaves ``job_valid`` set
+  across the reset, and the lg_index abort harness retires only slots of
+  queue 0, after its abort.
 
 * ``make formal`` (37 tasks) passed whole in this release's ``.ci/run`` on
   eight cores in 1,297 seconds, its longest task (the tracker's ``narrow``)
