@@ -38,14 +38,15 @@ Targets missed
   default build's quick set on the coverage build and the tracker's
   ``narrow`` proof are the longest steps.
 
-* ``make pnr`` has laid out fourteen modules clean (listed in the README):
+* ``make pnr`` has laid out fifteen modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_lane, lg_output_addr,
   lg_output_resp, lg_output_stream, lg_output_write, lg_queue_admit (on its third run, with
   a die set by its pins and no hold margin beyond the SDC's), lg_reduce_lane,
   lg_reconf (on its second attempt, with unbuffered ports and a sparser
-  placement), lg_update_jobs, lg_update_step, lg_track_pick and
-  lg_track_ring. lg_queue_admit's layout is of the RTL before each unit
-  kept its own job context, and its ports have changed since. lg_output_pack is not laid
+  placement), lg_update_jobs, lg_update_step, lg_track_pick,
+  lg_track_ring and lg_output_rec, the first module that carried the job
+  records to be laid out since they left its ports. lg_queue_admit was laid
+  out again on the RTL with job contexts. lg_output_pack is not laid
   out after two attempts. The second had a die sized for 25 % utilization
   and unbuffered ports, and its first detailed-routing pass still ended with
   6,652 violations, mostly end-of-line keep-out on M2, before the router was
@@ -68,7 +69,7 @@ Targets missed
   and on a larger die at 30 % with 1,832 (1,056 on M6), so the sparser die
   made it worse. Its local M6 hot spots look like those of lg_track_front
   and lg_index_blocks, and their cause has not been traced. The other
-  24 modules of ``syn/pnr_units.txt`` have not been laid out to the end.
+  23 modules of ``syn/pnr_units.txt`` have not been laid out to the end.
 
 Design limits
 -------------

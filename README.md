@@ -300,7 +300,7 @@ run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Fourteen
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Fifteen
 modules have been laid out to the end, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
 
@@ -313,7 +313,8 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,555 s |
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
-| lg_queue_admit | 876 | 107 | 4 % | +513.0 / 0.0 | +1,018.7 / 0.0 | 632 s |
+| lg_output_rec | 1,670 | 225 | 49 % | +1,163.5 / +41.8 | +1,324.3 / +17.7 | 184 s |
+| lg_queue_admit | 803 | 100 | 4 % | +556.4 / 0.0 | +1,043.9 / 0.0 | 471 s |
 | lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
 | lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
 | lg_track_pick | 3,185 | 328 | 45 % | +1,313.4 / +62.4 | +1,663.5 / +31.1 | 1,072 s |
@@ -327,15 +328,14 @@ sets. lg_reconf is laid out with unbuffered ports, and its detailed router
 peaked at 7.1 GB. lg_queue_admit repairs hold with no margin beyond the
 SDC's uncertainty, so its hold slack is zero at both corners, because its
 pins set its die (4 % utilization) and buffering its 841 job record outputs
-to the flow's 20 ps margin passed the resizer's buffer limit. Its layout
-is of the RTL before each unit kept its own job context, and its ports
-have changed since, so it is to be laid out again. lg_track_ring and
-lg_update_step were laid out two at a time on two cores each, beside other
-work. lg_index_lane, lg_output_write and lg_output_resp were laid out from the
+to the flow's 20 ps margin passed the resizer's buffer limit.
+lg_queue_admit and lg_output_rec were laid out from the RTL with job
+contexts, side by side on three cores each, and lg_track_ring and
+lg_update_step two at a time on two cores each, beside other work. lg_index_lane, lg_output_write and lg_output_resp were laid out from the
 RTL before lg_index and lg_output took their size parameters, which leave
 their cells unchanged at the defaults, with two or three layouts running
 side by side on three cores beside other work, which set the wall times.
-lg_output_pack and the other 26 modules of the list are not laid out yet
+lg_output_pack and the other 25 modules of the list are not laid out yet
 (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
