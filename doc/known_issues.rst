@@ -133,7 +133,13 @@ Checks not run or not met
   window is never reached. The same cases with an abort in place of the
   error reach it and pass. ``make synth`` has not been run on the RTL with
   job contexts, so the flip-flop counts and the whole-engine timing at
-  2.5 ns in the README are of the RTL before it.
+  2.5 ns in the README are of the RTL before it. The first layout run of
+  lg_index_frame on the new RTL stopped in synthesis, because the flow
+  refuses an inferred array of more than 4,096 bits and its job context has
+  4,320. ``syn/config.mk`` now lets arrays of up to 16,384 bits (lg_update's
+  context has 16,192) be mapped to flops, and with it lg_index_frame
+  synthesizes (``FLOW_TARGET=synth``). No other unit has been synthesized
+  with the setting.
 * Points found by reasoning or by probes and not tested: a lookup in T2 of
   a running queue may be able to merge into an entry that T3 allocates as
   an orphan in the same cycle, because the forwarded no-merge of an

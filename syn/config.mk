@@ -20,6 +20,10 @@ export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+# The job contexts (lg_job_ctx) are flop arrays read at up to three slots a
+# cycle, and lg_update's holds 32 x 506 bits, so the flow must take arrays
+# past its default limit of 4,096 bits into flops
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Per-unit floorplans
 # Most modules have thousands of port bits, and a die sized for the cells
