@@ -369,12 +369,6 @@ module lg_queue (
     wire                   job_wr_valid;
     wire [  `LG_JOB_W-1:0] job_wr_job;
     wire [   `LG_JI_W-1:0] job_wr_info;
-    wire                   job_wr_op;
-    wire [  `LG_BAG_W-1:0] job_wr_bags;
-    wire [           31:0] job_wr_tag;
-    wire [  `LG_GEN_W-1:0] job_wr_gen;
-    wire [`LG_TABLE_W-1:0] job_wr_table;
-    wire                   job_wr_gen_slot;
     wire                   rel_req_valid;
     wire                   rel_req_ready;
     wire [`LG_TABLE_W-1:0] rel_req_table;
@@ -389,47 +383,41 @@ module lg_queue (
     lg_queue_admit #(
         .DESC_W(DESC_W)
     ) u_admit (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .q_running      (running),
-        .init_done      (init_done),
-        .upd_present    (upd_present),
-        .desc_valid     (desc_valid),
-        .desc_fence     (desc_fence),
-        .cq_room        (cq_room),
-        .cq_settled     (cq_settled),
-        .job_valid      (job_valid),
-        .rd_en          (desc_rd_en),
-        .rd_queue       (desc_rd_queue),
-        .rd_desc        (desc_rd_data),
-        .consume_valid  (consume_valid),
-        .consume_queue  (consume_queue),
-        .busy           (admit_busy),
-        .busy_queue     (admit_queue),
-        .adm_valid      (adm_valid),
-        .adm_table      (adm_table),
-        .adm_slot       (adm_slot),
-        .adm_defined    (adm_defined),
-        .adm_desc       (adm_desc),
-        .job_wr_valid   (job_wr_valid),
-        .job_wr_job     (job_wr_job),
-        .job_wr_info    (job_wr_info),
-        .job_wr_op      (job_wr_op),
-        .job_wr_bags    (job_wr_bags),
-        .job_wr_tag     (job_wr_tag),
-        .job_wr_gen     (job_wr_gen),
-        .job_wr_table   (job_wr_table),
-        .job_wr_gen_slot(job_wr_gen_slot),
-        .rel_req_valid  (rel_req_valid),
-        .rel_req_ready  (rel_req_ready),
-        .rel_req_table  (rel_req_table),
-        .rel_req_slot   (rel_req_slot),
-        .rej_valid      (rej_valid),
-        .rej_ready      (rej_ready),
-        .rej_queue      (rej_queue),
-        .rej_tag        (rej_tag),
-        .rej_cause      (rej_cause),
-        .rej_table      (rej_table)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .q_running    (running),
+        .init_done    (init_done),
+        .upd_present  (upd_present),
+        .desc_valid   (desc_valid),
+        .desc_fence   (desc_fence),
+        .cq_room      (cq_room),
+        .cq_settled   (cq_settled),
+        .job_valid    (job_valid),
+        .rd_en        (desc_rd_en),
+        .rd_queue     (desc_rd_queue),
+        .rd_desc      (desc_rd_data),
+        .consume_valid(consume_valid),
+        .consume_queue(consume_queue),
+        .busy         (admit_busy),
+        .busy_queue   (admit_queue),
+        .adm_valid    (adm_valid),
+        .adm_table    (adm_table),
+        .adm_slot     (adm_slot),
+        .adm_defined  (adm_defined),
+        .adm_desc     (adm_desc),
+        .job_wr_valid (job_wr_valid),
+        .job_wr_job   (job_wr_job),
+        .job_wr_info  (job_wr_info),
+        .rel_req_valid(rel_req_valid),
+        .rel_req_ready(rel_req_ready),
+        .rel_req_table(rel_req_table),
+        .rel_req_slot (rel_req_slot),
+        .rej_valid    (rej_valid),
+        .rej_ready    (rej_ready),
+        .rej_queue    (rej_queue),
+        .rej_tag      (rej_tag),
+        .rej_cause    (rej_cause),
+        .rej_table    (rej_table)
     );
 
     // Every unit stores its slice of the record on the edge where the slot
@@ -437,6 +425,14 @@ module lg_queue (
     assign jctx_valid = job_wr_valid;
     assign jctx_job   = job_wr_job;
     assign jctx_info  = job_wr_info;
+
+    // Fields that lg_queue keeps for itself
+    wire                       job_wr_op = job_wr_info[`LG_JI_OP];
+    wire [      `LG_BAG_W-1:0] job_wr_bags = job_wr_info[`LG_JI_BAGS+:`LG_BAG_W];
+    wire [               31:0] job_wr_tag = job_wr_info[`LG_JI_TAG+:32];
+    wire [      `LG_GEN_W-1:0] job_wr_gen = job_wr_info[`LG_JI_GEN+:`LG_GEN_W];
+    wire [    `LG_TABLE_W-1:0] job_wr_table = job_wr_info[`LG_JI_TABLE+:`LG_TABLE_W];
+    wire                       job_wr_gen_slot = job_wr_info[`LG_JI_GEN_SLOT];
 
     // Job slots
     wire                       rec_take_valid;

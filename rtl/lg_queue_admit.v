@@ -33,12 +33,6 @@ module lg_queue_admit #(
     output wire                      job_wr_valid,
     output wire [     `LG_JOB_W-1:0] job_wr_job,
     output wire [      `LG_JI_W-1:0] job_wr_info,
-    output wire                      job_wr_op,
-    output wire [     `LG_BAG_W-1:0] job_wr_bags,
-    output wire [              31:0] job_wr_tag,
-    output wire [     `LG_GEN_W-1:0] job_wr_gen,
-    output wire [   `LG_TABLE_W-1:0] job_wr_table,
-    output wire                      job_wr_gen_slot,
     output wire                      rel_req_valid,
     input  wire                      rel_req_ready,
     output wire [   `LG_TABLE_W-1:0] rel_req_table,
@@ -260,29 +254,21 @@ module lg_queue_admit #(
         info[`LG_JI_TBL_CACHE]            = adm_desc[`LG_TD_CACHE];
     end
 
-    assign job_wr_valid    = decide_admit;
-    assign job_wr_job      = {queue_reg, job_bit_reg};
-    assign job_wr_info     = info;
-
-    // Fields that lg_queue keeps for itself
-    assign job_wr_op       = desc_op[0];
-    assign job_wr_bags     = rd_desc[`LG_JD_BAGS+:`LG_BAG_W];
-    assign job_wr_tag      = rd_desc[`LG_JD_TAG+:32];
-    assign job_wr_gen      = adm_desc[`LG_TD_GEN+:`LG_GEN_W];
-    assign job_wr_table    = desc_table[`LG_TABLE_W-1:0];
-    assign job_wr_gen_slot = slot_reg;
+    assign job_wr_valid  = decide_admit;
+    assign job_wr_job    = {queue_reg, job_bit_reg};
+    assign job_wr_info   = info;
 
     // Count given back after a format reject
-    assign rel_req_valid   = (state_reg == ADM_RELEASE);
-    assign rel_req_table   = desc_table[`LG_TABLE_W-1:0];
-    assign rel_req_slot    = slot_reg;
+    assign rel_req_valid = (state_reg == ADM_RELEASE);
+    assign rel_req_table = desc_table[`LG_TABLE_W-1:0];
+    assign rel_req_slot  = slot_reg;
 
     // Rejection record
-    assign rej_valid       = (state_reg == ADM_REJECT);
-    assign rej_queue       = queue_reg;
-    assign rej_tag         = rd_desc[`LG_JD_TAG+:32];
-    assign rej_cause       = cause_reg;
-    assign rej_table       = desc_table;
+    assign rej_valid     = (state_reg == ADM_REJECT);
+    assign rej_queue     = queue_reg;
+    assign rej_tag       = rd_desc[`LG_JD_TAG+:32];
+    assign rej_cause     = cause_reg;
+    assign rej_table     = desc_table;
 
     wire unused_bits = |{eligible_grant, rd_desc[`LG_JD_F_FENCE], rd_desc[23:21], rd_desc[31:29], rd_desc[`LG_JD_OUT_STRIDE+32+:32]};
 
