@@ -340,14 +340,18 @@ module lg_track_front #(
     // its entry no-merge and no-fill, as if the entry had been live then.
     // Otherwise a lookup of an ended bag could open an entry of a redefined
     // slot, with the old span, to lookups of the new definition.
-    wire [`LG_TABLE_W-1:0] in_table = in_take ? ul_table : lk_table;
-    wire in_gen = in_take ? ul_gen_slot : lk_gen_slot;
-    wire in_inv = inv_valid && (in_table == inv_table) && inv_slot_mask[in_gen];
-    wire                   s0_inv = s0_stale_reg || (inv_valid && (s0_table_reg == inv_table) && inv_slot_mask[s0_gen_reg]);
-    wire                   s1_inv = s1_stale_reg || (inv_valid && (s1_key_reg[KEY_W-1-:`LG_TABLE_W] == inv_table)
-                                                     && inv_slot_mask[s1_key_reg[`LG_ROW_W]]);
-    wire                   s2_inv = s2_stale_reg || (inv_valid && (s2_key_reg[KEY_W-1-:`LG_TABLE_W] == inv_table)
-                                                     && inv_slot_mask[s2_key_reg[`LG_ROW_W]]);
+    function inv_hits;
+        input [`LG_TABLE_W-1:0] table_num;
+        input gen_slot;
+        begin
+            inv_hits = inv_valid && (table_num == inv_table) && inv_slot_mask[gen_slot];
+        end
+    endfunction
+
+    wire in_inv = in_take ? inv_hits(ul_table, ul_gen_slot) : inv_hits(lk_table, lk_gen_slot);
+    wire s0_inv = s0_stale_reg || inv_hits(s0_table_reg, s0_gen_reg);
+    wire s1_inv = s1_stale_reg || inv_hits(s1_key_reg[KEY_W-1-:`LG_TABLE_W], s1_key_reg[`LG_ROW_W]);
+    wire s2_inv = s2_stale_reg || inv_hits(s2_key_reg[KEY_W-1-:`LG_TABLE_W], s2_key_reg[`LG_ROW_W]);
 
     // Pipeline registers
     always @(posedge clk) begin
