@@ -314,7 +314,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
 | lg_output_rec | 1,670 | 225 | 49 % | +1,163.5 / +41.8 | +1,324.3 / +17.7 | 184 s |
-| lg_queue_admit | 803 | 100 | 4 % | +556.4 / 0.0 | +1,043.9 / 0.0 | 471 s |
+| lg_queue_admit | 876 | 107 | 4 % | +513.0 / 0.0 | +1,018.7 / 0.0 | 357 s |
 | lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
 | lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
 | lg_track_pick | 3,185 | 328 | 45 % | +1,313.4 / +62.4 | +1,663.5 / +31.1 | 1,072 s |
@@ -330,7 +330,8 @@ SDC's uncertainty, so its hold slack is zero at both corners, because its
 pins set its die (4 % utilization) and buffering its 841 job record outputs
 to the flow's 20 ps margin passed the resizer's buffer limit.
 lg_queue_admit and lg_output_rec were laid out from the RTL with job
-contexts, side by side on three cores each, and lg_track_ring and
+contexts, lg_output_rec on three cores beside another layout and
+lg_queue_admit on two beside a CI run, and lg_track_ring and
 lg_update_step two at a time on two cores each, beside other work. lg_index_lane, lg_output_write and lg_output_resp were laid out from the
 RTL before lg_index and lg_output took their size parameters, which leave
 their cells unchanged at the defaults, with two or three layouts running
