@@ -451,17 +451,23 @@ module lg_assemble_window #(
                 end
             end
 
-            wire [      WIN_W-1:0] oldest_slot = lane_head_reg[l] + search_offset;
-            wire                   oldest_error = error_twice[{1'b0, search_offset}];
-            wire                   oldest_end = end_twice[{1'b0, search_offset}];
+            wire [WIN_W-1:0] oldest_slot = lane_head_reg[l] + search_offset;
+            wire oldest_error = error_twice[{1'b0, search_offset}];
+            wire oldest_end = end_twice[{1'b0, search_offset}];
             wire [3*WIN_SLOTS-1:0] lane_states = slot_state[3*l*WIN_SLOTS+:3*WIN_SLOTS];
-            wire [            2:0] next_state = lane_states[3*lane_next_reg[l]+:3];
-            wire                   no_pending = (lane_pending_reg[l] == {COUNT_W{1'b0}});
+            wire [2:0] next_state = lane_states[3*lane_next_reg[l]+:3];
+            wire no_pending = (lane_pending_reg[l] == {COUNT_W{1'b0}});
 
-            reg                    valid_c;
-            reg  [            1:0] kind_c;
-            reg  [      WIN_W-1:0] slot_c;
-            reg                    pending_c;
+            // A bag that lg_index ended with an error (an out-of-range index,
+            // a failed index read) needs none of its rows, so its end goes at
+            // once and the lane then drops the rest. A lookup still waiting in
+            // a shared or WAIT_WRITE entry does not hold the record back.
+            wire early_end = lane_end_valid_reg[l] && (lane_end_cause_reg[l] != `LG_EC_NONE);
+
+            reg valid_c;
+            reg [1:0] kind_c;
+            reg [WIN_W-1:0] slot_c;
+            reg pending_c;
 
             always @(*) begin
                 valid_c   = 1'b0;
@@ -472,6 +478,10 @@ module lg_assemble_window #(
                     valid_c   = search_found;
                     kind_c    = KIND_DROP;
                     pending_c = !oldest_end;
+                end else if (early_end) begin
+                    valid_c = 1'b1;
+                    kind_c  = KIND_END;
+                    slot_c  = lane_end_slot_reg[l];
                 end else if (!lane_relaxed_reg[l]) begin
                     slot_c = lane_next_reg[l];
                     if (next_state == ST_READY) begin
@@ -585,6 +595,9 @@ module lg_assemble_window #(
                     end else if (sel_hit && cand_kind_reg[l] == KIND_ERROR) begin
                         lane_drop_reg[l] <= 1'b1;
                         lane_stop_reg[l] <= 1'b1;
+                    end else if (sel_hit && cand_kind_reg[l] == KIND_END && lane_end_cause_reg[l] != `LG_EC_NONE) begin
+                        // lg_index has ended this bag already, so no stop
+                        lane_drop_reg[l] <= 1'b1;
                     end else if (abort_hit) begin
                         lane_drop_reg[l] <= 1'b1;
                     end
