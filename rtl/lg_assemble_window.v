@@ -458,11 +458,14 @@ module lg_assemble_window #(
             wire [2:0] next_state = lane_states[3*lane_next_reg[l]+:3];
             wire no_pending = (lane_pending_reg[l] == {COUNT_W{1'b0}});
 
-            // A bag that lg_index ended with an error (an out-of-range index,
-            // a failed index read) needs none of its rows, so its end goes at
-            // once and the lane then drops the rest. A lookup still waiting in
-            // a shared or WAIT_WRITE entry does not hold the record back.
-            wire early_end = lane_end_valid_reg[l] && (lane_end_cause_reg[l] != `LG_EC_NONE);
+            // A RELAXED bag that lg_index ended with an error (an out-of-range
+            // index, a failed index read) needs none of its rows, so its end
+            // goes at once and the lane then drops the rest, and a lookup
+            // still waiting in a shared or WAIT_WRITE entry does not hold the
+            // record back. A STRICT bag must report its first failure in index
+            // order, so its end waits for the outcome of every earlier row.
+            wire early_end = lane_relaxed_reg[l] && lane_end_valid_reg[l] &&
+                (lane_end_cause_reg[l] != `LG_EC_NONE);
 
             reg valid_c;
             reg [1:0] kind_c;
