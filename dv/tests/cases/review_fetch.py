@@ -87,10 +87,13 @@ def finish(c):
     c.end()
 
 
-def oob_readmit(name, seed, cache):
+def oob_readmit(name, seed, cache, order="STRICT"):
     # Queue 3's lookup of row r waits behind queue 9's UPDATE of r, and its bag
     # ends at the out-of-range index after r. Jobs of table 7 take both of
-    # queue 3's slots before the release, and queue 5 then gathers r.
+    # queue 3's slots before the release, and queue 5 then gathers r. A STRICT
+    # bag reports its first failure in index order, so its record waits for
+    # the outcome of row r and the re-admission cannot come first. A RELAXED
+    # bag ends at once.
     c = Case(name, seed)
     c.standard_start(queues=(3, 5, 9))
     first, second = geometry(c, cache)
@@ -102,7 +105,7 @@ def oob_readmit(name, seed, cache):
     c.line("wait_ar", row, row + first.row_bytes, 100000)
     log = watch_row(c, first, second)
 
-    c.submit(3, 5, [[ROW, first.rows + 1000]], oob="ERROR")
+    c.submit(3, 5, [[ROW, first.rows + 1000]], oob="ERROR", order=order)
     c.submit(3, 5, [[0, 1], []])
     c.wait(queues=[3])
     readmit(c, 3, second, log)
@@ -155,12 +158,13 @@ def port_page(c, port, room=1024):
     c.next_address = address
 
 
-def full_port_readmit(name, seed, cache):
+def full_port_readmit(name, seed, cache, order="STRICT"):
     # Rows of table 2 on row r's read port stay outstanding for LOAD cycles,
     # more rows than the port takes, so the fetch of row r for queue 3 waits
     # in lg_fetch. The bag ends at the out-of-range index after r, jobs of
     # table 7 take both of queue 3's slots, and queue 5 then gathers r while
-    # the fetch still waits.
+    # the fetch still waits. As above, only a RELAXED bag lets the
+    # re-admission come first.
     c = Case(name, seed)
     c.reset()
     for q in (0, 1):
@@ -188,7 +192,7 @@ def full_port_readmit(name, seed, cache):
     log = watch_row(c, first, second)
 
     port_page(c, 1 - port)
-    c.submit(3, 5, [[ROW, first.rows + 1000]], oob="ERROR")
+    c.submit(3, 5, [[ROW, first.rows + 1000]], oob="ERROR", order=order)
     c.submit(3, 5, [[]])
     c.wait(queues=[3])
     port_page(c, 1 - port)
@@ -230,3 +234,23 @@ def readmit_behind_full_port(seed):
 @case
 def readmit_behind_full_port_cached(seed):
     return full_port_readmit("readmit_behind_full_port_cached", seed, cache=1)
+
+
+@case
+def readmit_after_oob_error_relaxed(seed):
+    return oob_readmit("readmit_after_oob_error_relaxed", seed, cache=0, order="RELAXED")
+
+
+@case
+def readmit_after_oob_error_relaxed_cached(seed):
+    return oob_readmit("readmit_after_oob_error_relaxed_cached", seed, cache=1, order="RELAXED")
+
+
+@case
+def readmit_behind_full_port_relaxed(seed):
+    return full_port_readmit("readmit_behind_full_port_relaxed", seed, cache=0, order="RELAXED")
+
+
+@case
+def readmit_behind_full_port_relaxed_cached(seed):
+    return full_port_readmit("readmit_behind_full_port_relaxed_cached", seed, cache=1, order="RELAXED")
