@@ -147,6 +147,16 @@ aborted on bank 0 with slot 7 waiting for a WAIT_WRITE entry can be framed
 on bank 1 at once, and when slot 7's waiter is walked 1,000 cycles later it
 is dropped with its ``dd``. Bank 0 shows idle again only after that walk.
 
+A bag that lg_index ends with an error (an out-of-range index under oob
+ERROR, a failed index or weight read) needs none of its rows. In RELAXED
+order the window offers its end as soon as the end marker is in, and the
+lane then drains as after an abort, so the record never waits for a lookup
+in a WAIT_WRITE entry or behind a full read port. The job can then complete
+and its slot take a job of another table while that lookup still waits,
+which is one reason why rows are addressed by table generation. A STRICT bag
+must report its first failure in index order, so its end still waits until
+every earlier row has been delivered or has failed.
+
 Update unit
 -----------
 

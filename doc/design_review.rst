@@ -343,11 +343,21 @@ target, and *minor* otherwise.
        ``readmit_after_shared_abort_cached`` (abort with a shared entry,
        table 7's jobs in both slots before the fetch, cache off and on)
        passed on the RTL before the change and pass after it.
+       ``readmit_after_oob_error_relaxed``,
+       ``readmit_behind_full_port_relaxed`` and their cached twins (the
+       bag ended by an out-of-range index in RELAXED order, whose end now
+       leaves at once) reach the window and pass. On a copy of the RTL
+       before the change with the early end added for every bag, the four
+       cases of this route failed as the row predicts: each fetched table
+       7's bytes for table 5's row r (``foreign_row_reads`` = 1), the
+       full-port case then reduced the wrong row for queue 5, and its
+       cached twin served that line from the cache to two later jobs. The
+       STRICT cases
        ``readmit_after_oob_error``, ``readmit_behind_full_port`` and their
        cached twins fail their own check that the re-admission came before
-       the fetch, on both RTLs: the out-of-range bag's error record waits
-       until its entry lands, so its job cannot complete first, and they
-       are listed in ``dv/tests/known_failures.txt``. lg_fetch unit test
+       the fetch, because a STRICT bag reports its first failure in index
+       order and its record must wait for row r. They are listed in
+       ``dv/tests/known_failures.txt``. lg_fetch unit test
        ``geometry``, lg_track unit test ``inv_pipe`` and assertion
        ``ap_define_marks_pipeline``, which found that lookups in T0 to T3
        escaped the mark.

@@ -128,9 +128,10 @@ Checks not run or not met
 * ``readmit_after_oob_error``, ``readmit_behind_full_port`` and their
   ``_cached`` twins fail their own check that a job of another table was
   admitted into the slot before the fetch of a row that an ended bag still
-  waited for. An out-of-range bag's error record is written only after the
-  entry of its earlier row lands, so its job cannot complete first, and the
-  window is never reached. The same cases with an abort in place of the
+  waited for. Their bags are STRICT, and a STRICT bag reports its first
+  failure in index order, so the out-of-range bag's error record waits for
+  the outcome of its earlier row and the window is never reached. Their
+  RELAXED twins (``_relaxed``) and the cases with an abort in place of the
   error reach it and pass. ``make synth`` has not been run on the RTL with
   job contexts, so the flip-flop counts and the whole-engine timing at
   2.5 ns in the README are of the RTL before it. The first layout run of

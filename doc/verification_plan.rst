@@ -800,14 +800,42 @@ no-cache build.
        fails unless both table 7 records come before the first read of r,
        and no read may touch table 7's rows up to r. Queue 5's bags must
        reduce table 5's row as updated, with the cache off and on.
-   * - ``readmit_after_oob_error`` (and ``_cached``)
-     - The same, with queue 3's bag ended by an out-of-range index instead
-       of an abort. Fails today, because the bag's error record waits until
-       its entry lands, so the re-admission cannot come before the fetch
-       (``dv/tests/known_failures.txt``).
-   * - ``readmit_behind_full_port`` (and ``_cached``)
+   * - ``readmit_after_oob_error_relaxed`` (and ``_cached``)
+     - The same, with queue 3's RELAXED bag ended by an out-of-range index
+       instead of an abort. Its end leaves at once, so the re-admission
+       comes before the fetch.
+   * - ``readmit_behind_full_port_relaxed`` (and ``_cached``)
      - The same with r's request held behind 80 eight-beat rows of a
-       5,000-cycle latency on its port. Fails today for the same reason.
+       5,000-cycle latency on its port.
+   * - ``readmit_after_oob_error``, ``readmit_behind_full_port`` (and
+       ``_cached``)
+     - The two above with a STRICT bag. They fail their own window check,
+       because a STRICT bag reports its first failure in index order, so
+       its record waits for the outcome of row r and the re-admission
+       cannot come before the fetch (``dv/tests/known_failures.txt``).
+   * - ``early_end_oob_wait_write_relaxed``
+     - A RELAXED bag of queue 3 looks up row r, held behind queue 9's UPDATE
+       of r at a 4,000-cycle latency, and then meets an out-of-range index
+       under oob ERROR. The job must complete while r still holds its old
+       bytes and before the next fetch of r, and later bags of queues 3 and
+       5 must read the updated row.
+   * - ``early_end_oob_wait_write``
+     - The same in STRICT order, with a second bag whose first row's reads
+       answer SLVERR ahead of its out-of-range index. That bag must report
+       ROW_READ at position 0, so its end waits for the row.
+   * - ``early_end_index_read_error``
+     - As the RELAXED case, with the bag ended by an SLVERR index beat, and
+       a STRICT twin checked on its INDEX_READ record.
+   * - ``early_end_many_bags_one_lane``
+     - 28 RELAXED bags of one job, each waiting on one of 8 held rows ahead
+       of an out-of-range index. Lanes are framed again while their old bank
+       still holds linked waiters, every bag gets exactly one record, and
+       the next jobs match the model.
+   * - ``early_end_partial_sums``
+     - SUM, MEAN, WSUM and MAX in both orders, with some rows landed and a
+       slow one out when the out-of-range index is read. The bags that
+       follow in the same lanes must match the model, so no partial sum is
+       left behind.
    * - ``abort_reuse_slot_index_reads``, ``abort_reuse_slot_gradient_reads``
      - Both slots of queue 1 have index, offset or gradient reads of 560 to
        640 cycles out when the queue is aborted. At ABORTED no read of the
@@ -831,7 +859,12 @@ On the RTL before the change, ``drain_cycle_after_admission`` failed: a
 DRAIN taken in the three cycles before the slot was set left the queue IDLE
 with the job running. The same case failed on the first job-context RTL,
 and passed once a draining queue waited for an admission under way. The
-abort and slot-reuse cases passed on both. ``lg_job_ctx_chk`` is bound to
+abort and slot-reuse cases passed on both. The four out-of-range cases
+reached their window only once a RELAXED bag's end left at once. On a copy
+of the RTL before the change with that early end added for every bag, all
+four failed with table 7's bytes fetched for table 5's row r, and the
+full-port pair reduced or served the wrong row, which shows that they catch
+the fault of row R4-1 of the design review. ``lg_job_ctx_chk`` is bound to
 every context in every top-level and unit run, and asserts that a write
 lands only on a free slot and a read names a valid one. The unit tests add
 ``slot_reuse`` (lg_index), ``reuse`` (lg_output), ``geometry`` (lg_fetch),

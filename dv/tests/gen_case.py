@@ -13,6 +13,7 @@ import abort  # noqa: E402
 import cache  # noqa: E402
 import control  # noqa: E402
 import cover  # noqa: E402
+import early_end  # noqa: E402
 import gather  # noqa: E402
 import interface  # noqa: E402
 import review_admit  # noqa: E402
@@ -22,7 +23,7 @@ import update  # noqa: E402
 
 ALL_CASES = {}
 for module in (gather, control, abort, cache, update, cover, spec, interface, review_fetch,
-               review_admit):
+               review_admit, early_end):
     ALL_CASES.update(module.CASES)
 
 
