@@ -116,7 +116,10 @@ NETLIST_DIR ?= $(BUILD)/pnr
 GATE_CASE   ?= gate_gather_update
 GATE_INIT   ?= random
 
+# gate-reset also lists every netlist flop still X at the end of reset by RTL
+# register, once the self-test has shown that this list catches a missing reset
 gate-reset:
+	python3 dv/gate/flop_check_selftest.py
 	NETLIST_DIR=$(NETLIST_DIR) GATE_UNIT=$(GATE_UNIT) GATE_MIX="$(GATE_MIX)" GATE_INIT=x bash dv/gate/run.sh reset
 
 gate-test:

@@ -6,15 +6,19 @@ implicants of the function and of its complement, so an unknown input gives
 an unknown output only where the cell's output really depends on it. A flop
 without set or reset becomes an edge-sensitive UDP. Other cells (latches,
 clock gates, flops with set or reset) stay instances of the modules that
-Yosys writes from the same Liberty files.
+Yosys writes from the same Liberty files. With --flop-map every netlist
+module also gets the X flop check of flop_check.py.
 """
 
 import argparse
 import gzip
 import itertools
+import json
 import random
 import re
 import sys
+
+import flop_check
 
 TOKEN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*|[!*+()&|01]|\s+")
 
@@ -167,6 +171,23 @@ def flop_udp(name, output, function, group):
     return [clock_pin, data_pin], "\n".join(lines)
 
 
+def trial_udp(text, name, output):
+    """The flop UDP with an input TRIAL for the X flop check.
+
+    TRIAL is x in normal operation. At 0 or 1 it sets the output to that
+    value, and its return to x sets the output to x.
+    """
+    lines = text.replace("primitive %s_%s (%s, " % (name, output, output),
+                         "primitive %s_%s_trial (%s, " % (name, output, output), 1).split("\n")
+    lines[0] = lines[0].replace(");", ", TRIAL);")
+    lines[2] = lines[2].replace(";", ", TRIAL;")
+    table = lines.index("    table")
+    rows = [re.sub(r"^(\s+\S+ \S+) :", r"\1 x :", row) for row in lines[table + 1:lines.index("    endtable")]]
+    forced = ["        ? ? 0 : ? : 0;", "        ? ? 1 : ? : 1;", "        ? ? (0x) : ? : x;",
+              "        ? ? (1x) : ? : x;"]
+    return "\n".join(lines[:table + 1] + forced + rows + lines[lines.index("    endtable"):])
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("library", help="file for the primitives")
@@ -175,6 +196,8 @@ def main():
     parser.add_argument("--liberty", action="append", required=True)
     parser.add_argument("--init-seed", type=int,
                         help="start every flop from a random 0 or 1 drawn from this seed instead of X")
+    parser.add_argument("--flop-map", help="add the X flop check to every module and write its flop map here")
+    parser.add_argument("--rtl", help="RTL folder, which tells the X flop check the registers with a reset")
     args = parser.parse_args()
     draw = random.Random(args.init_seed) if args.init_seed is not None else None
 
@@ -209,16 +232,24 @@ def main():
                 if pins is not None:
                     out.write(text + "\n")
                 if pins is not None and name in sequential:
-                    for value in "01":
-                        variant = text.replace("primitive %s_%s " % (name, output),
-                                               "primitive %s_%s_init%s " % (name, output, value), 1)
-                        variant = variant.replace("    table", "    initial %s = 1'b%s;\n    table" % (output, value), 1)
-                        out.write(variant + "\n")
+                    flavours = [text]
+                    if args.flop_map:
+                        flavours.append(trial_udp(text, name, output))
+                        out.write(flavours[-1] + "\n")
+                    for flavour in flavours:
+                        for value in "01":
+                            variant = re.sub(r"^primitive (\S+) ", r"primitive \1_init%s " % value, flavour)
+                            variant = variant.replace("    table", "    initial %s = 1'b%s;\n    table" % (output, value), 1)
+                            out.write(variant + "\n")
 
     # Instances of those cells become primitive instances; attributes are dropped
     replaced = 0
     kept = 0
     serial = 0
+    module = None
+    flops = None
+    flop_map = {}
+    rtl = flop_check.Rtl(args.rtl) if args.rtl else None
     with open(args.netlist, "w") as out:
         out.write(TIMESCALE)
         for path in args.inputs:
@@ -227,10 +258,21 @@ def main():
                 for text in lines:
                     if re.match(r"\s*\(\*.*\*\)\s*$", text):
                         continue
+                    start = re.match(r"\s*module\s+(\S+?)\s*\(", text)
+                    if start:
+                        module = start.group(1)
+                        flops = flop_check.ModuleFlops(module, rtl)
+                    if re.match(r"\s*endmodule\b", text) and args.flop_map and flops.count():
+                        out.write(flops.check_code())
+                        flop_map[module] = flops.map_entry()
                     match = re.match(r"\s*(\w+)\s+(\S+)\s*\($", text.rstrip())
                     if not match or match.group(1) not in primitives:
                         if match and match.group(1) in cells:
                             kept += 1
+                            sequential_cell = cells[match.group(1)]["ff"] is not None or cells[match.group(1)]["other"]
+                            if args.flop_map and sequential_cell:
+                                out.write(text)
+                                text = kept_flop(cells[match.group(1)], match, lines, out, flops.add)
                         out.write(text)
                         continue
                     cell = match.group(1)
@@ -247,6 +289,7 @@ def main():
                     else:
                         print("%s: instance %s has no end" % (path, match.group(2)))
                         return 1
+                    noted = False
                     for output, pins in primitives[cell].items():
                         net = connections.get(output, "")
                         if not net.strip():
@@ -261,15 +304,49 @@ def main():
                         serial += 1
                         delay = ""
                         variant = ""
+                        inputs = ", ".join(connections[p] for p in pins)
                         if cell in sequential:
+                            if args.flop_map and not noted:
+                                trial = flops.add(match.group(2), cell, net, connections[pins[1]])
+                                if trial:
+                                    variant = "_trial"
+                                    inputs += ", " + trial
+                            noted = True
                             delay = " #%s" % FLOP_DELAY
                             if draw is not None:
-                                variant = "_init%d" % draw.getrandbits(1)
+                                variant += "_init%d" % draw.getrandbits(1)
                         out.write("  %s_%s%s%s g%d (%s, %s);\n" % (cell, output, variant, delay, serial, net,
-                                                                 ", ".join(connections[p] for p in pins)))
+                                                                 inputs))
                     replaced += 1
     print("%d cells turned into primitives, %d cells kept as modules" % (replaced, kept))
+    if args.flop_map:
+        with open(args.flop_map, "w") as f:
+            json.dump(flop_map, f)
+        print("%d flops in the X flop check, %d of them with a trial"
+              % (sum(len(f) for m in flop_map.values() for sets in m.values() for f in sets),
+                 sum(len(f) for m in flop_map.values() for f in m["trial"])))
     return 0
+
+
+def kept_flop(cell, match, lines, out, add):
+    """Copy a flop or latch that stays a module and note it for the X flop check.
+
+    It gets no trial, so if it is X and its register has a reset in the RTL,
+    the check fails it as not tried. Returns the line that ends the instance.
+    """
+    connections = {}
+    for pin_text in lines:
+        if re.match(r"\s*\);\s*$", pin_text):
+            break
+        out.write(pin_text)
+        pin = re.match(r"\s*\.(\w+)\((.*)\),?\s*$", pin_text)
+        if pin:
+            connections[pin.group(1)] = pin.group(2).strip() + " "
+    for output in cell["outputs"]:
+        if connections.get(output, "").strip():
+            add(match.group(2), match.group(1), connections[output], None)
+            break
+    return pin_text
 
 
 if __name__ == "__main__":

@@ -82,6 +82,7 @@ def check_lines(args, inputs, outputs, watched):
 
     control = "".join("0" if "addr" in n else "1" for _, n in reversed(watched))
     lines += ["    wire [%d:0] reset_control_mask = %d'b%s;" % (count - 1, count, control), ""]
+    lines += ["    event flop_check;", "    integer flop_check_busy = 0;", "    reg flop_check_lock = 1'b0;", ""]
     lines += ["    reg [%d:0] reset_raised_in_reset;" % (len(low) - 1), "    integer reset_cycle;",
               "    integer reset_known_from;", "    integer reset_control_from;", "    integer reset_low_from;",
               "    integer reset_failures;", "    integer reset_index;",
@@ -134,6 +135,13 @@ def check_lines(args, inputs, outputs, watched):
         "            end",
         "            for (reset_index = 0; reset_index < %d; reset_index = reset_index + 1)" % count,
         "                if (reset_unknown[reset_index]) reset_last_unknown[reset_index] = 0;",
+        "",
+        "            // Netlist flops still X, listed with the clock held low in reset",
+        "            flop_check_hold = 1'b1;",
+        "            -> flop_check;",
+        "            #0.001 wait (flop_check_busy == 0);",
+        "            flop_check_hold = 1'b0;",
+        "",
         "            reset_raised_in_reset = %s;" % ("reset_raised" if args.low_in_reset else "0"),
         "            if (reset_raised_in_reset != 0) reset_failures = reset_failures + 1;",
         "            if (%d && reset_low_from != 1) reset_failures = reset_failures + 1;" % args.low_in_reset,
@@ -214,7 +222,8 @@ def main():
     harness = []
     if not args.include:
         harness = ["`timescale 1ns / 1ps", "", "module tb_gate_reset;", "",
-                   "    reg clk = 1'b0;", "    reg rst_n = 1'b0;", "", "    always #5 clk = ~clk;", ""]
+                   "    reg clk = 1'b0;", "    reg rst_n = 1'b0;", "    reg flop_check_hold = 1'b0;", "",
+                   "    always #5 if (!flop_check_hold) clk = ~clk;", ""]
         for width, name in inputs:
             harness.append("    reg [%d:0] %s;" % (width - 1, name))
         for width, name in outputs:

@@ -6,13 +6,19 @@
 # GATE_MIX="<units>" reads lg_top and the other units as RTL and the units
 # named from their netlists, which needs far less memory than the whole
 # netlist. GATE_RTL=1 reads the RTL with the RAM macros in place, to try the
-# testbench and the macro models.
+# testbench and the macro models. GATE_OUT names the folder for the builds
+# and logs (build/gate).
+#
+# The reset check also lists every netlist flop still X at the end of reset
+# by RTL register (flop_check.py), and fails on a register that has a reset
+# in the RTL unless its next state in reset is one known value for either
+# value of the flop.
 set -euo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 mode=${1:?usage: run.sh reset or run.sh case [name [seed]]}
 netlist_dir="$(cd "${NETLIST_DIR:-$root/build/pnr}" && pwd)"
-out="$root/build/gate"
+out="${GATE_OUT:-$root/build/gate}"
 units="lg_cache lg_update lg_track lg_reduce lg_assemble lg_fetch lg_output lg_index lg_queue lg_convert lg_reconf lg_regs"
 
 # Netlist that synthesis left for a module, or a failure. lg_top's own
@@ -128,18 +134,20 @@ primitives() {
     [ -n "$gates" ] && [ "$cell_models" = liberty ] || return 0
     local source
     local stale=0
-    for source in "$root/dv/gate/cell_udps.py" $gates; do
+    for source in "$root/dv/gate/cell_udps.py" "$root/dv/gate/flop_check.py" "$root"/rtl/*.v "$root"/rtl/common/*.v \
+        $gates; do
         [ "$dir/netlist.v" -nt "$source" ] || stale=1
     done
-    [ -s "$dir/cell_udps.v" ] || stale=1
+    [ -s "$dir/cell_udps.v" ] && [ -s "$dir/flops.json" ] || stale=1
     [ "$(cat "$dir/netlist.list" 2>/dev/null)" = "$gates" ] || stale=1
     [ $stale = 1 ] || return 0
     rm -f "$dir/primitives.log"
     measured "$dir/primitives.log" python3 "$root/dv/gate/cell_udps.py" $(printf -- '--liberty %s ' $liberty) $init_options \
-        "$dir/cell_udps.v.tmp" "$dir/netlist.v.tmp" $gates >> "$dir/primitives.log" 2>&1 \
+        --flop-map "$dir/flops.json.tmp" --rtl "$root/rtl" "$dir/cell_udps.v.tmp" "$dir/netlist.v.tmp" $gates >> "$dir/primitives.log" 2>&1 \
         || { cat "$dir/primitives.log"; echo "cell primitives of $name failed"; exit 1; }
     mv "$dir/cell_udps.v.tmp" "$dir/cell_udps.v"
     mv "$dir/netlist.v.tmp" "$dir/netlist.v"
+    mv "$dir/flops.json.tmp" "$dir/flops.json"
     echo "$gates" > "$dir/netlist.list"
     cat "$dir/primitives.log"
 }
@@ -154,6 +162,21 @@ measured() {
     /usr/bin/time -f "elapsed %e s, peak memory %M KB" -a -o "$log" nice -n 5 "$@"
 }
 
+# Every flop still X at the end of reset, by RTL register, from the gate_flop
+# lines of a reset log. The table and its verdict are added to that log.
+flop_report() {
+    local log=$1
+    [ -n "$gates" ] || return 0
+    if [ "$cell_models" != liberty ]; then
+        echo "FAIL: the X flop check needs the Liberty cell models" >> "$log"
+        return 0
+    fi
+    python3 "$root/dv/gate/flop_check.py" "$dir/flops.json" "$log" --rtl "$root/rtl" \
+        --out "$dir/x_flops_table.txt" --list "$dir/x_flops.txt" > "$dir/x_flops.log" 2>&1 \
+        || grep -q "^FAIL" "$dir/x_flops.log" || echo "FAIL: X flop report did not finish" >> "$dir/x_flops.log"
+    cat "$dir/x_flops.log" >> "$log"
+}
+
 # A unit alone gets a testbench of its own ports
 if [ "$top" != lg_top ]; then
     [ "$mode" = reset ] || { echo "a case runs on the whole engine only"; exit 1; }
@@ -161,11 +184,12 @@ if [ "$top" != lg_top ]; then
     python3 "$root/dv/gate/reset_bench.py" $bench_options --defines "$root/rtl/lg_defines.vh" \
         "$ports" "$top" "$dir/tb_gate_reset.v"
     rm -f "$dir/reset.log"
-    measured "$dir/reset.log" iverilog -g2005 -o "$dir/reset.vvp" -s tb_gate_reset \
+    measured "$dir/reset.log" iverilog -g2005 -o "$dir/reset.vvp" -s tb_gate_reset -DGATE_FLOP_SCOPE=tb_gate_reset \
         $sources "$dir/tb_gate_reset.v" >> "$dir/reset.log" 2>&1 \
         || { cat "$dir/reset.log"; echo "compile of $name failed"; exit 1; }
     measured "$dir/reset.log" vvp -n "$dir/reset.vvp" >> "$dir/reset.log" 2>&1 || true
-    cat "$dir/reset.log"
+    flop_report "$dir/reset.log"
+    grep -v "^gate_flop " "$dir/reset.log"
     grep -q "^PASS" "$dir/reset.log" && ! grep -q "^FAIL" "$dir/reset.log"
     exit
 fi
@@ -176,8 +200,8 @@ python3 "$root/dv/gate/reset_bench.py" --include $bench_options --defines "$root
     "$ports" "$top" "$dir/tb_gate_reset_check.vh"
 dump=""
 [ -z "${GATE_DUMP:-}" ] || dump="-DGATE_DUMP_SCOPE=$GATE_DUMP"
-compile="iverilog -g2005 -o $dir/lg_top.vvp -s tb_gate_case $dump -I $root/rtl -I $dir $sources $rtl $root/dv/gate/tb_gate_case.v"
-key=$( (echo "$compile"; md5sum "$root"/dv/gate/* "$root"/rtl/*.vh "$dir/tb_gate_reset_check.vh" $cells \
+compile="iverilog -g2005 -o $dir/lg_top.vvp -s tb_gate_case -DGATE_FLOP_SCOPE=tb_gate_case $dump -I $root/rtl -I $dir $sources $rtl $root/dv/gate/tb_gate_case.v"
+key=$( (echo "$compile"; md5sum "$root"/dv/gate/*.* "$root"/rtl/*.vh "$dir/tb_gate_reset_check.vh" $cells \
     $(cat "$dir/rtl_files.txt" 2>/dev/null); [ -z "$gates" ] || stat -c '%n %s %Y' $gates) | md5sum)
 if [ ! -s "$dir/lg_top.vvp" ] || [ "$(cat "$dir/compile.key" 2>/dev/null)" != "$key" ]; then
     rm -f "$dir/lg_top.vvp" "$dir/compile.key"
@@ -193,7 +217,8 @@ case "$mode" in
     reset)
         rm -f "$dir/reset.log"
         (cd "$dir" && measured "$dir/reset.log" vvp -n "$dir/lg_top.vvp" +reset_check >> "$dir/reset.log" 2>&1) || true
-        cat "$dir/reset.log"
+        flop_report "$dir/reset.log"
+        grep -v "^gate_flop " "$dir/reset.log"
         grep -q "^PASS" "$dir/reset.log" && ! grep -q "^FAIL" "$dir/reset.log"
         ;;
     case)
@@ -205,7 +230,7 @@ case "$mode" in
         LG_BUILD=default python3 "$root/dv/tests/gen_case.py" "$case_name" "$seed" "$work"
         (cd "$work" && measured "$work/sim.log" vvp -n "$dir/lg_top.vvp" +reset_check "+case=$work" \
             "+max_cycles=${GATE_MAX_CYCLES:-200000}" ${GATE_PLUSARGS:-} >> "$work/sim.log" 2>&1) || true
-        cat "$work/sim.log"
+        grep -v "^gate_flop " "$work/sim.log"
         python3 "$root/dv/tests/check.py" "$work" | tee "$work/check.log"
         grep -q "^PASS" "$work/sim.log" && ! grep -q "^FAIL" "$work/sim.log"
         ;;

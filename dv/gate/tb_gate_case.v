@@ -11,8 +11,10 @@ module tb_gate_case;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
+    reg flop_check_hold = 1'b0;
 
-    always #5 clk = ~clk;
+    // The X flop check of the netlists runs while the clock is held
+    always #5 if (!flop_check_hold) clk = ~clk;
 
     // AXI4-Lite
     reg          s_axil_awvalid;
