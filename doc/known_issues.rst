@@ -46,12 +46,23 @@ Targets missed
   placement), lg_update_jobs, lg_update_step, lg_track_pick,
   lg_track_ring and lg_output_rec, the first module that carried the job
   records to be laid out since they left its ports. lg_queue_admit was laid
-  out again on the RTL with job contexts. lg_output_pack is not laid
-  out after two attempts. The second had a die sized for 25 % utilization
-  and unbuffered ports, and its first detailed-routing pass still ended with
-  6,652 violations, mostly end-of-line keep-out on M2, before the router was
-  stopped at 7.0 GB as its second pass began. Its best figure is the first
-  attempt's 5,139 violations at 80 % of the first pass. The detailed router
+  out again on the RTL with job contexts. lg_output_pack was not laid
+  out in two attempts on its earlier RTL. The second had a die sized for 25 %
+  utilization and unbuffered ports, and its first detailed-routing pass
+  still ended with 6,652 violations, mostly end-of-line keep-out on M2,
+  before the router was stopped at 7.0 GB as its second pass began. Its best
+  figure is the first attempt's 5,139 violations at 80 % of the first pass.
+  The cause was in its word shift. The shift by the start offset was
+  written per output word with a computed index, which synthesis built as
+  32 word selectors of the whole 512-bit piece (8,192 multiplexer inputs)
+  behind a 4:1 select of the 2,048-bit group and 64 BF16 converters, and
+  its selects (``piece_reg[0]`` and ``offset_reg[3:2]``) drove 1,070 to
+  1,814 pins each. The module now converts only the half of the group in
+  use and rotates in two one-hot steps, which takes it from 19,095 to 12,693
+  cells and from 50,388 to 39,419 cell input pins in the flow's synthesis
+  (``syn/run_pnr.sh`` with ``FLOW_TARGET`` set to the synthesis netlist),
+  with the same behaviour at its ports cycle for cycle (the output unit test
+  and the quick set pass). The detailed router
   of lg_reconf peaked at 7.1 GB. lg_track_front failed global routing on
   its first attempt (2,907 overflows in local hot spots, 1,796 of them on
   M6, at 19 % of the routing resources). Its second, with the cells spread

@@ -39,7 +39,10 @@ What works in this release, each shown by the tests named in
 - The 512-entry row tracker, which merges lookups of a row already in
   flight or still in the landing buffer across bags and queues, two read
   ports with 64 IDs each, rows that cross beats and 4 KB boundaries, and read
-  errors that end only the bags that needed the data.
+  errors that end only the bags that needed the data. A RELAXED bag ended by
+  an out-of-range index or a failed index read gets its error record at
+  once, without waiting for its lookups still in flight, while a STRICT bag
+  reports its first failure in index order.
 - UPDATE jobs with SGD and row-wise Adagrad on FP32, BF16 and FP16 tables in
   eight update slots, with repeated rows applied in index order through
   memory, gathers of the same rows in flight never seeing a torn row, and
