@@ -78,9 +78,29 @@ Targets missed
   (23,392 cells) failed global routing twice: at 40 % utilization with 14
   overflows (9 on M6, at 22 % of the routing resources), its best figure,
   and on a larger die at 30 % with 1,832 (1,056 on M6), so the sparser die
-  made it worse. Its local M6 hot spots look like those of lg_track_front
-  and lg_index_blocks, and their cause has not been traced. The other
+  made it worse. The other
   23 modules of ``syn/pnr_units.txt`` have not been laid out to the end.
+* The M6 hot spots of lg_index_blocks, lg_queue_fetch and lg_track_front
+  all lie over a RAM tile (fakeregfile_128x64) or within 3 um of one, so
+  their cause is in the floorplan set-up and not in the RTL. A tile blocks
+  M1 to M4 over its 8.36 x 33.6 um footprint, so a net crosses it from west
+  to east on M6 only, which after the flow's derating gives at most about
+  390 tracks along its long side. With 2 um macro halos the macro placer put
+  tiles 3 um from the die edge and 4 um apart, and the I/O placer then
+  filled every M4 pin slot of the side edge beside such a tile. At
+  lg_queue_fetch's tile 322 pins sat beside it at 40 % utilization and 662
+  at 30 %, which is why the larger die made it worse, and at lg_track_front's
+  tail RAM tile 777 entry-flag pins did. lg_index_blocks's 16 tiles, three
+  quarters of its cell area, were packed in two rows of five with 4 um
+  channels, and 4,040 of its 4,132 overflows in a run at 40 % were over or
+  beside them. Global-routing runs (the flow's targets up to
+  ``do-5_1_grt``) on the failed floorplans with no pins beside such tiles
+  (``syn/pin_keepout.tcl``) ended with no overflow for lg_queue_fetch and 14
+  for lg_track_front, all at a tile near the bottom edge, and lg_index_blocks
+  at 30 % utilization with 4 um halos had none, with or without the
+  keep-out. ``syn/config.mk`` now sets both. The macro placer found no
+  tiling for 4 um halos at 40 %. Each figure is from one run, and the macro
+  placement changes from run to run.
 
 Design limits
 -------------

@@ -40,6 +40,11 @@ ifeq ($(filter $(UNIT),$(FEW_PORTS)),)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
+# A RAM tile blocks M1 to M4, so nets from pins on a side edge beside a tile
+# near that edge can cross it only on M6. lg_queue_fetch, lg_track_front and
+# lg_index_blocks failed global routing there, so that stretch gets no pins.
+export PRE_IO_PLACEMENT_TCL = $(LG_ROOT)/syn/pin_keepout.tcl
+
 # At 40 % the pins of these modules would take about 60 % of the pin slots
 PIN_BOUND = lg_assemble_deliver lg_track_walk
 
@@ -73,6 +78,12 @@ export CORE_UTILIZATION   ?= 5
 export HOLD_SLACK_MARGIN   = 0
 else ifeq ($(UNIT),lg_regs)
 export CORE_UTILIZATION   ?= 12
+else ifeq ($(UNIT),lg_index_blocks)
+# Its 16 RAM tiles are three quarters of its cell area. With 2 um halos they
+# were packed 4 um apart and global routing overflowed over them. The macro
+# placer finds no tiling for 4 um halos at 40 %.
+export CORE_UTILIZATION   ?= 30
+export MACRO_PLACE_HALO    = 4 4
 else
 export CORE_UTILIZATION   ?= 40
 endif
