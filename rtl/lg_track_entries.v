@@ -124,8 +124,8 @@ module lg_track_entries #(
             wire inv_hit = is_alloc ? (inv_valid && alloc_inv_match) || alloc_stale : inv_valid && entry_inv_match;
 
             // Abort orphans unlanded entries of a newly aborted queue that
-            // no running queue waits on, counting a link made in the same
-            // cycle.
+            // no running queue waits on, counting a same-cycle link. Orphan
+            // allocations are marked too, so that T2 never merges into one.
             wire [`LG_NUM_QUEUES-1:0] mask_now = qmask_reg | (is_link ? link_qbit : {`LG_NUM_QUEUES{1'b0}});
             wire sole_queue = (|(mask_now & abort_mask)) && !(|(mask_now & ~abort_active));
             wire unlanded = (state_reg[e] == `LG_TS_FETCHING) || is_wait;
@@ -135,7 +135,7 @@ module lg_track_entries #(
             // never fetched.
             wire release_hit = is_wait && !orphan_reg[e] && !orphan_hit && haz_release[wait_slot_reg[e]];
 
-            assign mark_now[e] = inv_hit || orphan_hit || (take_valid && take_mask[e]);
+            assign mark_now[e] = inv_hit || orphan_hit || (is_alloc && alloc_orphan) || (take_valid && take_mask[e]);
 
             always @(posedge clk) begin
                 if (!rst_n) begin

@@ -10,6 +10,8 @@ bind lg_track lg_track_chk u_track_chk (
     .t3_target        (s3_target),
     .t3_way_entry     ({s3_bucket_reg, s3_way_reg}),
     .t3_valid         (s3_valid_reg),
+    .t3_queue         (s3_queue_reg),
+    .abort_active     (abort_active),
     .haz_valid        (haz_valid),
     .haz_key          (haz_key),
     .haz_release_valid(haz_release_valid),

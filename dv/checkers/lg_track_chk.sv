@@ -12,6 +12,8 @@ module lg_track_chk (
     input logic [             `LG_ENTRY_W-1:0] t3_target,
     input logic [             `LG_ENTRY_W-1:0] t3_way_entry,
     input logic                                t3_valid,
+    input logic [             `LG_QUEUE_W-1:0] t3_queue,
+    input logic [          `LG_NUM_QUEUES-1:0] abort_active,
     input logic [          `LG_NUM_USLOTS-1:0] haz_valid,
     input logic [`LG_NUM_USLOTS*`LG_KEY_W-1:0] haz_key,
     input logic                                haz_release_valid,
@@ -73,6 +75,13 @@ module lg_track_chk (
     commit && t3_merge |-> t3_direct == landed[t3_target])
   else $error("lg_track: merge into entry %0d sent %s while the entry is %s", t3_target,
               t3_direct ? "straight out" : "to the list", landed[t3_target] ? "landed" : "not landed");
+
+  // An orphan's data is never written, so only lookups of aborting queues,
+  // whose lanes drop them, may ever be linked to one
+  ap_orphan_merge_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit && t3_merge && orphan[t3_target] |-> abort_active[t3_queue])
+  else $error("lg_track: lookup of running queue %0d merged into orphan entry %0d", t3_queue, t3_target);
 
   // A free never meets a waiter, nor a merge held in T3
   ap_free_idle :

@@ -8,7 +8,8 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_1r1w.v $(RTL)/common/lg_lo
          $(RTL)/lg_track_front.v $(RTL)/lg_track.v
 TESTS := random bucket landmerge full512 hazard take_race release_stall abort cancel \
          wait_orphan take_merge back_to_back invalidate watermark rate reset abort_release \
-         wait_shared haz_gap landfree hot abort_multi progress inv_pipe cache_ctx
+         wait_shared haz_gap landfree hot abort_multi progress inv_pipe cache_ctx \
+         orphan_merge_alloc orphan_merge_mark orphan_merge_wait orphan_merge_inv
 SEEDS ?= 1 2
 
 CHK   := $(ROOT)/dv/checkers/lg_track_chk.sv $(ROOT)/dv/checkers/lg_track_bind.sv \

@@ -243,6 +243,8 @@ module tb_track;
         bit     walked;
         bit     dropped;
         bit     bank;
+        int     entry;
+        longint fetch_t_rq;
     } waiter_t;
 
     waiter_t wt[NUM_WAITERS];
@@ -267,6 +269,13 @@ module tb_track;
     look_t issue_q[$];
     look_t ul_q[$];
     int    issue_gap_pct = 0;
+
+    // Invalidate of table slot inv_with_table.inv_with_slot sent with the
+    // lookup of waiter inv_with, and the cycle it reached the tracker
+    int     inv_with = -1;
+    int     inv_with_table;
+    int     inv_with_slot;
+    longint inv_with_cycle;
 
     // Queue a gather lookup on a lane, taking the lane's next free slot
     int lane_next[8];
@@ -344,6 +353,7 @@ module tb_track;
         int     pend_dd;
         bit     dead;
         bit     fill;
+        bit     nodata;
     } inc_t;
 
     inc_t   inc[NE];
@@ -496,6 +506,7 @@ module tb_track;
             inc[e].pend_dd = 0;
             inc[e].dead    = 1'b0;
             inc[e].torn    = 1'b0;
+            inc[e].nodata  = 1'b0;
             inc[e].fill    = rq_fill;
             if (expect_fill.exists(key)) begin
                 if (rq_fill != expect_fill[key]) begin
@@ -522,6 +533,8 @@ module tb_track;
                 f.tl = cycle + 1;
                 f.s0 = 1'b1;
                 f.s1 = 1'b1;
+                f.v0 = -1;
+                f.v1 = -1;
             end
             fq.push_back(f);
         end
@@ -559,6 +572,9 @@ module tb_track;
             inc[e].resp   = f.err ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_OKAY;
             inc[e].ver    = f.v0;
             inc[e].torn   = !f.drop && (f.v0 != f.v1);
+
+            // lg_assemble writes no beat of an orphan, read or dropped
+            inc[e].nodata = f.drop || entry_orphan[e];
         end
 
         // Walk
@@ -643,6 +659,10 @@ module tb_track;
             end else if (wk_error && wk_resp != inc[e].resp) begin
                 fail($sformatf("walk of entry %0d with response %0d", e, wk_resp));
             end else if (!drop && !wk_error) begin
+                if (inc[e].nodata) begin
+                    fail($sformatf("waiter %0d of running queue %0d gets entry %0d, whose row was never written",
+                                   w, wt[w].queue, e));
+                end
                 if (inc[e].torn) fail($sformatf("waiter %0d gets a torn row from entry %0d", w, e));
                 if (w >= 512) begin
                     if (inc[e].ver != us_ver[w-512]) begin
@@ -668,7 +688,9 @@ module tb_track;
         end
 
         if (inc[e].valid) inc[e].pend_dd++;
-        wt[w].dropped = drop;
+        wt[w].dropped    = drop;
+        wt[w].entry      = e;
+        wt[w].fetch_t_rq = inc[e].valid ? inc[e].t_rq : -1;
 
         // The update model consumes its row
         if (w >= 512) begin
@@ -696,6 +718,9 @@ module tb_track;
 
     // Drive the next cycle's inputs
     task automatic drive();
+        bit lk_valid_next;
+        lk_valid_next = 1'b0;
+
         // lookups
         if (ul_q.size() > 0) begin
             ul_valid    <= 1'b1;
@@ -711,6 +736,7 @@ module tb_track;
         if (lk_valid && !lk_ready) begin
             // held until taken
         end else if (issue_q.size() > 0 && ($urandom_range(99, 0) >= issue_gap_pct)) begin
+            lk_valid_next = 1'b1;
             lk_valid    <= 1'b1;
             lk_job      <= issue_q[0].job;
             lk_lane     <= issue_q[0].waiter / 64;
@@ -768,6 +794,13 @@ module tb_track;
 
         abort_valid <= 1'b0;
         inv_valid   <= 1'b0;
+        if (inv_with >= 0 && lk_valid_next && issue_q[0].waiter == inv_with) begin
+            inv_valid      <= 1'b1;
+            inv_table      <= inv_with_table;
+            inv_slot_mask  <= 2'b01 << inv_with_slot;
+            inv_with_cycle = cycle + 1;
+            inv_with       = -1;
+        end
     endtask
 
     // ------------------------------------------------------------------
@@ -1725,6 +1758,198 @@ module tb_track;
         check_pools("abort_multi");
     endtask
 
+    // Lookups of one row from an aborting and a running queue
+    //
+    // Lookup A of queue 1 (lane 0) and lookup B of queue 0 (lane 1) take the
+    // same row, B exactly gap cycles behind A, with lookups of other rows on
+    // lane 2 in between. Every orphan read is dropped here, so a lookup of a
+    // running queue that joins an orphan is handed a row that was never read.
+    int orphan_alloc_meets = 0;
+    int orphan_wait_meets = 0;
+    int orphan_mark_meets = 0;
+    int stale_alloc_meets = 0;
+
+    wire [`LG_QUEUE_W-1:0] t2_queue = dut.s2_job[`LG_JOB_W-1:1];
+    wire t2_same_key = dut.s2_valid && (dut.s2_key == dut.s3_key_reg);
+    wire [NE-1:0] orphan_now;
+    for (genvar g = 0; g < NE; g++) begin : g_orphan_now
+        assign orphan_now[g] = dut.u_entries.g_entry[g].orphan_hit;
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && dut.alloc_valid && t2_same_key && !abort_active[t2_queue]) begin
+            if (dut.alloc_orphan && dut.alloc_wait) orphan_wait_meets++;
+            else if (dut.alloc_orphan) orphan_alloc_meets++;
+            if (dut.s3_stale_reg && !dut.s2_stale) stale_alloc_meets++;
+        end
+        if (rst_n && dut.s2_valid && !abort_active[t2_queue]) begin
+            for (int w = 0; w < 4; w++) begin
+                if (orphan_now[{dut.s2_bucket, 2'(w)}]) orphan_mark_meets++;
+            end
+        end
+    end
+
+    task automatic queue_pair(longint row, int gap, output int a, output int b);
+        queue_gather(0, 7, 0, row, 2);
+        a = issue_q[issue_q.size()-1].waiter;
+        for (int k = 1; k < gap; k++) queue_gather(2, 7, 0, row + 64'h10_0000 + longint'(k) * 8191, 2);
+        queue_gather(1, 7, 0, row, 2);
+        b = issue_q[issue_q.size()-1].waiter;
+    endtask
+
+    // Abort queue 1 d cycles after the take of lookup a
+    task automatic abort_after_take(int a, int d);
+        while (!wt[a].issued) @(posedge clk);
+        while (cycle < wt[a].t_accept + d - 1) @(posedge clk);
+        abort_queues(16'h0002);
+    endtask
+
+    task automatic expect_served(string what, int b);
+        checks++;
+        if (!wt[b].walked || wt[b].dropped) begin
+            fail($sformatf("%s: lookup %0d of running queue 0 walked %0d, dropped %0d", what, b, wt[b].walked,
+                           wt[b].dropped));
+        end
+    endtask
+
+    task automatic orphan_merge_setup();
+        rq_ready_pct = 100;
+        wk_ready_pct = 100;
+        orphan_drop_pct = 100;
+        lat_min = 10;
+        lat_max = 20;
+        lane_queue[0] = 1;
+        lane_queue[1] = 0;
+        lane_queue[2] = 0;
+    endtask
+
+    // The abort reaches A anywhere from its take to a few cycles past its T3
+    // commit while B is one cycle behind. An abort before the commit makes A
+    // allocate an orphan as B stands in T2.
+    task automatic test_orphan_merge_alloc();
+        int a;
+        int b;
+        orphan_merge_setup();
+        for (int d = 0; d <= 7; d++) begin
+            for (int rep = 0; rep < 3; rep++) begin
+                queue_pair(64'hD000 + longint'(d * 4 + rep) * 3, 1, a, b);
+                abort_after_take(a, d);
+                drain("orphan_merge_alloc");
+                end_abort(1);
+                expect_served("orphan_merge_alloc", b);
+            end
+        end
+        checks++;
+        $display("orphan_merge_alloc: %0d orphan allocations with a running lookup of the row in T2", orphan_alloc_meets);
+        if (orphan_alloc_meets == 0) fail("no orphan allocation met a running lookup of its row in T2");
+        check_pools("orphan_merge_alloc");
+    endtask
+
+    // B is two to four cycles behind A, so the abort can make A's entry an
+    // orphan while B is in T2 and still unlinked.
+    task automatic test_orphan_merge_mark();
+        int a;
+        int b;
+        orphan_merge_setup();
+        for (int gap = 2; gap <= 4; gap++) begin
+            for (int d = 3; d <= 10; d++) begin
+                for (int rep = 0; rep < 2; rep++) begin
+                    queue_pair(64'hD800 + longint'((gap * 16 + d) * 2 + rep) * 3, gap, a, b);
+                    abort_after_take(a, d);
+                    drain("orphan_merge_mark");
+                    end_abort(1);
+                    expect_served("orphan_merge_mark", b);
+                end
+            end
+        end
+        checks++;
+        $display("orphan_merge_mark: %0d abort marks of an entry in the bucket of a running lookup in T2",
+                 orphan_mark_meets);
+        if (orphan_mark_meets == 0) fail("no abort marked an entry in the bucket of a running lookup in T2");
+        check_pools("orphan_merge_mark");
+    endtask
+
+    // Update slot 2 of queue 2 holds the row, so A allocates WAIT_WRITE, as
+    // an orphan when the abort came first, while B is one or two cycles
+    // behind. B must wait in an entry of its own and read the written row.
+    task automatic test_orphan_merge_wait();
+        int     a;
+        int     b;
+        longint row;
+        orphan_merge_setup();
+        for (int gap = 1; gap <= 2; gap++) begin
+            for (int d = 0; d <= 7; d++) begin
+                row = 64'hE000 + longint'(gap * 16 + d) * 5;
+                hold_write = 1'b1;
+                queue_update(2, 2, 7, 0, row, 2);
+                while (us_state[2] != U_HAVE) @(posedge clk);
+                queue_pair(row, gap, a, b);
+                abort_after_take(a, d);
+                wait_cycles(20);
+                hold_write = 1'b0;
+                drain("orphan_merge_wait");
+                end_abort(1);
+                expect_served("orphan_merge_wait", b);
+            end
+        end
+        checks++;
+        $display("orphan_merge_wait: %0d WAIT_WRITE orphan allocations with a running lookup of the row in T2",
+                 orphan_wait_meets);
+        if (orphan_wait_meets == 0) fail("no WAIT_WRITE orphan allocation met a running lookup of its row in T2");
+        if (writes_done == 0) fail("no update wrote its row");
+        check_pools("orphan_merge_wait");
+    endtask
+
+    // The same alignment with an invalidate of the row's table slot in place
+    // of the abort, sent with A's take (offset 0) or up to seven cycles
+    // later. A lookup taken after the invalidate never shares the fetch of
+    // one taken at or before it.
+    task automatic test_orphan_merge_inv();
+        int     a;
+        int     b;
+        longint row;
+        longint t_mark;
+        orphan_merge_setup();
+        for (int d = 0; d <= 7; d++) begin
+            for (int rep = 0; rep < 3; rep++) begin
+                row = 64'hF000 + longint'(d * 4 + rep) * 3;
+                queue_gather(0, 8, 1, row, 2);
+                a = issue_q[issue_q.size()-1].waiter;
+                queue_gather(1, 8, 1, row, 2);
+                b = issue_q[issue_q.size()-1].waiter;
+                if (d == 0) begin
+                    inv_with_table = 8;
+                    inv_with_slot  = 1;
+                    inv_with       = a;
+                    while (inv_with >= 0) @(posedge clk);
+                    t_mark = inv_with_cycle;
+                end else begin
+                    while (!wt[a].issued) @(posedge clk);
+                    while (cycle < wt[a].t_accept + d - 1) @(posedge clk);
+                    @(negedge clk);
+                    inv_valid     = 1'b1;
+                    inv_table     = 8;
+                    inv_slot_mask = 2'b10;
+                    t_mark        = cycle + 1;
+                end
+                t_inv[8][1] = t_mark;
+                drain("orphan_merge_inv");
+                expect_served("orphan_merge_inv", b);
+                checks++;
+                if (wt[a].t_accept <= t_mark && wt[b].t_accept > t_mark && wt[a].entry == wt[b].entry
+                    && wt[a].fetch_t_rq == wt[b].fetch_t_rq) begin
+                    fail($sformatf("offset %0d: lookup taken after an invalidate shares the fetch of one taken before it",
+                                   d));
+                end
+            end
+        end
+        t_inv[8][1] = 0;
+        checks++;
+        $display("orphan_merge_inv: %0d invalidated allocations with a later lookup of the row in T2", stale_alloc_meets);
+        if (stale_alloc_meets == 0) fail("no invalidated allocation met a later lookup of its row in T2");
+        check_pools("orphan_merge_inv");
+    endtask
+
     task automatic finish_test();
         int passed;
         int failed;
@@ -1807,6 +2032,10 @@ module tb_track;
             "hot":           test_hot();
             "abort_multi":   test_abort_multi();
             "progress":      test_progress();
+            "orphan_merge_alloc": test_orphan_merge_alloc();
+            "orphan_merge_mark":  test_orphan_merge_mark();
+            "orphan_merge_wait":  test_orphan_merge_wait();
+            "orphan_merge_inv":   test_orphan_merge_inv();
             default: fail($sformatf("unknown test %s", test_name));
         endcase
         finish_test();
