@@ -8,7 +8,7 @@ findings R2-1 to R2-6, and a review of the later plan changes (merges into
 landed entries, cache copies at two beats per cycle, hazard decisions in T3,
 aborts together, Adagrad at beat rate) added R3-1 to R3-5. A review of the
 change that gave each unit its own job context added R4-1 to R4-7. Rows T-1 and on
-are design faults that tests and checks found later. The last column
+are design faults that tests, checks and reasoning found later. The last column
 names the test or run that covers the finding and says where that check has
 not been built yet.
 
@@ -444,3 +444,21 @@ target, and *minor* otherwise.
        also keeps its output word until a word is taken.
      - ``make gate-reset GATE_RTL=1`` (every watched output known from
        reset cycle 1).
+   * - T-3
+     - A lookup of queue 3 that passed the abort broadcast while in T0 to T3
+       allocates its entry as an orphan. A lookup of the same row from
+       running queue 5 that stands in T2 in that cycle merges into it,
+       because the front forwarded the no-merge of an allocation only for an
+       update's take. lg_fetch may drop the orphan's burst and lg_assemble
+       writes no data for an orphan, yet the entry lands without an error,
+       so queue 5's bag reduces a row that was never read.
+     - serious
+     - An orphan allocation is a same-cycle mark of its entry
+       (``mark_now`` in lg_track_entries), which the front forwards to T2 as
+       no-merge. lg_track_chk asserts that only a lookup of an aborting
+       queue merges into an orphan (``ap_orphan_merge_aborting``).
+     - lg_track unit tests ``orphan_merge_alloc`` (which failed before the
+       fix, with the assertion and the testbench's check of never-written
+       rows), ``orphan_merge_mark``, ``orphan_merge_wait`` and
+       ``orphan_merge_inv``, each of which counts the cycle alignments it
+       hit and fails on none.

@@ -172,10 +172,7 @@ Checks not run or not met
   context has 16,192) be mapped to flops, and with it lg_index_frame
   synthesizes (``FLOW_TARGET=synth``). No other unit has been synthesized
   with the setting.
-* Points found by reasoning or by probes and not tested: a lookup in T2 of
-  a running queue may be able to merge into an entry that T3 allocates as
-  an orphan in the same cycle, because the forwarded no-merge of an
-  allocation in lg_track_front uses only ``t3_update``. A geometry write
+* Points found by reasoning or by probes and not tested: a geometry write
   and a row request of the same (table, generation slot) in one cycle give
   the old geometry, which is safe only because a DEFINE is refused while the
   slot is referenced and marks its entries. In a probe with a 5,000-cycle
