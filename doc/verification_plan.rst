@@ -64,7 +64,12 @@ Unit tests
      - Random lookups with heavy merging, full buckets, back-to-back lookups
        in one bucket, landing in the same and adjacent cycles as a merge, 512
        small rows in flight, hazards, orphans, and each counterexample of
-       the tracker models. Exactly-once delivery and pool return.
+       the tracker models. Exactly-once delivery and pool return. The
+       ``orphan_merge_*`` tests put a lookup of a running queue in T2 in the
+       cycle that an abort makes an entry of the same row an orphan (at its
+       allocation, by a mark, while it waits for a write, beside an
+       invalidation), and fail if a waiter of a running queue is given a row
+       that was never read or if the alignment was never hit.
    * - lg_cache
      - Hits and misses over a skewed row distribution, two misses to one set
        in flight, all four ways fill-pending, rows of one to eight beats at
@@ -3405,6 +3410,52 @@ so the mixed runs check the same netlist with its real neighbours from RTL.
 The check prints the reset cycle after which the control outputs and all
 watched outputs were known, and for each output that failed, the last cycle
 it was X.
+
+X flops after reset
+~~~~~~~~~~~~~~~~~~~
+
+At the end of the 8 reset cycles, with ``rst_n`` still low, the testbench
+holds the clock and lists every netlist flop that is X by its RTL register
+(``dv/gate/flop_check.py``, which ``cell_udps.py`` adds to each netlist
+module). A flop is named after its register bit from its instance name,
+from a named flop with the same next-state net, or from its output or
+next-state net. Its register has a reset when an ``if`` on ``!rst_n`` in
+its always block assigns it, and a condition such as ``RESET_DATA &&
+!rst_n`` counts only where the instance sets the parameter. Each X flop of
+a register with a reset is set to 0 and then to 1 through a trial input of
+its cell model, its next state is read each time, and it is set back to X.
+
+.. list-table:: Classes of X flops
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Class
+     - Meaning
+     - Verdict
+   * - no reset
+     - the RTL register has no reset
+     - listed
+   * - folded reset
+     - the next state in reset is the same known value for either value
+       of the flop, so synthesis folded the reset into the next-state logic
+       where four-valued simulation cannot see it
+     - listed
+   * - missing reset
+     - the next state in reset is known but follows the flop
+     - fails
+   * - not classified
+     - the next state is X, the register is not found in the RTL, or the
+       flop was not tried
+     - fails
+
+The reset log gets the table by register, failures first, and
+``x_flops.txt`` names every X flop with its cell and class. ``make
+gate-reset`` first runs ``dv/gate/flop_check_selftest.py``, a six-flop
+netlist with a flop of each class (a folded counter bit and an unnamed copy
+of it among them), which must be classed correctly and make the check fail.
+Flops that share one next-state net are tried together, so pessimism that
+spans several flops of different nets comes out not classified and fails.
+The RTL lookup reads the always blocks with regular expressions.
 
 Top-level case
 ~~~~~~~~~~~~~~
