@@ -70,9 +70,10 @@ model:
 formal:
 	bash dv/formal/run.sh
 
-# Full-size bounded runs and unbounded attempts, outside CI
+# Full-size bounded runs and unbounded attempts, outside CI. Several of them
+# take 10 to 12 minutes alone, so each gets 30 minutes here.
 formal-full:
-	bash dv/formal/run.sh --full
+	FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-1800} bash dv/formal/run.sh --full
 
 # Deliberate one-line faults, each run against the test that should catch it,
 # and the proofs of the rows marked equivalent

@@ -262,27 +262,32 @@ Checks not run or not met
   assertion states it, and a cover for the case in the harness did not
   finish 10 steps in 3 minutes.
 * The abort-progress check of lg_output (``lg_output_abort_full``, 4 jobs,
-  two lanes) is undecided. On the harness that admits jobs through the
-  context write, its ``bmc`` task (48-cycle bound, depth 64) was stopped in
-  step 42 at a 2,400-second limit, before step 50, the first step at which
-  the bound is checked, and a smaller task (``bmc_small``: memory and sink
-  always ready, 32-cycle bound) stayed in its first bound step, 34, until
-  the same limit. So it is not known whether the bound holds. Its ``cover``
-  task passes in 296 s. None of the three tasks is in ``make formal``.
+  two lanes) is not closed. Its ``bmc`` task (48-cycle bound, depth 64)
+  stays in its first bound step under every engine tried, so it is not
+  known whether that bound holds. The smaller task (``bmc_small``: memory
+  and sink always ready, 32-cycle bound) is refuted: in a trace an abort in
+  cycle 3 still holds queue 0 33 cycles later, because its ABORTED record
+  waits 15 cycles for the write port behind a completion record, an update
+  write and a result of queue 1 split at a 4 KB boundary, which round-robin
+  arbitration of whole bursts lets go first. That is a longer wait than the
+  harness bound, not a hang, and the requirement's bound is 1,000 cycles,
+  but the 32-cycle bound stands as written and the task fails. Its
+  ``cover`` task passes. None of the three tasks is in ``make formal``.
   lg_output's abort progress rests on ``lg_output_abort_sva`` in the output
   unit test and on the top-level abort tests.
 * The abort-progress proof of lg_update (``lg_update_abort_full``) is
-  bounded and short. Its ``bmc`` task (depth 60, 40-cycle bound) passed in
-  5 minutes 21 seconds on the job-context harness, so every abort time from
-  cycle 1 to 18 is checked. Its ``cover`` task fails: an abort that meets a
-  busy slot is first reached at cycle 18 and one that meets a slot with its
-  lookup out at cycle 20, and a hazard still held 4 cycles after an abort
-  is not reached within its depth of 26. The proof therefore reaches aborts
-  that meet the queue's front end, job contexts and a newly allocated slot,
-  but not slots further along, which need a depth of at least 62. It also
-  leaves out the data half, multi-beat rows, reordered memory and tracker
-  answers and jobs of more than 3 indices, and the harness offers each job
-  once. ``lg_update_abort_sva`` is bound in the update_ctl unit test (3 of 3
+  bounded and short. Its ``bmc`` task (28-cycle bound, depth 50) passes, so
+  aborts in cycles 1 to 20 are checked, of which only cycles 19 and 20 meet
+  a slot. Aborts from cycle 21 on, among them those that meet a slot with
+  its lookup out or in its write, are not proved: those steps did not finish
+  within 25 minutes. Its ``cover`` task passes, with an abort that meets a
+  write reached in step 24. The earlier pass of ``bmc`` at depth 60 showed
+  less than it seemed, because the harness's tracker model never took a
+  hazard or delivered a row (its take condition compared two counts that
+  always grew together), so no slot ever wrote. The proof leaves out the
+  data half, multi-beat rows, reordered memory and tracker answers and jobs
+  of more than 3 indices, and the harness offers each job once.
+  ``lg_update_abort_sva`` is bound in the update_ctl unit test (3 of 3
   seeds passed), not at the top level.
 * The tracker's walk and abort bounds, lg_fetch_port's node-return and
   orphan bounds and lg_reduce's abort bound (1,000 cycles each) are checked

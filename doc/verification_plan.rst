@@ -1825,14 +1825,14 @@ per-queue resource.
      - ``make formal``
      - passed, bounds of 40 and 56 cycles at depths 56 and 72
    * - lg_output
-     - ``lg_output_abort_full`` (``bmc``, ``cover``)
+     - ``lg_output_abort_full`` (``bmc``, ``bmc_small``, ``cover``)
      - ``make formal-full``
-     - cover passed, ``bmc`` (bound of 48 cycles) undecided
+     - cover passed, ``bmc`` (bound of 48 cycles) undecided, ``bmc_small``
+       refuted (its bound of 32 cycles does not hold)
    * - lg_update
      - ``lg_update_abort_full`` (``bmc``, ``cover``)
      - ``make formal-full``
-     - ``bmc`` (bound of 40 cycles) stopped with no counterexample through
-       step 59 and no verdict, cover fails
+     - passed, bound of 28 cycles at depth 50
 
 Abort progress of lg_fetch_port
 """""""""""""""""""""""""""""""
@@ -2296,14 +2296,13 @@ The harness (``lg_output_abort_formal``) drives lg_output with 4 jobs
 module parameters whose defaults are the shipped 32 jobs and 5 bits). Each
 job is admitted at a free time by one context write, as lg_queue makes it,
 and its slot is never written again, so its fields stay fixed. A job has a
-free output mode (memory or stream), a free
-output format (FP32 or BF16), a row of 4 to 64 elements (one readout group)
-and an output base with free bits 2 to 11, so results start at any word
-offset and can cross a 4 KB boundary. The stride is zero. Bags go to lanes
-0 and 1, each lane finishes with or without an error cause, and completion
-records, one-beat update writes and UPDATE error records arrive at free
-times. Result data is left out of the model. The inputs follow these
-rules:
+free output mode (memory or stream), a free output format (FP32 or BF16), a
+row of 4 to 64 elements (one readout group) and an output base with free
+bits 2 to 11, so results start at any word offset and can cross a 4 KB
+boundary. The stride is zero. Bags go to lanes 0 and 1, each lane finishes
+with or without an error cause, and completion records, one-beat update
+writes and UPDATE error records arrive at free times. Result data is left
+out of the model. The inputs follow these rules:
 
 * a lane is framed only once lg_output has freed it, each job's bags are
   framed in bag order, and queue 0 frames no bag in or after the cycle of
@@ -2327,7 +2326,8 @@ stands in for the lg_reduce proof, so the engine's abort time is the sum of
 the two units' bounds. The ``bmc`` task asserts that 48 cycles after the
 abort (``ABORT_BOUND``) ``output_q_busy[0]`` is low, and that every lane
 that held a bag of queue 0 at the abort has been freed within 48 cycles. At
-depth 64 this covers every abort time from cycle 1 to 16.
+depth 64 this covers every abort time from cycle 1 to 16. The harness also
+asserts that every context read is at an admitted job.
 
 .. list-table:: Abort-progress check of lg_output (``make formal-full``)
    :header-rows: 1
@@ -2347,34 +2347,103 @@ depth 64 this covers every abort time from cycle 1 to 16.
      - as ``bmc``, memory and sink always ready, lanes of queue 0 done 2
        cycles after the abort
      - 32 cycles
-     - not decided. Steps 0 to 33 passed in 112 s, and the run stayed in
-       step 34, the first bound step, until the 2,400-second limit
+     - fails, because the bound does not hold (an abort in cycle 3 is still
+       held in step 36, found on a copy, see below). The task itself passed
+       steps 0 to 33 in 112 s and stayed in step 34, the first bound step,
+       until the 2,400-second limit
    * - ``cover``
      - as ``bmc``
      - none
      - passes (depth 24, ``smtbmc yices``), 296 s
 
 The ``cover`` task shows that the depth reaches an abort that meets the
-unit's work in flight, with its points reached in steps 4, 8 and 19. The
-``bmc`` tasks are undecided, so ``make formal-full`` fails on them. Since
-the harness admits jobs at free times through the context write and
-asserts that every context read is at a valid slot, each step near step 40
-takes about 10 minutes, where the harness of the shared record bus passed
-steps 0 to 49 in 12 s. Before that change a smaller
-size was also tried in a copy of the harness, with the memory and sink
-always ready (bounds of 1), lanes done 2 cycles after the abort, a 24-cycle
-bound and depth 32, once without update traffic under ``abc bmc3`` and once
-with it under ``smtbmc yices``. Both passed every step up to 25 and stayed
-in step 26, ``abc bmc3`` for 4 minutes and yices for more than 5 minutes,
-and ``abc pdr`` left the first one undecided after 180 s. Step 26 (step 50
-at the larger size) is the first step at which the bound is checked. There
-the abort comes in cycle 1, when queue 0 cannot yet hold any work, and still
-the step did not finish, while every earlier step took seconds. The cost
-therefore lies in following the unit's counters and FIFO contents across
-the unrolled trace, not in the work the abort meets or in the model's size
-(819 flops and 12,577 AND gates after ``write_aiger`` at the smaller size).
-We do not know whether the bound holds. The model build took 4 to 9 minutes
-of each run on a machine at a load average near 20.
+unit's work in flight, with its points reached in steps 4, 8 and 19.
+``make formal-full`` fails on both ``bmc`` tasks.
+
+We tried other engines and tighter bounds on the ``bmc_small`` form
+(``MEM_BOUND`` and ``SINK_BOUND`` of 1, ``DONE_BOUND`` of 2), each from a
+copy of the ``.sby`` file in a build folder, one or two runs at a time on
+a machine at a load average of 10 to 19. The times are wall-clock times of
+the whole run, model build included, as are those below for lg_update.
+
+.. list-table:: Further runs of the ``bmc_small`` form
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Engine
+     - Bound
+     - Result
+   * - ``abc pdr``
+     - 32 cycles
+     - no verdict. Within 2 minutes it proved 8 of its 12 assertions for
+       every depth: the context reads at framing and at engine setup, and
+       the trivial lane assertions of lanes 2 to 7. The context read of
+       the record former, the queue bound and the lane bound of lanes 0 and
+       1 were still open in frames 19 to 35 when it was stopped after 13
+       minutes
+   * - ``abc bmc3``, depth 26
+     - 16 cycles
+     - fails in step 20 (55 s)
+   * - ``abc bmc3``, depth 30
+     - 20 cycles
+     - fails in step 24 (197 s). Steps 22 and 23 took 80 s each
+   * - ``abc bmc3``, depth 36
+     - 26 cycles
+     - no verdict. Steps 0 to 27 passed in 8 s of solver time, and step 28,
+       the first bound step, was stopped after 10 minutes
+   * - ``smtbmc yices``, depth 36
+     - 26 cycles
+     - no verdict. Step 28 was stopped after 13 minutes
+   * - ``abc bmc3``, depth 34, no abort before cycle 3
+     - 24 cycles
+     - fails in step 28 (an abort in cycle 3), 49 s
+   * - ``abc bmc3``, depth 37, no abort before cycle 3
+     - 32 cycles
+     - fails in step 36 (an abort in cycle 3), 544 s
+   * - ``abc bmc3``, depth 45, no abort before cycle 3
+     - 40 cycles
+     - no verdict. Steps 0 to 36 passed, and the run was stopped in step 37
+       at a 12-minute limit, before step 44, the first bound step
+
+The last three runs were made on a copy of the harness with one added
+assumption, that the abort comes no earlier than cycle 3. An added
+assumption only removes traces, so each trace they find is also a trace of
+the unchanged harness. The 32-cycle run therefore decides ``bmc_small``: its
+bound of 32 cycles does not hold. The failures are long waits, not faults,
+and lg_output does what its arbiters are meant to do in each of them.
+
+In the trace of the 32-cycle run, queue 0 is aborted in cycle 3 while its
+bag is open on lane 0. The lane is done 2 cycles later, its address is
+ready in cycle 7, and the engine turns the bag into an ABORTED record in
+cycle 10. The record former first finishes an UPDATE error record and takes
+the ABORTED record in cycle 16. From cycle 19 the record waits 15 cycles
+for the write port, which is owned for a whole burst and goes round robin.
+A completion record, an update write and then a queue 1 result that
+crosses a 4 KB boundary take the port first, and the result holds it for
+8 cycles while its two bursts are read out and written. The record's burst
+starts in cycle 34, so queue 0 is still busy in cycle 36, 33 cycles after
+the abort. The 20-cycle run fails on a shorter form of the same wait. So
+the bound for this form is over 32 cycles, and ``bmc_small`` needs a larger
+bound before it can pass. The ``bmc`` task's bound of 48 cycles, with
+two-cycle stalls and lanes done 4 cycles after the abort, was neither
+proved nor refuted.
+
+The first bound step is the hard one in every run of the unchanged
+harness. There the abort comes in cycle 1, when queue 0 cannot hold any
+work, so the solver has to show that nothing of queue 1 leaves a count or a
+FIFO entry of queue 0 behind over the whole trace. The runs that keep the
+abort out of cycles 1 and 2 skip that step, although their steps past 30
+still took 2 to 6 minutes each, and the failed runs find their traces in
+seconds once a trace exists.
+The cost lies in that reasoning about counters and FIFO contents. Even
+before the first bound step, each step of the ``bmc`` run from step 20 on
+took about half again as long as the one before. The model has 3,656 flops
+and 53,873 AND gates after ``write_aiger`` (the 20-cycle run). We do not
+know whether the bound of 48 cycles holds. A proof would need the counts of
+lg_output_resp tied to the work in flight by helper assertions, so that
+induction or ``pdr`` can close. The ``abc pdr`` run already proves two of
+the three context-read assertions for every depth, so they could move to a
+fast task of their own.
 
 The size leaves out lanes 2 to 7, rows of more than one readout group, a
 nonzero stride, more than one abort, an abort of queue 1, a reset during
@@ -2442,9 +2511,10 @@ follow these rules:
   (``SINK_BOUND``);
 * write bursts and error records are answered in order within 4 cycles.
 
-Under these rules, 40 cycles (``ABORT_BOUND``) after the abort no slot or
+Under these rules, 28 cycles (``ABORT_BOUND``) after the abort no slot or
 job context belongs to queue 0, no slot of queue 0 holds a write hazard, and
-``update_q_busy[0]`` is low.
+``update_q_busy[0]`` is low. The ``bmc`` task checks every abort time up to
+its depth less 30 cycles.
 
 .. list-table:: Abort-progress proof of lg_update (``make formal-full``)
    :header-rows: 1
@@ -2456,44 +2526,85 @@ job context belongs to queue 0, no slot of queue 0 holds a write hazard, and
      - Check and run time
    * - ``bmc``
      - as above
-     - 40 cycles
-     - bounded (depth 60, ``abc bmc3``), so every abort time from cycle 1
-       to 18, passed in 321 s
+     - 28 cycles
+     - bounded (depth 50, ``abc bmc3``), so every abort time from cycle 1
+       to 20, passes in 608 s
    * - ``cover``
      - as above
      - none
-     - cover (depth 26, ``smtbmc yices``), fails, because one of its three
-       points is not reached, 389 s
+     - cover (depth 44, ``smtbmc yices``), passes in 711 s
 
-The harness drives the job context write that lg_queue makes at admission,
-so each job's fields stay fixed from its write on, and it offers each job
-once. On this harness the ``bmc`` task passed at depth 60 in 5 minutes 21
-seconds. An earlier run on the harness of the shared record bus, whose
-fields were free inputs at every cycle, was stopped after 27 minutes with
-no counterexample through step 59, because Yosys took about 3 minutes to
-build the model and each step past 55 took 1 to 3 minutes.
+The times are from ``sby -f lg_update_abort_full.sby bmc`` and ``sby -f
+lg_update_abort_full.sby cover`` in ``dv/formal``, each beside one other
+solver run on a machine at a load average of 8 to 19. Both are under the
+840-second limit of ``dv/formal/run.sh``, but not by much.
 
-The ``cover`` task shows that the window is short. An abort that meets a
-busy slot of queue 0 is first reached in step 18, the last abort time that
-the checked steps reach, and an abort that meets a slot with its lookup out
-and a context of queue 0 first in step 20, so that case needs a depth of at
-least 62. The third point (a hazard of queue 0 still held 4 cycles after the
-abort) is not reached within the depth of 26, so the task fails. A first
-run at depth 24 with only the second and third points reached the second in
-step 20 (417 s). Neither task was run again at a larger depth. The task is
-in ``make formal-full`` because the ``bmc`` task alone takes over 5
-minutes, and the 512-bit index ring is read through variable part-selects.
+Until this change the harness's tracker model never took a hazard. It
+asked for a take while the count of lookups not yet taken differed from
+the count not yet delivered, and since both counts start at zero and grow
+with each lookup, they never differed. No row was delivered either, so no
+slot of either queue ever took its hazard, got its row or started a write.
+That is why the third cover point (a hazard of queue 0 still held 4 cycles
+after the abort) was not reached, and the earlier ``bmc`` pass (a bound of
+40 cycles at depth 60, 321 s) showed nothing about hazards, row deliveries
+or writes. The model now asks for a take whenever a lookup has not been
+taken. A cover run of the old harness at depth 36 (456 s) reached the first
+two points in steps 19 and 21 and the third in no step up to 35. The same
+run on the fixed harness reached all three, the third in step 25 (314 s).
+
+The ``cover`` task now has five points, all reached at depth 44:
+
+.. list-table:: Cover points of ``lg_update_abort_full``
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Point
+     - First step
+   * - the abort meets a busy slot of queue 0
+     - 19
+   * - the abort meets a slot of queue 0 with its lookup out, and a
+       context of queue 0
+     - 21
+   * - the abort meets a slot of queue 0 that has started its write
+     - 24
+   * - a hazard of queue 0 is still held 4 cycles after the abort
+     - 25
+   * - a trace of the harness is still alive 40 cycles after the abort
+     - 42
+
+In the trace of the fourth point the abort comes in cycle 20, when the
+slot's lookup has just been sent. The tracker takes the lookup in cycle 21
+and its hazard in cycle 24, three cycles later, so the hazard is held in
+cycle 25, after the slot was cancelled. The fifth point shows that the
+assumptions leave a trace open through step 42, well into the steps at
+which the ``bmc`` task checks the bound, so its pass does not come from
+conflicting assumptions. The cover task runs at an ``ABORT_BOUND`` of 40,
+which only moves that point.
+
+We also ran the earlier bound of 40 cycles on the fixed harness at depth
+64. Steps 0 to 61 (aborts up to cycle 20) passed within 16 minutes, and step
+62 was still running when the run was stopped at a 30-minute limit. A bound
+of 28 cycles is a stronger claim and costs fewer steps, so we tried it next
+at depth 52. Steps 0 to 49 passed within 8 minutes, and step 50 ran for 17
+minutes without a verdict until the run was stopped at a 25-minute limit.
+Step 50 is the first step in which an abort (in cycle 21) can meet a slot
+with its lookup out and a context of queue 0. The ``bmc`` task therefore
+runs at depth 50. It checks aborts that meet a busy slot (cycle 19) and a
+slot whose hazard is taken after the abort (cycle 20, as in the trace of
+the fourth cover point). It does not reach the abort of the second cover
+point (cycle 21) or an abort that meets a write (cycle 24), which are left
+to the concurrent checker below. Bounds under 28 cycles were not tried.
 
 The proof leaves out the data half and its arithmetic, rows of more than one
 beat (so a write is a single burst and no gradient read spans two
 requests), the memory's reordering across requests, out-of-order hazard
-takes and deliveries, and padding indices. Jobs of queue 1 run without a
+takes and deliveries, and padding indices. The data half may report a step
+or a done for any busy slot at any time, even before its row arrives, which
+allows more than the real data half does. Jobs of queue 1 run without a
 bound of their own and may hold the front end, so the proof covers an abort
 that meets queue 0's work at any stage that the window reaches but not a
-long job of queue 1 ahead of it. No cover shows that the harness still has
-traces past step 26, so a conflict among the assumptions later in the
-window has not been ruled out. The bound of 40 cycles was chosen before any
-run, and tighter bounds were not tried.
+long job of queue 1 ahead of it. A slot is busy in cycle 19 at the
+earliest, so only the last two abort times of the window meet a slot.
 
 The concurrent checker ``lg_update_abort_sva`` follows each slot and context
 that belongs to an aborted queue at the abort, and the queue's
@@ -2507,9 +2618,10 @@ passed 3 of 3 seeds, with aborts done after at most 441 cycles.
 
 A planted fault in a copy of lg_update_jobs, which keeps an aborted context
 from ever being picked as finished (``!aborted_reg[c]`` added to the
-finished-context search), fails the ``bmc`` task's context and
-``update_q_busy[0]`` assertions in step 43 (an abort at cycle 2, 88 seconds
-of solver time after 3 minutes of Yosys). The same fault fails the
+finished-context search), fails the ``bmc`` form's context and
+``update_q_busy[0]`` assertions in step 32 (an abort in cycle 3, 179 s),
+with a bound of 28 at depth 40 on the fixed harness. On the earlier
+harness, with a bound of 40, it failed in step 43. The same fault fails the
 concurrent check in all 3 seeds of the whole-unit batches
 (``a_update_abort_context``, context 0, 1,000 cycles after the abort). That
 fault build was compiled with ``OPT_FAST=-O0`` to save time, which changes
@@ -2781,10 +2893,10 @@ Unfinished proofs
 ~~~~~~~~~~~~~~~~~
 
 ``make formal-full`` runs these ten tasks outside CI. It fails, because
-``lg_fetch_port_full`` ``small_pdr`` and the ``bmc`` and ``bmc_small``
-tasks of ``lg_output_abort_full`` have never finished, and
-``lg_update_abort_full`` ``cover`` fails. It was not run as a whole for
-this release. The other five tasks have passed when run alone.
+``lg_fetch_port_full`` ``small_pdr`` and ``lg_output_abort_full`` ``bmc``
+have never finished, and the bound of ``lg_output_abort_full``
+``bmc_small`` does not hold. It was not run as a whole for this release.
+The other seven tasks have passed when run alone.
 
 .. list-table::
    :header-rows: 1
@@ -2819,16 +2931,18 @@ this release. The other five tasks have passed when run alone.
      - Abort progress of lg_output, bounded to 48 cycles at depth 64.
        ``abc bmc3`` was stopped in step 42 at a 2,400-second limit, before
        the first step at which the bound is checked (see "Abort progress of
-       lg_output"). ``bmc_small`` stayed in its first bound step, 34, until
-       the same limit.
+       lg_output"). ``bmc_small`` stays in its first bound step, 34, and
+       its 32-cycle bound does not hold (see "Abort progress of
+       lg_output").
    * - ``lg_output_abort_full`` ``cover``
      - Passed in 515 s alone (depth 24).
    * - ``lg_update_abort_full`` ``bmc``
-     - Abort progress of lg_update, bounded to 40 cycles at depth 60. It
-       passed in 321 s alone (see "Abort progress of lg_update").
+     - Abort progress of lg_update, bounded to 28 cycles at depth 50. It
+       passed in 608 s beside one other task (see "Abort progress of
+       lg_update").
    * - ``lg_update_abort_full`` ``cover``
-     - Fails in 389 s, because the point of a hazard still held 4 cycles
-       after the abort is not reached within its depth of 26.
+     - Five cover points at depth 44, passed in 711 s beside one other
+       task.
 
 The ``lg_track_nomerge`` comparison has no concurrent copy, because it is
 between two copies of the design. The progress bounds of the tracker and

@@ -79,7 +79,7 @@ module lg_update_abort_formal #(
     end
   end
 
-  // Job fields: FP32 rows of 64 bytes at stride 64 in a table of 4 rows
+  // Job fields: FP32 rows of 64 bytes at stride 64 in a table of 3 rows
   reg [`LG_XU_W-1:0] jctx_info;
 
   always @(*) begin
@@ -355,7 +355,7 @@ module lg_update_abort_formal #(
   reg [7:0] take_wait;
   reg [7:0] deliver_wait;
   wire ul_take = ul_valid && ul_ready;
-  wire take_due = take_count != look_count;
+  wire take_due = take_count != {(SLOT_W + 1) {1'b0}};
   wire deliver_due = look_count != take_count;
   wire cv_take = cv_valid && cv_ready_update;
 
@@ -449,17 +449,21 @@ module lg_update_abort_formal #(
   reg hazard_held;
   reg context_held;
   reg lookup_held;
+  reg write_held;
   integer s;
 
   always @(*) begin
     slot_held   = 1'b0;
     hazard_held = 1'b0;
     lookup_held = 1'b0;
+    write_held  = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (u_dut.u_slots.busy_reg[s] && u_dut.u_slots.job_reg[s][JOB_W-1] == 1'b0) begin
         slot_held = 1'b1;
         if (u_dut.u_slots.taken_reg[s] && !u_dut.u_slots.released_reg[s]) hazard_held = 1'b1;
         if (u_dut.u_slots.lookup_sent_reg[s]) lookup_held = 1'b1;
+        if (u_dut.u_slots.write_started_reg[s] && !u_dut.u_slots.released_reg[s])
+          write_held = 1'b1;
       end
     end
     context_held = 1'b0;
@@ -485,6 +489,8 @@ module lg_update_abort_formal #(
       cover (abort_now && slot_held);
       cover (abort_now && slot_held && context_held && lookup_held);
       cover (aborted && since == 8'd4 && hazard_held);
+      cover (abort_now && write_held);
+      cover (aborted && since == ABORT_BOUND);
     end
   end
 
