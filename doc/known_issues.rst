@@ -176,11 +176,21 @@ Checks not run or not met
   and a row request of the same (table, generation slot) in one cycle give
   the old geometry, which is safe only because a DEFINE is refused while the
   slot is referenced and marks its entries. In a probe with a 5,000-cycle
-  read latency (outside the requirement's conditions), an abort of a queue
-  whose row request was held behind a full port and shared with another
-  queue took 4,054 cycles, and an index read of that queue waited about
-  4,500 cycles behind row traffic on its port, although the plan keeps 32
-  read nodes per port for stream reads.
+  read latency (outside the requirement's conditions), an index read waited
+  about 4,500 cycles behind row traffic on its port, and an abort of its
+  queue whose row request was held behind a full port and shared with
+  another queue took 4,054 cycles. lg_fetch does keep 32 read nodes per
+  port for stream reads: in the fetch unit test ``stream_reserve`` each of
+  32 stream reads on a port held full by 5,000-cycle row bursts had its AR
+  taken within 3 cycles. The wait is in the IDs, which are not reserved.
+  Once row bursts hold all 64 IDs of a port, a stream read shares an ID with
+  a row burst, and because AXI returns one ID's bursts in order its data
+  came 5,102 to 5,569 cycles after the request against its own 200 to 300.
+  With one latency for every read, as in the requirement's conditions, the
+  row burst ahead is due first. The abort time of the probe most likely has
+  the same cause, which has not been checked at the top level. Keeping a
+  few IDs per port for stream reads would remove the wait, and is a change
+  of the plan.
 * The admission-edge cases (``drain_cycle_after_admission``,
   ``abort_cycle_after_admission``) calibrate the admission delay on a quiet
   engine with fixed memory timing, so they say nothing about the same

@@ -92,7 +92,10 @@ Unit tests
        bursts are queued behind a slow AR channel. Every entry must end with
        its landed and dropped beats adding up to its total, the beats still
        expected being exactly the dropped ones, and the row beats read must
-       equal the beats landed.
+       equal the beats landed. In ``stream_reserve`` one port is filled
+       with 5,000-cycle row bursts up to its row budget (64 bursts of eight
+       beats, then 224 of one beat), and each of 32 stream reads on that
+       port must have its AR taken within 16 cycles of its request.
    * - lg_assemble
      - STRICT and RELAXED delivery against a model of the row bytes, errors
        ending bags, lanes passed over, sustained landing and delivery rates.

@@ -12,6 +12,8 @@ module tb_fetch;
     int     num_streams;
     int     lat_min;
     int     lat_max;
+    int     stream_lat_min;
+    int     stream_lat_max;
     int     arready_pct;
     int     rvalid_pct;
     int     hold_pct;
@@ -292,6 +294,7 @@ module tb_fetch;
         longint unsigned addr;
         int              beats;
         int              got;
+        longint          asked;
     } sreq_t;
 
     sreq_t  stream_out[3][int];
@@ -399,8 +402,9 @@ module tb_fetch;
         b.addr     = a;
         b.len      = n;
         b.sent     = 0;
-        b.ready_at = cycle + $urandom_range(lat_max, lat_min);
         b.row      = (a < STREAM_REGION);
+        b.ready_at = cycle + (b.row ? $urandom_range(lat_max, lat_min) : $urandom_range(stream_lat_max, stream_lat_min));
+        if (reserve_test) reserve_ar(p, b);
         bursts[p].push_back(b);
         ar_count[p]++;
         bursts_out[p]++;
@@ -490,6 +494,8 @@ module tb_fetch;
             stream_out[c][t].got++;
             if (sr_last !== (stream_out[c][t].got == stream_out[c][t].beats)) fail("stream last flag wrong");
             if (stream_out[c][t].got == stream_out[c][t].beats) begin
+                if (reserve_test && cycle - stream_out[c][t].asked > reserve_data_worst)
+                    reserve_data_worst = cycle - stream_out[c][t].asked;
                 stream_out[c].delete(t);
                 streams_done++;
             end
@@ -537,6 +543,137 @@ module tb_fetch;
         while (other == geo_next || other == geo_pending);
         new_geometry(other);
         write_geometry(other);
+    endtask
+
+    // Stream reservation test
+    //
+    // A round fills one read port with slow row bursts up to its row budget
+    // (512 beats, or the 224 nodes left when 32 of 256 are kept for stream
+    // reads) and then asks for 32 stream reads on that port. With ARREADY
+    // high, each stream AR must be taken within STREAM_AR_BOUND cycles of its
+    // request, however long the rows take. The bound leaves room for one AR
+    // ahead and for the three clients taking turns.
+    localparam int STREAM_NODES = 32;
+    localparam int ROW_NODES = 256 - STREAM_NODES;
+    localparam int ROW_BEATS = 512;
+    localparam int STREAM_AR_BOUND = 16;
+    localparam int ROW_LATENCY = 5000;
+    localparam int RESERVE_ROUNDS = 2;
+
+    bit     reserve_test = 0;
+    int     reserve_round = 0;
+    int     reserve_phase = 0;
+    longint reserve_since = 0;
+    longint reserve_last_row_ar = 0;
+    int     reserve_asked = 0;
+    int     reserve_issued = 0;
+    int     reserve_issued_all = 0;
+    longint reserve_ask_at[longint unsigned];
+    int     reserve_ar_worst = 0;
+    int     reserve_shared = 0;
+    int     reserve_peak = 0;
+    int     reserve_held_bursts = 0;
+    int     reserve_held_beats = 0;
+    int     reserve_row_size = 0;
+    longint reserve_data_worst = 0;
+
+    function automatic int row_bursts_out(int p);
+        int n = 0;
+        foreach (bursts[p][k]) if (bursts[p][k].row) n++;
+        return n;
+    endfunction
+
+    // Called at each AR before the burst joins the memory model
+    function automatic void reserve_ar(int p, burst_t b);
+        int rows_on_id = 0;
+        int streams = 1;
+        int wait_cycles;
+        if (b.row) begin
+            reserve_last_row_ar = cycle;
+            return;
+        end
+        if (!reserve_ask_at.exists(b.addr)) begin
+            fail($sformatf("stream AR at %h on port %0d was not asked for", b.addr, p));
+            return;
+        end
+        foreach (bursts[p][k]) begin
+            if (bursts[p][k].row && bursts[p][k].id == b.id) rows_on_id++;
+            if (!bursts[p][k].row) streams++;
+        end
+        wait_cycles = int'(cycle - reserve_ask_at[b.addr]);
+        reserve_ask_at.delete(b.addr);
+        reserve_issued++;
+        reserve_issued_all++;
+        if (wait_cycles > reserve_ar_worst) reserve_ar_worst = wait_cycles;
+        if (wait_cycles > STREAM_AR_BOUND)
+            fail($sformatf("stream AR on port %0d taken %0d cycles after its request (bound %0d) with %0d row bursts of %0d beats outstanding",
+                           p, wait_cycles, STREAM_AR_BOUND, row_bursts_out(p), row_beats_out[p]));
+        if (rows_on_id > 0) reserve_shared++;
+        if (streams > reserve_peak) reserve_peak = streams;
+        if (reserve_issued == 1 || row_bursts_out(p) < reserve_held_bursts) reserve_held_bursts = row_bursts_out(p);
+        if (reserve_issued == 1 || row_beats_out[p] < reserve_held_beats) reserve_held_beats = row_beats_out[p];
+    endfunction
+
+    task automatic drive_reserve();
+        int p = reserve_round;
+        case (reserve_phase)
+            0: begin
+                // Fill port p with rows of job p
+                if (!fq_valid && free_entries.size() > 0) request_row(reserve_round, p);
+                if (fq_valid && cycle - reserve_last_row_ar >= 20
+                    && (row_beats_out[p] + fq_beats > ROW_BEATS || row_bursts_out(p) >= ROW_NODES)) begin
+                    reserve_phase    = 1;
+                    reserve_since    = cycle;
+                    reserve_row_size = fq_beats;
+                end else if (cycle - reserve_since > 3000) begin
+                    fail($sformatf("round %0d: port %0d never reached its row budget (%0d bursts, %0d beats)",
+                                   reserve_round, p, row_bursts_out(p), row_beats_out[p]));
+                    reserve_phase = 2;
+                end
+            end
+            1: begin
+                // Stream reads on the full port, one per free client a cycle
+                for (int c = 0; c < 3; c++) begin
+                    if (!sreq_valid[c] && reserve_asked < STREAM_NODES) begin
+                        request_stream(c, p);
+                        reserve_ask_at[sreq_addr[c]] = cycle;
+                        reserve_asked++;
+                    end
+                end
+                if (reserve_issued == STREAM_NODES) begin
+                    reserve_phase = 2;
+                end else if (cycle - reserve_since > 2000) begin
+                    fail($sformatf("round %0d: %0d of %0d stream ARs went out", reserve_round, reserve_issued, STREAM_NODES));
+                    reserve_phase = 2;
+                end
+            end
+            default: begin
+                // Drain, report and start the next round
+                if (!fq_valid && expect_land.size() == 0 && streams_done == streams_sent) begin
+                    $display("stream_reserve round %0d, port %0d: %0d row bursts (%0d beats) held, %0d stream ARs at worst %0d cycles after request (bound %0d), %0d on an ID with a row burst ahead, %0d stream reads out at once, last beat at worst %0d cycles after request",
+                             reserve_round, p, reserve_held_bursts, reserve_held_beats, reserve_issued, reserve_ar_worst,
+                             STREAM_AR_BOUND, reserve_shared, reserve_peak, reserve_data_worst);
+                    if (reserve_peak < STREAM_NODES)
+                        fail($sformatf("round %0d: only %0d stream reads were out at once", reserve_round, reserve_peak));
+                    if (reserve_held_bursts < ROW_NODES && reserve_held_beats + reserve_row_size <= ROW_BEATS)
+                        fail($sformatf("round %0d: the port was not full at every stream AR", reserve_round));
+                    reserve_round++;
+                    reserve_phase = 0;
+                    reserve_since = cycle;
+                    reserve_asked = 0;
+                    reserve_issued = 0;
+                    reserve_ar_worst = 0;
+                    reserve_shared = 0;
+                    reserve_peak = 0;
+                    reserve_data_worst = 0;
+                    if (reserve_round == RESERVE_ROUNDS) begin
+                        reserve_test = 0;
+                        num_rows     = rows_sent;
+                        num_streams  = streams_sent;
+                    end
+                end
+            end
+        endcase
     endtask
 
     // Drive at the falling edge
@@ -598,54 +735,73 @@ module tb_fetch;
         if (!fq_valid && rows_sent < num_rows && free_entries.size() > 0 && (geo_test ? geo_next >= 0 && !geo_fresh
                                                                           : $urandom_range(99) < fq_pct)) begin
             int j = geo_test ? geo_next : $urandom_range(num_jobs - 1);
-            int e = free_entries.pop_front();
-            longint unsigned row = pick_row(j);
-            longint unsigned addr = jobs[j].base + row * jobs[j].stride;
-            int beats = (int'(addr[5:0]) + row_bytes(jobs[j].fmt, jobs[j].dim) + 63) / 64;
-            int chunk = $urandom_range(`LG_NUM_CHUNKS - 1);
-            longint unsigned first = addr & ~64'd63;
-            if ((first >> 12) != ((first + 64 * (beats - 1)) >> 12)) crossing_rows++;
-            fq_valid = 1'b1;
-            fq_entry = e;
-            fq_table    = jobs[j].table_id[`LG_TABLE_W-1:0];
-            fq_gen_slot = jobs[j].slot[0];
-            fq_row   = row[31:0];
-            fq_chunk = chunk;
-            fq_beats = beats;
-            geo_pending = j;
-            geo_next = -1;
-            entry_left[e] = beats;
-            entry_job[e] = j;
-            entry_total[e] = beats;
-            entry_dropped[e] = 0;
-            for (int k = 0; k < beats; k++) begin
-                longint unsigned beat_addr = first + 64 * k;
-                land_t l;
-                l.addr  = beat_addr;
-                l.beats = beats;
-                l.port  = port_of(beat_addr);
-                expect_land[land_key(e, (chunk * 2 + k) % `LG_LAND_BEATS)] = l;
-            end
-            beats_expected += beats;
+            request_row(j, -1);
         end
 
         // Stream requests
         for (int c = 0; c < 3; c++) begin
             if (s_sq[c]) sreq_valid[c] = 1'b0;
-            if (!sreq_valid[c] && streams_sent < num_streams && stream_out[c].size() < 64 && $urandom_range(99) < stream_pct) begin
-                int t;
-                int beats = $urandom_range(8, 1);
-                longint unsigned page = STREAM_REGION | ({$urandom, $urandom} & 64'h0000_00FF_FFFF_F000);
-                int first = $urandom_range(64 - beats);
-                do t = $urandom_range(255); while (stream_out[c].exists(t));
-                sreq_valid[c] = 1'b1;
-                sreq_addr[c]  = page + 64 * first;
-                sreq_beats[c] = beats;
-                sreq_tag[c]   = t;
-                stream_out[c][t] = '{addr: page + 64 * first, beats: beats, got: 0};
-                streams_sent++;
-            end
+            if (!sreq_valid[c] && streams_sent < num_streams && stream_out[c].size() < 64 && $urandom_range(99) < stream_pct)
+                request_stream(c, -1);
         end
+
+        if (reserve_test) drive_reserve();
+    endtask
+
+    // One row request of job j, on the given read port unless port is -1
+    task automatic request_row(int j, int port);
+        int e = free_entries.pop_front();
+        longint unsigned row = pick_row(j);
+        longint unsigned addr = jobs[j].base + row * jobs[j].stride;
+        int beats;
+        int chunk;
+        longint unsigned first;
+        while (port >= 0 && port_of(addr) != port) begin
+            row  = pick_row(j);
+            addr = jobs[j].base + row * jobs[j].stride;
+        end
+        beats = (int'(addr[5:0]) + row_bytes(jobs[j].fmt, jobs[j].dim) + 63) / 64;
+        chunk = $urandom_range(`LG_NUM_CHUNKS - 1);
+        first = addr & ~64'd63;
+        if ((first >> 12) != ((first + 64 * (beats - 1)) >> 12)) crossing_rows++;
+        fq_valid = 1'b1;
+        fq_entry = e;
+        fq_table    = jobs[j].table_id[`LG_TABLE_W-1:0];
+        fq_gen_slot = jobs[j].slot[0];
+        fq_row   = row[31:0];
+        fq_chunk = chunk;
+        fq_beats = beats;
+        geo_pending = j;
+        geo_next = -1;
+        entry_left[e] = beats;
+        entry_job[e] = j;
+        entry_total[e] = beats;
+        entry_dropped[e] = 0;
+        for (int k = 0; k < beats; k++) begin
+            longint unsigned beat_addr = first + 64 * k;
+            land_t l;
+            l.addr  = beat_addr;
+            l.beats = beats;
+            l.port  = port_of(beat_addr);
+            expect_land[land_key(e, (chunk * 2 + k) % `LG_LAND_BEATS)] = l;
+        end
+        beats_expected += beats;
+    endtask
+
+    // One stream read on a random page, of the given port unless port is -1
+    task automatic request_stream(int c, int port);
+        int t;
+        int beats = $urandom_range(8, 1);
+        longint unsigned page = STREAM_REGION | ({$urandom, $urandom} & 64'h0000_00FF_FFFF_F000);
+        int first = $urandom_range(64 - beats);
+        while (port >= 0 && port_of(page) != port) page = STREAM_REGION | ({$urandom, $urandom} & 64'h0000_00FF_FFFF_F000);
+        do t = $urandom_range(255); while (stream_out[c].exists(t));
+        sreq_valid[c] = 1'b1;
+        sreq_addr[c]  = page + 64 * first;
+        sreq_beats[c] = beats;
+        sreq_tag[c]   = t;
+        stream_out[c][t] = '{addr: page + 64 * first, beats: beats, got: 0, asked: cycle};
+        streams_sent++;
     endtask
 
     function automatic longint unsigned pick_row(int j);
@@ -661,6 +817,7 @@ module tb_fetch;
 
     // Scenarios
     function automatic void setup();
+        stream_lat_min = -1;
         num_rows    = 3000;
         num_streams = 1500;
         lat_min     = 5;
@@ -758,6 +915,25 @@ module tb_fetch;
                 arready_pct = 40;
                 num_rows    = 1500;
             end
+            "stream_reserve": begin
+                // Eight-beat rows on port 0, then one-beat rows on port 1,
+                // none across 4 KB. Stream reads answer far sooner than rows.
+                set_job(0, `LG_FMT_FP32, 128, 64'hA0_0000_0000, 512, 64'd1 << 20);
+                set_job(1, `LG_FMT_FP8, 4, 64'hB0_0000_0000, 64, 64'd1 << 20);
+                num_jobs       = 2;
+                reserve_test   = 1;
+                lat_min        = ROW_LATENCY;
+                lat_max        = ROW_LATENCY;
+                stream_lat_min = 200;
+                stream_lat_max = 300;
+                arready_pct    = 100;
+                rvalid_pct     = 100;
+                hold_pct       = 0;
+                fq_pct         = 0;
+                stream_pct     = 0;
+                num_rows       = 100000;
+                num_streams    = 100000;
+            end
             "errors": begin
                 set_job(0, `LG_FMT_BF16, 128, 64'h50_0000_0000 + 36, 260, 64'd1 << 20);
                 set_job(1, `LG_FMT_INT8, 100, 64'h60_0000_0000 + 8, 108, 64'd1 << 20);
@@ -779,6 +955,10 @@ module tb_fetch;
                 err_period = 50;
             end
         endcase
+        if (stream_lat_min < 0) begin
+            stream_lat_min = lat_min;
+            stream_lat_max = lat_max;
+        end
     endfunction
 
     // Main
@@ -949,6 +1129,8 @@ module tb_fetch;
             if (geo_races_table == 0 || geo_races_slot == 0) fail("geometry test: a write beside a row request was never seen");
             if (geo_rewrites_busy == 0) fail("geometry test: no slot was rewritten while rows of other slots were in flight");
         end
+        if (test_name == "stream_reserve" && reserve_issued_all != RESERVE_ROUNDS * STREAM_NODES)
+            fail($sformatf("stream_reserve: %0d of %0d stream ARs seen", reserve_issued_all, RESERVE_ROUNDS * STREAM_NODES));
         if (test_name == "cap" && (max_row_beats[0] < 448 || max_row_beats[1] < 448))
             fail("the cap test did not reach the 512-beat limit");
         // Every row beat that was read has landed, so no dropped beat was read
