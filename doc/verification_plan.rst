@@ -108,7 +108,19 @@ Unit tests
        in consecutive cycles and while others drain must clear
        ``assemble_q_busy`` within 400 cycles (test ``aborts``). Lookups
        merged into landed entries reach the walk one to four cycles after
-       their slot opens in every random test.
+       their slot opens in every random test. In ``early_end``,
+       ``early_end_relaxed`` and ``early_end_abort`` half the bags are
+       ended by lg_index with an out-of-range or index-read error while
+       their rows are open, ready or in delivery, with walks before, in and
+       after the cycle the early end is picked, an abort of the queue in
+       that cycle (``early_end_abort``), and the lane framed again at once
+       while its old bank still has waiters. A STRICT end must report the
+       first failure in index order after every earlier row, and each test
+       fails if a corner it counts is never reached. The tests never
+       reached a failed walk of a lane in the cycle its early end is picked,
+       nor an abort in the cycle before that pick, and the testbench frames
+       a lane as soon as its bank bit is idle, without waiting for lg_reduce
+       to take the record.
    * - lg_update_data
      - SGD and row-wise Adagrad on FP32, BF16 and FP16 rows of dimension 4,
        36, 128 and 1,024 against the reference model's arithmetic, unaligned

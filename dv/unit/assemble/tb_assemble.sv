@@ -28,6 +28,7 @@ module tb_assemble;
     int     slow_pct;
     int     slow_lat;
     int     landed_merge_pct;
+    int     cut_pct;
     int     reset_at;
     int     max_cycles;
 
@@ -309,6 +310,9 @@ module tb_assemble;
         int delivered[$];
         bit done_rows[int];
         longint framed_cycle;
+        int cut;
+        int cut_cause;
+        int cut_resp;
     } bag_t;
 
     bag_t bags[$];
@@ -797,6 +801,10 @@ module tb_assemble;
         if (bags[b].aborted) begin
             return;
         end
+        if (bags[b].cut >= 0) begin
+            check_cut_end(b, any_bad, first_bad);
+            return;
+        end
         if (!any_bad) begin
             if (dl_cause !== `LG_EC_NONE || dl_count !== bags[b].rows.size())
                 fail($sformatf("bag %0d end: cause %0d count %0d, expected 0 and %0d", b, dl_cause, dl_count, bags[b].rows.size()));
@@ -813,6 +821,41 @@ module tb_assemble;
                 || dl_resp !== bad_resp[bad_key(job, bags[b].rows[ord])])
                 fail($sformatf("bag %0d relaxed error end: cause %0d pos %0d", b, dl_cause, dl_pos));
         end
+    endfunction
+
+    // A bag that lg_index ended with an error. A STRICT bag reports the first
+    // failure in index order after every earlier row; a RELAXED one reports
+    // lg_index's cause or any failed row, with any subset of its rows.
+    int cut_ends = 0;
+    int cut_ends_short = 0;
+
+    function automatic void check_cut_end(int b, bit any_bad, int first_bad);
+        int job = bags[b].job;
+        bit index_end = dl_cause === bags[b].cut_cause[`LG_EC_W-1:0];
+        if (index_end && (dl_pos !== bags[b].cut || dl_resp !== bags[b].cut_resp[1:0] || dl_count !== bags[b].rows.size()))
+            fail($sformatf("bag %0d index error end: pos %0d resp %0d count %0d, expected %0d, %0d and %0d", b, dl_pos,
+                           dl_resp, dl_count, bags[b].cut, bags[b].cut_resp, bags[b].rows.size()));
+        if (!jobs[job].relaxed) begin
+            if (any_bad) begin
+                if (dl_cause !== `LG_EC_ROW_READ || dl_pos !== first_bad
+                    || dl_resp !== bad_resp[bad_key(job, bags[b].rows[first_bad])])
+                    fail($sformatf("bag %0d error end: cause %0d pos %0d, expected ROW_READ pos %0d", b, dl_cause, dl_pos, first_bad));
+                if (bags[b].delivered.size() != first_bad)
+                    fail($sformatf("bag %0d: %0d rows before the error, expected %0d", b, bags[b].delivered.size(), first_bad));
+            end else begin
+                if (!index_end) fail($sformatf("bag %0d end cause %0d, expected %0d", b, dl_cause, bags[b].cut_cause));
+                if (bags[b].delivered.size() != bags[b].issued)
+                    fail($sformatf("bag %0d: %0d rows before its index error, expected %0d", b, bags[b].delivered.size(),
+                                   bags[b].issued));
+            end
+        end else if (!index_end) begin
+            int ord = int'(dl_pos);
+            if (dl_cause !== `LG_EC_ROW_READ || ord >= bags[b].issued || !is_bad(job, bags[b].rows[ord])
+                || dl_resp !== bad_resp[bad_key(job, bags[b].rows[ord])])
+                fail($sformatf("bag %0d relaxed error end: cause %0d pos %0d", b, dl_cause, dl_pos));
+        end
+        cut_ends++;
+        if (jobs[job].relaxed && bags[b].delivered.size() < bags[b].issued) cut_ends_short++;
     endfunction
 
     // Index model
@@ -875,6 +918,19 @@ module tb_assemble;
     localparam ABORT_BOUND = 400;
 
     abort_t abort_plan[$];
+    bit     walk_hold = 0;
+
+    function automatic bit walk_held(int waiter);
+        int lane = waiter / 128;
+        int picked;
+        if (waiter >= 1024) return 0;
+        if (early_end_picked(picked) && picked == lane) return 0;
+        return u_dut.u_window.lane_end_valid_reg[lane] && u_dut.u_window.lane_relaxed_reg[lane]
+               && !u_dut.u_window.lane_drop_reg[lane] && u_dut.u_window.lane_end_cause_reg[lane] != `LG_EC_NONE
+               && (waiter / 64) % 2 == lane_bank[lane];
+    endfunction
+    int     early_lane;
+    int     same_cycle_aborts = 0;
     longint queue_abort_at[`LG_NUM_QUEUES];
     longint abort_clear_max = 0;
     bit     lane_bank[`LG_NUM_LANES];
@@ -967,7 +1023,7 @@ module tb_assemble;
                     if (bags[b].stopped && !bags[b].ended && !bags[b].aborted)
                         fail($sformatf("bag %0d stopped without an error end", b));
                     // A bag that ended early retires no more slots
-                    if (bags[b].stopped || bags[b].aborted) lane_open[l] = 0;
+                    if (bags[b].stopped || bags[b].aborted || bags[b].cut >= 0) lane_open[l] = 0;
                     lane_bag_id[l] = -1;
                 end
             end
@@ -977,6 +1033,16 @@ module tb_assemble;
         frm_valid   = 1'b0;
         win_valid   = 1'b0;
         abort_valid = 1'b0;
+
+        // Early end picked this cycle: abort its queue in the same cycle
+        if (early_end_picked(early_lane) && test_name == "early_end_abort" && same_cycle_aborts < 3
+            && $urandom_range(2) == 0 && !(abort_plan.size() > 0 && abort_plan[0].at == cycle)) begin
+            int q = u_dut.u_window.lane_job_reg[early_lane] >> 1;
+            if (queue_abort_at[q] < 0) begin
+                abort_plan.push_front('{at: cycle, mask: 1 << q});
+                same_cycle_aborts++;
+            end
+        end
 
         // Aborts, possibly of several queues at once
         if (abort_plan.size() > 0 && abort_plan[0].at == cycle) begin
@@ -1022,7 +1088,7 @@ module tb_assemble;
                     if (bag_finished_issuing(b) || cycle <= bags[b].framed_cycle) continue;
                     if (lane_open[l] >= `LG_WIN_SLOTS) continue;
                     if ($urandom_range(99) >= issue_pct) continue;
-                    if (bags[b].issued < bags[b].rows.size()) begin
+                    if (bags[b].issued < bags[b].rows.size() && bags[b].issued != bags[b].cut) begin
                         int ord = bags[b].issued;
                         int e = lookup(bags[b].job, bags[b].rows[ord]);
                         int s = lane_slot[l];
@@ -1046,6 +1112,11 @@ module tb_assemble;
                         win_cause = `LG_EC_NONE;
                         win_resp  = 2'd0;
                         win_pos   = 0;
+                        if (bags[b].cut >= 0) begin
+                            win_cause = bags[b].cut_cause[`LG_EC_W-1:0];
+                            win_resp  = bags[b].cut_resp[1:0];
+                            win_pos   = bags[b].cut;
+                        end
                         bags[b].end_sent = 1;
                     end
                     lane_open[l]++;
@@ -1096,8 +1167,35 @@ module tb_assemble;
             drive_beat(2);
         end
 
+        // Walk a waiter of a lane whose early end is picked in the same cycle,
+        // so that its slot turns ready as the lane begins to drop
+        if (early_end_picked(early_lane) && test_name.substr(0, 8) == "early_end" && u_dut.u_window.drop_room_reg) begin
+            foreach (walk_q[k]) begin
+                int w = walk_q[k].waiter;
+                if (w < 1024 && w / 128 == early_lane && (w / 64) % 2 == lane_bank[early_lane]) begin
+                    walk_t pick = walk_q[k];
+                    walk_q.delete(k);
+                    walk_q.push_front(pick);
+                    break;
+                end
+            end
+        end
+
+        // Lane waiters wait while their lane's early end is due, so that
+        // they are walked in its cycle or after it
+        if (test_name.substr(0, 8) == "early_end") begin
+            int k = 0;
+            while (k < walk_q.size() && walk_held(walk_q[k].waiter)) k++;
+            if (k > 0 && k < walk_q.size()) begin
+                walk_t pick = walk_q[k];
+                walk_q.delete(k);
+                walk_q.push_front(pick);
+            end
+            walk_hold = k == walk_q.size();
+        end
+
         // Walk
-        wk_valid = walk_q.size() > 0;
+        wk_valid = walk_q.size() > 0 && !walk_hold;
         if (wk_valid) begin
             int e = walk_q[0].entry;
             wk_waiter = walk_q[0].waiter;
@@ -1190,6 +1288,103 @@ module tb_assemble;
         end
     end
 
+    // Early end of a RELAXED bag, seen on the window's selection
+    function automatic bit early_end_picked(output int lane);
+        lane = int'(u_dut.u_window.lane_pick);
+        return rst_n && u_dut.u_window.sel_fire && u_dut.u_window.cand_kind_reg[lane] == 2'd1
+               && u_dut.u_window.lane_relaxed_reg[lane] && u_dut.u_window.lane_end_cause_reg[lane] != `LG_EC_NONE;
+    endfunction
+
+    // Corners of the early end, counted at the edge
+    typedef enum int {
+        CV_EARLY,
+        CV_READY,
+        CV_OPEN,
+        CV_WALK_SAME,
+        CV_ERROR_SAME,
+        CV_ABORT_SAME,
+        CV_IN_DELIVERY,
+        CV_DROPPED_READY,
+        CV_DROPPED_WALK,
+        CV_REFRAME_OPEN,
+        CV_NUM
+    } cover_t;
+
+    string cover_name[CV_NUM] = '{"early ends", "with ready rows", "with unwalked rows", "walk in the same cycle",
+                                  "failed walk in the same cycle", "abort in the same cycle",
+                                  "end marker while a row is in delivery", "ready rows dropped",
+                                  "later walks dropped", "framed again with unwalked rows"};
+    int cover_count[CV_NUM];
+    bit [`LG_NUM_LANES-1:0] early_dropping = '0;
+    wire [`LG_NUM_LANES-1:0] cov_ready;
+    wire [`LG_NUM_LANES-1:0] cov_unwalked;
+    wire [`LG_NUM_LANES-1:0] cov_abort;
+    wire [`LG_NUM_LANES-1:0] cov_row_busy;
+
+    for (genvar l = 0; l < `LG_NUM_LANES; l++) begin : g_cover
+        assign cov_ready[l]    = |u_dut.u_window.g_lane[l].ready_vec;
+        assign cov_unwalked[l] = u_dut.u_window.g_lane[l].walk_count_reg[u_dut.u_window.lane_bank_reg[l]] != 0;
+        assign cov_abort[l]    = u_dut.u_window.g_lane[l].abort_hit;
+        assign cov_row_busy[l] = u_dut.u_deliver.ctx_valid_reg[l] && u_dut.u_deliver.ctx_row_reg[l];
+    end
+
+    always @(posedge clk) begin
+        int lane;
+        int wk_lane;
+        if (!rst_n) begin
+            early_dropping = '0;
+        end else begin
+            wk_lane = int'(u_dut.u_window.wk_lane);
+            if (win_valid && win_end && win_cause != `LG_EC_NONE && cov_row_busy[win_lane]) cover_count[CV_IN_DELIVERY]++;
+            if (u_dut.u_window.wk_drop && early_dropping[wk_lane]
+                && u_dut.u_window.wk_bank == u_dut.u_window.lane_bank_reg[wk_lane])
+                cover_count[CV_DROPPED_WALK]++;
+            lane = int'(u_dut.u_window.lane_pick);
+            if (u_dut.u_window.sel_fire && early_dropping[lane] && u_dut.u_window.cand_kind_reg[lane] == 2'd3
+                && u_dut.u_window.cand_pending_reg[lane])
+                cover_count[CV_DROPPED_READY]++;
+            if (early_end_picked(lane)) begin
+                cover_count[CV_EARLY]++;
+                if (cov_ready[lane]) cover_count[CV_READY]++;
+                if (cov_unwalked[lane]) cover_count[CV_OPEN]++;
+                if (cov_abort[lane]) cover_count[CV_ABORT_SAME]++;
+                if (u_dut.u_window.wk_slot_take && wk_lane == lane) begin
+                    cover_count[CV_WALK_SAME]++;
+                    if (wk_error) cover_count[CV_ERROR_SAME]++;
+                end
+                early_dropping[lane] = 1'b1;
+            end
+            if (frm_valid) begin
+                if (early_dropping[frm_lane] && cov_unwalked[frm_lane]) cover_count[CV_REFRAME_OPEN]++;
+                early_dropping[frm_lane] = 1'b0;
+            end
+        end
+    end
+
+    // Corners that an early-end test must reach, or it fails
+    function automatic void check_cover();
+        bit need[CV_NUM];
+        if (test_name.substr(0, 8) != "early_end") return;
+        foreach (need[c]) need[c] = 1;
+        need[CV_ERROR_SAME] = 0;
+        // Aborts end most bags of the abort test before their rows are ready
+        if (test_name == "early_end_abort") begin
+            need[CV_READY]         = 0;
+            need[CV_WALK_SAME]     = 0;
+            need[CV_DROPPED_READY] = 0;
+            need[CV_IN_DELIVERY]   = 0;
+        end else begin
+            need[CV_ABORT_SAME] = 0;
+        end
+        for (int c = 0; c < CV_NUM; c++) begin
+            $display("early end: %0d %s", cover_count[c], cover_name[c]);
+            if (need[c] && cover_count[c] == 0) fail($sformatf("early-end corner never reached: %s", cover_name[c]));
+        end
+        $display("early end: %0d bags ended by an index error, %0d RELAXED ones before all their rows", cut_ends,
+                 cut_ends_short);
+        if (cut_ends_short == 0) fail("no RELAXED bag ended before all its rows");
+    endfunction
+
     // Scenarios
     // Job contexts, written after reset as lg_queue admits the jobs
     logic [`LG_XA_W-1:0] ctx_info[`LG_NUM_JOBS];
@@ -1240,6 +1435,14 @@ module tb_assemble;
         b.aborted = 0;
         b.ended = 0;
         b.framed_cycle = -1;
+        b.cut = -1;
+        b.cut_cause = `LG_EC_NONE;
+        b.cut_resp = 0;
+        if (cut_pct > 0 && $urandom_range(99) < cut_pct) begin
+            b.cut = $urandom_range(n);
+            b.cut_cause = $urandom_range(1) ? `LG_EC_OOB : `LG_EC_INDEX_READ;
+            b.cut_resp = (b.cut_cause == `LG_EC_OOB) ? 0 : ($urandom_range(1) ? `LG_AXI_RESP_SLVERR : `LG_AXI_RESP_DECERR);
+        end
         for (int k = 0; k < n; k++) begin
             int row = $urandom_range(jobs[job].rows / 64);
             // Some rows are hot, so lookups meet entries that have landed
@@ -1282,6 +1485,7 @@ module tb_assemble;
         slow_pct     = 0;
         slow_lat     = 0;
         landed_merge_pct = 10;
+        cut_pct      = 0;
         abort_plan.delete();
         reset_at     = -1;
         max_cycles   = 400000;
@@ -1289,8 +1493,9 @@ module tb_assemble;
         bad_resp.delete();
 
         case (test_name)
-            "strict", "relaxed", "errors", "abort", "aborts", "banks", "busy", "reset": begin
-                bit relaxed = (test_name == "relaxed");
+            "strict", "relaxed", "errors", "abort", "aborts", "banks", "busy", "reset", "early_end", "early_end_abort",
+            "early_end_relaxed": begin
+                bit relaxed = (test_name == "relaxed" || test_name == "early_end_relaxed");
                 njobs = 12;
                 if (test_name == "errors") bad_pct = 40;
                 if (test_name == "busy") begin
@@ -1337,6 +1542,19 @@ module tb_assemble;
                     slow_pct         = 6;
                     slow_lat         = 1200;
                     landed_merge_pct = 20;
+                end
+                // Bags that lg_index ends with an error while many of their
+                // rows wait long for their walk, some of them failing
+                if (test_name.substr(0, 8) == "early_end") begin
+                    cut_pct          = 50;
+                    bad_pct          = 8;
+                    lat_max          = 120;
+                    slow_pct         = 8;
+                    slow_lat         = 600;
+                    landed_merge_pct = 20;
+                    ready_pct        = 40;
+                    busy_pct         = 50;
+                    num_bags         = 160;
                 end
                 for (int k = 0; k < num_bags; k++) add_bag($urandom_range(njobs - 1), $urandom_range(rows_max, rows_min));
                 // Empty and single-row bags
@@ -1658,6 +1876,7 @@ module tb_assemble;
             if (land_window_cycles < LAND_WINDOW / 4) fail("too few cycles with all three sources offering");
             if (rate < 3.2) fail("landing below 3.2 beats per cycle with a cache pair in most cycles");
         end
+        check_cover();
         failed = (errors != 0) ? 1 : 0;
         passed = 1 - failed;
         $display("%0d passed, %0d failed", passed, failed);
