@@ -163,15 +163,12 @@ Checks not run or not met
   failure in index order, so the out-of-range bag's error record waits for
   the outcome of its earlier row and the window is never reached. Their
   RELAXED twins (``_relaxed``) and the cases with an abort in place of the
-  error reach it and pass. ``make synth`` has not been run on the RTL with
-  job contexts, so the flip-flop counts and the whole-engine timing at
-  2.5 ns in the README are of the RTL before it. The first layout run of
-  lg_index_frame on the new RTL stopped in synthesis, because the flow
-  refuses an inferred array of more than 4,096 bits and its job context has
-  4,320. ``syn/config.mk`` now lets arrays of up to 16,384 bits (lg_update's
-  context has 16,192) be mapped to flops, and with it lg_index_frame
-  synthesizes (``FLOW_TARGET=synth``). No other unit has been synthesized
-  with the setting.
+  error reach it and pass.
+* The whole-engine figures of ``make synth`` in the README come from
+  netlists of the RTL with job contexts, but lg_track's is of the RTL just
+  before its orphan-allocation fix (one more term in each entry's same-cycle
+  mark in lg_track_entries), and lg_output's was made again from the final
+  lg_output_pack by the same flow step during the run.
 * Points found by reasoning or by probes and not tested: a geometry write
   and a row request of the same (table, generation slot) in one cycle give
   the old geometry, which is safe only because a DEFINE is refused while the

@@ -195,7 +195,7 @@ with other work: `fp_units_long` passed, and the full top-level set passed
 | Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
 | UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,942,464 cells, 508,858 um^2 of cells and macros, 266 macros; no failing endpoint, worst unit slack +403 ps (lg_index), lg_assemble +565 ps, lg_reduce +796 ps | `ABC_AREA=1 make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,917,698 cells, 508,276 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed in
 `dv/tests/known_failures.txt`, so it does not fail `make test-long`.
@@ -219,37 +219,41 @@ table below in `units.txt`. Resource sharing (SHARE) is left out of
 synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
 whole engine in one Yosys run of 77 minutes.
 
-The figures are from one `ABC_AREA=1 make synth` run of the RTL before each
-unit kept its own job context (the job records then went to ten units on
-one bus), and `make synth` has not been run on the current RTL. Its units
-ran two or three at a time on four cores beside other work. A unit
-took from 36 seconds (lg_reconf) to two hours (lg_track, whose FSM
-optimization alone took 50 minutes), and lg_reduce's hierarchical run took
-32 minutes with a peak of 2.2 GB.
-Before timing, `repair_design -pre_placement` inserted 344,724 buffers in
-448,111 nets (8.2 % more area, not counted in the table). Without a
+The figures are from one `ABC_AREA=1 SYNTH_JOBS=3 NUM_CORES=2 make synth`
+run of the RTL with job contexts, with its units three at a time on two
+cores each beside layouts and tests. A unit took from 28 seconds
+(lg_reconf) to 90 minutes (lg_track), lg_reduce's hierarchical run 45
+minutes and lg_assemble's 37. lg_output_pack changed while the run was under
+way, so lg_output was synthesized again from that RTL by the same flow step
+(`syn/run_pnr.sh` with `FLOW_TARGET` set to its netlist) and its netlist
+replaced the first one before timing. The linked timing of that run was
+stopped by the kernel at 9.2 GB while two layouts ran beside it, and was
+run again alone with the same netlists (`SYNTH_ONLY= make synth`, which
+makes no unit again), in 35 minutes with a peak near 14 GB. lg_track's
+netlist is of the RTL just before its orphan-allocation fix, which adds one
+term to each entry's same-cycle mark in lg_track_entries.
+Before timing, `repair_design -pre_placement` inserted 323,821 buffers in
+426,847 nets (7.9 % more area, not counted in the table). Without a
 placement only its gain-based buffering adds buffers, and one net of
 lg_reduce's own logic drives 448 pins of its lane modules. Timed with
-resizing alone, that net failed by 1,074 ps at 5,184 endpoints and every
-other unit met. The path that failed by 82 ps in the last run, from
-lg_reduce's input stall through lg_convert into lg_assemble, is closed. The
-linked timing took about 33 minutes.
+resizing alone, that net failed by 1,074 ps at 5,184 endpoints in an
+earlier run and every other unit met.
 
 | Unit | Cells | Flip-flops | Area (um^2) | Macros | Why the flip-flops are not in RAM macros |
 |---|---:|---:|---:|---:|---|
-| lg_cache | 143,181 | 18,418 | 109,848 | 46 | Line data and fill maps are macros, and the tags of all four ways now share one register-file RAM. The two ports' eight-deep bank write queues and the four-deep copy FIFO are read at their heads every cycle, and the valid, pending and LRU bits are cleared by set in a sweep. |
-| lg_update | 442,472 | 43,849 | 65,680 | 40 | Gradient buffers and the index ring are macros. The rest is three 16-lane FP32 pipelines, 512-bit datapath registers and buffers of at most eight words. |
-| lg_track | 322,977 | 33,765 | 49,274 | 34 | Keys, tails, chunks and walk lists are macros. The queue masks, waiter counts, states, tables and hazard watermarks of the 512 entries are matched or updated at every entry in one cycle (an abort, an invalidation, a hazard release, the four entry searches). |
-| lg_reduce | 659,468 | 39,388 | 86,442 | 32 | The accumulators are macros. The rest is the 64 lanes' multiply and add stages, the forwarding registers around the accumulator RAM and the readout stages, all written every cycle. |
-| lg_assemble | 313,933 | 21,433 | 55,011 | 72 | Landing banks and window RAMs are macros. The two ports' eight-beat FIFOs are read at the head every cycle, and the 512 landing counters take up to four updates to different entries in one cycle. |
-| lg_fetch | 128,211 | 20,324 | 18,804 | 4 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
-| lg_output | 134,097 | 7,208 | 18,265 | 11 | The stream buffer is in macros. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
-| lg_index | 118,360 | 12,099 | 19,006 | 16 | Index and weight blocks are macros. The 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
-| lg_queue | 185,073 | 36,647 | 29,260 | 8 | In the RTL of these figures the 32 job records (26,144 bits) were read at about a dozen job numbers per cycle by eight units, and 32 words would fill a quarter of a macro for each reader. The units now keep their own contexts. |
+| lg_cache | 144,040 | 18,442 | 109,833 | 46 | Line data and fill maps are macros, and the tags of all four ways now share one register-file RAM. The two ports' eight-deep bank write queues and the four-deep copy FIFO are read at their heads every cycle, and the valid, pending and LRU bits are cleared by set in a sweep. |
+| lg_update | 505,059 | 60,041 | 75,564 | 40 | Gradient buffers and the index ring are macros. The job contexts (32 slots of 506 bits, 16,192 flops) are read by the index front end and the data half in the same cycle, which one 1R1W macro cannot give. The rest is three 16-lane FP32 pipelines, 512-bit datapath registers and buffers of at most eight words. |
+| lg_track | 315,800 | 33,781 | 48,273 | 34 | Keys, tails, chunks and walk lists are macros. The queue masks, waiter counts, states, tables and hazard watermarks of the 512 entries are matched or updated at every entry in one cycle (an abort, an invalidation, a hazard release, the four entry searches). |
+| lg_reduce | 658,059 | 39,804 | 86,347 | 32 | The accumulators are macros. The rest is the 64 lanes' multiply and add stages, the forwarding registers around the accumulator RAM and the readout stages, all written every cycle. |
+| lg_assemble | 294,757 | 22,409 | 53,221 | 72 | Landing banks and window RAMs are macros. The two ports' eight-beat FIFOs are read at the head every cycle, and the 512 landing counters take up to four updates to different entries in one cycle. |
+| lg_fetch | 128,720 | 20,382 | 19,453 | 6 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
+| lg_output | 104,255 | 13,635 | 16,498 | 11 | The stream buffer is in macros. The job context (32 slots of 205 bits, 6,560 flops) is read at three slots per cycle. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
+| lg_index | 166,963 | 23,400 | 26,233 | 16 | Index and weight blocks are macros. The job contexts (32 slots of 359 bits, 11,488 flops) are read by framing and staging in the same cycle, and the 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
+| lg_queue | 105,353 | 12,295 | 15,587 | 8 | The 32 job records that once went to ten units on one bus (26,144 bits, most of the 36,647 flops before) are gone, and lg_queue keeps per slot only the fields it reads. Its upper descriptor half stays in flops (below). |
 | lg_convert | 444,265 | 30,597 | 49,795 | 0 | Every flip-flop is a stage of the 64 lanes' multiply and add pipelines, the stage-0 register or the two-entry output skid, written every cycle. |
 | lg_reconf | 7,737 | 791 | 967 | 0 | Command, abort and hazard-key registers, under 800 bits in all. |
 | lg_regs | 42,671 | 6,076 | 6,503 | 3 | Descriptors are a macro. Ring registers of the 16 queues go out whole on `q_cfg`, and the per-slot generations and counts are read at three slots per cycle. |
-| lg_top | 31 | 0 | 2 | 0 | |
+| lg_top | 19 | 0 | 2 | 0 | |
 
 The input and output port bits of every unit, before and after each unit
 took its own job context, are counted by `make port-bits` on the elaborated
@@ -313,7 +317,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_fp_mul_pipe | 5,184 | 636 | 41 % | +429.6 / +46.7 | +1,246.6 / +22.3 | 2,525 s |
 | lg_index_lane | 5,600 | 597 | 47 % | +658.7 / +42.1 | +1,089.4 / +19.3 | 3,245 s |
 | lg_output_addr | 7,908 | 1,059 | 43 % | +862.2 / +49.1 | +1,726.0 / +19.5 | 2,503 s |
-| lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,555 s |
+| lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,288 s |
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
 | lg_output_rec | 1,670 | 225 | 49 % | +1,163.5 / +41.8 | +1,324.3 / +17.7 | 184 s |
@@ -322,7 +326,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
 | lg_track_pick | 3,185 | 328 | 45 % | +1,313.4 / +62.4 | +1,663.5 / +31.1 | 1,072 s |
 | lg_track_ring | 20,079 | 2,993 | 41 % | +429.5 / +48.1 | +1,520.0 / +18.1 | 2,706 s |
-| lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 917 s |
+| lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 381 s |
 | lg_update_step | 11,479 | 1,393 | 43 % | +717.4 / +63.1 | +1,312.3 / +25.9 | 996 s |
 
 lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
@@ -335,7 +339,11 @@ to the flow's 20 ps margin passed the resizer's buffer limit.
 lg_queue_admit and lg_output_rec were laid out from the RTL with job
 contexts, lg_output_rec on three cores beside another layout and
 lg_queue_admit on two beside a CI run, and lg_track_ring and
-lg_update_step two at a time on two cores each, beside other work. lg_index_lane, lg_output_write and lg_output_resp were laid out from the
+lg_update_step two at a time on two cores each, beside other work.
+lg_update_jobs and lg_output_resp were laid out again from the current RTL
+(which gave them size parameters for the proofs) on two cores each, beside
+a whole-engine synthesis and other layouts, with the same cells and slacks
+as before. lg_index_lane and lg_output_write were laid out from the
 RTL before lg_index and lg_output took their size parameters, which leave
 their cells unchanged at the defaults, with two or three layouts running
 side by side on three cores beside other work, which set the wall times.
