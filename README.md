@@ -154,12 +154,15 @@ with its waivers and their reasons in a `.vlt` file beside it where it needs any
 
 With its six steps CI aims at half an hour. The six-step `.ci/run` of this
 release passed from a clean clone with an empty `HOME` on eight cores (four
-jobs, the cap that 23 GB of memory gives) in 25 minutes 19 seconds, with
-no other work on the machine. On its coverage builds the default build's
-top-level sets took 870 seconds, the reduced builds' 337 to 572 seconds,
-`make formal` 1,297 seconds for its 37 tasks (the tracker's `narrow` task
-810 seconds the longest), and `make mutants-ci` ended last. This release
-has not been run on four cores. The run of the release before it on four
+jobs, the cap that 23 GB of memory gives) in 34 minutes 17 seconds, beside a
+synthesis of lg_track, a layout and other builds, with line coverage at
+99.95 %, branch coverage at 99.68 % and every cover point hit. Its
+`make formal` took 1,810 seconds for its 37 tasks. The run of the release
+before it, with no other work on the machine, took 25 minutes 19 seconds.
+On its coverage builds the default build's top-level sets took 870
+seconds, the reduced builds' 337 to 572 seconds, `make formal` 1,297
+seconds (the tracker's `narrow` task 810 seconds the longest), and `make
+mutants-ci` ended last. This release has not been run on four cores. The run of the release before it on four
 cores (`taskset -c 0-3`, four jobs) took 76 minutes 10 seconds, while
 layouts ran on three other cores. On its coverage builds the default build's
 quick set took 2,619 seconds, the reduced sets 522 to 1,636 seconds each and
