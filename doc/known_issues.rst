@@ -38,48 +38,53 @@ Targets missed
   default build's quick set on the coverage build and the tracker's
   ``narrow`` proof are the longest steps.
 
-* ``make pnr`` has laid out fifteen modules clean (listed in the README):
+* ``make pnr`` has laid out sixteen modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_lane, lg_output_addr,
-  lg_output_resp, lg_output_stream, lg_output_write, lg_queue_admit (on its third run, with
-  a die set by its pins and no hold margin beyond the SDC's), lg_reduce_lane,
-  lg_reconf (on its second attempt, with unbuffered ports and a sparser
-  placement), lg_update_jobs, lg_update_step, lg_track_pick,
-  lg_track_ring and lg_output_rec, the first module that carried the job
-  records to be laid out since they left its ports. lg_queue_admit was laid
-  out again on the RTL with job contexts. lg_output_pack was not laid
-  out in two attempts on its earlier RTL. The second had a die sized for 25 %
-  utilization and unbuffered ports, and its first detailed-routing pass
-  still ended with 6,652 violations, mostly end-of-line keep-out on M2,
-  before the router was stopped at 7.0 GB as its second pass began. Its best
-  figure is the first attempt's 5,139 violations at 80 % of the first pass.
-  The cause was in its word shift. The shift by the start offset was
-  written per output word with a computed index, which synthesis built as
-  32 word selectors of the whole 512-bit piece (8,192 multiplexer inputs)
-  behind a 4:1 select of the 2,048-bit group and 64 BF16 converters, and
-  its selects (``piece_reg[0]`` and ``offset_reg[3:2]``) drove 1,070 to
-  1,814 pins each. The module now converts only the half of the group in
-  use and rotates in two one-hot steps, which takes it from 19,095 to 12,693
-  cells and from 50,388 to 39,419 cell input pins in the flow's synthesis
-  (``syn/run_pnr.sh`` with ``FLOW_TARGET`` set to the synthesis netlist),
-  with the same behaviour at its ports cycle for cycle (the output unit test
-  and the quick set pass). The detailed router
-  of lg_reconf peaked at 7.1 GB. lg_track_front failed global routing on
-  its first attempt (2,907 overflows in local hot spots, 1,796 of them on
-  M6, at 19 % of the routing resources). Its second, with the cells spread
-  (``PLACE_DENSITY`` of 0.30), passed global routing and had not finished
-  detailed routing when this release was made. lg_index_blocks
-  failed global routing on its first attempt the same way (922 overflows,
-  603 of them on M6, with no layer past 46 % used). lg_reduce_readout
-  (98,692 cells) and lg_update_sum (159,351 cells) do not fit this
-  machine's 23 GB in detailed routing: lg_reduce_readout's router was
-  stopped by the kernel at 14.8 GB and at 21.4 GB in two runs beside other
-  work, and lg_update_sum's at 22.9 GB. Both passed global routing. They
-  need a machine with more memory or a smaller layout unit. lg_queue_fetch
-  (23,392 cells) failed global routing twice: at 40 % utilization with 14
-  overflows (9 on M6, at 22 % of the routing resources), its best figure,
-  and on a larger die at 30 % with 1,832 (1,056 on M6), so the sparser die
-  made it worse. The other
-  23 modules of ``syn/pnr_units.txt`` have not been laid out to the end.
+  lg_output_pack, lg_output_resp, lg_output_stream, lg_output_write,
+  lg_queue_admit (on its third run, with a die set by its pins and no hold
+  margin beyond the SDC's), lg_reduce_lane, lg_reconf (on its second
+  attempt, with unbuffered ports and a sparser placement), lg_update_jobs,
+  lg_update_step, lg_track_pick, lg_track_ring and lg_output_rec.
+  lg_queue_admit, lg_output_rec, lg_output_resp and lg_update_jobs were laid
+  out on the RTL with job contexts. The detailed router of lg_reconf peaked
+  at 7.1 GB.
+* lg_output_pack failed in two attempts on its earlier RTL. The second had
+  a die sized for 25 % utilization and unbuffered ports, and its first
+  detailed-routing pass still ended with 6,652 violations, mostly
+  end-of-line keep-out on M2. The cause was in its word shift. The shift by
+  the start offset was written per output word with a computed index, which
+  synthesis built as 32 word selectors of the whole 512-bit piece (8,192
+  multiplexer inputs) behind a 4:1 select of the 2,048-bit group and 64
+  BF16 converters, and its selects (``piece_reg[0]`` and
+  ``offset_reg[3:2]``) drove 1,070 to 1,814 pins each. The module now
+  converts only the half of the group in use and rotates in two one-hot
+  steps, which takes it from 19,095 to 12,693 cells and from 50,388 to
+  39,419 cell input pins in the flow's synthesis (``syn/run_pnr.sh`` with
+  ``FLOW_TARGET`` set to the synthesis netlist), with the same behaviour at
+  its ports cycle for cycle (the output unit test and the quick set pass).
+  On that RTL it was laid out clean on its third attempt (README).
+* lg_track_front failed global routing on its first attempt (2,907
+  overflows in local hot spots, 1,796 of them on M6, at 19 % of the routing
+  resources). Its second, with the cells spread (``PLACE_DENSITY`` of
+  0.30), passed global routing and had not finished detailed routing when
+  it was stopped. lg_index_blocks failed global routing on its first attempt
+  the same way (922 overflows, 603 of them on M6, with no layer past 46 %
+  used). Its second attempt, with the set-up described below, passed global
+  routing with no overflow (M6 at 15.7 %), and its detailed routing was
+  stopped at 7.4 GB at 30 % of the first pass (1,222 violations) to free
+  memory for the whole-engine timing, so it is not laid out.
+  lg_queue_fetch (23,392 cells) failed global routing twice: at 40 %
+  utilization with 14 overflows (9 on M6, at 22 % of the routing
+  resources), its best figure, and on a larger die at 30 % with 1,832
+  (1,056 on M6). lg_queue_cmpl's detailed routing was stopped by the kernel
+  at 9.5 GB beside a whole-engine synthesis and other work, its second run
+  that did not finish. lg_reduce_readout (98,692 cells) and lg_update_sum
+  (159,351 cells) do not fit this machine's 23 GB in detailed routing:
+  lg_reduce_readout's router was stopped by the kernel at 14.8 GB and at
+  21.4 GB in two runs beside other work, and lg_update_sum's at 22.9 GB.
+  Both passed global routing. They need a machine with more memory or a
+  smaller layout unit. The other 23 modules of ``syn/pnr_units.txt`` have
+  not been laid out to the end.
 * The M6 hot spots of lg_index_blocks, lg_queue_fetch and lg_track_front
   all lie over a RAM tile (fakeregfile_128x64) or within 3 um of one, so
   their cause is in the floorplan set-up and not in the RTL. A tile blocks

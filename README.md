@@ -310,7 +310,7 @@ run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Fifteen
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Sixteen
 modules have been laid out to the end, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
 
@@ -323,6 +323,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,288 s |
 | lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
+| lg_output_pack | 11,662 | 1,516 | 25 % | +499.2 / +26.6 | +1,078.5 / +17.1 | 2,758 s |
 | lg_output_rec | 1,670 | 225 | 49 % | +1,163.5 / +41.8 | +1,324.3 / +17.7 | 184 s |
 | lg_queue_admit | 876 | 107 | 4 % | +513.0 / 0.0 | +1,018.7 / 0.0 | 357 s |
 | lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
@@ -350,8 +351,13 @@ as before. lg_index_lane and lg_output_write were laid out from the
 RTL before lg_index and lg_output took their size parameters, which leave
 their cells unchanged at the defaults, with two or three layouts running
 side by side on three cores beside other work, which set the wall times.
-lg_output_pack and the other 25 modules of the list are not laid out yet
-(see `doc/known_issues.rst`).
+lg_output_pack was laid out on its third attempt, the first on the RTL
+that rotates its words in two one-hot steps, on two cores beside a
+whole-engine synthesis. Its detailed routing was stopped once to free
+memory for that synthesis's timing and then run again from global routing;
+it went from 5,405 violations after its first pass to none after its fifth
+(peak 5.8 GB), and the wall time is the sum of the stages. The other 25
+modules of the list are not laid out yet (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
 Modules whose pins would take more than about half of the pin slots at 40 %
