@@ -83,7 +83,7 @@ Targets missed
   lg_reduce_readout's router was stopped by the kernel at 14.8 GB and at
   21.4 GB in two runs beside other work, and lg_update_sum's at 22.9 GB.
   Both passed global routing. They need a machine with more memory or a
-  smaller layout unit. The other 23 modules of ``syn/pnr_units.txt`` have
+  smaller layout unit. The other 19 modules of ``syn/pnr_units.txt`` have
   not been laid out to the end.
 * The M6 hot spots of lg_index_blocks, lg_queue_fetch and lg_track_front
   all lie over a RAM tile (fakeregfile_128x64) or within 3 um of one, so
