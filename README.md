@@ -294,7 +294,14 @@ netlist (lg_top and all twelve units, 2,942,198 cells) passes both.
 `make gate-reset` starts every flop from X, and every valid, ready,
 interrupt and address output is known, and every valid, ready and interrupt
 output low, from the first of the 8 reset cycles, far inside the
-specification's reset time (compile 980 s and 8.3 GB, check 169 s).
+specification's reset time (compile 980 s and 8.3 GB, check 169 s). It
+now also lists every flop still X at the end of reset by its RTL register,
+and fails on one whose register has a reset in the RTL unless its next
+state in reset is the same for either value of the flop (a folded reset).
+The whole engine has not been run with that listing yet. lg_update and
+lg_cache alone and eight sub-units have (`make gate-reset GATE_UNIT=<unit>`),
+and every X flop at the end of reset belonged to a register without a
+reset, for example 57,950 of lg_update's 60,041 flops.
 `make gate-test` starts every flop from a random value, as the RTL tests do,
 and `gate_gather_update` passes its 50 checks against the reference model
 and ends at cycle 780 as the RTL run does (compile 1,168 s and 8.5 GB,
