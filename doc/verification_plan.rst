@@ -3586,6 +3586,66 @@ Flops that share one next-state net are tried together, so pessimism that
 spans several flops of different nets comes out not classified and fails.
 The RTL lookup reads the always blocks with regular expressions.
 
+.. list-table:: X flops after reset of units and sub-units alone (``make gate-reset GATE_UNIT=<module>``)
+   :header-rows: 1
+   :widths: 28 24 28 20
+
+   * - Netlist
+     - Flops (tried)
+     - X at the end of reset
+     - Flop check
+   * - lg_update
+     - 60,041 (953)
+     - 57,950, no reset
+     - passed
+   * - lg_cache
+     - 18,442 (2,682)
+     - 15,760, no reset
+     - passed
+   * - lg_queue_fetch
+     - 3,787 (359)
+     - 3,428, no reset
+     - passed
+   * - lg_queue_cmpl
+     - 3,068 (671)
+     - 2,390, no reset
+     - passed
+   * - lg_index_frame
+     - 4,380
+     - 4,378, no reset
+     - passed
+   * - lg_reduce_readout
+     - 7,330
+     - 7,316, no reset
+     - passed
+   * - lg_update_sum
+     - 13,397 (69)
+     - 13,328, no reset
+     - passed
+   * - lg_output_rec
+     - 239
+     - 235, no reset
+     - passed
+   * - lg_update_jobs
+     - 474
+     - 101, no reset
+     - passed
+   * - lg_update_step
+     - 970
+     - 919, no reset
+     - passed
+
+The whole-unit netlists are those of the ``make synth`` run in the README,
+and the sub-unit netlists those of their layout runs. No netlist so far has
+had a flop with a reset still X at the end of reset, so the folded-reset
+and missing-reset classes have been exercised only by the self-test. The
+output check of the same runs failed on some address and data outputs of
+units alone (lg_update, lg_cache and sub-units whose inputs are held at
+zero), as it did before the listing was added. lg_output_resp and
+lg_track_ring cannot be benched alone, because the bench finds no clock and
+reset on one and no watched output on the other. The whole engine has not
+been run with the listing.
+
 Top-level case
 ~~~~~~~~~~~~~~
 
