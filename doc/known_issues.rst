@@ -169,11 +169,6 @@ Checks not run or not met
   the outcome of its earlier row and the window is never reached. Their
   RELAXED twins (``_relaxed``) and the cases with an abort in place of the
   error reach it and pass.
-* The whole-engine figures of ``make synth`` in the README come from
-  netlists of the RTL with job contexts, but lg_track's is of the RTL just
-  before its orphan-allocation fix (one more term in each entry's same-cycle
-  mark in lg_track_entries), and lg_output's was made again from the final
-  lg_output_pack by the same flow step during the run.
 * Points found by reasoning or by probes and not tested: a geometry write
   and a row request of the same (table, generation slot) in one cycle give
   the old geometry, which is safe only because a DEFINE is refused while the

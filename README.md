@@ -198,7 +198,7 @@ with other work: `fp_units_long` passed, and the full top-level set passed
 | Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
 | UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,917,698 cells, 508,276 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps | `ABC_AREA=1 make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,916,568 cells, 508,243 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed in
 `dv/tests/known_failures.txt`, so it does not fail `make test-long`.
@@ -226,17 +226,19 @@ The figures are from one `ABC_AREA=1 SYNTH_JOBS=3 NUM_CORES=2 make synth`
 run of the RTL with job contexts, with its units three at a time on two
 cores each beside layouts and tests. A unit took from 28 seconds
 (lg_reconf) to 90 minutes (lg_track), lg_reduce's hierarchical run 45
-minutes and lg_assemble's 37. lg_output_pack changed while the run was under
-way, so lg_output was synthesized again from that RTL by the same flow step
-(`syn/run_pnr.sh` with `FLOW_TARGET` set to its netlist) and its netlist
-replaced the first one before timing. The linked timing of that run was
-stopped by the kernel at 9.2 GB while two layouts ran beside it, and was
-run again alone with the same netlists (`SYNTH_ONLY= make synth`, which
-makes no unit again), in 35 minutes with a peak near 14 GB. lg_track's
-netlist is of the RTL just before its orphan-allocation fix, which adds one
-term to each entry's same-cycle mark in lg_track_entries.
-Before timing, `repair_design -pre_placement` inserted 323,821 buffers in
-426,847 nets (7.9 % more area, not counted in the table). Without a
+minutes and lg_assemble's 37. lg_output_pack and lg_track_entries changed
+after the run had synthesized their units, so lg_output and lg_track were
+synthesized again from the final RTL by the same flow step (`syn/run_pnr.sh`
+with `FLOW_TARGET` set to the unit's netlist, lg_track in 58 minutes), and
+their netlists replaced the first ones. The thirteen netlists, each of the
+RTL of this release, were then linked and timed with `SYNTH_ONLY= make
+synth`, which makes no unit again, in 16 minutes alone on the machine with a
+peak near 14 GB. A first timing of the same run, before lg_track was made
+again, had been stopped by the kernel at 9.2 GB while two layouts ran
+beside it, and a second one, with the earlier lg_track, also had no
+failing endpoint.
+Before timing, `repair_design -pre_placement` inserted 324,327 buffers in
+427,083 nets (7.9 % more area, not counted in the table). Without a
 placement only its gain-based buffering adds buffers, and one net of
 lg_reduce's own logic drives 448 pins of its lane modules. Timed with
 resizing alone, that net failed by 1,074 ps at 5,184 endpoints in an
@@ -246,7 +248,7 @@ earlier run and every other unit met.
 |---|---:|---:|---:|---:|---|
 | lg_cache | 144,040 | 18,442 | 109,833 | 46 | Line data and fill maps are macros, and the tags of all four ways now share one register-file RAM. The two ports' eight-deep bank write queues and the four-deep copy FIFO are read at their heads every cycle, and the valid, pending and LRU bits are cleared by set in a sweep. |
 | lg_update | 505,059 | 60,041 | 75,564 | 40 | Gradient buffers and the index ring are macros. The job contexts (32 slots of 506 bits, 16,192 flops) are read by the index front end and the data half in the same cycle, which one 1R1W macro cannot give. The rest is three 16-lane FP32 pipelines, 512-bit datapath registers and buffers of at most eight words. |
-| lg_track | 315,800 | 33,781 | 48,273 | 34 | Keys, tails, chunks and walk lists are macros. The queue masks, waiter counts, states, tables and hazard watermarks of the 512 entries are matched or updated at every entry in one cycle (an abort, an invalidation, a hazard release, the four entry searches). |
+| lg_track | 314,670 | 33,781 | 48,240 | 34 | Keys, tails, chunks and walk lists are macros. The queue masks, waiter counts, states, tables and hazard watermarks of the 512 entries are matched or updated at every entry in one cycle (an abort, an invalidation, a hazard release, the four entry searches). |
 | lg_reduce | 658,059 | 39,804 | 86,347 | 32 | The accumulators are macros. The rest is the 64 lanes' multiply and add stages, the forwarding registers around the accumulator RAM and the readout stages, all written every cycle. |
 | lg_assemble | 294,757 | 22,409 | 53,221 | 72 | Landing banks and window RAMs are macros. The two ports' eight-beat FIFOs are read at the head every cycle, and the 512 landing counters take up to four updates to different entries in one cycle. |
 | lg_fetch | 128,720 | 20,382 | 19,453 | 6 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
