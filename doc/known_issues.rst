@@ -330,6 +330,14 @@ Checks not run or not met
   (``SYNTH_HIERARCHICAL=1``), so no optimization crosses them. It has not been
   synthesized flat on the released RTL, because ABC was stopped by the kernel
   at 8 GB and at 11 GB in the two flat runs made beside other work.
+* ``make gate-reset`` fails on the whole engine of this release: of the
+  227,708 flops still X at the end of reset, 227,665 belong to registers
+  without a reset and 35 are folded resets, but 8 are not classed, because
+  the RTL lookup does not find their names (one unnamed flop of lg_regs, and
+  ``haz_take_slot[2:0]`` and ``s3_queue[3:0]`` of lg_track, named after
+  wires), and their trials did not show a folded reset. Whether any of
+  them lacks a reset has not been settled. ``make gate-test`` has not been
+  run on this release's netlists.
 * ``make gate-test`` passes on the whole engine only from a random start of
   the flops. From X, four-valued simulation keeps bit 0 of some of
   lg_queue's reset counters (its ring heads and tails and in-flight counts)

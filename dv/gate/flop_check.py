@@ -421,8 +421,11 @@ def report(args):
     failures = 0
     flop_lines = []
     for (path, module, kind, number), (next0, next1, restored) in sorted(unknown.items()):
-        for instance, register, bit, _, cell, source in modules[module][kind][number]:
-            reset, note = rtl.reset_of(module, register, source == "next state net")
+        # A module kept in a hierarchical netlist has an escaped name, which
+        # %m prints without its backslash, and a suffix after $ naming its place
+        key = module if module in modules else "\\" + module
+        for instance, register, bit, _, cell, source in modules[key][kind][number]:
+            reset, note = rtl.reset_of(module.split("$")[0], register, source == "next state net")
             verdict, failed = classify(reset, next0, next1)
             if restored != "x":
                 verdict, failed = "left at %s after its trial, so later results are void" % restored, True
@@ -458,7 +461,7 @@ def report(args):
     print("X flops after reset: %d, of which %d have no reset in the RTL, %d are folded resets and %d fail"
           % (total, no_reset, folded, failures))
     print("every X flop by name in %s" % args.list)
-    missing = sorted(set(modules) - checked)
+    missing = sorted(m for m in modules if m.lstrip("\\") not in checked and m not in checked)
     if missing:
         print("FAIL: flops of %s not checked" % ", ".join(missing))
         return 1

@@ -300,10 +300,14 @@ specification's reset time (compile 980 s and 8.3 GB, check 169 s). It
 now also lists every flop still X at the end of reset by its RTL register,
 and fails on one whose register has a reset in the RTL unless its next
 state in reset is the same for either value of the flop (a folded reset).
-The whole engine has not been run with that listing yet. lg_update and
-lg_cache alone and eight sub-units have (`make gate-reset GATE_UNIT=<unit>`),
-and every X flop at the end of reset belonged to a register without a
-reset, for example 57,950 of lg_update's 60,041 flops.
+On the whole engine of this release (`make gate-reset`, compile 95 s and
+8.4 GB, reset check 254 s) the outputs passed as before, and 227,708 of its
+281,653 flops were X at the end of reset: 227,665 of registers without a
+reset, 35 folded resets and 8 that the check could not class, because their
+names (an unnamed flop of lg_regs, and `haz_take_slot` and `s3_queue` of
+lg_track, wires that Yosys named the flops after) are not registers of the
+RTL. So `make gate-reset` fails on those 8, no missing reset was found, and
+they are listed in `doc/known_issues.rst`.
 `make gate-test` starts every flop from a random value, as the RTL tests do,
 and `gate_gather_update` passes its 50 checks against the reference model
 and ends at cycle 780 as the RTL run does (compile 1,168 s and 8.5 GB,
