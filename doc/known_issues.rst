@@ -38,8 +38,8 @@ Targets missed
   default build's quick set on the coverage build and the tracker's
   ``narrow`` proof are the longest steps.
 
-* ``make pnr`` has laid out sixteen modules clean (listed in the README):
-  lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_lane, lg_output_addr,
+* ``make pnr`` has laid out seventeen modules clean (listed in the README):
+  lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_blocks, lg_index_lane, lg_output_addr,
   lg_output_pack, lg_output_resp, lg_output_stream, lg_output_write,
   lg_queue_admit (on its third run, with a die set by its pins and no hold
   margin beyond the SDC's), lg_reduce_lane, lg_reconf (on its second
@@ -70,9 +70,7 @@ Targets missed
   it was stopped. lg_index_blocks failed global routing on its first attempt
   the same way (922 overflows, 603 of them on M6, with no layer past 46 %
   used). Its second attempt, with the set-up described below, passed global
-  routing with no overflow (M6 at 15.7 %), and its detailed routing was
-  stopped at 7.4 GB at 30 % of the first pass (1,222 violations) to free
-  memory for the whole-engine timing, so it is not laid out.
+  routing with no overflow (M6 at 15.7 %) and was laid out clean (README).
   lg_queue_fetch (23,392 cells) failed global routing twice: at 40 %
   utilization with 14 overflows (9 on M6, at 22 % of the routing
   resources), its best figure, and on a larger die at 30 % with 1,832

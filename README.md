@@ -323,7 +323,7 @@ run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Sixteen
+parent's glue logic, and lg_track_entries with 64 of its 512 entries. Seventeen
 modules have been laid out to the end, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
 
@@ -331,6 +331,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 |---|---:|---:|---:|---|---|---:|
 | lg_fp_add_pipe | 2,385 | 307 | 42 % | +1,125.8 / +46.0 | +1,570.5 / +22.8 | 923 s |
 | lg_fp_mul_pipe | 5,184 | 636 | 41 % | +429.6 / +46.7 | +1,246.6 / +22.3 | 2,525 s |
+| lg_index_blocks | 17,656 | 6,671 | 34 % | +134.9 / +25.4 | +862.2 / +2.0 | 1,989 s |
 | lg_index_lane | 5,600 | 597 | 47 % | +658.7 / +42.1 | +1,089.4 / +19.3 | 3,245 s |
 | lg_output_addr | 7,908 | 1,059 | 43 % | +862.2 / +49.1 | +1,726.0 / +19.5 | 2,503 s |
 | lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,288 s |
@@ -369,7 +370,10 @@ that rotates its words in two one-hot steps, on two cores beside a
 whole-engine synthesis. Its detailed routing was stopped once to free
 memory for that synthesis's timing and then run again from global routing;
 it went from 5,405 violations after its first pass to none after its fifth
-(peak 5.8 GB), and the wall time is the sum of the stages. The other 25
+(peak 5.8 GB), and the wall time is the sum of the stages. lg_index_blocks was laid out on its second attempt, with no pins beside
+RAM tiles near a side edge and 4 um macro halos at 30 % (`syn/config.mk`),
+its detailed routing stopped once for memory and run again from global
+routing (peak 10.1 GB). The other 24
 modules of the list are not laid out yet (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
