@@ -264,7 +264,7 @@ def main():
                         flops = flop_check.ModuleFlops(module, rtl)
                     if re.match(r"\s*endmodule\b", text) and args.flop_map and flops.count():
                         out.write(flops.check_code())
-                        flop_map[module] = flops.map_entry()
+                        flop_map[flops.module] = flops.map_entry()
                     match = re.match(r"\s*(\w+)\s+(\S+)\s*\($", text.rstrip())
                     if not match or match.group(1) not in primitives:
                         if match and match.group(1) in cells:

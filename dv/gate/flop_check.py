@@ -64,7 +64,9 @@ class ModuleFlops:
     WORD = 64
 
     def __init__(self, module, rtl=None):
-        self.module = module
+        # An escaped netlist name loses its backslash in the $display text,
+        # so the map is keyed by the name as printed
+        self.module = module.lstrip("\\")
         self.rtl = rtl
         self.sets = {"trial": [], "listed": []}
         self.by_next = {}
@@ -299,7 +301,9 @@ class Rtl:
         return self.resets[key]
 
     def find_reset(self, module, register, fed):
-        module = re.sub(r"^\$paramod.*?\\", "", module)
+        # A parameterized copy, or a module kept in a hierarchical netlist
+        # under its own name with a suffix after $ that names its place
+        module = re.sub(r"^\$paramod.*?\\", "", module).lstrip("\\").split("$")[0]
         if module not in self.text:
             return "unknown", "no RTL module %s" % module
         owner, name, parameters = self.owner(module, register)
@@ -421,11 +425,8 @@ def report(args):
     failures = 0
     flop_lines = []
     for (path, module, kind, number), (next0, next1, restored) in sorted(unknown.items()):
-        # A module kept in a hierarchical netlist has an escaped name, which
-        # %m prints without its backslash, and a suffix after $ naming its place
-        key = module if module in modules else "\\" + module
-        for instance, register, bit, _, cell, source in modules[key][kind][number]:
-            reset, note = rtl.reset_of(module.split("$")[0], register, source == "next state net")
+        for instance, register, bit, _, cell, source in modules[module][kind][number]:
+            reset, note = rtl.reset_of(module, register, source == "next state net")
             verdict, failed = classify(reset, next0, next1)
             if restored != "x":
                 verdict, failed = "left at %s after its trial, so later results are void" % restored, True
@@ -461,7 +462,7 @@ def report(args):
     print("X flops after reset: %d, of which %d have no reset in the RTL, %d are folded resets and %d fail"
           % (total, no_reset, folded, failures))
     print("every X flop by name in %s" % args.list)
-    missing = sorted(m for m in modules if m.lstrip("\\") not in checked and m not in checked)
+    missing = sorted(set(modules) - checked)
     if missing:
         print("FAIL: flops of %s not checked" % ", ".join(missing))
         return 1

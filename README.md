@@ -300,8 +300,8 @@ specification's reset time (compile 980 s and 8.3 GB, check 169 s). It
 now also lists every flop still X at the end of reset by its RTL register,
 and fails on one whose register has a reset in the RTL unless its next
 state in reset is the same for either value of the flop (a folded reset).
-On the whole engine of this release (`make gate-reset`, compile 95 s and
-8.4 GB, reset check 254 s) the outputs passed as before, and 227,708 of its
+On the whole engine of this release (`make gate-reset`, compile 100 s and
+8.4 GB, reset check 108 s) the outputs passed as before, and 227,708 of its
 281,653 flops were X at the end of reset: 227,665 of registers without a
 reset, 35 folded resets and 8 that the check could not class, because their
 names (an unnamed flop of lg_regs, and `haz_take_slot` and `s3_queue` of
