@@ -13,10 +13,6 @@ foreach netlist $::env(LG_NETLIST) {
 link_design $::env(LG_TOP)
 read_sdc $::env(LG_SDC)
 
-# The reset is synchronous and has no buffer tree before placement, so only
-# data pins are timed here. Layout times the reset like any other input.
-set_false_path -from [get_ports rst_n]
-
 # The synthesized netlist has no buffer trees, so a register that drives
 # thousands of pins shows a slope no layout would leave. With LG_BUFFER set
 # we insert the buffers that placement would and time the result with
