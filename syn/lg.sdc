@@ -21,6 +21,6 @@ set_output_delay -max [expr {$clk_period * 0.2}] -clock clk -reference_pin $port
 set_output_delay -min 0 -clock clk -reference_pin $port_clock_pin [all_outputs]
 
 # Each input is driven by a two-stage buffer on the far side, and each output
-# loads about four flop inputs (0.52 fF each at the slow corner) and its wire
+# drives the pins of four flop inputs (0.52 fF each at the slow corner)
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
 set_load 2.1 [all_outputs]
