@@ -126,7 +126,8 @@ Registers
 ---------
 
 Registers are 32 bits wide at 4-byte aligned offsets. Unlisted offsets are
-unmapped. Reset values are zero unless given.
+unmapped. Reset values are zero unless given. Bits outside a register's fields
+read as zero and are not stored.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -297,7 +298,7 @@ Each queue ``q`` (0 to 15) has a block of registers at ``0x1000 + 0x40 * q``.
      - RO
      - [2:0] state, [4] quiet (no bag of the queue in flight), [5] job slot 0
        busy, [6] job slot 1 busy, [15:8] error cause (1 descriptor read
-       failed, 2 completion record write failed)
+       failed, 2 completion record write failed), reset value 0x10
    * - 0x30
      - Q_WEIGHT
      - RW
@@ -321,7 +322,8 @@ OKAY except in these cases, which answer SLVERR and change nothing:
   zero);
 * a write with WSTRB other than 4'hF;
 * a write to a read-only register;
-* a write of TBL_CMD while a table command is pending;
+* a write of TBL_CMD, whatever its command, while a table command is
+  pending;
 * a write of a queue's ring registers (SQ_BASE, SQ_SIZE, CQ_BASE, CQ_SIZE)
   while the queue is not IDLE, ERROR or ABORTED, or while one of its job
   slots is busy;
@@ -329,11 +331,13 @@ OKAY except in these cases, which answer SLVERR and change nothing:
   (see Queue states);
 * a write to Q_WEIGHT whose bits 3:0 are zero.
 
-A write of TBL_CMD with command 0 answers OKAY and starts nothing.
+When no table command is pending, a write of TBL_CMD with command 0 answers
+OKAY and starts nothing.
 
 A read of a write-only register returns zero with OKAY. AWPROT and ARPROT are
-ignored. The irq output is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero,
-one cycle after the status changes.
+ignored. The irq output is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+A write of IRQ_STATUS or IRQ_ENABLE takes effect in the cycle in which its
+write response is offered, and irq follows one cycle later.
 
 Tables
 ------
@@ -402,9 +406,7 @@ served from it instead of being read again. The cache never changes a result.
 It shows only on the read ports, where a cached row is normally not read. A
 row is never cached when its table has cache enable clear, when it spans more
 than eight 64-byte beats, when its read failed, or when it is read for an
-UPDATE or waits on one. The engine does not see host writes to memory, so a
-host that changes rows of a table with cache enable set runs INVALIDATE over
-those rows before it relies on later lookups seeing the change.
+UPDATE or waits on one.
 
 The cache copies one 64-byte beat per cycle, which is less than a stream of
 hot rows needs. A lookup that finds its row cached while two earlier hits
@@ -413,6 +415,13 @@ the line stays as it is. A hit waits for its copy from its lookup until the
 last beat of its row has been read out of the cache. For example, INT8 rows
 of dimension 256 take five beats, so copies alone give at most 0.2 rows per
 cycle, and hits beyond that rate go to the read ports.
+
+The engine does not see host writes to memory, and a lookup of any table can
+share a fetch of the same row that another lookup made and that is still in
+flight or not yet delivered to every bag. A host that changes rows runs
+INVALIDATE over them before it relies on later lookups seeing the change, or,
+for a table with cache enable clear, waits until no running job has looked
+those rows up.
 
 Table commands
 ~~~~~~~~~~~~~~
@@ -431,10 +440,10 @@ set.
      - Checks the staged fields against the rules above (result INVALID when
        one fails). The target is the table's pending slot. When its reference
        count is not zero the command is refused with BUSY and nothing changes.
-       Otherwise the staged fields and generation are written to the slot, the
-       slot is marked defined, and every fetch in flight or cache line of that
-       slot is made invisible to later lookups. The result is OK. The live
-       slot is never touched.
+       INVALID takes precedence over BUSY. Otherwise the staged fields and
+       generation are written to the slot, the slot is marked defined, and
+       every fetch in flight or cache line of that slot is made invisible to
+       later lookups. The result is OK. The live slot is never touched.
    * - ACTIVATE
      - The pending slot must be defined and its generation must equal
        TBL_GEN, or the result is NOT_DEFINED. The slot becomes live between
@@ -563,8 +572,9 @@ and FORMAT that applies.
      - op above 1, table above 63, or oob equal to 3
    * - 3 ALIGN
      - index or offsets base not aligned to the index size, weights,
-       result or state base not aligned to 4, stride not a multiple of 4, or
-       error base not aligned to 16
+       result or state base not aligned to 4, result stride not a multiple of
+       4, or error base not aligned to 16, whether or not the job uses the
+       field
    * - 4 FORMAT
      - UPDATE on an FP8, INT8 or INT4 table
    * - 5 NO_UPDATE
@@ -607,7 +617,7 @@ order.
      - queue
    * - 7
      - 1
-     - table
+     - table, the descriptor's table byte as written
    * - 8
      - 2
      - generation number of the slot the job used (zero when REJECTED)
@@ -617,11 +627,12 @@ order.
    * - 12
      - 4
      - bags that ended with a result or an error record (GATHER), or
-       indices processed (UPDATE); equal to the job's bag or index count
-       unless the job was aborted
+       indices that ended (UPDATE). This is the job's bag or index count
+       unless the job was aborted, and zero when REJECTED.
    * - 16
      - 4
-     - bags or indices that got an error record, ABORTED records included
+     - bags or indices that got an error record, ABORTED records included,
+       and zero when REJECTED
 
 Bytes 11 and 20 to 31 are zero.
 
@@ -767,7 +778,7 @@ Update
 ------
 
 An UPDATE job applies one gradient row to one table row for each
-of its indices, in index order. It applies to FP32, BF16 and FP16 tables.
+of its indices. It applies to FP32, BF16 and FP16 tables.
 Index ``k`` of the job (``k`` from 0 to the index count - 1) names row ``r``,
 its gradient is the FP32 row at ``gradients + 4 * dim * k``, and the row's
 optimizer state is one FP32 word at ``state + 4 * r``. Pad indices are skipped
@@ -843,18 +854,19 @@ started finishes both writes, even when its queue is aborted.
 An index gets at most one error record. When more than one of its reads or
 writes fails, the record gives the cause and response of the first failure the
 engine sees, which may be any of them. Pad and skipped indices never get a
-record. After an abort, an index that the engine had not yet started gets no
-record and is not counted as ended.
+record. Indices start in index order, so after an abort the indices that
+ended are the job's first ones. An index that the engine had not yet started
+gets no record and is not counted as ended.
 
 An index that gets a WRITE record was written, so the row and the state
 hold whatever the memory kept of the writes. The other error cases leave the
 row and the state unchanged. In the completion record of an UPDATE job, bytes
 12 to 15 count the indices that have ended (applied, skipped or given an error
-record), which is the job's index count unless the job was aborted, and bytes
-16 to 19 count its error records. The status is OK when there is no error
-record, ERRORS otherwise, and ABORTED after an abort. The order of the row,
-state and error record writes of different indices is free, except that a row
-named twice is written in index order.
+record), and bytes 16 to 19 count its error records (see Completion record).
+The status is OK when there is no error record, ERRORS otherwise, and ABORTED
+after an abort. The order of the row, state and error record writes of
+different indices is free, except that a row named twice is written in index
+order.
 
 Ordering
 --------
@@ -930,6 +942,10 @@ Errors
        is not set for it.
    * - Error on a result write
      - The bag gets a WRITE error record instead of its result.
+   * - Error on an error record write
+     - The job completes with status ERRORS (ABORTED after an abort) as if
+       the record had been written. The queue's state does not change, and
+       the failure sets no interrupt bit.
    * - Out-of-bounds index
      - As the oob mode says.
    * - Malformed bag or descriptor
