@@ -385,9 +385,13 @@ Checks not run or not met
 * The specification does not say how long a table command stays pending,
   so ``iface_tbl_cmd_while_pending`` accepts an OKAY whenever the first
   command may already have finished (on seed 131, five of its seven pairs
-  met a pending command and got SLVERR). It also does not say whether a
-  TBL_CMD of command 0 during a pending command answers SLVERR or OKAY, and
-  that write is not tried.
+  met a pending command and got SLVERR). No case writes TBL_CMD with
+  command 0 while a command is pending.
+* Some rules of the interface specification have no check in the testbench.
+  Apart from the low bits of SQ_BASE_LO and CQ_BASE_LO, no case reads back
+  bits written outside a register's fields, and Q_STATUS is compared at
+  reset with bit 4 masked. The counts of a REJECTED completion record (bytes
+  12 to 19) are not compared, and no case makes an error record write fail.
 * No case can place a DEFINE exactly in the cycles between a reference count
   reaching zero and the retirement being reported, so that rule is checked
   only as far as the 995 refused tries of ``iface_define_reports_retirement``

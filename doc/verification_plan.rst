@@ -360,7 +360,8 @@ specification.
    * - Every read-write field reads back, SQ_BASE_LO and CQ_BASE_LO low bits
        read as zero
      - ``register_access`` (some), ``spec_register_fields`` (all)
-   * - Reset value of every register, also after traffic
+   * - Reset value of every register, also after traffic, with Q_STATUS
+       bit 4 masked
      - ``spec_register_fields``
    * - SLVERR cases: unmapped or misaligned address, partial WSTRB, a
        read-only register, Q_WEIGHT of zero
@@ -960,9 +961,8 @@ each TBL_CMD pair is judged by what the IRQ_STATUS read after it shows, and
 an OKAY is accepted whenever the first command may already have finished.
 Note that a TBL_CMD written right after the write response of an INVALIDATE
 of zero rows was refused, because PENDING stays set for a few cycles (the
-interface specification, Table commands). The specification also does not
-say which rule wins for a TBL_CMD write of command 0 while a command is
-pending, so that write is not tried. The DEFINE case cannot place a try
+interface specification, Table commands). A TBL_CMD write of command 0
+while a command is pending is not tried. The DEFINE case cannot place a try
 exactly in the cycles between the reference count reaching zero and the
 retirement being reported. It makes many tries in each round instead and
 reports how many were refused (``define_busy_answers``).
