@@ -29,14 +29,14 @@ Targets missed
   in which they run (about 1.3 points, seen while the test was written), and
   it has not been traced further.
 
-* With its six steps CI aims at half an hour on four cores. The ``.ci/run`` of this
-  release took 76 minutes 10 seconds on four cores (README, Running), and an
-  earlier release's took 43 minutes 34 seconds on eight. Two attempts have been made to bring it down:
-  the parallel suite and mutant runners with lint builds reused by the
-  tests, and the models at ``-O0`` with the steps side by side. This release
-  runs the CI sets once, on the coverage builds, instead of twice. The
-  default build's quick set on the coverage build and the tracker's
-  ``narrow`` proof are the longest steps.
+* With its six steps CI aims at half an hour. The last measured ``.ci/run``
+  of this release took longer than that on eight cores, and this release has
+  not been run on four (README, Running). Two attempts have been made to
+  bring it down: the parallel suite and mutant runners with lint builds
+  reused by the tests, and the models at ``-O0`` with the steps side by
+  side. This release runs the CI sets once, on the coverage builds, instead
+  of twice. The default build's quick set on the coverage build and the
+  tracker's ``narrow`` proof are the longest steps.
 
 * ``make pnr`` has laid out seventeen modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_blocks, lg_index_lane, lg_output_addr,
@@ -193,11 +193,9 @@ Checks not run or not met
   across the reset, and the lg_index abort harness retires only slots of
   queue 0, after its abort.
 
-* ``make formal`` (37 tasks) passed whole in this release's ``.ci/run`` on
-  eight cores in 1,297 seconds, its longest task (the tracker's ``narrow``)
-  taking 810 seconds of the one-hour limit per task, against 317 seconds
-  alone on one core. ``make formal-full`` (10 tasks) has not been run
-  whole.
+* ``make formal`` (37 tasks) passed whole in the last measured ``.ci/run``
+  of this release (README, Running). ``make formal-full`` (10 tasks) has not
+  been run whole.
 * The tracker proofs are bounded from reset and shallow where the inputs are
   free. With every input free, ``lg_track_small`` ``bmc`` stops at 12
   cycles, before the first free (cycle 13). The ``narrow`` task reaches the

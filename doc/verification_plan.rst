@@ -1619,11 +1619,10 @@ machine at a load average near 17, which passed the 24 tasks of the time in
 407 s. With the three lg_reduce tasks added, ``make formal`` with
 ``FORMAL_JOBS=2`` passed all 27 tasks in 355 s. The other rows come from
 runs of ``dv/formal/run.sh`` on their own files, given in the subsections
-below, one task at a time on machines at load averages of 18 to 22. In
-this release's ``.ci/run`` on eight cores, ``make formal`` passed all 37
-tasks in 1,297 s, with the tracker's ``narrow`` task at 810 s the longest.
-In the run of the release before it on four shared cores it passed 35
-tasks in 4,155 s, with ``narrow`` at 2,501 s.
+below, one task at a time on machines at load averages of 18 to 22.
+``make formal`` passed all 37 tasks in the last measured ``.ci/run`` of this
+release. Its time in that run and in the runs of earlier releases is given
+in the README (Running).
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables
@@ -4281,12 +4280,12 @@ dropped either way. The drop only affects fills of other rows of that set.
 Results
 ~~~~~~~
 
-The figures below are those of the ``.ci/run`` of this release (``make test
-COVERAGE=1``, then ``make coverage-check``), over 198 unit test runs and 202
-top-level runs in the four builds. Every run passed, and the check passed
-with every cover point hit. lg_top has no line points of its own. The one
-line and eight branches missed are listed by the report in
-``build/cov/missed.txt``.
+The figures below are those of the last measured ``.ci/run`` of this release
+(README, Running), from ``make test COVERAGE=1`` and then ``make
+coverage-check`` over 198 unit test runs and 202 top-level runs in the four
+builds. Every run passed, and the check passed with every cover point hit.
+lg_top has no line points of its own. The one line and eight branches missed
+are listed by the report in ``build/cov/missed.txt``.
 
 .. list-table::
    :header-rows: 1

@@ -152,27 +152,31 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-With its six steps CI aims at half an hour. The six-step `.ci/run` of this
-release passed from a clean clone with an empty `HOME` on eight cores (four
-jobs, the cap that 23 GB of memory gives) in 34 minutes 17 seconds, beside a
-synthesis of lg_track, a layout and other builds, with line coverage at
-99.95 %, branch coverage at 99.68 % and every cover point hit. Its
-`make formal` took 1,810 seconds for its 37 tasks. The run of the release
-before it, with no other work on the machine, took 25 minutes 19 seconds.
-On its coverage builds the default build's top-level sets took 870
-seconds, the reduced builds' 337 to 572 seconds, `make formal` 1,297
-seconds (the tracker's `narrow` task 810 seconds the longest), and `make
-mutants-ci` ended last. This release has not been run on four cores. The run of the release before it on four
-cores (`taskset -c 0-3`, four jobs) took 76 minutes 10 seconds, while
-layouts ran on three other cores. On its coverage builds the default build's
-quick set took 2,619 seconds, the reduced sets 522 to 1,636 seconds each and
-the unit testbenches 5 to 1,318 seconds. `make formal` took 4,155 seconds for
-its 35 tasks, the longest (the tracker's `narrow` task, 317 seconds alone on
-one core) 2,501 seconds of its one-hour limit, and `make mutants-ci` ended
-last. The builds of that four-core run peaked at 8.7 GB of disk. A run that fills the disk fails in its
-compilers, so `.ci/run` stops at once with less than 12 GB free and prints
-the size of `build/` at the end. The mutant runner removes each copy's build
-once its row ends.
+With its six steps CI aims at half an hour. The last measured `.ci/run` of
+this release passed from a clean clone with an empty `HOME` on eight cores
+(four jobs, the cap that 23 GB of memory gives) in 34 minutes 17 seconds,
+beside a synthesis of lg_track, a layout and other builds. Line coverage was
+99.95 % and branch coverage 99.68 %, every cover point was hit, and `make
+formal` took 1,810 seconds for its 37 tasks. This release has not been run
+on four cores.
+
+Step times come from runs of earlier releases. On eight cores with no other
+work on the machine, `.ci/run` took 25 minutes 19 seconds. On its coverage
+builds the default build's top-level sets took 870 seconds, the reduced
+builds' 337 to 572 seconds, `make formal` 1,297 seconds (the tracker's
+`narrow` task 810 seconds the longest), and `make mutants-ci` ended last. On
+four cores (`taskset -c 0-3`, four jobs) it took 76 minutes 10 seconds,
+while layouts ran on three other cores. On its coverage builds the default
+build's quick set took 2,619 seconds, the reduced sets 522 to 1,636 seconds
+each and the unit testbenches 5 to 1,318 seconds. `make formal` took 4,155
+seconds for its 35 tasks, the longest (the tracker's `narrow` task, 317
+seconds alone on one core) 2,501 seconds of its one-hour limit, and `make
+mutants-ci` ended last. The builds of that four-core run peaked at 8.7 GB of
+disk.
+
+A run that fills the disk fails in its compilers, so `.ci/run` stops at once
+with less than 12 GB free and prints the size of `build/` at the end. The
+mutant runner removes each copy's build once its row ends.
 `make model` is not part of CI.
 
 ## Measured results
