@@ -29,14 +29,14 @@ Targets missed
   in which they run (about 1.3 points, seen while the test was written), and
   it has not been traced further.
 
-* With its six steps CI aims at half an hour on four cores. The ``.ci/run`` of this
-  release took 76 minutes 10 seconds on four cores (README, Running), and an
-  earlier release's took 43 minutes 34 seconds on eight. Two attempts have been made to bring it down:
-  the parallel suite and mutant runners with lint builds reused by the
-  tests, and the models at ``-O0`` with the steps side by side. This release
-  runs the CI sets once, on the coverage builds, instead of twice. The
-  default build's quick set on the coverage build and the tracker's
-  ``narrow`` proof are the longest steps.
+* With its six steps CI aims at half an hour. The last measured ``.ci/run``
+  of this release took longer than that on eight cores, and this release has
+  not been run on four (README, Running). Two attempts have been made to
+  bring it down: the parallel suite and mutant runners with lint builds
+  reused by the tests, and the models at ``-O0`` with the steps side by
+  side. This release runs the CI sets once, on the coverage builds, instead
+  of twice. The default build's quick set on the coverage build and the
+  tracker's ``narrow`` proof are the longest steps.
 
 * ``make pnr`` has laid out seventeen modules clean (listed in the README):
   lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_blocks, lg_index_lane, lg_output_addr,
@@ -193,11 +193,9 @@ Checks not run or not met
   across the reset, and the lg_index abort harness retires only slots of
   queue 0, after its abort.
 
-* ``make formal`` (37 tasks) passed whole in this release's ``.ci/run`` on
-  eight cores in 1,297 seconds, its longest task (the tracker's ``narrow``)
-  taking 810 seconds of the one-hour limit per task, against 317 seconds
-  alone on one core. ``make formal-full`` (10 tasks) has not been run
-  whole.
+* ``make formal`` (37 tasks) passed whole in the last measured ``.ci/run``
+  of this release (README, Running). ``make formal-full`` (10 tasks) has not
+  been run whole.
 * The tracker proofs are bounded from reset and shallow where the inputs are
   free. With every input free, ``lg_track_small`` ``bmc`` stops at 12
   cycles, before the first free (cycle 13). The ``narrow`` task reaches the
@@ -385,9 +383,13 @@ Checks not run or not met
 * The specification does not say how long a table command stays pending,
   so ``iface_tbl_cmd_while_pending`` accepts an OKAY whenever the first
   command may already have finished (on seed 131, five of its seven pairs
-  met a pending command and got SLVERR). It also does not say whether a
-  TBL_CMD of command 0 during a pending command answers SLVERR or OKAY, and
-  that write is not tried.
+  met a pending command and got SLVERR). No case writes TBL_CMD with
+  command 0 while a command is pending.
+* Some rules of the interface specification have no check in the testbench.
+  Apart from the low bits of SQ_BASE_LO and CQ_BASE_LO, no case reads back
+  bits written outside a register's fields, and Q_STATUS is compared at
+  reset with bit 4 masked. The counts of a REJECTED completion record (bytes
+  12 to 19) are not compared, and no case makes an error record write fail.
 * No case can place a DEFINE exactly in the cycles between a reference count
   reaching zero and the retirement being reported, so that rule is checked
   only as far as the 995 refused tries of ``iface_define_reports_retirement``

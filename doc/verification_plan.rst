@@ -360,7 +360,8 @@ specification.
    * - Every read-write field reads back, SQ_BASE_LO and CQ_BASE_LO low bits
        read as zero
      - ``register_access`` (some), ``spec_register_fields`` (all)
-   * - Reset value of every register, also after traffic
+   * - Reset value of every register, also after traffic, with Q_STATUS
+       bit 4 masked
      - ``spec_register_fields``
    * - SLVERR cases: unmapped or misaligned address, partial WSTRB, a
        read-only register, Q_WEIGHT of zero
@@ -960,9 +961,8 @@ each TBL_CMD pair is judged by what the IRQ_STATUS read after it shows, and
 an OKAY is accepted whenever the first command may already have finished.
 Note that a TBL_CMD written right after the write response of an INVALIDATE
 of zero rows was refused, because PENDING stays set for a few cycles (the
-interface specification, Table commands). The specification also does not
-say which rule wins for a TBL_CMD write of command 0 while a command is
-pending, so that write is not tried. The DEFINE case cannot place a try
+interface specification, Table commands). A TBL_CMD write of command 0
+while a command is pending is not tried. The DEFINE case cannot place a try
 exactly in the cycles between the reference count reaching zero and the
 retirement being reported. It makes many tries in each round instead and
 reports how many were refused (``define_busy_answers``).
@@ -1619,11 +1619,10 @@ machine at a load average near 17, which passed the 24 tasks of the time in
 407 s. With the three lg_reduce tasks added, ``make formal`` with
 ``FORMAL_JOBS=2`` passed all 27 tasks in 355 s. The other rows come from
 runs of ``dv/formal/run.sh`` on their own files, given in the subsections
-below, one task at a time on machines at load averages of 18 to 22. In
-this release's ``.ci/run`` on eight cores, ``make formal`` passed all 37
-tasks in 1,297 s, with the tracker's ``narrow`` task at 810 s the longest.
-In the run of the release before it on four shared cores it passed 35
-tasks in 4,155 s, with ``narrow`` at 2,501 s.
+below, one task at a time on machines at load averages of 18 to 22.
+``make formal`` passed all 37 tasks in the last measured ``.ci/run`` of this
+release. Its time in that run and in the runs of earlier releases is given
+in the README (Running).
 
 The tracker harness (``lg_track_small_formal``) follows four waiters
 (window slots 0 to 3 of lane 0) from two queues, with keys from two tables
@@ -4281,12 +4280,12 @@ dropped either way. The drop only affects fills of other rows of that set.
 Results
 ~~~~~~~
 
-The figures below are those of the ``.ci/run`` of this release (``make test
-COVERAGE=1``, then ``make coverage-check``), over 198 unit test runs and 202
-top-level runs in the four builds. Every run passed, and the check passed
-with every cover point hit. lg_top has no line points of its own. The one
-line and eight branches missed are listed by the report in
-``build/cov/missed.txt``.
+The figures below are those of the last measured ``.ci/run`` of this release
+(README, Running), from ``make test COVERAGE=1`` and then ``make
+coverage-check`` over 198 unit test runs and 202 top-level runs in the four
+builds. Every run passed, and the check passed with every cover point hit.
+lg_top has no line points of its own. The one line and eight branches missed
+are listed by the report in ``build/cov/missed.txt``.
 
 .. list-table::
    :header-rows: 1
