@@ -59,11 +59,11 @@ def watch_row(c, first, second):
     return log
 
 
-def readmit(c, q, second, log, rows=True):
+def readmit(c, q, second, log, rows=True, admit_first=True):
     """Two jobs of table 7 fill both job slots of queue q and complete.
 
-    Row r must not be fetched before both completion records, which shows
-    that the re-admission came first.
+    With admit_first set, row r must not be fetched before both completion
+    records, which shows that the re-admission came first.
     """
     jobs = []
     for _ in range(2):
@@ -74,8 +74,9 @@ def readmit(c, q, second, log, rows=True):
         jobs.append(c.submit(q, 7, bags))
     c.wait(queues=[q])
     c.mark("readmitted")
-    for record in jobs:
-        c.before.append(("reads", record.job.tag, log))
+    if admit_first:
+        for record in jobs:
+            c.before.append(("reads", record.job.tag, log))
     return jobs
 
 
@@ -87,7 +88,7 @@ def finish(c):
     c.end()
 
 
-def oob_readmit(name, seed, cache, order="STRICT"):
+def oob_readmit(name, seed, cache, order="STRICT", admit_first=True):
     # Queue 3's lookup of row r waits behind queue 9's UPDATE of r, and its bag
     # ends at the out-of-range index after r. Jobs of table 7 take both of
     # queue 3's slots before the release, and queue 5 then gathers r. A STRICT
@@ -108,7 +109,7 @@ def oob_readmit(name, seed, cache, order="STRICT"):
     c.submit(3, 5, [[ROW, first.rows + 1000]], oob="ERROR", order=order)
     c.submit(3, 5, [[0, 1], []])
     c.wait(queues=[3])
-    readmit(c, 3, second, log)
+    readmit(c, 3, second, log, admit_first=admit_first)
 
     c.submit(5, 5, [[ROW], [ROW, 2]]).mem = flatten(after)
     c.wait(queues=[5, 9])
@@ -158,7 +159,7 @@ def port_page(c, port, room=1024):
     c.next_address = address
 
 
-def full_port_readmit(name, seed, cache, order="STRICT"):
+def full_port_readmit(name, seed, cache, order="STRICT", admit_first=True):
     # Rows of table 2 on row r's read port stay outstanding for LOAD cycles,
     # more rows than the port takes, so the fetch of row r for queue 3 waits
     # in lg_fetch. The bag ends at the out-of-range index after r, jobs of
@@ -196,7 +197,7 @@ def full_port_readmit(name, seed, cache, order="STRICT"):
     c.submit(3, 5, [[]])
     c.wait(queues=[3])
     port_page(c, 1 - port)
-    readmit(c, 3, second, log, rows=False)
+    readmit(c, 3, second, log, rows=False, admit_first=admit_first)
 
     port_page(c, 1 - port)
     c.submit(5, 5, [[ROW, 1]])
@@ -206,14 +207,27 @@ def full_port_readmit(name, seed, cache, order="STRICT"):
     return c
 
 
+# The STRICT cases cannot reach the window before the fetch of row r, so
+# their order check runs as a test of its own (_order) and the rest of the
+# case must pass without it.
 @case
 def readmit_after_oob_error(seed):
-    return oob_readmit("readmit_after_oob_error", seed, cache=0)
+    return oob_readmit("readmit_after_oob_error", seed, cache=0, admit_first=False)
 
 
 @case
 def readmit_after_oob_error_cached(seed):
-    return oob_readmit("readmit_after_oob_error_cached", seed, cache=1)
+    return oob_readmit("readmit_after_oob_error_cached", seed, cache=1, admit_first=False)
+
+
+@case
+def readmit_after_oob_error_order(seed):
+    return oob_readmit("readmit_after_oob_error_order", seed, cache=0)
+
+
+@case
+def readmit_after_oob_error_order_cached(seed):
+    return oob_readmit("readmit_after_oob_error_order_cached", seed, cache=1)
 
 
 @case
@@ -228,12 +242,22 @@ def readmit_after_shared_abort_cached(seed):
 
 @case
 def readmit_behind_full_port(seed):
-    return full_port_readmit("readmit_behind_full_port", seed, cache=0)
+    return full_port_readmit("readmit_behind_full_port", seed, cache=0, admit_first=False)
 
 
 @case
 def readmit_behind_full_port_cached(seed):
-    return full_port_readmit("readmit_behind_full_port_cached", seed, cache=1)
+    return full_port_readmit("readmit_behind_full_port_cached", seed, cache=1, admit_first=False)
+
+
+@case
+def readmit_behind_full_port_order(seed):
+    return full_port_readmit("readmit_behind_full_port_order", seed, cache=0)
+
+
+@case
+def readmit_behind_full_port_order_cached(seed):
+    return full_port_readmit("readmit_behind_full_port_order_cached", seed, cache=1)
 
 
 @case
