@@ -4,6 +4,7 @@
 import argparse
 import fcntl
 import os
+import re
 import subprocess
 import sys
 import time
@@ -143,12 +144,90 @@ def read_list(path):
 
 BUILD = "default"
 
+# A waiver's "*" stands for one number: a cycle, a tag, a count or a figure
+NUMBER = r"-?[0-9A-Fa-f]+(?:\.[0-9]+)?"
+SUMMARY = re.compile(r"FAIL \S+: (\d+) of (\d+) checks failed$")
+
+
+def waiver_pattern(text):
+    return re.compile(NUMBER.join(re.escape(part) for part in text.split("*")))
+
+
+def read_waivers(path, names):
+    """Waivers by test label, as (check text, reason), and the lines that are wrong."""
+    waivers = {}
+    problems = []
+    with open(path) as f:
+        for number, text in enumerate(f, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split(" | ", 2)]
+            where = "%s line %d" % (os.path.basename(path), number)
+            if len(fields) != 3 or not all(fields):
+                problems.append("%s: expected test | check | reason" % where)
+                continue
+            label, check, reason = fields
+            if label.split(":")[0] not in names:
+                problems.append("%s: no test %s in tests.txt" % (where, label))
+            elif label in waivers:
+                problems.append("%s: a second waiver for %s" % (where, label))
+            elif check.startswith("testbench:"):
+                problems.append("%s: a testbench failure cannot be waived" % where)
+            else:
+                waivers[label] = (check, reason)
+    return waivers, problems
+
+
+def unwaived(directory, returncode, check):
+    """Why a failed run is more than its waived check, or None if it is only that.
+
+    The run must have ended its script and exited cleanly, and check.py must
+    have printed every failure it counted.
+    """
+    def lines(name):
+        path = os.path.join(directory, name)
+        if not os.path.exists(path):
+            return None
+        with open(path, errors="replace") as f:
+            return f.read().splitlines()
+
+    if returncode != 0:
+        return "simulation exited with code %d" % returncode
+    sim = lines("sim.log") or []
+    errors = [l for l in sim if "%Error" in l or "ERROR:" in l]
+    if errors:
+        return "simulation reported " + errors[0].strip()
+    dump = lines("dump.txt")
+    if dump is None:
+        return "no dump.txt"
+    if any(l.startswith("X ") and "watchdog" in l for l in dump):
+        return "watchdog fired"
+    if not any(l.startswith("DONE ") for l in dump):
+        return "no DONE line in dump.txt"
+
+    log = lines("check.log") or []
+    ends = [n for n, l in enumerate(log) if SUMMARY.match(l)]
+    if len(ends) != 1:
+        return "check.log has no failure summary"
+    count = int(SUMMARY.match(log[ends[0]]).group(1))
+    messages = [l[4:] for l in log[ends[0] + 1:] if l.startswith("    ")]
+    if any(m.startswith(("at the stop:", "... ")) for m in messages):
+        return "the test stopped early or has more failures than printed"
+    if len(messages) != count:
+        return "check.log lists %d of %d failures" % (len(messages), count)
+    pattern = waiver_pattern(check)
+    for message in messages:
+        if not pattern.fullmatch(message):
+            return "not waived: " + message
+    return None
+
 
 def label_of(name, fair):
     return name + ":fair" if fair else name
 
 
-def run_one(binary, out, name, seed, fair, timeout, coverage=False):
+def run_one(binary, out, name, seed, fair, timeout, coverage=False, waiver=None):
     # A fair run has its own folder, so that it can sit beside the unfair one
     directory = os.path.join(out, "%s_s%d%s" % (name, seed, "_fair" if fair else ""))
     os.makedirs(directory, exist_ok=True)
@@ -160,15 +239,16 @@ def run_one(binary, out, name, seed, fair, timeout, coverage=False):
                          capture_output=True, text=True,
                          env=dict(os.environ, LG_BUILD=BUILD))
     if gen.returncode != 0:
-        return name, seed, fair, False, "case generation failed:\n" + gen.stdout + gen.stderr, 0
+        return name, seed, fair, False, "case generation failed:\n" + gen.stdout + gen.stderr, 0, "no case"
     try:
         with open(os.path.join(directory, "sim.log"), "w") as log:
             extra = ["+verilator+coverage+file+" + os.path.join(directory, "coverage.dat")] if coverage else []
             extra += ["+fair"] if fair else []
-            subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed, "+verilator+rand+reset+2"] + extra,
-                           stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=directory)
+            sim = subprocess.run([binary, "+case=" + directory, "+verilator+seed+%d" % seed,
+                                  "+verilator+rand+reset+2"] + extra,
+                                 stdout=log, stderr=subprocess.STDOUT, timeout=timeout, cwd=directory)
     except subprocess.TimeoutExpired:
-        return name, seed, fair, False, "simulation exceeded %d s" % timeout, time.time() - start
+        return name, seed, fair, False, "simulation exceeded %d s" % timeout, time.time() - start, "time-out"
     check = subprocess.run([sys.executable, os.path.join(HERE, "check.py"), directory],
                            capture_output=True, text=True)
     text = check.stdout + check.stderr
@@ -181,7 +261,8 @@ def run_one(binary, out, name, seed, fair, timeout, coverage=False):
     if check.returncode != 0:
         tail = [l for l in lines if "ERROR" in l or "%Error" in l][:5]
         text += "".join("    sim: %s\n" % l for l in tail)
-    return name, seed, fair, check.returncode == 0, text, time.time() - start
+    why = unwaived(directory, sim.returncode, waiver) if waiver and check.returncode != 0 else None
+    return name, seed, fair, check.returncode == 0, text, time.time() - start, why
 
 
 def main():
@@ -229,30 +310,32 @@ def main():
         return 0
     # A fifth column "fair" runs the line with the fair memory models and sink
     # and the progress bounds on; the builds column must then be given
+    listed = read_list(os.path.join(HERE, "tests.txt"))
     tests = [(w[0], int(w[2]), args.fair or (len(w) > 4 and w[4] == "fair"))
-             for w in read_list(os.path.join(HERE, "tests.txt"))
+             for w in listed
              if args.set in w[1].split(",") and (args.only is None or w[0] in args.only.split(","))
              and (len(w) < 4 or args.build in w[3].split(","))]
-    known = {w[0]: " ".join(w[1:]) for w in read_list(os.path.join(HERE, "known_failures.txt"))}
+    known, problems = read_waivers(os.path.join(HERE, "known_failures.txt"), {w[0] for w in listed})
     if not ok:
         print("build of %s failed, see %s" % (filelist, os.path.join(out, "build.log")))
-        failed_known = [t for t in tests if label_of(t[0], t[2]) in known]
-        failed = len(tests) - len(failed_known)
-        print("0 passed, %d failed (%d known)" % (failed, len(failed_known)))
+        print("0 passed, %d failed" % (len(tests) + len(problems)))
         return 1
 
     passed = 0
-    failed = 0
+    failed = len(problems)
     expected = 0
+    for problem in problems:
+        print("FAIL  " + problem)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # The measurements of the full set run for up to an hour each
         timeout = args.timeout or (6000 if args.set == "full" else 900)
         # The measurements start first, because they set the end of the run
         tests.sort(key=lambda test: not test[0].startswith("measure_"))
-        futures = [pool.submit(run_one, binary, out, n, s, f, timeout, args.coverage)
+        futures = [pool.submit(run_one, binary, out, n, s, f, timeout, args.coverage,
+                               known.get(label_of(n, f), (None,))[0])
                    for n, s, f in tests]
         for future in futures:
-            name, seed, fair, good, text, spent = future.result()
+            name, seed, fair, good, text, spent, why = future.result()
             name = label_of(name, fair)
             label = "%s seed %d (%.0f s)" % (name, seed, spent)
             if good:
@@ -261,12 +344,16 @@ def main():
                 for l in text.splitlines():
                     if l.startswith("  ") and "=" in l:
                         print("      " + l.strip())
-            elif name in known:
+                if name in known:
+                    print("      listed in dv/tests/known_failures.txt, but its check passed")
+            elif name in known and why is None:
                 expected += 1
-                print("KNOWN " + label + ": " + known[name])
+                print("KNOWN " + label + ": " + known[name][1])
             else:
                 failed += 1
                 print("FAIL  " + label)
+                if name in known:
+                    print("      not the waived check alone: " + why)
                 for l in text.splitlines()[:18]:
                     print("      " + l)
     if expected:

@@ -465,3 +465,150 @@ def test_first_write_line(tmp_path):
     lines = FakeDump(case).lines
     assert judge(case, ["FW 20 1030 1 1 0"] + lines, tmp_path) == []
     assert judge(case, ["FW 20 1030 1 0 0"] + lines, tmp_path)
+
+
+# Waivers of dv/tests/known_failures.txt
+
+import run_tests  # noqa: E402
+
+ORDER = "read of logged range 0 at cycle *, before the completion record of job * at cycle *"
+LATE_READ = "read of logged range 0 at cycle 4734, before the completion record of job 103 at cycle 9097"
+
+
+def listed_waivers():
+    names = {w[0] for w in run_tests.read_list(os.path.join(HERE, "tests.txt"))}
+    waivers, problems = run_tests.read_waivers(os.path.join(HERE, "known_failures.txt"), names)
+    assert problems == []
+    return waivers
+
+
+def finished_run(tmp_path, failures, checks=109, sim=(), dump=("DONE 9500 0",), measures=()):
+    """Logs of one run as the testbench and check.py leave them."""
+    (tmp_path / "sim.log").write_text("".join(l + "\n" for l in
+                                              list(sim) + ["- tb_host.sv:1312: Verilog $finish"]))
+    (tmp_path / "dump.txt").write_text("".join(l + "\n" for l in ["K 10 window"] + list(dump)))
+    text = ["  %s" % m for m in measures]
+    if failures:
+        text.append("FAIL case: %d of %d checks failed" % (len(failures), checks))
+        text += ["    " + f for f in failures]
+    else:
+        text.append("PASS case: %d checks" % checks)
+    (tmp_path / "check.log").write_text("".join(l + "\n" for l in text))
+    return str(tmp_path)
+
+
+def test_waiver_file_names_one_check_per_test():
+    waivers = listed_waivers()
+    for name in ("readmit_after_oob_error_order", "readmit_after_oob_error_order_cached",
+                 "readmit_behind_full_port_order", "readmit_behind_full_port_order_cached"):
+        assert waivers[name][0] == ORDER
+    for name in ("readmit_after_oob_error", "readmit_after_oob_error_cached",
+                 "readmit_behind_full_port", "readmit_behind_full_port_cached"):
+        assert name not in waivers
+
+
+def test_waiver_file_problems(tmp_path):
+    path = tmp_path / "known_failures.txt"
+    path.write_text("# comment\n"
+                    "gather_fp32_basic | %s | reason\n"
+                    "gather_fp32_basic | %s | again\n"
+                    "no_such_test | %s | reason\n"
+                    "pool_modes %s reason\n"
+                    "output_formats | testbench: watchdog: * | reason\n" % ((ORDER,) * 4))
+    waivers, problems = run_tests.read_waivers(str(path), {"gather_fp32_basic", "pool_modes",
+                                                           "output_formats"})
+    assert list(waivers) == ["gather_fp32_basic"]
+    assert len(problems) == 4
+
+
+def test_waived_check_alone_is_known(tmp_path):
+    second = LATE_READ.replace("103 at cycle 9097", "104 at cycle 9160")
+    run = finished_run(tmp_path, [LATE_READ, second], measures=["foreign_row_reads = 0"])
+    assert run_tests.unwaived(run, 0, ORDER) is None
+
+
+def test_waived_figure_is_known(tmp_path):
+    check = listed_waivers()["measure_int8_cached"][0]
+    run = finished_run(tmp_path, ["cached_minus_uncached_percent = -0.6 misses the target >= 0.0"],
+                       measures=["cached_reduction_percent = 94.7",
+                                 "uncached_reduction_percent = 95.3"])
+    assert run_tests.unwaived(run, 0, check) is None
+
+    # The 90 % target of the same test is not waived
+    run = finished_run(tmp_path, ["cached_minus_uncached_percent = -0.6 misses the target >= 0.0",
+                                  "cached_reduction_percent = 88.1 misses the target >= 90.0"])
+    assert run_tests.unwaived(run, 0, check)
+
+
+def test_other_failure_of_a_waived_test_fails(tmp_path):
+    others = [
+        "job 103 (queue 3): status 1 cause 0, expected 0",
+        "foreign_row_reads = 1 misses the target <= 0",
+        "read of logged range 0 at cycle None, before the completion record of job 103 at cycle 9097",
+        "no completion record of job 103",
+        "testbench: reads still unanswered at the end: 1 and 0",
+    ]
+    for other in others:
+        run = finished_run(tmp_path, [LATE_READ, other])
+        assert run_tests.unwaived(run, 0, ORDER), other
+        run = finished_run(tmp_path, [other])
+        assert run_tests.unwaived(run, 0, ORDER), other
+
+
+def test_hang_or_crash_of_a_waived_test_fails(tmp_path):
+    # The host's hang watchdog ends the script and writes DONE
+    hang = "watchdog: no transfer on any port for 20000 cycles while waiting (reads open 1/0, writes open 0)"
+    run = finished_run(tmp_path, [LATE_READ, "testbench: " + hang],
+                       sim=["[30000] ERROR: " + hang], dump=["X 30000 " + hang, "DONE 30500 1"])
+    assert run_tests.unwaived(run, 0, ORDER)
+
+    # The same with only the waived check printed
+    run = finished_run(tmp_path, [LATE_READ], dump=["X 30000 " + hang, "DONE 30500 1"])
+    assert run_tests.unwaived(run, 0, ORDER)
+
+    # A fired assertion stops the simulation
+    run = finished_run(tmp_path, [LATE_READ],
+                       sim=["[12000] %Error: lg_top_inv_chk.sv:96: Assertion failed in "
+                            "TOP.tb_top: invariant: more read bursts answered than issued"])
+    assert run_tests.unwaived(run, 0, ORDER)
+    run = finished_run(tmp_path, [LATE_READ])
+    assert run_tests.unwaived(run, 134, ORDER)
+
+
+def test_missing_end_of_a_waived_test_fails(tmp_path):
+    run = finished_run(tmp_path, [LATE_READ], dump=[])
+    assert run_tests.unwaived(run, 0, ORDER)
+
+    # No summary line, as after a crash of check.py
+    run = finished_run(tmp_path, [LATE_READ])
+    (tmp_path / "check.log").write_text("Traceback (most recent call last):\n")
+    assert run_tests.unwaived(run, 0, ORDER)
+
+    # More failures counted than printed
+    run = finished_run(tmp_path, [LATE_READ], checks=109)
+    (tmp_path / "check.log").write_text("FAIL case: 2 of 109 checks failed\n    %s\n" % LATE_READ)
+    assert run_tests.unwaived(run, 0, ORDER)
+    (tmp_path / "check.log").write_text("FAIL case: 21 of 109 checks failed\n" +
+                                        "    %s\n" % LATE_READ * 20 + "    ... 1 more\n")
+    assert run_tests.unwaived(run, 0, ORDER)
+
+    # No logs at all
+    assert run_tests.unwaived(str(tmp_path / "missing"), 0, ORDER)
+
+
+def test_check_log_format_is_what_the_waivers_read(tmp_path, capsys, monkeypatch):
+    """check.py's own summary of a failed run is read as the waived check alone."""
+    import pickle
+    case = gather.CASES["gather_fp32_basic"](1)
+    lines = FakeDump(case).lines
+    case.targets["made_up_measure"] = (">=", 1.0)
+    lines.insert(0, "M made_up_measure 0")
+    (tmp_path / "dump.txt").write_text("\n".join(lines) + "\n")
+    with open(tmp_path / "case.pkl", "wb") as f:
+        pickle.dump(case, f)
+    monkeypatch.setattr(sys, "argv", ["check.py", str(tmp_path)])
+    assert check.main() == 1
+    (tmp_path / "check.log").write_text(capsys.readouterr().out)
+    (tmp_path / "sim.log").write_text("- tb_host.sv:1312: Verilog $finish\n")
+    assert run_tests.unwaived(str(tmp_path), 0, "made_up_measure = * misses the target >= 1.0") is None
+    assert run_tests.unwaived(str(tmp_path), 0, "made_up_measure = * misses the target >= 2.0")
