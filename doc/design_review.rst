@@ -354,9 +354,10 @@ target, and *minor* otherwise.
        cached twin served that line from the cache to two later jobs. The
        STRICT cases
        ``readmit_after_oob_error``, ``readmit_behind_full_port`` and their
-       cached twins fail their own check that the re-admission came before
-       the fetch, because a STRICT bag reports its first failure in index
-       order and its record must wait for row r. They are listed in
+       cached twins cannot bring the re-admission before the fetch, because
+       a STRICT bag reports its first failure in index order and its record
+       must wait for row r. They pass without that check, and their
+       ``_order`` twins, which add it, fail it and are listed in
        ``dv/tests/known_failures.txt``. lg_fetch unit test
        ``geometry``, lg_track unit test ``inv_pipe`` and assertion
        ``ap_define_marks_pipeline``, which found that lookups in T0 to T3

@@ -3,11 +3,32 @@ Known issues
 
 Each entry is a limit of the design as built, a check that was not run, or a
 target that is missed, with its reason. Figures name the make target that
-measured them. The top-level tests listed as failing in
-``dv/tests/known_failures.txt`` are the cache comparison of
-``measure_int8_cached`` in ``make test-long`` and four cases of the quick
-set that cannot reach the ordering they were written for (below). No other
-test of ``make test`` fails.
+measured them.
+
+The top-level tests below fail one check each, and
+``dv/tests/known_failures.txt`` lists each of them with that check's message
+(``*`` for a number). Any other failure of these tests fails the run, and no
+other test of ``make test`` fails.
+
+.. list-table:: Waived top-level checks
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Test (set)
+     - Failing check
+     - Reason
+   * - ``measure_int8_cached`` (full)
+     - ``cached_minus_uncached_percent = * misses the target >= 0.0``
+     - Cached run 0.6 points below the cache-off run (Targets missed)
+   * - ``readmit_after_oob_error_order``,
+       ``readmit_after_oob_error_order_cached``,
+       ``readmit_behind_full_port_order``,
+       ``readmit_behind_full_port_order_cached`` (quick, and the first and
+       third also in the no-cache build)
+     - ``read of logged range 0 at cycle *, before the completion record of
+       job * at cycle *``
+     - A STRICT bag cannot let the re-admission come before the fetch
+       (Checks not run or not met)
 
 Targets missed
 --------------
@@ -159,14 +180,16 @@ Design limits
 Checks not run or not met
 -------------------------
 
-* ``readmit_after_oob_error``, ``readmit_behind_full_port`` and their
-  ``_cached`` twins fail their own check that a job of another table was
+* ``readmit_after_oob_error_order``, ``readmit_behind_full_port_order`` and
+  their ``_cached`` twins fail their check that a job of another table was
   admitted into the slot before the fetch of a row that an ended bag still
   waited for. Their bags are STRICT, and a STRICT bag reports its first
   failure in index order, so the out-of-range bag's error record waits for
-  the outcome of its earlier row and the window is never reached. Their
+  the outcome of its earlier row and the window is never reached. The same
+  runs without that check (``readmit_after_oob_error``,
+  ``readmit_behind_full_port`` and their ``_cached`` twins) pass. The
   RELAXED twins (``_relaxed``) and the cases with an abort in place of the
-  error reach it and pass.
+  error reach the window and pass.
 * Points found by reasoning or by probes and not tested: a geometry write
   and a row request of the same (table, generation slot) in one cycle give
   the old geometry, which is safe only because a DEFINE is refused while the

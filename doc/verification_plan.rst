@@ -12,7 +12,8 @@ Every test is self-checking. Expected values come from the specification,
 from the reference model or from an independent implementation (softfloatpy
 and ml_dtypes for the arithmetic), never from the design. A test that fails
 stays in the suite and is listed in ``dv/known_failures.txt`` (unit level) or
-``dv/tests/known_failures.txt`` (top level) with its reason.
+``dv/tests/known_failures.txt`` (top level) with its reason. A top-level line
+also names the one check that it excuses (Top-level tests).
 
 Unit tests
 ----------
@@ -191,6 +192,23 @@ memory writes, stream packets and records, the SystemVerilog testbench runs
 the case, and ``dv/tests/check.py`` compares. STRICT results must match bit
 for bit. RELAXED results must lie within ``(n-1) * 2^-24 * sum |x|`` of the
 exact sum.
+
+A line of ``dv/tests/known_failures.txt`` holds the test, the failure message
+of the one check that it excuses as ``check.py`` prints it, and the reason,
+separated by ``" | "``. A ``*`` in the message stands for one number (a
+cycle, a tag or a figure), and the rest must match exactly. For example::
+
+    measure_int8_cached | cached_minus_uncached_percent = * misses the target >= 0.0 | ...
+
+``run_tests.py`` reports such a test as KNOWN, which does not fail the run,
+only when the simulation ran its script to the end and exited cleanly (no
+watchdog, ``%Error``, testbench error or time-out) and every failure that
+``check.py`` counted matches the message. Any other outcome is FAIL, so a
+miss of the 90 % target of ``measure_int8_cached`` still fails. A testbench
+error cannot be waived. A listed test that passes is reported as PASS with a
+note that its line can go. Where the excused check cannot be reached at all,
+it runs as a test of its own on the same seed and stimulus, and the rest of
+the case must pass without it (the ``_order`` cases below).
 
 The quick set runs in CI on the default build. The reduced builds (no cache,
 no update, minimal) run the reduced set, which holds the tests whose outcome
@@ -829,10 +847,15 @@ no-cache build.
        5,000-cycle latency on its port.
    * - ``readmit_after_oob_error``, ``readmit_behind_full_port`` (and
        ``_cached``)
-     - The two above with a STRICT bag. They fail their own window check,
-       because a STRICT bag reports its first failure in index order, so
-       its record waits for the outcome of row r and the re-admission
-       cannot come before the fetch (``dv/tests/known_failures.txt``).
+     - The two above with a STRICT bag and without the window check. A
+       STRICT bag reports its first failure in index order, so its record
+       waits for the outcome of row r and the re-admission cannot come
+       before the fetch. Results, records, the foreign-read count and the
+       invariants must still pass.
+   * - ``readmit_after_oob_error_order``, ``readmit_behind_full_port_order``
+       (and ``_cached``)
+     - The same runs on the same seeds with the window check alone added.
+       They fail it and are listed in ``dv/tests/known_failures.txt``.
    * - ``early_end_oob_wait_write_relaxed``
      - A RELAXED bag of queue 3 looks up row r, held behind queue 9's UPDATE
        of r at a 4,000-cycle latency, and then meets an out-of-range index
@@ -1251,9 +1274,10 @@ Long set
 and 200,000 chunks through lg_convert, and ``top_full``, which runs the full
 set of ``dv/tests/tests.txt`` on the default build. The full set is the quick
 set with two more random mixes, ``iface_ring_index_wrap``, fair runs of the
-14 abort cases that run fair only there, and the measurements below. A test that is
-known to fail is listed with its reason in ``dv/tests/known_failures.txt``
-and is reported as known without failing the run. For ``make test-long``,
+14 abort cases that run fair only there, and the measurements below. A test
+whose only failure is the check listed for it in
+``dv/tests/known_failures.txt`` is reported as known without failing the
+run. For ``make test-long``,
 ``dv/run_suite.py`` stops an entry after four hours and
 ``dv/tests/run_tests.py`` stops a single simulation of the full set after
 6,000 seconds (900 seconds in the quick and reduced sets), and either limit

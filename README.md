@@ -200,8 +200,9 @@ with other work: `fp_units_long` passed, and the full top-level set passed
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
 | Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,916,568 cells, 508,243 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps | `ABC_AREA=1 make synth` |
 
-The hot-row comparison of `measure_int8_cached` is listed in
-`dv/tests/known_failures.txt`, so it does not fail `make test-long`.
+The hot-row comparison of `measure_int8_cached` is listed by its failure
+message in `dv/tests/known_failures.txt`, so that miss alone does not fail
+`make test-long`. Any other failure of the case still does.
 
 `make synth` synthesizes the engine unit by unit. Each of the twelve units
 is one run of the flow's Yosys synthesis (four at a time, `SYNTH_JOBS`),
