@@ -19,7 +19,7 @@ other test of ``make test`` fails.
      - Reason
    * - ``measure_int8_cached`` (full)
      - ``cached_minus_uncached_percent = * misses the target >= 0.0``
-     - Cached run 0.6 points below the cache-off run (Targets missed)
+     - Cached run below the cache-off run (Targets missed)
    * - ``readmit_after_oob_error_order``,
        ``readmit_after_oob_error_order_cached``,
        ``readmit_behind_full_port_order``,

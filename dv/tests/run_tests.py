@@ -219,7 +219,7 @@ def unwaived(directory, returncode, check):
     pattern = waiver_pattern(check)
     for message in messages:
         if not pattern.fullmatch(message):
-            return "not waived: " + message
+            return "other failure: " + message
     return None
 
 
@@ -353,7 +353,7 @@ def main():
                 failed += 1
                 print("FAIL  " + label)
                 if name in known:
-                    print("      not the waived check alone: " + why)
+                    print("      waiver does not apply: " + why)
                 for l in text.splitlines()[:18]:
                     print("      " + l)
     if expected:
