@@ -1262,23 +1262,6 @@ module tb_host (
           log_lo.push_back(arg[0]);
           log_hi.push_back(arg[1]);
         end
-        "gap_range": begin
-          gap_lo.push_back(arg[0]);
-          gap_hi.push_back(arg[1]);
-          gap_prev.push_back(0);
-          gap_max.push_back(0);
-        end
-        "gap_start": begin
-          gap_on = 1;
-          foreach (gap_max[i]) gap_max[i] = 0;
-        end
-        "gap_stop": begin
-          longint unsigned worst;
-          gap_on = 0;
-          worst = 0;
-          foreach (gap_max[i]) if (gap_max[i] > worst) worst = gap_max[i];
-          $fdisplay(dump_fd, "M %s %0d", arg[0] == 0 ? "gap_before" : "gap_during", worst);
-        end
         "end": begin
           finish_test();
           $fclose(fd);

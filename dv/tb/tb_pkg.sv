@@ -46,13 +46,6 @@ package tb_pkg;
   longint unsigned meas_first;
   longint unsigned meas_last;
 
-  // Read gaps per measured region, for the activation stall figure
-  longint unsigned gap_lo[$];
-  longint unsigned gap_hi[$];
-  longint unsigned gap_prev[$];
-  longint unsigned gap_max[$];
-  int gap_on;
-
   // Read latency by address range, ahead of the global knobs
   longint unsigned lat_lo[$];
   longint unsigned lat_hi[$];
@@ -186,13 +179,6 @@ package tb_pkg;
     foreach (log_lo[i]) begin
       if (address >= log_lo[i] && address < log_hi[i])
         $fdisplay(dump_fd, "F %0d %0d %0h", cycle, i, address);
-    end
-    foreach (gap_lo[i]) begin
-      if (address >= gap_lo[i] && address < gap_hi[i]) begin
-        if (gap_on != 0 && gap_prev[i] != 0 && cycle - gap_prev[i] > gap_max[i])
-          gap_max[i] = cycle - gap_prev[i];
-        gap_prev[i] = cycle;
-      end
     end
   endfunction
 

@@ -39,6 +39,7 @@ class Dump:
         self.overlaps = []
         self.spins = []
         self.first_writes = []
+        self.register_reads = []
         with open(path) as f:
             for text in f:
                 self.parse(text.split())
@@ -96,6 +97,8 @@ class Dump:
                                "irq": int(w[8], 16)})
         elif kind == "FW":
             self.first_writes.append((int(w[1]), int(w[2], 16), int(w[3]), int(w[4]), int(w[5])))
+        elif kind == "R":
+            self.register_reads.append((int(w[1]), int(w[2], 16), int(w[3], 16), int(w[4])))
         elif kind == "DONE":
             self.done = True
 
@@ -116,6 +119,8 @@ class Checker:
                     self.written[address + b].append((cycle, burst, raw[b]))
         self.claimed = set()
         self.updates = []
+        # Generation named by each job's completion record, for a measured ACTIVATE
+        self.generations = {}
 
     def fail(self, message):
         self.failures.append(message)
@@ -160,6 +165,7 @@ class Checker:
         records = self.completion_records()
         self.check_ring_ids()
         self.check_aborts()
+        self.check_switch(records)
         packets = self.stream_packets()
         for record in self.case.jobs:
             self.check_job(record, records, packets)
@@ -682,6 +688,116 @@ class Checker:
             self.dump.measures["abort_cycles_max"] = max(times)
             self.dump.measures["aborts"] = len(times)
 
+    def check_switch(self, records):
+        """Generation of each job against SQ_HEAD read before and after the ACTIVATE.
+
+        A job below the first head was admitted before the command was written
+        and must name the old generation, and a job at or above the second head
+        was admitted after it finished and must name the new one. A job between
+        the two may name either, but once a queue names the new generation its
+        later jobs must name it too.
+        """
+        switch = getattr(self.case, "switch", None)
+        if switch is None:
+            return
+        queues = switch["queues"]
+        reads = self.dump.register_reads[switch["first_read"]:switch["first_read"] + 2 * len(queues)]
+        if not self.expect(len(reads) == 2 * len(queues), "SQ_HEAD reads around the ACTIVATE "
+                           "missing: %d of %d" % (len(reads), 2 * len(queues))):
+            return
+        counts = {switch["old"]: 0, switch["new"]: 0}
+        for i, q in enumerate(queues):
+            before = reads[i][2] & 0xFFFF
+            after = reads[len(queues) + i][2] & 0xFFFF
+            self.expect(all(r[3] == 0 for r in (reads[i], reads[len(queues) + i])),
+                        "queue %d: SQ_HEAD read around the ACTIVATE answered an error" % q)
+            jobs = sorted((r for r in self.case.jobs
+                           if r.job.queue == q and r.job.table == switch["table"]),
+                          key=lambda r: r.ring_index)
+            self.expect(0 < before < switch["submitted"][q],
+                        "queue %d: SQ_HEAD %d before the ACTIVATE, so no job had been admitted "
+                        "or none of the %d submitted was waiting" % (q, before, switch["submitted"][q]))
+            self.expect(after < len(jobs), "queue %d: every job admitted by the end of the "
+                        "ACTIVATE (SQ_HEAD %d)" % (q, after))
+            switched = None
+            for record in jobs:
+                found = records.get(record.job.tag, [])
+                if len(found) != 1:
+                    continue
+                generation = found[0]["generation"]
+                self.generations[record.job.tag] = generation
+                name = "job %x (queue %d, ring entry %d)" % (record.job.tag, q, record.ring_index)
+                if generation in counts:
+                    counts[generation] += 1
+                if record.ring_index < before:
+                    self.expect(generation == switch["old"], "%s: admitted before the ACTIVATE "
+                                "(SQ_HEAD %d), names generation %d" % (name, before, generation))
+                elif record.ring_index >= after:
+                    self.expect(generation == switch["new"], "%s: admitted after the ACTIVATE "
+                                "(SQ_HEAD %d), names generation %d" % (name, after, generation))
+                if switched is not None:
+                    self.expect(generation == switch["new"], "%s: names generation %d after job "
+                                "%x of its queue named %d" % (name, generation, switched, switch["new"]))
+                elif generation == switch["new"]:
+                    switched = record.job.tag
+        self.dump.measures["jobs_old_generation"] = counts[switch["old"]]
+        self.dump.measures["jobs_new_generation"] = counts[switch["new"]]
+
+    def measure_stall(self):
+        """Longest gap between row reads of each queue, without and with the ACTIVATE.
+
+        Reads are the ARs of the queue's own rows in both generations. A gap
+        counts in a window when it overlaps it. Each queue's longest gap in the
+        window that starts at the ACTIVATE is compared with its longest gap in
+        a window of the same length before it, and the stall is the largest
+        excess over the queues.
+        """
+        window = getattr(self.case, "stall_window", None)
+        switch = getattr(self.case, "switch", None)
+        if window is None:
+            return
+        length, regions = window
+        queue_of = {r.job.tag: r.job.queue for r in self.case.jobs}
+        marks = dict((name, cycle) for cycle, name in reversed(self.dump.marks))
+        if not self.expect(switch is not None and "gap_baseline" in marks and "activate" in marks,
+                           "activation stall: marks or the measured ACTIVATE missing"):
+            return
+        baseline = marks["gap_baseline"]
+        start = marks["activate"]
+        self.expect(baseline + length <= start, "activation stall: the baseline window ends at "
+                    "cycle %d, after the ACTIVATE at %d" % (baseline + length, start))
+        m = self.dump.measures
+        stall = 0
+        for q, (old, new) in sorted(regions.items()):
+            reads = sorted(cycle for cycle, number, _ in self.dump.logged_reads if number in (old, new))
+            old_reads = [cycle for cycle, number, _ in self.dump.logged_reads if number == old]
+            new_reads = [cycle for cycle, number, _ in self.dump.logged_reads if number == new]
+            if not self.expect(reads and reads[0] < baseline and reads[-1] >= start + length,
+                               "queue %d: its row reads do not cover both windows, so the load "
+                               "stopped" % q):
+                continue
+            self.expect(new_reads and min(new_reads) >= start,
+                        "queue %d: generation %d row read at cycle %s, before the ACTIVATE at %d"
+                        % (q, switch["new"], min(new_reads) if new_reads else None, start))
+            self.expect(new_reads and min(new_reads) < start + length,
+                        "queue %d: no generation %d row read in the %d cycles after the ACTIVATE"
+                        % (q, switch["new"], length))
+            # Old rows are read only by jobs that name the old generation
+            ends = [self.record_writes[tag][0] for tag, generation in self.generations.items()
+                    if generation == switch["old"] and tag in self.record_writes
+                    and queue_of[tag] == q]
+            late = [cycle for cycle in old_reads if not ends or cycle > max(ends)]
+            self.expect(not late, "queue %d: %d generation %d row reads after the last completion "
+                        "record naming it, first at cycle %s"
+                        % (q, len(late), switch["old"], late[0] if late else None))
+            gaps = list(zip(reads, reads[1:]))
+            before = max(b - a for a, b in gaps if a < baseline + length and b > baseline)
+            during = max(b - a for a, b in gaps if a < start + length and b > start)
+            m["gap_baseline_q%d" % q] = before
+            m["gap_activation_q%d" % q] = during
+            stall = max(stall, during - before)
+        m["activation_stall"] = stall
+
     def check_identical(self):
         """Pairs of jobs that ran the same bags must give the same bytes."""
         for first, second in getattr(self.case, "identical", []):
@@ -958,8 +1074,7 @@ class Checker:
         span = getattr(self.case, "lane_cycles", "row_cycles")
         if elements is not None and m.get(span, 0) > 0:
             m["reduction_percent"] = 100.0 * elements / (64 * m[span])
-        if "gap_before" in m and "gap_during" in m:
-            m["activation_stall"] = max(0, m["gap_during"] - m["gap_before"])
+        self.measure_stall()
         marks = {name: cycle for cycle, name in self.dump.marks}
         if "activate" in marks:
             done = [cycle for cycle, op, _ in self.dump.table_cycles if op == 2 and cycle > marks["activate"]]

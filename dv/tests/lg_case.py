@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "ref"))
 
 import lg_fp as fp  # noqa: E402
 import lg_ref as ref  # noqa: E402
+import lg_regmap as regmap  # noqa: E402
 
 TBL_OK = 0
 TBL_BUSY = 1
@@ -279,6 +280,20 @@ class Case:
             for record in self.jobs:
                 if record.job.table == t and record.open:
                     record.candidates.append((self.live[t], self.slots[t][self.live[t]]))
+
+    def activate_between_heads(self, t, gen, queues):
+        """ACTIVATE with SQ_HEAD of each queue read just before and just after it."""
+        first = sum(1 for line in self.script if line.startswith("read "))
+        for q in queues:
+            self.line("read", regmap.queue_reg(q, regmap.Q_SQ_HEAD))
+        old = self.slots[t][self.live[t]]
+        waiting = {q: self.queues[q]["jobs"] for q in queues}
+        self.mark("activate")
+        self.activate(t, gen)
+        for q in queues:
+            self.line("read", regmap.queue_reg(q, regmap.Q_SQ_HEAD))
+        self.switch = {"table": t, "old": old.gen, "new": gen, "queues": tuple(queues),
+                       "first_read": first, "submitted": waiting}
 
     def invalidate(self, t, first, count):
         self.line("lg_invalidate", t, first, count)

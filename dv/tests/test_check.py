@@ -465,3 +465,82 @@ def test_first_write_line(tmp_path):
     lines = FakeDump(case).lines
     assert judge(case, ["FW 20 1030 1 1 0"] + lines, tmp_path) == []
     assert judge(case, ["FW 20 1030 1 0 0"] + lines, tmp_path)
+
+
+def switch_case():
+    """Two queues on their own halves of table 0 while generation 2 goes live."""
+    from lg_case import Case
+    case = Case("switch", 1)
+    case.standard_start((0, 1))
+    old = case.table(0, gen=1, fmt="FP32", dim=16, rows=64)
+    case.activate(0, 1)
+    new = case.table(0, gen=2, fmt="FP32", dim=16, rows=64)
+    regions = {q: tuple(case.log_reads(t.row_address(32 * q), t.row_address(32 * q + 32))
+                        for t in (old, new)) for q in (0, 1)}
+    for _ in range(3):
+        for q in (0, 1):
+            case.submit(q, 0, [[32 * q + case.rng.randrange(32) for _ in range(4)]])
+    case.mark("gap_baseline")
+    case.activate_between_heads(0, 2, (0, 1))
+    for q in (0, 1):
+        case.submit(q, 0, [[32 * q + case.rng.randrange(32) for _ in range(4)]])
+    case.stall_window = (100, regions)
+    case.targets["activation_stall"] = ("<=", 64)
+    return case, regions
+
+
+def switch_lines(case, regions, old_jobs, heads=((1, 1), (2, 2)), skip=(), extra=()):
+    """A dump in which old_jobs (queue, ring entry) name generation 1 and the
+    others generation 2, with a row read every 10 cycles of each queue."""
+    for record in case.jobs:
+        wanted = 1 if (record.job.queue, record.ring_index) in old_jobs else 2
+        record.candidates.sort(key=lambda candidate: candidate[1].gen == wanted)
+    lines = []
+    for line in FakeDump(case).lines:
+        words = line.split()
+        if words[0] in ("A", "W", "B", "C"):
+            words[1] = str(int(words[1]) + 5000)
+        lines.append(" ".join(words))
+    lines += ["K 1000 gap_baseline", "K 1200 activate"]
+    for number, head in enumerate(heads[0] + heads[1]):
+        q = number % 2
+        lines.append("R %d %x %x 0" % (1190 + 20 * (number // 2), 0x1010 + 0x40 * q, head))
+    for q, (old, new) in regions.items():
+        for cycle in range(800, 1500, 10):
+            if (q, cycle) in skip:
+                continue
+            number = old if cycle < 1250 else new
+            lines.append("F %d %d %x" % (cycle, number, 0))
+    return lines + list(extra)
+
+
+def test_activation_switch_lines(tmp_path):
+    case, regions = switch_case()
+    good = {(0, 0), (1, 0), (0, 1)}
+    assert judge(case, switch_lines(case, regions, good), tmp_path) == []
+    # A job admitted after the ACTIVATE on the old generation
+    case, regions = switch_case()
+    assert judge(case, switch_lines(case, regions, good | {(1, 2)}), tmp_path)
+    # Back to the old generation after the new one, between the two heads
+    case, regions = switch_case()
+    assert judge(case, switch_lines(case, regions, {(0, 0), (1, 0), (0, 2)},
+                                     heads=((1, 1), (3, 3))), tmp_path)
+    # A queue with nothing waiting when the ACTIVATE came
+    case, regions = switch_case()
+    assert judge(case, switch_lines(case, regions, good, heads=((3, 1), (3, 2))), tmp_path)
+    # Row reads of queue 1 stop for 100 cycles across the ACTIVATE
+    case, regions = switch_case()
+    skip = {(1, cycle) for cycle in range(1180, 1270, 10)}
+    assert judge(case, switch_lines(case, regions, good, skip=skip), tmp_path)
+    # A generation 2 row read before the ACTIVATE
+    case, regions = switch_case()
+    early = ["F 1100 %d 0" % regions[0][1]]
+    assert judge(case, switch_lines(case, regions, good, extra=early), tmp_path)
+    # A generation 1 row read after the last job that named it
+    case, regions = switch_case()
+    late = ["F 9000 %d 0" % regions[1][0]]
+    assert judge(case, switch_lines(case, regions, good, extra=late), tmp_path)
+    # The load ends inside the window after the ACTIVATE
+    case, regions = switch_case()
+    skip = {(0, cycle) for cycle in range(1290, 1500, 10)}
+    assert judge(case, switch_lines(case, regions, good, skip=skip), tmp_path)

@@ -478,31 +478,40 @@ def relaxed_error_bound(seed):
 @case
 def measure_activation_stall(seed):
     c = simple("measure_activation_stall", seed, queues=(0, 1, 2, 3), ar_log=0, rd_fixed=1,
-               rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0, timeout=2000000)
+               rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0, b_lat_min=2, b_lat_max=2,
+               timeout=2000000)
+    queues = (0, 1, 2, 3)
     rows = 1 << 20
-    tables = []
-    for q in range(4):
-        tables.append(c.table(q, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func"))
-        c.activate(q, 1)
-        c.line("gap_range", tables[q].base, tables[q].base + rows * 256)
-    # A second generation of table 0, then an activation in the middle of the load
-    c.table(0, gen=2, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
-    jobs = []
-    for q in range(4):
-        for _ in range(2):
-            jobs.append(c.submit(q, q, [[c.rng.randrange(rows) for _ in range(32)] for _ in range(48)]))
-    # Longest gap in any queue's row reads over equal windows without and with
-    # the activation; the stall is what the activation adds to it
-    c.delay(2000)
-    c.line("gap_start")
+    quarter = rows // len(queues)
+    old = c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
+    c.activate(0, 1)
+    new = c.table(0, gen=2, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
+
+    # Each queue draws from its own quarter of the rows, so that a row read's
+    # address names both its queue and its generation
+    regions = {}
+    for q in queues:
+        low = q * quarter
+        regions[q] = tuple(c.log_reads(t.row_address(low), t.row_address(low + quarter))
+                           for t in (old, new))
+
+    def load(count):
+        for _ in range(count):
+            for q in queues:
+                bags = [[q * quarter + c.rng.randrange(quarter) for _ in range(32)]
+                        for _ in range(4)]
+                c.submit(q, 0, bags)
+
+    # A backlog in every ring, so that admissions go on across the activation
+    load(10)
     c.delay(3000)
-    c.line("gap_stop", 0)
-    c.line("gap_start")
-    c.mark("activate")
-    c.activate(0, 2)
-    c.delay(3000)
-    c.line("gap_stop", 1)
+    window = 4000
+    c.mark("gap_baseline")
+    c.delay(window)
+    c.activate_between_heads(0, 2, queues)
+    load(4)
     c.wait(limit=2000000)
+    c.stall_window = (window, regions)
     c.targets["activation_stall"] = ("<=", 64)
     c.end()
     return c
