@@ -1345,6 +1345,10 @@ checker with all of its reads (see Invariants).
      - at least 0
      - failed (known)
 
+The ``measure_activation_stall`` row comes from a separate run of that case
+alone (``dv/tests/run_tests.py full --only measure_activation_stall``), not
+from the long run.
+
 The other measurements of the run (``measure_int8_uncached``,
 ``measure_bf16_cached`` and ``measure_update_throughput``) passed with the
 figures in the README (Measured results). ``measure_int8_cached`` failed
@@ -1356,9 +1360,44 @@ Measurements
 
 ``make test-long`` runs the BF16 dimension-128 throughput case (one million
 rows, uniform random, 32 indices per bag, STRICT, cache off, fixed 200-cycle
-latency) and reports row beats over the two ports' capacity, the longest
-queue stall caused by a table activation under that load, and the worst abort
-time under it (``measure_abort_time``).
+latency) and reports row beats over the two ports' capacity, the queue stall
+added by a table activation under that load, and the worst abort time under
+it (``measure_abort_time``).
+
+``measure_activation_stall`` keeps that load on four queues while generation
+2 of table 0 goes live. Each queue draws its indices from its own quarter of
+the million rows, and generation 2 sits at another base, so the address of a
+row read tells its queue and its generation. Jobs have four bags, ten are
+waiting in each ring before the ACTIVATE and four more per queue are
+submitted after it, so every queue admits jobs on both sides of it. SQ_HEAD
+of each queue is read just before the ACTIVATE and again once it has
+finished. A job below the first head must name generation 1 in its
+completion record, and a job at or above the second must name generation 2.
+A job between the two may name either, but a queue never names generation 1
+again after one of its jobs named 2. Generation 2 rows must not be read before
+the ACTIVATE, and a queue's generation 1 rows must not be read after its last
+completion record that names generation 1. Results are compared with the
+model of the generation each record names, and the two generations hold
+different data.
+
+A gap is the number of cycles between two consecutive row reads (ARs) of one
+queue, counted over both generations' rows, so the gap in which a queue moves
+from generation 1 to generation 2 counts. For each queue we take the longest
+gap that overlaps the 4,000 cycles from the ACTIVATE and the longest gap that
+overlaps the 4,000 cycles before it. ``activation_stall`` is the largest
+excess of the first over the second among the queues, held to 64 cycles. The
+case also fails when a queue's reads stop inside either window or when a
+queue reads no generation 2 row within the 4,000 cycles. The longest gaps of
+all four queues' reads taken together are reported as well
+(``gap_all_baseline`` and ``gap_all_activation``) but have no target.
+
+Note that each queue's own reads pause for 600 to 950 cycles at every job
+boundary under this load, while the other queues keep the ports busy, so
+these longest gaps are job-boundary gaps and vary by up to about 200 cycles
+from one window to the next. On seed 33 the figure is 0 cycles, but seeds 1
+to 6 of the same case give 54, 117, 0, 79, 93 and 28 cycles with no change to
+the activation. The figure therefore cannot show a stall of 64 cycles or
+less (see the known issues).
 
 ``measure_abort_time`` gives the worst abort of each of its phases and the
 worst of all of them:

@@ -750,7 +750,8 @@ class Checker:
         counts in a window when it overlaps it. Each queue's longest gap in the
         window that starts at the ACTIVATE is compared with its longest gap in
         a window of the same length before it, and the stall is the largest
-        excess over the queues.
+        excess over the queues. The longest gaps of all queues' reads together
+        are reported beside it.
         """
         window = getattr(self.case, "stall_window", None)
         switch = getattr(self.case, "switch", None)
@@ -797,6 +798,15 @@ class Checker:
             m["gap_activation_q%d" % q] = during
             stall = max(stall, during - before)
         m["activation_stall"] = stall
+
+        # The same over every queue's rows together, for a stall of the whole engine
+        numbers = {number for pair in regions.values() for number in pair}
+        reads = sorted(cycle for cycle, number, _ in self.dump.logged_reads if number in numbers)
+        gaps = list(zip(reads, reads[1:]))
+        for name, low in (("gap_all_baseline", baseline), ("gap_all_activation", start)):
+            inside = [b - a for a, b in gaps if a < low + length and b > low]
+            if inside:
+                m[name] = max(inside)
 
     def check_identical(self):
         """Pairs of jobs that ran the same bags must give the same bytes."""
