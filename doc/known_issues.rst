@@ -371,17 +371,13 @@ Checks not run or not met
 * The Murphi models (``make model``) do not run in CI. One run with
   ``JOBS=2`` passed every model as expected in 6 minutes 55 seconds, the
   longest model in 190 seconds.
-* The 64-cycle activation-stall target is not shown to be met.
-  ``activation_stall`` (``measure_activation_stall``, ``make test-long``)
-  compares each queue's longest gap between row reads in the 4,000 cycles
-  from an ACTIVATE with its longest gap in the 4,000 cycles before it. Under
-  the BF16 load a queue's own reads pause for 600 to 950 cycles at every job
-  boundary while the other queues use the ports, and the longest gaps of two
-  such windows differ by up to 196 cycles with nothing else changed. The
-  figure is 0 cycles on seed 33 and 54, 117, 0, 79, 93 and 28 cycles on seeds
-  1 to 6. Over these seven seeds the longest gap after the ACTIVATE averages
-  759 cycles against 799 before it. The measurement therefore sees no stall from the
-  activation, but it cannot tell a stall of 64 cycles from none.
+* ``measure_activation_stall`` (``make test-long``) admits jobs in every
+  queue on both sides of its ACTIVATE, but whether an admission falls inside
+  the 12 cycles of the command itself depends on the seed. On seed 33 no
+  queue's SQ_HEAD moved between the reads just before and just after the
+  command, and on seeds 2 and 5 queue 0's did. Each queue gathers from its
+  own quarter of the table in that test, so no fetch is shared across queues
+  there.
 * No test tells lg_cache's drop of a fill that leaves in the cycle of an
   update invalidation of its set (``val_good``) from its absence. With the
   drop taken out of a copy of lg_cache, every cache unit run still passed,

@@ -1366,38 +1366,41 @@ it (``measure_abort_time``).
 
 ``measure_activation_stall`` keeps that load on four queues while generation
 2 of table 0 goes live. Each queue draws its indices from its own quarter of
-the million rows, and generation 2 sits at another base, so the address of a
-row read tells its queue and its generation. Jobs have four bags, ten are
-waiting in each ring before the ACTIVATE and four more per queue are
-submitted after it, so every queue admits jobs on both sides of it. SQ_HEAD
-of each queue is read just before the ACTIVATE and again once it has
-finished. A job below the first head must name generation 1 in its
-completion record, and a job at or above the second must name generation 2.
-A job between the two may name either, but a queue never names generation 1
-again after one of its jobs named 2. Generation 2 rows must not be read before
-the ACTIVATE, and a queue's generation 1 rows must not be read after its last
-completion record that names generation 1. Results are compared with the
-model of the generation each record names, and the two generations hold
-different data.
+the million rows, so the address of a row read tells its queue and its
+generation. Jobs have four bags. Ten per queue are submitted at the start,
+two or three of them are still waiting in each ring at the ACTIVATE, and four
+more per queue are submitted after it, so every queue admits jobs on both
+sides of it.
 
-A gap is the number of cycles between two consecutive row reads (ARs) of one
-queue, counted over both generations' rows, so the gap in which a queue moves
-from generation 1 to generation 2 counts. For each queue we take the longest
-gap that overlaps the 4,000 cycles from the ACTIVATE and the longest gap that
-overlaps the 4,000 cycles before it. ``activation_stall`` is the largest
-excess of the first over the second among the queues, held to 64 cycles. The
-case also fails when a queue's reads stop inside either window or when a
-queue reads no generation 2 row within the 4,000 cycles. The longest gaps of
-all four queues' reads taken together are reported as well
-(``gap_all_baseline`` and ``gap_all_activation``) but have no target.
+The load runs three times in the one test, each from a reset and with
+register accesses free of random delays, so the script timing is the same in
+each run. The first run is a control without the ACTIVATE (the host writes
+TBL_GEN and a TBL_CMD of command 0 in its place). In the second, generation 1
+is defined on generation 2's rows, 4 GB above its own, again without the
+ACTIVATE. The third run activates generation 2. A queue's row reads (ARs) are
+counted in cycles from the start of their run, over both generations' rows.
+The second run must read in exactly the control's cycles, which shows that
+the new rows' addresses alone change no timing, and the third must do so up
+to the ACTIVATE. A queue's stall (``activation_delay_q0`` to ``_q3``) is the
+largest delay of one of its reads in the 4,000 cycles from the ACTIVATE
+against the same read of the control. ``activation_stall`` is the largest of
+the four and is held to 64 cycles. A stall that holds a queue's reads back
+therefore counts in full, including one in the gap in which the queue moves
+from generation 1's rows to generation 2's. The longest gap of each queue in
+that window is reported for both runs (``gap_control_q0`` and
+``gap_activation_q0``, and so on) without a target, because a queue's own
+reads pause for 600 to 950 cycles at a job boundary while the other queues
+use the ports.
 
-Note that each queue's own reads pause for 600 to 950 cycles at every job
-boundary under this load, while the other queues keep the ports busy, so
-these longest gaps are job-boundary gaps and vary by up to about 200 cycles
-from one window to the next. On seed 33 the figure is 0 cycles, but seeds 1
-to 6 of the same case give 54, 117, 0, 79, 93 and 28 cycles with no change to
-the activation. The figure therefore cannot show a stall of 64 cycles or
-less (see the known issues).
+In the third run SQ_HEAD of each queue is read just before the ACTIVATE and
+again once it has finished. A job below the first head must name generation
+1 in its completion record, and a job at or above the second must name
+generation 2. A job between the two may name either, but a queue never names
+generation 1 again after one of its jobs named 2. Generation 2 rows must not
+be read before the ACTIVATE, and a queue's generation 1 rows must not be read
+after its last completion record that names generation 1. Results are
+compared with the model of the generation each record names, and the two
+generations hold different data.
 
 ``measure_abort_time`` gives the worst abort of each of its phases and the
 worst of all of them:

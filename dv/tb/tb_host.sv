@@ -77,6 +77,10 @@ module tb_host (
   int ring_batch = 0;
   int sq_head_seen[16];
 
+  // Register accesses without random delays, so that two runs of one script
+  // keep the same timing
+  int axil_quick = 0;
+
   // Register-port protection bits, random per access when axil_prot is set
   int axil_prot = 0;
   logic [2:0] aw_prot_value = '0;
@@ -109,6 +113,7 @@ module tb_host (
     int address_delay;
     int data_delay;
     int spent;
+    if (axil_quick != 0) quick = 1'b1;
     address_done  = 0;
     data_done     = 0;
     address_delay = (!quick && chance(30)) ? pick(1, 3) : 0;
@@ -165,6 +170,7 @@ module tb_host (
                            output logic [1:0] resp, input bit address_taken = 1'b0,
                            input bit quick = 1'b0);
     int spent;
+    if (axil_quick != 0) quick = 1'b1;
     if (axil_prot != 0 && !address_taken) begin
       ar_prot_value = 3'($urandom);
       ar_prot_seen[ar_prot_value] = 1'b1;
@@ -770,6 +776,7 @@ module tb_host (
       "timeout": timeout_cycles = value;
       "ring_batch": ring_batch = value;
       "axil_prot": axil_prot = value;
+      "axil_quick": axil_quick = value;
       "max_cycles": tb_top.max_cycles = longint'(value);
       default: fail($sformatf("unknown knob %s", name));
     endcase

@@ -119,7 +119,7 @@ class Checker:
                     self.written[address + b].append((cycle, burst, raw[b]))
         self.claimed = set()
         self.updates = []
-        # Generation named by each job's completion record, for a measured ACTIVATE
+        # Generation named by each job's completion record around a measured ACTIVATE
         self.generations = {}
 
     def fail(self, message):
@@ -701,7 +701,8 @@ class Checker:
         if switch is None:
             return
         queues = switch["queues"]
-        reads = self.dump.register_reads[switch["first_read"]:switch["first_read"] + 2 * len(queues)]
+        first = switch["first_read"]
+        reads = self.dump.register_reads[first:first + 2 * len(queues)]
         if not self.expect(len(reads) == 2 * len(queues), "SQ_HEAD reads around the ACTIVATE "
                            "missing: %d of %d" % (len(reads), 2 * len(queues))):
             return
@@ -711,8 +712,8 @@ class Checker:
             after = reads[len(queues) + i][2] & 0xFFFF
             self.expect(all(r[3] == 0 for r in (reads[i], reads[len(queues) + i])),
                         "queue %d: SQ_HEAD read around the ACTIVATE answered an error" % q)
-            jobs = sorted((r for r in self.case.jobs
-                           if r.job.queue == q and r.job.table == switch["table"]),
+            jobs = sorted((r for r in self.case.jobs if r.job.queue == q
+                           and r.epoch == switch["epoch"] and r.job.table == switch["table"]),
                           key=lambda r: r.ring_index)
             self.expect(0 < before < switch["submitted"][q],
                         "queue %d: SQ_HEAD %d before the ACTIVATE, so no job had been admitted "
@@ -744,69 +745,88 @@ class Checker:
         self.dump.measures["jobs_new_generation"] = counts[switch["new"]]
 
     def measure_stall(self):
-        """Longest gap between row reads of each queue, without and with the ACTIVATE.
+        """Delay of each queue's row reads caused by the ACTIVATE.
 
-        Reads are the ARs of the queue's own rows in both generations. A gap
-        counts in a window when it overlaps it. Each queue's longest gap in the
-        window that starts at the ACTIVATE is compared with its longest gap in
-        a window of the same length before it, and the stall is the largest
-        excess over the queues. The longest gaps of all queues' reads together
-        are reported beside it.
+        The case runs its load three times with the same script timing: a
+        control, a run with generation 1 moved to generation 2's rows, and the
+        measured run with the ACTIVATE. Reads are the ARs of a queue's own rows
+        in both generations, in cycles from the start of their run. The moved
+        run must read at exactly the control's cycles, so that the new rows'
+        addresses alone change nothing, and the measured run must do so up to
+        the ACTIVATE. The stall of a queue is the largest delay of one of its
+        reads in the window after the ACTIVATE against the same read of the
+        control.
         """
-        window = getattr(self.case, "stall_window", None)
+        stall = getattr(self.case, "stall", None)
         switch = getattr(self.case, "switch", None)
-        if window is None:
+        if stall is None:
             return
-        length, regions = window
-        queue_of = {r.job.tag: r.job.queue for r in self.case.jobs}
+        length = stall["window"]
         marks = dict((name, cycle) for cycle, name in reversed(self.dump.marks))
-        if not self.expect(switch is not None and "gap_baseline" in marks and "activate" in marks,
+        starts = [name + "_start" for name in stall["runs"]]
+        switches = [name + "_switch" for name in stall["runs"][:-1]] + ["activate"]
+        if not self.expect(switch is not None and all(n in marks for n in starts + switches),
                            "activation stall: marks or the measured ACTIVATE missing"):
             return
-        baseline = marks["gap_baseline"]
+        bounds = [marks[n] for n in starts] + [float("inf")]
+        offsets = [marks[s] - marks[b] for s, b in zip(switches, starts)]
+        if not self.expect(len(set(offsets)) == 1, "activation stall: the switch comes %s cycles "
+                           "after the start of the runs, so their timing differs" % offsets):
+            return
+        at = offsets[0]
         start = marks["activate"]
-        self.expect(baseline + length <= start, "activation stall: the baseline window ends at "
-                    "cycle %d, after the ACTIVATE at %d" % (baseline + length, start))
         m = self.dump.measures
-        stall = 0
-        for q, (old, new) in sorted(regions.items()):
-            reads = sorted(cycle for cycle, number, _ in self.dump.logged_reads if number in (old, new))
-            old_reads = [cycle for cycle, number, _ in self.dump.logged_reads if number == old]
-            new_reads = [cycle for cycle, number, _ in self.dump.logged_reads if number == new]
-            if not self.expect(reads and reads[0] < baseline and reads[-1] >= start + length,
-                               "queue %d: its row reads do not cover both windows, so the load "
-                               "stopped" % q):
+        queue_of = {r.job.tag: r.job.queue for r in self.case.jobs}
+        worst = 0
+        for q, (old, new) in sorted(stall["regions"].items()):
+            runs = []
+            for low, high in zip(bounds, bounds[1:]):
+                runs.append(sorted({(cycle - low, address) for cycle, number, address
+                                    in self.dump.logged_reads
+                                    if number in (old, new) and low <= cycle < high}))
+            control, moved, measured = [[cycle for cycle, _ in reads] for reads in runs]
+            if not self.expect(control and control[-1] >= at + length,
+                               "queue %d: its row reads end within %d cycles of the switch, so "
+                               "the load stopped" % (q, length)):
                 continue
+            differ = next((k for k, pair in enumerate(zip(control, moved)) if pair[0] != pair[1]),
+                          None if len(control) == len(moved) else min(len(control), len(moved)))
+            self.expect(differ is None, "queue %d: with generation 1 on generation 2's rows, row "
+                        "read %s is at a different cycle, so the address alone changes the "
+                        "timing" % (q, differ))
+            ahead = sum(1 for cycle in control if cycle < at)
+            self.expect(measured[:ahead] == control[:ahead], "queue %d: the measured run's row "
+                        "reads differ from the control's before the ACTIVATE" % q)
+            delays = [b - a for a, b in zip(control, measured) if at <= a < at + length]
+            if not self.expect(delays, "queue %d: no row read after the switch to compare" % q):
+                continue
+            m["activation_delay_q%d" % q] = max(0, max(delays))
+            worst = max(worst, max(delays))
+
+            # Longest gaps after the switch, in both runs and over both generations
+            for name, reads in (("gap_control_q%d", control), ("gap_activation_q%d", measured)):
+                gaps = [b - a for a, b in zip(reads, reads[1:]) if a < at + length and b > at]
+                m[name % q] = max(gaps) if gaps else 0
+
+            # Generation 2 rows only after the ACTIVATE, generation 1 rows only
+            # for jobs that name generation 1
+            new_reads = [cycle for cycle, number, _ in self.dump.logged_reads
+                         if number == new and cycle >= bounds[2]]
             self.expect(new_reads and min(new_reads) >= start,
                         "queue %d: generation %d row read at cycle %s, before the ACTIVATE at %d"
                         % (q, switch["new"], min(new_reads) if new_reads else None, start))
             self.expect(new_reads and min(new_reads) < start + length,
                         "queue %d: no generation %d row read in the %d cycles after the ACTIVATE"
                         % (q, switch["new"], length))
-            # Old rows are read only by jobs that name the old generation
             ends = [self.record_writes[tag][0] for tag, generation in self.generations.items()
                     if generation == switch["old"] and tag in self.record_writes
                     and queue_of[tag] == q]
-            late = [cycle for cycle in old_reads if not ends or cycle > max(ends)]
+            late = [cycle for cycle, number, _ in self.dump.logged_reads
+                    if number == old and cycle >= bounds[2] and (not ends or cycle > max(ends))]
             self.expect(not late, "queue %d: %d generation %d row reads after the last completion "
                         "record naming it, first at cycle %s"
                         % (q, len(late), switch["old"], late[0] if late else None))
-            gaps = list(zip(reads, reads[1:]))
-            before = max(b - a for a, b in gaps if a < baseline + length and b > baseline)
-            during = max(b - a for a, b in gaps if a < start + length and b > start)
-            m["gap_baseline_q%d" % q] = before
-            m["gap_activation_q%d" % q] = during
-            stall = max(stall, during - before)
-        m["activation_stall"] = stall
-
-        # The same over every queue's rows together, for a stall of the whole engine
-        numbers = {number for pair in regions.values() for number in pair}
-        reads = sorted(cycle for cycle, number, _ in self.dump.logged_reads if number in numbers)
-        gaps = list(zip(reads, reads[1:]))
-        for name, low in (("gap_all_baseline", baseline), ("gap_all_activation", start)):
-            inside = [b - a for a, b in gaps if a < low + length and b > low]
-            if inside:
-                m[name] = max(inside)
+        m["activation_stall"] = worst
 
     def check_identical(self):
         """Pairs of jobs that ran the same bags must give the same bytes."""

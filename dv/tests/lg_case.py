@@ -198,9 +198,9 @@ class Case:
 
     # Queues
 
-    def queue(self, q, sq_log=6, cq_log=6):
-        sq = self.alloc(128 << sq_log, 128)
-        cq = self.alloc(32 << cq_log, 64)
+    def queue(self, q, sq_log=6, cq_log=6, at=None):
+        """Set up queue q, on new rings or on the (sq, cq) rings given."""
+        sq, cq = at or (self.alloc(128 << sq_log, 128), self.alloc(32 << cq_log, 64))
         self.queues[q] = {"sq": sq, "sq_log": sq_log, "cq": cq, "cq_log": cq_log, "jobs": 0}
         self.rings.append((q, cq, cq + (32 << cq_log)))
         self.line("queue", q, sq, sq_log, cq, cq_log)
@@ -281,19 +281,28 @@ class Case:
                 if record.job.table == t and record.open:
                     record.candidates.append((self.live[t], self.slots[t][self.live[t]]))
 
-    def activate_between_heads(self, t, gen, queues):
-        """ACTIVATE with SQ_HEAD of each queue read just before and just after it."""
+    def activate_between_heads(self, t, gen, queues, control=None):
+        """ACTIVATE with SQ_HEAD of each queue read just before and just after it.
+        With control set, the same register traffic runs without the ACTIVATE,
+        under a mark of that name."""
         first = sum(1 for line in self.script if line.startswith("read "))
         for q in queues:
             self.line("read", regmap.queue_reg(q, regmap.Q_SQ_HEAD))
         old = self.slots[t][self.live[t]]
         waiting = {q: self.queues[q]["jobs"] for q in queues}
-        self.mark("activate")
-        self.activate(t, gen)
+        if control:
+            # TBL_CMD command 0 starts nothing
+            self.mark(control)
+            self.line("write", regmap.REG_TBL_GEN, gen)
+            self.line("write", regmap.REG_TBL_CMD, 0)
+        else:
+            self.mark("activate")
+            self.activate(t, gen)
         for q in queues:
             self.line("read", regmap.queue_reg(q, regmap.Q_SQ_HEAD))
-        self.switch = {"table": t, "old": old.gen, "new": gen, "queues": tuple(queues),
-                       "first_read": first, "submitted": waiting}
+        if not control:
+            self.switch = {"table": t, "old": old.gen, "new": gen, "queues": tuple(queues),
+                           "first_read": first, "submitted": waiting, "epoch": self.epoch}
 
     def invalidate(self, t, first, count):
         self.line("lg_invalidate", t, first, count)

@@ -468,79 +468,104 @@ def test_first_write_line(tmp_path):
 
 
 def switch_case():
-    """Two queues on their own halves of table 0 while generation 2 goes live."""
+    """Two queues on their own halves of table 0, run as a control, with
+    generation 1 moved to generation 2's rows, and with the ACTIVATE."""
     from lg_case import Case
     case = Case("switch", 1)
     case.standard_start((0, 1))
-    old = case.table(0, gen=1, fmt="FP32", dim=16, rows=64)
-    case.activate(0, 1)
-    new = case.table(0, gen=2, fmt="FP32", dim=16, rows=64)
+    rings = {q: (case.queues[q]["sq"], case.queues[q]["cq"]) for q in (0, 1)}
+    old = case.table(0, gen=1, fmt="FP32", dim=16, rows=64, define=False)
+    new = case.table(0, gen=2, fmt="FP32", dim=16, rows=64, define=False)
+    moved = ref.Table(base=new.base, rows=64, dim=16, fmt=old.fmt, stride=old.stride, gen=1,
+                      cache=0)
     regions = {q: tuple(case.log_reads(t.row_address(32 * q), t.row_address(32 * q + 32))
                         for t in (old, new)) for q in (0, 1)}
-    for _ in range(3):
+    for name, table in (("control", old), ("moved", moved), ("measured", old)):
+        if name != "control":
+            case.reset()
+            for q in (0, 1):
+                case.queue(q, at=rings[q])
+        case.define(0, table)
+        case.activate(0, 1)
+        case.define(0, new)
+        case.mark(name + "_start")
+        for _ in range(3):
+            for q in (0, 1):
+                case.submit(q, 0, [[32 * q + case.rng.randrange(32) for _ in range(4)]])
+        case.activate_between_heads(0, 2, (0, 1), control=None if name == "measured"
+                                    else name + "_switch")
         for q in (0, 1):
             case.submit(q, 0, [[32 * q + case.rng.randrange(32) for _ in range(4)]])
-    case.mark("gap_baseline")
-    case.activate_between_heads(0, 2, (0, 1))
-    for q in (0, 1):
-        case.submit(q, 0, [[32 * q + case.rng.randrange(32) for _ in range(4)]])
-    case.stall_window = (100, regions)
+        case.wait()
+    case.stall = {"window": 100, "regions": regions, "runs": ("control", "moved", "measured")}
     case.targets["activation_stall"] = ("<=", 64)
     return case, regions
 
 
-def switch_lines(case, regions, old_jobs, heads=((1, 1), (2, 2)), skip=(), extra=()):
-    """A dump in which old_jobs (queue, ring entry) name generation 1 and the
-    others generation 2, with a row read every 10 cycles of each queue."""
+def switch_lines(case, regions, old_jobs, heads=((1, 1), (2, 2)), delay=(0, 0), offset=200,
+                 length=700, extra=()):
+    """A dump of the three runs, each starting 2,000 cycles after the last,
+    with a row read every 10 cycles of each queue for length cycles. In the
+    measured run the jobs old_jobs (queue, ring entry) name generation 1 and
+    the others generation 2, and the reads of queue delay[0] after the
+    ACTIVATE come delay[1] cycles later."""
+    measured = case.switch["epoch"]
     for record in case.jobs:
         wanted = 1 if (record.job.queue, record.ring_index) in old_jobs else 2
-        record.candidates.sort(key=lambda candidate: candidate[1].gen == wanted)
+        if record.epoch == measured:
+            record.candidates.sort(key=lambda candidate: candidate[1].gen == wanted)
     lines = []
     for line in FakeDump(case).lines:
         words = line.split()
         if words[0] in ("A", "W", "B", "C"):
-            words[1] = str(int(words[1]) + 5000)
+            words[1] = str(int(words[1]) + 20000)
         lines.append(" ".join(words))
-    lines += ["K 1000 gap_baseline", "K 1200 activate"]
-    for number, head in enumerate(heads[0] + heads[1]):
-        q = number % 2
-        lines.append("R %d %x %x 0" % (1190 + 20 * (number // 2), 0x1010 + 0x40 * q, head))
-    for q, (old, new) in regions.items():
-        for cycle in range(800, 1500, 10):
-            if (q, cycle) in skip:
-                continue
-            number = old if cycle < 1250 else new
-            lines.append("F %d %d %x" % (cycle, number, 0))
+    for number, name in enumerate(("control", "moved", "measured")):
+        start = 1000 + 2000 * number
+        lines.append("K %d %s_start" % (start, name))
+        lines.append("K %d %s" % (start + (offset if name == "moved" else 200),
+                                  "activate" if name == "measured" else name + "_switch"))
+        for half in range(2):
+            for q in (0, 1):
+                head = heads[half][q] if name == "measured" else 0
+                lines.append("R %d %x %x 0" % (start + 190 + 20 * half, 0x1010 + 0x40 * q, head))
+        for q, (old, new) in regions.items():
+            for cycle in range(0, length, 10):
+                if name == "measured" and q == delay[0] and cycle > 200:
+                    cycle += delay[1]
+                region = new if name == "moved" or (name == "measured" and cycle >= 250) else old
+                lines.append("F %d %d 0" % (start + cycle, region))
     return lines + list(extra)
 
 
 def test_activation_switch_lines(tmp_path):
-    case, regions = switch_case()
     good = {(0, 0), (1, 0), (0, 1)}
-    assert judge(case, switch_lines(case, regions, good), tmp_path) == []
+
+    def judge_switch(**options):
+        case, regions = switch_case()
+        jobs = options.pop("jobs", good)
+        extra = [line % regions[q][g] for line, q, g in options.pop("extra", [])]
+        return judge(case, switch_lines(case, regions, jobs, extra=extra, **options), tmp_path)
+
+    assert judge_switch() == []
+    # Queue 1's reads after the ACTIVATE 60 cycles late pass, 70 fail
+    assert judge_switch(delay=(1, 60)) == []
+    assert judge_switch(delay=(1, 70))
+    # The load ends inside the window
+    assert judge_switch(length=250)
     # A job admitted after the ACTIVATE on the old generation
-    case, regions = switch_case()
-    assert judge(case, switch_lines(case, regions, good | {(1, 2)}), tmp_path)
+    assert judge_switch(jobs=good | {(1, 2)})
     # Back to the old generation after the new one, between the two heads
-    case, regions = switch_case()
-    assert judge(case, switch_lines(case, regions, {(0, 0), (1, 0), (0, 2)},
-                                     heads=((1, 1), (3, 3))), tmp_path)
+    assert judge_switch(jobs={(0, 0), (1, 0), (0, 2)}, heads=((1, 1), (3, 3)))
     # A queue with nothing waiting when the ACTIVATE came
-    case, regions = switch_case()
-    assert judge(case, switch_lines(case, regions, good, heads=((3, 1), (3, 2))), tmp_path)
-    # Row reads of queue 1 stop for 100 cycles across the ACTIVATE
-    case, regions = switch_case()
-    skip = {(1, cycle) for cycle in range(1180, 1270, 10)}
-    assert judge(case, switch_lines(case, regions, good, skip=skip), tmp_path)
+    assert judge_switch(heads=((3, 1), (3, 2)))
+    # The switch at another time in one run
+    assert judge_switch(offset=201)
+    # A moved-run read at another cycle
+    assert judge_switch(extra=[("F 3005 %d 0", 0, 1)])
+    # A measured-run read before the ACTIVATE at another cycle
+    assert judge_switch(extra=[("F 5005 %d 0", 1, 0)])
     # A generation 2 row read before the ACTIVATE
-    case, regions = switch_case()
-    early = ["F 1100 %d 0" % regions[0][1]]
-    assert judge(case, switch_lines(case, regions, good, extra=early), tmp_path)
+    assert judge_switch(extra=[("F 5195 %d 0", 0, 1)])
     # A generation 1 row read after the last job that named it
-    case, regions = switch_case()
-    late = ["F 9000 %d 0" % regions[1][0]]
-    assert judge(case, switch_lines(case, regions, good, extra=late), tmp_path)
-    # The load ends inside the window after the ACTIVATE
-    case, regions = switch_case()
-    skip = {(0, cycle) for cycle in range(1290, 1500, 10)}
-    assert judge(case, switch_lines(case, regions, good, skip=skip), tmp_path)
+    assert judge_switch(extra=[("F 60000 %d 0", 1, 0)])

@@ -477,15 +477,25 @@ def relaxed_error_bound(seed):
 
 @case
 def measure_activation_stall(seed):
-    c = simple("measure_activation_stall", seed, queues=(0, 1, 2, 3), ar_log=0, rd_fixed=1,
-               rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0, b_lat_min=2, b_lat_max=2,
-               timeout=2000000)
+    # The same load runs three times, each from a reset: as a control, with
+    # generation 1 placed where generation 2 will be, and with the ACTIVATE.
+    # Register accesses have no random delays, so the three runs see the same
+    # script timing and differ only in what each changes.
     queues = (0, 1, 2, 3)
+    c = simple("measure_activation_stall", seed, queues=queues, ar_log=0, rd_fixed=1,
+               rd_fixed_lat=200, aw_stall=0, w_stall=0, b_gap=0, b_lat_min=2, b_lat_max=2,
+               timeout=2000000, axil_quick=1)
+    rings = {q: (c.queues[q]["sq"], c.queues[q]["cq"]) for q in queues}
     rows = 1 << 20
     quarter = rows // len(queues)
-    old = c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
-    c.activate(0, 1)
-    new = c.table(0, gen=2, fmt="BF16", dim=128, rows=rows, stride=256, data="func")
+    old = c.table(0, gen=1, fmt="BF16", dim=128, rows=rows, stride=256, data="func", define=False)
+
+    # Generation 2 sits 4 GB above generation 1, a distance at which the read
+    # timing was found not to change. The moved run checks this every time.
+    c.next_address = old.base + (1 << 32)
+    new = c.table(0, gen=2, fmt="BF16", dim=128, rows=rows, stride=256, data="func", define=False)
+    assert new.base == old.base + (1 << 32)
+    moved = ref.Table(base=new.base, rows=rows, dim=128, fmt=old.fmt, stride=256, gen=1, cache=0)
 
     # Each queue draws from its own quarter of the rows, so that a row read's
     # address names both its queue and its generation
@@ -494,24 +504,49 @@ def measure_activation_stall(seed):
         low = q * quarter
         regions[q] = tuple(c.log_reads(t.row_address(low), t.row_address(low + quarter))
                            for t in (old, new))
+    bags = {q: [[[q * quarter + c.rng.randrange(quarter) for _ in range(32)] for _ in range(4)]
+                for _ in range(14)] for q in queues}
 
-    def load(count):
-        for _ in range(count):
+    # Later runs read the control's arrays and write their results 64 GB apart
+    first = []
+    runs = []
+
+    def run(name, table, activate):
+        if first:
+            c.reset()
             for q in queues:
-                bags = [[q * quarter + c.rng.randrange(quarter) for _ in range(32)]
-                        for _ in range(4)]
-                c.submit(q, 0, bags)
+                c.queue(q, at=rings[q])
+        c.define(0, table)
+        c.activate(0, 1)
+        c.define(0, new)
+        c.mark(name + "_start")
+        records = []
 
-    # A backlog in every ring, so that admissions go on across the activation
-    load(10)
-    c.delay(3000)
-    window = 4000
-    c.mark("gap_baseline")
-    c.delay(window)
-    c.activate_between_heads(0, 2, queues)
-    load(4)
-    c.wait(limit=2000000)
-    c.stall_window = (window, regions)
+        def load(jobs):
+            for k in jobs:
+                for q in queues:
+                    override = None
+                    if first:
+                        job = first[len(records)].job
+                        shift = len(runs) * (1 << 36)
+                        override = {"idx_base": job.idx_base, "off_base": job.off_base,
+                                    "out_base": job.out_base + shift,
+                                    "err_base": job.err_base + shift}
+                    records.append(c.submit(q, 0, bags[q][k], override=override))
+
+        # A backlog in every ring, so that admissions go on across the activation
+        load(range(10))
+        c.delay(7000)
+        c.activate_between_heads(0, 2, queues, control=None if activate else name + "_switch")
+        load(range(10, 14))
+        c.wait(limit=2000000)
+        runs.append(name)
+        return records
+
+    first.extend(run("control", old, False))
+    run("moved", moved, False)
+    run("measured", old, True)
+    c.stall = {"window": 4000, "regions": regions, "runs": ("control", "moved", "measured")}
     c.targets["activation_stall"] = ("<=", 64)
     c.end()
     return c
