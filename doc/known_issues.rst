@@ -392,9 +392,13 @@ Checks not run or not met
 * The Murphi models (``make model``) do not run in CI. One run with
   ``JOBS=2`` passed every model as expected in 6 minutes 55 seconds, the
   longest model in 190 seconds.
-* The activation-stall figure compares the longest gap between one queue's
-  row reads after an activation with the same before it, so it shows only
-  that an activation adds no visible stall.
+* ``measure_activation_stall`` (``make test-long``) admits jobs in every
+  queue on both sides of its ACTIVATE, but whether an admission falls inside
+  the 12 cycles of the command itself depends on the seed. On seed 33 no
+  queue's SQ_HEAD moved between the reads just before and just after the
+  command, and on seeds 2 and 5 queue 0's did. Each queue gathers from its
+  own quarter of the table in that test, so no fetch is shared across queues
+  there.
 * No test tells lg_cache's drop of a fill that leaves in the cycle of an
   update invalidation of its set (``val_good``) from its absence. With the
   drop taken out of a copy of lg_cache, every cache unit run still passed,

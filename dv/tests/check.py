@@ -39,6 +39,7 @@ class Dump:
         self.overlaps = []
         self.spins = []
         self.first_writes = []
+        self.register_reads = []
         with open(path) as f:
             for text in f:
                 self.parse(text.split())
@@ -96,6 +97,8 @@ class Dump:
                                "irq": int(w[8], 16)})
         elif kind == "FW":
             self.first_writes.append((int(w[1]), int(w[2], 16), int(w[3]), int(w[4]), int(w[5])))
+        elif kind == "R":
+            self.register_reads.append((int(w[1]), int(w[2], 16), int(w[3], 16), int(w[4])))
         elif kind == "DONE":
             self.done = True
 
@@ -116,6 +119,8 @@ class Checker:
                     self.written[address + b].append((cycle, burst, raw[b]))
         self.claimed = set()
         self.updates = []
+        # Generation named by each job's completion record around a measured ACTIVATE
+        self.generations = {}
 
     def fail(self, message):
         self.failures.append(message)
@@ -160,6 +165,7 @@ class Checker:
         records = self.completion_records()
         self.check_ring_ids()
         self.check_aborts()
+        self.check_switch(records)
         packets = self.stream_packets()
         for record in self.case.jobs:
             self.check_job(record, records, packets)
@@ -682,6 +688,146 @@ class Checker:
             self.dump.measures["abort_cycles_max"] = max(times)
             self.dump.measures["aborts"] = len(times)
 
+    def check_switch(self, records):
+        """Generation of each job against SQ_HEAD read before and after the ACTIVATE.
+
+        A job below the first head was admitted before the command was written
+        and must name the old generation, and a job at or above the second head
+        was admitted after it finished and must name the new one. A job between
+        the two may name either, but once a queue names the new generation its
+        later jobs must name it too.
+        """
+        switch = getattr(self.case, "switch", None)
+        if switch is None:
+            return
+        queues = switch["queues"]
+        first = switch["first_read"]
+        reads = self.dump.register_reads[first:first + 2 * len(queues)]
+        if not self.expect(len(reads) == 2 * len(queues), "SQ_HEAD reads around the ACTIVATE "
+                           "missing: %d of %d" % (len(reads), 2 * len(queues))):
+            return
+        counts = {switch["old"]: 0, switch["new"]: 0}
+        for i, q in enumerate(queues):
+            before = reads[i][2] & 0xFFFF
+            after = reads[len(queues) + i][2] & 0xFFFF
+            self.expect(all(r[3] == 0 for r in (reads[i], reads[len(queues) + i])),
+                        "queue %d: SQ_HEAD read around the ACTIVATE answered an error" % q)
+            jobs = sorted((r for r in self.case.jobs if r.job.queue == q
+                           and r.epoch == switch["epoch"] and r.job.table == switch["table"]),
+                          key=lambda r: r.ring_index)
+            self.expect(0 < before < switch["submitted"][q],
+                        "queue %d: SQ_HEAD %d before the ACTIVATE, so no job had been admitted "
+                        "or none of the %d submitted was waiting" % (q, before, switch["submitted"][q]))
+            self.expect(after < len(jobs), "queue %d: every job admitted by the end of the "
+                        "ACTIVATE (SQ_HEAD %d)" % (q, after))
+            switched = None
+            for record in jobs:
+                found = records.get(record.job.tag, [])
+                if len(found) != 1:
+                    continue
+                generation = found[0]["generation"]
+                self.generations[record.job.tag] = generation
+                name = "job %x (queue %d, ring entry %d)" % (record.job.tag, q, record.ring_index)
+                if generation in counts:
+                    counts[generation] += 1
+                if record.ring_index < before:
+                    self.expect(generation == switch["old"], "%s: admitted before the ACTIVATE "
+                                "(SQ_HEAD %d), names generation %d" % (name, before, generation))
+                elif record.ring_index >= after:
+                    self.expect(generation == switch["new"], "%s: admitted after the ACTIVATE "
+                                "(SQ_HEAD %d), names generation %d" % (name, after, generation))
+                if switched is not None:
+                    self.expect(generation == switch["new"], "%s: names generation %d after job "
+                                "%x of its queue named %d" % (name, generation, switched, switch["new"]))
+                elif generation == switch["new"]:
+                    switched = record.job.tag
+        self.dump.measures["jobs_old_generation"] = counts[switch["old"]]
+        self.dump.measures["jobs_new_generation"] = counts[switch["new"]]
+
+    def measure_stall(self):
+        """Delay of each queue's row reads caused by the ACTIVATE.
+
+        The case runs its load three times with the same script timing: a
+        control, a run with generation 1 moved to generation 2's rows, and the
+        measured run with the ACTIVATE. Reads are the ARs of a queue's own rows
+        in both generations, in cycles from the start of their run. The moved
+        run must read at exactly the control's cycles, so that the new rows'
+        addresses alone change nothing, and the measured run must do so up to
+        the ACTIVATE. The stall of a queue is the largest delay of one of its
+        reads in the window after the ACTIVATE against the same read of the
+        control.
+        """
+        stall = getattr(self.case, "stall", None)
+        switch = getattr(self.case, "switch", None)
+        if stall is None:
+            return
+        length = stall["window"]
+        marks = dict((name, cycle) for cycle, name in reversed(self.dump.marks))
+        starts = [name + "_start" for name in stall["runs"]]
+        switches = [name + "_switch" for name in stall["runs"][:-1]] + ["activate"]
+        if not self.expect(switch is not None and all(n in marks for n in starts + switches),
+                           "activation stall: marks or the measured ACTIVATE missing"):
+            return
+        bounds = [marks[n] for n in starts] + [float("inf")]
+        offsets = [marks[s] - marks[b] for s, b in zip(switches, starts)]
+        if not self.expect(len(set(offsets)) == 1, "activation stall: the switch comes %s cycles "
+                           "after the start of the runs, so their timing differs" % offsets):
+            return
+        at = offsets[0]
+        start = marks["activate"]
+        m = self.dump.measures
+        queue_of = {r.job.tag: r.job.queue for r in self.case.jobs}
+        worst = 0
+        for q, (old, new) in sorted(stall["regions"].items()):
+            runs = []
+            for low, high in zip(bounds, bounds[1:]):
+                runs.append(sorted({(cycle - low, address) for cycle, number, address
+                                    in self.dump.logged_reads
+                                    if number in (old, new) and low <= cycle < high}))
+            control, moved, measured = [[cycle for cycle, _ in reads] for reads in runs]
+            if not self.expect(control and control[-1] >= at + length,
+                               "queue %d: its row reads end within %d cycles of the switch, so "
+                               "the load stopped" % (q, length)):
+                continue
+            differ = next((k for k, pair in enumerate(zip(control, moved)) if pair[0] != pair[1]),
+                          None if len(control) == len(moved) else min(len(control), len(moved)))
+            self.expect(differ is None, "queue %d: with generation 1 on generation 2's rows, row "
+                        "read %s is at a different cycle, so the address alone changes the "
+                        "timing" % (q, differ))
+            ahead = sum(1 for cycle in control if cycle < at)
+            self.expect(measured[:ahead] == control[:ahead], "queue %d: the measured run's row "
+                        "reads differ from the control's before the ACTIVATE" % q)
+            delays = [b - a for a, b in zip(control, measured) if at <= a < at + length]
+            if not self.expect(delays, "queue %d: no row read after the switch to compare" % q):
+                continue
+            m["activation_delay_q%d" % q] = max(0, max(delays))
+            worst = max(worst, max(delays))
+
+            # Longest gaps after the switch, in both runs and over both generations
+            for name, reads in (("gap_control_q%d", control), ("gap_activation_q%d", measured)):
+                gaps = [b - a for a, b in zip(reads, reads[1:]) if a < at + length and b > at]
+                m[name % q] = max(gaps) if gaps else 0
+
+            # Generation 2 rows only after the ACTIVATE, generation 1 rows only
+            # for jobs that name generation 1
+            new_reads = [cycle for cycle, number, _ in self.dump.logged_reads
+                         if number == new and cycle >= bounds[2]]
+            self.expect(new_reads and min(new_reads) >= start,
+                        "queue %d: generation %d row read at cycle %s, before the ACTIVATE at %d"
+                        % (q, switch["new"], min(new_reads) if new_reads else None, start))
+            self.expect(new_reads and min(new_reads) < start + length,
+                        "queue %d: no generation %d row read in the %d cycles after the ACTIVATE"
+                        % (q, switch["new"], length))
+            ends = [self.record_writes[tag][0] for tag, generation in self.generations.items()
+                    if generation == switch["old"] and tag in self.record_writes
+                    and queue_of[tag] == q]
+            late = [cycle for cycle, number, _ in self.dump.logged_reads
+                    if number == old and cycle >= bounds[2] and (not ends or cycle > max(ends))]
+            self.expect(not late, "queue %d: %d generation %d row reads after the last completion "
+                        "record naming it, first at cycle %s"
+                        % (q, len(late), switch["old"], late[0] if late else None))
+        m["activation_stall"] = worst
+
     def check_identical(self):
         """Pairs of jobs that ran the same bags must give the same bytes."""
         for first, second in getattr(self.case, "identical", []):
@@ -958,8 +1104,7 @@ class Checker:
         span = getattr(self.case, "lane_cycles", "row_cycles")
         if elements is not None and m.get(span, 0) > 0:
             m["reduction_percent"] = 100.0 * elements / (64 * m[span])
-        if "gap_before" in m and "gap_during" in m:
-            m["activation_stall"] = max(0, m["gap_during"] - m["gap_before"])
+        self.measure_stall()
         marks = {name: cycle for cycle, name in self.dump.marks}
         if "activate" in marks:
             done = [cycle for cycle, op, _ in self.dump.table_cycles if op == 2 and cycle > marks["activate"]]
