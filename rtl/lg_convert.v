@@ -50,7 +50,8 @@ module lg_convert (
     output wire [        `LG_EC_W-1:0] cv_cause,
     output wire [                 1:0] cv_resp,
     output wire [       `LG_POS_W-1:0] cv_pos,
-    input  wire                        cv_ready
+    input  wire                        cv_ready,
+    output wire [   `LG_NUM_LANES-1:0] lane_busy
 );
 
     localparam LANES = `LG_LANES;
@@ -254,6 +255,35 @@ module lg_convert (
         .m_ready(cv_ready),
         .m_data (out_data)
     );
+
+    // Items held per lane
+    //
+    // lg_index frames a lane again only while its count is zero. lg_reduce
+    // matches items to bags by lane alone, so a late item of an aborted bag
+    // would otherwise count for the next bag on the lane. Ten items at most
+    // fit in the stages and the skid buffer.
+    localparam HELD_W = 4;
+
+    wire cv_take = cv_valid && cv_ready;
+
+    generate
+        for (lane = 0; lane < `LG_NUM_LANES; lane = lane + 1) begin : g_held
+            wire              held_in = dl_take && !dl_update && (dl_lane == lane);
+            wire              held_out = cv_take && !cv_update && (cv_lane == lane);
+            reg  [HELD_W-1:0] held_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    held_reg <= {HELD_W{1'b0}};
+                end else begin
+                    held_reg <= held_reg + {{(HELD_W - 1) {1'b0}}, held_in} -
+                                {{(HELD_W - 1) {1'b0}}, held_out};
+                end
+            end
+
+            assign lane_busy[lane] = (held_reg != {HELD_W{1'b0}});
+        end
+    endgenerate
 
     assign {
         cv_lane,

@@ -311,6 +311,8 @@ module lg_top (
     wire [                 `LG_NUM_LANES-1:0] win_retire;
     wire [                 `LG_NUM_LANES-1:0] lane_stop;
     wire [               2*`LG_NUM_LANES-1:0] lane_bank_idle;
+    wire [                 `LG_NUM_LANES-1:0] convert_lane_busy;
+    reg  [               2*`LG_NUM_LANES-1:0] index_bank_idle;
     wire                                      lane_free_valid;
     wire [                    `LG_LANE_W-1:0] lane_free_lane;
     wire                                      dl_valid;
@@ -690,6 +692,15 @@ module lg_top (
         .frm_job         (frm_job)
     );
 
+    // Lane release waits for lg_convert as well as lg_assemble
+    always @(*) begin : p_index_bank_idle
+        integer l;
+
+        for (l = 0; l < `LG_NUM_LANES; l = l + 1) begin
+            index_bank_idle[2*l+:2] = lane_bank_idle[2*l+:2] & {2{!convert_lane_busy[l]}};
+        end
+    end
+
     lg_index u_index (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -746,7 +757,7 @@ module lg_top (
         .frm_bank       (frm_bank),
         .win_retire     (win_retire),
         .lane_stop      (lane_stop),
-        .lane_bank_idle (lane_bank_idle),
+        .lane_bank_idle (index_bank_idle),
         .lane_free_valid(lane_free_valid),
         .lane_free_lane (lane_free_lane)
     );
@@ -1054,7 +1065,8 @@ module lg_top (
         .cv_cause (cv_cause),
         .cv_resp  (cv_resp),
         .cv_pos   (cv_pos),
-        .cv_ready (cv_ready)
+        .cv_ready (cv_ready),
+        .lane_busy(convert_lane_busy)
     );
 
     lg_reduce u_reduce (

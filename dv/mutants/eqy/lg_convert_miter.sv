@@ -49,6 +49,7 @@ module lg_convert_miter (
     wire [       `LG_EC_W-1:0] gold_cv_cause;
     wire [                1:0] gold_cv_resp;
     wire [      `LG_POS_W-1:0] gold_cv_pos;
+    wire [  `LG_NUM_LANES-1:0] gold_lane_busy;
 
     wire                       gate_dl_ready;
     wire                       gate_cv_valid;
@@ -67,6 +68,7 @@ module lg_convert_miter (
     wire [       `LG_EC_W-1:0] gate_cv_cause;
     wire [                1:0] gate_cv_resp;
     wire [      `LG_POS_W-1:0] gate_cv_pos;
+    wire [  `LG_NUM_LANES-1:0] gate_lane_busy;
 
     lg_convert gold (
         .clk      (clk),
@@ -108,7 +110,8 @@ module lg_convert_miter (
         .cv_cause (gold_cv_cause),
         .cv_resp  (gold_cv_resp),
         .cv_pos   (gold_cv_pos),
-        .cv_ready (cv_ready)
+        .cv_ready (cv_ready),
+        .lane_busy(gold_lane_busy)
     );
 
     lg_convert_gate gate (
@@ -151,7 +154,8 @@ module lg_convert_miter (
         .cv_cause (gate_cv_cause),
         .cv_resp  (gate_cv_resp),
         .cv_pos   (gate_cv_pos),
-        .cv_ready (cv_ready)
+        .cv_ready (cv_ready),
+        .lane_busy(gate_lane_busy)
     );
 
     // Outputs
@@ -159,11 +163,11 @@ module lg_convert_miter (
                         ({gold_cv_valid, gold_cv_lane, gold_cv_job, gold_cv_update, gold_cv_uslot,
                           gold_cv_group, gold_cv_mask, gold_cv_first, gold_cv_last, gold_cv_data,
                           gold_cv_weight, gold_cv_end, gold_cv_count, gold_cv_cause, gold_cv_resp,
-                          gold_cv_pos} ==
+                          gold_cv_pos, gold_lane_busy} ==
                          {gate_cv_valid, gate_cv_lane, gate_cv_job, gate_cv_update, gate_cv_uslot,
                           gate_cv_group, gate_cv_mask, gate_cv_first, gate_cv_last, gate_cv_data,
                           gate_cv_weight, gate_cv_end, gate_cv_count, gate_cv_cause, gate_cv_resp,
-                          gate_cv_pos});
+                          gate_cv_pos, gate_lane_busy});
 
 `define LG_SAME(path) (gold.path == gate.path)
 
@@ -242,6 +246,15 @@ module lg_convert_miter (
         end
     endgenerate
 
+    // Items held per bag lane
+    wire [`LG_NUM_LANES-1:0] held_same;
+
+    generate
+        for (lane = 0; lane < `LG_NUM_LANES; lane = lane + 1) begin : g_held
+            assign held_same[lane] = `LG_SAME(g_held[lane].held_reg);
+        end
+    endgenerate
+
 `undef LG_SAME
 
     // Both copies start from the same register contents. The reset is a free
@@ -254,7 +267,7 @@ module lg_convert_miter (
 
     always @(*) begin
         if (first_reg) begin
-            assume (stage0_same && control_same && &lanes_same);
+            assume (stage0_same && control_same && &lanes_same && &held_same);
         end
     end
 
@@ -263,6 +276,7 @@ module lg_convert_miter (
         assert (outputs_same);
         assert (control_same);
         assert (&lanes_same);
+        assert (&held_same);
         assert (!gold.valid_pipe_reg[0] || stage0_same);
     end
 

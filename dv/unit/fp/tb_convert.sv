@@ -46,6 +46,7 @@ module tb_convert;
     logic [                      1:0] cv_resp;
     logic [            `LG_POS_W-1:0] cv_pos;
     logic                             cv_ready = 1'b1;
+    logic [        `LG_NUM_LANES-1:0] lane_busy;
 
     always #5 clk = ~clk;
 
@@ -89,7 +90,8 @@ module tb_convert;
         .cv_cause (cv_cause),
         .cv_resp  (cv_resp),
         .cv_pos   (cv_pos),
-        .cv_ready (cv_ready)
+        .cv_ready (cv_ready),
+        .lane_busy(lane_busy)
     );
 
     // One chunk as read from the vector file
@@ -162,6 +164,29 @@ module tb_convert;
                 end
                 checked++;
             end
+        end
+    end
+
+    // A lane shows busy exactly while a bag chunk of it is inside, whatever
+    // the backpressure, so lg_index never frames it again under a late item
+    longint busy_checks = 0;
+
+    always @(negedge clk) begin
+        if (rst_n && !in_reset) begin
+            logic [`LG_NUM_LANES-1:0] expected_busy;
+            expected_busy = '0;
+            foreach (pending[i]) begin
+                if (!pending[i].update) begin
+                    expected_busy[pending[i].lane] = 1'b1;
+                end
+            end
+            if (lane_busy !== expected_busy) begin
+                if (errors < 20) begin
+                    $display("ERROR: lane_busy %b, chunks inside %b", lane_busy, expected_busy);
+                end
+                errors++;
+            end
+            busy_checks++;
         end
     end
 
@@ -295,8 +320,9 @@ module tb_convert;
             $display("ERROR: checked %0d and dropped %0d of %0d", checked, dropped, total);
             errors++;
         end
-        $display("lg_convert: %0d chunks checked, %0d errors", checked, errors);
-        if (errors != 0 || checked == 0) begin
+        $display("lg_convert: %0d chunks checked, lane_busy checked in %0d cycles, %0d errors", checked,
+                 busy_checks, errors);
+        if (errors != 0 || checked == 0 || busy_checks == 0) begin
             $fatal(1, "FAIL");
         end
         $finish;
