@@ -127,6 +127,23 @@ bind lg_top lg_top_inv_chk u_inv_chk (
     .tuser      (m_axis_tuser)
 );
 
+bind lg_top lg_lane_bag_chk u_lane_bag_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .frm_valid  (frm_valid),
+    .frm_lane   (frm_lane),
+    .dl_valid   (dl_valid),
+    .dl_ready   (dl_ready),
+    .dl_lane    (dl_lane),
+    .dl_update  (dl_update),
+    .cv_valid   (cv_valid),
+    .cv_ready   (cv_ready),
+    .cv_lane    (cv_lane),
+    .cv_update  (cv_update),
+    .cv_end     (cv_end),
+    .reduce_drop(u_reduce.in_drop)
+);
+
 // Pool state by name, checked by the host once the engine is idle. Every
 // name here is present in all four builds.
 bind lg_top lg_pool_chk u_pool_chk (

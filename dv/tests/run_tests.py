@@ -22,6 +22,7 @@ TB_FILES = [
     "dv/checkers/lg_top_inv_chk.sv",
     "dv/checkers/lg_pool_chk.sv",
     "dv/checkers/lg_reduce_chk.sv",
+    "dv/checkers/lg_lane_bag_chk.sv",
     "dv/checkers/lg_output_chk.sv",
     "dv/checkers/lg_update_chk.sv",
     "dv/checkers/lg_track_chk.sv",
