@@ -345,12 +345,23 @@ example, lane 2 aborted in bank 1 with 40 waiters still linked is framed in
 bank 0 as soon as its ABORTED record is taken, but it cannot go back to bank
 1 before those 40 waiters are dropped.
 
+lg_index sees both bank bits of a lane cleared while lg_convert holds a
+chunk or end marker of the lane (``lane_busy``). lg_reduce matches items to
+bags by lane alone, and an abort closes a lane there as soon as its own
+stages hold nothing of it, so items of the aborted bag can still be in
+lg_convert. lg_reduce drops them while the lane is dropped or free, but
+after the next frame they would count for the new bag. For example, lane 2
+of queue 7 is aborted while the end marker of its bag waits in lg_assemble's
+output register. lg_reduce closes the lane at once and its ABORTED record
+is taken five cycles later, in the cycle the marker enters lg_convert. Lane
+2 is released only after lg_reduce has taken the marker and dropped it,
+about ten cycles later. A bag that ends normally or early has passed its
+own end marker through lg_convert before its record is taken, so only
+aborted lanes wait here.
+
 ``index_q_busy`` shows a queue while lg_index holds a staged bag of it or a
 lane of it that cannot be framed again yet, so each aborting queue clears
-its bit on its own. lg_top drives both bank bits of a lane from
-lg_assemble's ``lane_idle`` (the whole window is empty) until lg_assemble
-counts waiters per bank. That is safe, but a lane then still waits for its
-old bank.
+its bit on its own.
 
 Row cache
 ---------
@@ -730,6 +741,11 @@ each time it is framed.
      - The lane's result or error record has been taken, so lg_index may frame
        it again once it has no stream read outstanding and the bank it moves
        to is idle.
+   * - ``lane_busy``
+     - convert, index (through lg_top)
+     - Per lane, lg_convert holds a chunk or end marker of the lane. lg_top
+       clears the lane's two ``lane_bank_idle`` bits on their way to
+       lg_index while it is set.
    * - ``ul_*``
      - update, track
      - The update's single lookup that takes the write hazard.

@@ -462,3 +462,26 @@ target, and *minor* otherwise.
        rows), ``orphan_merge_mark``, ``orphan_merge_wait`` and
        ``orphan_merge_inv``, each of which counts the cycle alignments it
        hit and fails on none.
+   * - T-4
+     - Queue 7 is aborted while rows of its bags on lanes 0 to 5 are in
+       delivery, and queue 0 waits for lanes. lg_reduce closes lane 2 once
+       its own stages hold nothing of it, and the ABORTED record is taken in
+       the cycle the end marker of queue 7's bag enters lg_convert. Lane 2
+       is framed for queue 0's next bag, which clears its drop flag in
+       lg_reduce, and the old end marker then closes the new bag with
+       queue 7's partial sum. Queue 0's result is wrong and its completion
+       reports no error.
+     - serious
+     - lg_convert counts the chunks and end markers of each lane that it
+       holds (``lane_busy``), and lg_index does not release a lane while
+       the count is nonzero, as it already waits for lg_assemble on
+       ``lane_bank_idle``. So a lane is framed only when nothing of its last
+       bag is left ahead of lg_reduce. ``lg_lane_bag_chk`` asserts that
+       every item lg_reduce counts belongs to the bag framed on its lane
+       (``a_item_of_lane_bag``).
+     - lg_convert unit test (``fp_units``), which compares ``lane_busy``
+       with the chunks inside in every cycle under backpressure, and
+       ``a_item_of_lane_bag`` in every top-level test. Before the fix the
+       assertion failed on this case at some abort times, with a fixed read
+       latency of 30 cycles and the ABORT 140 to 210 cycles after queue 0's
+       doorbell, or 10 cycles and 60 to 120.

@@ -1230,6 +1230,11 @@ Checkers
    * - Pool state
      - Every pool inside the engine at its idle value at the end of the test
        (``lg_pool_chk``, see Invariants).
+   * - Lane bags
+     - Every chunk and end marker that lg_reduce counts left lg_assemble for
+       the bag that is framed on its lane when lg_reduce takes it, and
+       lg_convert passes items on in the order it took them
+       (``lg_lane_bag_chk``).
    * - Unit checkers
      - Handshake and pool rules inside lg_fetch, lg_assemble, lg_reduce,
        lg_output and lg_cache (victim never pending or under copy, no line
