@@ -550,3 +550,60 @@ def measure_abort_time(seed):
     c.targets["abort_cycles_max"] = ("<=", 1000)
     c.end()
     return c
+
+
+# 1024.0 in FP32
+FILLED = 0x44800000
+
+
+def lane_reuse(name, seed, latency, delays):
+    """Abort queue 7 once per delay while queue 0's bags wait for its lanes.
+
+    Queue 7 sums rows of table 37, whose every element is 1024.0, and queue 0
+    sums ordinary rows of table 36, whose sums of four stay below 512 in
+    magnitude. Queue 0 rings 30 cycles after queue 7, so queue 7 holds six
+    lanes and queue 0 two, and queue 0's later bags are framed on queue 7's
+    lanes as soon as the abort frees them. A partial sum of queue 7, a
+    multiple of 1024.0, shows plainly in any result of queue 0 that takes it.
+    """
+    c = Case(name, seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=latency, ring_batch=1)
+    c.standard_start(queues=(0, 7))
+    filled = c.table(37, gen=1, fmt="FP32", dim=16, rows=64, stride=64)
+    for row in range(filled.rows):
+        c.write_row(filled, row, FILLED.to_bytes(4, "little") * filled.dim)
+    c.activate(37, 1)
+    c.table(36, gen=1, fmt="FP32", dim=16, rows=64)
+    c.activate(36, 1)
+
+    for delay in delays:
+        victim = c.submit(7, 37, [[c.rng.randrange(64) for _ in range(4)] for _ in range(6)])
+        victim.may_abort = True
+        victim.only_aborted = True
+        c.submit(0, 36, [[c.rng.randrange(64) for _ in range(4)] for _ in range(6)])
+        c.line("doorbell", 7)
+        c.delay(30)
+        c.line("doorbell", 0)
+        c.delay(delay)
+        c.abort(7)
+        c.line("lg_queue_resume", 7)
+        c.wait()
+
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    for t in (36, 37):
+        c.refcounts_zero(t)
+    c.end()
+    return c
+
+
+@case
+def abort_lane_reuse(seed):
+    # The abort must land while an end marker of one of queue 7's bags is
+    # between lg_assemble and lg_reduce. That window is a few cycles wide and
+    # the register port's random delays move it, so we try every delay.
+    return lane_reuse("abort_lane_reuse", seed, 30, range(140, 211))
+
+
+@case
+def abort_lane_reuse_fast_memory(seed):
+    return lane_reuse("abort_lane_reuse_fast_memory", seed, 10, range(60, 121))
