@@ -746,6 +746,16 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        about one in seven crossing 4 KB, is aborted while gathers of two
        other queues wait for its rows. Every bag holds one of the rows and
        must see it wholly old or wholly new.
+   * - ``abort_lane_reuse``, ``abort_lane_reuse_fast_memory``
+     - Queue 7 sums six bags of four FP32 rows of 1024.0 and queue 0, ringing
+       30 cycles later, six bags of ordinary rows of another table, so queue
+       0's later bags wait for queue 7's lanes. Queue 7 is aborted 140 to 210
+       cycles after queue 0's doorbell at a fixed 30-cycle latency (60 to 120
+       at 10 cycles), one round per cycle of delay, so some abort lands while
+       an end marker of queue 7 is on its way to lg_reduce. Queue 0's results
+       must match bit for bit, and queue 7's bags may end only with their
+       result or an ABORTED record. Both run in the default and minimal
+       builds.
    * - ``pause_two_deep_backlogs``
      - Two queues run a BF16 load alone, then beside two PAUSED queues with
        deep backlogs. The second run may take at most 10 % longer, from
