@@ -16,6 +16,7 @@ import cover  # noqa: E402
 import early_end  # noqa: E402
 import gather  # noqa: E402
 import interface  # noqa: E402
+import lane_reuse  # noqa: E402
 import review_admit  # noqa: E402
 import review_fetch  # noqa: E402
 import spec  # noqa: E402
@@ -23,7 +24,7 @@ import update  # noqa: E402
 
 ALL_CASES = {}
 for module in (gather, control, abort, cache, update, cover, spec, interface, review_fetch,
-               review_admit, early_end):
+               review_admit, early_end, lane_reuse):
     ALL_CASES.update(module.CASES)
 
 
