@@ -746,6 +746,26 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        about one in seven crossing 4 KB, is aborted while gathers of two
        other queues wait for its rows. Every bag holds one of the rows and
        must see it wholly old or wholly new.
+   * - ``lane_reuse_abort``
+     - 40 rounds at a fixed 30-cycle latency. Queues 6 and 7 gather from
+       FP32 tables whose every element is 1024.0 (dimensions 16 and 128),
+       and one or both are aborted 0 to 80 cycles after the read of a row
+       that only one of their bags uses, so the abort meets that bag's end
+       in the pipeline. Queues 0 to 3 have short bags staged on FP32, BF16,
+       INT8 and FP16 tables in every pool, order and output, so each freed
+       lane is framed again at once. Their results, and those of the
+       victims after RESUME, must match the model bit for bit, so a stale
+       partial sum or row of 1024.0 shows.
+   * - ``lane_reuse_early_end``
+     - RELAXED oob ERROR bags of queues 0 to 3 on a table of 65536.0 end on
+       an out-of-range index in their first index beat or past it, or on an
+       index beat that answers SLVERR or DECERR, with their later index
+       beats 0 to 60 cycles late so the end falls among their row
+       deliveries, and some rows 100 to 600 cycles late. Queues 4 to 7 run
+       short bags on the ordinary tables beside them.
+   * - ``lane_reuse_mix``
+     - Both of the above in each of 14 rounds, with the ordinary tables'
+       reads at 8 to 60 cycles. It also runs in the minimal build.
    * - ``pause_two_deep_backlogs``
      - Two queues run a BF16 load alone, then beside two PAUSED queues with
        deep backlogs. The second run may take at most 10 % longer, from

@@ -253,13 +253,17 @@ def lane_reuse_early_end(seed):
 
 @case
 def lane_reuse_mix(seed):
-    # Random read latency with stalls. Each round aborts one or two of queues
-    # 6 and 7 while queues 0 to 3 run early-end jobs or short bags beside
-    # queue 4's STRICT and RELAXED traffic.
+    # Reads of the ordinary tables take 8 to 60 cycles and every other read
+    # 30, which keeps the abort timing of the victims. Each round aborts one
+    # or two of queues 6 and 7 while queues 0 to 3 run early-end jobs or
+    # short bags beside queue 4's STRICT and RELAXED traffic.
     c = Case("lane_reuse_mix", seed)
-    c.cfg(rd_lat_min=8, rd_lat_max=60)
+    c.cfg(rd_fixed=1, rd_fixed_lat=30)
     c.standard_start(queues=(0, 1, 2, 3, 4, 6, 7))
     tables = ordinary_tables(c)
+    for t in tables:
+        table = c.slots[t][c.live[t]]
+        c.line("lat_range", table.base, table.row_address(table.rows), 8, 60)
     filled_table(c, 37, ABORT_FILL)
     filled_table(c, 38, END_FILL)
     filled_table(c, 39, ABORT_FILL, dim=128)
@@ -268,9 +272,14 @@ def lane_reuse_mix(seed):
     for _ in range(14):
         for q in c.rng.sample(range(4), 2):
             early_end_job(c, q, 38, c.rng.randint(6, 10), (0, 120))
-        victims = c.rng.sample((6, 7), c.rng.choice((1, 2)))
-        abort_round(c, victims, c.rng.choice((37, 39)), [4] + c.rng.sample(range(4), 1), tables,
-                    c.rng.randint(0, 120))
+        fill = c.rng.choice((37, 39))
+        if c.rng.random() < 0.5:
+            abort_round(c, [c.rng.choice((6, 7))], fill, [4], tables, c.rng.randint(20, 80),
+                        victim_first=True)
+        else:
+            victims = c.rng.sample((6, 7), c.rng.choice((1, 2)))
+            abort_round(c, victims, fill, [4] + c.rng.sample(range(4), 1), tables,
+                        c.rng.randint(0, 80))
         c.wait()
     finish(c, tables + [37, 38, 39])
     return c
