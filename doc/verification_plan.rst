@@ -208,7 +208,8 @@ built, because its case and the reference model expect the option at work.
 A test whose path changes without an option runs in the default build and in
 the one reduced build that leaves that option out. The minimal build has no
 path that the other two lack, so it runs the smoke set and the CAPS and table
-tests.
+tests, and ``lane_reuse_abort`` on a seed of its own, so that lanes framed
+again after aborts are also tried where neither option is built.
 
 .. list-table:: Top-level tests per build
    :header-rows: 1
@@ -249,6 +250,11 @@ tests.
      - no
      - no
      - no
+   * - ``lane_reuse_abort``
+     - yes
+     - no
+     - no
+     - yes
 
 The abort cases run in the no-cache build because every lookup of the
 default build passes through lg_cache, even for a table with cache enable
@@ -754,8 +760,8 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        in the pipeline. Queues 0 to 3 have short bags staged on FP32, BF16,
        INT8 and FP16 tables in every pool, order and output, so each freed
        lane is framed again at once. Their results, and those of the
-       victims after RESUME, must match the model bit for bit, so a stale
-       partial sum or row of 1024.0 shows.
+       victims after RESUME, must match the model, so a stale partial sum
+       or row of 1024.0 shows. It also runs in the minimal build.
    * - ``lane_reuse_early_end``
      - RELAXED oob ERROR bags of queues 0 to 3 on a table of 65536.0 end on
        an out-of-range index in their first index beat or past it, or on an
@@ -765,7 +771,7 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        short bags on the ordinary tables beside them.
    * - ``lane_reuse_mix``
      - Both of the above in each of 14 rounds, with the ordinary tables'
-       reads at 8 to 60 cycles. It also runs in the minimal build.
+       reads at 8 to 60 cycles.
    * - ``pause_two_deep_backlogs``
      - Two queues run a BF16 load alone, then beside two PAUSED queues with
        deep backlogs. The second run may take at most 10 % longer, from
