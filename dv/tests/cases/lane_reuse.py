@@ -66,7 +66,7 @@ def outside(c, table):
 
 
 def checked_job(c, q, t, count):
-    """Short bags in a random pool, order and output; STRICT jobs may meet an
+    """Short bags in a random pool, order and output. STRICT jobs may meet an
     out-of-range index under oob ERROR."""
     table = c.slots[t][c.live[t]]
     order = c.rng.choice(("STRICT", "RELAXED"))
