@@ -480,9 +480,10 @@ target, and *minor* otherwise.
        bag is left ahead of lg_reduce. ``lg_lane_bag_chk`` asserts that
        every item lg_reduce counts belongs to the bag framed on its lane
        (``a_item_of_lane_bag``).
-     - lg_convert unit test (``fp_units``), which compares ``lane_busy``
-       with the chunks inside in every cycle under backpressure, and
-       ``a_item_of_lane_bag`` in every top-level test. Before the fix the
-       assertion failed on this case at some abort times, with a fixed read
-       latency of 30 cycles and the ABORT 140 to 210 cycles after queue 0's
-       doorbell, or 10 cycles and 60 to 120.
+     - Top-level cases ``abort_lane_reuse`` and
+       ``abort_lane_reuse_fast_memory`` (this case at every abort time of
+       those ranges, default and minimal builds) and ``lane_reuse_abort``,
+       which failed before the fix with queue 0's bags written with 1024.0
+       or 2048.0. lg_convert unit test (``fp_units``), which compares
+       ``lane_busy`` with the chunks inside in every cycle under
+       backpressure, and ``a_item_of_lane_bag`` in every top-level test.

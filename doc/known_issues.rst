@@ -263,6 +263,26 @@ Checks not run or not met
   up to 3 indices. It leaves out longer bags (block refills after the
   first), more lanes and entries, pause and give-back, ``lane_stop``, window
   retirements and the block pool count.
+* The lg_index abort harness sets ``lane_bank_idle`` of an aborted lane's
+  bank within two cycles. At the top level that bit now also waits until
+  lg_convert holds no item of the lane (up to ten items, which wait for
+  ``cv_ready`` and so for lg_reduce and lg_update). No proof bounds that
+  wait. The top-level abort cases measure it within the 1,000-cycle bound
+  (at most 115 cycles in ``abort_lane_reuse``), and lg_convert's per-lane
+  counts are compared only in its unit test (``make -C dv/unit/fp test``),
+  with no bound assertion of their own.
+* ``lg_lane_bag_chk`` labels each item with its bag as it leaves
+  lg_assemble, so it does not see an item of an earlier bag that lg_assemble
+  itself would send after a frame. The top-level cases would show such an
+  item only as a wrong result.
+* The lane-reuse cases hit their window in a few rounds only:
+  ``abort_lane_reuse`` failed in 4 of its 71 rounds on the RTL before the
+  lane release waited for lg_convert, ``abort_lane_reuse_fast_memory`` in 9
+  of 61, and ``lane_reuse_abort`` in about one round of 15. No check of
+  these cases requires a GATHER bag of the aborted queue to end ABORTED, so
+  by themselves they do not show that the abort met an item in flight.
+  ``lane_reuse_early_end`` failed on neither RTL, and no case reuses a lane
+  within one job after an early end.
 * The bounded abort check of lg_assemble (``lg_assemble_abort_full``) has
   one lane with at most 4 of 8 slots open and aborts in cycles 1 to 4 (depth
   29, bound 24 cycles), and it is in ``make formal-full``, where it passed
