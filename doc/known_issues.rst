@@ -35,9 +35,9 @@ Targets missed
 
 * On the hot-row INT8 load (INT8 row-wise rows of dimension 256, nine of ten
   indices on 256 hot rows) both figures meet the 90 % target, but the
-  cached run of ``measure_int8_cached`` (seed 80) reaches 94.70 % against
-  95.30 % for the same bags with the cache off, 0.6 points (434 cycles of
-  69,201) below it, the same figures on the released RTL as before.
+  cached run of ``measure_int8_cached`` (seed 80) reaches 94.62 % against
+  95.09 % for the same bags with the cache off, 0.47 points (345 cycles of
+  68,920) below it, in a run of that case alone on the RTL of this release.
   ``measure_int8_uncached`` (seed 80) runs the other way, 95.21 % cached
   against 95.04 % with the cache off (both from ``make test-long`` on this
   release). Two design changes brought the load from 87.7 % (cache on) and 89.4 % (cache off) to these

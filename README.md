@@ -194,7 +194,7 @@ with other work: `fp_units_long` passed, and the full top-level set passed
 | The same load on a table with the cache on | at least 85 % | 87.35 % (98,252 beats in 56,238 cycles) | `make test-long` (`measure_bf16_cached`) |
 | Queue stall added by a table activation under that load, with every queue admitting jobs on both sides of it: the largest delay of a queue's row read in the 4,000 cycles from the ACTIVATE against the same load without it | at most 64 cycles | 0 cycles (every row read came in the same cycle as without the ACTIVATE, on seed 33 and on seeds 1 to 6) | `make test-long` (`measure_activation_stall`, run alone) |
 | INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.12 % | `make test-long` (`measure_int8_reduction`) |
-| The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 94.70 % cached, 95.30 % cache off (the comparison fails by 0.6 points, see the known issues) | `make test-long` (`measure_int8_cached`) |
+| The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 94.62 % cached, 95.09 % cache off (the comparison fails by 0.47 points, see the known issues) | `make test-long` (`measure_int8_cached`, run alone) |
 | A second hot-row INT8 load, the same two runs | at least 90 %, and the cached figure not below the other | 95.21 % cached, 95.04 % cache off | `make test-long` (`measure_int8_uncached`) |
 | Abort frees its queue's resources: all 16 queues aborted by back-to-back writes, one queue aborted six times under BF16 load, a queue waiting behind UPDATE writes, an aborted UPDATE with gathers waiting | within 1,000 cycles | at most 333, 423, 198 and 105 cycles | `make test-long` (`measure_abort_time`) |
 | Abort time in every abort test of the quick and reduced sets | within 1,000 cycles | at most 642 cycles (`abort_staged_unframed`, no-cache build) | `make test` |
