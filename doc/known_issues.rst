@@ -38,16 +38,15 @@ Targets missed
   default build's quick set on the coverage build and the tracker's
   ``narrow`` proof are the longest steps.
 
-* ``make pnr`` has laid out seventeen modules clean (listed in the README):
-  lg_fp_add_pipe, lg_fp_mul_pipe, lg_index_blocks, lg_index_lane, lg_output_addr,
-  lg_output_pack, lg_output_resp, lg_output_stream, lg_output_write,
-  lg_queue_admit (on its third run, with a die set by its pins and no hold
-  margin beyond the SDC's), lg_reduce_lane, lg_reconf (on its second
-  attempt, with unbuffered ports and a sparser placement), lg_update_jobs,
-  lg_update_step, lg_track_pick, lg_track_ring and lg_output_rec.
-  lg_queue_admit, lg_output_rec, lg_output_resp and lg_update_jobs were laid
-  out on the RTL with job contexts. The detailed router of lg_reconf peaked
-  at 7.1 GB.
+* ``make pnr`` has laid out seventeen modules clean (listed in the README).
+  Eleven of them were laid out again with the driving cell and output load
+  of ``syn/lg.sdc``. lg_index_blocks, lg_output_pack, lg_output_resp,
+  lg_output_write, lg_reconf and lg_track_ring have been laid out only with
+  ideal drivers and no load on their ports, so their port slacks are
+  optimistic until they are laid out again. lg_reconf and lg_output_pack
+  leave their ports unbuffered (``syn/config.mk``), so the driving cell and
+  the load fall directly on their inner cells. lg_queue_admit's die is set
+  by its pins, and it has no hold margin beyond the SDC's uncertainty.
 * lg_output_pack failed in two attempts on its earlier RTL. The second had
   a die sized for 25 % utilization and unbuffered ports, and its first
   detailed-routing pass still ended with 6,652 violations, mostly

@@ -323,58 +323,69 @@ run.
 on ASAP7, from `syn/config.mk` and `syn/lg.sdc`, at 2.5 ns at the WC and BC
 corners. lg_reconf is laid out whole. The other units are past 40,000 cells,
 so they are laid out as the sub-units in `syn/pnr_units.txt` without their
-parent's glue logic, and lg_track_entries with 64 of its 512 entries. Seventeen
-modules have been laid out to the end, each with every net routed and no DRC
+parent's glue logic, and lg_track_entries with 64 of its 512 entries.
+`syn/lg.sdc` drives every input through a BUFx2_ASAP7_75t_R and loads every
+output with 2.1 fF. The modules below were laid out with these port
+constraints at commit d3b7957, each with every net routed and no DRC
 violation (`syn/pnr_report.sh`, slacks in ps):
+
+| Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | WC setup, ideal ports | Wall time |
+|---|---:|---:|---:|---|---|---:|---:|
+| lg_fp_add_pipe | 2,385 | 308 | 42 % | +1,087.8 / +55.9 | +1,561.0 / +25.9 | +1,125.8 | 397 s |
+| lg_fp_mul_pipe | 5,188 | 637 | 41 % | +411.9 / +51.1 | +1,248.9 / +24.7 | +429.6 | 426 s |
+| lg_index_lane | 5,550 | 591 | 47 % | +628.6 / +44.3 | +1,081.8 / +20.6 | +658.7 | 662 s |
+| lg_output_addr | 7,806 | 1,050 | 43 % | +864.8 / +28.9 | +1,718.4 / +14.6 | +862.2 | 664 s |
+| lg_output_stream | 2,985 | 438 | 41 % | +1,452.8 / +55.1 | +1,720.8 / +26.5 | +1,486.8 | 846 s |
+| lg_output_rec | 1,667 | 225 | 49 % | +1,132.7 / +38.7 | +1,299.6 / +19.6 | +1,163.5 | 275 s |
+| lg_queue_admit | 876 | 107 | 4 % | +506.7 / +6.9 | +1,017.2 / +3.3 | +513.0 | 515 s |
+| lg_reduce_lane | 7,796 | 973 | 41 % | +447.9 / +64.7 | +1,256.6 / +29.6 | +463.5 | 734 s |
+| lg_track_pick | 3,186 | 328 | 45 % | +1,299.4 / +71.6 | +1,655.9 / +34.8 | +1,313.4 | 1,491 s |
+| lg_update_jobs | 3,140 | 456 | 43 % | +1,205.7 / +41.6 | +1,337.9 / +19.6 | +1,216.1 | 416 s |
+| lg_update_step | 11,472 | 1,393 | 43 % | +790.3 / +69.6 | +1,300.5 / +28.8 | +717.4 | 2,373 s |
+
+Each of these runs had two cores (`NUM_CORES=2`), with one or two layouts
+running at a time beside a whole-engine synthesis, its timing runs and
+simulations, which set the wall times. The column "WC setup, ideal ports"
+gives the WC setup slack of the module's earlier layout, whose ports had an
+ideal driver and no load. In most modules the worst setup path starts at an
+input port, and the new WC setup slack is 6 to 38 ps lower. lg_output_addr
+gained 3 ps and lg_update_step 73 ps, which is the spread of placement and
+repair from one run to the next and not an effect of the ports. WC hold
+slack rose by 2 to 10 ps in nine modules, because the driving cell adds
+delay to every input path, and fell in lg_output_addr (by 20 ps) and
+lg_output_rec (by 3 ps) with their new placement. The earlier layouts of
+lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
+lg_reduce_lane were placed without the cell padding that `syn/config.mk`
+sets, so their change includes the padding as well. lg_queue_admit repairs
+hold with no margin beyond the SDC's uncertainty, because its pins set its
+die (4 % utilization) and buffering its 841 job record outputs to the
+flow's 20 ps margin passed the resizer's buffer limit.
+
+Every layout is the output of the flow's own steps. None has an ECO, a
+metal fix or a hand edit of its database.
+
+The modules below have been laid out clean only with the earlier SDC, whose
+ports had an ideal driver and no load, so their port slacks are optimistic
+by an amount not yet measured. They still have to be laid out again with
+the port constraints.
 
 | Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | Wall time |
 |---|---:|---:|---:|---|---|---:|
-| lg_fp_add_pipe | 2,385 | 307 | 42 % | +1,125.8 / +46.0 | +1,570.5 / +22.8 | 923 s |
-| lg_fp_mul_pipe | 5,184 | 636 | 41 % | +429.6 / +46.7 | +1,246.6 / +22.3 | 2,525 s |
 | lg_index_blocks | 17,656 | 6,671 | 34 % | +134.9 / +25.4 | +862.2 / +2.0 | 1,989 s |
-| lg_index_lane | 5,600 | 597 | 47 % | +658.7 / +42.1 | +1,089.4 / +19.3 | 3,245 s |
-| lg_output_addr | 7,908 | 1,059 | 43 % | +862.2 / +49.1 | +1,726.0 / +19.5 | 2,503 s |
 | lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,288 s |
-| lg_output_stream | 2,975 | 437 | 41 % | +1,486.8 / +47.9 | +1,740.4 / +23.3 | 1,460 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
 | lg_output_pack | 11,662 | 1,516 | 25 % | +499.2 / +26.6 | +1,078.5 / +17.1 | 2,758 s |
-| lg_output_rec | 1,670 | 225 | 49 % | +1,163.5 / +41.8 | +1,324.3 / +17.7 | 184 s |
-| lg_queue_admit | 876 | 107 | 4 % | +513.0 / 0.0 | +1,018.7 / 0.0 | 357 s |
 | lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
-| lg_reduce_lane | 7,793 | 973 | 41 % | +463.5 / +56.1 | +1,267.4 / +25.7 | 1,716 s |
-| lg_track_pick | 3,185 | 328 | 45 % | +1,313.4 / +62.4 | +1,663.5 / +31.1 | 1,072 s |
 | lg_track_ring | 20,079 | 2,993 | 41 % | +429.5 / +48.1 | +1,520.0 / +18.1 | 2,706 s |
-| lg_update_jobs | 3,117 | 454 | 43 % | +1,216.1 / +33.8 | +1,343.1 / +18.4 | 381 s |
-| lg_update_step | 11,479 | 1,393 | 43 % | +717.4 / +63.1 | +1,312.3 / +25.9 | 996 s |
 
-lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
-lg_reduce_lane were placed without the cell padding that `syn/config.mk` now
-sets. lg_reconf is laid out with unbuffered ports, and its detailed router
-peaked at 7.1 GB. lg_queue_admit repairs hold with no margin beyond the
-SDC's uncertainty, so its hold slack is zero at both corners, because its
-pins set its die (4 % utilization) and buffering its 841 job record outputs
-to the flow's 20 ps margin passed the resizer's buffer limit.
-lg_queue_admit and lg_output_rec were laid out from the RTL with job
-contexts, lg_output_rec on three cores beside another layout and
-lg_queue_admit on two beside a CI run, and lg_track_ring and
-lg_update_step two at a time on two cores each, beside other work.
-lg_update_jobs and lg_output_resp were laid out again from the current RTL
-(which gave them size parameters for the proofs) on two cores each, beside
-a whole-engine synthesis and other layouts, with the same cells and slacks
-as before. lg_index_lane and lg_output_write were laid out from the
-RTL before lg_index and lg_output took their size parameters, which leave
-their cells unchanged at the defaults, with two or three layouts running
-side by side on three cores beside other work, which set the wall times.
-lg_output_pack was laid out on its third attempt, the first on the RTL
-that rotates its words in two one-hot steps, on two cores beside a
-whole-engine synthesis. Its detailed routing was stopped once to free
-memory for that synthesis's timing and then run again from global routing;
-it went from 5,405 violations after its first pass to none after its fifth
-(peak 5.8 GB), and the wall time is the sum of the stages. lg_index_blocks was laid out on its second attempt, with no pins beside
-RAM tiles near a side edge and 4 um macro halos at 30 % (`syn/config.mk`),
-its detailed routing stopped once for memory and run again from global
-routing (peak 10.1 GB). The other 24
-modules of the list are not laid out yet (see `doc/known_issues.rst`).
+lg_reconf and lg_output_pack are laid out with unbuffered ports and a
+sparser placement (`syn/config.mk`). lg_reconf's detailed router peaked at
+7.1 GB. lg_output_pack's detailed routing went from 5,405 violations after
+its first pass to none after its fifth (peak 5.8 GB), and its wall time is
+the sum of its stages, because that routing was stopped once for memory and
+run again from global routing. lg_output_write was laid out before lg_output
+took its size parameters, which leave its cells unchanged at the defaults. The other
+24 modules of the list are not laid out yet (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
 Modules whose pins would take more than about half of the pin slots at 40 %
@@ -384,7 +395,7 @@ lg_index_frame, lg_index_stage, lg_output_rec, lg_assemble_window and
 lg_update_index) had a fixed die of 360 by 360 um. Since each unit keeps
 its own job context, the widest of them has 5,305 input bits (lg_queue_cmpl,
 from 31,388), so they now take their die from their cells and pins like the
-others. None of them has been laid out since.
+others. Of these, only lg_output_rec has been laid out since.
 
 Floorplan timing (synthesis and floorplan only, no routing) at 2.5 ns:
 lg_fp_add +1,350 ps, lg_fp_mul +842 ps, one lg_convert lane +709 ps,
@@ -392,6 +403,7 @@ lg_fetch_port +864 ps, lg_assemble_window +244 ps, lg_assemble_deliver
 +369 ps, lg_assemble_land +540 ps, lg_reduce_lane +765 ps, lg_reduce_readout
 +486 ps, lg_output +891 ps, lg_regs +708 ps, lg_reconf +1,156 ps, lg_index
 +552 ps, lg_queue +327 ps. These runs used the flow configuration in
-`syn/` by hand, one unit at a time. The lg_assemble_deliver figure
+`syn/` by hand, one unit at a time, with ideal drivers and no load on the
+ports. The lg_assemble_deliver figure
 predates its oldest-bag-first issue choice, and the lg_fetch_port figure
 its tree search for a free node.
