@@ -39,14 +39,17 @@ Targets missed
   ``narrow`` proof are the longest steps.
 
 * ``make pnr`` has laid out seventeen modules clean (listed in the README).
-  Eleven of them were laid out again with the driving cell and output load
+  Twelve of them were laid out again with the driving cell and output load
   of ``syn/lg.sdc``. lg_index_blocks, lg_output_pack, lg_output_resp,
-  lg_output_write, lg_reconf and lg_track_ring have been laid out only with
-  ideal drivers and no load on their ports, so their port slacks are
-  optimistic until they are laid out again. lg_reconf and lg_output_pack
-  leave their ports unbuffered (``syn/config.mk``), so the driving cell and
-  the load fall directly on their inner cells. lg_queue_admit's die is set
-  by its pins, and it has no hold margin beyond the SDC's uncertainty.
+  lg_output_write and lg_reconf have been laid out only with ideal drivers
+  and no load on their ports, so their port slacks are optimistic until they
+  are laid out again. The layout of lg_index_blocks with the port
+  constraints passed global routing with no overflow and was stopped in its
+  first detailed-routing pass (at 50 %, with 3,971 violations and 9.1 GB)
+  to free memory. lg_reconf and lg_output_pack leave their ports unbuffered
+  (``syn/config.mk``), so the driving cell and the load fall directly on
+  their inner cells. lg_queue_admit's die is set by its pins, and it has no
+  hold margin beyond the SDC's uncertainty.
 * lg_output_pack failed in two attempts on its earlier RTL. The second had
   a die sized for 25 % utilization and unbuffered ports, and its first
   detailed-routing pass still ended with 6,652 violations, mostly

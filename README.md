@@ -340,34 +340,36 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_queue_admit | 876 | 107 | 4 % | +506.7 / +6.9 | +1,017.2 / +3.3 | +513.0 | 515 s |
 | lg_reduce_lane | 7,796 | 973 | 41 % | +447.9 / +64.7 | +1,256.6 / +29.6 | +463.5 | 734 s |
 | lg_track_pick | 3,186 | 328 | 45 % | +1,299.4 / +71.6 | +1,655.9 / +34.8 | +1,313.4 | 1,491 s |
+| lg_track_ring | 20,093 | 2,997 | 41 % | +607.9 / +64.7 | +1,535.6 / +27.4 | +429.5 | 2,977 s |
 | lg_update_jobs | 3,140 | 456 | 43 % | +1,205.7 / +41.6 | +1,337.9 / +19.6 | +1,216.1 | 416 s |
 | lg_update_step | 11,472 | 1,393 | 43 % | +790.3 / +69.6 | +1,300.5 / +28.8 | +717.4 | 2,373 s |
 
 Each of these runs had two cores (`NUM_CORES=2`), with one or two layouts
-running at a time beside a whole-engine synthesis, its timing runs and
-simulations, which set the wall times. The column "WC setup, ideal ports"
-gives the WC setup slack of the module's earlier layout, whose ports had an
-ideal driver and no load. In most modules the worst setup path starts at an
-input port, and the new WC setup slack is 6 to 38 ps lower. lg_output_addr
-gained 3 ps and lg_update_step 73 ps, which is the spread of placement and
-repair from one run to the next and not an effect of the ports. WC hold
-slack rose by 2 to 10 ps in nine modules, because the driving cell adds
-delay to every input path, and fell in lg_output_addr (by 20 ps) and
-lg_output_rec (by 3 ps) with their new placement. The earlier layouts of
-lg_fp_add_pipe, lg_fp_mul_pipe, lg_output_addr, lg_output_stream and
-lg_reduce_lane were placed without the cell padding that `syn/config.mk`
-sets, so their change includes the padding as well. lg_queue_admit repairs
-hold with no margin beyond the SDC's uncertainty, because its pins set its
-die (4 % utilization) and buffering its 841 job record outputs to the
-flow's 20 ps margin passed the resizer's buffer limit.
+running at a time beside a whole-engine synthesis, its timing runs, a CI run
+and simulations, which set the wall times. The column "WC setup, ideal
+ports" gives the WC setup slack of the module's earlier layout, whose ports
+had an ideal driver and no load. In most modules the worst setup path starts
+at an input port, and the new WC setup slack is 6 to 38 ps lower.
+lg_output_addr gained 3 ps, lg_update_step 73 ps and lg_track_ring 178 ps,
+which is the spread of placement and repair from one run to the next and not
+an effect of the ports. WC hold slack rose by 2 to 17 ps in ten modules,
+because the driving cell adds delay to every input path, and fell in
+lg_output_addr (by 20 ps) and lg_output_rec (by 3 ps) with their new
+placement. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
+lg_output_addr, lg_output_stream and lg_reduce_lane were placed without the
+cell padding that `syn/config.mk` sets, so their change includes the padding
+as well. lg_queue_admit repairs hold with no margin beyond the SDC's
+uncertainty, because its pins set its die (4 % utilization) and buffering
+its 841 job record outputs to the flow's 20 ps margin passed the resizer's
+buffer limit.
 
-Every layout is the output of the flow's own steps. None has an ECO, a
-metal fix or a hand edit of its database.
+Every layout is the output of the flow's own steps. None has an ECO, a metal
+fix or a hand edit of its database.
 
 The modules below have been laid out clean only with the earlier SDC, whose
 ports had an ideal driver and no load, so their port slacks are optimistic
-by an amount not yet measured. They still have to be laid out again with
-the port constraints.
+by an amount not yet measured. They still have to be laid out again with the
+port constraints.
 
 | Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | Wall time |
 |---|---:|---:|---:|---|---|---:|
@@ -376,16 +378,18 @@ the port constraints.
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
 | lg_output_pack | 11,662 | 1,516 | 25 % | +499.2 / +26.6 | +1,078.5 / +17.1 | 2,758 s |
 | lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
-| lg_track_ring | 20,079 | 2,993 | 41 % | +429.5 / +48.1 | +1,520.0 / +18.1 | 2,706 s |
 
-lg_reconf and lg_output_pack are laid out with unbuffered ports and a
-sparser placement (`syn/config.mk`). lg_reconf's detailed router peaked at
-7.1 GB. lg_output_pack's detailed routing went from 5,405 violations after
-its first pass to none after its fifth (peak 5.8 GB), and its wall time is
-the sum of its stages, because that routing was stopped once for memory and
-run again from global routing. lg_output_write was laid out before lg_output
-took its size parameters, which leave its cells unchanged at the defaults. The other
-24 modules of the list are not laid out yet (see `doc/known_issues.rst`).
+lg_index_blocks is laid out with no pins beside RAM tiles near a side edge
+and with 4 um macro halos at 30 % (`syn/config.mk`), and its detailed router
+peaked at 10.1 GB. lg_reconf and lg_output_pack are laid out with unbuffered
+ports and a sparser placement (`syn/config.mk`). lg_reconf's detailed router
+peaked at 7.1 GB. lg_output_pack's detailed routing went from 5,405
+violations after its first pass to none after its fifth (peak 5.8 GB), and
+its wall time is the sum of its stages, because that routing was stopped
+once for memory and run again from global routing. lg_output_write was laid
+out before lg_output took its size parameters, which leave its cells
+unchanged at the defaults. The other 24 modules of the list are not laid out
+yet (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
 Modules whose pins would take more than about half of the pin slots at 40 %
@@ -404,6 +408,5 @@ lg_fetch_port +864 ps, lg_assemble_window +244 ps, lg_assemble_deliver
 +486 ps, lg_output +891 ps, lg_regs +708 ps, lg_reconf +1,156 ps, lg_index
 +552 ps, lg_queue +327 ps. These runs used the flow configuration in
 `syn/` by hand, one unit at a time, with ideal drivers and no load on the
-ports. The lg_assemble_deliver figure
-predates its oldest-bag-first issue choice, and the lg_fetch_port figure
-its tree search for a free node.
+ports. The lg_assemble_deliver figure predates its oldest-bag-first issue
+choice, and the lg_fetch_port figure its tree search for a free node.
