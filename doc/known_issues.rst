@@ -69,7 +69,10 @@ Targets missed
   first detailed-routing pass (at 50 %, with 3,971 violations and 9.1 GB)
   to free memory. lg_reconf and lg_output_pack leave their ports unbuffered
   (``syn/config.mk``), so the driving cell and the load fall directly on
-  their inner cells. lg_queue_admit's die is set by its pins, and it has no
+  their inner cells. The output load of ``syn/lg.sdc`` is the pins of four
+  flop inputs (2.1 fF) with no wire, because the nets between modules are
+  laid out only with their parents, which no run has done.
+  lg_queue_admit's die is set by its pins, and it has no
   hold margin beyond the SDC's uncertainty.
 * lg_output_pack failed in two attempts on its earlier RTL. The second had
   a die sized for 25 % utilization and unbuffered ports, and its first
