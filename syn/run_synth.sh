@@ -113,7 +113,7 @@ time_design() {
     done
     {
         echo "$top: $cells cells, $area um^2 of cells and macros, $macros macros"
-        grep -E '^(unit|group|buffered|wires)' "$report"
+        grep -E '^(unit|group|reset|buffered|wires)' "$report"
         grep -E '^(wns|tns)' "$report"
     } | tee "$dir/summary.txt"
     echo "timing paths in $report"

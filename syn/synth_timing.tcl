@@ -81,6 +81,35 @@ foreach unit $groups {
     close $report
 }
 
+# Paths from the reset, over every unit
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] == 0} {
+    error "no port rst_n in $::env(LG_TOP)"
+}
+set paths [find_timing_paths -from $reset_port -path_delay max \
+    -group_path_count $max_endpoints -endpoint_path_count 1 -slack_max 0]
+set failing [llength $paths]
+if {$failing >= $max_endpoints} {
+    set failing "${failing}+"
+}
+unset paths
+set slack "none"
+foreach path [find_timing_paths -from $reset_port -path_delay max -group_path_count 1] {
+    set path_slack [get_property $path slack]
+    if {$slack eq "none" || $path_slack < $slack} {
+        set slack $path_slack
+    }
+}
+if {$slack ne "none"} {
+    set slack [format "%.0f" $slack]
+}
+set report [open $::env(LG_REPORT) a]
+puts $report "reset worst_slack_ps $slack failing_endpoints $failing"
+puts $report "\n==== paths from rst_n, the worst of each unit"
+close $report
+report_checks -from $reset_port -path_delay max -group_path_count 1 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 >> $::env(LG_REPORT)
+
 # The three worst paths of each unit in full
 foreach unit $groups {
     set report [open $::env(LG_REPORT) a]
