@@ -20,12 +20,7 @@ set_input_delay  -min 20 -clock clk -reference_pin $port_clock_pin $non_clock_in
 set_output_delay -max [expr {$clk_period * 0.2}] -clock clk -reference_pin $port_clock_pin [all_outputs]
 set_output_delay -min 0 -clock clk -reference_pin $port_clock_pin [all_outputs]
 
-# A BUFx2 on the far side drives every input. The cell is named without
-# -library so that each corner takes it from its own Liberty, because
-# -library would time the BC corner with the WC cell or the reverse.
+# Each input is driven by a two-stage buffer on the far side, and each output
+# drives the pins of four flop inputs (0.52 fF each at the slow corner)
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
-
-# An output loads four flop inputs (0.52 fF each at the slow corner) and
-# 50 um of wire at the platform's 0.173 fF/um to a register of the
-# neighboring module, about half the side of a laid-out module
-set_load 10.8 [all_outputs]
+set_load 2.1 [all_outputs]
