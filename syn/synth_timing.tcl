@@ -18,9 +18,13 @@ read_sdc $::env(LG_SDC)
 # we insert the buffers that placement would and time the result with
 # ideal wires. Without a placement only gain-based buffering
 # (-pre_placement) adds buffers, and a net that leaves a hierarchical
-# module's logic for its submodules needs them.
+# module's logic for its submodules needs them. repair_design leaves a net
+# driven by an input port as it is, so each input first gets the buffer that
+# the layout flow puts on its ports. Without it rst_n drove 510 pins of
+# lg_reduce straight from the port, with a slope of 1.6 ns.
 if {$::env(LG_BUFFER)} {
     set_dont_use $::env(LG_DONT_USE)
+    buffer_ports -inputs
     repair_design -pre_placement
 }
 
