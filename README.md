@@ -198,7 +198,7 @@ with other work: `fp_units_long` passed, and the full top-level set passed
 | Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
 | UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,916,568 cells, 508,243 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps | `ABC_AREA=1 make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,917,582 cells, 508,431 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps; paths from `rst_n` +578 ps at worst | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed in
 `dv/tests/known_failures.txt`, so it does not fail `make test-long`.
@@ -208,11 +208,12 @@ is one run of the flow's Yosys synthesis (four at a time, `SYNTH_JOBS`),
 lg_top's own logic is one more with the units as black boxes, and
 `syn/synth_timing.tcl` then links the thirteen netlists in OpenROAD, reads
 the slow-corner Liberty files of the cells and macros and `syn/lg.sdc`,
-buffers high-fanout nets with `repair_design` and reports the worst setup
-paths and failing endpoints of each unit with ideal wires. Paths between
-units are timed as they are on the chip, but no optimization crosses a unit
-boundary. lg_reduce is synthesized with its hierarchy kept
-(`SYNTH_HIERARCHICAL=1`), because ABC on the flat unit was stopped by the
+puts a buffer on every input of lg_top (as the layout flow does, because
+`repair_design` leaves a net driven by a port unbuffered), buffers
+high-fanout nets with `repair_design` and reports the worst setup paths and
+failing endpoints of each unit with ideal wires. Paths between units are
+timed as they are on the chip, but no optimization crosses a unit boundary.
+lg_reduce is synthesized with its hierarchy kept (`SYNTH_HIERARCHICAL=1`), because ABC on the flat unit was stopped by the
 kernel at 8 to 11 GB twice. `SYNTH_ONLY` names the runs to make again and
 reuses the other netlists, and `SYNTH_TOPS` synthesizes and times the
 modules it names alone. The summary (cells, area, macros, slack per unit) is
@@ -222,27 +223,42 @@ table below in `units.txt`. Resource sharing (SHARE) is left out of
 synthesis (`-noshare` in `syn/config.mk`) because it did not finish on the
 whole engine in one Yosys run of 77 minutes.
 
-The figures are from one `ABC_AREA=1 SYNTH_JOBS=3 NUM_CORES=2 make synth`
-run of the RTL with job contexts, with its units three at a time on two
-cores each beside layouts and tests. A unit took from 28 seconds
-(lg_reconf) to 90 minutes (lg_track), lg_reduce's hierarchical run 45
-minutes and lg_assemble's 37. lg_output_pack and lg_track_entries changed
-after the run had synthesized their units, so lg_output and lg_track were
-synthesized again from the final RTL by the same flow step (`syn/run_pnr.sh`
-with `FLOW_TARGET` set to the unit's netlist, lg_track in 58 minutes), and
-their netlists replaced the first ones. The thirteen netlists, each of the
-RTL of this release, were then linked and timed with `SYNTH_ONLY= make
-synth`, which makes no unit again, in 16 minutes alone on the machine with a
-peak near 14 GB. A first timing of the same run, before lg_track was made
-again, had been stopped by the kernel at 9.2 GB while two layouts ran
-beside it, and a second one, with the earlier lg_track, also had no
-failing endpoint.
-Before timing, `repair_design -pre_placement` inserted 324,327 buffers in
-427,083 nets (7.9 % more area, not counted in the table). Without a
+The SDC gives every input the drive of a BUFx2 and every output a load of
+2.1 fF (four flop inputs, no wire), besides the port delays. The reset is
+timed like any other input, with no exception. Its paths start at the input
+delay of `rst_n` and run through the buffer tree to the reset logic of every
+flop, and through its combinational uses (the VALID, READY and `irq` gates
+of lg_top and the ready and valid terms that units qualify with `rst_n`,
+such as `rq_ready` of lg_cache and `ld_ready` of lg_track) into the units
+behind them. The summary line `reset` gives the worst slack and the failing
+endpoints of all paths from `rst_n`, and the report lists the worst such
+path of each unit.
+
+The figures are from `ABC_AREA=1 make synth` runs of the RTL of this
+release, made in three parts beside layouts and tests. The first
+(`SYNTH_JOBS=3 NUM_CORES=2`) synthesized every unit but lg_reduce,
+lg_assemble and lg_convert, the second (`SYNTH_JOBS=2`) lg_reduce and
+lg_assemble, and the third (`SYNTH_ONLY="lg_convert lg_top"`) the two
+modules whose RTL had changed since the first. A unit took from 22 seconds
+(lg_reconf) to 75 minutes (lg_track), lg_reduce's hierarchical run 24
+minutes and lg_assemble's 21. The thirteen netlists were then linked and
+timed with `SYNTH_ONLY= make synth`, which makes no unit again, in 22
+minutes with a peak of 14.1 GB. An earlier attempt at that step was stopped
+by the kernel at 11.4 GB while two layouts ran beside it.
+Before timing, `buffer_ports` put a buffer on each of the 1,122 inputs of
+lg_top, and `repair_design -pre_placement` inserted 324,056 buffers in
+428,756 nets (7.9 % more area, not counted in the table). Without a
 placement only its gain-based buffering adds buffers, and one net of
 lg_reduce's own logic drives 448 pins of its lane modules. Timed with
 resizing alone, that net failed by 1,074 ps at 5,184 endpoints in an
 earlier run and every other unit met.
+
+No path from `rst_n` fails, so the reset needed no change to the RTL. The
+worst (+578 ps) runs from the port through the reset tree of lg_cache and
+its `lc_valid` gate into lg_assemble, where it ends at a landing-bank RAM
+tile. The worst reset path of every other unit has at least +788 ps
+(lg_cache's own, at its line-data FIFO), and the gated outputs of lg_top
+have at least +1,287 ps.
 
 | Unit | Cells | Flip-flops | Area (um^2) | Macros | Why the flip-flops are not in RAM macros |
 |---|---:|---:|---:|---:|---|
@@ -255,10 +271,10 @@ earlier run and every other unit met.
 | lg_output | 104,255 | 13,635 | 16,498 | 11 | The stream buffer is in macros. The job context (32 slots of 205 bits, 6,560 flops) is read at three slots per cycle. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
 | lg_index | 166,963 | 23,400 | 26,233 | 16 | Index and weight blocks are macros. The job contexts (32 slots of 359 bits, 11,488 flops) are read by framing and staging in the same cycle, and the 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
 | lg_queue | 105,353 | 12,295 | 15,587 | 8 | The 32 job records that once went to ten units on one bus (26,144 bits, most of the 36,647 flops before) are gone, and lg_queue keeps per slot only the fields it reads. Its upper descriptor half stays in flops (below). |
-| lg_convert | 444,265 | 30,597 | 49,795 | 0 | Every flip-flop is a stage of the 64 lanes' multiply and add pipelines, the stage-0 register or the two-entry output skid, written every cycle. |
+| lg_convert | 445,247 | 30,629 | 49,981 | 0 | Every flip-flop is a stage of the 64 lanes' multiply and add pipelines, the stage-0 register or the two-entry output skid, written every cycle. |
 | lg_reconf | 7,737 | 791 | 967 | 0 | Command, abort and hazard-key registers, under 800 bits in all. |
 | lg_regs | 42,671 | 6,076 | 6,503 | 3 | Descriptors are a macro. Ring registers of the 16 queues go out whole on `q_cfg`, and the per-slot generations and counts are read at three slots per cycle. |
-| lg_top | 19 | 0 | 2 | 0 | |
+| lg_top | 51 | 0 | 4 | 0 | |
 
 The input and output port bits of every unit, before and after each unit
 took its own job context, are counted by `make port-bits` on the elaborated
