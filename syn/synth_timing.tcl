@@ -18,9 +18,13 @@ read_sdc $::env(LG_SDC)
 # we insert the buffers that placement would and time the result with
 # ideal wires. Without a placement only gain-based buffering
 # (-pre_placement) adds buffers, and a net that leaves a hierarchical
-# module's logic for its submodules needs them.
+# module's logic for its submodules needs them. repair_design leaves a net
+# driven by an input port as it is, so each input first gets the buffer that
+# the layout flow puts on its ports. Without it rst_n drove 510 pins of
+# lg_reduce straight from the port, with a slope of 1.6 ns.
 if {$::env(LG_BUFFER)} {
     set_dont_use $::env(LG_DONT_USE)
+    buffer_ports -inputs
     repair_design -pre_placement
 }
 
@@ -80,6 +84,35 @@ foreach unit $groups {
     puts $report "group $unit worst_slack_ps $slack failing_endpoints $failing"
     close $report
 }
+
+# Paths from the reset, over every unit
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] == 0} {
+    error "no port rst_n in $::env(LG_TOP)"
+}
+set paths [find_timing_paths -from $reset_port -path_delay max \
+    -group_path_count $max_endpoints -endpoint_path_count 1 -slack_max 0]
+set failing [llength $paths]
+if {$failing >= $max_endpoints} {
+    set failing "${failing}+"
+}
+unset paths
+set slack "none"
+foreach path [find_timing_paths -from $reset_port -path_delay max -group_path_count 1] {
+    set path_slack [get_property $path slack]
+    if {$slack eq "none" || $path_slack < $slack} {
+        set slack $path_slack
+    }
+}
+if {$slack ne "none"} {
+    set slack [format "%.0f" $slack]
+}
+set report [open $::env(LG_REPORT) a]
+puts $report "reset worst_slack_ps $slack failing_endpoints $failing"
+puts $report "\n==== paths from rst_n, the worst of each unit"
+close $report
+report_checks -from $reset_port -path_delay max -group_path_count 1 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 >> $::env(LG_REPORT)
 
 # The three worst paths of each unit in full
 foreach unit $groups {
