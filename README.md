@@ -154,11 +154,12 @@ with its waivers and their reasons in a `.vlt` file beside it where it needs any
 
 With its six steps CI aims at half an hour. The last measured `.ci/run` of
 this release passed from a clean clone with an empty `HOME` on eight cores
-(four jobs, the cap that 23 GB of memory gives) in 34 minutes 17 seconds,
-beside a synthesis of lg_track, a layout and other builds. Line coverage was
-99.95 % and branch coverage 99.68 %, every cover point was hit, and `make
-formal` took 1,810 seconds for its 37 tasks. This release has not been run
-on four cores.
+(four jobs, the cap that 23 GB of memory gives) in 37 minutes 8 seconds,
+beside the whole-engine timing of `make synth` and two layouts. Line
+coverage was 99.95 % and branch coverage 99.68 %, every cover point was hit,
+`make formal` took 1,945 seconds for its 37 tasks, and `make mutants-ci`
+ended with its 44 rows as recorded (37 killed, 5 proved equivalent, 2
+waived). This release has not been run on four cores.
 
 Step times come from runs of earlier releases. On eight cores with no other
 work on the machine, `.ci/run` took 25 minutes 19 seconds. On its coverage
@@ -183,10 +184,13 @@ mutant runner removes each copy's build once its row ends.
 
 Figures are measured by the make target named, with the memory model at a
 fixed 200-cycle read latency where a throughput is given. The `make
-test-long` figures come from one run of `make test-long JOBS=4` on this
-release, which ran to the end in 55 minutes 36 seconds on four cores shared
-with other work: `fp_units_long` passed, and the full top-level set passed
-111 of its 112 runs, with `measure_int8_cached` failing as listed.
+test-long` figures come from one run of `make test-long JOBS=4` on the
+release before this one, which ran to the end in 55 minutes 36 seconds on
+four cores shared with other work: `fp_units_long` passed, and the full
+top-level set passed 111 of its 112 runs, with `measure_int8_cached` failing
+as listed. `make test-long` has not been run whole on this release. The two
+rows marked "run alone" come from runs of that case alone on this release's
+RTL (`dv/tests/run_tests.py full --only`).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
