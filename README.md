@@ -196,7 +196,7 @@ RTL (`dv/tests/run_tests.py full --only`).
 |---|---|---|---|
 | BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.5 % (98,292 beats in 56,166 cycles) | `make test-long` (`measure_bf16_throughput`) |
 | The same load on a table with the cache on | at least 85 % | 87.35 % (98,252 beats in 56,238 cycles) | `make test-long` (`measure_bf16_cached`) |
-| Queue stall added by a table activation under that load, with every queue admitting jobs on both sides of it: the largest delay of a queue's row read in the 4,000 cycles from the ACTIVATE against the same load without it | at most 64 cycles | 0 cycles (every row read came in the same cycle as without the ACTIVATE, on seed 33 and on seeds 1 to 6) | `make test-long` (`measure_activation_stall`, run alone) |
+| Queue stall added by a table activation under that load, with every queue admitting jobs on both sides of it: the largest delay of a queue's row read in the 4,000 cycles from the ACTIVATE against the same load without it | at most 64 cycles | 0 cycles (every row read came in the same cycle as without the ACTIVATE, on seed 33 and on seeds 1 to 6). The longest gap between one queue's row reads of both generations after the ACTIVATE, 688 to 900 cycles at job boundaries on seed 33, is the same as without it | `make test-long` (`measure_activation_stall`, run alone) |
 | INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.12 % | `make test-long` (`measure_int8_reduction`) |
 | The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 94.62 % cached, 95.09 % cache off (the comparison fails by 0.47 points, see the known issues) | `make test-long` (`measure_int8_cached`, run alone) |
 | A second hot-row INT8 load, the same two runs | at least 90 %, and the cached figure not below the other | 95.21 % cached, 95.04 % cache off | `make test-long` (`measure_int8_uncached`) |
