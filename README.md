@@ -360,24 +360,28 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_fp_mul_pipe | 5,188 | 637 | 41 % | +411.9 / +51.1 | +1,248.9 / +24.7 | +429.6 | 426 s |
 | lg_index_lane | 5,550 | 591 | 47 % | +628.6 / +44.3 | +1,081.8 / +20.6 | +658.7 | 662 s |
 | lg_output_addr | 7,806 | 1,050 | 43 % | +864.8 / +28.9 | +1,718.4 / +14.6 | +862.2 | 664 s |
+| lg_output_resp | 12,965 | 1,825 | 44 % | +1,000.1 / +45.4 | +1,516.2 / +20.5 | +1,020.1 | 1,166 s |
 | lg_output_stream | 2,985 | 438 | 41 % | +1,452.8 / +55.1 | +1,720.8 / +26.5 | +1,486.8 | 846 s |
 | lg_output_rec | 1,667 | 225 | 49 % | +1,132.7 / +38.7 | +1,299.6 / +19.6 | +1,163.5 | 275 s |
 | lg_queue_admit | 876 | 107 | 4 % | +506.7 / +6.9 | +1,017.2 / +3.3 | +513.0 | 515 s |
+| lg_reconf | 9,322 | 1,133 | 11 % | +599.3 / +31.5 | +1,302.1 / +15.7 | +554.4 | 1,374 s |
 | lg_reduce_lane | 7,796 | 973 | 41 % | +447.9 / +64.7 | +1,256.6 / +29.6 | +463.5 | 734 s |
 | lg_track_pick | 3,186 | 328 | 45 % | +1,299.4 / +71.6 | +1,655.9 / +34.8 | +1,313.4 | 1,491 s |
 | lg_track_ring | 20,093 | 2,997 | 41 % | +607.9 / +64.7 | +1,535.6 / +27.4 | +429.5 | 2,977 s |
 | lg_update_jobs | 3,140 | 456 | 43 % | +1,205.7 / +41.6 | +1,337.9 / +19.6 | +1,216.1 | 416 s |
 | lg_update_step | 11,472 | 1,393 | 43 % | +790.3 / +69.6 | +1,300.5 / +28.8 | +717.4 | 2,373 s |
 
-Each of these runs had two cores (`NUM_CORES=2`), with one or two layouts
+Each of these runs had two cores (`NUM_CORES=2`), with one to three layouts
 running at a time beside a whole-engine synthesis, its timing runs, a CI run
-and simulations, which set the wall times. The column "WC setup, ideal
+and simulations, which set the wall times. lg_output_resp and lg_reconf ran
+side by side with a third layout and nothing else. The column "WC setup, ideal
 ports" gives the WC setup slack of the module's earlier layout, whose ports
 had an ideal driver and no load. In most modules the worst setup path starts
 at an input port, and the new WC setup slack is 6 to 38 ps lower.
-lg_output_addr gained 3 ps, lg_update_step 73 ps and lg_track_ring 178 ps,
+lg_output_addr gained 3 ps, lg_reconf 45 ps, lg_update_step 73 ps and
+lg_track_ring 178 ps,
 which is the spread of placement and repair from one run to the next and not
-an effect of the ports. WC hold slack rose by 2 to 17 ps in ten modules,
+an effect of the ports. WC hold slack rose by 2 to 17 ps in twelve modules,
 because the driving cell adds delay to every input path, and fell in
 lg_output_addr (by 20 ps) and lg_output_rec (by 3 ps) with their new
 placement. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
@@ -399,16 +403,14 @@ port constraints.
 | Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | Wall time |
 |---|---:|---:|---:|---|---|---:|
 | lg_index_blocks | 17,656 | 6,671 | 34 % | +134.9 / +25.4 | +862.2 / +2.0 | 1,989 s |
-| lg_output_resp | 12,984 | 1,826 | 44 % | +1,020.1 / +38.2 | +1,525.0 / +19.0 | 3,288 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
 | lg_output_pack | 11,662 | 1,516 | 25 % | +499.2 / +26.6 | +1,078.5 / +17.1 | 2,758 s |
-| lg_reconf | 9,375 | 1,133 | 11 % | +554.4 / +27.8 | +1,283.2 / +15.4 | 2,450 s |
 
 lg_index_blocks is laid out with no pins beside RAM tiles near a side edge
 and with 4 um macro halos at 30 % (`syn/config.mk`), and its detailed router
 peaked at 10.1 GB. lg_reconf and lg_output_pack are laid out with unbuffered
-ports and a sparser placement (`syn/config.mk`). lg_reconf's detailed router
-peaked at 7.1 GB. lg_output_pack's detailed routing went from 5,405
+ports and a sparser placement (`syn/config.mk`), so in lg_reconf's layout
+above the driving cell and the load fall on its inner cells. lg_output_pack's detailed routing went from 5,405
 violations after its first pass to none after its fifth (peak 5.8 GB), and
 its wall time is the sum of its stages, because that routing was stopped
 once for memory and run again from global routing. lg_output_write was laid
