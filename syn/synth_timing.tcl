@@ -67,14 +67,20 @@ set max_endpoints 100000
 if {[info exists ::env(LG_MAX_ENDPOINTS)]} {
     set max_endpoints $::env(LG_MAX_ENDPOINTS)
 }
-foreach unit $groups {
-    set paths [find_timing_paths -path_group $unit -path_delay max \
-        -group_path_count $max_endpoints -endpoint_path_count 1 -slack_max 0]
-    set failing [llength $paths]
+
+# Failing endpoints of the paths that the options select
+proc failing_endpoints {args} {
+    global max_endpoints
+    set failing [llength [find_timing_paths {*}$args -path_delay max \
+        -group_path_count $max_endpoints -endpoint_path_count 1 -slack_max 0]]
     if {$failing >= $max_endpoints} {
         set failing "${failing}+"
     }
-    unset paths
+    return $failing
+}
+
+foreach unit $groups {
+    set failing [failing_endpoints -path_group $unit]
     set worst [find_timing_paths -path_group $unit -path_delay max -group_path_count 1]
     set slack "none"
     foreach path $worst {
@@ -90,13 +96,7 @@ set reset_port [get_ports -quiet rst_n]
 if {[llength $reset_port] == 0} {
     error "no port rst_n in $::env(LG_TOP)"
 }
-set paths [find_timing_paths -from $reset_port -path_delay max \
-    -group_path_count $max_endpoints -endpoint_path_count 1 -slack_max 0]
-set failing [llength $paths]
-if {$failing >= $max_endpoints} {
-    set failing "${failing}+"
-}
-unset paths
+set failing [failing_endpoints -from $reset_port]
 set slack "none"
 foreach path [find_timing_paths -from $reset_port -path_delay max -group_path_count 1] {
     set path_slack [get_property $path slack]
