@@ -60,9 +60,9 @@ Targets missed
   tracker's ``narrow`` proof are the longest steps.
 
 * ``make pnr`` has laid out seventeen modules clean (listed in the README).
-  Fourteen of them were laid out again with the driving cell and output load
-  of ``syn/lg.sdc``. lg_index_blocks, lg_output_pack and lg_output_write
-  have been laid out only with ideal drivers
+  Fifteen of them were laid out again with the driving cell and output load
+  of ``syn/lg.sdc``. lg_index_blocks and lg_output_write have been laid out
+  only with ideal drivers
   and no load on their ports, so their port slacks are optimistic until they
   are laid out again. The layout of lg_index_blocks with the port
   constraints passed global routing with no overflow and was stopped in its

@@ -360,6 +360,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_fp_mul_pipe | 5,188 | 637 | 41 % | +411.9 / +51.1 | +1,248.9 / +24.7 | +429.6 | 426 s |
 | lg_index_lane | 5,550 | 591 | 47 % | +628.6 / +44.3 | +1,081.8 / +20.6 | +658.7 | 662 s |
 | lg_output_addr | 7,806 | 1,050 | 43 % | +864.8 / +28.9 | +1,718.4 / +14.6 | +862.2 | 664 s |
+| lg_output_pack | 11,630 | 1,514 | 25 % | +397.3 / +45.6 | +1,061.1 / +20.1 | +499.2 | 2,083 s |
 | lg_output_resp | 12,965 | 1,825 | 44 % | +1,000.1 / +45.4 | +1,516.2 / +20.5 | +1,020.1 | 1,166 s |
 | lg_output_stream | 2,985 | 438 | 41 % | +1,452.8 / +55.1 | +1,720.8 / +26.5 | +1,486.8 | 846 s |
 | lg_output_rec | 1,667 | 225 | 49 % | +1,132.7 / +38.7 | +1,299.6 / +19.6 | +1,163.5 | 275 s |
@@ -373,15 +374,18 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 
 Each of these runs had two cores (`NUM_CORES=2`), with one to three layouts
 running at a time beside a whole-engine synthesis, its timing runs, a CI run
-and simulations, which set the wall times. lg_output_resp and lg_reconf ran
-side by side with a third layout and nothing else. The column "WC setup, ideal
+and simulations, which set the wall times. lg_output_resp, lg_reconf and
+lg_output_pack ran side by side with each other or with the last two
+layouts, and nothing else. The column "WC setup, ideal
 ports" gives the WC setup slack of the module's earlier layout, whose ports
 had an ideal driver and no load. In most modules the worst setup path starts
 at an input port, and the new WC setup slack is 6 to 38 ps lower.
 lg_output_addr gained 3 ps, lg_reconf 45 ps, lg_update_step 73 ps and
 lg_track_ring 178 ps,
 which is the spread of placement and repair from one run to the next and not
-an effect of the ports. WC hold slack rose by 2 to 17 ps in twelve modules,
+an effect of the ports. lg_output_pack lost 102 ps, the most, because its
+ports are unbuffered and the driving cell and the load fall on its inner
+cells. WC hold slack rose by 2 to 19 ps in thirteen modules,
 because the driving cell adds delay to every input path, and fell in
 lg_output_addr (by 20 ps) and lg_output_rec (by 3 ps) with their new
 placement. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
@@ -404,16 +408,12 @@ port constraints.
 |---|---:|---:|---:|---|---|---:|
 | lg_index_blocks | 17,656 | 6,671 | 34 % | +134.9 / +25.4 | +862.2 / +2.0 | 1,989 s |
 | lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
-| lg_output_pack | 11,662 | 1,516 | 25 % | +499.2 / +26.6 | +1,078.5 / +17.1 | 2,758 s |
 
 lg_index_blocks is laid out with no pins beside RAM tiles near a side edge
 and with 4 um macro halos at 30 % (`syn/config.mk`), and its detailed router
 peaked at 10.1 GB. lg_reconf and lg_output_pack are laid out with unbuffered
-ports and a sparser placement (`syn/config.mk`), so in lg_reconf's layout
-above the driving cell and the load fall on its inner cells. lg_output_pack's detailed routing went from 5,405
-violations after its first pass to none after its fifth (peak 5.8 GB), and
-its wall time is the sum of its stages, because that routing was stopped
-once for memory and run again from global routing. lg_output_write was laid
+ports and a sparser placement (`syn/config.mk`), so in their layouts above
+the driving cell and the load fall on their inner cells. lg_output_write was laid
 out before lg_output took its size parameters, which leave its cells
 unchanged at the defaults. The other 24 modules of the list are not laid out
 yet (see `doc/known_issues.rst`).
