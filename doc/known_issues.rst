@@ -60,11 +60,10 @@ Targets missed
   tracker's ``narrow`` proof are the longest steps.
 
 * ``make pnr`` has laid out seventeen modules clean (listed in the README).
-  Fifteen of them were laid out again with the driving cell and output load
-  of ``syn/lg.sdc``. lg_index_blocks and lg_output_write have been laid out
-  only with ideal drivers
-  and no load on their ports, so their port slacks are optimistic until they
-  are laid out again. The layout of lg_index_blocks with the port
+  Sixteen of them were laid out again with the driving cell and output load
+  of ``syn/lg.sdc``. lg_index_blocks has been laid out only with ideal
+  drivers and no load on its ports, so its port slacks are optimistic until
+  it is laid out again. The layout of lg_index_blocks with the port
   constraints passed global routing with no overflow and was stopped in its
   first detailed-routing pass (at 50 %, with 3,971 violations and 9.1 GB)
   to free memory. lg_reconf and lg_output_pack leave their ports unbuffered

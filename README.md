@@ -364,6 +364,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_output_resp | 12,965 | 1,825 | 44 % | +1,000.1 / +45.4 | +1,516.2 / +20.5 | +1,020.1 | 1,166 s |
 | lg_output_stream | 2,985 | 438 | 41 % | +1,452.8 / +55.1 | +1,720.8 / +26.5 | +1,486.8 | 846 s |
 | lg_output_rec | 1,667 | 225 | 49 % | +1,132.7 / +38.7 | +1,299.6 / +19.6 | +1,163.5 | 275 s |
+| lg_output_write | 9,613 | 1,298 | 47 % | +1,085.0 / +50.5 | +1,282.1 / +22.3 | +1,110.2 | 1,111 s |
 | lg_queue_admit | 876 | 107 | 4 % | +506.7 / +6.9 | +1,017.2 / +3.3 | +513.0 | 515 s |
 | lg_reconf | 9,322 | 1,133 | 11 % | +599.3 / +31.5 | +1,302.1 / +15.7 | +554.4 | 1,374 s |
 | lg_reduce_lane | 7,796 | 973 | 41 % | +447.9 / +64.7 | +1,256.6 / +29.6 | +463.5 | 734 s |
@@ -374,9 +375,9 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 
 Each of these runs had two cores (`NUM_CORES=2`), with one to three layouts
 running at a time beside a whole-engine synthesis, its timing runs, a CI run
-and simulations, which set the wall times. lg_output_resp, lg_reconf and
-lg_output_pack ran side by side with each other or with the last two
-layouts, and nothing else. The column "WC setup, ideal
+and simulations, which set the wall times. lg_output_resp, lg_reconf,
+lg_output_pack and lg_output_write ran side by side with each other or with
+lg_index_blocks, and nothing else. The column "WC setup, ideal
 ports" gives the WC setup slack of the module's earlier layout, whose ports
 had an ideal driver and no load. In most modules the worst setup path starts
 at an input port, and the new WC setup slack is 6 to 38 ps lower.
@@ -387,8 +388,8 @@ an effect of the ports. lg_output_pack lost 102 ps, the most, because its
 ports are unbuffered and the driving cell and the load fall on its inner
 cells. WC hold slack rose by 2 to 19 ps in thirteen modules,
 because the driving cell adds delay to every input path, and fell in
-lg_output_addr (by 20 ps) and lg_output_rec (by 3 ps) with their new
-placement. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
+lg_output_addr (by 20 ps), lg_output_rec (by 3 ps) and lg_output_write (by
+1 ps) with their new placement. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
 lg_output_addr, lg_output_stream and lg_reduce_lane were placed without the
 cell padding that `syn/config.mk` sets, so their change includes the padding
 as well. lg_queue_admit repairs hold with no margin beyond the SDC's
@@ -407,15 +408,12 @@ port constraints.
 | Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | Wall time |
 |---|---:|---:|---:|---|---|---:|
 | lg_index_blocks | 17,656 | 6,671 | 34 % | +134.9 / +25.4 | +862.2 / +2.0 | 1,989 s |
-| lg_output_write | 9,608 | 1,298 | 47 % | +1,110.2 / +51.5 | +1,294.1 / +23.0 | 6,117 s |
 
 lg_index_blocks is laid out with no pins beside RAM tiles near a side edge
 and with 4 um macro halos at 30 % (`syn/config.mk`), and its detailed router
 peaked at 10.1 GB. lg_reconf and lg_output_pack are laid out with unbuffered
 ports and a sparser placement (`syn/config.mk`), so in their layouts above
-the driving cell and the load fall on their inner cells. lg_output_write was laid
-out before lg_output took its size parameters, which leave its cells
-unchanged at the defaults. The other 24 modules of the list are not laid out
+the driving cell and the load fall on their inner cells. The other 24 modules of the list are not laid out
 yet (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
