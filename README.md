@@ -400,10 +400,10 @@ buffer limit.
 Every layout is the output of the flow's own steps. None has an ECO, a metal
 fix or a hand edit of its database.
 
-The modules below have been laid out clean only with the earlier SDC, whose
-ports had an ideal driver and no load, so their port slacks are optimistic
-by an amount not yet measured. They still have to be laid out again with the
-port constraints.
+lg_index_blocks has been laid out clean only with the earlier SDC, whose
+ports had an ideal driver and no load, so its port slacks are optimistic by
+an amount not yet measured. It still has to be laid out again with the port
+constraints.
 
 | Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | Wall time |
 |---|---:|---:|---:|---|---|---:|
