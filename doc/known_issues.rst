@@ -60,13 +60,8 @@ Targets missed
   tracker's ``narrow`` proof are the longest steps.
 
 * ``make pnr`` has laid out seventeen modules clean (listed in the README).
-  Sixteen of them were laid out again with the driving cell and output load
-  of ``syn/lg.sdc``. lg_index_blocks has been laid out only with ideal
-  drivers and no load on its ports, so its port slacks are optimistic until
-  it is laid out again. The layout of lg_index_blocks with the port
-  constraints passed global routing with no overflow and was stopped in its
-  first detailed-routing pass (at 50 %, with 3,971 violations and 9.1 GB)
-  to free memory. lg_reconf and lg_output_pack leave their ports unbuffered
+  All seventeen were laid out again with the driving cell and output load
+  of ``syn/lg.sdc``, clean at both corners. lg_reconf and lg_output_pack leave their ports unbuffered
   (``syn/config.mk``), so the driving cell and the load fall directly on
   their inner cells. The output load of ``syn/lg.sdc`` is the pins of four
   flop inputs (2.1 fF) with no wire, because the nets between modules are

@@ -358,6 +358,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 |---|---:|---:|---:|---|---|---:|---:|
 | lg_fp_add_pipe | 2,385 | 308 | 42 % | +1,087.8 / +55.9 | +1,561.0 / +25.9 | +1,125.8 | 397 s |
 | lg_fp_mul_pipe | 5,188 | 637 | 41 % | +411.9 / +51.1 | +1,248.9 / +24.7 | +429.6 | 426 s |
+| lg_index_blocks | 17,435 | 6,654 | 34 % | +51.5 / +33.9 | +881.6 / +7.4 | +134.9 | 2,134 s |
 | lg_index_lane | 5,550 | 591 | 47 % | +628.6 / +44.3 | +1,081.8 / +20.6 | +658.7 | 662 s |
 | lg_output_addr | 7,806 | 1,050 | 43 % | +864.8 / +28.9 | +1,718.4 / +14.6 | +862.2 | 664 s |
 | lg_output_pack | 11,630 | 1,514 | 25 % | +397.3 / +45.6 | +1,061.1 / +20.1 | +499.2 | 2,083 s |
@@ -376,17 +377,18 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 Each of these runs had two cores (`NUM_CORES=2`), with one to three layouts
 running at a time beside a whole-engine synthesis, its timing runs, a CI run
 and simulations, which set the wall times. lg_output_resp, lg_reconf,
-lg_output_pack and lg_output_write ran side by side with each other or with
-lg_index_blocks, and nothing else. The column "WC setup, ideal
+lg_output_pack, lg_output_write and lg_index_blocks ran side by side, with
+nothing else. The column "WC setup, ideal
 ports" gives the WC setup slack of the module's earlier layout, whose ports
 had an ideal driver and no load. In most modules the worst setup path starts
 at an input port, and the new WC setup slack is 6 to 38 ps lower.
 lg_output_addr gained 3 ps, lg_reconf 45 ps, lg_update_step 73 ps and
 lg_track_ring 178 ps,
 which is the spread of placement and repair from one run to the next and not
-an effect of the ports. lg_output_pack lost 102 ps, the most, because its
+an effect of the ports. lg_index_blocks lost 83 ps, where the worst path
+begins at an input port. lg_output_pack lost 102 ps, the most, because its
 ports are unbuffered and the driving cell and the load fall on its inner
-cells. WC hold slack rose by 2 to 19 ps in thirteen modules,
+cells. WC hold slack rose by 2 to 19 ps in fourteen modules,
 because the driving cell adds delay to every input path, and fell in
 lg_output_addr (by 20 ps), lg_output_rec (by 3 ps) and lg_output_write (by
 1 ps) with their new placement. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
@@ -399,15 +401,6 @@ buffer limit.
 
 Every layout is the output of the flow's own steps. None has an ECO, a metal
 fix or a hand edit of its database.
-
-lg_index_blocks has been laid out clean only with the earlier SDC, whose
-ports had an ideal driver and no load, so its port slacks are optimistic by
-an amount not yet measured. It still has to be laid out again with the port
-constraints.
-
-| Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | Wall time |
-|---|---:|---:|---:|---|---|---:|
-| lg_index_blocks | 17,656 | 6,671 | 34 % | +134.9 / +25.4 | +862.2 / +2.0 | 1,989 s |
 
 lg_index_blocks is laid out with no pins beside RAM tiles near a side edge
 and with 4 um macro halos at 30 % (`syn/config.mk`), and its detailed router
