@@ -403,8 +403,7 @@ Every layout is the output of the flow's own steps. None has an ECO, a metal
 fix or a hand edit of its database.
 
 lg_index_blocks is laid out with no pins beside RAM tiles near a side edge
-and with 4 um macro halos at 30 % (`syn/config.mk`), and its detailed router
-peaked at 10.1 GB. lg_reconf and lg_output_pack are laid out with unbuffered
+and with 4 um macro halos at 30 % (`syn/config.mk`). lg_reconf and lg_output_pack are laid out with unbuffered
 ports and a sparser placement (`syn/config.mk`), so in their layouts above
 the driving cell and the load fall on their inner cells. The other 24 modules of the list are not laid out
 yet (see `doc/known_issues.rst`).
