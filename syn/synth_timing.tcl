@@ -79,13 +79,25 @@ proc failing_endpoints {args} {
     return $failing
 }
 
+# Worst slack in ps over the worst path of each group that the options
+# select, or none
+proc worst_slack {args} {
+    set slack "none"
+    foreach path [find_timing_paths {*}$args -path_delay max -group_path_count 1] {
+        set path_slack [get_property $path slack]
+        if {$slack eq "none" || $path_slack < $slack} {
+            set slack $path_slack
+        }
+    }
+    if {$slack ne "none"} {
+        set slack [format "%.0f" $slack]
+    }
+    return $slack
+}
+
 foreach unit $groups {
     set failing [failing_endpoints -path_group $unit]
-    set worst [find_timing_paths -path_group $unit -path_delay max -group_path_count 1]
-    set slack "none"
-    foreach path $worst {
-        set slack [format "%.0f" [get_property $path slack]]
-    }
+    set slack [worst_slack -path_group $unit]
     set report [open $::env(LG_REPORT) a]
     puts $report "group $unit worst_slack_ps $slack failing_endpoints $failing"
     close $report
@@ -97,16 +109,7 @@ if {[llength $reset_port] == 0} {
     error "no port rst_n in $::env(LG_TOP)"
 }
 set failing [failing_endpoints -from $reset_port]
-set slack "none"
-foreach path [find_timing_paths -from $reset_port -path_delay max -group_path_count 1] {
-    set path_slack [get_property $path slack]
-    if {$slack eq "none" || $path_slack < $slack} {
-        set slack $path_slack
-    }
-}
-if {$slack ne "none"} {
-    set slack [format "%.0f" $slack]
-}
+set slack [worst_slack -from $reset_port]
 set report [open $::env(LG_REPORT) a]
 puts $report "reset worst_slack_ps $slack failing_endpoints $failing"
 puts $report "\n==== paths from rst_n, the worst of each unit"
