@@ -39,8 +39,8 @@ Targets missed
   95.09 % for the same bags with the cache off, 0.47 points (345 cycles of
   68,920) below it, in a run of that case alone on the RTL of this release.
   ``measure_int8_uncached`` (seed 80) runs the other way, 95.21 % cached
-  against 95.04 % with the cache off (both from ``make test-long`` on this
-  release). Two design changes brought the load from 87.7 % (cache on) and 89.4 % (cache off) to these
+  against 95.04 % with the cache off (both from ``make test-long`` on the
+  release before this one). Two design changes brought the load from 87.7 % (cache on) and 89.4 % (cache off) to these
   figures: merges into landed entries, so a hot row still in the landing
   buffer serves new lookups with no fetch or copy, and cache copies at two
   beats per cycle. The copy-backlog rule (a row found while two hit copies

@@ -1324,8 +1324,8 @@ run. For ``make test-long``,
 6,000 seconds (900 seconds in the quick and reduced sets), and either limit
 counts as a failure.
 
-The last run of the long set was ``make test-long JOBS=4`` on this
-release, on four cores shared with layout runs, proofs and a gate-level
+The last run of the long set was ``make test-long JOBS=4`` on the
+release before this one, on four cores shared with layout runs, proofs and a gate-level
 simulation (load average 11 to 19 on eight cores). It ran to the end in 55
 minutes 36 seconds and passed both entries (``fp_units_long`` in 1,007
 seconds and ``top_full`` in 3,053 seconds, builds included). The
