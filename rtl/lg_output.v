@@ -1,10 +1,11 @@
 `include "lg_defines.vh"
 
 // Takes finished bags from the lanes of lg_reduce one at a time and sends
-// each as a result write, a stream packet or an error record. The write port
-// is shared at burst granularity with error records, completion records and
-// update writes. Stream bags of one job leave in bag order, a lane waiting
-// until the job's next-bag count reaches its bag.
+// each as a result write, a stream packet or an error record, the bags of
+// aborted queues first. The write port is shared at burst granularity with
+// error records, completion records and update writes, the records first.
+// Stream bags of one job leave in bag order, a lane waiting until the job's
+// next-bag count reaches its bag.
 module lg_output #(
     parameter NUM_JOBS = `LG_NUM_JOBS,
     parameter JOB_W    = `LG_JOB_W
@@ -224,9 +225,13 @@ module lg_output #(
         end
     end
 
-    // Dispatch of finished lanes
+    // Dispatch of finished lanes. The bags of aborted queues go first, each
+    // in a few cycles as an error record, so an abort waits for at most the
+    // one result the engine has started, never for a round of other lanes.
     wire [         LANES-1:0] eligible = lane_done & lane_busy_reg & lane_addr_ok_reg &
                                          (~lane_stream_reg | turn_reg) & stream_fits;
+    wire [         LANES-1:0] eligible_aborted = eligible & lane_abort_reg;
+    wire [         LANES-1:0] pick_request = (|eligible_aborted) ? eligible_aborted : eligible;
     /* verilator lint_off UNUSEDSIGNAL */
     // The index form of the grant is enough
     wire [LANES-1:0] pick_grant;
@@ -241,7 +246,7 @@ module lg_output #(
     ) u_pick_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (eligible),
+        .request    (pick_request),
         .advance    (pick),
         .grant      (pick_grant),
         .grant_index(pick_lane),

@@ -1,6 +1,11 @@
 `include "lg_defines.vh"
 
-// Write port of lg_output, owned by one requester at a time for a whole burst
+// Write port of lg_output, owned by one requester at a time for a whole burst.
+// Error and completion records, one beat each, go before result and update
+// bursts, so a record waits for at most the burst that owns the port. The
+// record former gives at most one record every four cycles and each record
+// kind has at most eight writes without a response, so the bursts still get
+// the port. Within the two groups the turn goes round robin.
 module lg_output_write (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -64,7 +69,9 @@ module lg_output_write (
     reg        ch_busy_reg;
     reg  [1:0] ch_owner_reg;
     reg        ch_aw_done_reg;
-    wire [3:0] ch_request = {uw_valid, cmp_request, record_request, result_request};
+    wire       record_waiting = record_request || cmp_request;
+    wire [3:0] ch_request = {uw_valid && !record_waiting, cmp_request, record_request,
+                             result_request && !record_waiting};
     /* verilator lint_off UNUSEDSIGNAL */
     // The index form of the grant is enough
     wire [3:0] ch_grant;

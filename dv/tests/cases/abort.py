@@ -552,6 +552,56 @@ def measure_abort_time(seed):
     return c
 
 
+@case
+def abort_behind_page_results(seed):
+    # Every lane ahead of queue 7's bags in the output holds a 4 KB FP32
+    # result of queue 12 (single-row MAX bags of dimension 1,024, two bursts
+    # where a result crosses 4 KB), and queue 2's row-wise Adagrad updates of
+    # the same rows write 4 KB rows on the same port. Queue 7's framed bags
+    # must still leave as ABORTED records, and its jobs complete, within the
+    # bound. Each round updates 16 rows of its own, so every gather of a round
+    # sees its row as it was before the round or after one of its updates.
+    c = Case("abort_behind_page_results", seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=200, ar_log=0, aw_stall=0, w_stall=0, b_gap=0,
+          b_lat_min=2, b_lat_max=40)
+    c.standard_start(queues=(2, 7, 12))
+    c.table(12, gen=1, fmt="FP32", dim=1024, rows=48, stride=4096)
+    c.activate(12, 1)
+    rows = 100000
+    c.table(3, gen=1, fmt="BF16", dim=128, rows=rows, data="func")
+    c.activate(3, 1)
+    order = list(range(48))
+    c.rng.shuffle(order)
+    state = None
+    for round_ in range(3):
+        picked = order[16 * round_:16 * round_ + 16]
+        halves = (picked[:8], picked[8:])
+        gathers = [c.submit(12, 12, [[r] for r in half], pool="MAX") for half in halves]
+        updates = []
+        for half in halves:
+            update = c.submit_update(2, 12, half, opt="ROWWISE_ADAGRAD", state_base=state)
+            state = update.job.state_base
+            updates.append(update)
+        images, _ = versions(c, updates)
+        for record in gathers:
+            record.alt_mems = images
+        for _ in range(3):
+            victim = c.submit(7, 3, c.random_bags(rows, c.rng.randint(12, 16), 8, 32),
+                              pool=c.rng.choice(("SUM", "MEAN", "MAX", "WSUM")),
+                              order=c.rng.choice(("STRICT", "RELAXED")),
+                              out=c.rng.choice(("FP32", "BF16")))
+            victim.may_abort = True
+        c.delay(1490)
+        c.abort(7)
+        c.line("lg_queue_resume", 7)
+        c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    for t in (3, 12):
+        c.refcounts_zero(t)
+    c.end()
+    return c
+
+
 # 1024.0 in FP32
 FILLED = 0x44800000
 
