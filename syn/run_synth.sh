@@ -165,8 +165,11 @@ if [ $# -eq 0 ]; then
 
     jobs="${SYNTH_JOBS:-4}"
     export NUM_CORES="${NUM_CORES:-2}"
-    pids=()
+    # Each run leaves its exit status in a file, because bash may forget
+    # the status of a job that "jobs" has already reported as done, and
+    # "wait" on its process then fails although the run passed
     names=()
+    rm -f "$dir"/status_*
     run_bg() {
         local name=$1
         shift
@@ -174,8 +177,7 @@ if [ $# -eq 0 ]; then
             sleep 10
         done
         echo "synthesis of $name started $(date -u +%H:%M:%S)"
-        ( "$@" ) &
-        pids+=($!)
+        ( status=0; "$@" || status=$?; echo "$status" > "$dir/status_$name" ) &
         names+=("$name")
     }
     # SYNTH_ONLY names the runs to make again; the others' netlists are reused
@@ -185,12 +187,13 @@ if [ $# -eq 0 ]; then
     done
     # lg_top's own logic, with every unit a black box
     case "$only" in *" lg_top "*) run_bg lg_top synth_one lg_top "SYNTH_BLACKBOXES=$whole_units" ;; esac
+    wait
     failed=0
-    for i in "${!pids[@]}"; do
-        if wait "${pids[$i]}"; then
-            echo "synthesis of ${names[$i]} finished $(date -u +%H:%M:%S)"
+    for name in "${names[@]}"; do
+        if [ "$(cat "$dir/status_$name" 2>/dev/null)" = 0 ]; then
+            echo "synthesis of $name finished"
         else
-            echo "synthesis of ${names[$i]} failed"
+            echo "synthesis of $name failed"
             failed=1
         fi
     done
