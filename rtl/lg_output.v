@@ -230,8 +230,8 @@ module lg_output #(
     // one result the engine has started, never for a round of other lanes.
     wire [         LANES-1:0] eligible = lane_done & lane_busy_reg & lane_addr_ok_reg &
                                          (~lane_stream_reg | turn_reg) & stream_fits;
-    wire [         LANES-1:0] eligible_aborted = eligible & lane_abort_reg;
-    wire [         LANES-1:0] pick_request = (|eligible_aborted) ? eligible_aborted : eligible;
+    wire [LANES-1:0] eligible_aborted = eligible & lane_abort_reg;
+    wire [LANES-1:0] pick_request = (|eligible_aborted) ? eligible_aborted : eligible;
     /* verilator lint_off UNUSEDSIGNAL */
     // The index form of the grant is enough
     wire [LANES-1:0] pick_grant;

@@ -66,23 +66,24 @@ module lg_output_write (
     localparam [1:0] OWN_UPDATE = 2'd3;
 
     // Ownership
-    reg        ch_busy_reg;
-    reg  [1:0] ch_owner_reg;
-    reg        ch_aw_done_reg;
-    wire       record_waiting = record_request || cmp_request;
-    wire [3:0] ch_request = {uw_valid && !record_waiting, cmp_request, record_request,
-                             result_request && !record_waiting};
+    reg ch_busy_reg;
+    reg [1:0] ch_owner_reg;
+    reg ch_aw_done_reg;
+    wire record_waiting = record_request || cmp_request;
+    wire [3:0] ch_request = {
+        uw_valid && !record_waiting, cmp_request, record_request, result_request && !record_waiting
+    };
     /* verilator lint_off UNUSEDSIGNAL */
     // The index form of the grant is enough
     wire [3:0] ch_grant;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [1:0] ch_grant_index;
-    wire       ch_grant_valid;
-    wire       ch_take = !ch_busy_reg && ch_grant_valid;
-    wire       own_result = ch_busy_reg && (ch_owner_reg == OWN_RESULT);
-    wire       own_record = ch_busy_reg && (ch_owner_reg == OWN_RECORD);
-    wire       own_cmp = ch_busy_reg && (ch_owner_reg == OWN_CMP);
-    wire       own_update = ch_busy_reg && (ch_owner_reg == OWN_UPDATE);
+    wire ch_grant_valid;
+    wire ch_take = !ch_busy_reg && ch_grant_valid;
+    wire own_result = ch_busy_reg && (ch_owner_reg == OWN_RESULT);
+    wire own_record = ch_busy_reg && (ch_owner_reg == OWN_RECORD);
+    wire own_cmp = ch_busy_reg && (ch_owner_reg == OWN_CMP);
+    wire own_update = ch_busy_reg && (ch_owner_reg == OWN_UPDATE);
 
     lg_rr_arb #(
         .N    (4),
