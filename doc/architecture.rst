@@ -276,7 +276,11 @@ In the broadcast cycle lg_index drops the queue's staged bags and stops its
 lanes (see Lane banks below), lg_track marks every unlanded entry whose
 waiters all belong to queues in ``abort_active`` as an orphan, lg_assemble and
 lg_reduce drop the queue's lanes, and lg_output turns every finished bag of
-the queue that has not started to leave into an ABORTED record. An orphan
+the queue that has not started to leave into an ABORTED record. lg_output
+picks these lanes before any other finished lane, and its write port takes
+error and completion records before the next result or update burst, so
+the aborted queue's records wait for at most the result and the burst
+already under way, never for a round of other lanes' 4 KB results. An orphan
 keeps a read that has been issued or a cache copy, discards the data as it
 lands, and is freed then. A row burst of an orphan that still waits in a
 port's burst queue of lg_fetch is dropped there without a read node or ID,

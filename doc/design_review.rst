@@ -487,3 +487,22 @@ target, and *minor* otherwise.
        or 2048.0. lg_convert unit test (``fp_units``), which compares
        ``lane_busy`` with the chunks inside in every cycle under
        backpressure, and ``a_item_of_lane_bag`` in every top-level test.
+   * - T-5
+     - Queue 7 is aborted with two framed bags while queue 12's lanes hold
+       4 KB FP32 results (single-row MAX bags of dimension 1,024) and queue
+       2's row-wise Adagrad updates write 4 KB rows. lg_output picks finished
+       lanes in plain round robin, so queue 7's ABORTED bags wait for the
+       other lanes' results, each of 64 beats and sharing the write port
+       burst by burst with the update writes, and the error and completion
+       records then wait their turn on the port as well. The abort takes
+       over 1,500 cycles.
+     - serious
+     - lg_output picks an eligible lane of an aborted queue before any
+       other, and its write port grants error and completion records (one
+       beat each) before the next result or update burst. A record then
+       waits for at most the burst that owns the port, and an aborted bag
+       for at most the one result the engine has started.
+     - Top-level case ``abort_behind_page_results`` (this load in three
+       rounds, default and no-cache builds, quick, full and reduced sets),
+       which failed before the fix in two of its three rounds (1,554 and
+       1,557 cycles), and the 1,000-cycle check of every top-level abort.

@@ -310,16 +310,33 @@ Checks not run or not met
   two lanes) is not closed. Its ``bmc`` task (48-cycle bound, depth 64)
   stays in its first bound step under every engine tried, so it is not
   known whether that bound holds. The smaller task (``bmc_small``: memory
-  and sink always ready, 32-cycle bound) is refuted: in a trace an abort in
-  cycle 3 still holds queue 0 33 cycles later, because its ABORTED record
-  waits 15 cycles for the write port behind a completion record, an update
-  write and a result of queue 1 split at a 4 KB boundary, which round-robin
-  arbitration of whole bursts lets go first. That is a longer wait than the
-  harness bound, not a hang, and the requirement's bound is 1,000 cycles,
-  but the 32-cycle bound stands as written and the task fails. Its
-  ``cover`` task passes. None of the three tasks is in ``make formal``.
+  and sink always ready, 32-cycle bound) is not decided on this lg_output:
+  it stayed in step 34, its first bound step, until the 40-minute limit,
+  and a run with the abort kept out of cycles 1 and 2 passed steps 0 to 35
+  and did not decide step 36. On the earlier lg_output, whose write port
+  let an update write and a result go before an ABORTED record, that run
+  found an abort still holding queue 0 33 cycles later. The ``bmc`` and
+  ``cover`` tasks were run on the earlier lg_output only (``bmc`` not
+  decided, ``cover`` passed). None of the three tasks is in ``make
+  formal``.
   lg_output's abort progress rests on ``lg_output_abort_sva`` in the output
   unit test and on the top-level abort tests.
+* Two waits of an abort behind other queues' traffic have no bound but the
+  measured ones. We printed each unit's busy bit of queue 7 from a copy of
+  lg_top in ``abort_behind_page_results`` (seed 174, ``make test``), whose
+  second abort took 701 cycles. lg_output let the queue go within about 20
+  cycles of the Q_CMD write and lg_fetch and lg_track within about 170, but
+  lg_assemble held it for about 560 cycles: the end markers of its two bags,
+  dropped at the abort, stayed BUSY in their lanes (selected, not yet
+  through the delivery pipeline) while queue 12's 4 KB rows and queue 2's
+  update rows went through that pipeline to lg_convert. We did not trace
+  which stage held them. The completion records then waited about 85
+  cycles for an update burst that owned the write port: lg_output grants
+  records before the next burst, but a burst keeps the port to its last
+  beat, and lg_update gives its beats as it computes them (one every three
+  cycles in that burst of 32). No proof or assertion bounds either wait,
+  and a heavier load of the same kind could take an abort past 1,000
+  cycles.
 * The abort-progress proof of lg_update (``lg_update_abort_full``) is
   bounded and short. Its ``bmc`` task (28-cycle bound, depth 50) passes, so
   aborts in cycles 1 to 20 are checked, of which only cycles 19 and 20 meet

@@ -781,6 +781,18 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        must match bit for bit, and queue 7's bags may end only with their
        result or an ABORTED record. Both run in the default and minimal
        builds.
+   * - ``abort_behind_page_results``
+     - Design review T-5. Three rounds at a fixed 200-cycle read latency,
+       with the write port always ready and B 2 to 40 cycles after a
+       burst's last beat. In each, queue 12 gathers two jobs of eight
+       single-row MAX bags from an FP32 table of dimension 1,024 (4 KB
+       results, two bursts where one crosses 4 KB), queue 2 updates the same
+       16 rows with row-wise Adagrad, and queue 7 gathers three jobs of 12
+       to 16 bags of 8 to 32 BF16 rows in mixed pools, orders and outputs.
+       Queue 7 is aborted 1,490 cycles after the round's submissions, and
+       each abort is checked against 1,000 cycles. Each round updates rows
+       of its own, so a gather must match its row before the round or after
+       one of its updates.
    * - ``lane_reuse_abort``
      - 40 rounds at a fixed 30-cycle latency. Queues 6 and 7 gather from
        FP32 tables whose every element is 1024.0 (dimensions 16 and 128),
@@ -1391,7 +1403,7 @@ checker with all of its reads (see Invariants).
      - passed
    * - ``measure_abort_time``
      - ``abort_cycles_max``
-     - 423 cycles
+     - 422 cycles
      - at most 1,000 cycles
      - passed
    * - ``measure_int8_reduction``
@@ -1410,9 +1422,10 @@ checker with all of its reads (see Invariants).
      - at least 0
      - failed (known)
 
-The ``measure_activation_stall`` row comes from a separate run of that case
-alone (``dv/tests/run_tests.py full --only measure_activation_stall``), not
-from the long run.
+The ``measure_activation_stall`` and ``measure_abort_time`` rows come from
+separate runs of those cases alone on the RTL of this release
+(``dv/tests/run_tests.py full --only`` with the case's name), not from the
+long run.
 
 The other measurements of the run (``measure_int8_uncached``,
 ``measure_bf16_cached`` and ``measure_update_throughput``) passed with the
@@ -2469,10 +2482,9 @@ asserts that every context read is at an admitted job.
      - as ``bmc``, memory and sink always ready, lanes of queue 0 done 2
        cycles after the abort
      - 32 cycles
-     - fails, because the bound does not hold (an abort in cycle 3 is still
-       held in step 36, found on a copy, see below). The task itself passed
-       steps 0 to 33 in 112 s and stayed in step 34, the first bound step,
-       until the 2,400-second limit
+     - not decided. ``abc bmc3`` passed steps 0 to 33 in 103 s and stayed
+       in step 34, the first bound step, until the 2,400-second limit. On
+       the earlier lg_output the bound did not hold (see below)
    * - ``cover``
      - as ``bmc``
      - none
@@ -2481,6 +2493,12 @@ asserts that every context read is at an admitted job.
 The ``cover`` task shows that the depth reaches an abort that meets the
 unit's work in flight, with its points reached in steps 4, 8 and 19.
 ``make formal-full`` fails on both ``bmc`` tasks.
+
+The ``bmc_small`` row and the last row of the table below come from runs
+on this lg_output. The ``bmc`` and ``cover`` rows and the other rows below
+come from runs on the earlier lg_output, whose lane pick was plain round
+robin and whose write port took records in turn with result and update
+bursts, and were not repeated.
 
 We tried other engines and tighter bounds on the ``bmc_small`` form
 (``MEM_BOUND`` and ``SINK_BOUND`` of 1, ``DONE_BOUND`` of 2), each from a
@@ -2526,15 +2544,19 @@ the whole run, model build included, as are those below for lg_update.
      - 40 cycles
      - no verdict. Steps 0 to 36 passed, and the run was stopped in step 37
        at a 12-minute limit, before step 44, the first bound step
+   * - ``abc bmc3``, depth 37, no abort before cycle 3, this lg_output
+     - 32 cycles
+     - no verdict. Steps 0 to 35 passed in 6 minutes, and the run was
+       stopped in step 36 at a 40-minute limit
 
-The last three runs were made on a copy of the harness with one added
+The last four runs were made on a copy of the harness with one added
 assumption, that the abort comes no earlier than cycle 3. An added
 assumption only removes traces, so each trace they find is also a trace of
-the unchanged harness. The 32-cycle run therefore decides ``bmc_small``: its
-bound of 32 cycles does not hold. The failures are long waits, not faults,
-and lg_output does what its arbiters are meant to do in each of them.
+the unchanged harness. On the earlier lg_output the 32-cycle run therefore
+decided ``bmc_small``: its bound of 32 cycles did not hold there. The
+failures were long waits, not faults.
 
-In the trace of the 32-cycle run, queue 0 is aborted in cycle 3 while its
+In the trace of the 32-cycle run on the earlier lg_output, queue 0 is aborted in cycle 3 while its
 bag is open on lane 0. The lane is done 2 cycles later, its address is
 ready in cycle 7, and the engine turns the bag into an ABORTED record in
 cycle 10. The record former first finishes an UPDATE error record and takes
@@ -2544,11 +2566,13 @@ A completion record, an update write and then a queue 1 result that
 crosses a 4 KB boundary take the port first, and the result holds it for
 8 cycles while its two bursts are read out and written. The record's burst
 starts in cycle 34, so queue 0 is still busy in cycle 36, 33 cycles after
-the abort. The 20-cycle run fails on a shorter form of the same wait. So
-the bound for this form is over 32 cycles, and ``bmc_small`` needs a larger
-bound before it can pass. The ``bmc`` task's bound of 48 cycles, with
-two-cycle stalls and lanes done 4 cycles after the abort, was neither
-proved nor refuted.
+the abort. The 20-cycle run fails on a shorter form of the same wait. On
+this lg_output the record goes before the update write and the result, and
+waits only for a burst that already owns the port. The same 32-cycle run
+on it found no trace in steps 0 to 35 and did not decide step 36, the one
+where the earlier trace was found, so whether the 32-cycle bound now holds
+is not known. The ``bmc`` task's bound of 48 cycles, with two-cycle stalls
+and lanes done 4 cycles after the abort, was neither proved nor refuted.
 
 The first bound step is the hard one in every run of the unchanged
 harness. There the abort comes in cycle 1, when queue 0 cannot hold any

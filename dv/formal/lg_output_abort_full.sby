@@ -3,23 +3,21 @@
 # aborted once at a free time. The tasks run outside make formal because
 # each takes longer than its share of the CI run.
 # bmc: a bound of 48 cycles for every abort time up to cycle 16, depth 64.
-# With the context write, abc bmc3 passed steps 0 to 41 and was stopped in
+# With the context write, abc bmc3 passed steps 0 to 41 on the earlier
+# lg_output (not run since) and was stopped in
 # step 42 at the 40-minute limit, before step 50, the first at which the
 # bound is checked.
 # bmc_small: the same check with the memory and the sink always ready, open
 # lanes of queue 0 done 2 cycles after the abort, a bound of 32 cycles and
 # depth 40. abc bmc3 passed steps 0 to 33 in 2 minutes and then stayed in
 # step 34, the first at which the bound is checked, until the 40-minute
-# limit. abc pdr and smtbmc yices also stalled at the first bound step. The
-# bound of 32 cycles does not hold at these rules: with the abort kept out
-# of cycles 1 and 2, abc bmc3 finds an abort in cycle 3 that still holds the
-# queue in step 36, which is also a trace of this harness. Its ABORTED
-# record waits 15 cycles for the write port, which goes round robin to a
-# completion record, an update write and a queue 1 result split at a 4 KB
-# boundary first. So bmc_small needs a larger bound before it can pass.
+# limit. With the abort kept out of cycles 1 and 2 it passed steps 0 to 35
+# and did not decide step 36. On the earlier lg_output, whose write port
+# took records in turn with result and update bursts, that run found an
+# abort in cycle 3 still holding the queue in step 36.
 # cover: the abort meets lanes of both queues (step 4), a result of queue 0
 # waiting for its response (step 8) and work still held 16 cycles after it
-# (step 19), depth 24, 5 minutes.
+# (step 19), depth 24, 5 minutes on the earlier lg_output (not run since).
 [tasks]
 bmc
 bmc_small
