@@ -162,7 +162,7 @@ target, and *minor* otherwise.
      - minor
      - Orphan marking from flops in one cycle. At most 512 outstanding row
        beats per port.
-     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). Every top-level abort is timed against 1,000 cycles (at most 625 cycles in the quick set), and ``measure_abort_time`` (``make test-long``) reports the worst case under the BF16 load.
+     - lg_fetch unit test ``cap`` (512 outstanding beats reached on both ports and never passed). Every top-level abort is timed against 1,000 cycles (at most 702 cycles in the quick and reduced sets), and ``measure_abort_time`` (``make test-long``) reports the worst case under the BF16 load.
    * - DR-15
      - With 256 chunks of four beats at most 256 of the 512 entries can be
        live.

@@ -267,7 +267,7 @@ Checks not run or not met
   lg_convert holds no item of the lane (up to ten items, which wait for
   ``cv_ready`` and so for lg_reduce and lg_update). No proof bounds that
   wait. The top-level abort cases measure it within the 1,000-cycle bound
-  (at most 115 cycles in ``abort_lane_reuse``), and lg_convert's per-lane
+  (at most 121 cycles in ``abort_lane_reuse``), and lg_convert's per-lane
   counts are compared only in its unit test (``make -C dv/unit/fp test``),
   with no bound assertion of their own.
 * ``lg_lane_bag_chk`` labels each item with its bag as it leaves

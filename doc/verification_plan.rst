@@ -4414,10 +4414,10 @@ Results
 
 The figures below are those of the last measured ``.ci/run`` of this release
 (README, Running), from ``make test COVERAGE=1`` and then ``make
-coverage-check`` over 198 unit test runs and 202 top-level runs in the four
+coverage-check`` over 226 unit test runs and 261 top-level runs in the four
 builds. Every run passed, and the check passed with every cover point hit.
-lg_top has no line points of its own. The one line and eight branches missed
-are listed by the report in ``build/cov/missed.txt``.
+The one line and eight branches missed are listed by the report in
+``build/cov/missed.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -4430,47 +4430,47 @@ are listed by the report in ``build/cov/missed.txt``.
      - 200 of 201 (99.5 %)
      - 149 of 150 (99.3 %)
    * - lg_queue
-     - 204 of 204 (100.0 %)
-     - 219 of 219 (100.0 %)
+     - 197 of 197 (100.0 %)
+     - 217 of 217 (100.0 %)
    * - lg_index
-     - 209 of 209 (100.0 %)
-     - 284 of 284 (100.0 %)
+     - 200 of 200 (100.0 %)
+     - 286 of 286 (100.0 %)
    * - lg_track
-     - 147 of 147 (100.0 %)
-     - 161 of 161 (100.0 %)
+     - 154 of 154 (100.0 %)
+     - 166 of 166 (100.0 %)
    * - lg_fetch
      - 50 of 50 (100.0 %)
-     - 107 of 107 (100.0 %)
+     - 111 of 111 (100.0 %)
    * - lg_cache
      - 90 of 90 (100.0 %)
      - 145 of 145 (100.0 %)
    * - lg_assemble
-     - 184 of 184 (100.0 %)
-     - 256 of 256 (100.0 %)
+     - 190 of 190 (100.0 %)
+     - 258 of 258 (100.0 %)
    * - lg_convert
+     - 22 of 22 (100.0 %)
      - 21 of 21 (100.0 %)
-     - 19 of 19 (100.0 %)
    * - lg_reduce
      - 94 of 94 (100.0 %)
      - 104 of 104 (100.0 %)
    * - lg_output
-     - 185 of 185 (100.0 %)
-     - 165 of 165 (100.0 %)
+     - 203 of 203 (100.0 %)
+     - 176 of 176 (100.0 %)
    * - lg_update
-     - 354 of 354 (100.0 %)
+     - 350 of 350 (100.0 %)
      - 510 of 513 (99.4 %)
    * - lg_reconf
      - 69 of 69 (100.0 %)
      - 78 of 79 (98.7 %)
    * - lg_top
-     - no line points
+     - 4 of 4 (100.0 %)
      - 2 of 2 (100.0 %)
    * - common
-     - 198 of 198 (100.0 %)
-     - 262 of 265 (98.9 %)
+     - 199 of 199 (100.0 %)
+     - 264 of 267 (98.9 %)
    * - Engine
-     - 2,005 of 2,006 (100.0 %)
-     - 2,461 of 2,469 (99.7 %)
+     - 2,022 of 2,023 (100.0 %)
+     - 2,487 of 2,495 (99.7 %)
 
 .. list-table::
    :header-rows: 1
@@ -4481,79 +4481,79 @@ are listed by the report in ``build/cov/missed.txt``.
      - Hits
    * - ``c_abort_lane_idle``
      - ``lg_cover_chk``
-     - 17
+     - 100
    * - ``c_abort_lane_streaming``
      - ``lg_cover_chk``
-     - 25
+     - 34
    * - ``c_abort_lane_last_picked``
      - ``lg_cover_chk``
-     - 4
+     - 6
    * - ``c_abort_lane_ended``
      - ``lg_cover_chk``
-     - 53
+     - 421
    * - ``c_abort_lane_record_taken``
      - ``lg_cover_chk``
-     - 6
+     - 20
    * - ``c_abort_lane_stopped``
      - ``lg_cover_chk``
-     - 4
+     - 1
    * - ``c_gather_allocates_wait_write``
      - ``lg_cover_chk``
-     - 56
+     - 100
    * - ``c_gather_merges_wait_write``
      - ``lg_cover_chk``
-     - 96
+     - 146
    * - ``c_two_generations_under_load``
      - ``lg_cover_chk``
-     - 12,820
+     - 13,327
    * - ``c_activate_with_old_jobs``
      - ``lg_cover_chk``
-     - 22
+     - 53
    * - ``c_oob_error``
      - ``lg_cover_chk``
-     - 50
+     - 116
    * - ``c_oob_skip``
      - ``lg_cover_chk``
-     - 936
+     - 2,133
    * - ``c_oob_clamp``
      - ``lg_cover_chk``
-     - 40
+     - 49
    * - ``c_fp32_sum``
      - ``lg_cover_chk``
-     - 486
+     - 1,338
    * - ``c_fp32_mean``
      - ``lg_cover_chk``
-     - 33
+     - 92
    * - ``c_fp32_wsum``
      - ``lg_cover_chk``
-     - 34
+     - 86
    * - ``c_fp32_max``
      - ``lg_cover_chk``
-     - 53
+     - 120
    * - ``c_bf16_sum``
      - ``lg_cover_chk``
-     - 274
+     - 385
    * - ``c_bf16_mean``
      - ``lg_cover_chk``
-     - 27
+     - 46
    * - ``c_bf16_wsum``
      - ``lg_cover_chk``
-     - 11
+     - 27
    * - ``c_bf16_max``
      - ``lg_cover_chk``
-     - 22
+     - 40
    * - ``c_fp16_sum``
      - ``lg_cover_chk``
-     - 6
+     - 16
    * - ``c_fp16_mean``
      - ``lg_cover_chk``
-     - 6
+     - 16
    * - ``c_fp16_wsum``
      - ``lg_cover_chk``
-     - 10
+     - 20
    * - ``c_fp16_max``
      - ``lg_cover_chk``
-     - 6
+     - 12
    * - ``c_fp8_sum``
      - ``lg_cover_chk``
      - 5
@@ -4568,16 +4568,16 @@ are listed by the report in ``build/cov/missed.txt``.
      - 5
    * - ``c_int8_sum``
      - ``lg_cover_chk``
-     - 10
+     - 22
    * - ``c_int8_mean``
      - ``lg_cover_chk``
-     - 6
+     - 14
    * - ``c_int8_wsum``
      - ``lg_cover_chk``
-     - 5
+     - 16
    * - ``c_int8_max``
      - ``lg_cover_chk``
-     - 6
+     - 17
    * - ``c_int4_sum``
      - ``lg_cover_chk``
      - 2
@@ -4595,40 +4595,40 @@ are listed by the report in ``build/cov/missed.txt``.
      - 4
    * - ``c_stream_stall_holds_aborting_queue``
      - ``lg_cover_chk``
-     - 210
+     - 180
    * - ``c_two_slots_busy``
      - ``lg_cover_update_chk``
-     - 11,379
+     - 30,735
    * - ``c_three_slots_busy``
      - ``lg_cover_update_chk``
-     - 7,564
+     - 9,320
    * - ``c_four_slots_busy``
      - ``lg_cover_update_chk``
-     - 3,420
+     - 5,036
    * - ``c_five_slots_busy``
      - ``lg_cover_update_chk``
-     - 2,028
+     - 3,578
    * - ``c_six_slots_busy``
      - ``lg_cover_update_chk``
-     - 3,120
+     - 5,343
    * - ``c_seven_slots_busy``
      - ``lg_cover_update_chk``
-     - 2,850
+     - 4,752
    * - ``c_eight_slots_busy``
      - ``lg_cover_update_chk``
-     - 30,195
+     - 70,031
    * - ``c_hit``
      - ``lg_cover_cache_chk``
-     - 12,405
+     - 12,871
    * - ``c_miss_with_fill``
      - ``lg_cover_cache_chk``
-     - 27,037
+     - 27,571
    * - ``c_fetch_without_fill``
      - ``lg_cover_cache_chk``
-     - 4,049
+     - 4,021
    * - ``c_found_read_from_memory``
      - ``lg_cover_cache_chk``
-     - 4,251
+     - 4,226
    * - ``c_fill_dropped_by_sweep``
      - ``lg_cover_cache_chk``
      - 23

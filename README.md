@@ -154,10 +154,11 @@ with its waivers and their reasons in a `.vlt` file beside it where it needs any
 
 With its six steps CI aims at half an hour. The last measured `.ci/run` of
 this release passed from a clean clone with an empty `HOME` on eight cores
-(four jobs, the cap that 23 GB of memory gives) in 37 minutes 8 seconds,
-beside the whole-engine timing of `make synth` and two layouts. Line
-coverage was 99.95 % and branch coverage 99.68 %, every cover point was hit,
-`make formal` took 1,945 seconds for its 37 tasks, and `make mutants-ci`
+(four jobs, the cap that 23 GB of memory gives) in 34 minutes 45 seconds,
+beside a layout and, for its first minutes, a whole-engine timing of `make
+synth`. Line coverage was 99.95 % and branch coverage 99.68 %, every cover
+point was hit, `make formal` took 1,863 seconds for its 37 tasks, and `make
+mutants-ci`
 ended with its 44 rows as recorded (37 killed, 5 proved equivalent, 2
 waived). This release has not been run on four cores.
 
@@ -188,7 +189,7 @@ test-long` figures come from one run of `make test-long JOBS=4` on the
 release before this one, which ran to the end in 55 minutes 36 seconds on
 four cores shared with other work: `fp_units_long` passed, and the full
 top-level set passed 111 of its 112 runs, with `measure_int8_cached` failing
-as listed. `make test-long` has not been run whole on this release. The two
+as listed. `make test-long` has not been run whole on this release. The three
 rows marked "run alone" come from runs of that case alone on this release's
 RTL (`dv/tests/run_tests.py full --only`).
 
@@ -200,13 +201,13 @@ RTL (`dv/tests/run_tests.py full --only`).
 | INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.12 % | `make test-long` (`measure_int8_reduction`) |
 | The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 94.62 % cached, 95.09 % cache off (the comparison fails by 0.47 points, see the known issues) | `make test-long` (`measure_int8_cached`, run alone) |
 | A second hot-row INT8 load, the same two runs | at least 90 %, and the cached figure not below the other | 95.21 % cached, 95.04 % cache off | `make test-long` (`measure_int8_uncached`) |
-| Abort frees its queue's resources: all 16 queues aborted by back-to-back writes, one queue aborted six times under BF16 load, a queue waiting behind UPDATE writes, an aborted UPDATE with gathers waiting | within 1,000 cycles | at most 333, 423, 198 and 105 cycles | `make test-long` (`measure_abort_time`) |
-| Abort time in every abort test of the quick and reduced sets | within 1,000 cycles | at most 642 cycles (`abort_staged_unframed`, no-cache build) | `make test` |
+| Abort frees its queue's resources: all 16 queues aborted by back-to-back writes, one queue aborted six times under BF16 load, a queue waiting behind UPDATE writes, an aborted UPDATE with gathers waiting | within 1,000 cycles | at most 360, 422, 207 and 216 cycles | `make test-long` (`measure_abort_time`, run alone) |
+| Abort time in every abort test of the quick and reduced sets | within 1,000 cycles | at most 702 cycles (`abort_behind_page_results`, no-cache build) | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
 | Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
 | UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,917,582 cells, 508,431 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps; paths from `rst_n` +578 ps at worst | `ABC_AREA=1 make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,915,337 cells, 508,287 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps; paths from `rst_n` +583 ps at worst | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed by its failure
 message in `dv/tests/known_failures.txt`, so that miss alone does not fail
@@ -243,31 +244,31 @@ behind them. The summary line `reset` gives the worst slack and the failing
 endpoints of all paths from `rst_n`, and the report lists the worst such
 path of each unit.
 
-The figures are from `ABC_AREA=1 make synth` runs of the RTL of this
-release, made in three parts beside layouts and tests. The first
-(`SYNTH_JOBS=3 NUM_CORES=2`) synthesized every unit but lg_reduce,
-lg_assemble and lg_convert, the second (`SYNTH_JOBS=2`) lg_reduce and
-lg_assemble, and the third (`SYNTH_ONLY="lg_convert lg_top"`) the two
-modules whose RTL had changed since the first. A unit took from 22 seconds
-(lg_reconf) to 75 minutes (lg_track), lg_reduce's hierarchical run 24
-minutes and lg_assemble's 21. The thirteen netlists were then linked and
-timed with `SYNTH_ONLY= make synth`, which makes no unit again, in 22
-minutes with a peak of 14.1 GB. An earlier attempt at that step was stopped
-by the kernel at 11.4 GB while two layouts ran beside it.
+The figures are from two `ABC_AREA=1 make synth` runs of the RTL of this
+release, made beside a layout, tests and a proof. The first
+(`SYNTH_JOBS=3 NUM_CORES=2`, with `SYNTH_ONLY` naming every unit but
+lg_output, and lg_top) synthesized the units whose RTL this release leaves
+unchanged. A unit took from 29 seconds (lg_reconf) to 51 minutes
+(lg_track), lg_reduce's hierarchical run 14 minutes and lg_assemble's 12.
+The second (`SYNTH_ONLY=lg_output`) synthesized lg_output in 104 seconds
+and then linked the thirteen netlists and timed them whole in about 17
+minutes. The memory of that step was not measured in this run; on the
+release before, the same step peaked at 14.1 GB, and an attempt beside two
+layouts was stopped by the kernel at 11.4 GB.
 Before timing, `buffer_ports` put a buffer on each of the 1,122 inputs of
-lg_top, and `repair_design -pre_placement` inserted 324,056 buffers in
-428,756 nets (7.9 % more area, not counted in the table). Without a
+lg_top, and `repair_design -pre_placement` inserted 324,047 buffers in
+428,528 nets (7.9 % more area, not counted in the table). Without a
 placement only its gain-based buffering adds buffers, and one net of
 lg_reduce's own logic drives 448 pins of its lane modules. Timed with
 resizing alone, that net failed by 1,074 ps at 5,184 endpoints in an
 earlier run and every other unit met.
 
 No path from `rst_n` fails, so the reset needed no change to the RTL. The
-worst (+578 ps) runs from the port through the reset tree of lg_cache and
+worst (+583 ps) runs from the port through the reset tree of lg_cache and
 its `lc_valid` gate into lg_assemble, where it ends at a landing-bank RAM
-tile. The worst reset path of every other unit has at least +788 ps
+tile. The worst reset path of every other unit has at least +793 ps
 (lg_cache's own, at its line-data FIFO), and the gated outputs of lg_top
-have at least +1,287 ps.
+have at least +1,292 ps.
 
 | Unit | Cells | Flip-flops | Area (um^2) | Macros | Why the flip-flops are not in RAM macros |
 |---|---:|---:|---:|---:|---|
@@ -277,7 +278,7 @@ have at least +1,287 ps.
 | lg_reduce | 658,059 | 39,804 | 86,347 | 32 | The accumulators are macros. The rest is the 64 lanes' multiply and add stages, the forwarding registers around the accumulator RAM and the readout stages, all written every cycle. |
 | lg_assemble | 294,757 | 22,409 | 53,221 | 72 | Landing banks and window RAMs are macros. The two ports' eight-beat FIFOs are read at the head every cycle, and the 512 landing counters take up to four updates to different entries in one cycle. |
 | lg_fetch | 128,720 | 20,382 | 19,453 | 6 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
-| lg_output | 104,255 | 13,635 | 16,498 | 11 | The stream buffer is in macros. The job context (32 slots of 205 bits, 6,560 flops) is read at three slots per cycle. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
+| lg_output | 102,010 | 13,635 | 16,354 | 11 | The stream buffer is in macros. The job context (32 slots of 205 bits, 6,560 flops) is read at three slots per cycle. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
 | lg_index | 166,963 | 23,400 | 26,233 | 16 | Index and weight blocks are macros. The job contexts (32 slots of 359 bits, 11,488 flops) are read by framing and staging in the same cycle, and the 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
 | lg_queue | 105,353 | 12,295 | 15,587 | 8 | The 32 job records that once went to ten units on one bus (26,144 bits, most of the 36,647 flops before) are gone, and lg_queue keeps per slot only the fields it reads. Its upper descriptor half stays in flops (below). |
 | lg_convert | 445,247 | 30,629 | 49,981 | 0 | Every flip-flop is a stage of the 64 lanes' multiply and add pipelines, the stage-0 register or the two-entry output skid, written every cycle. |
@@ -351,8 +352,9 @@ so they are laid out as the sub-units in `syn/pnr_units.txt` without their
 parent's glue logic, and lg_track_entries with 64 of its 512 entries.
 `syn/lg.sdc` drives every input through a BUFx2_ASAP7_75t_R and loads every
 output with 2.1 fF. The modules below were laid out with these port
-constraints at commit d3b7957, each with every net routed and no DRC
-violation (`syn/pnr_report.sh`, slacks in ps):
+constraints, lg_output_write at commit af635a2 and the others at commit
+d3b7957 (their RTL is unchanged since), each with every net routed and no
+DRC violation (`syn/pnr_report.sh`, slacks in ps):
 
 | Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | WC setup, ideal ports | Wall time |
 |---|---:|---:|---:|---|---|---:|---:|
@@ -365,7 +367,7 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_output_resp | 12,965 | 1,825 | 44 % | +1,000.1 / +45.4 | +1,516.2 / +20.5 | +1,020.1 | 1,166 s |
 | lg_output_stream | 2,985 | 438 | 41 % | +1,452.8 / +55.1 | +1,720.8 / +26.5 | +1,486.8 | 846 s |
 | lg_output_rec | 1,667 | 225 | 49 % | +1,132.7 / +38.7 | +1,299.6 / +19.6 | +1,163.5 | 275 s |
-| lg_output_write | 9,613 | 1,298 | 47 % | +1,085.0 / +50.5 | +1,282.1 / +22.3 | +1,110.2 | 1,111 s |
+| lg_output_write | 9,575 | 1,298 | 47 % | +1,071.5 / +50.1 | +1,278.6 / +21.7 | +1,110.2 | 1,147 s |
 | lg_queue_admit | 876 | 107 | 4 % | +506.7 / +6.9 | +1,017.2 / +3.3 | +513.0 | 515 s |
 | lg_reconf | 9,322 | 1,133 | 11 % | +599.3 / +31.5 | +1,302.1 / +15.7 | +554.4 | 1,374 s |
 | lg_reduce_lane | 7,796 | 973 | 41 % | +447.9 / +64.7 | +1,256.6 / +29.6 | +463.5 | 734 s |
@@ -377,11 +379,12 @@ violation (`syn/pnr_report.sh`, slacks in ps):
 Each of these runs had two cores (`NUM_CORES=2`), with one to three layouts
 running at a time beside a whole-engine synthesis, its timing runs, a CI run
 and simulations, which set the wall times. lg_output_resp, lg_reconf,
-lg_output_pack, lg_output_write and lg_index_blocks ran side by side, with
-nothing else. The column "WC setup, ideal
+lg_output_pack and lg_index_blocks ran side by side, with nothing else, and
+lg_output_write beside a CI run and the whole-engine timing of `make
+synth`. The column "WC setup, ideal
 ports" gives the WC setup slack of the module's earlier layout, whose ports
 had an ideal driver and no load. In most modules the worst setup path starts
-at an input port, and the new WC setup slack is 6 to 38 ps lower.
+at an input port, and the new WC setup slack is 6 to 39 ps lower.
 lg_output_addr gained 3 ps, lg_reconf 45 ps, lg_update_step 73 ps and
 lg_track_ring 178 ps,
 which is the spread of placement and repair from one run to the next and not
@@ -426,4 +429,6 @@ lg_fetch_port +864 ps, lg_assemble_window +244 ps, lg_assemble_deliver
 +552 ps, lg_queue +327 ps. These runs used the flow configuration in
 `syn/` by hand, one unit at a time, with ideal drivers and no load on the
 ports. The lg_assemble_deliver figure predates its oldest-bag-first issue
-choice, and the lg_fetch_port figure its tree search for a free node.
+choice, the lg_fetch_port figure its tree search for a free node, and the
+lg_output figure its pick of aborted bags first and the records' priority
+on its write port.
