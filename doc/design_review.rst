@@ -179,7 +179,7 @@ target, and *minor* otherwise.
      - The product add and a 64-bit base add in one stage take about 2.6 ns.
      - minor
      - The base add has its own stage.
-     - Floorplan timing of lg_fetch_port at 2.5 ns (+864 ps worst setup slack). In the whole engine (``ABC_AREA=1 make synth``) lg_fetch has +788 ps, after its free-node pick became a tree.
+     - Floorplan timing of lg_fetch_port at 2.5 ns (+864 ps worst setup slack). In the whole engine (``ABC_AREA=1 make synth``) lg_fetch has +895 ps, after its free-node pick became a tree.
    * - DR-18
      - A stalled stream sink holds finished bags in their lanes, and an
        abort of that queue never finishes.

@@ -244,17 +244,18 @@ behind them. The summary line `reset` gives the worst slack and the failing
 endpoints of all paths from `rst_n`, and the report lists the worst such
 path of each unit.
 
-The figures are from two `ABC_AREA=1 make synth` runs of the RTL of this
-release, made beside a layout, tests and a proof. The first
+The figures are from three `ABC_AREA=1 make synth` runs of the RTL of this
+release, made beside layouts, tests, proofs and a CI run. The first
 (`SYNTH_JOBS=3 NUM_CORES=2`, with `SYNTH_ONLY` naming every unit but
 lg_output, and lg_top) synthesized the units whose RTL this release leaves
 unchanged. A unit took from 29 seconds (lg_reconf) to 51 minutes
 (lg_track), lg_reduce's hierarchical run 14 minutes and lg_assemble's 12.
-The second (`SYNTH_ONLY=lg_output`) synthesized lg_output in 104 seconds
-and then linked the thirteen netlists and timed them whole in about 17
-minutes. The memory of that step was not measured in this run; on the
-release before, the same step peaked at 14.1 GB, and an attempt beside two
-layouts was stopped by the kernel at 11.4 GB.
+The second (`SYNTH_ONLY=lg_output`) synthesized lg_output in 105 seconds.
+The thirteen netlists were then linked and timed whole with `SYNTH_ONLY=
+make synth`, which makes no unit again, in 18 minutes 6 seconds with a
+peak resident size of 14,086,552 kB (`/usr/bin/time -v`). An attempt at
+that step beside a CI run and a layout was stopped by the kernel at
+9,551,952 kB.
 Before timing, `buffer_ports` put a buffer on each of the 1,122 inputs of
 lg_top, and `repair_design -pre_placement` inserted 324,047 buffers in
 428,528 nets (7.9 % more area, not counted in the table). Without a
