@@ -62,6 +62,11 @@ bursts of one ID in order and may interleave or reorder bursts of different
 IDs. RREADY may drop for short periods. An RRESP of SLVERR or DECERR on any
 beat marks the whole burst as failed.
 
+A port has at most 256 beats of row reads and at most 128 beats of other
+reads outstanding at a time (a read is outstanding from its AR to its RLAST).
+These limits bound how long any read waits in the memory behind the others,
+which the abort bound relies on (see Abort).
+
 Every burst goes to the port given by the XOR of its address bits 63 to 12,
 so the two halves of a row that crosses a 4 KB boundary may use different
 ports.
@@ -69,10 +74,17 @@ ports.
 Write port
 ~~~~~~~~~~
 
-Every burst is INCR with 64-byte beats (AWSIZE 6), at most 64 beats long, and
+Every burst is INCR with 64-byte beats (AWSIZE 6), at most 16 beats long, and
 never crosses a 4 KB boundary. AWADDR is 64-byte aligned and WSTRB marks the
 bytes written. AWCACHE is 4'b0011 and AWPROT is 3'b000. The write ID names the
 traffic class, and the engine expects B responses in order per ID.
+
+Error and completion records are one-beat bursts. A result or an UPDATE row
+longer than 16 beats, or one that crosses a 4 KB boundary, is written as
+several bursts in address order. The engine sends a burst's AW only once all
+of its beats are ready, so WVALID stays high from the first W beat of a burst
+to its last. A result or row write fails when any of its bursts gets SLVERR or
+DECERR, and the response reported for it is the first such BRESP.
 
 .. list-table:: Write IDs
    :header-rows: 1

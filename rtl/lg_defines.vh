@@ -84,6 +84,9 @@
 `define LG_AXI_RESP_SLVERR 2'd2
 `define LG_AXI_RESP_DECERR 2'd3
 
+// Longest result or update burst on the write port
+`define LG_WR_BURST_BEATS  16
+
 // Write IDs by traffic class
 `define LG_WID_RESULT      4'd0
 `define LG_WID_ERROR       4'd1
