@@ -35,6 +35,7 @@ module lg_fetch (
     input  wire                       m_axi_rd1_rlast,
     input  wire                       abort_valid,
     input  wire [ `LG_NUM_QUEUES-1:0] abort_mask,
+    input  wire [ `LG_NUM_QUEUES-1:0] abort_active,
     output wire [ `LG_NUM_QUEUES-1:0] fetch_q_busy,
     input  wire                       geo_wr_valid,
     input  wire [    `LG_TABLE_W-1:0] geo_wr_table,
@@ -288,8 +289,15 @@ module lg_fetch (
     wire [2:0] stream_port = {
         ^su_req_addr[`LG_ADDR_W-1:12], ^si_req_addr[`LG_ADDR_W-1:12], ^sq_req_addr[`LG_ADDR_W-1:12]
     };
+    wire [3*`LG_QUEUE_W-1:0] stream_queue = {su_req_queue, si_req_queue, sq_req_queue};
     wire [2:0] stream_ready_0;
     wire [2:0] stream_ready_1;
+
+    // A request of a queue in abort, from the broadcast cycle on
+    wire [`LG_NUM_QUEUES-1:0] aborting = abort_active | (abort_valid ? abort_mask : {`LG_NUM_QUEUES{1'b0}});
+    wire [2:0] stream_abort = {
+        aborting[su_req_queue], aborting[si_req_queue], aborting[sq_req_queue]
+    };
 
     assign sq_req_ready = stream_ready_0[0] || stream_ready_1[0];
     assign si_req_ready = stream_ready_0[1] || stream_ready_1[1];
@@ -333,6 +341,7 @@ module lg_fetch (
         .drop_beats   (port_drop_beats[0]),
         .drop_total   (port_drop_total[0]),
         .stream_valid (stream_valid & ~stream_port),
+        .stream_abort (stream_abort),
         .stream_ready (stream_ready_0),
         .stream_addr  (stream_addr),
         .stream_beats (stream_beats),
@@ -385,6 +394,7 @@ module lg_fetch (
         .drop_beats   (port_drop_beats[1]),
         .drop_total   (port_drop_total[1]),
         .stream_valid (stream_valid & stream_port),
+        .stream_abort (stream_abort),
         .stream_ready (stream_ready_1),
         .stream_addr  (stream_addr),
         .stream_beats (stream_beats),
@@ -521,7 +531,6 @@ module lg_fetch (
     localparam SCOUNT_W = 8;
 
     wire [2:0] stream_take = stream_valid & (stream_ready_0 | stream_ready_1);
-    wire [3*`LG_QUEUE_W-1:0] stream_queue = {su_req_queue, si_req_queue, sq_req_queue};
     wire [`LG_SR_TAG_W-1:0] pick_tag = sr_pick_1 ? sbeat_tag_1 : sbeat_tag_0;
     wire pick_last = (sbeat_valid_0 || sbeat_valid_1) && (sr_pick_1 ? sbeat_last_1 : sbeat_last_0);
     wire [3*`LG_QUEUE_W-1:0] tag_queue;
@@ -577,10 +586,8 @@ module lg_fetch (
     assign fetch_q_busy = stream_busy;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Abort needs nothing here beyond the orphan drops, and stream addresses
-    // are beat aligned.
-    wire unused_fetch = abort_valid ^ (^abort_mask) ^ (^entry_nofill)
-                        ^ (^sq_req_addr[5:0]) ^ (^si_req_addr[5:0]) ^ (^su_req_addr[5:0]);
+    // Stream addresses are beat aligned
+    wire unused_fetch = (^entry_nofill) ^ (^sq_req_addr[5:0]) ^ (^si_req_addr[5:0]) ^ (^su_req_addr[5:0]);
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

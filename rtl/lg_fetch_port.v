@@ -4,18 +4,25 @@
 // read node when its AR is loaded and gives it back at RLAST. The nodes of
 // one ID form a linked FIFO, because AXI returns the bursts of an ID in
 // order, so an R beat always belongs to the head node of its ID. Row bursts
-// may hold at most 224 nodes and 512 outstanding beats, which keeps 32 nodes
-// free for stream reads. A queued row burst of an orphan entry is dropped
-// without a node and its beats are reported on drop_*.
+// may hold at most 208 nodes and 256 outstanding beats, and stream reads at
+// most 128 beats. Stream reads of queues in abort go ahead of every other
+// read, and only they may use the last 16 nodes and the last 48 stream beats,
+// so they do not wait for the reads of running queues to come back. A queued
+// row burst of an orphan entry is dropped without a node and its beats are
+// reported on drop_*.
 module lg_fetch_port #(
     parameter NUM_NODES      = 256,
     parameter NODE_W         = 8,
     parameter NUM_IDS        = 64,
     parameter ID_W           = `LG_RD_ID_W,
     parameter ID_COUNT_W     = 9,
-    parameter ROW_NODE_LIMIT = 224,
-    parameter ROW_BEAT_LIMIT = 512,
-    parameter ROW_BEAT_W     = 10,
+    parameter ROW_NODE_LIMIT = 208,
+    parameter ROW_BEAT_LIMIT = 256,
+    parameter ROW_BEAT_W     = 9,
+    parameter STREAM_LIMIT   = 128,
+    parameter STREAM_W       = 8,
+    parameter ABORT_NODES    = 16,
+    parameter ABORT_BEATS    = 48,
     parameter BURST_DEPTH    = 4,
     parameter BURST_ADDR_W   = 2,
     parameter SFIFO_DEPTH    = 4,
@@ -37,6 +44,7 @@ module lg_fetch_port #(
     output wire [     `LG_BEATS_W-1:0] drop_beats,
     output wire [     `LG_BEATS_W-1:0] drop_total,
     input  wire [                 2:0] stream_valid,
+    input  wire [                 2:0] stream_abort,
     output wire [                 2:0] stream_ready,
     input  wire [3*(`LG_ADDR_W-6)-1:0] stream_addr,
     input  wire [   3*`LG_BEATS_W-1:0] stream_beats,
@@ -87,14 +95,16 @@ module lg_fetch_port #(
 
     // Node and ID pools
     reg     [      NUM_NODES-1:0] node_free_reg;
-    reg     [         NODE_W-1:0] node_next_reg  [0:NUM_NODES-1];
-    reg     [         NODE_W-1:0] id_head_reg    [  0:NUM_IDS-1];
-    reg     [         NODE_W-1:0] id_tail_reg    [  0:NUM_IDS-1];
-    reg     [     ID_COUNT_W-1:0] id_count_reg   [  0:NUM_IDS-1];
-    reg     [                5:0] id_beat_reg    [  0:NUM_IDS-1];
+    reg     [         NODE_W-1:0] node_next_reg    [0:NUM_NODES-1];
+    reg     [         NODE_W-1:0] id_head_reg      [  0:NUM_IDS-1];
+    reg     [         NODE_W-1:0] id_tail_reg      [  0:NUM_IDS-1];
+    reg     [     ID_COUNT_W-1:0] id_count_reg     [  0:NUM_IDS-1];
+    reg     [                5:0] id_beat_reg      [  0:NUM_IDS-1];
     reg     [           ID_W-1:0] id_rotate_reg;
     reg     [         NODE_W-1:0] row_nodes_reg;
     reg     [     ROW_BEAT_W-1:0] row_beats_reg;
+    reg     [       STREAM_W-1:0] stream_beats_reg;
+    reg     [           NODE_W:0] nodes_used_reg;
 
     // R pipeline
     reg                           r1_valid_reg;
@@ -147,7 +157,9 @@ module lg_fetch_port #(
     wire       take_stream;
     wire       take_row;
 
-    // Stream client choice
+    // Stream client choice, requests of a queue in abort first
+    wire [2:0] abort_request = stream_valid & stream_abort;
+    wire       abort_any = |abort_request;
     wire [2:0] stream_grant;
     wire [1:0] stream_index;
     wire       stream_any;
@@ -158,7 +170,7 @@ module lg_fetch_port #(
     ) u_stream_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (stream_valid),
+        .request    (abort_any ? abort_request : stream_valid),
         .advance    (take_stream),
         .grant      (stream_grant),
         .grant_index(stream_index),
@@ -200,8 +212,30 @@ module lg_fetch_port #(
     wire [ROW_BEAT_W:0] row_beats_after = {1'b0, row_beats_reg} + {{(ROW_BEAT_W + 1 - `LG_BEATS_W) {1'b0}}, bq_beats};
     wire row_room = (row_nodes_reg < ROW_NODE_LIMIT[NODE_W-1:0]) && (row_beats_after <= ROW_BEAT_LIMIT[ROW_BEAT_W:0]);
     wire bq_orphan = bq_valid && entry_orphan[bq_entry];
-    assign take_stream = ar_load_ok && node_available && stream_any;
-    assign take_row    = ar_load_ok && node_available && !stream_any && bq_valid && !bq_orphan && row_room;
+
+    // Stream budget. Other reads leave ABORT_NODES nodes and ABORT_BEATS
+    // stream beats to the reads of queues in abort.
+    localparam [STREAM_W:0] STREAM_OPEN_LIMIT = STREAM_LIMIT - ABORT_BEATS;
+    localparam [NODE_W:0] OPEN_NODES = NUM_NODES - ABORT_NODES;
+
+    wire [2:0] stream_fits;
+    wire [2:0] stream_fits_open;
+
+    genvar c;
+    generate
+        for (c = 0; c < 3; c = c + 1) begin : g_stream_room
+            wire [STREAM_W:0] after = {1'b0, stream_beats_reg}
+                + {{(STREAM_W + 1 - `LG_BEATS_W) {1'b0}}, stream_beats[c*`LG_BEATS_W+:`LG_BEATS_W]};
+            assign stream_fits[c]      = (after <= STREAM_LIMIT[STREAM_W:0]);
+            assign stream_fits_open[c] = (after <= STREAM_OPEN_LIMIT);
+        end
+    endgenerate
+
+    wire nodes_open = (nodes_used_reg < OPEN_NODES);
+    wire stream_room = abort_any ? |(stream_grant & stream_fits) : nodes_open && |(stream_grant & stream_fits_open);
+
+    assign take_stream = ar_load_ok && node_available && stream_any && stream_room;
+    assign take_row    = ar_load_ok && node_available && nodes_open && !take_stream && bq_valid && !bq_orphan && row_room;
     wire ar_load = take_stream || take_row;
 
     assign bq_ready     = take_row || (bq_orphan && drop_ready);
@@ -344,18 +378,25 @@ module lg_fetch_port #(
         end
     end
 
-    // Row budget
+    // Row and stream budgets
     wire r1_row = r1_valid_reg && !r1_info[INFO_W-1];
+    wire r1_stream = r1_valid_reg && r1_info[INFO_W-1];
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            row_nodes_reg <= {NODE_W{1'b0}};
-            row_beats_reg <= {ROW_BEAT_W{1'b0}};
+            row_nodes_reg    <= {NODE_W{1'b0}};
+            row_beats_reg    <= {ROW_BEAT_W{1'b0}};
+            stream_beats_reg <= {STREAM_W{1'b0}};
+            nodes_used_reg   <= {(NODE_W + 1) {1'b0}};
         end else begin
             row_nodes_reg <= row_nodes_reg + {{(NODE_W - 1) {1'b0}}, take_row}
                              - {{(NODE_W - 1) {1'b0}}, r1_row && r1_last_reg};
             row_beats_reg <= row_beats_reg + (take_row ? {{(ROW_BEAT_W - `LG_BEATS_W) {1'b0}}, bq_beats} : {ROW_BEAT_W{1'b0}})
                              - {{(ROW_BEAT_W - 1) {1'b0}}, r1_row};
+            stream_beats_reg <= stream_beats_reg
+                                + (take_stream ? {{(STREAM_W - `LG_BEATS_W) {1'b0}}, load_beats} : {STREAM_W{1'b0}})
+                                - {{(STREAM_W - 1) {1'b0}}, r1_stream};
+            nodes_used_reg <= nodes_used_reg + {{NODE_W{1'b0}}, ar_load} - {{NODE_W{1'b0}}, r_pop};
         end
     end
 
@@ -418,7 +459,7 @@ module lg_fetch_port #(
     ) u_stream_fifo (
         .clk(clk),
         .rst_n(rst_n),
-        .s_valid(r1_valid_reg && r1_info[INFO_W-1]),
+        .s_valid(r1_stream),
         .s_ready(sfifo_ready),
         .s_data({r1_info[`LG_SR_CLIENT_W+`LG_SR_TAG_W-1:0], r1_data_reg, r1_resp_reg, r1_last_reg}),
         .m_valid(sbeat_valid),

@@ -865,6 +865,7 @@ module lg_top (
         .m_axi_rd1_rlast  (m_axi_rd1_rlast),
         .abort_valid      (abort_valid),
         .abort_mask       (abort_mask),
+        .abort_active     (abort_active),
         .fetch_q_busy     (fetch_q_busy),
         .geo_wr_valid     (tbl_wr_valid),
         .geo_wr_table     (tbl_wr_table),

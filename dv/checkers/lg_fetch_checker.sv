@@ -22,7 +22,9 @@ module lg_fetch_checker (
     input logic [255:0] node_free,
     input logic [ 8:0] id_count  [64],
     input logic [ 7:0] row_nodes,
-    input logic [ 9:0] row_beats,
+    input logic [ 8:0] row_beats,
+    input logic [ 7:0] stream_beats,
+    input logic [ 8:0] nodes_used,
     input logic        drop_valid,
     input logic        drop_ready,
     input logic        drop_orphan,
@@ -30,7 +32,8 @@ module lg_fetch_checker (
     input logic [ 6:0] drop_total
 );
 
-  localparam int ROW_BEAT_LIMIT = 512;
+  localparam int ROW_BEAT_LIMIT = 256;
+  localparam int STREAM_BEAT_LIMIT = 128;
 
   // Shadow of the bursts in flight, per ID in AXI order
   typedef struct {
@@ -42,28 +45,33 @@ module lg_fetch_checker (
   bit loaded_row;
   int bursts_reg;
   int row_beats_reg;
+  int stream_beats_reg;
   bit stray_beat_reg;
   bit wrong_last_reg;
 
   always @(posedge clk) begin
     int bursts;
     int beats;
+    int other_beats;
     bit stray;
     bit wrong_last;
 
     bursts = bursts_reg;
     beats = row_beats_reg;
+    other_beats = stream_beats_reg;
     stray = 1'b0;
     wrong_last = 1'b0;
     if (!rst_n) begin
       for (int id = 0; id < 64; id++) in_flight[id].delete();
       bursts = 0;
       beats = 0;
+      other_beats = 0;
     end else begin
       if (arvalid && arready) begin
         in_flight[arid].push_back('{beats: int'(arlen) + 1, row: loaded_row});
         bursts++;
         if (loaded_row) beats += int'(arlen) + 1;
+        else other_beats += int'(arlen) + 1;
       end
       if (rvalid && rready) begin
         if (in_flight[rid].size() == 0) begin
@@ -71,6 +79,7 @@ module lg_fetch_checker (
         end else begin
           in_flight[rid][0].beats--;
           if (in_flight[rid][0].row) beats--;
+          else other_beats--;
           if (rlast != (in_flight[rid][0].beats == 0)) wrong_last = 1'b1;
           if (in_flight[rid][0].beats == 0) begin
             void'(in_flight[rid].pop_front());
@@ -84,6 +93,7 @@ module lg_fetch_checker (
     if (ar_load) loaded_row <= ar_row;
     bursts_reg <= bursts;
     row_beats_reg <= beats;
+    stream_beats_reg <= other_beats;
     stray_beat_reg <= stray;
     wrong_last_reg <= wrong_last;
   end
@@ -152,11 +162,16 @@ module lg_fetch_checker (
   assert property (@(posedge clk) disable iff (!rst_n) row_beats_reg <= ROW_BEAT_LIMIT)
   else $error("fetch port: %0d row beats outstanding", row_beats_reg);
 
+  a_stream_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_beats_reg <= STREAM_BEAT_LIMIT)
+  else $error("fetch port: %0d stream beats outstanding", stream_beats_reg);
+
   // Pools come back once nothing is outstanding
   a_pools_return :
   assert property (@(posedge clk) disable iff (!rst_n)
     port_idle && $past(port_idle) && $past(rst_n)
-    |-> node_free == {256{1'b1}} && ids_idle && row_nodes == 8'd0 && row_beats == 10'd0)
+    |-> node_free == {256{1'b1}} && ids_idle && row_nodes == 8'd0 && row_beats == 9'd0
+       && stream_beats == 8'd0 && nodes_used == 9'd0)
   else $error("fetch port: idle with nodes, IDs or row budget still held");
 
   // Landing hold: at most three beats once hold is up
@@ -205,6 +220,8 @@ bind lg_fetch_port lg_fetch_checker u_fetch_checker (
     .id_count  (id_count_reg),
     .row_nodes (row_nodes_reg),
     .row_beats (row_beats_reg),
+    .stream_beats(stream_beats_reg),
+    .nodes_used(nodes_used_reg),
     .drop_valid (drop_valid),
     .drop_ready (drop_ready),
     .drop_orphan(entry_orphan[drop_entry]),

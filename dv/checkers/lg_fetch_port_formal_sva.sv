@@ -15,7 +15,16 @@ module lg_fetch_port_formal_sva (
     input logic [               26:0] r1_info,
     input logic                       sfifo_ready,
     input logic [                7:0] row_nodes,
-    input logic [                9:0] row_beats,
+    input logic [                8:0] row_beats,
+    input logic [                7:0] stream_beats,
+    input logic [                8:0] nodes_used,
+    input logic                       take_stream,
+    input logic                       take_row,
+    input logic [                6:0] load_beats,
+    input logic [                2:0] abort_request,
+    input logic [                2:0] stream_grant,
+    input logic [                2:0] stream_fits,
+    input logic                       ar_load_ok,
     input logic                       arvalid,
     input logic                       arready,
     input logic [    `LG_RD_ID_W-1:0] arid,
@@ -32,8 +41,11 @@ module lg_fetch_port_formal_sva (
 );
 
   localparam int InfoW = 27;
-  localparam int RowNodeLimit = 224;
-  localparam int RowBeatLimit = 512;
+  localparam int RowNodeLimit = 208;
+  localparam int RowBeatLimit = 256;
+  localparam int StreamLimit = 128;
+  localparam int AbortNodes = 16;
+  localparam int AbortBeats = 48;
 
   typedef struct packed {
     logic [7:0] node;
@@ -107,6 +119,32 @@ module lg_fetch_port_formal_sva (
   a_fetch_row_beats :
   assert property (@(posedge clk) disable iff (!rst_n) int'(row_beats) <= RowBeatLimit);
 
+  a_fetch_stream_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(stream_beats) <= StreamLimit);
+
+  a_fetch_nodes_used :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(nodes_used) == $countones(busy));
+
+  // Reads of queues not in abort leave the abort reserve alone
+  a_fetch_open_nodes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load && !(take_stream && abort_request != 3'b000) |-> int'(nodes_used) < 256 - AbortNodes);
+
+  a_fetch_open_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_stream && abort_request == 3'b000
+      |-> int'(stream_beats) + int'(load_beats) <= StreamLimit - AbortBeats);
+
+  // A read of a queue in abort goes first, and waits only for a node or room
+  a_fetch_abort_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_stream && abort_request != 3'b000 |-> (stream_grant & abort_request) != 3'b000);
+
+  a_fetch_abort_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_request != 3'b000 && ar_load_ok && node_free != '0 && (stream_grant & stream_fits) != 3'b000
+      |-> take_stream && !take_row);
+
   a_fetch_stream_room :
   assert property (@(posedge clk) disable iff (!rst_n) r1_valid && r1_info[InfoW-1] |-> sfifo_ready);
 
@@ -138,30 +176,39 @@ module lg_fetch_port_formal_sva (
 endmodule
 
 bind lg_fetch_port lg_fetch_port_formal_sva u_fetch_port_formal_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ar_load    (ar_load),
-    .free_node  (free_node),
-    .load_id    (load_id),
-    .load_info  (load_info),
-    .node_free  (node_free_reg),
-    .r_node     (r_node),
-    .r1_valid   (r1_valid_reg),
-    .r1_info    (r1_info),
-    .sfifo_ready(sfifo_ready),
-    .row_nodes  (row_nodes_reg),
-    .row_beats  (row_beats_reg),
-    .arvalid    (m_axi_arvalid),
-    .arready    (m_axi_arready),
-    .arid       (m_axi_arid),
-    .araddr     (m_axi_araddr),
-    .arlen      (m_axi_arlen),
-    .rvalid     (m_axi_rvalid),
-    .rready     (m_axi_rready),
-    .rid        (m_axi_rid),
-    .rlast      (m_axi_rlast),
-    .land_valid (land_valid),
-    .land_entry (land_entry),
-    .land_addr  (land_addr),
-    .land_beats (land_beats)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ar_load      (ar_load),
+    .free_node    (free_node),
+    .load_id      (load_id),
+    .load_info    (load_info),
+    .node_free    (node_free_reg),
+    .r_node       (r_node),
+    .r1_valid     (r1_valid_reg),
+    .r1_info      (r1_info),
+    .sfifo_ready  (sfifo_ready),
+    .row_nodes    (row_nodes_reg),
+    .row_beats    (row_beats_reg),
+    .stream_beats (stream_beats_reg),
+    .nodes_used   (nodes_used_reg),
+    .take_stream  (take_stream),
+    .take_row     (take_row),
+    .load_beats   (load_beats),
+    .abort_request(abort_request),
+    .stream_grant (stream_grant),
+    .stream_fits  (stream_fits),
+    .ar_load_ok   (ar_load_ok),
+    .arvalid      (m_axi_arvalid),
+    .arready      (m_axi_arready),
+    .arid         (m_axi_arid),
+    .araddr       (m_axi_araddr),
+    .arlen        (m_axi_arlen),
+    .rvalid       (m_axi_rvalid),
+    .rready       (m_axi_rready),
+    .rid          (m_axi_rid),
+    .rlast        (m_axi_rlast),
+    .land_valid   (land_valid),
+    .land_entry   (land_entry),
+    .land_addr    (land_addr),
+    .land_beats   (land_beats)
 );
