@@ -14,6 +14,7 @@ module lg_fetch_port_abort_formal #(
     parameter ROW_NODE_LIMIT = 1,
     parameter ROW_BEAT_LIMIT = 4,
     parameter ROW_BEAT_W     = 8,
+    parameter STREAM_LIMIT   = 8,
     parameter BURST_DEPTH    = 2,
     parameter BURST_ADDR_W   = 1,
     parameter SFIFO_DEPTH    = 2,
@@ -41,7 +42,8 @@ module lg_fetch_port_abort_formal #(
 
   // Narrowed inputs. Row bursts have 1 or 2 beats and stream reads 1, and
   // addresses, landing fields, tags and data are constant because no control
-  // decision of the port reads them.
+  // decision of the port reads them. No stream read is of a queue in abort and
+  // nothing is kept for one, and the stream budget never binds at two nodes.
   wire [    `LG_ENTRY_W-1:0] burst_entry = {{(`LG_ENTRY_W - 1) {1'b0}}, !burst_orphan_entry};
   wire [    `LG_BEATS_W-1:0] burst_beats = burst_long ? 7'd2 : 7'd1;
   wire [    `LG_BEATS_W-1:0] stream_beats = 7'd1;
@@ -86,6 +88,9 @@ module lg_fetch_port_abort_formal #(
       .ROW_NODE_LIMIT(ROW_NODE_LIMIT),
       .ROW_BEAT_LIMIT(ROW_BEAT_LIMIT),
       .ROW_BEAT_W    (ROW_BEAT_W),
+      .STREAM_LIMIT  (STREAM_LIMIT),
+      .ABORT_NODES   (0),
+      .ABORT_BEATS   (0),
       .BURST_DEPTH   (BURST_DEPTH),
       .BURST_ADDR_W  (BURST_ADDR_W),
       .SFIFO_DEPTH   (SFIFO_DEPTH),
@@ -107,6 +112,7 @@ module lg_fetch_port_abort_formal #(
       .drop_beats   (drop_beats),
       .drop_total   (drop_total),
       .stream_valid (stream_valid),
+      .stream_abort (3'b000),
       .stream_ready (stream_ready),
       .stream_addr  ({(3 * (`LG_ADDR_W - 6)) {1'b0}}),
       .stream_beats ({3{stream_beats}}),

@@ -3,18 +3,22 @@
 // Formal harness for lg_fetch_port. A model of the node pool records the owner
 // ID, the per-ID sequence number, the length and the entry of every burst, so
 // we can check that each R beat goes to the oldest burst of its ID, that no
-// node is handed out twice, that the row budget holds, and that one burst,
-// chosen freely, lands where it should. Entries 0 to 3 can be aborted once,
-// so that orphan bursts take the drop path.
+// node is handed out twice, that the row and stream budgets hold, and that one
+// burst, chosen freely, lands where it should. Entries 0 to 3 can be aborted
+// once, so that orphan bursts take the drop path, and any stream request may
+// be of a queue in abort.
 module lg_fetch_port_formal #(
     parameter NODES            = 256,
     parameter NODE_W           = 8,
     parameter IDS              = 64,
     parameter ID_W             = 6,
     parameter SEQ_W            = 9,
-    parameter ROW_NODE_LIMIT   = 224,
-    parameter ROW_BEAT_LIMIT   = 512,
-    parameter ROW_BEAT_W       = 10,
+    parameter ROW_NODE_LIMIT   = 208,
+    parameter ROW_BEAT_LIMIT   = 256,
+    parameter ROW_BEAT_W       = 9,
+    parameter STREAM_LIMIT     = 128,
+    parameter ABORT_NODES      = 16,
+    parameter ABORT_BEATS      = 48,
     parameter ROW_BEATS_MAX    = 64,
     parameter STREAM_BEATS_MAX = 8
 ) (
@@ -28,6 +32,7 @@ module lg_fetch_port_formal #(
     input wire [     `LG_BEATS_W-1:0] burst_total,
     input wire                        drop_ready,
     input wire [                 2:0] stream_valid,
+    input wire [                 2:0] stream_abort,
     input wire [3*(`LG_ADDR_W-6)-1:0] stream_addr,
     input wire [   3*`LG_BEATS_W-1:0] stream_beats,
     input wire [  3*`LG_SR_TAG_W-1:0] stream_tag,
@@ -83,7 +88,10 @@ module lg_fetch_port_formal #(
       .ID_COUNT_W    (SEQ_W),
       .ROW_NODE_LIMIT(ROW_NODE_LIMIT),
       .ROW_BEAT_LIMIT(ROW_BEAT_LIMIT),
-      .ROW_BEAT_W    (ROW_BEAT_W)
+      .ROW_BEAT_W    (ROW_BEAT_W),
+      .STREAM_LIMIT  (STREAM_LIMIT),
+      .ABORT_NODES   (ABORT_NODES),
+      .ABORT_BEATS   (ABORT_BEATS)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -101,6 +109,7 @@ module lg_fetch_port_formal #(
       .drop_beats   (drop_beats),
       .drop_total   (drop_total),
       .stream_valid (stream_valid),
+      .stream_abort (stream_abort),
       .stream_ready (stream_ready),
       .stream_addr  (stream_addr),
       .stream_beats (stream_beats),
@@ -297,6 +306,18 @@ module lg_fetch_port_formal #(
     end
   end
 
+  // Nodes in use, by the model
+  integer busy_count;
+  integer n;
+
+  always @(*) begin
+    busy_count = 0;
+    for (n = 0; n < NODES; n = n + 1) busy_count = busy_count + busy[n];
+  end
+
+  wire abort_wants = (stream_valid & stream_abort) != 3'b000;
+  wire [8:0] stream_after = u_dut.stream_beats_reg + new_beats;
+
   // Properties
   always @(*) begin
     if (reset_seen) begin
@@ -313,6 +334,16 @@ module lg_fetch_port_formal #(
       // Row budget
       assert (u_dut.row_nodes_reg <= ROW_NODE_LIMIT);
       assert (u_dut.row_beats_reg <= ROW_BEAT_LIMIT);
+
+      // Stream budget, of which other queues leave ABORT_BEATS beats and
+      // ABORT_NODES nodes to the queues in abort
+      assert (u_dut.stream_beats_reg <= STREAM_LIMIT);
+      assert (u_dut.nodes_used_reg == busy_count);
+      if (ar_load && !(u_dut.take_stream && abort_wants)) assert (busy_count < NODES - ABORT_NODES);
+      if (ar_load && u_dut.take_stream && !abort_wants) assert (stream_after <= STREAM_LIMIT - ABORT_BEATS);
+
+      // A stream request of a queue in abort goes first
+      if (ar_load && u_dut.take_stream && abort_wants) assert (stream_abort[u_dut.stream_index]);
 
       // The stream FIFO never refuses a beat
       if (u_dut.r1_valid_reg && u_dut.r1_info[INFO_W-1]) assert (u_dut.sfifo_ready);
@@ -382,6 +413,7 @@ module lg_fetch_port_formal #(
       cover (t2_valid && t2_beat == 1);
       cover (r_pop && ar_load);
       cover (t1_valid && t1_info[INFO_W-1] && t1_last);
+      cover (ar_load && u_dut.take_stream && abort_wants && busy_count >= NODES - ABORT_NODES);
     end
   end
 

@@ -22,7 +22,7 @@ small_pdr: abc pdr
 [script]
 bmc: read_slang --no-implicit-memories -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
 cover: read_slang --no-implicit-memories -I . --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
-small_pdr: read_slang --no-implicit-memories -I . -G NODES=4 -G NODE_W=2 -G IDS=2 -G ID_W=1 -G SEQ_W=3 -G ROW_NODE_LIMIT=3 -G ROW_BEAT_LIMIT=8 -G ROW_BEAT_W=8 -G ROW_BEATS_MAX=4 -G STREAM_BEATS_MAX=2 --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
+small_pdr: read_slang --no-implicit-memories -I . -G NODES=4 -G NODE_W=2 -G IDS=2 -G ID_W=1 -G SEQ_W=3 -G ROW_NODE_LIMIT=3 -G ROW_BEAT_LIMIT=8 -G ROW_BEAT_W=8 -G STREAM_LIMIT=4 -G ABORT_NODES=1 -G ABORT_BEATS=2 -G ROW_BEATS_MAX=4 -G STREAM_BEATS_MAX=2 --top lg_fetch_port_formal lg_fifo.v lg_rr_arb.v lg_ram_1r1w.v lg_lowest.v lg_fetch_port.v lg_fetch_port_formal.sv
 prep -top lg_fetch_port_formal
 memory_map
 opt -fast
