@@ -27,6 +27,10 @@ module tb_fetch;
     localparam int RETURN_BOUND = 1000;
     localparam int ABORT_BOUND = 1000;
 
+    // Outstanding beats per port allowed by the specification
+    localparam int ROW_BEAT_LIMIT = 256;
+    localparam int STREAM_BEAT_LIMIT = 128;
+
     bit clk = 1'b0;
     bit rst_n = 1'b0;
     longint cycle = 0;
@@ -53,6 +57,7 @@ module tb_fetch;
     logic                             rlast    [0:1];
     logic                             abort_valid;
     logic [          `LG_QUEUE_W-1:0] abort_queue;
+    logic [       `LG_NUM_QUEUES-1:0] abort_active;
     wire  [       `LG_NUM_QUEUES-1:0] fetch_q_busy;
     logic                             geo_wr_valid;
     logic [          `LG_TABLE_W-1:0] geo_wr_table;
@@ -65,6 +70,7 @@ module tb_fetch;
     logic [           `LG_ADDR_W-1:0] sreq_addr  [0:2];
     logic [          `LG_BEATS_W-1:0] sreq_beats [0:2];
     logic [         `LG_SR_TAG_W-1:0] sreq_tag   [0:2];
+    logic [          `LG_QUEUE_W-1:0] sreq_queue [0:2];
     wire                              sr_valid;
     wire  [      `LG_SR_CLIENT_W-1:0] sr_client;
     wire  [         `LG_SR_TAG_W-1:0] sr_tag;
@@ -128,6 +134,7 @@ module tb_fetch;
         .m_axi_rd1_rlast  (rlast[1]),
         .abort_valid      (abort_valid),
         .abort_mask     (`LG_NUM_QUEUES'(1) << abort_queue),
+        .abort_active     (abort_active),
         .fetch_q_busy     (fetch_q_busy),
         .geo_wr_valid     (geo_wr_valid),
         .geo_wr_table     (geo_wr_table),
@@ -140,19 +147,19 @@ module tb_fetch;
         .sq_req_addr      (sreq_addr[0]),
         .sq_req_beats     (sreq_beats[0]),
         .sq_req_tag       (sreq_tag[0]),
-        .sq_req_queue     ('0),
+        .sq_req_queue     (sreq_queue[0]),
         .si_req_valid     (sreq_valid[1]),
         .si_req_ready     (sreq_ready[1]),
         .si_req_addr      (sreq_addr[1]),
         .si_req_beats     (sreq_beats[1]),
         .si_req_tag       (sreq_tag[1]),
-        .si_req_queue     ('0),
+        .si_req_queue     (sreq_queue[1]),
         .su_req_valid     (sreq_valid[2]),
         .su_req_ready     (sreq_ready[2]),
         .su_req_addr      (sreq_addr[2]),
         .su_req_beats     (sreq_beats[2]),
         .su_req_tag       (sreq_tag[2]),
-        .su_req_queue     ('0),
+        .su_req_queue     (sreq_queue[2]),
         .sr_valid         (sr_valid),
         .sr_client        (sr_client),
         .sr_tag           (sr_tag),
@@ -316,6 +323,8 @@ module tb_fetch;
     int     r_pick [0:1];
     int     row_beats_out [0:1];
     int     max_row_beats [0:1];
+    int     stream_beats_out [0:1];
+    int     max_stream_beats [0:1];
     int     bursts_out [0:1];
     int     max_bursts [0:1];
     longint ar_count [0:1];
@@ -402,9 +411,10 @@ module tb_fetch;
         b.addr     = a;
         b.len      = n;
         b.sent     = 0;
-        b.row      = (a < STREAM_REGION);
+        b.row      = (a[63:40] != STREAM_REGION[63:40]);
         b.ready_at = cycle + (b.row ? $urandom_range(lat_max, lat_min) : $urandom_range(stream_lat_max, stream_lat_min));
         if (reserve_test) reserve_ar(p, b);
+        if (abort_test) abort_ar(p, b);
         bursts[p].push_back(b);
         ar_count[p]++;
         bursts_out[p]++;
@@ -414,7 +424,12 @@ module tb_fetch;
             row_ar_beats += n;
             row_beats_out[p] += n;
             if (row_beats_out[p] > max_row_beats[p]) max_row_beats[p] = row_beats_out[p];
-            if (row_beats_out[p] > 512) fail($sformatf("port %0d has %0d row beats outstanding", p, row_beats_out[p]));
+            if (row_beats_out[p] > ROW_BEAT_LIMIT) fail($sformatf("port %0d has %0d row beats outstanding", p, row_beats_out[p]));
+        end else begin
+            stream_beats_out[p] += n;
+            if (stream_beats_out[p] > max_stream_beats[p]) max_stream_beats[p] = stream_beats_out[p];
+            if (stream_beats_out[p] > STREAM_BEAT_LIMIT)
+                fail($sformatf("port %0d has %0d stream beats outstanding", p, stream_beats_out[p]));
         end
     endfunction
 
@@ -548,14 +563,16 @@ module tb_fetch;
     // Stream reservation test
     //
     // A round fills one read port with slow row bursts up to its row budget
-    // (512 beats, or the 224 nodes left when 32 of 256 are kept for stream
-    // reads) and then asks for 32 stream reads on that port. With ARREADY
-    // high, each stream AR must be taken within STREAM_AR_BOUND cycles of its
-    // request, however long the rows take. The bound leaves room for one AR
-    // ahead and for the three clients taking turns.
+    // (256 beats, or the 208 nodes left when 32 of 256 are kept for stream
+    // reads and 16 for reads of queues in abort) and then asks for 32 stream
+    // reads of one or two beats on that port. With ARREADY high, each stream
+    // AR must be taken within STREAM_AR_BOUND cycles of its request, however
+    // long the rows take. The bound leaves room for one AR ahead and for the
+    // three clients taking turns.
     localparam int STREAM_NODES = 32;
-    localparam int ROW_NODES = 256 - STREAM_NODES;
-    localparam int ROW_BEATS = 512;
+    localparam int ABORT_NODES = 16;
+    localparam int ROW_NODES = 256 - STREAM_NODES - ABORT_NODES;
+    localparam int ROW_BEATS = ROW_BEAT_LIMIT;
     localparam int STREAM_AR_BOUND = 16;
     localparam int ROW_LATENCY = 5000;
     localparam int RESERVE_ROUNDS = 2;
@@ -635,7 +652,7 @@ module tb_fetch;
                 // Stream reads on the full port, one per free client a cycle
                 for (int c = 0; c < 3; c++) begin
                     if (!sreq_valid[c] && reserve_asked < STREAM_NODES) begin
-                        request_stream(c, p);
+                        request_stream(c, p, $urandom_range(2, 1), 0);
                         reserve_ask_at[sreq_addr[c]] = cycle;
                         reserve_asked++;
                     end
@@ -676,6 +693,206 @@ module tb_fetch;
         endcase
     endtask
 
+    // Abort priority test
+    //
+    // Rounds 0 and 1 fill one read port with slow rows up to the row budget
+    // and then with stream reads of queue 1 until one of them waits, which
+    // must be at the part of the stream budget that reads of running queues
+    // may use (80 of 128 beats in round 0 with eight-beat reads, 32 nodes in
+    // round 1 with one-beat reads). Reads of queue 5, which is in abort, must
+    // then each be taken within ABORT_AR_BOUND cycles while the read of queue
+    // 1 keeps waiting, up to the 48 beats or 16 nodes kept for them, and the
+    // next one must wait. In round 2 the budgets are empty, and a read of
+    // queue 1 and one of queue 5 asked in the same cycle must leave in the
+    // order 5, 1. Queue 5 is marked by abort_active, or by the broadcast
+    // alone in the cycle of the request, in turns.
+    localparam int ABORT_AR_BOUND = 8;
+    localparam int ABORT_ROUNDS = 3;
+    localparam int ABORT_QUEUE = 5;
+    localparam int OPEN_QUEUE = 1;
+    localparam int ABORT_WAIT = 300;
+    localparam int PRIORITY_PAIRS = 12;
+
+    bit     abort_test = 0;
+    int     abort_round = 0;
+    int     abort_phase = 0;
+    int     abort_rounds_done = 0;
+    longint abort_since = 0;
+    longint abort_last_ar = 0;
+    longint abort_ask_at[longint unsigned];
+    longint open_ask_at[longint unsigned];
+    int     abort_taken = 0;
+    int     abort_worst = 0;
+    int     open_taken = 0;
+    int     open_beats = 0;
+    int     open_nodes = 0;
+    int     pair_count = 0;
+    bit     pair_abort_seen = 0;
+    longint unsigned pair_open_addr = 0;
+    longint unsigned pair_abort_addr = 0;
+
+    // Called at each AR before the burst joins the memory model
+    function automatic void abort_ar(int p, burst_t b);
+        if (b.row) begin
+            abort_last_ar = cycle;
+            return;
+        end
+        abort_last_ar = cycle;
+        if (abort_ask_at.exists(b.addr)) begin
+            int wait_cycles = int'(cycle - abort_ask_at[b.addr]);
+            abort_ask_at.delete(b.addr);
+            abort_taken++;
+            if (wait_cycles > abort_worst) abort_worst = wait_cycles;
+            if (abort_phase == 2 && wait_cycles > ABORT_AR_BOUND)
+                fail($sformatf("round %0d: read of the aborting queue taken %0d cycles after its request (bound %0d)",
+                               abort_round, wait_cycles, ABORT_AR_BOUND));
+            if (abort_phase == 3)
+                fail($sformatf("round %0d: read of the aborting queue taken past the kept budget, %0d stream beats out",
+                               abort_round, stream_beats_out[p]));
+            if (abort_round == 2 && b.addr == pair_abort_addr) pair_abort_seen = 1;
+        end else if (open_ask_at.exists(b.addr)) begin
+            open_ask_at.delete(b.addr);
+            open_taken++;
+            if (abort_phase == 1) begin
+                open_beats += b.len;
+                open_nodes++;
+            end
+            if (abort_phase == 2 || abort_phase == 3)
+                fail($sformatf("round %0d: read of a running queue taken from the kept budget", abort_round));
+            if (abort_round == 2 && b.addr == pair_open_addr && !pair_abort_seen)
+                fail("round 2: read of a running queue left ahead of one of the aborting queue asked with it");
+        end else begin
+            fail($sformatf("stream AR at %h on port %0d was not asked for", b.addr, p));
+        end
+    endfunction
+
+    function automatic void mark_abort();
+        // Odd requests are marked by the broadcast alone in their first cycle
+        if (abort_taken % 2 == 1) begin
+            abort_valid = 1'b1;
+            abort_queue = ABORT_QUEUE;
+            abort_active[ABORT_QUEUE] = 1'b0;
+        end else begin
+            abort_active[ABORT_QUEUE] = 1'b1;
+        end
+    endfunction
+
+    task automatic drive_abort_first();
+        int p = abort_round % 2;
+        int length = (abort_round == 0) ? 8 : (abort_round == 1) ? 1 : 2;
+        int kept = (abort_round == 0) ? 48 / 8 : ABORT_NODES;
+        if (abort_valid) begin
+            // The broadcast lasts one cycle, and abort_active follows it
+            abort_valid = 1'b0;
+            abort_active[ABORT_QUEUE] = 1'b1;
+        end
+        case (abort_phase)
+            0: begin
+                // Rows up to the row budget, none in round 2
+                if (abort_round == 2) begin
+                    abort_phase = 4;
+                end else begin
+                    if (!fq_valid && free_entries.size() > 0) request_row(abort_round, p);
+                    if (fq_valid && cycle - abort_last_ar >= 20
+                        && (row_beats_out[p] + fq_beats > ROW_BEATS || row_bursts_out(p) >= ROW_NODES)) begin
+                        abort_phase = 1;
+                        abort_since = cycle;
+                    end
+                end
+            end
+            1: begin
+                // Reads of queue 1 on client 0 until one waits
+                if (!sreq_valid[0]) begin
+                    request_stream(0, p, length, OPEN_QUEUE);
+                    open_ask_at[sreq_addr[0]] = cycle;
+                end else if (cycle - abort_last_ar >= 20) begin
+                    if (abort_round == 0 && (open_beats > 80 || open_beats + length <= 80))
+                        fail($sformatf("round 0: reads of running queues stopped at %0d stream beats", open_beats));
+                    if (abort_round == 1 && open_nodes != STREAM_NODES)
+                        fail($sformatf("round 1: reads of running queues stopped at %0d nodes", open_nodes));
+                    abort_phase = 2;
+                    abort_since = cycle;
+                    abort_taken = 0;
+                end
+            end
+            2: begin
+                // Reads of queue 5 on clients 1 and 2 while queue 1 waits
+                for (int c = 1; c < 3; c++) begin
+                    if (!sreq_valid[c] && abort_taken + abort_ask_at.size() < kept) begin
+                        request_stream(c, p, length, ABORT_QUEUE);
+                        abort_ask_at[sreq_addr[c]] = cycle;
+                        mark_abort();
+                    end
+                end
+                if (abort_taken == kept) begin
+                    abort_phase = 3;
+                    abort_since = cycle;
+                    request_stream(1, p, length, ABORT_QUEUE);
+                    abort_ask_at[sreq_addr[1]] = cycle;
+                    abort_active[ABORT_QUEUE] = 1'b1;
+                end else if (cycle - abort_since > 200) begin
+                    fail($sformatf("round %0d: %0d of %0d reads of the aborting queue went out", abort_round, abort_taken,
+                                   kept));
+                    abort_phase = 5;
+                end
+            end
+            3: begin
+                // The next read of queue 5 waits while nothing returns
+                if (cycle - abort_since >= ABORT_WAIT) begin
+                    if (!sreq_valid[0] || !sreq_valid[1])
+                        fail($sformatf("round %0d: a read went past the full budget", abort_round));
+                    $display("abort_first round %0d, port %0d: running queues held %0d stream beats in %0d nodes, %0d reads of the aborting queue at worst %0d cycles after request (bound %0d), peak %0d stream beats",
+                             abort_round, p, open_beats, open_nodes, abort_taken, abort_worst, ABORT_AR_BOUND,
+                             max_stream_beats[p]);
+                    abort_phase = 5;
+                end
+            end
+            4: begin
+                // Pairs asked in the same cycle, the aborting one on another client each time
+                if (!sreq_valid[0] && !sreq_valid[1] && !sreq_valid[2] && cycle - abort_last_ar >= 4) begin
+                    if (pair_count > 0 && !pair_abort_seen) fail("round 2: read of the aborting queue never left");
+                    if (pair_count == PRIORITY_PAIRS) begin
+                        $display("abort_first round 2: %0d pairs, the aborting queue's read first in each", pair_count);
+                        abort_phase = 5;
+                    end else begin
+                        int c_abort = pair_count % 3;
+                        int c_open = (pair_count + 1 + pair_count / 3 % 2) % 3;
+                        pair_abort_seen = 0;
+                        abort_taken = pair_count;
+                        request_stream(c_open, 0, length, OPEN_QUEUE);
+                        open_ask_at[sreq_addr[c_open]] = cycle;
+                        pair_open_addr = sreq_addr[c_open];
+                        request_stream(c_abort, 0, length, ABORT_QUEUE);
+                        abort_ask_at[sreq_addr[c_abort]] = cycle;
+                        pair_abort_addr = sreq_addr[c_abort];
+                        mark_abort();
+                        pair_count++;
+                    end
+                end
+            end
+            default: begin
+                // Drain and start the next round
+                if (!fq_valid && expect_land.size() == 0 && streams_done == streams_sent
+                    && !sreq_valid[0] && !sreq_valid[1] && !sreq_valid[2]) begin
+                    abort_rounds_done++;
+                    abort_round++;
+                    abort_phase = 0;
+                    abort_since = cycle;
+                    abort_taken = 0;
+                    abort_worst = 0;
+                    open_beats  = 0;
+                    open_nodes  = 0;
+                    abort_active = '0;
+                    if (abort_round == ABORT_ROUNDS) begin
+                        abort_test  = 0;
+                        num_rows    = rows_sent;
+                        num_streams = streams_sent;
+                    end
+                end
+            end
+        endcase
+    endtask
+
     // Drive at the falling edge
     task automatic drive();
         // Memory side
@@ -684,6 +901,7 @@ module tb_fetch;
                 int k = r_pick[p];
                 bursts[p][k].sent++;
                 if (bursts[p][k].row) row_beats_out[p]--;
+                else stream_beats_out[p]--;
                 if (bursts[p][k].sent == bursts[p][k].len) begin
                     bursts[p].delete(k);
                     bursts_out[p]--;
@@ -742,10 +960,11 @@ module tb_fetch;
         for (int c = 0; c < 3; c++) begin
             if (s_sq[c]) sreq_valid[c] = 1'b0;
             if (!sreq_valid[c] && streams_sent < num_streams && stream_out[c].size() < 64 && $urandom_range(99) < stream_pct)
-                request_stream(c, -1);
+                request_stream(c, -1, 0, 0);
         end
 
         if (reserve_test) drive_reserve();
+        if (abort_test) drive_abort_first();
     endtask
 
     // One row request of job j, on the given read port unless port is -1
@@ -789,9 +1008,9 @@ module tb_fetch;
     endtask
 
     // One stream read on a random page, of the given port unless port is -1
-    task automatic request_stream(int c, int port);
+    task automatic request_stream(int c, int port, int length, int queue);
         int t;
-        int beats = $urandom_range(8, 1);
+        int beats = length > 0 ? length : $urandom_range(8, 1);
         longint unsigned page = STREAM_REGION | ({$urandom, $urandom} & 64'h0000_00FF_FFFF_F000);
         int first = $urandom_range(64 - beats);
         while (port >= 0 && port_of(page) != port) page = STREAM_REGION | ({$urandom, $urandom} & 64'h0000_00FF_FFFF_F000);
@@ -800,6 +1019,7 @@ module tb_fetch;
         sreq_addr[c]  = page + 64 * first;
         sreq_beats[c] = beats;
         sreq_tag[c]   = t;
+        sreq_queue[c] = queue;
         stream_out[c][t] = '{addr: page + 64 * first, beats: beats, got: 0, asked: cycle};
         streams_sent++;
     endtask
@@ -934,6 +1154,21 @@ module tb_fetch;
                 num_rows       = 100000;
                 num_streams    = 100000;
             end
+            "abort_first": begin
+                set_job(0, `LG_FMT_FP32, 128, 64'hA0_0000_0000, 512, 64'd1 << 20);
+                set_job(1, `LG_FMT_FP8, 4, 64'hB0_0000_0000, 64, 64'd1 << 20);
+                num_jobs       = 2;
+                abort_test     = 1;
+                lat_min        = ROW_LATENCY;
+                lat_max        = ROW_LATENCY;
+                arready_pct    = 100;
+                rvalid_pct     = 100;
+                hold_pct       = 0;
+                fq_pct         = 0;
+                stream_pct     = 0;
+                num_rows       = 100000;
+                num_streams    = 100000;
+            end
             "errors": begin
                 set_job(0, `LG_FMT_BF16, 128, 64'h50_0000_0000 + 36, 260, 64'd1 << 20);
                 set_job(1, `LG_FMT_INT8, 100, 64'h60_0000_0000 + 8, 108, 64'd1 << 20);
@@ -968,6 +1203,7 @@ module tb_fetch;
         void'($urandom(seed));
         abort_valid  = 1'b0;
         abort_queue  = '0;
+        abort_active = '0;
         entry_orphan = '0;
         entry_nofill = '0;
         fq_valid     = 1'b0;
@@ -978,12 +1214,17 @@ module tb_fetch;
             r_hold[p]        = 0;
             row_beats_out[p] = 0;
             max_row_beats[p] = 0;
+            stream_beats_out[p] = 0;
+            max_stream_beats[p] = 0;
             bursts_out[p]    = 0;
             max_bursts[p]    = 0;
             ar_count[p]      = 0;
             hold_run[p]      = 0;
         end
-        for (int c = 0; c < 3; c++) sreq_valid[c] = 1'b0;
+        for (int c = 0; c < 3; c++) begin
+            sreq_valid[c] = 1'b0;
+            sreq_queue[c] = '0;
+        end
         for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
             free_entries.push_back(e);
             orphan_at[e]     = -1;
@@ -1043,6 +1284,7 @@ module tb_fetch;
                 sreq_addr[c]  = {$urandom, $urandom};
                 sreq_beats[c] = $urandom_range(8, 1);
                 sreq_tag[c]   = $urandom;
+                sreq_queue[c] = $urandom;
             end
             for (int p = 0; p < 2; p++) begin
                 arready[p] = $urandom_range(1);
@@ -1060,6 +1302,7 @@ module tb_fetch;
             r_hold[p]        = 0;
             rvalid[p]        = 1'b0;
             row_beats_out[p] = 0;
+            stream_beats_out[p] = 0;
             bursts_out[p]    = 0;
         end
         expect_land.delete();
@@ -1111,10 +1354,14 @@ module tb_fetch;
         if (u_dut.u_port0.row_nodes_reg != 0 || u_dut.u_port1.row_nodes_reg != 0
             || u_dut.u_port0.row_beats_reg != 0 || u_dut.u_port1.row_beats_reg != 0)
             fail("row budgets not back to zero");
+        if (u_dut.u_port0.stream_beats_reg != 0 || u_dut.u_port1.stream_beats_reg != 0
+            || u_dut.u_port0.nodes_used_reg != 0 || u_dut.u_port1.nodes_used_reg != 0)
+            fail("stream budgets or node counts not back to zero");
         $display("%s: %0d rows (%0d across 4 KB), %0d landing beats, %0d stream reads, %0d bursts, %0d cycles",
                  test_name, rows_done, crossing_rows, beats_landed, streams_done, ar_count[0] + ar_count[1], cycle);
-        $display("peak per port: %0d/%0d row beats, %0d/%0d bursts outstanding",
-                 max_row_beats[0], max_row_beats[1], max_bursts[0], max_bursts[1]);
+        $display("peak per port: %0d/%0d row beats, %0d/%0d stream beats, %0d/%0d bursts outstanding",
+                 max_row_beats[0], max_row_beats[1], max_stream_beats[0], max_stream_beats[1], max_bursts[0],
+                 max_bursts[1]);
         if (test_name == "progress") begin
             $display("progress: node return %0d cycles at worst (bound %0d), orphan %0d cycles at worst (bound %0d)",
                      lg_fetch_port_progress_pkg::return_worst, RETURN_BOUND, lg_fetch_port_progress_pkg::abort_worst,
@@ -1131,8 +1378,10 @@ module tb_fetch;
         end
         if (test_name == "stream_reserve" && reserve_issued_all != RESERVE_ROUNDS * STREAM_NODES)
             fail($sformatf("stream_reserve: %0d of %0d stream ARs seen", reserve_issued_all, RESERVE_ROUNDS * STREAM_NODES));
-        if (test_name == "cap" && (max_row_beats[0] < 448 || max_row_beats[1] < 448))
-            fail("the cap test did not reach the 512-beat limit");
+        if (test_name == "cap" && (max_row_beats[0] < ROW_BEAT_LIMIT - 63 || max_row_beats[1] < ROW_BEAT_LIMIT - 63))
+            fail("the cap test did not reach the 256-beat row limit");
+        if (test_name == "abort_first" && abort_rounds_done != ABORT_ROUNDS)
+            fail($sformatf("abort_first: %0d of %0d rounds done", abort_rounds_done, ABORT_ROUNDS));
         // Every row beat that was read has landed, so no dropped beat was read
         if (orphan_pct > 0) begin
             if (row_ar_beats != beats_landed) fail($sformatf("%0d row beats read and %0d landed", row_ar_beats, beats_landed));
