@@ -602,6 +602,64 @@ def abort_behind_page_results(seed):
     return c
 
 
+UPDATE_PAGE_QUEUES = ((2, 12), (5, 13), (9, 14))
+
+
+@case
+def abort_beside_update_writes(seed):
+    # Two or three update queues each hold three UPDATE jobs of 4 KB FP32
+    # rows, so every row leaves as one 64-beat burst that owns the write port
+    # while the update unit computes it. Queue 7 fills all eight lanes with
+    # bags of table 3 and is aborted five times while those jobs run, and its
+    # ABORTED error and completion records must still be written within the
+    # bound. Nobody updates table 3 and every update job has rows of its own,
+    # so gathers and row updates are checked as usual.
+    c = Case("abort_beside_update_writes", seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=200, r_interleave=0, ar_log=0, aw_stall=0, w_stall=0,
+          b_gap=0, b_lat_min=2, b_lat_max=40)
+    c.standard_start(queues=[q for q, _ in UPDATE_PAGE_QUEUES] + [7])
+    state = {}
+    for _, t in UPDATE_PAGE_QUEUES:
+        c.skip_to(4096)
+        c.table(t, gen=1, fmt="FP32", dim=1024, rows=64, stride=4096)
+        c.activate(t, 1)
+        state[t] = c.alloc(4 * 64)
+        c.mem.write(state[t], b"".join(((c.rng.randint(118, 126) << 23)
+                                        | c.rng.getrandbits(23)).to_bytes(4, "little")
+                                       for _ in range(64)))
+    rows = 100000
+    c.table(3, gen=1, fmt="BF16", dim=128, rows=rows, data="func")
+    c.activate(3, 1)
+
+    for _ in range(2):
+        opt = c.rng.choice(("SGD", "ROWWISE_ADAGRAD"))
+        for q, t in UPDATE_PAGE_QUEUES[:c.rng.choice((2, 3))]:
+            picked = c.rng.sample(range(64), 48)
+            for job in range(3):
+                count = c.rng.randint(8, 16)
+                c.submit_update(q, t, picked[16 * job:16 * job + count], opt=opt,
+                                state_base=state[t])
+
+        # Row writes are under way before queue 7 rings
+        c.delay(1000)
+        for _ in range(5):
+            for _ in range(2):
+                victim = c.submit(7, 3, c.random_bags(rows, c.rng.randint(8, 12), 64, 200),
+                                  pool=c.rng.choice(("SUM", "MEAN", "MAX", "WSUM")),
+                                  order=c.rng.choice(("STRICT", "RELAXED")),
+                                  out=c.rng.choice(("FP32", "BF16")))
+                victim.may_abort = True
+            c.delay(c.rng.randint(600, 2000))
+            c.abort(7)
+            c.line("lg_queue_resume", 7)
+        c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    for t in [t for _, t in UPDATE_PAGE_QUEUES] + [3]:
+        c.refcounts_zero(t)
+    c.end()
+    return c
+
+
 # 1024.0 in FP32
 FILLED = 0x44800000
 
