@@ -793,6 +793,17 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        each abort is checked against 1,000 cycles. Each round updates rows
        of its own, so a gather must match its row before the round or after
        one of its updates.
+   * - ``abort_beside_update_writes``
+     - Two rounds with the memory of ``abort_behind_page_results``. In each,
+       two or three queues hold three UPDATE jobs each, all SGD or all
+       row-wise Adagrad, of 8 to 16 rows of their own FP32 table of
+       dimension 1,024 at a 4 KB stride, so the write port carries 4 KB
+       rows. Once those writes are under way, queue 7 is given two GATHER
+       jobs of 8 to 12 bags of 64 to 200 BF16 rows in mixed pools, orders
+       and outputs, which fill all eight lanes, and is aborted 600 to 2,000
+       cycles after its doorbells. This is done five times per round, each
+       abort is checked against 1,000 cycles, and results, records and row
+       updates are checked as in any other case.
    * - ``lane_reuse_abort``
      - 40 rounds at a fixed 30-cycle latency. Queues 6 and 7 gather from
        FP32 tables whose every element is 1024.0 (dimensions 16 and 128),
