@@ -715,3 +715,64 @@ def abort_lane_reuse(seed):
 @case
 def abort_lane_reuse_fast_memory(seed):
     return lane_reuse("abort_lane_reuse_fast_memory", seed, 10, range(60, 121))
+
+
+@case
+def abort_behind_row_reads(seed):
+    # Queues 10 to 12 gather 4 KB FP32 rows of table 20 into FP32 or BF16
+    # results, some of which cross 4 KB, and queues 2 and 3 run row-wise
+    # Adagrad updates of rows that cross 4 KB. The gathers are rung first, so
+    # their row bursts and the updates' gradient reads fill both read ports
+    # together. Queue 7 is aborted 550 to 620 cycles after its doorbells,
+    # around the reads of its second index blocks, so those reads return
+    # behind the row bursts already on their port.
+    c = Case("abort_behind_row_reads", seed)
+    c.cfg(rd_fixed=1, rd_fixed_lat=200, r_interleave=0, ar_log=0, aw_stall=0, w_stall=0,
+          b_gap=0, b_lat_min=2, b_lat_max=40)
+    updaters = {2: 12, 3: 13}
+    gatherers = (10, 11, 12)
+    victim_queue = 7
+    c.standard_start(queues=sorted(updaters) + [victim_queue] + list(gatherers))
+    for t in updaters.values():
+        c.skip_to(4096, 64 * c.rng.randint(1, 63))
+        c.table(t, gen=1, fmt="FP32", dim=1024, rows=64, stride=4096)
+        c.activate(t, 1)
+    page_rows = 200000
+    c.skip_to(4096)
+    c.table(20, gen=1, fmt="FP32", dim=1024, rows=page_rows, data="func")
+    c.activate(20, 1)
+    rows = 100000
+    c.table(3, gen=1, fmt="BF16", dim=128, rows=rows, data="func")
+    c.activate(3, 1)
+
+    states = {}
+    for round_ in range(4):
+        for q in gatherers:
+            for _ in range(2):
+                out = c.rng.choice(("FP32", "BF16"))
+                size = 1024 * (4 if out == "FP32" else 2)
+                c.submit(q, 20, c.random_bags(page_rows, c.rng.randint(4, 8), 4, 8),
+                         pool=c.rng.choice(("SUM", "MEAN", "MAX", "WSUM")), out=out,
+                         out_stride=size + 4 * c.rng.choice((0, 0, 1, 15)))
+        for q, t in updaters.items():
+            first = c.rng.randint(8, 16)
+            picked = c.rng.sample(range(64), first + c.rng.randint(8, 16))
+            for part in (picked[:first], picked[first:]):
+                update = c.submit_update(q, t, part, opt="ROWWISE_ADAGRAD",
+                                         state_base=states.get(t))
+                states[t] = update.job.state_base
+        for _ in range(3):
+            victim = c.submit(victim_queue, 3, c.random_bags(rows, c.rng.randint(12, 16), 8, 32),
+                              pool=c.rng.choice(("SUM", "MEAN", "MAX", "WSUM")),
+                              order=c.rng.choice(("STRICT", "RELAXED")),
+                              out=c.rng.choice(("FP32", "BF16")))
+            victim.may_abort = True
+        c.delay(c.rng.randint(550, 620))
+        c.abort(victim_queue)
+        c.line("lg_queue_resume", victim_queue)
+        c.wait()
+    c.targets["abort_cycles_max"] = ("<=", 1000)
+    for t in (3, 20) + tuple(updaters.values()):
+        c.refcounts_zero(t)
+    c.end()
+    return c
