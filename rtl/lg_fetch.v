@@ -152,11 +152,20 @@ module lg_fetch (
     reg [`LG_ENTRY_W-1:0] split_entry_reg;
     reg [`LG_BEATS_W-1:0] split_total_reg;
 
+    // Orphan flags, one per stage, set a cycle after entry_orphan rises
+    reg a0_orphan_reg;
+    reg a1_orphan_reg;
+    reg a2_orphan_reg;
+    reg a3_orphan_reg;
+    reg a4_orphan_reg;
+    reg split_orphan_reg;
+
     wire [1:0] burst_ready;
     wire split_port = ^split_addr_reg[PAGE_ADDR_W-1:6];
     wire [`LG_BEATS_W-1:0] page_left = 7'd64 - {1'b0, split_addr_reg[5:0]};
     wire [`LG_BEATS_W-1:0] burst_beats = (split_left_reg < page_left) ? split_left_reg : page_left;
-    wire burst_push = split_valid_reg && burst_ready[split_port];
+    wire split_live = split_valid_reg && !split_orphan_reg;
+    wire burst_push = split_live && burst_ready[split_port];
     wire split_done = burst_push && (split_left_reg == burst_beats);
     wire split_load_ok = !split_valid_reg || split_done;
 
@@ -167,6 +176,50 @@ module lg_fetch (
     wire a0_ready = !a0_valid_reg || a1_ready;
 
     assign fq_ready = a0_ready;
+
+    // Orphans in the address stages
+    //
+    // A flagged request is never pushed to a port. It is removed in place,
+    // one per cycle and oldest first, and reported on drop_* like a burst
+    // dropped at the head of a burst queue. A stage that moves on in the
+    // cycle of its drop hands a bubble to the next one. The flags are looked
+    // up from the stage registers and carried along, so neither the pick nor
+    // the push waits on the 512-way entry_orphan select.
+    wire a0_seen = a0_orphan_reg || entry_orphan[a0_entry_reg];
+    wire a1_seen = a1_orphan_reg || entry_orphan[a1_entry_reg];
+    wire a2_seen = a2_orphan_reg || entry_orphan[a2_entry_reg];
+    wire a3_seen = a3_orphan_reg || entry_orphan[a3_entry_reg];
+    wire a4_seen = a4_orphan_reg || entry_orphan[a4_entry_reg];
+    wire split_seen = split_orphan_reg || entry_orphan[split_entry_reg];
+
+    wire [5:0] stage_orphan = {
+        split_valid_reg && split_orphan_reg,
+        a4_valid_reg && a4_orphan_reg,
+        a3_valid_reg && a3_orphan_reg,
+        a2_valid_reg && a2_orphan_reg,
+        a1_valid_reg && a1_orphan_reg,
+        a0_valid_reg && a0_orphan_reg
+    };
+    wire [5:0] stage_pick;
+    wire stage_drop_any = (stage_orphan != 6'd0);
+    wire stage_drop;
+
+    assign stage_pick[5] = stage_orphan[5];
+    assign stage_pick[4] = stage_orphan[4] && !stage_orphan[5];
+    assign stage_pick[3] = stage_orphan[3] && (stage_orphan[5:4] == 2'b00);
+    assign stage_pick[2] = stage_orphan[2] && (stage_orphan[5:3] == 3'b000);
+    assign stage_pick[1] = stage_orphan[1] && (stage_orphan[5:2] == 4'b0000);
+    assign stage_pick[0] = stage_orphan[0] && (stage_orphan[5:1] == 5'b00000);
+
+    wire [5:0] stage_clear = stage_drop ? stage_pick : 6'd0;
+
+    wire [`LG_ENTRY_W-1:0] stage_drop_entry = stage_pick[5] ? split_entry_reg
+        : stage_pick[4] ? a4_entry_reg : stage_pick[3] ? a3_entry_reg
+        : stage_pick[2] ? a2_entry_reg : stage_pick[1] ? a1_entry_reg : a0_entry_reg;
+    wire [`LG_BEATS_W-1:0] stage_drop_total = stage_pick[5] ? split_total_reg
+        : stage_pick[4] ? a4_beats_reg : stage_pick[3] ? a3_beats_reg
+        : stage_pick[2] ? a2_beats_reg : stage_pick[1] ? a1_beats_reg : a0_beats_reg;
+    wire [`LG_BEATS_W-1:0] stage_drop_beats = stage_pick[5] ? split_left_reg : stage_drop_total;
 
     // Geometry per (table, generation slot)
     //
@@ -203,22 +256,52 @@ module lg_fetch (
         end else begin
             if (a0_ready) begin
                 a0_valid_reg <= fq_valid;
+            end else if (stage_clear[0]) begin
+                a0_valid_reg <= 1'b0;
             end
             if (a1_ready) begin
-                a1_valid_reg <= a0_valid_reg;
+                a1_valid_reg <= a0_valid_reg && !stage_clear[0];
+            end else if (stage_clear[1]) begin
+                a1_valid_reg <= 1'b0;
             end
             if (a2_ready) begin
-                a2_valid_reg <= a1_valid_reg;
+                a2_valid_reg <= a1_valid_reg && !stage_clear[1];
+            end else if (stage_clear[2]) begin
+                a2_valid_reg <= 1'b0;
             end
             if (a3_ready) begin
-                a3_valid_reg <= a2_valid_reg;
+                a3_valid_reg <= a2_valid_reg && !stage_clear[2];
+            end else if (stage_clear[3]) begin
+                a3_valid_reg <= 1'b0;
             end
             if (a4_ready) begin
-                a4_valid_reg <= a3_valid_reg;
+                a4_valid_reg <= a3_valid_reg && !stage_clear[3];
+            end else if (stage_clear[4]) begin
+                a4_valid_reg <= 1'b0;
             end
             if (split_load_ok) begin
-                split_valid_reg <= a4_valid_reg;
+                split_valid_reg <= a4_valid_reg && !stage_clear[4];
+            end else if (stage_clear[5]) begin
+                split_valid_reg <= 1'b0;
             end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            a0_orphan_reg    <= 1'b0;
+            a1_orphan_reg    <= 1'b0;
+            a2_orphan_reg    <= 1'b0;
+            a3_orphan_reg    <= 1'b0;
+            a4_orphan_reg    <= 1'b0;
+            split_orphan_reg <= 1'b0;
+        end else begin
+            a0_orphan_reg    <= a0_ready ? 1'b0 : a0_seen;
+            a1_orphan_reg    <= a1_ready ? a0_seen : a1_seen;
+            a2_orphan_reg    <= a2_ready ? a1_seen : a2_seen;
+            a3_orphan_reg    <= a3_ready ? a2_seen : a3_seen;
+            a4_orphan_reg    <= a4_ready ? a3_seen : a4_seen;
+            split_orphan_reg <= split_load_ok ? a4_seen : split_seen;
         end
     end
 
@@ -327,7 +410,7 @@ module lg_fetch (
     lg_fetch_port u_port0 (
         .clk          (clk),
         .rst_n        (rst_n),
-        .burst_valid  (split_valid_reg && !split_port),
+        .burst_valid  (split_live && !split_port),
         .burst_ready  (burst_ready[0]),
         .burst_addr   (split_addr_reg),
         .burst_beats  (burst_beats),
@@ -380,7 +463,7 @@ module lg_fetch (
     lg_fetch_port u_port1 (
         .clk          (clk),
         .rst_n        (rst_n),
-        .burst_valid  (split_valid_reg && split_port),
+        .burst_valid  (split_live && split_port),
         .burst_ready  (burst_ready[1]),
         .burst_addr   (split_addr_reg),
         .burst_beats  (burst_beats),
@@ -434,30 +517,45 @@ module lg_fetch (
     //
     // A queued row burst of an orphan entry is dropped at the head of its
     // port's burst queue, and its beats are counted at landing as if they had
-    // arrived. Port 0 goes first. A drop takes one cycle and a burst queue
-    // holds four bursts, so port 1 never waits long.
+    // arrived. Stage drops and port drops take turns when both are waiting,
+    // and port 0 goes ahead of port 1. A drop takes one cycle and a burst
+    // queue holds four bursts, so port 1 never waits long.
     reg                    drop_valid_reg;
     reg  [`LG_ENTRY_W-1:0] drop_entry_reg;
     reg  [`LG_BEATS_W-1:0] drop_beats_reg;
     reg  [`LG_BEATS_W-1:0] drop_total_reg;
+    reg                    drop_turn_reg;
 
-    wire                   drop_pick_1 = port_drop_valid[1] && !port_drop_valid[0];
+    wire                   port_drop_any = (port_drop_valid != 2'b00);
+    assign stage_drop = stage_drop_any && (!port_drop_any || drop_turn_reg);
+    wire port_drop = port_drop_any && !stage_drop;
+    wire drop_pick_1 = port_drop && !port_drop_valid[0];
 
-    assign port_drop_ready[0] = port_drop_valid[0];
+    assign port_drop_ready[0] = port_drop && port_drop_valid[0];
     assign port_drop_ready[1] = drop_pick_1;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             drop_valid_reg <= 1'b0;
+            drop_turn_reg  <= 1'b0;
         end else begin
-            drop_valid_reg <= (port_drop_valid != 2'b00);
+            drop_valid_reg <= stage_drop_any || port_drop_any;
+            if (stage_drop_any && port_drop_any) begin
+                drop_turn_reg <= !stage_drop;
+            end
         end
     end
 
     always @(posedge clk) begin
-        drop_entry_reg <= drop_pick_1 ? port_drop_entry[1] : port_drop_entry[0];
-        drop_beats_reg <= drop_pick_1 ? port_drop_beats[1] : port_drop_beats[0];
-        drop_total_reg <= drop_pick_1 ? port_drop_total[1] : port_drop_total[0];
+        if (stage_drop) begin
+            drop_entry_reg <= stage_drop_entry;
+            drop_beats_reg <= stage_drop_beats;
+            drop_total_reg <= stage_drop_total;
+        end else begin
+            drop_entry_reg <= drop_pick_1 ? port_drop_entry[1] : port_drop_entry[0];
+            drop_beats_reg <= drop_pick_1 ? port_drop_beats[1] : port_drop_beats[0];
+            drop_total_reg <= drop_pick_1 ? port_drop_total[1] : port_drop_total[0];
+        end
     end
 
     assign drop_valid = drop_valid_reg;
