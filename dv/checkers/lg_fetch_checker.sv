@@ -1,3 +1,5 @@
+`include "lg_defines.vh"
+
 // Read-port rules of lg_fetch_port, bound to every port instance
 module lg_fetch_checker (
     input logic        clk,
@@ -227,4 +229,133 @@ bind lg_fetch_port lg_fetch_checker u_fetch_checker (
     .drop_orphan(entry_orphan[drop_entry]),
     .drop_beats (drop_beats),
     .drop_total (drop_total)
+);
+
+// Orphan drops of lg_fetch, bound to the unit. An orphan request in the
+// address stages or the split register leaves them within StageDropBound
+// cycles of the first cycle its entry shows as an orphan there, and every
+// request's beats are issued or reported on drop_* exactly once.
+module lg_fetch_drop_checker #(
+    parameter int StageDropBound = 16
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       fq_take,
+    input logic [    `LG_ENTRY_W-1:0] fq_entry,
+    input logic [    `LG_BEATS_W-1:0] fq_beats,
+    input logic [`LG_NUM_ENTRIES-1:0] entry_orphan,
+    input logic [                5:0] stage_valid,
+    input logic [    `LG_ENTRY_W-1:0] stage_entry [6],
+    input logic [                1:0] issue_valid,
+    input logic [    `LG_ENTRY_W-1:0] issue_entry [2],
+    input logic [    `LG_BEATS_W-1:0] issue_beats [2],
+    input logic                       drop_valid,
+    input logic [    `LG_ENTRY_W-1:0] drop_entry,
+    input logic [    `LG_BEATS_W-1:0] drop_beats,
+    input logic [    `LG_BEATS_W-1:0] drop_total
+);
+
+  localparam int Entries = `LG_NUM_ENTRIES;
+
+  int waited[Entries];
+  int left[Entries];
+  int total[Entries];
+  logic stage_late;
+  logic doubled;
+  logic lost;
+  logic wrong_total;
+
+  // Cycles each orphan request has spent in the stages as an orphan
+  always @(posedge clk) begin
+    logic [Entries-1:0] held;
+    held = '0;
+    for (int s = 0; s < 6; s++) begin
+      if (stage_valid[s]) held[stage_entry[s]] = 1'b1;
+    end
+    for (int e = 0; e < Entries; e++) begin
+      if (!rst_n || !held[e] || !entry_orphan[e]) waited[e] <= 0;
+      else waited[e] <= waited[e] + 1;
+    end
+  end
+
+  always_comb begin
+    stage_late = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (waited[e] >= StageDropBound) stage_late = 1'b1;
+    end
+  end
+
+  // Beats of each request not yet issued or dropped
+  always @(posedge clk) begin
+    int rest[Entries];
+    logic double_now;
+    logic lost_now;
+    logic total_now;
+
+    double_now = 1'b0;
+    lost_now = 1'b0;
+    total_now = 1'b0;
+    for (int e = 0; e < Entries; e++) rest[e] = left[e];
+    if (!rst_n) begin
+      for (int e = 0; e < Entries; e++) begin
+        rest[e]  = 0;
+        total[e] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (issue_valid[p]) rest[issue_entry[p]] -= int'(issue_beats[p]);
+      end
+      if (drop_valid) begin
+        rest[drop_entry] -= int'(drop_beats);
+        if (int'(drop_total) != total[drop_entry]) total_now = 1'b1;
+      end
+      for (int e = 0; e < Entries; e++) begin
+        if (rest[e] < 0) double_now = 1'b1;
+      end
+      if (fq_take) begin
+        if (rest[fq_entry] != 0) lost_now = 1'b1;
+        rest[fq_entry] = int'(fq_beats);
+        total[fq_entry] <= int'(fq_beats);
+      end
+    end
+    for (int e = 0; e < Entries; e++) left[e] <= rest[e];
+    doubled <= double_now;
+    lost <= lost_now;
+    wrong_total <= total_now;
+  end
+
+  a_stage_drop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_late)
+  else $error("fetch: orphan request still in the address stages %0d cycles after its marking", StageDropBound);
+
+  a_drop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !doubled)
+  else $error("fetch: beats of a request issued or dropped twice");
+
+  a_drop_all :
+  assert property (@(posedge clk) disable iff (!rst_n) !lost)
+  else $error("fetch: entry requested again with beats neither issued nor dropped");
+
+  a_drop_total :
+  assert property (@(posedge clk) disable iff (!rst_n) !wrong_total)
+  else $error("fetch: drop with a total other than the request's");
+
+endmodule
+
+bind lg_fetch lg_fetch_drop_checker u_fetch_drop_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fq_take     (fq_valid && fq_ready),
+    .fq_entry    (fq_entry),
+    .fq_beats    (fq_beats),
+    .entry_orphan(entry_orphan),
+    .stage_valid ({split_valid_reg, a4_valid_reg, a3_valid_reg, a2_valid_reg, a1_valid_reg, a0_valid_reg}),
+    .stage_entry ('{a0_entry_reg, a1_entry_reg, a2_entry_reg, a3_entry_reg, a4_entry_reg, split_entry_reg}),
+    .issue_valid ({u_port1.take_row, u_port0.take_row}),
+    .issue_entry ('{u_port0.bq_entry, u_port1.bq_entry}),
+    .issue_beats ('{u_port0.bq_beats, u_port1.bq_beats}),
+    .drop_valid  (drop_valid),
+    .drop_entry  (drop_entry),
+    .drop_beats  (drop_beats),
+    .drop_total  (drop_total)
 );

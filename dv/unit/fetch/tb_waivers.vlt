@@ -21,3 +21,6 @@ lint_off -rule PROCASSINIT -file "*tb_fetch.sv"
 // The progress checker's bounds live in a package of the checker's own file,
 // so that a test can set them
 lint_off -rule DECLFILENAME -file "*lg_fetch_port_progress_sva.sv" -match "*lg_fetch_port_progress_pkg*"
+
+// The drop checker of lg_fetch sits beside the port checker in the checker's file
+lint_off -rule DECLFILENAME -file "*lg_fetch_checker.sv" -match "*lg_fetch_drop_checker*"
