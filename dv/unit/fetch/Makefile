@@ -8,7 +8,7 @@ SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_rr_arb.v $(RTL)/common/lg_ram_
 CHK   := $(ROOT)/dv/checkers/lg_fetch_checker.sv $(ROOT)/dv/checkers/lg_fifo_formal_sva.sv \
          $(ROOT)/dv/checkers/lg_rr_arb_formal_sva.sv $(ROOT)/dv/checkers/lg_fetch_port_formal_sva.sv \
          $(ROOT)/dv/checkers/lg_fetch_port_progress_sva.sv
-TESTS := random corners huge cap errors reset orphan progress geometry stream_reserve abort_first
+TESTS := random corners huge cap errors reset orphan progress geometry stream_reserve abort_first orphan_stages
 SEEDS ?= 1 2
 
 include ../verilator.mk
@@ -22,7 +22,7 @@ test: build
 	@pass=0; fail=0; \
 	for t in $(TESTS); do for s in $(SEEDS); do \
 	    if $(BUILD)/tb_fetch +test=$$t +seed=$$s $(call seed_args,$$s) > $(BUILD)/$$t.$$s.log 2>&1 && grep -q "1 passed" $(BUILD)/$$t.$$s.log; then \
-	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rows (\|reset at\|^orphans\|^progress\|^geometry\|^stream_reserve\|^abort_first' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
+	        pass=$$((pass+1)); echo "PASS $$t seed $$s: $$(grep -h 'rows (\|reset at\|^orphans\|^progress\|^geometry\|^stream_reserve\|^abort_first\|^orphan_stages' $(BUILD)/$$t.$$s.log | tr '\n' ' ')"; \
 	    else \
 	        fail=$$((fail+1)); echo "FAIL $$t seed $$s (log $(BUILD)/$$t.$$s.log)"; grep -m5 'ERROR\|%Error' $(BUILD)/$$t.$$s.log; \
 	    fi; \

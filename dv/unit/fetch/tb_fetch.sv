@@ -893,6 +893,118 @@ module tb_fetch;
         endcase
     endtask
 
+    // Orphans in the address stages
+    //
+    // Each round fills port 0 with 4 KB rows up to its row budget and its
+    // burst queue, so that the next row on port 0 waits in the split
+    // register for row room that comes back only after ROW_LATENCY cycles.
+    // Five more rows then sit in A0 to A4. In round 0 the split register
+    // holds a row whose first 32 beats went to port 1 and whose last 32 wait
+    // for port 0, and it and the rows in A3 and A1 become orphans while
+    // the 4 KB rows in A4, A2 and A0 stay live. In round 1 a live row waits in
+    // the split register and the five rows behind it become orphans. Every
+    // beat of an orphan that was not issued must be reported on drop_*
+    // within STAGE_DROP_BOUND cycles of the marking.
+    localparam int STAGE_DROP_BOUND = 40;
+    localparam int STAGE_ROUNDS = 2;
+    localparam int STAGE_FILL = 8;
+
+    bit     stage_test = 0;
+    int     stage_round = 0;
+    int     stage_phase = 0;
+    int     stage_rounds_done = 0;
+    int     stage_sent = 0;
+    longint stage_since = 0;
+    int     stage_entry_of[6];
+    int     stage_marked[$];
+    int     stage_expect[$];
+    int     stage_worst = 0;
+    int     stage_dropped_rows = 0;
+
+    function automatic bit stage_orphan_slot(int k);
+        // k counts the rows after the fill, 0 for the split register
+        if (stage_round == 0) return (k % 2 == 0);
+        return (k > 0);
+    endfunction
+
+    task automatic drive_stage_orphans();
+        case (stage_phase)
+            0: begin
+                if (!fq_valid && stage_sent < STAGE_FILL + 6 && free_entries.size() > 0) begin
+                    int k = stage_sent - STAGE_FILL;
+                    if (k < 0) request_row(0, 0, -1);
+                    else if (k == 0 && stage_round == 0) request_row(1, 1, 0);
+                    else if (stage_orphan_slot(k)) request_row(0, k % 2, -1);
+                    else request_row(0, 0, -1);
+                    if (k >= 0) stage_entry_of[k] = fq_entry;
+                    stage_sent++;
+                end
+                if (stage_sent == STAGE_FILL + 6 && !fq_valid) begin
+                    stage_phase = 1;
+                    stage_since = cycle;
+                end else if (cycle - stage_since > 3000) begin
+                    fail($sformatf("orphan_stages round %0d: rows not taken", stage_round));
+                    stage_phase = 3;
+                end
+            end
+            1: begin
+                // Settle, check that the stages are full, then mark
+                if (cycle - stage_since == 30) begin
+                    int e;
+                    // Stage occupancy is read from the design only to confirm the setup
+                    if (!(u_dut.a0_valid_reg && u_dut.a1_valid_reg && u_dut.a2_valid_reg && u_dut.a3_valid_reg
+                          && u_dut.a4_valid_reg && u_dut.split_valid_reg) || row_beats_out[0] != ROW_BEAT_LIMIT)
+                        fail($sformatf("orphan_stages round %0d: stages not full behind a full port 0", stage_round));
+                    for (int k = 0; k < 6; k++) begin
+                        if (!stage_orphan_slot(k)) continue;
+                        e = stage_entry_of[k];
+                        entry_orphan[e] = 1'b1;
+                        orphans_marked++;
+                        stage_marked.push_back(e);
+                        // The split row of round 0 has its first page's 32 beats issued
+                        stage_expect.push_back((k == 0 && stage_round == 0) ? entry_total[e] - 32 : entry_total[e]);
+                    end
+                    stage_phase = 2;
+                    stage_since = cycle;
+                end
+            end
+            2: begin
+                bit all_dropped = 1;
+                foreach (stage_marked[i]) begin
+                    // A fully dropped row is done and its counts are cleared
+                    if (entry_dropped[stage_marked[i]] != stage_expect[i] && entry_left[stage_marked[i]] != 0)
+                        all_dropped = 0;
+                end
+                if (all_dropped) begin
+                    if (cycle - stage_since > stage_worst) stage_worst = int'(cycle - stage_since);
+                    stage_dropped_rows += stage_marked.size();
+                    stage_phase = 3;
+                end else if (cycle - stage_since > STAGE_DROP_BOUND) begin
+                    fail($sformatf("orphan_stages round %0d: orphan rows in the address stages not dropped within %0d cycles",
+                                   stage_round, STAGE_DROP_BOUND));
+                    stage_phase = 3;
+                end
+            end
+            default: begin
+                if (!fq_valid && expect_land.size() == 0) begin
+                    $display("orphan_stages round %0d: %0d orphans marked, %0d rows dropped so far, the last at worst %0d cycles after the marking (bound %0d)",
+                             stage_round, stage_marked.size(), stage_dropped_rows, stage_worst, STAGE_DROP_BOUND);
+                    stage_rounds_done++;
+                    stage_round++;
+                    stage_phase = 0;
+                    stage_sent  = 0;
+                    stage_since = cycle;
+                    stage_marked.delete();
+                    stage_expect.delete();
+                    if (stage_round == STAGE_ROUNDS) begin
+                        stage_test = 0;
+                        num_rows   = rows_sent;
+                    end
+                end
+            end
+        endcase
+    endtask
+
     // Drive at the falling edge
     task automatic drive();
         // Memory side
@@ -965,17 +1077,19 @@ module tb_fetch;
 
         if (reserve_test) drive_reserve();
         if (abort_test) drive_abort_first();
+        if (stage_test) drive_stage_orphans();
     endtask
 
     // One row request of job j, on the given read port unless port is -1
-    task automatic request_row(int j, int port);
+    task automatic request_row(int j, int port, int last_port = -1);
         int e = free_entries.pop_front();
         longint unsigned row = pick_row(j);
         longint unsigned addr = jobs[j].base + row * jobs[j].stride;
         int beats;
         int chunk;
         longint unsigned first;
-        while (port >= 0 && port_of(addr) != port) begin
+        while ((port >= 0 && port_of(addr) != port)
+               || (last_port >= 0 && port_of(addr + row_bytes(jobs[j].fmt, jobs[j].dim) - 1) != last_port)) begin
             row  = pick_row(j);
             addr = jobs[j].base + row * jobs[j].stride;
         end
@@ -1168,6 +1282,22 @@ module tb_fetch;
                 stream_pct     = 0;
                 num_rows       = 100000;
                 num_streams    = 100000;
+            end
+            "orphan_stages": begin
+                // 4 KB rows, one page each, and rows that start half way into a page
+                set_job(0, `LG_FMT_FP32, 1024, 64'hC0_0000_0000, 4096, 64'd1 << 20);
+                set_job(1, `LG_FMT_FP32, 1024, 64'hD0_0000_0000 + 2048, 4096, 64'd1 << 20);
+                num_jobs    = 2;
+                stage_test  = 1;
+                lat_min     = ROW_LATENCY;
+                lat_max     = ROW_LATENCY;
+                arready_pct = 100;
+                rvalid_pct  = 100;
+                hold_pct    = 0;
+                fq_pct      = 0;
+                stream_pct  = 0;
+                num_rows    = 100000;
+                num_streams = 0;
             end
             "errors": begin
                 set_job(0, `LG_FMT_BF16, 128, 64'h50_0000_0000 + 36, 260, 64'd1 << 20);
@@ -1380,6 +1510,9 @@ module tb_fetch;
             fail($sformatf("stream_reserve: %0d of %0d stream ARs seen", reserve_issued_all, RESERVE_ROUNDS * STREAM_NODES));
         if (test_name == "cap" && (max_row_beats[0] < ROW_BEAT_LIMIT - 63 || max_row_beats[1] < ROW_BEAT_LIMIT - 63))
             fail("the cap test did not reach the 256-beat row limit");
+        if (test_name == "orphan_stages" && (stage_rounds_done != STAGE_ROUNDS || stage_dropped_rows != 8))
+            fail($sformatf("orphan_stages: %0d of %0d rounds done, %0d orphan rows dropped", stage_rounds_done, STAGE_ROUNDS,
+                           stage_dropped_rows));
         if (test_name == "abort_first" && abort_rounds_done != ABORT_ROUNDS)
             fail($sformatf("abort_first: %0d of %0d rounds done", abort_rounds_done, ABORT_ROUNDS));
         // Every row beat that was read has landed, so no dropped beat was read
