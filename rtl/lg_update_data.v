@@ -43,6 +43,7 @@ module lg_update_data (
     input  wire [`LG_LANE_DATA_W-1:0] cv_data,
     input  wire                       cv_end,
     output wire                       cv_ready_update,
+    output wire [ `LG_NUM_USLOTS-1:0] row_ready,
     // Row computed
     output wire                       ds_done_valid,
     output wire [    `LG_USLOT_W-1:0] ds_done_slot,
@@ -284,6 +285,12 @@ module lg_update_data (
     wire alu_ready;
 
     assign cv_ready_update = (!alu_chunk || alu_ready) && !step_wait;
+
+    // Slots whose row chunks never meet step_wait. lg_assemble issues an
+    // update row only while its bit is set, because a waiting chunk would
+    // stall lg_convert for every lane. The bit only falls at a slot start,
+    // and a slot starts again only after its last row has been taken.
+    assign row_ready       = ~live_reg | step_sent_reg;
 
     wire                       alu_rd_valid;
     wire [                1:0] alu_rd_bank;

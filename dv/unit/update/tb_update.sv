@@ -54,6 +54,7 @@ module tb_update;
   logic [     `LG_LANE_DATA_W-1:0]   cv_data;
   logic                              cv_end;
   wire                               cv_ready_update;
+  wire  [       `LG_NUM_USLOTS-1:0]  row_ready;
   wire                               ds_done_valid;
   wire  [         `LG_USLOT_W-1:0]   ds_done_slot;
   wire  [                    31:0]   ds_done_state;
@@ -141,6 +142,7 @@ module tb_update;
   longint state_cycle[SLOTS];
   int next_chunk[SLOTS];
   bit cancelled[SLOTS];
+  longint cancel_cycle[SLOTS];
   bit row_done[SLOTS];
   bit written[SLOTS];
   int out_index;
@@ -288,6 +290,7 @@ module tb_update;
         else if (stepped[i]) fail($sformatf("second step for slot %0d", ds_step_slot));
         else if (c_cancel[i] == -2 && cancelled[i]) fail("step after a cancel in the gradient");
         else if (!grad_done_sent[i]) fail($sformatf("step for slot %0d before its gradient", ds_step_slot));
+        else if (!row_ready[ds_step_slot]) fail($sformatf("slot %0d sends its step with row_ready low", ds_step_slot));
         else begin
           stepped[i] = 1;
           if (c_opt[i] == 1 && c_dim[i] == 1024 && cycle - grad_done_cycle[i] > step_wait_max)
@@ -306,10 +309,17 @@ module tb_update;
             fail($sformatf("slot %0d state %08x, expected %08x", ds_done_slot, ds_done_state, e_state[i]));
         end
       end
+      // A cancelled slot takes its chunks at once and says so
+      if (cv_valid && cv_update && cv_case >= 0 && cancelled[cv_case] && cycle >= cancel_cycle[cv_case] + 2) begin
+        checks++;
+        if (!row_ready[c_slot[cv_case]]) fail($sformatf("cancelled slot %0d shows row_ready low", c_slot[cv_case]));
+      end
       // A row chunk that comes before its step must wait for it
       if (cv_valid && cv_update && !cv_end && cv_case >= 0 && !stepped[cv_case] && !cancelled[cv_case]) begin
         if (cv_ready_update) begin
           fail($sformatf("chunk of slot %0d taken before its step", c_slot[cv_case]));
+        end else if (row_ready[c_slot[cv_case]]) begin
+          fail($sformatf("slot %0d shows row_ready while its chunk waits for the step", c_slot[cv_case]));
         end else begin
           early_wait_run++;
           if (early_wait_run > early_wait_max) early_wait_max = early_wait_run;
@@ -416,6 +426,7 @@ module tb_update;
           sd_cancel_valid = 1;
           sd_cancel_slot = c_slot[i];
           cancelled[i] = 1;
+          cancel_cycle[i] = cycle;
         end
       end
 
@@ -491,6 +502,7 @@ module tb_update;
             sd_cancel_valid = 1;
             sd_cancel_slot = c_slot[i];
             cancelled[i] = 1;
+            cancel_cycle[i] = cycle;
           end else begin
             cv_valid = 1;
             cv_update = 1;
