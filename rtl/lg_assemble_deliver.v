@@ -37,6 +37,7 @@ module lg_assemble_deliver #(
     input  wire [                              31:0] slot_weight,
     input  wire [                               5:0] slot_offset,
     input  wire [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy,
+    input  wire [                `LG_NUM_USLOTS-1:0] uslot_ready,
     output wire                                      done_valid,
     output wire [                    `LG_LANE_W-1:0] done_lane,
     output wire [                         WIN_W-1:0] done_slot,
@@ -272,7 +273,10 @@ module lg_assemble_deliver #(
                 assign spaced        = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
                 assign lane_ready[l] = !ctx_valid_reg[l] && !load;
             end else begin : g_update
-                assign busy         = 1'b0;
+                // A row chunk that lg_update cannot take at once would hold
+                // lg_convert and every lane behind it, so the row waits here
+                // until its slot has its step factor
+                assign busy         = !uslot_ready[ctx_slot_reg[l][`LG_USLOT_W-1:0]];
                 assign spaced       = 1'b1;
                 assign update_ready = !ctx_valid_reg[l] && !load;
             end
