@@ -100,6 +100,7 @@ module lg_assemble #(
     output wire [                               1:0] dl_resp,
     output wire [                     `LG_POS_W-1:0] dl_pos,
     input  wire [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy,
+    input  wire [                `LG_NUM_USLOTS-1:0] uslot_ready,
     output wire                                      l0_hold,
     output wire                                      l1_hold
 );
@@ -283,6 +284,7 @@ module lg_assemble #(
         .slot_weight  (slot_weight),
         .slot_offset  (slot_offset),
         .acc_busy     (acc_busy),
+        .uslot_ready  (uslot_ready),
         .done_valid   (done_valid),
         .done_lane    (done_lane),
         .done_slot    (done_slot),

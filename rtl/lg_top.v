@@ -354,6 +354,7 @@ module lg_top (
     wire [                     `LG_POS_W-1:0] cv_pos;
     wire                                      cv_ready_reduce;
     wire                                      cv_ready_update;
+    wire [                `LG_NUM_USLOTS-1:0] uslot_ready;
     wire [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy;
     wire [                 `LG_NUM_LANES-1:0] lane_done;
     wire [        `LG_NUM_LANES*`LG_EC_W-1:0] lane_cause;
@@ -1022,6 +1023,7 @@ module lg_top (
         .dl_resp        (dl_resp),
         .dl_pos         (dl_pos),
         .acc_busy       (acc_busy),
+        .uslot_ready    (uslot_ready),
         .l0_hold        (l0_hold),
         .l1_hold        (l1_hold)
     );
@@ -1354,6 +1356,7 @@ module lg_top (
                 .cv_resp          (cv_resp),
                 .cv_pos           (cv_pos),
                 .cv_ready_update  (cv_ready_update),
+                .uslot_ready      (uslot_ready),
                 .uw_valid         (uw_valid),
                 .uw_ready         (uw_ready),
                 .uw_addr          (uw_addr),
@@ -1402,6 +1405,7 @@ module lg_top (
             assign ul_row            = {(`LG_ROW_W) {1'b0}};
             assign ul_beats          = {(`LG_BEATS_W) {1'b0}};
             assign cv_ready_update   = 1'b1;
+            assign uslot_ready       = {(`LG_NUM_USLOTS) {1'b1}};
             assign uw_valid          = 1'b0;
             assign uw_addr           = {(`LG_ADDR_W) {1'b0}};
             assign uw_beats          = {(`LG_BEATS_W) {1'b0}};

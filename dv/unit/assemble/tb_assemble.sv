@@ -133,6 +133,7 @@ module tb_assemble;
     wire  [                               1:0] dl_resp;
     wire  [                     `LG_POS_W-1:0] dl_pos;
     logic [`LG_NUM_LANES*`LG_NUM_GROUPS*2-1:0] acc_busy;
+    logic [                `LG_NUM_USLOTS-1:0] uslot_ready;
     wire                                       l0_hold;
     wire                                       l1_hold;
 
@@ -231,6 +232,7 @@ module tb_assemble;
         .dl_resp        (dl_resp),
         .dl_pos         (dl_pos),
         .acc_busy       (acc_busy),
+        .uslot_ready    (uslot_ready),
         .l0_hold        (l0_hold),
         .l1_hold        (l1_hold)
     );
@@ -403,6 +405,7 @@ module tb_assemble;
         bit     walked;
         int     chunk;
         longint walked_cycle;
+        longint ready_at;
     } uslot_t;
 
     uslot_t uslots[`LG_NUM_USLOTS];
@@ -410,6 +413,7 @@ module tb_assemble;
     int     update_rows = 0;
     int     update_fails = 0;
     longint update_wait_max = 0;
+    int     update_rows_held = 0;
 
     function automatic string key_of(int job, int row);
         return $sformatf("%0d:%0d", job, row);
@@ -666,6 +670,12 @@ module tb_assemble;
             fail($sformatf("update slot %0d: end transfer for a good row", u));
             return;
         end
+        // A chunk leaves two cycles after its issue, which must have seen the
+        // slot's uslot_ready bit
+        if (cycle < uslots[u].ready_at + 2)
+            fail($sformatf("update slot %0d chunk %0d delivered at cycle %0d, its slot was ready only at %0d",
+                           u, c, cycle, uslots[u].ready_at));
+        if (c == 0 && uslots[u].ready_at > uslots[u].walked_cycle) update_rows_held++;
         begin
             int elems = (dim - c * epc < epc) ? dim - c * epc : epc;
             int nbytes = elems * elem_bits(fmt) / 8;
@@ -901,7 +911,11 @@ module tb_assemble;
         e = lookup(job, row);
         if (e < 0) return;
         add_waiter(e, 1024 + free_slot);
-        uslots[free_slot] = '{busy: 1, job: job, row: row, entry: e, walked: 0, chunk: 0, walked_cycle: 0};
+        uslots[free_slot] = '{busy: 1, job: job, row: row, entry: e, walked: 0, chunk: 0, walked_cycle: 0,
+                              ready_at: 0};
+        // In the update test half of the slots get their step late, often
+        // after the row has been walked
+        if (test_name == "update" && $urandom_range(1) == 0) uslots[free_slot].ready_at = cycle + $urandom_range(1, 400);
         updates_issued++;
         ul_valid = 1'b1;
         ul_slot  = free_slot[`LG_USLOT_W-1:0];
@@ -1227,6 +1241,7 @@ module tb_assemble;
                 busy = 1;
             acc_busy[k] = busy;
         end
+        for (int u = 0; u < `LG_NUM_USLOTS; u++) uslot_ready[u] = !uslots[u].busy || cycle >= uslots[u].ready_at;
     endtask
 
     // A beat counts as sent once the DUT takes it
@@ -1674,6 +1689,7 @@ module tb_assemble;
         dl_ready     = 1'b0;
         ld_ready     = 1'b0;
         acc_busy     = '0;
+        uslot_ready  = '1;
         for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
             free_entries.push_back(e);
             entries[e].busy = 0;
@@ -1761,6 +1777,8 @@ module tb_assemble;
             dl_ready    = $urandom_range(1);
             ld_ready    = $urandom_range(1);
             acc_busy    = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+            // Garbage taken from acc_busy, so the reset scenario draws the same numbers
+            uslot_ready = acc_busy[`LG_NUM_USLOTS-1:0];
         end
 
         // Model state after reset
@@ -1843,9 +1861,10 @@ module tb_assemble;
         if (dds_total != walked_total) fail($sformatf("%0d releases for %0d walked waiters", dds_total, walked_total));
         for (int u = 0; u < `LG_NUM_USLOTS; u++) if (uslots[u].busy) fail($sformatf("update slot %0d never got its row", u));
         if (updates_issued > 0)
-            $display("update: %0d lookups, %0d rows and %0d failed rows delivered, longest wait from walk to delivery %0d cycles",
-                     updates_issued, update_rows, update_fails, update_wait_max);
+            $display("update: %0d lookups, %0d rows and %0d failed rows delivered, longest wait from walk to delivery %0d cycles, %0d rows walked before their slot was ready",
+                     updates_issued, update_rows, update_fails, update_wait_max, update_rows_held);
         if (test_name == "update" && (update_rows == 0 || update_fails == 0)) fail("update test delivered no good or no failed update row");
+        if (test_name == "update" && update_rows_held == 0) fail("update test held no walked row for its slot");
         $display("walks: %0d after landing, %0d dropped for a left bank", late_walks, left_drops);
         if ((test_name == "banks" || test_name == "aborts") && left_drops == 0) fail("no waiter of a left bank was walked");
         if (landed_merge_pct > 0 && late_walks == 0) fail("no lookup merged into a landed entry");
