@@ -186,6 +186,7 @@ module lg_update_slots #(
     reg  [NS-1:0] write_sent_reg;
     reg  [NS-1:0] inv_sent_reg;
     reg  [NS-1:0] inv_done_reg;
+    reg  [NS-1:0] ended_reg;
     reg  [   3:0] grad_out_reg                                                         [0:NS-1];
     reg  [   1:0] bursts_out_reg                                                       [0:NS-1];
     reg  [NS-1:0] dep_reg                                                              [0:NS-1];
@@ -208,6 +209,8 @@ module lg_update_slots #(
     wire [NS-1:0] stop;
     wire [NS-1:0] write_done;
     wire [NS-1:0] drained;
+    wire [NS-1:0] row_owed;
+    wire [NS-1:0] settled;
     wire [   3:0] grad_next  [0:NS-1];
 
     generate
@@ -230,10 +233,11 @@ module lg_update_slots #(
             assign want_inv[g]     = busy_reg[g] && !cancelled_reg[g] && write_done[g] && !inv_sent_reg[g];
             assign want_release[g] = busy_reg[g] && taken_reg[g] && !released_reg[g]
                                      && (cancelled_reg[g] || (write_done[g] && inv_done_reg[g]));
-            assign drained[g]      = (grad_out_reg[g] == 4'd0) && !state_out_reg[g]
-                                     && (!lookup_sent_reg[g] || delivered_reg[g]);
-            assign end_request[g]  = busy_reg[g] && (cancelled_reg[g] ?
-                                     (drained[g] && (!taken_reg[g] || released_reg[g])) : released_reg[g]);
+            assign row_owed[g] = lookup_sent_reg[g] && !delivered_reg[g];
+            assign drained[g] = (grad_out_reg[g] == 4'd0) && !state_out_reg[g] && (!lookup_sent_reg[g] || taken_reg[g]);
+            assign settled[g] = drained[g] && (!taken_reg[g] || released_reg[g]);
+            assign end_request[g]  = busy_reg[g] && !ended_reg[g] && (cancelled_reg[g] ?
+                                     (settled[g] && (aborted_reg[g] || !row_owed[g])) : released_reg[g]);
             assign end_record[g] = cancelled_reg[g] || werr_reg[g];
         end
     endgenerate
@@ -368,13 +372,17 @@ module lg_update_slots #(
                     write_sent_reg[g]    <= 1'b0;
                     inv_sent_reg[g]      <= 1'b0;
                     inv_done_reg[g]      <= 1'b0;
+                    ended_reg[g]         <= 1'b0;
                     grad_out_reg[g]      <= 4'd0;
                     bursts_out_reg[g]    <= 2'd0;
                     grad_left_reg[g]     <= rst_n ? ix_grad_beats : {`LG_BEATS_W{1'b0}};
                     dep_reg[g]           <= rst_n ? key_match : {NS{1'b0}};
                 end else begin
-                    if (end_hit) begin
+                    if ((end_hit || ended_reg[g]) && !row_owed[g]) begin
                         busy_reg[g] <= 1'b0;
+                    end
+                    if (end_hit) begin
+                        ended_reg[g] <= 1'b1;
                     end
                     if (release_hit) begin
                         released_reg[g] <= 1'b1;
@@ -502,13 +510,16 @@ module lg_update_slots #(
     assign end_resp = cancelled_reg[end_index] ? (err_reg[end_index] ? err_resp_reg[end_index] : 2'b00) :
         wresp_reg[end_index];
 
-    // Queues held by a slot
+    // Queues held by a slot. A slot of an aborted queue hands over its record
+    // before its row comes, and then waits for the row as the unit's own,
+    // because rows are matched to slots by number alone and the slot must
+    // not be reused before that row is gone.
     reg [`LG_NUM_QUEUES-1:0] q_busy;
 
     always @(*) begin
         q_busy = {`LG_NUM_QUEUES{1'b0}};
         for (i = 0; i < NS; i = i + 1) begin
-            if (busy_reg[i]) begin
+            if (busy_reg[i] && !ended_reg[i]) begin
                 q_busy[job_reg[i][JOB_W-1:1]] = 1'b1;
             end
         end

@@ -14,6 +14,10 @@ module tb_update_ctl;
   localparam int HELD_DONE_MAX = 4;
   // Cycles an abort may take when nothing of its queue is in flight
   localparam int HELD_ABORT_MAX = 1000;
+  // Cycles in a row that an update chunk may wait at cv_* once its slot
+  // shows uslot_ready: four words of a chunk and a few cycles in which
+  // gradient beats hold the result banks
+  localparam int CHUNK_WAIT_MAX = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -112,6 +116,7 @@ module tb_update_ctl;
   wire  [                          1:0] ue_resp;
   logic                                 ue_done_valid;
   logic [                          1:0] ue_done_resp;
+  wire  [                    SLOTS-1:0] uslot_ready;
 
   lg_update dut (.*);
 
@@ -444,6 +449,8 @@ module tb_update_ctl;
   int s_position[SLOTS];
   bit s_lookup[SLOTS];
   bit s_pending[SLOTS];
+  // The slot's ABORTED record is written and only its row is still to come
+  bit s_recorded[SLOTS];
   longint s_row[SLOTS];
   bit s_taken[SLOTS];
   longint s_ok_at[SLOTS];
@@ -517,6 +524,8 @@ module tb_update_ctl;
   bit s_abort_held[SLOTS];
   longint release_wait_max = 0;
   int orphan_deliveries = 0;
+  int chunk_wait_run = 0;
+  int chunk_wait_max = 0;
 
   // Figures
   int wm_held_max = 0;
@@ -553,7 +562,7 @@ module tb_update_ctl;
     // A job handed back this cycle no longer holds its queue
     if (ujob_done_valid && (ujob_done_job >> 1) == q) n--;
     for (int r = 0; r < rd_count; r++) if (rd_queue[r] == q) n++;
-    for (int s = 0; s < SLOTS; s++) if ((s_pending[s] || s_taken[s]) && (s_job[s] >> 1) == q) n++;
+    for (int s = 0; s < SLOTS; s++) if (((s_pending[s] && !s_recorded[s]) || s_taken[s]) && (s_job[s] >> 1) == q) n++;
     return n;
   endfunction
 
@@ -642,6 +651,7 @@ module tb_update_ctl;
         last_position[key] = s_position[slot];
         s_lookup[slot] = 1;
         s_pending[slot] = 1;
+        s_recorded[slot] = 0;
         s_row[slot] = ul_row;
         s_wrote[slot] = 0;
         s_bursts[slot] = 0;
@@ -659,6 +669,18 @@ module tb_update_ctl;
         lookups_of_job[ul_job]++;
         if (j_abort[i] == 1 && !abort_sent) abort_trigger_count++;
       end
+    end
+
+    // An update chunk whose slot shows uslot_ready waits only for the
+    // unit's intake
+    if (cv_valid && cv_update && !cv_ready_update) begin
+      if (!uslot_ready[cv_uslot]) fail($sformatf("chunk of slot %0d offered while its slot is not ready", cv_uslot));
+      chunk_wait_run++;
+      if (chunk_wait_run > chunk_wait_max) chunk_wait_max = chunk_wait_run;
+      if (chunk_wait_run == CHUNK_WAIT_MAX + 1)
+        fail($sformatf("chunk of slot %0d waited over %0d cycles at cv_*", cv_uslot, CHUNK_WAIT_MAX));
+    end else begin
+      chunk_wait_run = 0;
     end
 
     // Row chunks taken
@@ -767,6 +789,8 @@ module tb_update_ctl;
         if (rec_seen.exists(key)) fail($sformatf("job %0d position %0d got a second record", ue_job, ue_pos));
         rec_seen[key] = 1;
       end
+      for (int s = 0; s < SLOTS; s++)
+        if (s_pending[s] && s_job[s] == ue_job && s_position[s] == ue_pos) s_recorded[s] = 1;
       records_of_job[ue_job]++;
       records_of_queue[ue_job>>1]++;
       ue_at.push_back(cycle + $urandom_range(2, 30));
@@ -988,10 +1012,14 @@ module tb_update_ctl;
     // Row delivery in walk order, one row at a time, with gather chunks between
     if (cv_valid && !(cv_update && cv_update_pending)) cv_valid = 0;
     if (!cv_valid) begin
-      if (!dv_active && dl_slot.size() > 0 && dl_at[0] <= cycle) begin
+      // As in lg_assemble, a row goes out once its slot shows uslot_ready
+      if (!dv_active && dl_slot.size() > 0 && dl_at[0] <= cycle && uslot_ready[dl_slot[0]]) begin
         int slot = dl_slot.pop_front();
+        int job = dl_job.pop_front();
         void'(dl_at.pop_front());
-        start_row(slot, dl_job.pop_front());
+        if (orphan_rows && abort_sent && abort_done_cycle == 0 && (job >> 1) == abort_queue)
+          fail($sformatf("abort of queue %0d still waits when its late row of slot %0d comes", abort_queue, slot));
+        start_row(slot, job);
         dv_active = 1;
       end
       if ($urandom_range(0, 99) < 5) begin
@@ -1155,6 +1183,7 @@ module tb_update_ctl;
       s_position[s] = -1;
       s_lookup[s] = 0;
       s_pending[s] = 0;
+      s_recorded[s] = 0;
       s_taken[s] = 0;
       s_ok_at[s] = 0;
       s_bursts[s] = 0;
@@ -1291,9 +1320,9 @@ module tb_update_ctl;
 
     while (errors == 0 && read_batch()) run_batch();
 
-    $display("checks %0d lookups %0d bursts %0d, up to %0d lookups in flight, watermark held up to %0d cycles, abort done after %0d cycles at most, unwritten slots released %0d cycles after an abort at most, %0d late orphan rows, held job done %0d cycles after its offer",
+    $display("checks %0d lookups %0d bursts %0d, up to %0d lookups in flight, watermark held up to %0d cycles, abort done after %0d cycles at most, unwritten slots released %0d cycles after an abort at most, %0d late orphan rows, held job done %0d cycles after its offer, update chunk refused up to %0d cycles in a row",
              checks, lookups_total, bursts_total, live_max_all, wm_held_max, abort_cycles_max, release_wait_max,
-             orphan_deliveries, held_done_max);
+             orphan_deliveries, held_done_max, chunk_wait_max);
     if (errors == 0 && checks > 0) $display("1 passed");
     else $display("FAILED with %0d errors", errors);
     $finish;
