@@ -144,6 +144,20 @@ bind lg_top lg_lane_bag_chk u_lane_bag_chk (
     .reduce_drop(u_reduce.in_drop)
 );
 
+bind lg_top lg_update_row_chk u_update_row_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .uslot_ready(uslot_ready),
+    .dl_valid   (dl_valid),
+    .dl_update  (dl_update),
+    .dl_end     (dl_end),
+    .dl_uslot   (dl_uslot),
+    .cv_valid   (cv_valid),
+    .cv_update  (cv_update),
+    .cv_end     (cv_end),
+    .cv_uslot   (cv_uslot)
+);
+
 // Pool state by name, checked by the host once the engine is idle. Every
 // name here is present in all four builds.
 bind lg_top lg_pool_chk u_pool_chk (

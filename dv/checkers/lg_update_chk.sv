@@ -78,6 +78,7 @@ module lg_update_chk (
   logic [NS-1:0] held;
   logic [NS-1:0] cancelled;
   logic [NS-1:0] delivered;
+  logic [NS-1:0] looked;
   logic [NS-1:0] written;
   logic [NS-1:0] final_sent;
   logic [NS-1:0] inv_done;
@@ -103,6 +104,7 @@ module lg_update_chk (
       held       <= '0;
       cancelled  <= '0;
       delivered  <= '0;
+      looked     <= '0;
       written    <= '0;
       final_sent <= '0;
       inv_done   <= '0;
@@ -116,6 +118,7 @@ module lg_update_chk (
         held[alloc_slot]       <= 1'b0;
         cancelled[alloc_slot]  <= 1'b0;
         delivered[alloc_slot]  <= 1'b0;
+        looked[alloc_slot]     <= 1'b0;
         written[alloc_slot]    <= 1'b0;
         final_sent[alloc_slot] <= 1'b0;
         inv_done[alloc_slot]   <= 1'b0;
@@ -138,6 +141,7 @@ module lg_update_chk (
         cancelled[sd_cancel_slot] <= 1'b1;
       end
       if (cv_take && (cv_last || cv_end)) delivered[cv_uslot] <= 1'b1;
+      if (ul_take) looked[ul_slot] <= 1'b1;
       if (wr_take) written[sd_write_slot] <= 1'b1;
       if (sent_valid) begin
         sent_count[sent_slot] <= sent_count[sent_slot] + 1'b1;
@@ -186,6 +190,12 @@ module lg_update_chk (
     wr_take |-> haz_write_ok[sd_write_slot] && taken[sd_write_slot] && delivered[sd_write_slot]
                 && !cancelled[sd_write_slot])
   else $error("lg_update: slot %0d wrote before its hazard, watermark or row", sd_write_slot);
+
+  // Rows find their slot by number alone, so a slot whose row is still to
+  // come is never allocated again, cancelled or not
+  ap_slot_reuse_after_row :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !looked[alloc_slot] || delivered[alloc_slot])
+  else $error("lg_update: slot %0d allocated again before its row was delivered", alloc_slot);
 
   ap_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> !write_open)
