@@ -263,8 +263,8 @@ module lg_output_resp #(
     reg [PEND_W-1:0] pend_reg[0:QUEUES-1];
     reg [QUEUES-1:0] pend_busy;
 
-    wire inc_aw = result_aw_valid || cmp_aw_valid;
-    wire [`LG_QUEUE_W-1:0] inc_aw_queue = result_aw_valid ? result_aw_job[JOB_W-1:1] : cmp_aw_queue;
+    // A result AW and a completion record can be taken in one cycle
+    wire [`LG_QUEUE_W-1:0] result_aw_queue = result_aw_job[JOB_W-1:1];
     wire dec_b = (b_result && !result_bad_done) || b_record || b_cmp;
     wire [`LG_QUEUE_W-1:0] dec_b_queue = b_result ? rb_job[JOB_W-1:1] :
                                          b_record ? eb_out[JOB_W-1:1] : cb_out;
@@ -280,7 +280,8 @@ module lg_output_resp #(
         end else begin
             for (q = 0; q < QUEUES; q = q + 1) begin
                 pend_reg[q] <= pend_reg[q] +
-                               {{(PEND_W - 1) {1'b0}}, inc_aw && (inc_aw_queue == q[`LG_QUEUE_W-1:0])} +
+                               {{(PEND_W - 1) {1'b0}}, result_aw_valid && (result_aw_queue == q[`LG_QUEUE_W-1:0])} +
+                               {{(PEND_W - 1) {1'b0}}, cmp_aw_valid && (cmp_aw_queue == q[`LG_QUEUE_W-1:0])} +
                                {{(PEND_W - 1) {1'b0}}, work_valid && (work_queue == q[`LG_QUEUE_W-1:0])} -
                                {{(PEND_W - 1) {1'b0}}, dec_b && (dec_b_queue == q[`LG_QUEUE_W-1:0])} -
                                {{(PEND_W - 1) {1'b0}}, stream_last && (dec_stream_queue == q[`LG_QUEUE_W-1:0])};
