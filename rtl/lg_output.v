@@ -2,10 +2,10 @@
 
 // Takes finished bags from the lanes of lg_reduce one at a time and sends
 // each as a result write, a stream packet or an error record, the bags of
-// aborted queues first. The write port is shared at burst granularity with
-// error records, completion records and update writes, the records first.
-// Stream bags of one job leave in bag order, a lane waiting until the job's
-// next-bag count reaches its bag.
+// aborted queues first. Results and update writes go through the beat buffer
+// of lg_output_write, and error and completion records pass them between
+// sub-bursts. Stream bags of one job leave in bag order, a lane waiting until
+// the job's next-bag count reaches its bag.
 module lg_output #(
     parameter NUM_JOBS = `LG_NUM_JOBS,
     parameter JOB_W    = `LG_JOB_W
@@ -253,6 +253,25 @@ module lg_output #(
         .grant_valid(pick_valid)
     );
 
+    // Jobs of aborting queues, from the abort until the slot is freed
+    reg [JOBS-1:0] job_aborting_reg;
+
+    always @(posedge clk) begin : p_job_aborting
+        integer j;
+
+        if (!rst_n) begin
+            job_aborting_reg <= {JOBS{1'b0}};
+        end else begin
+            for (j = 0; j < JOBS; j = j + 1) begin
+                if (abort_valid && abort_mask[j>>1]) begin
+                    job_aborting_reg[j] <= 1'b1;
+                end else if (!job_valid[j]) begin
+                    job_aborting_reg[j] <= 1'b0;
+                end
+            end
+        end
+    end
+
     // Error slot toward the record former
     reg                   slot_valid_reg;
     reg  [     JOB_W-1:0] slot_job_reg;
@@ -313,6 +332,10 @@ module lg_output #(
     wire result_aw_push;
     wire result_w_ready;
     wire cmp_push;
+    wire b_valid;
+    wire b_ready;
+    wire [`LG_WR_ID_W-1:0] b_id;
+    wire [1:0] b_resp;
 
     // Response bookkeeping
     wire result_room;
@@ -327,6 +350,7 @@ module lg_output #(
 
     // Error record former
     wire record_push;
+    wire rec_busy;
     wire rec_valid;
     wire [JOB_W-1:0] rec_job;
     wire [`LG_ADDR_W-1:0] rec_addr;
@@ -349,17 +373,21 @@ module lg_output #(
         .slot_cause  (slot_cause_reg),
         .slot_resp   (slot_resp_reg),
         .slot_pos    (slot_pos_reg),
+        .slot_abort  (job_aborting_reg[slot_job_reg]),
         .werr_valid  (werr_valid),
         .werr_ready  (werr_ready),
         .werr_job    (werr_job),
         .werr_bag    (werr_bag),
         .werr_resp   (werr_resp),
+        .werr_abort  (job_aborting_reg[werr_job]),
         .ue_valid    (ue_valid),
         .ue_ready    (ue_ready),
         .ue_job      (ue_job),
         .ue_pos      (ue_pos),
         .ue_cause    (ue_cause),
         .ue_resp     (ue_resp),
+        .ue_abort    (job_aborting_reg[ue_job]),
+        .rec_busy    (rec_busy),
         .rec_valid   (rec_valid),
         .rec_ready   (record_push),
         .rec_job     (rec_job),
@@ -367,6 +395,19 @@ module lg_output #(
         .rec_data    (rec_data),
         .rec_update  (rec_update)
     );
+
+    // No sub-burst starts while a record of an aborting queue is on its way,
+    // from a lane the engine can pick next to the record former's output
+    wire lane_hold = (|eligible_aborted) &&
+                     ((eng_state_reg == ENG_IDLE) || (eng_state_reg == ENG_GRANT));
+    wire engine_hold = ((eng_state_reg == ENG_SETUP) && lane_abort_reg[eng_lane_reg]) ||
+                       (((eng_state_reg == ENG_PLAN) || (eng_state_reg == ENG_ERROR)) &&
+                        (eng_cause_reg != `LG_EC_NONE) && job_aborting_reg[eng_job_reg]);
+    wire record_hold = (rec_busy && job_aborting_reg[rec_job]) ||
+                       (slot_valid_reg && job_aborting_reg[slot_job_reg]) ||
+                       (werr_valid && job_aborting_reg[werr_job]) ||
+                       (ue_valid && job_aborting_reg[ue_job]);
+    wire abort_hold = lane_hold || engine_hold || record_hold;
 
     wire [`LG_ADDR_W-1:0] result_aw_addr = eng_second_reg ?
                                            {eng_addr_reg[`LG_ADDR_W-1:12] + 1'b1, 12'd0} :
@@ -391,6 +432,15 @@ module lg_output #(
         .m_axi_wr_wdata  (m_axi_wr_wdata),
         .m_axi_wr_wstrb  (m_axi_wr_wstrb),
         .m_axi_wr_wlast  (m_axi_wr_wlast),
+        .m_axi_wr_bvalid (m_axi_wr_bvalid),
+        .m_axi_wr_bready (m_axi_wr_bready),
+        .m_axi_wr_bid    (m_axi_wr_bid),
+        .m_axi_wr_bresp  (m_axi_wr_bresp),
+        .b_valid         (b_valid),
+        .b_ready         (b_ready),
+        .b_id            (b_id),
+        .b_resp          (b_resp),
+        .abort_hold      (abort_hold),
         .result_request  ((eng_state_reg == ENG_GRANT) && result_room),
         .result_grant    (result_grant),
         .result_aw_valid (eng_state_reg == ENG_ADDR),
@@ -504,6 +554,10 @@ module lg_output #(
                 ENG_GRANT: begin
                     if (result_grant) begin
                         eng_state_reg <= ENG_ADDR;
+                    end else if (|eligible_aborted) begin
+                        // The result has not started to leave, so it gives
+                        // the engine back to the bags of an aborted queue
+                        eng_state_reg <= ENG_IDLE;
                     end
                 end
                 ENG_ADDR: begin
@@ -671,10 +725,10 @@ module lg_output #(
         .stream_job      (eng_job_reg),
         .bag_advance     (stream_advance),
         .bag_advance_job (eng_job_reg),
-        .m_axi_wr_bvalid (m_axi_wr_bvalid),
-        .m_axi_wr_bready (m_axi_wr_bready),
-        .m_axi_wr_bid    (m_axi_wr_bid),
-        .m_axi_wr_bresp  (m_axi_wr_bresp),
+        .m_axi_wr_bvalid (b_valid),
+        .m_axi_wr_bready (b_ready),
+        .m_axi_wr_bid    (b_id),
+        .m_axi_wr_bresp  (b_resp),
         .werr_valid      (werr_valid),
         .werr_ready      (werr_ready),
         .werr_job        (werr_job),

@@ -1,7 +1,8 @@
 `include "lg_defines.vh"
 
 // Forms 16-byte error records for lanes that ended in error, for results
-// whose write failed and for indices of UPDATE jobs, one record at a time
+// whose write failed and for indices of UPDATE jobs, one record at a time.
+// Records of aborting queues are taken first.
 module lg_output_rec #(
     parameter JOB_W = `LG_JOB_W
 ) (
@@ -18,17 +19,21 @@ module lg_output_rec #(
     input  wire [  `LG_EC_W-1:0] slot_cause,
     input  wire [           1:0] slot_resp,
     input  wire [ `LG_POS_W-1:0] slot_pos,
+    input  wire                  slot_abort,
     input  wire                  werr_valid,
     output wire                  werr_ready,
     input  wire [     JOB_W-1:0] werr_job,
     input  wire [ `LG_BAG_W-1:0] werr_bag,
     input  wire [           1:0] werr_resp,
+    input  wire                  werr_abort,
     input  wire                  ue_valid,
     output wire                  ue_ready,
     input  wire [     JOB_W-1:0] ue_job,
     input  wire [ `LG_POS_W-1:0] ue_pos,
     input  wire [  `LG_EC_W-1:0] ue_cause,
     input  wire [           1:0] ue_resp,
+    input  wire                  ue_abort,
+    output wire                  rec_busy,
     output wire                  rec_valid,
     input  wire                  rec_ready,
     output wire [     JOB_W-1:0] rec_job,
@@ -54,10 +59,16 @@ module lg_output_rec #(
     reg [`LG_ADDR_W-1:0] addr_reg;
     reg update_reg;
 
-    // Failed writes go first because they hold up the B channel
-    wire take_werr = (state_reg == ST_IDLE) && werr_valid;
-    wire take_slot = (state_reg == ST_IDLE) && !werr_valid && slot_valid;
-    wire take_ue = (state_reg == ST_IDLE) && !werr_valid && !slot_valid && ue_valid;
+    // Aborting queues first. Within each class failed writes go first,
+    // because they hold up the B channel.
+    wire any_abort = (werr_valid && werr_abort) || (slot_valid && slot_abort) ||
+                     (ue_valid && ue_abort);
+    wire werr_open = werr_valid && (werr_abort || !any_abort);
+    wire slot_open = slot_valid && (slot_abort || !any_abort);
+    wire ue_open = ue_valid && (ue_abort || !any_abort);
+    wire take_werr = (state_reg == ST_IDLE) && werr_open;
+    wire take_slot = (state_reg == ST_IDLE) && !werr_open && slot_open;
+    wire take_ue = (state_reg == ST_IDLE) && !werr_open && !slot_open && ue_open;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -118,6 +129,7 @@ module lg_output_rec #(
     assign werr_ready = take_werr;
     assign ue_ready = take_ue;
     assign rec_update = update_reg;
+    assign rec_busy = (state_reg != ST_IDLE);
     assign rec_valid = (state_reg == ST_HOLD);
     assign rec_job = job_reg;
     assign rec_addr = addr_reg;
