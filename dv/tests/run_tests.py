@@ -25,6 +25,7 @@ TB_FILES = [
     "dv/checkers/lg_reduce_chk.sv",
     "dv/checkers/lg_lane_bag_chk.sv",
     "dv/checkers/lg_output_chk.sv",
+    "dv/checkers/lg_output_write_chk.sv",
     "dv/checkers/lg_update_chk.sv",
     "dv/checkers/lg_update_row_chk.sv",
     "dv/checkers/lg_track_chk.sv",

@@ -11,6 +11,7 @@ RTL     := $(ROOT)/rtl/lg_output_addr.v $(ROOT)/rtl/lg_output_pack.v $(ROOT)/rtl
            $(ROOT)/rtl/lg_output.v $(ROOT)/rtl/common/lg_job_ctx.v
 COMMON  := $(wildcard $(ROOT)/rtl/common/*.v)
 CHECKERS := $(ROOT)/dv/checkers/lg_output_chk.sv $(ROOT)/dv/checkers/lg_output_stream_chk.sv \
+            $(ROOT)/dv/checkers/lg_output_write_chk.sv \
             $(ROOT)/dv/checkers/lg_abort_hold.sv $(ROOT)/dv/checkers/lg_output_abort_sva.sv \
             $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv
 
