@@ -12,90 +12,90 @@ module tb_output;
     always #5 clk = ~clk;
 
     // DUT ports
-    wire                                  m_axi_wr_awvalid;
-    logic                                 m_axi_wr_awready = 1'b0;
-    wire  [              `LG_WR_ID_W-1:0] m_axi_wr_awid;
-    wire  [               `LG_ADDR_W-1:0] m_axi_wr_awaddr;
-    wire  [                          7:0] m_axi_wr_awlen;
-    wire  [                          2:0] m_axi_wr_awsize;
-    wire  [                          1:0] m_axi_wr_awburst;
-    wire  [                          3:0] m_axi_wr_awcache;
-    wire  [                          2:0] m_axi_wr_awprot;
-    wire                                  m_axi_wr_wvalid;
-    logic                                 m_axi_wr_wready = 1'b0;
-    wire  [               `LG_DATA_W-1:0] m_axi_wr_wdata;
-    wire  [               `LG_STRB_W-1:0] m_axi_wr_wstrb;
-    wire                                  m_axi_wr_wlast;
-    logic                                 m_axi_wr_bvalid = 1'b0;
-    wire                                  m_axi_wr_bready;
-    logic [              `LG_WR_ID_W-1:0] m_axi_wr_bid = '0;
-    logic [                          1:0] m_axi_wr_bresp = '0;
-    wire                                  m_axis_tvalid;
-    logic                                 m_axis_tready = 1'b0;
-    wire  [               `LG_DATA_W-1:0] m_axis_tdata;
-    wire  [               `LG_STRB_W-1:0] m_axis_tkeep;
-    wire                                  m_axis_tlast;
-    wire  [              `LG_TUSER_W-1:0] m_axis_tuser;
-    logic                                 abort_valid = 1'b0;
-    logic [           `LG_NUM_QUEUES-1:0] abort_mask = '0;
-    logic [           `LG_NUM_QUEUES-1:0] abort_waiting = '0;
-    wire  [           `LG_NUM_QUEUES-1:0] output_q_busy;
-    logic                                 jctx_valid = 1'b0;
-    logic [                `LG_JOB_W-1:0] jctx_job = '0;
-    logic [                 `LG_XO_W-1:0] jctx_info = '0;
-    logic [             `LG_NUM_JOBS-1:0] job_valid = '0;
-    logic                                 retire_valid = 1'b0;
-    logic [                `LG_JOB_W-1:0] retire_job = '0;
-    wire                                  bag_done_valid;
-    wire  [                `LG_JOB_W-1:0] bag_done_job;
-    wire                                  bag_done_err;
-    logic                                 cmp_valid = 1'b0;
-    wire                                  cmp_ready;
-    logic [              `LG_QUEUE_W-1:0] cmp_queue = '0;
-    logic [               `LG_ADDR_W-1:0] cmp_addr = '0;
-    logic [                 `LG_CR_W-1:0] cmp_data = '0;
-    wire                                  cmp_done_valid;
-    wire  [              `LG_QUEUE_W-1:0] cmp_done_queue;
-    wire  [                          1:0] cmp_done_resp;
-    logic                                 frm_valid = 1'b0;
-    logic [               `LG_LANE_W-1:0] frm_lane = '0;
-    logic [                `LG_JOB_W-1:0] frm_job = '0;
-    logic [                `LG_BAG_W-1:0] frm_bag = '0;
-    wire                                  lane_free_valid;
-    wire  [               `LG_LANE_W-1:0] lane_free_lane;
-    logic [            `LG_NUM_LANES-1:0] lane_done = '0;
-    logic [   `LG_NUM_LANES*`LG_EC_W-1:0] lane_cause = '0;
-    logic [          `LG_NUM_LANES*2-1:0] lane_resp = '0;
-    logic [  `LG_NUM_LANES*`LG_POS_W-1:0] lane_pos = '0;
-    wire                                  ro_req_valid;
-    logic                                 ro_req_ready = 1'b0;
-    wire  [               `LG_LANE_W-1:0] ro_req_lane;
-    wire                                  ro_req_discard;
-    logic                                 ro_valid = 1'b0;
-    wire                                  ro_ready;
-    logic [               `LG_LANE_W-1:0] ro_lane = '0;
-    logic [              `LG_GROUP_W-1:0] ro_group = '0;
-    logic [          `LG_LANE_DATA_W-1:0] ro_data = '0;
-    logic [                `LG_LANES-1:0] ro_mask = '0;
-    logic                                 ro_last = 1'b0;
-    logic                                 uw_valid = 1'b0;
-    wire                                  uw_ready;
-    logic [               `LG_ADDR_W-1:0] uw_addr = '0;
-    logic [              `LG_BEATS_W-1:0] uw_beats = '0;
-    logic [               `LG_DATA_W-1:0] uw_data = '0;
-    logic [               `LG_STRB_W-1:0] uw_strb = '0;
-    logic                                 uw_last = 1'b0;
-    wire                                  uw_done_valid;
-    wire  [                          1:0] uw_done_resp;
+    wire                                m_axi_wr_awvalid;
+    logic                               m_axi_wr_awready = 1'b0;
+    wire  [            `LG_WR_ID_W-1:0] m_axi_wr_awid;
+    wire  [             `LG_ADDR_W-1:0] m_axi_wr_awaddr;
+    wire  [                        7:0] m_axi_wr_awlen;
+    wire  [                        2:0] m_axi_wr_awsize;
+    wire  [                        1:0] m_axi_wr_awburst;
+    wire  [                        3:0] m_axi_wr_awcache;
+    wire  [                        2:0] m_axi_wr_awprot;
+    wire                                m_axi_wr_wvalid;
+    logic                               m_axi_wr_wready = 1'b0;
+    wire  [             `LG_DATA_W-1:0] m_axi_wr_wdata;
+    wire  [             `LG_STRB_W-1:0] m_axi_wr_wstrb;
+    wire                                m_axi_wr_wlast;
+    logic                               m_axi_wr_bvalid = 1'b0;
+    wire                                m_axi_wr_bready;
+    logic [            `LG_WR_ID_W-1:0] m_axi_wr_bid = '0;
+    logic [                        1:0] m_axi_wr_bresp = '0;
+    wire                                m_axis_tvalid;
+    logic                               m_axis_tready = 1'b0;
+    wire  [             `LG_DATA_W-1:0] m_axis_tdata;
+    wire  [             `LG_STRB_W-1:0] m_axis_tkeep;
+    wire                                m_axis_tlast;
+    wire  [            `LG_TUSER_W-1:0] m_axis_tuser;
+    logic                               abort_valid = 1'b0;
+    logic [         `LG_NUM_QUEUES-1:0] abort_mask = '0;
+    logic [         `LG_NUM_QUEUES-1:0] abort_waiting = '0;
+    wire  [         `LG_NUM_QUEUES-1:0] output_q_busy;
+    logic                               jctx_valid = 1'b0;
+    logic [              `LG_JOB_W-1:0] jctx_job = '0;
+    logic [               `LG_XO_W-1:0] jctx_info = '0;
+    logic [           `LG_NUM_JOBS-1:0] job_valid = '0;
+    logic                               retire_valid = 1'b0;
+    logic [              `LG_JOB_W-1:0] retire_job = '0;
+    wire                                bag_done_valid;
+    wire  [              `LG_JOB_W-1:0] bag_done_job;
+    wire                                bag_done_err;
+    logic                               cmp_valid = 1'b0;
+    wire                                cmp_ready;
+    logic [            `LG_QUEUE_W-1:0] cmp_queue = '0;
+    logic [             `LG_ADDR_W-1:0] cmp_addr = '0;
+    logic [               `LG_CR_W-1:0] cmp_data = '0;
+    wire                                cmp_done_valid;
+    wire  [            `LG_QUEUE_W-1:0] cmp_done_queue;
+    wire  [                        1:0] cmp_done_resp;
+    logic                               frm_valid = 1'b0;
+    logic [             `LG_LANE_W-1:0] frm_lane = '0;
+    logic [              `LG_JOB_W-1:0] frm_job = '0;
+    logic [              `LG_BAG_W-1:0] frm_bag = '0;
+    wire                                lane_free_valid;
+    wire  [             `LG_LANE_W-1:0] lane_free_lane;
+    logic [          `LG_NUM_LANES-1:0] lane_done = '0;
+    logic [ `LG_NUM_LANES*`LG_EC_W-1:0] lane_cause = '0;
+    logic [        `LG_NUM_LANES*2-1:0] lane_resp = '0;
+    logic [`LG_NUM_LANES*`LG_POS_W-1:0] lane_pos = '0;
+    wire                                ro_req_valid;
+    logic                               ro_req_ready = 1'b0;
+    wire  [             `LG_LANE_W-1:0] ro_req_lane;
+    wire                                ro_req_discard;
+    logic                               ro_valid = 1'b0;
+    wire                                ro_ready;
+    logic [             `LG_LANE_W-1:0] ro_lane = '0;
+    logic [            `LG_GROUP_W-1:0] ro_group = '0;
+    logic [        `LG_LANE_DATA_W-1:0] ro_data = '0;
+    logic [              `LG_LANES-1:0] ro_mask = '0;
+    logic                               ro_last = 1'b0;
+    logic                               uw_valid = 1'b0;
+    wire                                uw_ready;
+    logic [             `LG_ADDR_W-1:0] uw_addr = '0;
+    logic [            `LG_BEATS_W-1:0] uw_beats = '0;
+    logic [             `LG_DATA_W-1:0] uw_data = '0;
+    logic [             `LG_STRB_W-1:0] uw_strb = '0;
+    logic                               uw_last = 1'b0;
+    wire                                uw_done_valid;
+    wire  [                        1:0] uw_done_resp;
     // No UPDATE error records in this bench
-    logic                                 ue_valid = 1'b0;
-    wire                                  ue_ready;
-    logic [                `LG_JOB_W-1:0] ue_job = '0;
-    logic [                `LG_POS_W-1:0] ue_pos = '0;
-    logic [                 `LG_EC_W-1:0] ue_cause = '0;
-    logic [                          1:0] ue_resp = 2'b00;
-    wire                                  ue_done_valid;
-    wire  [                          1:0] ue_done_resp;
+    logic                               ue_valid = 1'b0;
+    wire                                ue_ready;
+    logic [              `LG_JOB_W-1:0] ue_job = '0;
+    logic [              `LG_POS_W-1:0] ue_pos = '0;
+    logic [               `LG_EC_W-1:0] ue_cause = '0;
+    logic [                        1:0] ue_resp = 2'b00;
+    wire                                ue_done_valid;
+    wire  [                        1:0] ue_done_resp;
 
     lg_output u_dut (.*);
 
@@ -123,28 +123,28 @@ module tb_output;
     end
 
     // Expected images
-    byte    exp_mem[longint];
-    byte    mem[longint];
-    int     exp_ok[int];
-    int     exp_err[int];
-    int     got_ok[int];
-    int     got_err[int];
-    int     exp_cmp_queue[$];
-    int     exp_cmp_error[$];
-    int     exp_discard[longint];
-    int     job_epoch[`LG_NUM_JOBS] = '{default: -1};
-    int     exp_updates = 0;
-    int     got_updates = 0;
-    int     pkt_count = 0;
-    int     pkt_job_queue[32][$];
-    longint pkt_bag[int];
-    logic [71:0] pkt_user[int];
-    int     pkt_len[int];
-    byte    pkt_byte[longint];
-    int     got_packets = 0;
-    longint bad_lo[$];
-    longint bad_hi[$];
-    int     bad_resp[$];
+    byte           exp_mem         [longint];
+    byte           mem             [longint];
+    int            exp_ok          [int];
+    int            exp_err         [int];
+    int            got_ok          [int];
+    int            got_err         [int];
+    int            exp_cmp_queue   [           $];
+    int            exp_cmp_error   [           $];
+    int            exp_discard     [longint];
+    int            job_epoch       [`LG_NUM_JOBS] = '{default: -1};
+    int            exp_updates = 0;
+    int            got_updates = 0;
+    int            pkt_count = 0;
+    int            pkt_job_queue   [          32]                  [$];
+    longint        pkt_bag         [int];
+    logic   [71:0] pkt_user        [int];
+    int            pkt_len         [int];
+    byte           pkt_byte        [longint];
+    int            got_packets = 0;
+    longint        bad_lo          [           $];
+    longint        bad_hi          [           $];
+    int            bad_resp        [           $];
 
     // A slot admitted again numbers its bags from 0, so the admission count
     // of the slot is part of a bag's key
@@ -156,8 +156,8 @@ module tb_output;
         int fd, code, job, epoch, ok, err, len, queue, value;
         byte op;
         longint addr, bag;
-        logic [71:0] user;
-        string hex;
+        logic  [71:0] user;
+        string        hex;
         fd = $fopen(path, "r");
         if (fd == 0) $fatal(1, "cannot open %s", path);
         forever begin
@@ -166,7 +166,8 @@ module tb_output;
             case (op)
                 "M": begin
                     code = $fscanf(fd, "%h %d %s", addr, len, hex);
-                    for (int i = 0; i < len; i++) exp_mem[addr + i] = byte'(hex.substr(2 * i, 2 * i + 1).atohex());
+                    for (int i = 0; i < len; i++)
+                    exp_mem[addr+i] = byte'(hex.substr(2 * i, 2 * i + 1).atohex());
                 end
                 "S": begin
                     code = $fscanf(fd, "%d %d %h %d %s", job, bag, user, len, hex);
@@ -174,11 +175,13 @@ module tb_output;
                     pkt_bag[pkt_count]  = bag;
                     pkt_user[pkt_count] = user;
                     pkt_len[pkt_count]  = len;
-                    for (int i = 0; i < len; i++) pkt_byte[longint'(pkt_count) * 8192 + i] = byte'(hex.substr(2 * i, 2 * i + 1).atohex());
+                    for (int i = 0; i < len; i++)
+                    pkt_byte[longint'(pkt_count)*8192+i] =
+                        byte'(hex.substr(2 * i, 2 * i + 1).atohex());
                     pkt_count++;
                 end
                 "D": begin
-                    code = $fscanf(fd, "%d %d %d", job, ok, err);
+                    code         = $fscanf(fd, "%d %d %d", job, ok, err);
                     exp_ok[job]  = ok;
                     exp_err[job] = err;
                     got_ok[job]  = 0;
@@ -193,7 +196,7 @@ module tb_output;
                     code = $fscanf(fd, "%d %d %d %d", job, epoch, bag, value);
                     exp_discard[bag_key(job, epoch, bag)] = value;
                 end
-                "V": code = $fscanf(fd, "%d", exp_updates);
+                "V":     code = $fscanf(fd, "%d", exp_updates);
                 default: $fatal(1, "bad expected line %c", op);
             endcase
         end
@@ -201,15 +204,15 @@ module tb_output;
     endtask
 
     // Lane model of lg_reduce
-    bit          lane_busy[LANES];
-    bit          lane_armed[LANES];
-    int          lane_timer[LANES];
-    int          lane_job[LANES];
-    int          lane_epoch[LANES];
-    longint      lane_bag[LANES];
-    int          lane_dim[LANES];
-    logic [31:0] lane_words[LANES][1024];
-    bit          lane_read[LANES];
+    bit            lane_busy [LANES];
+    bit            lane_armed[LANES];
+    int            lane_timer[LANES];
+    int            lane_job  [LANES];
+    int            lane_epoch[LANES];
+    longint        lane_bag  [LANES];
+    int            lane_dim  [LANES];
+    logic   [31:0] lane_words[LANES] [1024];
+    bit            lane_read [LANES];
 
     always @(negedge clk) begin
         for (int l = 0; l < LANES; l++) begin
@@ -225,24 +228,28 @@ module tb_output;
     end
 
     // Readout requests and groups
-    bit     ro_active = 1'b0;
-    int     ro_lane_index = 0;
-    int     ro_group_index = 0;
-    bit     ro_presented = 1'b0;
+    bit ro_active = 1'b0;
+    int ro_lane_index = 0;
+    int ro_group_index = 0;
+    bit ro_presented = 1'b0;
 
     always @(posedge clk) begin
         if (rst_n && ro_req_valid && ro_req_ready) begin
-            int lane;
+            int     lane;
             longint key;
             lane = int'(ro_req_lane);
-            key = bag_key(lane_job[lane], lane_epoch[lane], lane_bag[lane]);
+            key  = bag_key(lane_job[lane], lane_epoch[lane], lane_bag[lane]);
             if (!lane_done[lane]) fail($sformatf("ro_req for lane %0d not done", lane));
             if (lane_read[lane]) fail($sformatf("second ro_req for lane %0d", lane));
             if (!checking) begin
             end else if (!exp_discard.exists(key)) begin
-                fail($sformatf("ro_req for unexpected bag %0d of job %0d", lane_bag[lane], lane_job[lane]));
+                fail($sformatf(
+                     "ro_req for unexpected bag %0d of job %0d", lane_bag[lane], lane_job[lane]));
             end else if (exp_discard[key] != int'(ro_req_discard)) begin
-                fail($sformatf("bag %0d of job %0d discard %0d", lane_bag[lane], lane_job[lane], ro_req_discard));
+                fail(
+                    $sformatf(
+                    "bag %0d of job %0d discard %0d", lane_bag[lane], lane_job[lane], ro_req_discard
+                    ));
             end
             lane_read[lane] = 1'b1;
             if (!ro_req_discard) begin
@@ -265,17 +272,17 @@ module tb_output;
         ro_req_ready = !ro_active && ($urandom_range(99) < ready_pct);
         if (ro_active && !ro_presented && ($urandom_range(99) < ready_pct)) begin
             int lane;
-            lane = ro_lane_index;
+            lane     = ro_lane_index;
             ro_valid = 1'b1;
             ro_lane  = lane[`LG_LANE_W-1:0];
             ro_group = ro_group_index[`LG_GROUP_W-1:0];
             for (int i = 0; i < 64; i++) begin
                 int element;
-                element = ro_group_index * 64 + i;
-                ro_mask[i] = (element < lane_dim[lane]);
+                element           = ro_group_index * 64 + i;
+                ro_mask[i]        = (element < lane_dim[lane]);
                 ro_data[i*32+:32] = (element < lane_dim[lane]) ? lane_words[lane][element] : 32'd0;
             end
-            ro_last = ((ro_group_index + 1) * 64 >= lane_dim[lane]);
+            ro_last      = ((ro_group_index + 1) * 64 >= lane_dim[lane]);
             ro_presented = 1'b1;
         end else if (!ro_presented) begin
             ro_valid = 1'b0;
@@ -287,8 +294,10 @@ module tb_output;
         if (rst_n && lane_free_valid) begin
             int lane;
             lane = int'(lane_free_lane);
-            if (!lane_busy[lane] || !lane_read[lane]) fail($sformatf("lane_free for lane %0d", lane));
-            if (ro_active && ro_lane_index == lane) fail($sformatf("lane_free before readout of lane %0d", lane));
+            if (!lane_busy[lane] || !lane_read[lane])
+                fail($sformatf("lane_free for lane %0d", lane));
+            if (ro_active && ro_lane_index == lane)
+                fail($sformatf("lane_free before readout of lane %0d", lane));
             lane_busy[lane] <= 1'b0;
             last_progress = cycle;
         end
@@ -301,15 +310,15 @@ module tb_output;
         int     id;
     } burst_t;
 
-    burst_t aw_queue[$];
+    burst_t aw_queue       [$];
     bit     b_shown = 1'b0;
     int     w_beat = 0;
     bit     w_bad = 1'b0;
     int     w_resp = 0;
-    longint b_time[4][$];
-    int     b_resp_queue[4][$];
-    byte    w_pending_data[longint];
-    longint w_pending_addr[$];
+    longint b_time         [4]       [$];
+    int     b_resp_queue   [4]       [$];
+    byte    w_pending_data [longint];
+    longint w_pending_addr [$];
 
     function automatic int region_id(longint addr);
         if (addr >= 64'h4000_0000 && addr < 64'h6000_0000) return 2;
@@ -325,11 +334,14 @@ module tb_output;
             burst.beats = int'(m_axi_wr_awlen) + 1;
             burst.id    = int'(m_axi_wr_awid);
             if (m_axi_wr_awsize != 3'd6 || m_axi_wr_awburst != 2'd1 || m_axi_wr_awcache != 4'b0011 ||
-                m_axi_wr_awprot != 3'b000) fail("AW attributes");
+                m_axi_wr_awprot != 3'b000)
+                fail("AW attributes");
             if (burst.addr[5:0] != 0) fail($sformatf("AWADDR %h not aligned", burst.addr));
             if (burst.beats > 64) fail($sformatf("AWLEN %0d", m_axi_wr_awlen));
-            if ((burst.addr & 64'hFFF) + burst.beats * 64 > 4096) fail($sformatf("burst %h crosses 4 KB", burst.addr));
-            if (burst.id != region_id(burst.addr)) fail($sformatf("AWID %0d at %h", burst.id, burst.addr));
+            if ((burst.addr & 64'hFFF) + burst.beats * 64 > 4096)
+                fail($sformatf("burst %h crosses 4 KB", burst.addr));
+            if (burst.id != region_id(burst.addr))
+                fail($sformatf("AWID %0d at %h", burst.id, burst.addr));
             aw_queue.push_back(burst);
             last_progress = cycle;
         end
@@ -340,7 +352,7 @@ module tb_output;
                 fail("W beat without AW");
             end else begin
                 burst = aw_queue[0];
-                base = burst.addr + 64 * w_beat;
+                base  = burst.addr + 64 * w_beat;
                 for (int i = 0; i < 64; i++) begin
                     if (m_axi_wr_wstrb[i]) begin
                         for (int k = 0; k < bad_lo.size(); k++) begin
@@ -349,17 +361,19 @@ module tb_output;
                                 w_resp = bad_resp[k];
                             end
                         end
-                        w_pending_data[base + i] = byte'(m_axi_wr_wdata[i*8+:8]);
+                        w_pending_data[base+i] = byte'(m_axi_wr_wdata[i*8+:8]);
                         w_pending_addr.push_back(base + i);
                     end
                 end
                 w_beat++;
-                if (m_axi_wr_wlast != (w_beat == burst.beats)) fail($sformatf("WLAST at beat %0d of %0d", w_beat, burst.beats));
+                if (m_axi_wr_wlast != (w_beat == burst.beats))
+                    fail($sformatf("WLAST at beat %0d of %0d", w_beat, burst.beats));
                 if (w_beat == burst.beats) begin
                     // A failed burst leaves memory unchanged
                     if (!w_bad) begin
                         foreach (w_pending_addr[k]) begin
-                            if (mem.exists(w_pending_addr[k])) fail($sformatf("byte %h written twice", w_pending_addr[k]));
+                            if (mem.exists(w_pending_addr[k]))
+                                fail($sformatf("byte %h written twice", w_pending_addr[k]));
                             mem[w_pending_addr[k]] = w_pending_data[w_pending_addr[k]];
                         end
                     end
@@ -387,7 +401,7 @@ module tb_output;
         if (!b_shown) begin
             int start;
             m_axi_wr_bvalid = 1'b0;
-            start = $urandom_range(3);
+            start           = $urandom_range(3);
             for (int k = 0; k < 4; k++) begin
                 int id;
                 id = (start + k) % 4;
@@ -403,7 +417,7 @@ module tb_output;
 
     // Stream sink
     logic [71:0] s_user;
-    byte    s_data[$];
+    byte         s_data [$];
 
     always @(negedge clk) m_axis_tready = ($urandom_range(99) < sink_pct);
 
@@ -433,17 +447,29 @@ module tb_output;
         for (int j = queue * 2; j < queue * 2 + 2; j++) begin
             if (!found && pkt_job_queue[j].size() != 0 && pkt_user[pkt_job_queue[j][0]] == s_user) begin
                 found = 1'b1;
-                job = j;
+                job   = j;
             end
         end
         if (!found) begin
             fail($sformatf("packet with TUSER %h is not the next one of its job", s_user));
         end else begin
             index = pkt_job_queue[job].pop_front();
-            if (s_data.size() != pkt_len[index]) fail($sformatf("packet of bag %0d has %0d bytes, expected %0d", pkt_bag[index], s_data.size(), pkt_len[index]));
+            if (s_data.size() != pkt_len[index])
+                fail($sformatf(
+                     "packet of bag %0d has %0d bytes, expected %0d",
+                     pkt_bag[index],
+                     s_data.size(),
+                     pkt_len[index]
+                     ));
             for (int i = 0; i < s_data.size() && i < pkt_len[index]; i++) begin
-                if (s_data[i] != pkt_byte[longint'(index) * 8192 + i]) begin
-                    fail($sformatf("packet of bag %0d byte %0d %h expected %h", pkt_bag[index], i, s_data[i], pkt_byte[longint'(index) * 8192 + i]));
+                if (s_data[i] != pkt_byte[longint'(index)*8192+i]) begin
+                    fail($sformatf(
+                         "packet of bag %0d byte %0d %h expected %h",
+                         pkt_bag[index],
+                         i,
+                         s_data[i],
+                         pkt_byte[longint'(index)*8192+i]
+                         ));
                     break;
                 end
             end
@@ -469,8 +495,13 @@ module tb_output;
             if (got_cmp >= exp_cmp_queue.size()) begin
                 fail("extra cmp_done");
             end else begin
-                if (int'(cmp_done_queue) != exp_cmp_queue[got_cmp]) fail($sformatf("cmp_done queue %0d expected %0d", cmp_done_queue, exp_cmp_queue[got_cmp]));
-                if (int'(cmp_done_resp) != exp_cmp_error[got_cmp]) fail($sformatf("cmp_done resp %0d expected %0d", cmp_done_resp, exp_cmp_error[got_cmp]));
+                if (int'(cmp_done_queue) != exp_cmp_queue[got_cmp])
+                    fail($sformatf(
+                         "cmp_done queue %0d expected %0d", cmp_done_queue, exp_cmp_queue[got_cmp]
+                         ));
+                if (int'(cmp_done_resp) != exp_cmp_error[got_cmp])
+                    fail($sformatf(
+                         "cmp_done resp %0d expected %0d", cmp_done_resp, exp_cmp_error[got_cmp]));
             end
             got_cmp++;
             last_progress = cycle;
@@ -482,13 +513,13 @@ module tb_output;
     end
 
     // Completion and update drivers
-    logic [`LG_ADDR_W-1:0] cmp_addr_q[$];
-    logic [`LG_CR_W-1:0]   cmp_data_q[$];
-    int                    cmp_queue_q[$];
-    logic [`LG_ADDR_W-1:0] uw_addr_q[$];
-    int                    uw_beats_q[$];
-    logic [`LG_DATA_W-1:0] uw_data_q[$];
-    logic [`LG_STRB_W-1:0] uw_strb_q[$];
+    logic [`LG_ADDR_W-1:0] cmp_addr_q       [$];
+    logic [  `LG_CR_W-1:0] cmp_data_q       [$];
+    int                    cmp_queue_q      [$];
+    logic [`LG_ADDR_W-1:0] uw_addr_q        [$];
+    int                    uw_beats_q       [$];
+    logic [`LG_DATA_W-1:0] uw_data_q        [$];
+    logic [`LG_STRB_W-1:0] uw_strb_q        [$];
     int                    uw_left = 0;
     bit                    cmp_taken = 1'b0;
     bit                    uw_taken = 1'b0;
@@ -529,14 +560,29 @@ module tb_output;
     int job_dim[`LG_NUM_JOBS];
 
     task automatic play(input string path);
-        int fd, code, job, dim, bf16, stream, stride, lane, cause, resp, delay, count, queue, beats, len;
+        int
+            fd,
+            code,
+            job,
+            dim,
+            bf16,
+            stream,
+            stride,
+            lane,
+            cause,
+            resp,
+            delay,
+            count,
+            queue,
+            beats,
+            len;
         byte op;
         longint bag, pos, base, err_base, addr;
         logic [31:0] tag, word;
         logic [255:0] record;
         logic [511:0] data;
-        logic [63:0] strb;
-        logic [31:0] words[1024];
+        logic [ 63:0] strb;
+        logic [ 31:0] words  [1024];
         fd = $fopen(path, "r");
         if (fd == 0) $fatal(1, "cannot open %s", path);
         forever begin
@@ -544,50 +590,72 @@ module tb_output;
             if (code != 1 || op == "Q") break;
             case (op)
                 "J": begin
-                    code = $fscanf(fd, "%d %h %d %d %d %h %d %h", job, tag, dim, bf16, stream, base, stride, err_base);
+                    code = $fscanf(
+                        fd,
+                        "%d %h %d %d %d %h %d %h",
+                        job,
+                        tag,
+                        dim,
+                        bf16,
+                        stream,
+                        base,
+                        stride,
+                        err_base
+                    );
                     if (job_valid[job]) $fatal(1, "job slot %0d admitted twice", job);
-                    jctx_valid = 1'b1;
-                    jctx_job   = job[`LG_JOB_W-1:0];
-                    jctx_info  = '0;
-                    jctx_info[`LG_XO_TAG+:32] = tag;
+                    jctx_valid                           = 1'b1;
+                    jctx_job                             = job[`LG_JOB_W-1:0];
+                    jctx_info                            = '0;
+                    jctx_info[`LG_XO_TAG+:32]            = tag;
                     jctx_info[`LG_XO_TBL_DIM+:`LG_DIM_W] = dim[`LG_DIM_W-1:0];
-                    jctx_info[`LG_XO_OUT_BF16] = bf16[0];
-                    jctx_info[`LG_XO_OUT_STREAM] = stream[0];
-                    jctx_info[`LG_XO_OUT_BASE+:64] = base;
-                    jctx_info[`LG_XO_OUT_STRIDE+:32] = stride;
-                    jctx_info[`LG_XO_ERR_BASE+:64] = err_base;
-                    job_dim[job] = dim;
+                    jctx_info[`LG_XO_OUT_BF16]           = bf16[0];
+                    jctx_info[`LG_XO_OUT_STREAM]         = stream[0];
+                    jctx_info[`LG_XO_OUT_BASE+:64]       = base;
+                    jctx_info[`LG_XO_OUT_STRIDE+:32]     = stride;
+                    jctx_info[`LG_XO_ERR_BASE+:64]       = err_base;
+                    job_dim[job]                         = dim;
                     job_epoch[job]++;
                     @(negedge clk);
                     jctx_valid = 1'b0;
                     jctx_info  = 'x;
                 end
                 "B": begin
-                    code = $fscanf(fd, "%d %d %d %d %d %d %d %d", lane, job, bag, cause, resp, pos, delay, count);
+                    code = $fscanf(
+                        fd,
+                        "%d %d %d %d %d %d %d %d",
+                        lane,
+                        job,
+                        bag,
+                        cause,
+                        resp,
+                        pos,
+                        delay,
+                        count
+                    );
                     for (int i = 0; i < count; i++) begin
-                        code = $fscanf(fd, "%h", word);
+                        code     = $fscanf(fd, "%h", word);
                         words[i] = word;
                     end
                     while (lane_busy[lane]) @(negedge clk);
                     for (int i = 0; i < count; i++) lane_words[lane][i] = words[i];
-                    lane_busy[lane]  = 1'b1;
-                    lane_read[lane]  = 1'b0;
-                    lane_job[lane]   = job;
-                    lane_epoch[lane] = job_epoch[job];
-                    lane_bag[lane]   = bag;
-                    lane_dim[lane]   = job_dim[job];
+                    lane_busy[lane]                     = 1'b1;
+                    lane_read[lane]                     = 1'b0;
+                    lane_job[lane]                      = job;
+                    lane_epoch[lane]                    = job_epoch[job];
+                    lane_bag[lane]                      = bag;
+                    lane_dim[lane]                      = job_dim[job];
                     lane_cause[lane*`LG_EC_W+:`LG_EC_W] = cause[`LG_EC_W-1:0];
-                    lane_resp[lane*2+:2] = resp[1:0];
+                    lane_resp[lane*2+:2]                = resp[1:0];
                     lane_pos[lane*`LG_POS_W+:`LG_POS_W] = pos[`LG_POS_W-1:0];
-                    frm_valid = 1'b1;
-                    frm_lane  = lane[`LG_LANE_W-1:0];
-                    frm_job   = job[`LG_JOB_W-1:0];
-                    frm_bag   = bag[`LG_BAG_W-1:0];
+                    frm_valid                           = 1'b1;
+                    frm_lane                            = lane[`LG_LANE_W-1:0];
+                    frm_job                             = job[`LG_JOB_W-1:0];
+                    frm_bag                             = bag[`LG_BAG_W-1:0];
                     @(negedge clk);
-                    frm_valid = 1'b0;
+                    frm_valid        = 1'b0;
                     lane_timer[lane] = delay;
                     lane_armed[lane] = 1'b1;
-                    last_progress = cycle;
+                    last_progress    = cycle;
                 end
                 "C": begin
                     code = $fscanf(fd, "%d %h %h", queue, addr, record);
@@ -605,9 +673,9 @@ module tb_output;
                         uw_strb_q.push_back(strb);
                     end
                 end
-                "P": checking = 1'b0;
+                "P":     checking = 1'b0;
                 "R": begin
-                    code = $fscanf(fd, "%d", count);
+                    code  = $fscanf(fd, "%d", count);
                     rst_n = 1'b0;
                     repeat (count) @(negedge clk);
                     // The memory and the sink are reset with the engine
@@ -617,18 +685,18 @@ module tb_output;
                         lane_read[l]  = 1'b0;
                         lane_done[l]  = 1'b0;
                     end
-                    ro_active = 1'b0;
+                    ro_active    = 1'b0;
                     ro_presented = 1'b0;
-                    ro_valid = 1'b0;
+                    ro_valid     = 1'b0;
                     aw_queue.delete();
                     for (int id = 0; id < 4; id++) begin
                         b_time[id].delete();
                         b_resp_queue[id].delete();
                     end
-                    b_shown = 1'b0;
+                    b_shown         = 1'b0;
                     m_axi_wr_bvalid = 1'b0;
-                    w_beat = 0;
-                    w_bad = 1'b0;
+                    w_beat          = 0;
+                    w_bad           = 1'b0;
                     w_pending_addr.delete();
                     w_pending_data.delete();
                     s_data.delete();
@@ -642,7 +710,7 @@ module tb_output;
                     uw_data_q.delete();
                     uw_strb_q.delete();
                     uw_valid = 1'b0;
-                    uw_left = 0;
+                    uw_left  = 0;
                     bad_lo.delete();
                     bad_hi.delete();
                     bad_resp.delete();
@@ -654,7 +722,7 @@ module tb_output;
                     end
                     checking = 1'b1;
                 end
-                "G": code = $fscanf(fd, "%d", sink_pct);
+                "G":     code = $fscanf(fd, "%d", sink_pct);
                 "F": begin
                     // Completion of a job once the given number of its bags have ended
                     code = $fscanf(fd, "%d %d", job, count);
@@ -662,7 +730,7 @@ module tb_output;
                     retire_valid = 1'b1;
                     retire_job   = job[`LG_JOB_W-1:0];
                     @(negedge clk);
-                    retire_valid = 1'b0;
+                    retire_valid  = 1'b0;
                     last_progress = cycle;
                 end
                 "W": begin
@@ -671,7 +739,7 @@ module tb_output;
                 end
                 "N": begin
                     // Abort of a queue mask for one cycle, checked by the next A
-                    code = $fscanf(fd, "%h", queue);
+                    code          = $fscanf(fd, "%h", queue);
                     abort_valid   = 1'b1;
                     abort_mask    = queue[`LG_NUM_QUEUES-1:0];
                     abort_waiting = abort_waiting | abort_mask;
@@ -682,20 +750,27 @@ module tb_output;
                     // Abort of a queue mask; these queues and those of earlier
                     // N lines must be free within the given number of cycles,
                     // whatever the sink does
-                    code = $fscanf(fd, "%h %d", queue, count);
+                    code          = $fscanf(fd, "%h %d", queue, count);
                     abort_valid   = 1'b1;
                     abort_mask    = queue[`LG_NUM_QUEUES-1:0];
                     abort_waiting = abort_waiting | abort_mask;
                     @(negedge clk);
                     abort_valid = 1'b0;
-                    len = 1;
+                    len         = 1;
                     while (|(output_q_busy & abort_waiting) && len < count) begin
                         @(negedge clk);
                         len++;
                     end
                     if (|(output_q_busy & abort_waiting))
-                        fail($sformatf("queues %h still busy %0d cycles after their abort", output_q_busy & abort_waiting, count));
-                    else $display("- abort of queues %h: output free after %0d cycles", abort_waiting, len);
+                        fail($sformatf(
+                             "queues %h still busy %0d cycles after their abort",
+                             output_q_busy & abort_waiting,
+                             count
+                             ));
+                    else
+                        $display(
+                            "- abort of queues %h: output free after %0d cycles", abort_waiting, len
+                        );
                     abort_waiting = '0;
                     last_progress = cycle;
                 end
@@ -738,19 +813,35 @@ module tb_output;
         // Final images
         foreach (exp_ok[job]) begin
             if (got_ok[job] != exp_ok[job] || got_err[job] != exp_err[job]) begin
-                fail($sformatf("job %0d bag_done %0d ok %0d err, expected %0d %0d", job, got_ok[job],
-                               got_err[job], exp_ok[job], exp_err[job]));
+                fail($sformatf(
+                     "job %0d bag_done %0d ok %0d err, expected %0d %0d",
+                     job,
+                     got_ok[job],
+                     got_err[job],
+                     exp_ok[job],
+                     exp_err[job]
+                     ));
             end
         end
-        if (got_cmp != exp_cmp_queue.size()) fail($sformatf("%0d cmp_done of %0d", got_cmp, exp_cmp_queue.size()));
-        if (got_updates != exp_updates) fail($sformatf("%0d uw_done of %0d", got_updates, exp_updates));
+        if (got_cmp != exp_cmp_queue.size())
+            fail($sformatf("%0d cmp_done of %0d", got_cmp, exp_cmp_queue.size()));
+        if (got_updates != exp_updates)
+            fail($sformatf("%0d uw_done of %0d", got_updates, exp_updates));
         if (got_packets != pkt_count) fail($sformatf("%0d packets of %0d", got_packets, pkt_count));
         begin
             int mismatches;
             mismatches = 0;
             foreach (exp_mem[addr]) begin
                 if (!mem.exists(addr) || mem[addr] != exp_mem[addr]) begin
-                    if (mismatches < 5) fail($sformatf("memory %h = %h expected %h", addr, mem.exists(addr) ? mem[addr] : 8'hxx, exp_mem[addr]));
+                    if (mismatches < 5)
+                        fail($sformatf(
+                             "memory %h = %h expected %h",
+                             addr,
+                             mem.exists(
+                                 addr
+                             ) ? mem[addr] : 8'hxx,
+                             exp_mem[addr]
+                             ));
                     mismatches++;
                 end
             end
@@ -763,10 +854,12 @@ module tb_output;
             if (mismatches != 0) fail($sformatf("%0d memory bytes wrong", mismatches));
         end
         if (output_q_busy != '0) fail($sformatf("output_q_busy %h at the end", output_q_busy));
-        for (int l = 0; l < LANES; l++) if (lane_busy[l]) fail($sformatf("lane %0d never freed", l));
+        for (int l = 0; l < LANES; l++)
+        if (lane_busy[l]) fail($sformatf("lane %0d never freed", l));
 
         if (errors == 0) begin
-            $display("PASS %s: %0d bytes, %0d packets, %0d completions", name, exp_mem.num(), got_packets, got_cmp);
+            $display("PASS %s: %0d bytes, %0d packets, %0d completions", name, exp_mem.num(),
+                     got_packets, got_cmp);
             $finish;
         end else begin
             $display("FAIL %s: %0d errors", name, errors);
