@@ -55,6 +55,9 @@ class Scenario:
         self.updates = 0
         self.jobs = {}
         self.bad = []
+        self.loose = []
+        self.update_resp = []
+        self.interleaved = 0
         self.next_bag = {}
         self.epoch = {}
         self.cmp_next = 0x4000_0000
@@ -90,7 +93,7 @@ class Scenario:
         self.discard[self.key(job, bag)] = 1 if cause != EC_WRITE else 0
 
     def bag(self, lane, job, cause=0, resp=0, pos=0, delay=None, write_error=0, aborted=False,
-            done_after=None):
+            done_after=None, failed_beat=None):
         rng = self.rng
         info = self.jobs[job]
         bag = self.next_bag[job]
@@ -123,7 +126,17 @@ class Scenario:
             self.discard[self.key(job, bag)] = 0
             return bag
         addr = info["base"] + bag * info["stride"]
-        if write_error:
+        if write_error and failed_beat is not None:
+            # One 64-byte line inside the result fails. The bytes of the bursts
+            # that do not fail are written, which ones depends on the split.
+            line = (addr & ~63) + 64 * failed_beat
+            assert addr < line and line + 64 < addr + len(data)
+            self.bad.append((line, 64, write_error))
+            self.lines.append(f"X {line:x} 64 {write_error}")
+            self.put(addr, data)
+            self.loose.append((addr, len(data)))
+            self.record(job, bag, EC_WRITE, write_error, 0)
+        elif write_error:
             self.bad.append((addr, len(data), write_error))
             self.lines.append(f"X {addr:x} {len(data)} {write_error}")
             self.record(job, bag, EC_WRITE, write_error, 0)
@@ -144,8 +157,12 @@ class Scenario:
             self.put(addr, data)
         self.cmp.append((queue, error))
 
-    def update(self, beats):
-        addr = 0x6000_0000 + 64 * self.rng.randint(0, 1000) * 8
+    def update(self, beats, failed_beat=None, resp=2):
+        if beats <= 8:
+            addr = 0x6000_0000 + 64 * self.rng.randint(0, 1000) * 8
+        else:
+            # Longer bursts start where they cannot cross 4 KB
+            addr = 0x6800_0000 + 4096 * self.rng.randint(0, 4000) + 64 * self.rng.randint(0, 64 - beats)
         self.lines.append(f"U {addr:x} {beats}")
         for beat in range(beats):
             data = bytes(self.rng.getrandbits(8) for _ in range(64))
@@ -154,6 +171,10 @@ class Scenario:
             for i in range(64):
                 if (strb >> i) & 1:
                     self.put(addr + 64 * beat + i, bytes([data[i]]))
+        if failed_beat is not None:
+            self.lines.append(f"X {addr + 64 * failed_beat:x} 64 {resp}")
+            self.loose.append((addr, 64 * beats))
+        self.update_resp.append(resp if failed_beat is not None else 0)
         self.updates += 1
 
     def key(self, job, bag):
@@ -175,6 +196,7 @@ class Scenario:
         self.discard = {}
         self.updates = 0
         self.bad = []
+        self.update_resp = []
 
     def write(self, folder):
         with open(os.path.join(folder, self.name + ".scn"), "w") as handle:
@@ -199,6 +221,11 @@ class Scenario:
         for key, value in sorted(self.discard.items()):
             out.append(f"Z {key[0]} {key[1]} {key[2]} {value}")
         out.append(f"V {self.updates}")
+        for resp in self.update_resp:
+            out.append(f"H {resp}")
+        for addr, length in self.loose:
+            out.append(f"Y {addr:x} {length}")
+        out.append(f"I {self.interleaved}")
         with open(os.path.join(folder, self.name + ".exp"), "w") as handle:
             handle.write("\n".join(out + ["Q"]) + "\n")
 
@@ -424,6 +451,54 @@ def build(folder):
     scn.lines.append("G 40")
     for step in range(24):
         reuse_bag(scn, next(lanes), scn.rng.choice([4, 7, 9, 2]), step + 1)
+    scenarios.append(scn)
+
+    # Results and updates of up to 65 beats leave as sub-bursts of 16, with
+    # completion and error records between them. Update beats come every
+    # third cycle, as lg_update computes them. One result and one update fail
+    # in a middle sub-burst and must report that failure once.
+    scn = Scenario("sub_bursts", 11)
+    lanes = lane_cycle()
+    scn.lines.append("T 2")
+    scn.job(0, 1024, False, False, stride=4096 + 64 * 3, base=0x1_0000_0000)
+    scn.job(1, 1020, False, False, stride=4100, base=0x2_0000_0A04)
+    scn.job(2, 1024, True, False, stride=2048 + 36, base=0x3_0000_0C00)
+    scn.job(3, 64, False, False)
+    scn.bag(next(lanes), 0, write_error=2, failed_beat=24)
+    scn.update(64, failed_beat=40, resp=3)
+    for step in range(40):
+        pick = scn.rng.random()
+        if pick < 0.35:
+            scn.bag(next(lanes), scn.rng.randrange(4))
+        elif pick < 0.45:
+            scn.bag(next(lanes), 3, scn.rng.choice([1, 2, 3, 4]), 0, 0)
+        elif pick < 0.75:
+            scn.completion(scn.rng.randrange(16))
+        else:
+            scn.update(scn.rng.choice([17, 32, 33, 48, 63, 64]))
+        if step == 20:
+            scn.bag(next(lanes), 1, write_error=3, failed_beat=30)
+    scn.interleaved = 6
+    scenarios.append(scn)
+
+    # Abort of queue 3 while queue 4 writes 4 KB results and the update unit
+    # writes 64-beat rows at one beat every third cycle. Queue 3's six bags
+    # finish just after the abort and must leave as ABORTED records without
+    # waiting for whole update rows between them.
+    scn = Scenario("abort_hold", 12)
+    scn.lines.append("T 2")
+    scn.job(6, 64, False, False)
+    scn.job(8, 1024, False, False, stride=4096, base=0x9_0000_0000)
+    for _ in range(8):
+        scn.update(64)
+    scn.bag(6, 8, delay=0)
+    scn.bag(7, 8, delay=0)
+    for lane in range(6):
+        scn.bag(lane, 6, done_after=110 + 2 * lane, aborted=True)
+    scn.lines.append("W 100")
+    scn.lines.append("A 8 120")
+    for step in range(4):
+        scn.bag(step, 8, delay=scn.rng.randint(0, 20))
     scenarios.append(scn)
 
     for scn in scenarios:

@@ -123,28 +123,41 @@ module tb_output;
     end
 
     // Expected images
-    byte           exp_mem         [longint];
-    byte           mem             [longint];
-    int            exp_ok          [int];
-    int            exp_err         [int];
-    int            got_ok          [int];
-    int            got_err         [int];
-    int            exp_cmp_queue   [           $];
-    int            exp_cmp_error   [           $];
-    int            exp_discard     [longint];
-    int            job_epoch       [`LG_NUM_JOBS] = '{default: -1};
+    byte           exp_mem             [longint];
+    byte           mem                 [longint];
+    int            exp_ok              [int];
+    int            exp_err             [int];
+    int            got_ok              [int];
+    int            got_err             [int];
+    int            exp_cmp_queue       [           $];
+    int            exp_cmp_error       [           $];
+    int            exp_discard         [longint];
+    int            job_epoch           [`LG_NUM_JOBS] = '{default: -1};
     int            exp_updates = 0;
     int            got_updates = 0;
     int            pkt_count = 0;
-    int            pkt_job_queue   [          32]                  [$];
-    longint        pkt_bag         [int];
-    logic   [71:0] pkt_user        [int];
-    int            pkt_len         [int];
-    byte           pkt_byte        [longint];
+    int            pkt_job_queue       [          32]                  [$];
+    longint        pkt_bag             [int];
+    logic   [71:0] pkt_user            [int];
+    int            pkt_len             [int];
+    byte           pkt_byte            [longint];
     int            got_packets = 0;
-    longint        bad_lo          [           $];
-    longint        bad_hi          [           $];
-    int            bad_resp        [           $];
+    longint        bad_lo              [           $];
+    longint        bad_hi              [           $];
+    int            bad_resp            [           $];
+    int            exp_update_resp     [           $];
+    longint        loose_lo            [           $];
+    longint        loose_hi            [           $];
+    bit            loose_seen          [           8]                  [$];
+    int            interleaved = 0;
+    int            exp_interleaved = 0;
+
+    // A byte of a loose range may be left unwritten, because it belongs to a
+    // result or update whose write failed in one of its bursts
+    function automatic bit loose(input longint addr);
+        foreach (loose_lo[k]) if (addr >= loose_lo[k] && addr < loose_hi[k]) return 1'b1;
+        return 1'b0;
+    endfunction
 
     // A slot admitted again numbers its bags from 0, so the admission count
     // of the slot is part of a bag's key
@@ -197,6 +210,17 @@ module tb_output;
                     exp_discard[bag_key(job, epoch, bag)] = value;
                 end
                 "V":     code = $fscanf(fd, "%d", exp_updates);
+                "H": begin
+                    code = $fscanf(fd, "%d", value);
+                    exp_update_resp.push_back(value);
+                end
+                "Y": begin
+                    code = $fscanf(fd, "%h %d", addr, len);
+                    if (loose_lo.size() == 8) $fatal(1, "more than 8 loose ranges");
+                    loose_lo.push_back(addr);
+                    loose_hi.push_back(addr + len);
+                end
+                "I":     code = $fscanf(fd, "%d", exp_interleaved);
                 default: $fatal(1, "bad expected line %c", op);
             endcase
         end
@@ -310,15 +334,18 @@ module tb_output;
         int     id;
     } burst_t;
 
-    burst_t aw_queue       [$];
+    burst_t aw_queue          [$];
     bit     b_shown = 1'b0;
     int     w_beat = 0;
     bit     w_bad = 1'b0;
+    int     data_id = -1;
+    longint data_end = 0;
+    int     records_since = 0;
     int     w_resp = 0;
-    longint b_time         [4]       [$];
-    int     b_resp_queue   [4]       [$];
-    byte    w_pending_data [longint];
-    longint w_pending_addr [$];
+    longint b_time            [4]       [$];
+    int     b_resp_queue      [4]       [$];
+    byte    w_pending_data    [longint];
+    longint w_pending_addr    [$];
 
     function automatic int region_id(longint addr);
         if (addr >= 64'h4000_0000 && addr < 64'h6000_0000) return 2;
@@ -343,6 +370,16 @@ module tb_output;
             if (burst.id != region_id(burst.addr))
                 fail($sformatf("AWID %0d at %h", burst.id, burst.addr));
             aw_queue.push_back(burst);
+            // A record between two bursts of one ID that continue each other
+            if (burst.id == 0 || burst.id == 3) begin
+                if (records_since != 0 && burst.id == data_id && burst.addr == data_end)
+                    interleaved++;
+                data_id       = burst.id;
+                data_end      = burst.addr + 64 * burst.beats;
+                records_since = 0;
+            end else begin
+                records_since++;
+            end
             last_progress = cycle;
         end
         if (rst_n && m_axi_wr_wvalid && m_axi_wr_wready) begin
@@ -379,6 +416,10 @@ module tb_output;
                     end
                     w_pending_addr.delete();
                     w_pending_data.delete();
+                    foreach (loose_lo[k]) begin
+                        if (burst.addr < loose_hi[k] && burst.addr + 64 * burst.beats > loose_lo[k])
+                            loose_seen[k].push_back(w_bad);
+                    end
                     b_time[burst.id].push_back(cycle + $urandom_range(1, 40));
                     b_resp_queue[burst.id].push_back(w_bad ? w_resp : 0);
                     void'(aw_queue.pop_front());
@@ -507,7 +548,14 @@ module tb_output;
             last_progress = cycle;
         end
         if (rst_n && uw_done_valid && checking) begin
-            if (uw_done_resp != 2'b00) fail("update write response");
+            if (got_updates < exp_update_resp.size() &&
+                int'(uw_done_resp) != exp_update_resp[got_updates])
+                fail($sformatf(
+                     "update write %0d response %0d expected %0d",
+                     got_updates,
+                     uw_done_resp,
+                     exp_update_resp[got_updates]
+                     ));
             got_updates++;
         end
     end
@@ -521,6 +569,8 @@ module tb_output;
     logic [`LG_DATA_W-1:0] uw_data_q        [$];
     logic [`LG_STRB_W-1:0] uw_strb_q        [$];
     int                    uw_left = 0;
+    int                    uw_gap = 0;
+    int                    uw_wait = 0;
     bit                    cmp_taken = 1'b0;
     bit                    uw_taken = 1'b0;
 
@@ -539,9 +589,13 @@ module tb_output;
         end
         if (uw_taken) begin
             uw_valid = 1'b0;
+            uw_wait  = uw_gap;
             if (uw_last) uw_left = 0;
         end
-        if (!uw_valid && uw_data_q.size() != 0) begin
+        // Update beats every uw_gap + 1 cycles at most, as lg_update computes them
+        if (!uw_valid && uw_wait != 0) begin
+            uw_wait--;
+        end else if (!uw_valid && uw_data_q.size() != 0) begin
             if (uw_left == 0) begin
                 uw_addr  = uw_addr_q.pop_front();
                 uw_left  = uw_beats_q.pop_front();
@@ -711,6 +765,7 @@ module tb_output;
                     uw_strb_q.delete();
                     uw_valid = 1'b0;
                     uw_left  = 0;
+                    uw_wait  = 0;
                     bad_lo.delete();
                     bad_hi.delete();
                     bad_resp.delete();
@@ -723,6 +778,7 @@ module tb_output;
                     checking = 1'b1;
                 end
                 "G":     code = $fscanf(fd, "%d", sink_pct);
+                "T":     code = $fscanf(fd, "%d", uw_gap);
                 "F": begin
                     // Completion of a job once the given number of its bags have ended
                     code = $fscanf(fd, "%d %d", job, count);
@@ -832,7 +888,8 @@ module tb_output;
             int mismatches;
             mismatches = 0;
             foreach (exp_mem[addr]) begin
-                if (!mem.exists(addr) || mem[addr] != exp_mem[addr]) begin
+                if (!mem.exists(addr) && loose(addr)) begin
+                end else if (!mem.exists(addr) || mem[addr] != exp_mem[addr]) begin
                     if (mismatches < 5)
                         fail($sformatf(
                              "memory %h = %h expected %h",
@@ -853,6 +910,29 @@ module tb_output;
             end
             if (mismatches != 0) fail($sformatf("%0d memory bytes wrong", mismatches));
         end
+        // Each loose range must have seen a failed burst between two that
+        // were written, so the failure was on a middle sub-burst
+        foreach (loose_lo[k]) begin
+            int first_bad;
+            int last_bad;
+            first_bad = -1;
+            last_bad  = -1;
+            foreach (loose_seen[k][i]) begin
+                if (loose_seen[k][i]) begin
+                    if (first_bad < 0) first_bad = i;
+                    last_bad = i;
+                end
+            end
+            if (first_bad <= 0 || last_bad < 0 || last_bad >= loose_seen[k].size() - 1)
+                fail($sformatf(
+                     "no failed middle burst at %h (%0d bursts)", loose_lo[k], loose_seen[k].size()
+                     ));
+        end
+        $display("- %0d records between two bursts of one ID", interleaved);
+        if (interleaved < exp_interleaved)
+            fail($sformatf(
+                 "%0d records between bursts, expected at least %0d", interleaved, exp_interleaved
+                 ));
         if (output_q_busy != '0) fail($sformatf("output_q_busy %h at the end", output_q_busy));
         for (int l = 0; l < LANES; l++)
         if (lane_busy[l]) fail($sformatf("lane %0d never freed", l));
