@@ -183,12 +183,14 @@ module lg_update_index #(
                  && (!req_valid_reg || req_ready) && ({1'b0, want} <= ring_free) && (reqs_out_reg != 5'd31);
     wire req_take = req_valid_reg && req_ready;
 
+    // A request of an aborted job that is not yet taken is withdrawn, so
+    // the abort never waits for the read arbiter behind other queues' reads
     always @(posedge clk) begin
         if (!rst_n) begin
             req_valid_reg <= 1'b0;
         end else if (issue) begin
             req_valid_reg <= 1'b1;
-        end else if (req_ready) begin
+        end else if (req_ready || aborting_reg) begin
             req_valid_reg <= 1'b0;
         end
     end
