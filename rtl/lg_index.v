@@ -119,8 +119,7 @@ module lg_index #(
     wire [             LANES-1:0] lane_kill;
     wire [             LANES-1:0] lane_frame;
     wire [             LANES-1:0] issue_halt;
-    wire [             LANES-1:0] issue_drop_early;
-    wire [             LANES-1:0] issue_drop_late;
+    wire [           LANES*2-1:0] issue_drop;
     wire [             LANES-1:0] issue_emit;
     wire [             LANES-1:0] issue_emit_end;
     wire                          issue_advance;
@@ -525,7 +524,7 @@ module lg_index #(
                 .kill          (lane_kill[g]),
                 .emit          (issue_emit[g]),
                 .emit_end      (issue_emit_end[g]),
-                .drop          ({1'b0, issue_drop_early[g]} + {1'b0, issue_drop_late[g]}),
+                .drop          (issue_drop[g*2+:2]),
                 .retire        (win_retire[g]),
                 .return_idle   (return_idle),
                 .lane_free     (lane_free_valid && (lane_free_lane == g[LANE_W-1:0]))
@@ -589,8 +588,7 @@ module lg_index #(
         .idx_rdata       (idx_rdata),
         .wgt_rdata       (wgt_rdata),
         .halt            (issue_halt),
-        .drop_early      (issue_drop_early),
-        .drop_late       (issue_drop_late),
+        .drop            (issue_drop),
         .emit            (issue_emit),
         .emit_end        (issue_emit_end),
         .lk_valid        (lk_valid),

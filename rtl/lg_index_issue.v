@@ -4,7 +4,8 @@
 // their index and weight words, go through the pad and bounds rules, get the
 // row's byte offset and span, and leave as a lookup with its window slot or
 // as an end-of-bag marker. The whole pipeline holds while a lookup waits for
-// the tracker, and items of a lane that has ended or stopped are dropped.
+// the tracker, and items of a lane that has ended or stopped are dropped,
+// also while it holds.
 module lg_index_issue #(
     parameter JOB_W     = `LG_JOB_W,
     parameter NUM_LANES = `LG_NUM_LANES,
@@ -39,8 +40,7 @@ module lg_index_issue #(
     input  wire [  `LG_DATA_W-1:0] idx_rdata,
     input  wire [  `LG_DATA_W-1:0] wgt_rdata,
     output wire [   NUM_LANES-1:0] halt,
-    output wire [   NUM_LANES-1:0] drop_early,
-    output wire [   NUM_LANES-1:0] drop_late,
+    output wire [ 2*NUM_LANES-1:0] drop,
     output wire [   NUM_LANES-1:0] emit,
     output wire [   NUM_LANES-1:0] emit_end,
     output wire                    lk_valid,
@@ -71,20 +71,20 @@ module lg_index_issue #(
     integer                    l;
 
     // Per-lane bag fields
-    reg     [       JOB_W-1:0] job_reg                                          [0:LANES-1];
-    reg     [ `LG_TABLE_W-1:0] table_reg                                        [0:LANES-1];
+    reg     [       JOB_W-1:0] job_reg                                       [0:LANES-1];
+    reg     [ `LG_TABLE_W-1:0] table_reg                                     [0:LANES-1];
     reg     [       LANES-1:0] gen_reg;
-    reg     [            63:0] pad_reg                                          [0:LANES-1];
-    reg     [  `LG_ROWS_W-1:0] rows_reg                                         [0:LANES-1];
-    reg     [            31:0] rows_max_reg                                     [0:LANES-1];
-    reg     [             1:0] oob_reg                                          [0:LANES-1];
+    reg     [            63:0] pad_reg                                       [0:LANES-1];
+    reg     [  `LG_ROWS_W-1:0] rows_reg                                      [0:LANES-1];
+    reg     [            31:0] rows_max_reg                                  [0:LANES-1];
+    reg     [             1:0] oob_reg                                       [0:LANES-1];
     reg     [       LANES-1:0] wsum_reg;
     reg     [       LANES-1:0] idx64_reg;
-    reg     [             5:0] base_low_reg                                     [0:LANES-1];
-    reg     [             5:0] stride_low_reg                                   [0:LANES-1];
-    reg     [            12:0] row_bytes_reg                                    [0:LANES-1];
-    reg     [`LG_BAGLEN_W-1:0] issued_reg                                       [0:LANES-1];
-    reg     [   `LG_WIN_W-1:0] slot_reg                                         [0:LANES-1];
+    reg     [             5:0] base_low_reg                                  [0:LANES-1];
+    reg     [             5:0] stride_low_reg                                [0:LANES-1];
+    reg     [            12:0] row_bytes_reg                                 [0:LANES-1];
+    reg     [`LG_BAGLEN_W-1:0] issued_reg                                    [0:LANES-1];
+    reg     [   `LG_WIN_W-1:0] slot_reg                                      [0:LANES-1];
     reg     [       LANES-1:0] dead_reg;
     reg     [       LANES-1:0] stop_reg;
 
@@ -127,8 +127,18 @@ module lg_index_issue #(
     reg     [             5:0] p4_offset_reg;
     reg     [ `LG_BEATS_W-1:0] p4_beats_reg;
 
-    wire                       stall = p4_valid_reg && !p4_end_reg && !lk_ready;
+    // A row of a stopped lane is withdrawn from lk_* instead of waiting for
+    // the take. The tracker front can stall behind other queues' lookups for
+    // as long as their traffic lasts, and an abort must not wait for that.
+    wire    [       LANES-1:0] lane_killed = stop_reg | kill;
+    wire                       p4_row = p4_valid_reg && !p4_end_reg;
+    wire                       p4_withdraw = p4_row && stop_reg[p4_lane_reg];
+    wire                       stall = p4_row && !p4_withdraw && !lk_ready;
     assign advance = !stall;
+
+    // Items of killed lanes leave a held pipeline
+    wire p1_killed = p1_valid_reg && lane_killed[p1_lane_reg];
+    wire p2_killed = p2_valid_reg && lane_killed[p2_lane_reg];
 
     // Stage 1: pick the index and weight words
     wire p1_idx64 = idx64_reg[p1_lane_reg];
@@ -172,6 +182,10 @@ module lg_index_issue #(
             p2_valid_reg <= p1_valid_reg;
             p3_valid_reg <= r_pass;
             p4_valid_reg <= p3_valid_reg && !s_gone;
+        end else begin
+            p1_valid_reg <= p1_valid_reg && !p1_killed;
+            p2_valid_reg <= p2_valid_reg && !p2_killed;
+            p3_valid_reg <= p3_valid_reg && !s_gone;
         end
     end
 
@@ -214,10 +228,10 @@ module lg_index_issue #(
     end
 
     // Outputs
-    wire fire_row = p4_valid_reg && !p4_end_reg && lk_ready;
-    wire fire = p4_valid_reg && (p4_end_reg || lk_ready);
+    assign lk_valid = p4_row && !p4_withdraw;
+    wire fire_row = lk_valid && lk_ready;
+    wire fire = fire_row || (p4_valid_reg && p4_end_reg);
 
-    assign lk_valid    = p4_valid_reg && !p4_end_reg;
     assign lk_job      = job_reg[p4_lane_reg];
     assign lk_lane     = p4_lane_reg;
     assign lk_bank     = lane_bank[p4_lane_reg];
@@ -238,34 +252,38 @@ module lg_index_issue #(
     assign win_resp    = p4_end_reg ? p4_resp_reg : 2'd0;
     assign win_pos     = {{(`LG_POS_W - 16) {1'b0}}, p4_pos_reg};
 
-    // Lane events
-    reg [LANES-1:0] halt_mask;
-    reg [LANES-1:0] drop_early_mask;
-    reg [LANES-1:0] drop_late_mask;
-    reg [LANES-1:0] emit_mask;
-    reg [LANES-1:0] emit_end_mask;
+    // Lane events. A lane loses at most three items in one cycle: those in
+    // stages 2 to 4 when the pipeline moves, or in stages 1 to 3 when it holds.
+    reg [  LANES-1:0] halt_mask;
+    reg [2*LANES-1:0] drop_count;
+    reg [  LANES-1:0] emit_mask;
+    reg [  LANES-1:0] emit_end_mask;
     always @(*) begin
-        halt_mask       = dead_reg | stop_reg;
-        drop_early_mask = {LANES{1'b0}};
-        drop_late_mask  = {LANES{1'b0}};
-        emit_mask       = {LANES{1'b0}};
-        emit_end_mask   = {LANES{1'b0}};
-        if (advance && p2_valid_reg && !r_pass) begin
-            drop_early_mask[p2_lane_reg] = 1'b1;
+        halt_mask     = dead_reg | stop_reg;
+        drop_count    = {2 * LANES{1'b0}};
+        emit_mask     = {LANES{1'b0}};
+        emit_end_mask = {LANES{1'b0}};
+        if (!advance && p1_killed) begin
+            drop_count[p1_lane_reg*2+:2] = drop_count[p1_lane_reg*2+:2] + 2'd1;
         end
-        if (advance && p3_valid_reg && s_gone) begin
-            drop_late_mask[p3_lane_reg] = 1'b1;
+        if (advance ? (p2_valid_reg && !r_pass) : p2_killed) begin
+            drop_count[p2_lane_reg*2+:2] = drop_count[p2_lane_reg*2+:2] + 2'd1;
+        end
+        if (p3_valid_reg && s_gone) begin
+            drop_count[p3_lane_reg*2+:2] = drop_count[p3_lane_reg*2+:2] + 2'd1;
+        end
+        if (p4_withdraw) begin
+            drop_count[p4_lane_reg*2+:2] = drop_count[p4_lane_reg*2+:2] + 2'd1;
         end
         if (fire) begin
             emit_mask[p4_lane_reg]     = 1'b1;
             emit_end_mask[p4_lane_reg] = p4_end_reg;
         end
     end
-    assign halt       = halt_mask;
-    assign drop_early = drop_early_mask;
-    assign drop_late  = drop_late_mask;
-    assign emit       = emit_mask;
-    assign emit_end   = emit_end_mask;
+    assign halt     = halt_mask;
+    assign drop     = drop_count;
+    assign emit     = emit_mask;
+    assign emit_end = emit_end_mask;
 
     // Per-lane state
     always @(posedge clk) begin
