@@ -122,6 +122,8 @@ module lg_index #(
     wire [           LANES*2-1:0] issue_drop;
     wire [             LANES-1:0] issue_emit;
     wire [             LANES-1:0] issue_emit_end;
+    wire [             LANES-1:0] issue_stopped;
+    wire [             LANES-1:0] issue_held;
     wire                          issue_advance;
 
     // Stage wiring
@@ -591,6 +593,8 @@ module lg_index #(
         .drop            (issue_drop),
         .emit            (issue_emit),
         .emit_end        (issue_emit_end),
+        .stopped         (issue_stopped),
+        .held            (issue_held),
         .lk_valid        (lk_valid),
         .lk_ready        (lk_ready),
         .lk_job          (lk_job),
@@ -613,12 +617,43 @@ module lg_index #(
         .win_pos         (win_pos)
     );
 
+    // Lanes freed by lg_output, as each lane keeps it
+    reg [LANES-1:0] lane_freed_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lane_freed_reg <= {LANES{1'b0}};
+        end else begin
+            for (l = 0; l < LANES; l = l + 1) begin
+                if (lane_frame[l]) begin
+                    lane_freed_reg[l] <= 1'b0;
+                end else if (lane_busy[l] && lane_free_valid && (lane_free_lane == l[LANE_W-1:0])) begin
+                    lane_freed_reg[l] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    // A stopped lane that has been freed and has no read out and no item in
+    // the issue pipeline holds nothing of its queue, so it leaves the busy
+    // mask while it still waits for the bank it returns to. That bank can
+    // wait on other queues' traffic, and it matters only for the next frame.
+    reg [LANES-1:0] lane_quiet;
+    always @(*) begin
+        for (l = 0; l < LANES; l = l + 1) begin
+            lane_quiet[l] = lane_busy[l] && issue_stopped[l] && lane_freed_reg[l] && !issue_held[l] &&
+                (iempty[lane_iptr[l*2*BLK_W+:BLK_W]] || ifull[lane_iptr[l*2*BLK_W+:BLK_W]]) &&
+                (iempty[lane_iptr[l*2*BLK_W+BLK_W+:BLK_W]] || ifull[lane_iptr[l*2*BLK_W+BLK_W+:BLK_W]]) &&
+                (wempty[lane_wptr[l*2*BLK_W+:BLK_W]] || wfull[lane_wptr[l*2*BLK_W+:BLK_W]]) &&
+                (wempty[lane_wptr[l*2*BLK_W+BLK_W+:BLK_W]] || wfull[lane_wptr[l*2*BLK_W+BLK_W+:BLK_W]]);
+        end
+    end
+
     // Queues held
     reg [`LG_NUM_QUEUES-1:0] lane_q_mask;
     always @(*) begin
         lane_q_mask = {`LG_NUM_QUEUES{1'b0}};
         for (l = 0; l < LANES; l = l + 1) begin
-            if (lane_busy[l]) begin
+            if (lane_busy[l] && !lane_quiet[l]) begin
                 lane_q_mask[lane_queue[l*`LG_QUEUE_W+:`LG_QUEUE_W]] = 1'b1;
             end
         end

@@ -43,6 +43,8 @@ module lg_index_issue #(
     output wire [ 2*NUM_LANES-1:0] drop,
     output wire [   NUM_LANES-1:0] emit,
     output wire [   NUM_LANES-1:0] emit_end,
+    output wire [   NUM_LANES-1:0] stopped,
+    output wire [   NUM_LANES-1:0] held,
     output wire                    lk_valid,
     input  wire                    lk_ready,
     output wire [       JOB_W-1:0] lk_job,
@@ -258,11 +260,13 @@ module lg_index_issue #(
     reg [2*LANES-1:0] drop_count;
     reg [  LANES-1:0] emit_mask;
     reg [  LANES-1:0] emit_end_mask;
+    reg [  LANES-1:0] held_mask;
     always @(*) begin
         halt_mask     = dead_reg | stop_reg;
         drop_count    = {2 * LANES{1'b0}};
         emit_mask     = {LANES{1'b0}};
         emit_end_mask = {LANES{1'b0}};
+        held_mask     = {LANES{1'b0}};
         if (!advance && p1_killed) begin
             drop_count[p1_lane_reg*2+:2] = drop_count[p1_lane_reg*2+:2] + 2'd1;
         end
@@ -279,11 +283,25 @@ module lg_index_issue #(
             emit_mask[p4_lane_reg]     = 1'b1;
             emit_end_mask[p4_lane_reg] = p4_end_reg;
         end
+        if (p1_valid_reg) begin
+            held_mask[p1_lane_reg] = 1'b1;
+        end
+        if (p2_valid_reg) begin
+            held_mask[p2_lane_reg] = 1'b1;
+        end
+        if (p3_valid_reg) begin
+            held_mask[p3_lane_reg] = 1'b1;
+        end
+        if (p4_valid_reg) begin
+            held_mask[p4_lane_reg] = 1'b1;
+        end
     end
     assign halt     = halt_mask;
     assign drop     = drop_count;
     assign emit     = emit_mask;
     assign emit_end = emit_end_mask;
+    assign stopped  = stop_reg;
+    assign held     = held_mask;
 
     // Per-lane state
     always @(posedge clk) begin
