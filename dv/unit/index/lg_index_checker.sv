@@ -36,16 +36,21 @@ module lg_index_checker (
     input logic [             31:0] wempty,
     input logic [             31:0] wfull,
     input logic                     frm_bank,
-    input logic [`LG_NUM_LANES*2-1:0] lane_bank_idle
+    input logic [`LG_NUM_LANES*2-1:0] lane_bank_idle,
+    input logic [  `LG_NUM_LANES-1:0] lane_stopped
 );
 
     default clocking cb @(posedge clk);
     endclocking
     default disable iff (!rst_n);
 
-    // Handshakes hold their payload
+    // Handshakes hold their payload. A lookup of a lane that has stopped is
+    // withdrawn instead, so that the lane never waits for the tracker.
     a_lk_stable :
-    assert property (lk_valid && !lk_ready |=> lk_valid && $stable({lk_job, lk_lane, lk_slot, lk_row, lk_beats}));
+    assert property (lk_valid && !lk_ready |=> lk_valid && $stable({lk_job, lk_lane, lk_slot, lk_row, lk_beats}) ||
+        !lk_valid && lane_stopped[$past(lk_lane)]);
+    a_lk_not_stopped :
+    assert property (lk_valid |-> !lane_stopped[lk_lane]);
     a_req_stable :
     assert property (si_req_valid && !si_req_ready |=> si_req_valid && $stable(
         {si_req_addr, si_req_beats, si_req_tag}
@@ -133,5 +138,6 @@ bind lg_index lg_index_checker u_checker (
     .wempty      (u_blocks.wempty_reg),
     .wfull       (u_blocks.wfull_reg),
     .frm_bank    (frm_bank),
-    .lane_bank_idle(lane_bank_idle)
+    .lane_bank_idle(lane_bank_idle),
+    .lane_stopped(u_issue.stop_reg)
 );
