@@ -22,7 +22,7 @@ CHECKERS := $(ROOT)/dv/checkers/lg_abort_hold.sv $(ROOT)/dv/checkers/lg_index_ab
 TESTS := basic edge_bags long_bags idx_width oob_clamp oob_skip oob_error oob_error_lane \
          read_errors malformed span staging_one staging_many pause_share pause_give_back \
          window_limit rate lane_stop lane_stop_slow queue_order abort abort_busy abort_streaming \
-         abort_together abort_bank reset slot_reuse
+         abort_together abort_bank abort_lookup_stall abort_bank_wait reset slot_reuse
 RANDOM_SEEDS := 1 2 3 4 5 6 7 8
 
 include ../verilator.mk

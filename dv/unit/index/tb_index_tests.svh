@@ -763,6 +763,142 @@ task automatic test_abort_bank();
     end
 endtask
 
+// Queue of the item in issue stage k (1 to 3), or -1 when the stage is empty
+function automatic int stage_queue(int k);
+    case (k)
+        1:       return u_dut.u_issue.p1_valid_reg ? lane_job[u_dut.u_issue.p1_lane_reg] / 2 : -1;
+        2:       return u_dut.u_issue.p2_valid_reg ? lane_job[u_dut.u_issue.p2_lane_reg] / 2 : -1;
+        default: return u_dut.u_issue.p3_valid_reg ? lane_job[u_dut.u_issue.p3_lane_reg] / 2 : -1;
+    endcase
+endfunction
+
+// Aborts while the tracker takes no lookup at all: first of the queue whose
+// items wait in the issue pipeline behind another queue's lookup, then of
+// the queue whose lookup is on offer. Neither may wait for the tracker.
+task automatic test_abort_lookup_stall();
+    int front = -1;
+    int behind;
+    bit found = 1'b0;
+    lat_min = 4;
+    lat_max = 8;
+    simple_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 4, 3000, 3000, 100000);
+    simple_job(8, 1'b1, `LG_POOL_WSUM, `LG_OOB_ERROR, 4, 3000, 3000, 100000);
+    for (int b = 0; b < 4; b++) begin
+        grant_bags(6, longint'(b), 1);
+        grant_bags(8, longint'(b), 1);
+    end
+    while (frames < 8 || lookups < 400) begin
+        @(posedge clk);
+    end
+
+    // Stop the tracker until its lookup and an item of the other queue meet
+    for (int t = 0; t < 500 && !found; t++) begin
+        p_lk_ready = 0;
+        repeat (3) @(posedge clk);
+        if (lk_valid) begin
+            front = lane_job[lk_lane] / 2;
+            for (int k = 1; k <= 3; k++) begin
+                if (stage_queue(k) >= 0 && stage_queue(k) != front) begin
+                    found = 1'b1;
+                end
+            end
+        end
+        if (!found) begin
+            p_lk_ready = 80;
+            repeat ($urandom_range(1, 12)) @(posedge clk);
+        end
+    end
+    if (!found) begin
+        fail("no lookup on offer with an item of the other queue behind it");
+        p_lk_ready = 80;
+        wait_settled(200000);
+        return;
+    end
+    behind                = (front == 3) ? 4 : 3;
+
+    abort_request[behind] = 1'b1;
+    @(posedge clk);
+    wait_queue_free(behind, 300, "behind a lookup the tracker does not take");
+    if (!lk_valid || lane_job[lk_lane] / 2 != front) begin
+        fail($sformatf("queue %0d's lookup left lk_* while the tracker took nothing", front));
+    end
+
+    abort_request[front] = 1'b1;
+    @(posedge clk);
+    wait_queue_free(front, 300, "its lookup not taken");
+    if (lk_valid) begin
+        fail("a lookup still on offer after both queues were aborted");
+    end
+
+    p_lk_ready = 80;
+    wait_settled(200000);
+    if (count_state(BAG_STOPPED) != 8) begin
+        fail($sformatf("%0d bags stopped by the aborts, expected 8", count_state(BAG_STOPPED)));
+    end
+endtask
+
+// An aborted lane that still waits for the bank it returns to holds nothing
+// of its queue, so the abort does not wait for that bank. The lane is framed
+// again only once the bank is idle, and a new job in the aborted queue's
+// other slot runs normally after that.
+task automatic test_abort_bank_wait();
+    longint start_frames;
+    longint start_lookups;
+    for (int l = 0; l < LANES; l++) begin
+        hold_bank[l][1] = 1'b1;
+    end
+
+    // Queue 3 leaves waiters in bank 1 of every lane
+    simple_job(6, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 8, 150, 200, 100000);
+    grant_bags(6, 0, 8);
+    while (frames < 8 || lookups < 8 * 40) begin
+        @(posedge clk);
+    end
+    abort_request[3] = 1'b1;
+    @(posedge clk);
+    wait_queue_free(3, 500, "lanes in bank 1");
+
+    // Queue 4 runs in bank 0 and is aborted while bank 1 is still held
+    start_frames  = frames;
+    start_lookups = lookups;
+    simple_job(8, 1'b1, `LG_POOL_WSUM, `LG_OOB_ERROR, 8, 150, 200, 100000);
+    grant_bags(8, 0, 8);
+    while (frames < start_frames + 8 || lookups < start_lookups + 8 * 40) begin
+        @(posedge clk);
+    end
+    abort_request[4] = 1'b1;
+    @(posedge clk);
+    wait_queue_free(4, 500, "return bank held");
+    if (u_dut.lane_busy != {LANES{1'b1}}) begin
+        fail($sformatf("lanes %b released while the bank they return to was held", ~u_dut.lane_busy
+             ));
+    end
+
+    // A job in queue 4's other slot is staged but waits for a lane
+    simple_job(9, 1'b0, `LG_POOL_SUM, `LG_OOB_ERROR, 4, 1, 20, 100000);
+    grant_bags(9, 0, 4);
+    repeat (1500) @(posedge clk);
+    if (frames != start_frames + 8) begin
+        fail($sformatf(
+             "%0d frames while every lane's return bank was held, expected 8", frames - start_frames
+             ));
+    end
+    if (count_job_state(9, BAG_GRANTED) != 4) begin
+        fail($sformatf("%0d of job 9's 4 bags staged", count_job_state(9, BAG_GRANTED)));
+    end
+    if (!index_q_busy[4]) begin
+        fail("queue 4 not busy with its staged bags");
+    end
+
+    for (int l = 0; l < LANES; l++) begin
+        hold_bank[l][1] = 1'b0;
+    end
+    wait_settled(200000);
+    if (count_job_state(9, BAG_ENDED) != 4) begin
+        fail($sformatf("%0d of job 9's 4 bags ended", count_job_state(9, BAG_ENDED)));
+    end
+endtask
+
 // Reset in mid-traffic, then a grant in the first cycle after reset
 task automatic test_reset();
     longint release_cycle;
@@ -1013,6 +1149,8 @@ task automatic run_test(string name);
         "abort_streaming": test_abort_streaming();
         "abort_together": test_abort_together();
         "abort_bank": test_abort_bank();
+        "abort_lookup_stall": test_abort_lookup_stall();
+        "abort_bank_wait": test_abort_bank_wait();
         "reset": test_reset();
         "slot_reuse": test_slot_reuse();
         "random": test_random();
