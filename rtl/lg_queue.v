@@ -105,6 +105,7 @@ module lg_queue (
 
     wire [         NQ-1:0] running;
     wire [         NQ-1:0] paused;
+    wire [         NQ-1:0] in_abort;
     wire [         NQ-1:0] frame_en;
     wire [         NQ-1:0] fetch_en;
     wire [         NQ-1:0] keep_en;
@@ -130,6 +131,7 @@ module lg_queue (
 
             assign running[q] = (state == `LG_QS_RUNNING);
             assign paused[q] = (state == `LG_QS_PAUSED);
+            assign in_abort[q] = (state == `LG_QS_ABORTING);
             assign frame_en[q] = (state == `LG_QS_RUNNING) || (state == `LG_QS_DRAINING)
                                  || (state == `LG_QS_ERROR);
             assign fetch_en[q] = running[q] && init_done;
@@ -497,6 +499,7 @@ module lg_queue (
         .rst_n         (rst_n),
         .q_cfg         (q_cfg),
         .q_cq_reset    (q_cq_reset),
+        .q_aborting    (in_abort),
         .reserve_valid (consume_valid),
         .reserve_queue (consume_queue),
         .cq_room       (cq_room),

@@ -2,7 +2,9 @@
 
 // Completion records. Finished jobs and rejected descriptors take turns
 // round robin into a two-stage pipeline that numbers the record in its
-// queue's ring and forms its address. Write responses return in request
+// queue's ring and forms its address. Records of aborting queues go ahead
+// of all others, with a round robin of their own, so an abort never waits
+// for a round of other queues' records. Write responses return in request
 // order, so a FIFO of the records in flight tells which queue and job slot
 // each one closes.
 module lg_queue_cmpl (
@@ -13,6 +15,7 @@ module lg_queue_cmpl (
     input  wire [`LG_NUM_QUEUES*`LG_QCFG_W-1:0] q_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [           `LG_NUM_QUEUES-1:0] q_cq_reset,
+    input  wire [           `LG_NUM_QUEUES-1:0] q_aborting,
     input  wire                                 reserve_valid,
     input  wire [              `LG_QUEUE_W-1:0] reserve_queue,
     output wire [           `LG_NUM_QUEUES-1:0] cq_room,
@@ -92,19 +95,33 @@ module lg_queue_cmpl (
         end
     endgenerate
 
-    // Source selection
+    // Source selection, aborting queues first
     reg  [DEPTH_W:0] outstanding_reg;
     reg              stage_valid_reg;
     reg              out_valid_reg;
 
     wire [ NSRC-1:0] source_request = {rej_valid, rec_want};
-    wire [ NSRC-1:0] source_grant;
-    wire [SRC_W-1:0] source_index;
+    wire [ NSRC-1:0] source_urgent;
+    wire [ NSRC-1:0] normal_grant;
+    wire [SRC_W-1:0] normal_index;
     wire             source_any;
+    wire [ NSRC-1:0] urgent_grant;
+    wire [SRC_W-1:0] urgent_index;
+    wire             urgent_any;
 
-    wire             out_load = stage_valid_reg && (!out_valid_reg || cmp_ready);
-    wire             stage_free = !stage_valid_reg || out_load;
-    wire             select = source_any && stage_free && (outstanding_reg != DEPTH[DEPTH_W:0]);
+    genvar s;
+
+    generate
+        for (s = 0; s < NJ; s = s + 1) begin : g_urgent
+            assign source_urgent[s] = rec_want[s] && q_aborting[s/2];
+        end
+    endgenerate
+
+    assign source_urgent[NJ] = rej_valid && q_aborting[rej_queue];
+
+    wire out_load = stage_valid_reg && (!out_valid_reg || cmp_ready);
+    wire stage_free = !stage_valid_reg || out_load;
+    wire select = source_any && stage_free && (outstanding_reg != DEPTH[DEPTH_W:0]);
 
     lg_rr_arb #(
         .N    (NSRC),
@@ -113,12 +130,26 @@ module lg_queue_cmpl (
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (source_request),
-        .advance    (select),
-        .grant      (source_grant),
-        .grant_index(source_index),
+        .advance    (select && !urgent_any),
+        .grant      (normal_grant),
+        .grant_index(normal_index),
         .grant_valid(source_any)
     );
 
+    lg_rr_arb #(
+        .N    (NSRC),
+        .IDX_W(SRC_W)
+    ) u_urgent_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (source_urgent),
+        .advance    (select && urgent_any),
+        .grant      (urgent_grant),
+        .grant_index(urgent_index),
+        .grant_valid(urgent_any)
+    );
+
+    wire [      SRC_W-1:0] source_index = urgent_any ? urgent_index : normal_index;
     wire                   select_reject = source_index[SRC_W-1];
     wire [  `LG_JOB_W-1:0] select_job = source_index[`LG_JOB_W-1:0];
     wire [`LG_QUEUE_W-1:0] select_queue = select_reject ? rej_queue : select_job[`LG_JOB_W-1:1];
@@ -349,7 +380,7 @@ module lg_queue_cmpl (
         end
     end
 
-    wire unused_bits = |{source_grant, cmp_done_resp[0], pending_ready, pending_valid, pending_count, cmp_done_queue,
+    wire unused_bits = |{normal_grant, urgent_grant, cmp_done_resp[0], pending_ready, pending_valid, pending_count, cmp_done_queue,
                          done_fields[FIELD_W-1:`LG_TABLE_W+1]};
 
 endmodule
