@@ -89,6 +89,13 @@ module lg_queue_fetch #(
 
     // Request issue
     wire issue_start = (issue_state_reg == ISSUE_IDLE) && need_any;
+    wire issue_take = sq_req_valid && sq_req_ready;
+
+    // A request whose queue has stopped is withdrawn, because lg_fetch may
+    // hold it for a long time and an abort must not finish with a read of
+    // the queue still to start. Its pending bit is cleared, so the read is
+    // asked for again when the queue runs.
+    wire issue_drop = (issue_state_reg != ISSUE_IDLE) && !fetch_en[issue_queue_reg] && !issue_take;
 
     lg_rr_arb #(
         .N    (NQ),
@@ -114,10 +121,10 @@ module lg_queue_fetch #(
                     end
                 end
                 ISSUE_ADD: begin
-                    issue_state_reg <= ISSUE_REQ;
+                    issue_state_reg <= issue_drop ? ISSUE_IDLE : ISSUE_REQ;
                 end
                 default: begin
-                    if (sq_req_ready) begin
+                    if (issue_take || issue_drop) begin
                         issue_state_reg <= ISSUE_IDLE;
                     end
                 end
@@ -183,6 +190,10 @@ module lg_queue_fetch #(
                 end
                 if (q_sq_reset[i]) begin
                     head_reg[i] <= 16'd0;
+                end
+                if (issue_drop && (issue_queue_reg == i[`LG_QUEUE_W-1:0])) begin
+                    pending_reg[i] <= 1'b0;
+                    stale_reg[i]   <= 1'b0;
                 end
 
                 // Response
