@@ -2,43 +2,43 @@
 `include "lg_defines.vh"
 
 module lg_queue_chk (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [  `LG_NUM_QUEUES*`LG_QS_W-1:0] q_state,
-    input logic [           `LG_NUM_QUEUES-1:0] q_frame_en,
-    input logic                                 adm_valid,
-    input logic                                 rel_valid,
-    input logic [              `LG_TABLE_W-1:0] rel_table,
-    input logic                                 rel_slot,
-    input logic                                 abort_req_valid,
-    input logic [              `LG_QUEUE_W-1:0] abort_req_queue,
-    input logic                                 jctx_valid,
-    input logic [                `LG_JOB_W-1:0] jctx_job,
-    input logic [                 `LG_JI_W-1:0] jctx_info,
-    input logic [             `LG_NUM_JOBS-1:0] job_valid,
-    input logic                                 bag_valid,
-    input logic                                 bag_ready,
-    input logic [                `LG_JOB_W-1:0] bag_job,
-    input logic [                `LG_BAG_W-1:0] bag_num,
-    input logic                                 bag_done_valid,
-    input logic [                `LG_JOB_W-1:0] bag_done_job,
-    input logic                                 cmp_valid,
-    input logic                                 cmp_ready,
-    input logic [              `LG_QUEUE_W-1:0] cmp_queue,
-    input logic [               `LG_ADDR_W-1:0] cmp_addr,
-    input logic [                 `LG_CR_W-1:0] cmp_data,
-    input logic                                 cmp_done_valid,
-    input logic                                 ujob_valid,
-    input logic                                 ujob_ready,
-    input logic [                `LG_JOB_W-1:0] ujob_job,
-    input logic                                 sq_req_valid,
-    input logic                                 sq_req_ready,
-    input logic [               `LG_ADDR_W-1:0] sq_req_addr,
-    input logic [             `LG_SR_TAG_W-1:0] sq_req_tag,
-    input logic                                 admit_busy,
-    input logic                                 consume_valid,
-    input logic [           `LG_NUM_QUEUES-1:0] desc_valid,
-    input logic [           `LG_NUM_QUEUES-1:0] running
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [`LG_NUM_QUEUES*`LG_QS_W-1:0] q_state,
+    input logic [         `LG_NUM_QUEUES-1:0] q_frame_en,
+    input logic                               adm_valid,
+    input logic                               rel_valid,
+    input logic [            `LG_TABLE_W-1:0] rel_table,
+    input logic                               rel_slot,
+    input logic                               abort_req_valid,
+    input logic [            `LG_QUEUE_W-1:0] abort_req_queue,
+    input logic                               jctx_valid,
+    input logic [              `LG_JOB_W-1:0] jctx_job,
+    input logic [               `LG_JI_W-1:0] jctx_info,
+    input logic [           `LG_NUM_JOBS-1:0] job_valid,
+    input logic                               bag_valid,
+    input logic                               bag_ready,
+    input logic [              `LG_JOB_W-1:0] bag_job,
+    input logic [              `LG_BAG_W-1:0] bag_num,
+    input logic                               bag_done_valid,
+    input logic [              `LG_JOB_W-1:0] bag_done_job,
+    input logic                               cmp_valid,
+    input logic                               cmp_ready,
+    input logic [            `LG_QUEUE_W-1:0] cmp_queue,
+    input logic [             `LG_ADDR_W-1:0] cmp_addr,
+    input logic [               `LG_CR_W-1:0] cmp_data,
+    input logic                               cmp_done_valid,
+    input logic                               ujob_valid,
+    input logic                               ujob_ready,
+    input logic [              `LG_JOB_W-1:0] ujob_job,
+    input logic                               sq_req_valid,
+    input logic                               sq_req_ready,
+    input logic [             `LG_ADDR_W-1:0] sq_req_addr,
+    input logic [           `LG_SR_TAG_W-1:0] sq_req_tag,
+    input logic                               admit_busy,
+    input logic                               consume_valid,
+    input logic [         `LG_NUM_QUEUES-1:0] desc_valid,
+    input logic [         `LG_NUM_QUEUES-1:0] running
 );
 
     default clocking cb @(posedge clk);
@@ -49,19 +49,19 @@ module lg_queue_chk (
 
     // Our own copy of the fields the rules below read, taken from the
     // context write
-    logic [   `LG_NUM_JOBS-1:0] slot_op;
-    logic [      `LG_BAG_W-1:0] slot_bags [`LG_NUM_JOBS];
-    logic [               31:0] slot_tag  [`LG_NUM_JOBS];
-    logic [    `LG_TABLE_W-1:0] slot_table[`LG_NUM_JOBS];
-    logic                       slot_gen  [`LG_NUM_JOBS];
+    logic [`LG_NUM_JOBS-1:0] slot_op;
+    logic [`LG_BAG_W-1:0] slot_bags[`LG_NUM_JOBS];
+    logic [31:0] slot_tag[`LG_NUM_JOBS];
+    logic [`LG_TABLE_W-1:0] slot_table[`LG_NUM_JOBS];
+    logic slot_gen[`LG_NUM_JOBS];
 
     always_ff @(posedge clk) begin
         if (jctx_valid) begin
-            slot_op[jctx_job]     <= jctx_info[`LG_JI_OP];
-            slot_bags[jctx_job]   <= jctx_info[`LG_JI_BAGS+:`LG_BAG_W];
-            slot_tag[jctx_job]    <= jctx_info[`LG_JI_TAG+:32];
-            slot_table[jctx_job]  <= jctx_info[`LG_JI_TABLE+:`LG_TABLE_W];
-            slot_gen[jctx_job]    <= jctx_info[`LG_JI_GEN_SLOT];
+            slot_op[jctx_job]    <= jctx_info[`LG_JI_OP];
+            slot_bags[jctx_job]  <= jctx_info[`LG_JI_BAGS+:`LG_BAG_W];
+            slot_tag[jctx_job]   <= jctx_info[`LG_JI_TAG+:32];
+            slot_table[jctx_job] <= jctx_info[`LG_JI_TABLE+:`LG_TABLE_W];
+            slot_gen[jctx_job]   <= jctx_info[`LG_JI_GEN_SLOT];
         end
     end
 
@@ -72,7 +72,7 @@ module lg_queue_chk (
     logic [`LG_NUM_JOBS-1:0] await_record;
     logic [`LG_NUM_JOBS-1:0] record_sent;
     logic [`LG_NUM_JOBS-1:0] await_release;
-    int                      response_slot[$];
+    int                      response_slot [$];
 
     always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -135,49 +135,87 @@ module lg_queue_chk (
     else $error("job slot %0d written while it awaits its record or its release", jctx_job);
 
     // The context write and the valid bit change on one edge
-    a_jctx_free : assert property (jctx_valid |-> !job_valid[jctx_job]);
-    a_jctx_edge : assert property (jctx_valid |=> job_valid[$past(jctx_job)]);
-    a_valid_rise : assert property (job_valid != 0 && $past(rst_n) |->
-        ((job_valid & ~$past(job_valid)) == 0)
-        || ($past(jctx_valid) && ((job_valid & ~$past(job_valid)) == (`LG_NUM_JOBS'(1) << $past(jctx_job)))));
+    a_jctx_free :
+    assert property (jctx_valid |-> !job_valid[jctx_job]);
+    a_jctx_edge :
+    assert property (jctx_valid |=> job_valid[$past(jctx_job)]);
+    a_valid_rise :
+    assert property (job_valid != 0 && $past(
+        rst_n
+    ) |-> ((job_valid & ~$past(
+        job_valid
+    )) == 0) || ($past(
+        jctx_valid
+    ) && ((job_valid & ~$past(
+        job_valid
+    )) == (`LG_NUM_JOBS'(1) << $past(
+        jctx_job
+    )))));
 
     // Every record of an admitted job closes a slot that awaits it
-    a_record_slot : assert property (cmp_valid && cmp_ready && cmp_data[`LG_CR_STATUS+:8] != `LG_CS_REJECTED
-                                     |-> (await_record[2*cmp_queue] && !record_sent[2*cmp_queue])
-                                      || (await_record[2*cmp_queue+1] && !record_sent[2*cmp_queue+1]));
+    a_record_slot :
+    assert property (cmp_valid && cmp_ready && cmp_data[`LG_CR_STATUS+:8] !=
+    `LG_CS_REJECTED
+    |-> (await_record[2*cmp_queue] && !record_sent[2*cmp_queue]) ||
+        (await_record[2*cmp_queue+1] && !record_sent[2*cmp_queue+1]));
 
     // Offers hold until taken
     // A bag of a queue whose abort is pending may be withdrawn
     a_bag_hold :
     assert property (bag_valid && !bag_ready && (q_state[bag_job[`LG_JOB_W-1:1]*`LG_QS_W+:`LG_QS_W] != `LG_QS_ABORTING)
-                     |=> bag_valid && $stable(bag_job) && $stable(bag_num));
+                     |=> bag_valid && $stable(
+        bag_job
+    ) && $stable(
+        bag_num
+    ));
     a_cmp_hold :
-    assert property (cmp_valid && !cmp_ready |=>
-        cmp_valid && $stable(cmp_queue) && $stable(cmp_addr) && $stable(cmp_data));
-    a_ujob_hold : assert property (ujob_valid && !ujob_ready |=> ujob_valid && $stable(ujob_job));
+    assert property (cmp_valid && !cmp_ready |=> cmp_valid && $stable(
+        cmp_queue
+    ) && $stable(
+        cmp_addr
+    ) && $stable(
+        cmp_data
+    ));
+    a_ujob_hold :
+    assert property (ujob_valid && !ujob_ready |=> ujob_valid && $stable(ujob_job));
     a_sq_hold :
-    assert property (sq_req_valid && !sq_req_ready |=>
-        sq_req_valid && $stable(sq_req_addr) && $stable(sq_req_tag));
+    assert property (sq_req_valid && !sq_req_ready |=> sq_req_valid && $stable(
+        sq_req_addr
+    ) && $stable(
+        sq_req_tag
+    ));
 
     // Offers name live jobs of the right kind
-    a_bag_job : assert property (bag_valid |-> job_valid[bag_job] && slot_op[bag_job] == `LG_OP_GATHER);
-    a_bag_range : assert property (bag_valid |-> bag_num < slot_bags[bag_job]);
-    a_ujob_job : assert property (ujob_valid |-> job_valid[ujob_job] && slot_op[ujob_job] == `LG_OP_UPDATE);
-    a_done_job : assert property (bag_done_valid |-> job_valid[bag_done_job]);
+    a_bag_job :
+    assert property (bag_valid |-> job_valid[bag_job] && slot_op[bag_job] == `LG_OP_GATHER);
+    a_bag_range :
+    assert property (bag_valid |-> bag_num < slot_bags[bag_job]);
+    a_ujob_job :
+    assert property (ujob_valid |-> job_valid[ujob_job] && slot_op[ujob_job] == `LG_OP_UPDATE);
+    a_done_job :
+    assert property (bag_done_valid |-> job_valid[bag_done_job]);
 
     // Records and addresses
-    a_cmp_align : assert property (cmp_valid |-> cmp_addr[4:0] == 5'd0);
-    a_cmp_queue : assert property (cmp_valid |-> cmp_data[`LG_CR_QUEUE+:8] == {4'd0, cmp_queue});
-    a_sq_align : assert property (sq_req_valid |-> sq_req_addr[6:0] == 7'd0);
+    a_cmp_align :
+    assert property (cmp_valid |-> cmp_addr[4:0] == 5'd0);
+    a_cmp_queue :
+    assert property (cmp_valid |-> cmp_data[`LG_CR_QUEUE+:8] == {4'd0, cmp_queue});
+    a_sq_align :
+    assert property (sq_req_valid |-> sq_req_addr[6:0] == 7'd0);
 
     // Admission
-    a_adm_pulse : assert property (adm_valid |=> !adm_valid);
-    a_adm_busy : assert property (adm_valid |-> admit_busy);
-    a_consume : assert property (consume_valid |-> !admit_busy && (desc_valid & running) != 0);
+    a_adm_pulse :
+    assert property (adm_valid |=> !adm_valid);
+    a_adm_busy :
+    assert property (adm_valid |-> admit_busy);
+    a_consume :
+    assert property (consume_valid |-> !admit_busy && (desc_valid & running) != 0);
 
     // Abort requests come one cycle at a time for a queue that is aborting
-    a_abort_pulse : assert property (abort_req_valid |=> !abort_req_valid || $changed(abort_req_queue));
-    a_abort_state : assert property (abort_req_valid |-> abort_state == `LG_QS_ABORTING);
+    a_abort_pulse :
+    assert property (abort_req_valid |=> !abort_req_valid || $changed(abort_req_queue));
+    a_abort_state :
+    assert property (abort_req_valid |-> abort_state == `LG_QS_ABORTING);
 
     // Framing follows the state
     genvar q;
