@@ -35,10 +35,19 @@ module lg_queue_chk (
     input logic                               sq_req_ready,
     input logic [             `LG_ADDR_W-1:0] sq_req_addr,
     input logic [           `LG_SR_TAG_W-1:0] sq_req_tag,
+    input logic [            `LG_QUEUE_W-1:0] sq_req_queue,
     input logic                               admit_busy,
     input logic                               consume_valid,
     input logic [         `LG_NUM_QUEUES-1:0] desc_valid,
-    input logic [         `LG_NUM_QUEUES-1:0] running
+    input logic [         `LG_NUM_QUEUES-1:0] running,
+    input logic [         `LG_NUM_QUEUES-1:0] fetch_en,
+    input logic [         `LG_NUM_QUEUES-1:0] in_abort,
+    input logic [           `LG_NUM_JOBS-1:0] rec_want,
+    input logic                               rec_take_valid,
+    input logic [              `LG_JOB_W-1:0] rec_take_job,
+    input logic                               rej_valid,
+    input logic                               rej_ready,
+    input logic [            `LG_QUEUE_W-1:0] rej_queue
 );
 
     default clocking cb @(posedge clk);
@@ -178,12 +187,22 @@ module lg_queue_chk (
     ));
     a_ujob_hold :
     assert property (ujob_valid && !ujob_ready |=> ujob_valid && $stable(ujob_job));
+    // A descriptor read of a queue that has stopped is withdrawn, at the
+    // latest in the cycle after its fetch enable falls
     a_sq_hold :
-    assert property (sq_req_valid && !sq_req_ready |=> sq_req_valid && $stable(
+    assert property (sq_req_valid && !sq_req_ready && fetch_en[sq_req_queue] |=>
+        sq_req_valid && $stable(
         sq_req_addr
     ) && $stable(
         sq_req_tag
     ));
+
+    logic [`LG_NUM_QUEUES-1:0] fetch_en_past;
+
+    always_ff @(posedge clk) fetch_en_past <= fetch_en;
+
+    a_sq_stop :
+    assert property (sq_req_valid |-> fetch_en_past[sq_req_queue]);
 
     // Offers name live jobs of the right kind
     a_bag_job :
@@ -202,6 +221,40 @@ module lg_queue_chk (
     assert property (cmp_valid |-> cmp_data[`LG_CR_QUEUE+:8] == {4'd0, cmp_queue});
     a_sq_align :
     assert property (sq_req_valid |-> sq_req_addr[6:0] == 7'd0);
+
+    // Records of aborting queues go first
+    logic [`LG_NUM_JOBS-1:0] job_in_abort;
+
+    always_comb begin
+        for (int j = 0; j < `LG_NUM_JOBS; j++) job_in_abort[j] = in_abort[j/2];
+    end
+
+    wire urgent_wait = ((rec_want & job_in_abort) != 0) || (rej_valid && in_abort[rej_queue]);
+    wire take_normal = (rec_take_valid && !in_abort[rec_take_job[`LG_JOB_W-1:1]]) || (rej_ready && !in_abort[rej_queue]);
+    wire take_urgent = (rec_take_valid && in_abort[rec_take_job[`LG_JOB_W-1:1]]) || (rej_ready && in_abort[rej_queue]);
+
+    a_cmpl_abort_first :
+    assert property (take_normal |-> !urgent_wait)
+    else $error("a record of a running queue was taken ahead of an aborting queue's record");
+
+    a_take_want :
+    assert property (rec_take_valid |-> rec_want[rec_take_job]);
+    a_take_reject :
+    assert property (rej_ready |-> rej_valid && !rec_take_valid);
+
+    // Records taken and not yet answered, as lg_queue_cmpl counts them
+    int records_out;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) records_out <= 0;
+        else records_out <= records_out + int'(rec_take_valid || rej_ready) - int'(cmp_done_valid);
+    end
+
+    // The pipeline takes a waiting record of an aborting queue whenever its
+    // first stage can load
+    a_cmpl_abort_take :
+    assert property (urgent_wait && (!cmp_valid || cmp_ready) && records_out < 32 |-> take_urgent)
+    else $error("a record of an aborting queue waited with the record pipeline free");
 
     // Admission
     a_adm_pulse :

@@ -516,6 +516,10 @@ module tb_queue;
                 if (sq_req_beats != 2) fail("descriptor read is not two beats");
                 if (sq_req_tag[7:4] != 0) fail("descriptor read tag has high bits");
                 if (!(trk_init_done && fetch_init_done)) fail("descriptor read before init done");
+                if (aborting[q] || state_of(q) == `LG_QS_ABORTED) begin
+                    fail($sformatf("descriptor read of queue %0d taken after its abort request", q
+                         ));
+                end
                 r.addr  = sq_req_addr;
                 r.beats = int'(sq_req_beats);
                 r.tag   = int'(sq_req_tag);
@@ -962,9 +966,10 @@ module tb_queue;
         longint unsigned due;
     } cdone_t;
 
-    cdone_t cdones     [ $];
-    int     comp_pulses[NQ];
-    int     err_pulses;
+    cdone_t      cdones     [ $];
+    int unsigned record_tags[ $];
+    int          comp_pulses[NQ];
+    int          err_pulses;
 
     task automatic check_record(int q, longint unsigned address, logic [255:0] r);
         int unsigned           tag;
@@ -1056,6 +1061,7 @@ module tb_queue;
                 int     q;
                 q = int'(cmp_queue);
                 check_record(q, cmp_addr, cmp_data);
+                record_tags.push_back(cmp_data[`LG_CR_TAG+:32]);
                 for (int b = 0; b < 32; b++) mem[cmp_addr+longint'(b)] = cmp_data[b*8+:8];
                 c.queue = q;
                 c.resp  = wr_err_addr.exists(cmp_addr) ? 2 : 0;
@@ -1210,6 +1216,7 @@ module tb_queue;
             tdesc[t][1]   = '0;
         end
         tj.delete();
+        record_tags.delete();
         mem.delete();
         rd_err_beat.delete();
         wr_err_addr.delete();
@@ -2255,6 +2262,177 @@ module tb_queue;
         end_test();
     endtask
 
+    // Wait until every job of queues first to last has ended all its bags
+    task automatic wait_bags_done(int first, int last, int limit);
+        int waited;
+        bit open;
+        waited = 0;
+        do begin
+            open = 0;
+            foreach (tj[tag]) begin
+                if (tj[tag].queue >= first && tj[tag].queue <= last && tj[tag].cause == 0
+                    && tj[tag].done < int'(tj[tag].d.bags))
+                    open = 1;
+            end
+            if (open) tick();
+            waited++;
+        end while (open && waited < limit);
+        if (open) fail($sformatf("jobs of queues %0d to %0d did not end their bags", first, last));
+    endtask
+
+    // Other records written ahead of the last of the given ones, counted
+    // from position start of the record log
+    function automatic int records_ahead(int start, int unsigned tags[$]);
+        int last;
+        int ahead;
+        last = -1;
+        for (int i = start; i < record_tags.size(); i++) begin
+            foreach (tags[k]) if (record_tags[i] == tags[k]) last = i;
+        end
+        if (last < 0) return -1;
+        ahead = 0;
+        for (int i = start; i < last; i++) begin
+            bit own;
+            own = 0;
+            foreach (tags[k]) if (record_tags[i] == tags[k]) own = 1;
+            if (!own) ahead++;
+        end
+        return ahead;
+    endfunction
+
+    // Queues 1 to 15 end their jobs while no record can be written, so 30
+    // records wait and two of them sit in the record pipeline. Queue 0 is
+    // aborted then. Once records are taken again its two ABORTED records
+    // must follow the two in the pipeline, ahead of the 28 that wait.
+    task automatic test_abort_records_first();
+        int unsigned own   [$];
+        int unsigned tag;
+        int          start;
+        int          ahead;
+        begin_test("abort_records_first");
+        define_table(9, 0, `LG_FMT_FP32, 2);
+        p_cmp_ready = 0;
+        for (int q = 0; q < NQ; q++) begin
+            setup_queue(q, 4, 4, 1);
+            command(q, `LG_QC_RESUME);
+        end
+        for (int k = 0; k < 2; k++) begin
+            submit(0, gather_desc(9, 400), tag);
+            own.push_back(tag);
+        end
+        for (int q = 1; q < NQ; q++) begin
+            submit(q, gather_desc(9, 1), tag);
+            submit(q, gather_desc(9, 1), tag);
+        end
+        wait_bags_done(1, NQ - 1, 20000);
+        tick(20);
+        foreach (own[k])
+            if (tj[own[k]].done >= 400)
+                fail("test set-up: a job of queue 0 ended before the abort");
+        if (record_tags.size() != 0)
+            fail("test set-up: a record was written while the port was held");
+        command(0, `LG_QC_ABORT);
+        for (int waited = 0; aborts_done == 0 && waited < 5000; waited++) tick();
+        if (aborts_done == 0) fail("the units never reported the abort of queue 0 done");
+        tick(10);
+        start       = record_tags.size();
+        p_cmp_ready = 100;
+        wait_state(0, `LG_QS_ABORTED, 5000);
+        ahead = records_ahead(start, own);
+        $display("  %0d records of other queues written ahead of the ABORTED records", ahead);
+        if (ahead < 0 || ahead > 2) begin
+            fail($sformatf(
+                 "%0d other records ahead of the ABORTED records, expected at most 2", ahead));
+        end
+        foreach (own[k])
+            if (tj[own[k]].rec_status != int'(`LG_CS_ABORTED))
+                fail("a job of queue 0 did not end ABORTED");
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    // The same with a rejected descriptor of queue 0 that waits for its
+    // record when the abort is written. The admission holds the abort
+    // request, so the REJECTED record must follow the two in the pipeline.
+    task automatic test_abort_reject_first();
+        int unsigned own   [$];
+        int unsigned tag;
+        int          start;
+        int          ahead;
+        begin_test("abort_reject_first");
+        define_table(9, 0, `LG_FMT_FP32, 2);
+        p_cmp_ready = 0;
+        for (int q = 0; q < NQ; q++) begin
+            setup_queue(q, 4, 4, 1);
+            command(q, `LG_QC_RESUME);
+        end
+        for (int q = 1; q < NQ; q++) begin
+            submit(q, gather_desc(9, 1), tag);
+            submit(q, gather_desc(9, 1), tag);
+        end
+        wait_bags_done(1, NQ - 1, 20000);
+        // Table 20 is not defined
+        submit(0, gather_desc(20, 2), tag);
+        own.push_back(tag);
+        tick(50);
+        command(0, `LG_QC_ABORT);
+        tick(20);
+        if (aborts_done != 0) fail("abort request sent while the admission of the queue waits");
+        start       = record_tags.size();
+        p_cmp_ready = 100;
+        wait_state(0, `LG_QS_ABORTED, 5000);
+        ahead = records_ahead(start, own);
+        $display("  %0d records of other queues written ahead of the REJECTED record", ahead);
+        if (ahead < 0 || ahead > 2) begin
+            fail($sformatf(
+                 "%0d other records ahead of the REJECTED record, expected at most 2", ahead));
+        end
+        wait_records(50000);
+        final_checks();
+        end_test();
+    endtask
+
+    // A descriptor read that lg_fetch has not taken when its queue stops is
+    // withdrawn, so no read of an aborted queue starts after the abort. After
+    // PAUSE and after the abort the read is asked for again on RESUME.
+    task automatic test_abort_desc_read();
+        int unsigned tag;
+        begin_test("abort_descriptor_read");
+        define_table(9, 0, `LG_FMT_FP32, 2);
+        setup_queue(7, 4, 4, 1);
+        p_sq_ready = 0;
+        command(7, `LG_QC_RESUME);
+        submit(7, gather_desc(9, 3), tag);
+        tick(10);
+        if (!(sq_req_valid && sq_req_queue == 4'd7))
+            fail("test set-up: no descriptor read of queue 7 waits");
+        command(7, `LG_QC_PAUSE);
+        tick();
+        if (sq_req_valid) fail("descriptor read still offered in the second cycle after PAUSE");
+        command(7, `LG_QC_RESUME);
+        tick(10);
+        if (!(sq_req_valid && sq_req_queue == 4'd7))
+            fail("descriptor read not asked for again after RESUME");
+        command(7, `LG_QC_ABORT);
+        tick();
+        if (sq_req_valid) fail("descriptor read still offered in the second cycle after ABORT");
+        wait_state(7, `LG_QS_ABORTED, 2000);
+        p_sq_ready = 100;
+        tick(100);
+        if (sq_requests != 0)
+            fail($sformatf("%0d descriptor reads taken for the aborted queue", sq_requests));
+        if (sq_head_of(7) != 0) fail("SQ_HEAD moved past a descriptor that was never read");
+        command(7, `LG_QC_RESUME);
+        wait_records(20000);
+        if (sq_requests != 1)
+            fail($sformatf("%0d descriptor reads after RESUME, expected 1", sq_requests));
+        if (tj[tag].rec_status != int'(`LG_CS_OK))
+            fail($sformatf("job read after RESUME ended with status %0d", tj[tag].rec_status));
+        final_checks();
+        end_test();
+    endtask
+
     string only;
 
     function automatic bit selected(string name);
@@ -2294,6 +2472,9 @@ module tb_queue;
         if (selected("drain_after_admission")) test_command_after_admit(0);
         if (selected("abort_after_admission")) test_command_after_admit(1);
         if (selected("slot_reuse_generations")) test_slot_generations();
+        if (selected("abort_records_first")) test_abort_records_first();
+        if (selected("abort_reject_first")) test_abort_reject_first();
+        if (selected("abort_descriptor_read")) test_abort_desc_read();
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) $fatal(1, "lg_queue unit tests failed");
         $finish;
