@@ -110,6 +110,7 @@ module lg_assemble #(
     wire [ 8*`LG_DATA_W-1:0] bank_rd_data;
 
     wire [`LG_NUM_LANES-1:0] lane_ready;
+    wire [`LG_NUM_LANES-1:0] lane_abort;
     wire                     sel_valid;
     wire                     sel_update;
     wire [  `LG_USLOT_W-1:0] sel_uslot;
@@ -227,6 +228,7 @@ module lg_assemble #(
         .out_update     (dl_update),
         .lane_ready     (lane_ready),
         .update_ready   (update_ready),
+        .lane_abort     (lane_abort),
         .sel_valid      (sel_valid),
         .sel_update     (sel_update),
         .sel_uslot      (sel_uslot),
@@ -278,6 +280,7 @@ module lg_assemble #(
         .sel_pos      (sel_pos),
         .lane_ready   (lane_ready),
         .update_ready (update_ready),
+        .lane_abort   (lane_abort),
         .slot_entry   (slot_entry),
         .slot_chunk   (slot_chunk),
         .slot_resp    (slot_resp),

@@ -7,7 +7,10 @@
 // rule and reads the three landing beats that can hold that chunk, and S3
 // realigns them. A chunk leaves on dl_* two pipeline advances after issue.
 // A ninth context carries update rows, which lg_reduce never sees, so neither
-// acc_busy nor the spacing rule applies to it.
+// acc_busy nor the spacing rule applies to it. A lane of an aborted queue
+// issues first and sends nothing more to lg_convert. The rest of its row
+// leaves as one drop, and while S3 waits for the output register its drops
+// give their dd and done straight from the issue stage.
 module lg_assemble_deliver #(
     parameter JOB_W = `LG_JOB_W,
     parameter WIN_W = `LG_WIN_W
@@ -31,6 +34,7 @@ module lg_assemble_deliver #(
     input  wire [                     `LG_POS_W-1:0] sel_pos,
     output wire [                 `LG_NUM_LANES-1:0] lane_ready,
     output wire                                      update_ready,
+    input  wire [                 `LG_NUM_LANES-1:0] lane_abort,
     input  wire [                   `LG_ENTRY_W-1:0] slot_entry,
     input  wire [                   `LG_CHUNK_W-1:0] slot_chunk,
     input  wire [                               1:0] slot_resp,
@@ -103,6 +107,7 @@ module lg_assemble_deliver #(
 
     reg                        dl_valid_reg;
     wire                       advance = !dl_valid_reg || dl_ready;
+    wire                       s3_move;
 
     // S1: selected slot, records arrive from the slot RAMs
     reg                        s1_valid_reg;
@@ -193,17 +198,29 @@ module lg_assemble_deliver #(
     // longer; serving the oldest bag first frees lanes for new bags sooner.
     // older_reg[l][m] is set while lane l's bag began delivery before lane m's.
     // The update context takes every other turn while lanes also wait.
+    // Lanes of aborted queues go ahead of all of them. Their contexts need
+    // neither acc_busy nor the spacing rule, so the abort term comes from
+    // flops alone and stays off the acc_busy path.
     wire [NUM_CTX-1:0] issue_request;
     wire [NUM_CTX-1:0] issue_grant;
+    wire [NUM_CTX-1:0] issue_quiet;
     wire [CTX_W-1:0] issue_lane;
     wire issue_any;
-    wire issue_fire = advance && issue_any;
-    reg [NUM_LANES-1:0] lane_grant;
-    reg [`LG_LANE_W-1:0] lane_pick;
+    wire pick_quiet;
+    wire issue_fire = s3_move && issue_any && (advance || pick_quiet);
+    reg [NUM_LANES-1:0] run_grant;
+    reg [`LG_LANE_W-1:0] run_pick;
+    reg [NUM_LANES-1:0] abort_grant;
+    reg [`LG_LANE_W-1:0] abort_pick;
+    wire [NUM_LANES-1:0] abort_request = ctx_valid_reg[NUM_LANES-1:0] & lane_abort;
+    wire abort_any = |abort_request;
+    wire [NUM_LANES-1:0] lane_grant = abort_any ? abort_grant : run_grant;
+    wire [`LG_LANE_W-1:0] lane_pick = abort_any ? abort_pick : run_pick;
     wire lane_any = |issue_request[NUM_LANES-1:0];
+    wire bypass_fire = !s3_move && abort_any;
     wire update_request = issue_request[UPDATE_CTX];
     reg update_turn_reg;
-    wire update_grant = update_request && (!lane_any || update_turn_reg);
+    wire update_grant = update_request && !abort_any && (!lane_any || update_turn_reg);
     wire [NUM_LANES-1:0] bag_begin;
     reg [NUM_LANES-1:0] older_reg[0:NUM_LANES-1];
 
@@ -211,22 +228,32 @@ module lg_assemble_deliver #(
         integer a;
         integer b;
 
-        lane_grant = {NUM_LANES{1'b0}};
-        lane_pick  = {`LG_LANE_W{1'b0}};
+        run_grant   = {NUM_LANES{1'b0}};
+        run_pick    = {`LG_LANE_W{1'b0}};
+        abort_grant = {NUM_LANES{1'b0}};
+        abort_pick  = {`LG_LANE_W{1'b0}};
         for (a = 0; a < NUM_LANES; a = a + 1) begin
-            lane_grant[a] = issue_request[a];
+            run_grant[a]   = issue_request[a];
+            abort_grant[a] = abort_request[a];
             for (b = 0; b < NUM_LANES; b = b + 1) begin
                 if (issue_request[b] && older_reg[b][a]) begin
-                    lane_grant[a] = 1'b0;
+                    run_grant[a] = 1'b0;
+                end
+                if (abort_request[b] && older_reg[b][a]) begin
+                    abort_grant[a] = 1'b0;
                 end
             end
-            if (lane_grant[a]) begin
-                lane_pick = a[`LG_LANE_W-1:0];
+            if (run_grant[a]) begin
+                run_pick = a[`LG_LANE_W-1:0];
+            end
+            if (abort_grant[a]) begin
+                abort_pick = a[`LG_LANE_W-1:0];
             end
         end
     end
 
     assign issue_any   = lane_any || update_request;
+    assign pick_quiet  = |(issue_grant & issue_quiet);
     assign issue_grant = update_grant ? {1'b1, {NUM_LANES{1'b0}}} : {1'b0, lane_grant};
     assign issue_lane  = update_grant ? UPDATE_CTX : {1'b0, lane_pick};
 
@@ -256,36 +283,44 @@ module lg_assemble_deliver #(
         end
     end
 
+    wire [NUM_CTX-1:0] ctx_cut;
+
     genvar l;
     generate
         for (l = 0; l < NUM_CTX; l = l + 1) begin : g_ctx
             wire load = s1_valid_reg && s1_ctx_reg == l;
-            wire fire = issue_fire && issue_lane == l;
+            wire fire = (issue_fire || bypass_fire) && issue_lane == l;
             wire [`LG_DIM_W-1:0] elements = ctx_fp32_reg[l] ? 11'd32 : 11'd64;
             wire [`LG_DIM_W-1:0] left_next = ctx_left_reg[l] - elements;
             wire [`LG_LAND_ADDR_W-1:0] addr_next = ctx_base_reg[l]
                                                    + {{(`LG_LAND_ADDR_W - 6) {1'b0}}, ctx_next_x_reg[l][X_W-1:6]};
             wire busy;
             wire spaced;
+            wire cut;
 
             if (l < NUM_LANES) begin : g_lane
-                assign busy          = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
-                assign spaced        = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
-                assign lane_ready[l] = !ctx_valid_reg[l] && !load;
+                assign busy           = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
+                assign spaced         = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
+                assign cut            = lane_abort[l];
+                assign lane_ready[l]  = !ctx_valid_reg[l] && !load;
+                assign issue_quiet[l] = cut || ctx_kind_reg[l] == KIND_DROP;
             end else begin : g_update
                 // A row chunk that lg_update cannot take at once would hold
                 // lg_convert and every lane behind it, so the row waits here
                 // until its slot has its step factor
-                assign busy         = !uslot_ready[ctx_slot_reg[l][`LG_USLOT_W-1:0]];
-                assign spaced       = 1'b1;
-                assign update_ready = !ctx_valid_reg[l] && !load;
+                assign busy           = !uslot_ready[ctx_slot_reg[l][`LG_USLOT_W-1:0]];
+                assign spaced         = 1'b1;
+                assign cut            = 1'b0;
+                assign update_ready   = !ctx_valid_reg[l] && !load;
+                assign issue_quiet[l] = 1'b0;
             end
 
             if (l < NUM_LANES) begin : g_age
                 assign bag_begin[l] = load && s1_first_reg;
             end
 
-            assign issue_request[l] = ctx_valid_reg[l] && (!ctx_row_reg[l] || (!busy && spaced));
+            assign issue_request[l] = ctx_valid_reg[l] && (!ctx_row_reg[l] || cut || (!busy && spaced));
+            assign ctx_cut[l] = cut;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -294,10 +329,10 @@ module lg_assemble_deliver #(
                 end else begin
                     if (load) begin
                         ctx_valid_reg[l] <= 1'b1;
-                    end else if (fire && ctx_last_reg[l]) begin
+                    end else if (fire && (ctx_last_reg[l] || cut)) begin
                         ctx_valid_reg[l] <= 1'b0;
                     end
-                    if (fire && ctx_row_reg[l]) begin
+                    if (fire && ctx_row_reg[l] && !cut) begin
                         lane_gap_reg[l] <= {{(GAP_W - 1) {1'b0}}, 1'b1};
                     end else if (advance && lane_gap_reg[l] != {GAP_W{1'b1}}) begin
                         lane_gap_reg[l] <= lane_gap_reg[l] + 1'b1;
@@ -348,9 +383,11 @@ module lg_assemble_deliver #(
         end
     endgenerate
 
-    // Issued chunk
-    wire [1:0] pick_kind = ctx_kind_reg[issue_lane];
-    wire pick_row = ctx_row_reg[issue_lane];
+    // Issued chunk. An item of an aborted lane leaves as a drop, which gives
+    // the row's dd once and reads no beats.
+    wire pick_cut = ctx_cut[issue_lane];
+    wire [1:0] pick_kind = pick_cut ? KIND_DROP : ctx_kind_reg[issue_lane];
+    wire pick_row = ctx_row_reg[issue_lane] && !pick_cut;
     wire pick_fp32 = ctx_fp32_reg[issue_lane];
     wire [`LG_FMT_W-1:0] pick_fmt = ctx_fmt_reg[issue_lane];
     wire pick_wide = (pick_fmt == `LG_FMT_BF16) || (pick_fmt == `LG_FMT_FP16);
@@ -381,8 +418,9 @@ module lg_assemble_deliver #(
         end
     end
 
-    // Three consecutive beats are in three different banks
-    wire read_chunk = issue_fire && pick_row;
+    // Three consecutive beats are in three different banks. A chunk is never
+    // quiet, so it issues only with advance.
+    wire read_chunk = advance && issue_any && pick_row;
 
     genvar b;
     generate
@@ -421,13 +459,13 @@ module lg_assemble_deliver #(
     always @(posedge clk) begin
         if (!rst_n) begin
             s3_valid_reg <= 1'b0;
-        end else if (advance) begin
-            s3_valid_reg <= issue_any;
+        end else if (s3_move) begin
+            s3_valid_reg <= issue_fire;
         end
     end
 
     always @(posedge clk) begin
-        if (advance) begin
+        if (s3_move) begin
             s3_kind_reg <= pick_kind;
             s3_lane_reg <= issue_lane;
             s3_slot_reg <= ctx_slot_reg[issue_lane];
@@ -500,17 +538,26 @@ module lg_assemble_deliver #(
     reg dd_valid_reg;
     reg [`LG_ENTRY_W-1:0] dd_entry_reg;
 
+    // An item of a lane aborted after its issue stays out of dl_* as well. It
+    // still gives its dd and done, and the rest of its row is cut at issue.
     wire s3_row = s3_kind_reg == KIND_ROW;
     wire s3_update = s3_lane_reg == UPDATE_CTX;
-    wire s3_out = s3_valid_reg && s3_kind_reg != KIND_DROP;
+    wire s3_cut = !s3_update && lane_abort[s3_lane_reg[`LG_LANE_W-1:0]];
+    wire s3_out = s3_valid_reg && s3_kind_reg != KIND_DROP && !s3_cut;
     wire s3_release = s3_valid_reg && ((s3_row && s3_last_reg) || (!s3_row && s3_has_entry_reg));
-    wire pipe_release = advance && s3_release;
+    wire pipe_release = s3_move && s3_release;
     wire [31:0] header_scale = shifted[31:0];
     wire [31:0] header_bias = shifted[63:32];
 
-    assign done_valid = advance && s3_valid_reg && (!s3_row || s3_last_reg) && !s3_update;
-    assign done_lane  = s3_lane_reg[`LG_LANE_W-1:0];
-    assign done_slot  = s3_slot_reg;
+    // A drop that bypasses S3 comes from the aborted pick, which depends on
+    // flops alone, so done and dd stay off the acc_busy path.
+    wire bypass_release = bypass_fire && ctx_has_entry_reg[{1'b0, abort_pick}];
+    wire [`LG_ENTRY_W-1:0] bypass_entry = ctx_entry_reg[{1'b0, abort_pick}];
+
+    assign s3_move = advance || !s3_out;
+    assign done_valid = (s3_move && s3_valid_reg && (!s3_row || s3_last_reg) && !s3_update) || bypass_fire;
+    assign done_lane = bypass_fire ? abort_pick : s3_lane_reg[`LG_LANE_W-1:0];
+    assign done_slot = bypass_fire ? ctx_slot_reg[{1'b0, abort_pick}] : s3_slot_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -520,16 +567,18 @@ module lg_assemble_deliver #(
             if (advance) begin
                 dl_valid_reg <= s3_out;
             end
-            dd_valid_reg <= pipe_release || drop_valid;
+            dd_valid_reg <= pipe_release || bypass_release || drop_valid;
         end
     end
 
     // Dropped waiters from the window take dd when delivery has none
-    assign drop_ready = !pipe_release;
+    assign drop_ready = !pipe_release && !bypass_release;
 
     always @(posedge clk) begin
         if (pipe_release) begin
             dd_entry_reg <= s3_entry_reg;
+        end else if (bypass_release) begin
+            dd_entry_reg <= bypass_entry;
         end else if (drop_valid) begin
             dd_entry_reg <= drop_entry;
         end
@@ -538,7 +587,7 @@ module lg_assemble_deliver #(
     // The scale and bias come with a row's first chunk and are kept per lane
     // for the rest of the row, because rows of other lanes come in between.
     always @(posedge clk) begin
-        if (advance && s3_valid_reg && s3_header_reg) begin
+        if (advance && s3_out && s3_header_reg) begin
             lane_scale_reg[s3_lane_reg] <= header_scale;
             lane_bias_reg[s3_lane_reg]  <= header_bias;
         end

@@ -9,7 +9,8 @@
 // Walked update waiters queue in a FIFO of their own and take turns with the
 // lanes for the update context in delivery. A walked waiter of a draining lane
 // or of a bank its lane has left never touches a slot and goes straight to a
-// small drop FIFO, which gives its dd.
+// small drop FIFO, which gives its dd. Lanes of an aborted queue are
+// selected ahead of every other lane and of the update rows.
 module lg_assemble_window #(
     parameter NUM_JOBS  = `LG_NUM_JOBS,
     parameter JOB_W     = `LG_JOB_W,
@@ -59,6 +60,7 @@ module lg_assemble_window #(
     input  wire                       out_update,
     input  wire [  `LG_NUM_LANES-1:0] lane_ready,
     input  wire                       update_ready,
+    output wire [  `LG_NUM_LANES-1:0] lane_abort,
     output wire                       sel_valid,
     output wire                       sel_update,
     output wire [    `LG_USLOT_W-1:0] sel_uslot,
@@ -111,39 +113,45 @@ module lg_assemble_window #(
     wire    [  3*NUM_SLOTS-1:0] slot_state;
 
     // Lane registers
-    reg     [        JOB_W-1:0] lane_job_reg                        [0:`LG_NUM_LANES-1];
-    reg     [    `LG_FMT_W-1:0] lane_fmt_reg                        [0:`LG_NUM_LANES-1];
-    reg     [    `LG_DIM_W-1:0] lane_dim_reg                        [0:`LG_NUM_LANES-1];
+    reg     [        JOB_W-1:0] lane_job_reg                              [0:`LG_NUM_LANES-1];
+    reg     [    `LG_FMT_W-1:0] lane_fmt_reg                              [0:`LG_NUM_LANES-1];
+    reg     [    `LG_DIM_W-1:0] lane_dim_reg                              [0:`LG_NUM_LANES-1];
     reg     [`LG_NUM_LANES-1:0] lane_relaxed_reg;
     reg     [`LG_NUM_LANES-1:0] lane_fresh_reg;
     reg     [`LG_NUM_LANES-1:0] lane_drop_reg;
+    reg     [`LG_NUM_LANES-1:0] lane_abort_reg;
     reg     [`LG_NUM_LANES-1:0] lane_stop_reg;
     reg     [`LG_NUM_LANES-1:0] lane_first_reg;
     reg     [`LG_NUM_LANES-1:0] lane_end_valid_reg;
-    reg     [        WIN_W-1:0] lane_head_reg                       [0:`LG_NUM_LANES-1];
-    reg     [        WIN_W-1:0] lane_next_reg                       [0:`LG_NUM_LANES-1];
-    reg     [      COUNT_W-1:0] lane_pending_reg                    [0:`LG_NUM_LANES-1];
-    reg     [      COUNT_W-1:0] lane_count_reg                      [0:`LG_NUM_LANES-1];
-    reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg                    [0:`LG_NUM_LANES-1];
-    reg     [        WIN_W-1:0] lane_end_slot_reg                   [0:`LG_NUM_LANES-1];
-    reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg                  [0:`LG_NUM_LANES-1];
-    reg     [     `LG_EC_W-1:0] lane_end_cause_reg                  [0:`LG_NUM_LANES-1];
-    reg     [              1:0] lane_end_resp_reg                   [0:`LG_NUM_LANES-1];
-    reg     [    `LG_POS_W-1:0] lane_end_pos_reg                    [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] lane_head_reg                             [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] lane_next_reg                             [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_pending_reg                          [0:`LG_NUM_LANES-1];
+    reg     [      COUNT_W-1:0] lane_count_reg                            [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_ordinal_reg                          [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] lane_end_slot_reg                         [0:`LG_NUM_LANES-1];
+    reg     [ `LG_BAGLEN_W-1:0] lane_end_count_reg                        [0:`LG_NUM_LANES-1];
+    reg     [     `LG_EC_W-1:0] lane_end_cause_reg                        [0:`LG_NUM_LANES-1];
+    reg     [              1:0] lane_end_resp_reg                         [0:`LG_NUM_LANES-1];
+    reg     [    `LG_POS_W-1:0] lane_end_pos_reg                          [0:`LG_NUM_LANES-1];
 
     // Per-lane candidates, registered
     reg     [`LG_NUM_LANES-1:0] cand_valid_reg;
-    reg     [              1:0] cand_kind_reg                       [0:`LG_NUM_LANES-1];
-    reg     [        WIN_W-1:0] cand_slot_reg                       [0:`LG_NUM_LANES-1];
+    reg     [              1:0] cand_kind_reg                             [0:`LG_NUM_LANES-1];
+    reg     [        WIN_W-1:0] cand_slot_reg                             [0:`LG_NUM_LANES-1];
     reg     [`LG_NUM_LANES-1:0] cand_pending_reg;
     wire    [`LG_NUM_LANES-1:0] lane_retire;
 
-    // Lane choice
+    // Lane choice. While a lane of an aborted queue has a candidate, only
+    // such lanes are offered and the update rows wait, so that the drops of
+    // an abort never queue behind rows of running queues.
     wire    [`LG_NUM_LANES-1:0] lane_grant;
     wire    [   `LG_LANE_W-1:0] lane_pick;
     wire                        lane_any;
     wire                        update_pick;
     wire                        sel_fire = lane_any && !update_pick;
+    wire    [`LG_NUM_LANES-1:0] lane_offer = cand_valid_reg & lane_ready;
+    wire    [`LG_NUM_LANES-1:0] abort_offer = lane_offer & lane_abort_reg;
+    wire                        abort_any = |abort_offer;
 
     lg_rr_arb #(
         .N    (`LG_NUM_LANES),
@@ -151,7 +159,7 @@ module lg_assemble_window #(
     ) u_lane_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (cand_valid_reg & lane_ready),
+        .request    (abort_any ? abort_offer : lane_offer),
         .advance    (sel_fire),
         .grant      (lane_grant),
         .grant_index(lane_pick),
@@ -299,7 +307,7 @@ module lg_assemble_window #(
     reg                    update_turn_reg;
     wire                   update_request = update_valid && update_ready;
 
-    assign update_pick = update_request && (!lane_any || update_turn_reg);
+    assign update_pick = update_request && !abort_any && (!lane_any || update_turn_reg);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -562,6 +570,7 @@ module lg_assemble_window #(
                 if (!rst_n) begin
                     lane_fresh_reg[l]     <= 1'b0;
                     lane_drop_reg[l]      <= 1'b0;
+                    lane_abort_reg[l]     <= 1'b0;
                     lane_stop_reg[l]      <= 1'b0;
                     lane_first_reg[l]     <= 1'b0;
                     lane_end_valid_reg[l] <= 1'b0;
@@ -603,6 +612,12 @@ module lg_assemble_window #(
                         lane_drop_reg[l] <= 1'b1;
                     end else if (abort_hit) begin
                         lane_drop_reg[l] <= 1'b1;
+                    end
+
+                    if (frm_hit) begin
+                        lane_abort_reg[l] <= frm_aborted;
+                    end else if (abort_hit) begin
+                        lane_abort_reg[l] <= 1'b1;
                     end
 
                     // Pointers
@@ -695,6 +710,7 @@ module lg_assemble_window #(
     end
 
     assign assemble_q_busy = queue_busy;
+    assign lane_abort      = lane_abort_reg;
 
     // Selected item
     wire [WIN_W-1:0] pick_slot = cand_slot_reg[lane_pick];
