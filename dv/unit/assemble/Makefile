@@ -10,7 +10,7 @@ CHK   := $(ROOT)/dv/checkers/lg_assemble_checker.sv $(ROOT)/dv/checkers/lg_abort
          $(ROOT)/dv/checkers/lg_job_ctx_chk.sv $(ROOT)/dv/checkers/lg_job_ctx_bind.sv \
          $(ROOT)/dv/checkers/lg_assemble_abort_sva.sv \
          lg_assemble_abort_bind.sv
-TESTS := strict relaxed errors corners abort aborts banks busy busyrate reset rate landrate update \
+TESTS := strict relaxed errors corners abort aborts abort_young banks busy busyrate reset rate landrate update \
          early_end early_end_relaxed early_end_abort
 SEEDS ?= 1 2
 

@@ -437,6 +437,8 @@ module tb_assemble;
         longint at = cycle + random_latency();
         // A few entries stand for rows that wait on an update's write
         if ($urandom_range(99) < slow_pct) at += slow_lat;
+        // The young bag's rows land after the older lanes have begun
+        if (test_name == "abort_young" && entries[e].job == YOUNG_JOB) at += YOUNG_LAT;
         if (force_src >= 0) src = force_src;
         for (int k = 0; k < entries[e].beats; k++) begin
             beat_t b;
@@ -931,6 +933,23 @@ module tb_assemble;
 
     localparam ABORT_BOUND = 400;
 
+    // abort_young: the young bag of queue 7 and the bound on its drain. Each
+    // item of an aborted lane (ready, failed or end slot, or a row in
+    // delivery) takes at most three cycles from the selection to its drop,
+    // and the lane waits at most for one transfer of its item in the output
+    // register.
+    localparam YOUNG_JOB = 14;
+    localparam YOUNG_LAT = 300;
+    localparam YOUNG_WAIT = 450;
+    int     young_bag = -1;
+    longint young_end_at = -1;
+    int     young_items = 0;
+    longint young_abort_at = -1;
+    longint young_bound = 0;
+    longint young_clear = -1;
+    longint young_dl_wait = 0;
+    longint young_out_wait = 0;
+
     abort_t abort_plan[$];
     bit     walk_hold = 0;
 
@@ -1022,6 +1041,14 @@ module tb_assemble;
             end
         end
 
+        // Drain of the young bag's lane after its abort. Its item in the
+        // output register, if any, leaves only with dl_ready.
+        if (young_abort_at >= 0 && young_clear < 0 && cycle > young_abort_at) begin
+            if (!s_q_busy[YOUNG_JOB >> 1]) young_clear = cycle;
+            else if (dl_valid && !dl_ready && !dl_update && dl_lane == bags[young_bag].lane) young_out_wait++;
+            if (dl_valid && dl_ready && (dl_update || dl_lane != bags[young_bag].lane)) young_dl_wait++;
+        end
+
         // Window retire and stop. A lane is free for its next bag once its
         // bag is over and the bank it would move to is idle.
         for (int l = 0; l < `LG_NUM_LANES; l++) begin
@@ -1058,6 +1085,21 @@ module tb_assemble;
             end
         end
 
+        // The young bag is aborted once its rows have landed and been walked,
+        // while older lanes stream their rows
+        if (test_name == "abort_young" && young_bag >= 0 && young_end_at >= 0 && young_abort_at < 0
+            && cycle == young_end_at + YOUNG_WAIT && !bags[young_bag].ended) begin
+            int l = bags[young_bag].lane;
+            young_items = 0;
+            for (int s = 0; s < `LG_WIN_SLOTS; s++) begin
+                int st = u_dut.u_window.slot_state[3*(l*`LG_WIN_SLOTS+s)+:3];
+                if (st == 2 || st == 3 || st == 4 || st == 5) young_items++;
+            end
+            abort_plan.push_front('{at: cycle, mask: 1 << (YOUNG_JOB >> 1)});
+            young_abort_at = cycle;
+            young_bound = 3 * young_items + 6;
+        end
+
         // Aborts, possibly of several queues at once
         if (abort_plan.size() > 0 && abort_plan[0].at == cycle) begin
             abort_t a = abort_plan.pop_front();
@@ -1084,6 +1126,12 @@ module tb_assemble;
                 if (lane_bag_id[l] < 0) begin
                     if (next_bag < bags.size() && s_idle[2*l+1-lane_bank[l]]) begin
                         int b = next_bag++;
+                        // An aborted bag's row may be cut in delivery
+                        if (cur_bag[l] >= 0) begin
+                            if (!bags[cur_bag[l]].aborted)
+                                fail($sformatf("lane %0d framed with a row of bag %0d open", l, cur_bag[l]));
+                            cur_bag[l] = -1;
+                        end
                         lane_bank[l] = !lane_bank[l];
                         lane_open[l] = 0;
                         frm_bank     = lane_bank[l];
@@ -1132,6 +1180,7 @@ module tb_assemble;
                             win_pos   = bags[b].cut;
                         end
                         bags[b].end_sent = 1;
+                        if (b == young_bag) young_end_at = cycle;
                     end
                     lane_open[l]++;
                     lane_last_win[l] = cycle;
@@ -1596,6 +1645,27 @@ module tb_assemble;
                 bad_pct    = 30;
                 for (int k = 0; k < num_bags; k++) add_bag($urandom_range(njobs - 1), $urandom_range(rows_max, rows_min));
             end
+            "abort_young": begin
+                // Seven older lanes stream 4 KB FP32 rows and the update
+                // context 4 KB update rows while the young INT8 bag of queue 7,
+                // its rows landed and its end marker in, is aborted
+                for (int j = 0; j < 3; j++) set_job(j, `LG_FMT_FP32, 1024, j % 2, 64'h5_0000_0000 * (j + 1), 4096);
+                set_job(YOUNG_JOB, `LG_FMT_INT8, 128, 0, 64'h9_0000_0000 + 8, 160);
+                for (int k = 0; k < 7; k++) add_bag(k % 3, 48);
+                young_bag = bags.size();
+                add_bag(YOUNG_JOB, 6);
+                for (int k = 0; k < 16; k++) add_bag(k % 3, 24);
+                issue_pct    = 100;
+                ready_pct    = 90;
+                ld_ready_pct = 100;
+                lat_max      = 40;
+                cache_pct    = 20;
+                merge_pct    = 0;
+                landed_merge_pct = 0;
+                update_pct   = 50;
+                orphan_pct   = 0;
+                busy_pct     = 0;
+            end
             "corners": begin
                 // Dimension 4 and 1,024 in every format, every start offset
                 int j = 0;
@@ -1894,6 +1964,18 @@ module tb_assemble;
                      rate, land_window_cycles);
             if (land_window_cycles < LAND_WINDOW / 4) fail("too few cycles with all three sources offering");
             if (rate < 3.2) fail("landing below 3.2 beats per cycle with a cache pair in most cycles");
+        end
+        if (test_name == "abort_young") begin
+            if (young_abort_at < 0 || young_clear < 0) fail("young bag never aborted or its queue never cleared");
+            else begin
+                $display("abort: young lane of queue %0d cleared %0d cycles after its abort with %0d items, bound %0d + %0d in the output register; %0d other transfers meanwhile",
+                         YOUNG_JOB >> 1, young_clear - young_abort_at, young_items, young_bound, young_out_wait, young_dl_wait);
+                if (young_items < 2) fail("young lane held fewer than two items at its abort");
+                if (young_clear - young_abort_at > young_bound + young_out_wait)
+                    fail($sformatf("young lane of the aborted queue cleared %0d cycles after its abort, bound %0d",
+                                   young_clear - young_abort_at, young_bound + young_out_wait));
+            end
+            if (update_rows == 0) fail("no update row delivered");
         end
         check_cover();
         failed = (errors != 0) ? 1 : 0;
