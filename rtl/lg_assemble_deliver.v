@@ -203,11 +203,9 @@ module lg_assemble_deliver #(
     // flops alone and stays off the acc_busy path.
     wire [NUM_CTX-1:0] issue_request;
     wire [NUM_CTX-1:0] issue_grant;
-    wire [NUM_CTX-1:0] issue_quiet;
     wire [CTX_W-1:0] issue_lane;
     wire issue_any;
-    wire pick_quiet;
-    wire issue_fire = s3_move && issue_any && (advance || pick_quiet);
+    wire issue_fire;
     reg [NUM_LANES-1:0] run_grant;
     reg [`LG_LANE_W-1:0] run_pick;
     reg [NUM_LANES-1:0] abort_grant;
@@ -253,7 +251,7 @@ module lg_assemble_deliver #(
     end
 
     assign issue_any   = lane_any || update_request;
-    assign pick_quiet  = |(issue_grant & issue_quiet);
+    assign issue_fire  = s3_move && issue_any && (advance || abort_any);
     assign issue_grant = update_grant ? {1'b1, {NUM_LANES{1'b0}}} : {1'b0, lane_grant};
     assign issue_lane  = update_grant ? UPDATE_CTX : {1'b0, lane_pick};
 
@@ -299,20 +297,18 @@ module lg_assemble_deliver #(
             wire cut;
 
             if (l < NUM_LANES) begin : g_lane
-                assign busy           = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
-                assign spaced         = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
-                assign cut            = lane_abort[l];
-                assign lane_ready[l]  = !ctx_valid_reg[l] && !load;
-                assign issue_quiet[l] = cut || ctx_kind_reg[l] == KIND_DROP;
+                assign busy          = acc_busy[{l[`LG_LANE_W-1:0], ctx_key_reg[l]}];
+                assign spaced        = !ctx_fresh_reg[l] || (lane_gap_reg[l] >= ctx_need_reg[l]);
+                assign cut           = lane_abort[l];
+                assign lane_ready[l] = !ctx_valid_reg[l] && !load;
             end else begin : g_update
                 // A row chunk that lg_update cannot take at once would hold
                 // lg_convert and every lane behind it, so the row waits here
                 // until its slot has its step factor
-                assign busy           = !uslot_ready[ctx_slot_reg[l][`LG_USLOT_W-1:0]];
-                assign spaced         = 1'b1;
-                assign cut            = 1'b0;
-                assign update_ready   = !ctx_valid_reg[l] && !load;
-                assign issue_quiet[l] = 1'b0;
+                assign busy         = !uslot_ready[ctx_slot_reg[l][`LG_USLOT_W-1:0]];
+                assign spaced       = 1'b1;
+                assign cut          = 1'b0;
+                assign update_ready = !ctx_valid_reg[l] && !load;
             end
 
             if (l < NUM_LANES) begin : g_age
@@ -554,7 +550,9 @@ module lg_assemble_deliver #(
     wire bypass_release = bypass_fire && ctx_has_entry_reg[{1'b0, abort_pick}];
     wire [`LG_ENTRY_W-1:0] bypass_entry = ctx_entry_reg[{1'b0, abort_pick}];
 
-    assign s3_move = advance || !s3_out;
+    // S3 moves without the output register only when it is empty or holds an
+    // item of an aborted lane, so traffic of running queues keeps its timing
+    assign s3_move = advance || !s3_valid_reg || s3_cut;
     assign done_valid = (s3_move && s3_valid_reg && (!s3_row || s3_last_reg) && !s3_update) || bypass_fire;
     assign done_lane = bypass_fire ? abort_pick : s3_lane_reg[`LG_LANE_W-1:0];
     assign done_slot = bypass_fire ? ctx_slot_reg[{1'b0, abort_pick}] : s3_slot_reg;
