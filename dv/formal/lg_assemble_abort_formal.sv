@@ -381,6 +381,19 @@ module lg_assemble_abort_formal #(
     if (reset_seen && aborted && since >= ABORT_BOUND - 1) assert (!queue_held);
   end
 
+  // Pick rule. A lane of queue 0 after its abort is selected ahead of the
+  // other lanes, and an item of it in delivery issues at once.
+  wire [LANES-1:0] lane_abort = u_dut.u_window.lane_abort_reg;
+  wire abort_offered = |(u_dut.u_window.lane_offer & lane_abort);
+  wire abort_held = |(u_dut.u_deliver.ctx_valid_reg[LANES-1:0] & lane_abort);
+  wire issue_go = u_dut.u_deliver.issue_fire || u_dut.u_deliver.bypass_fire;
+  wire [`LG_LANE_W:0] issue_lane = u_dut.u_deliver.issue_lane;
+
+  always @(*) begin
+    if (reset_seen && rst_n && abort_offered) assert (u_dut.u_window.sel_fire && lane_abort[u_dut.u_window.lane_pick]);
+    if (reset_seen && rst_n && abort_held) assert (issue_go && !issue_lane[`LG_LANE_W] && lane_abort[issue_lane[`LG_LANE_W-1:0]]);
+  end
+
   // Reachability
   always @(*) begin
     if (reset_seen) begin
