@@ -179,7 +179,10 @@ def full_port_readmit(name, seed, cache, order="STRICT", admit_first=True):
     for q in (3, 5):
         c.queue(q, sq_log=3, cq_log=3)
 
-    # Eight-beat rows, 640 beats in 320 landing chunks, in two lanes
+    # Eight-beat rows, 320 beats in 160 landing chunks, in two lanes. The
+    # port takes 256 row beats, and the other eight rows wait in lg_fetch
+    # ahead of row r. Many more would back up into the tracker and hold
+    # queue 3's lookups there instead.
     c.skip_to(PAGE)
     large = c.table(2, gen=1, fmt="FP32", dim=128, rows=256, data="func")
     c.activate(2, 1)
@@ -187,7 +190,7 @@ def full_port_readmit(name, seed, cache, order="STRICT", admit_first=True):
     rows = [r for r in range(large.rows) if parity(large.row_address(r)) == port]
     c.rng.shuffle(rows)
     for k, q in enumerate((0, 1)):
-        c.submit(q, 2, [rows[40 * k:40 * (k + 1)]])
+        c.submit(q, 2, [rows[20 * k:20 * (k + 1)]])
     c.line("wait_ar", large.base, large.row_address(large.rows), 100000)
     c.delay(500)
     log = watch_row(c, first, second)
