@@ -62,6 +62,12 @@ else ifeq ($(UNIT),lg_output_pack)
 export CORE_UTILIZATION   ?= 25
 export DONT_BUFFER_PORTS   = 1
 export PLACE_DENSITY       = 0.40
+else ifeq ($(UNIT),lg_output_write)
+# The 16-beat buffer is read through a 16:1 select of 577 bits. At 40 %
+# detailed routing ended its first pass with 13,083 violations and grew
+# past 20 GB, so it gets a larger die and a sparser placement.
+export CORE_UTILIZATION   ?= 25
+export PLACE_DENSITY       = 0.40
 else ifneq ($(filter $(UNIT),$(PIN_BOUND)),)
 export CORE_UTILIZATION   ?= 25
 else ifeq ($(UNIT),lg_track_front)
