@@ -227,10 +227,14 @@ A read error on the gradient, the state or the row, or an abort of the
 slot's queue, cancels a slot that has not started its write. The slot sends
 ``sd_cancel``, releases its hazard if it took one (or as soon as its take
 arrives), and stays busy until its stream reads and its row delivery have
-come back, so that no late beat can reach a reused slot. It then hands its
-error record to the job context. A slot whose write has started finishes
-both writes, and a failed write response gives a WRITE record after the
-usual release.
+come back, so that no late beat can reach a reused slot. A slot cancelled
+by a read error hands its error record to the job context after that. A
+slot cancelled by an abort hands over its ABORTED record as soon as its
+stream reads are back and its hazard is released, and then leaves
+``update_q_busy`` while it still waits for its row, because rows find their
+slot by number alone and the row may sit behind other queues' traffic in
+lg_assemble. A slot whose write has started finishes both writes, and a
+failed write response gives a WRITE record after the usual release.
 
 The release of a cancelled slot never waits for its row. This matters when
 the slot's own tracker entry is an orphan of the abort: the entry keeps its
@@ -250,8 +254,10 @@ the front end or a context. If a context finishes in the same cycle, its
 completion waits a cycle behind the cancelled job. The queue stays on
 ``update_q_busy`` until the completion has been sent. A job whose queue is
 aborted after the take is closed by the front end, which then reads no more
-indices. Rows of the queue that reach the head of the front end while it
-aborts are dropped and allocate no slot.
+indices, and its index read request that the read arbiter has not yet
+taken is withdrawn. Rows of the queue that reach the head of the front end
+while it aborts are dropped and allocate no slot.
+
 Abort and pause
 ---------------
 
@@ -276,15 +282,15 @@ In the broadcast cycle lg_index drops the queue's staged bags and stops its
 lanes (see Lane banks below), lg_track marks every unlanded entry whose
 waiters all belong to queues in ``abort_active`` as an orphan, lg_assemble and
 lg_reduce drop the queue's lanes, and lg_output turns every finished bag of
-the queue that has not started to leave into an ABORTED record. lg_output
-picks these lanes before any other finished lane, and its write port takes
-error and completion records before the next result or update burst, so
-the aborted queue's records wait for at most the result and the burst
-already under way, never for a round of other lanes' 4 KB results. An orphan
+the queue that has not started to leave into an ABORTED record. A result that
+still waits for the write port's collector has not started to leave, so
+lg_output gives it up when a lane of an aborted queue is ready. An orphan
 keeps a read that has been issued or a cache copy, discards the data as it
-lands, and is freed then. A row burst of an orphan that still waits in a
-port's burst queue of lg_fetch is dropped there without a read node or ID,
-and its beats are reported on ``drop_*``. lg_assemble counts them as landed,
+lands, and is freed then. A row request of an orphan that has not been
+issued is dropped wherever it waits: in lg_cache's request FIFOs, in
+lg_fetch's address stages and split register (one per cycle, oldest first)
+and at the head of a port's burst queue, without a read node or ID. Its
+beats are reported on ``drop_*``, and lg_assemble counts them as landed,
 so the entry still lands exactly once, also when some bursts of a row
 crossing 4 KB were issued before the orphan marking and the rest are dropped.
 A WAIT_WRITE orphan has no read to wait for, so its waiters are walked
@@ -318,6 +324,81 @@ checks its own queue against ``abort_mask``.
 lg_fetch counts each queue's outstanding stream reads, so the abort also
 waits for late descriptor, offset, index, weight and gradient data, which the
 clients discard.
+
+The abort bound
+~~~~~~~~~~~~~~~
+
+An abort must be done within 1,000 cycles whatever the other queues do, so no
+wait of an aborted queue may grow with the other queues' traffic beyond a
+fixed share. The waits and what bounds each are listed below, in cycles from
+the broadcast, at the rated memory latency of 200 cycles with the memory
+serving each port's bursts in the order they fall due and B responses within
+40 cycles.
+
+.. list-table:: Waits of an abort
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Wait
+     - What bounds it
+     - Bound
+   * - Reads in flight
+     - A port has at most 256 row beats and 128 stream beats outstanding, so
+       a read comes back at most 200 + 384 cycles after its AR while RREADY
+       stays high.
+     - about 590
+   * - Stream requests not yet taken
+     - lg_fetch takes stream requests of queues in abort ahead of every
+       other read, and keeps 16 read nodes and 48 of the 128 stream beats
+       for them. lg_update withdraws an aborted job's index request that its
+       arbiter has not taken, and lg_queue withdraws a stopped queue's
+       descriptor read.
+     - a few cycles, then as above
+   * - Orphan requests not issued
+     - Dropped in place in lg_cache and lg_fetch. An orphan burst already in
+       a burst queue has at most three live bursts ahead of it.
+     - about 400
+   * - Lanes in lg_index
+     - The issue pipeline drops a stopped lane's items and withdraws its
+       lookup. A lane that waits only for its return bank does not count.
+     - the read drain
+   * - Lanes in lg_assemble
+     - Aborted lanes go first at selection and issue, the rest of a row in
+       delivery leaves as one drop, and their items do not wait for
+       ``dl_ready``. Only the queue's own items count (at most 64 a lane).
+     - 3 a lane's item, at most 518
+   * - lg_convert
+     - An update row enters only when its slot takes its chunks at once
+       (``uslot_ready``), and a lane row is never held by lg_reduce for more
+       than a few cycles.
+     - tens of cycles
+   * - Update slots
+     - A cancelled slot gives its ABORTED record once its reads are back and
+       its hazard released, and waits for its row off ``update_q_busy``. A
+       slot whose write has started finishes it.
+     - the read drain, or the write below
+   * - Write port
+     - Result and update bursts go out as sub-bursts of at most 16 beats,
+       each only once all its beats are buffered. While lg_output holds a
+       record of an aborting queue no sub-burst starts, and lg_output_rec
+       takes such records first.
+     - about 25 for the first record, then 5 to 6 each
+   * - A result already read out
+     - It finishes at the readout's pace of about one beat every four
+       cycles, for at most 65 beats, and its sub-bursts then wait only for
+       records.
+     - about 300
+   * - Completion records
+     - lg_queue_cmpl takes records and rejects of aborting queues ahead of
+       its round robin, and the write port takes them ahead of the next
+       sub-burst.
+     - about 100 after the rest, B included
+
+The chain that sets the bound is therefore the read drain, about 590
+cycles, followed by the completion records and their B responses, about
+100, which leaves about 300 cycles of margin. The measured figures are in
+the README. Waits that these rules do not bound yet are listed in the known
+issues.
 
 A stream bag is read out of its lane only when the 64-beat stream buffer in
 lg_output has room for the whole packet, and the lane is freed once the
@@ -363,9 +444,13 @@ about ten cycles later. A bag that ends normally or early has passed its
 own end marker through lg_convert before its record is taken, so only
 aborted lanes wait here.
 
-``index_q_busy`` shows a queue while lg_index holds a staged bag of it or a
-lane of it that cannot be framed again yet, so each aborting queue clears
-its bit on its own.
+``index_q_busy`` shows a queue while lg_index holds a staged bag of it, or
+a lane of it that is not yet freed, has an index or weight read out or has
+an item in the issue pipeline, so each aborting queue clears its bit on its
+own. The issue pipeline drops the items of a stopped lane at once, also
+behind a lookup that lg_track does not take. A lane that then waits only for
+the bank it will return to holds nothing of the queue and no longer counts,
+although it is framed again only after that bank is idle.
 
 Row cache
 ---------
@@ -686,9 +771,9 @@ each time it is framed.
        lg_queue counts each queue's staged bags and never offers a bag that
        lg_index would refuse, and a queue at the limit keeps its round-robin
        turn. An offered bag of a queue whose abort is pending is withdrawn
-       if lg_index has not taken it, the one exception to the hold rule
-       above, so that the abort never waits for a staging entry. An offered
-       update job (``ujob_*``) is never withdrawn.
+       if lg_index has not taken it, an exception to the hold rule above,
+       so that the abort never waits for a staging entry. An offered update
+       job (``ujob_*``) is never withdrawn.
    * - ``q_frame_en``
      - queue, index
      - Per queue, staged bags may be framed into lanes (cleared by pause).
@@ -724,7 +809,9 @@ each time it is framed.
      - One row lookup per transfer: job slot, lane, the lane's waiter bank
        (``lk_bank``), window slot, table, generation slot, row and the row's
        span in beats. The tracker numbers the waiter ``lane * 128 + bank *
-       64 + slot``, and an update slot's waiter is ``1024 + slot``.
+       64 + slot``, and an update slot's waiter is ``1024 + slot``. A
+       lookup of a lane that has been stopped is withdrawn if lg_track has
+       not taken it, so that a stopped lane never waits for the tracker.
    * - ``win_*``
      - index, assemble
      - Opens a window slot. A row slot is opened in the cycle its lookup is
@@ -974,7 +1061,12 @@ update waiters queue in a FIFO in walk order and take the ninth delivery
 context. When an update row and a lane row both wait for a context, they
 take turns, so neither starves the other. The ninth context is not held back
 by ``acc_busy`` or the spacing rule, because its chunks never enter
-lg_reduce. Its chunks leave with ``dl_update`` and ``dl_uslot`` set, and a
+lg_reduce. It is held back instead while its slot's bit of ``uslot_ready``
+is clear, which lg_update keeps clear from a slot's start until the slot has
+its step factor (always set for SGD, whose lookup follows the step). A row
+chunk that lg_update could not take at once would stop lg_convert and every
+lane behind it for as long as the step takes, a few hundred cycles for an
+Adagrad row of dimension 1,024. Its chunks leave with ``dl_update`` and ``dl_uslot`` set, and a
 failed row leaves as one ``dl_end`` transfer with cause ROW_READ and the
 entry's response. The entry's ``dd`` is given as for a lane.
 
@@ -996,8 +1088,8 @@ includes state words, which the testbench sends up to 400 cycles after the
 slot starts. With the fold and the step of one
 slot holding up the next, the same test measured up to 492 cycles. The
 assemble unit test (``make -C dv/unit/assemble test``, test ``update``) sees
-an update row wait at most 359 cycles from its walk to its first chunk while
-the lanes deliver.
+an update row wait at most 330 cycles from its walk to its first chunk while
+the lanes deliver, most of it for ``uslot_ready``.
 
 Pool state seen by checkers
 ---------------------------

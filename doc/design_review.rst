@@ -499,10 +499,113 @@ target, and *minor* otherwise.
      - serious
      - lg_output picks an eligible lane of an aborted queue before any
        other, and its write port grants error and completion records (one
-       beat each) before the next result or update burst. A record then
-       waits for at most the burst that owns the port, and an aborted bag
-       for at most the one result the engine has started.
+       beat each) before the next result or update sub-burst (see T-6).
+       An aborted bag waits for at most the one result the engine has
+       started to read out.
      - Top-level case ``abort_behind_page_results`` (this load in three
        rounds, default and no-cache builds, quick, full and reduced sets),
        which failed before the fix in two of its three rounds (1,554 and
        1,557 cycles), and the 1,000-cycle check of every top-level abort.
+   * - T-6
+     - Queue 7 is aborted with eight framed bags while queues 2 and 5 write
+       4 KB FP32 rows of row-wise Adagrad updates. A burst keeps the write
+       port to its last beat and lg_update gives a row's beats as it
+       computes them, so each update burst holds the port for about 190
+       cycles. lg_output_rec forms one record every four cycles, and a
+       ready burst takes the port between two records, so each pair of
+       ABORTED records waits for a whole update burst. The abort takes up
+       to 1,027 cycles.
+     - serious
+     - lg_output_write collects a result or update burst into a 16-beat
+       buffer and sends it as sub-bursts of at most 16 beats, each only
+       once all its beats are in, and merges the sub-bursts' write
+       responses into one per burst. While lg_output holds a record of an
+       aborting queue, no sub-burst starts, and lg_output_rec takes such
+       records first. ``lg_output_write_chk`` asserts continuous WVALID,
+       the sub-burst length and one merged response per burst.
+     - Top-level case ``abort_beside_update_writes`` (seeds 175 to 179,
+       quick, full and reduced sets, default and no-cache builds), which
+       failed before the fix on seeds 177, 178 and 179 (1,027, 1,005 and
+       1,026 cycles). Output unit tests ``sub_bursts`` and ``abort_hold``,
+       which failed on the earlier write port.
+   * - T-7
+     - Queue 7's last index reads go out just before the abort, behind other
+       queues' 4 KB row reads and gradient reads on the same port. A port
+       may then hold 512 row beats and 32 stream reads of up to 64 beats,
+       so the reads come back up to 900 cycles later, and a result that
+       crosses 4 KB then holds the write port ahead of the completion
+       records. A stream request of the queue that lg_fetch has not taken
+       waits for other queues' reads to free room before its own trip. The
+       abort takes up to 1,122 cycles.
+     - serious
+     - Each port has at most 256 row beats and 128 stream beats
+       outstanding. Stream requests of queues in abort go ahead of every
+       other read, with 16 read nodes and 48 stream beats kept for them.
+       lg_update withdraws an aborted job's index request that its read
+       arbiter has not taken, and lg_queue withdraws the descriptor read of
+       a queue that has stopped. The write port is mended by T-6.
+     - Top-level case ``abort_behind_row_reads`` (seeds 180 to 185, quick
+       and full sets), which failed before the fix on seeds 182, 183 and
+       184 (1,101, 1,077 and 1,122 cycles). Fetch unit tests ``cap`` and
+       ``abort_first`` and queue unit test ``abort_descriptor_read``.
+       ``measure_bf16_throughput`` for the cost of the lower row limit.
+   * - T-8
+     - An orphan's row request waits in lg_fetch's address stages or split
+       register, or ahead of lg_fetch in lg_cache's FIFOs, behind up to
+       thirteen requests of other queues for 4 KB rows that each wait for
+       row room on a saturated port. It is dropped only at the head of a
+       port's burst queue, about 200 + 13 x 64 cycles after the abort.
+     - serious
+     - Orphan requests are dropped in place wherever they wait: in
+       lg_cache's FIFOs, in lg_fetch's address stages and split register
+       (one per cycle, oldest first) and at the head of a burst queue, each
+       reported once on ``drop_*``. The lg_fetch drop checker asserts that
+       an orphan request leaves the stages within 16 cycles and that every
+       request's beats are issued or dropped exactly once.
+     - Fetch unit test ``orphan_stages``, which failed before the fix, and
+       the cache unit test of the FIFO drops.
+   * - T-9
+     - Queue 2's Adagrad row is walked before lg_update has its step
+       factor. Its first chunk waits at lg_convert's output, and every lane
+       behind it, an aborted queue's end markers included, waits with it
+       for up to about 600 cycles.
+     - serious
+     - lg_update tells lg_assemble per slot whether its row chunks are taken
+       at once (``uslot_ready``), and the update context issues only then.
+       ``lg_update_row_chk`` asserts that no update chunk of a slot that is
+       not ready reaches ``dl_*`` or lg_convert.
+     - Assemble unit test ``update`` and mutant M47.
+   * - T-10
+     - Inside lg_assemble, a young lane of an aborted queue waits for its
+       dropped slots and end marker behind older lanes' 4 KB rows, because
+       the delivery issue serves the oldest bag first, and its row in
+       delivery issues chunk by chunk behind ``acc_busy``. The queue stays
+       on ``assemble_q_busy`` for over 600 cycles.
+     - serious
+     - Lanes of aborted queues go first at the window's selection and at
+       the delivery issue, the rest of such a lane's row leaves as one
+       drop, and its items no longer wait for ``dl_ready``.
+       ``lg_assemble_abort_sva`` asserts the pick.
+     - Assemble unit test ``abort_young``, which failed before the fix
+       (437 to 678 cycles), mutant M51 and the ``lg_assemble_abort``
+       proofs.
+   * - T-11
+     - An aborted queue's lane is held by an item in lg_index's last issue
+       stage that lg_track does not take while its front stalls, or waits
+       for the bank it will return to, whose waiters may sit in other
+       queues' entries behind an update. A cancelled update slot of the
+       queue waits for its row to pass lg_assemble behind other rows. Each
+       keeps its queue busy for as long as the other queues' traffic lasts.
+       lg_queue's completion records of the queue can wait behind up to 31
+       other records in its round robin.
+     - serious
+     - The issue pipeline drops a stopped lane's items and withdraws its
+       lookup, and a lane that waits only for its return bank no longer
+       counts in ``index_q_busy``. A cancelled slot hands over its ABORTED
+       record once its reads are back and its hazard released, and waits
+       for its row off ``update_q_busy``. lg_queue_cmpl takes records and
+       rejects of aborting queues ahead of its round robin.
+     - Index unit tests ``abort_lookup_stall`` and ``abort_bank_wait``,
+       update_ctl unit test, queue unit tests ``abort_records_first`` and
+       ``abort_reject_first``, which failed before the fix, and mutants
+       M48, M49 and M50.

@@ -1063,7 +1063,11 @@ of any kind in flight, no staged bag, no lane, no update slot and no write
 without its response, and its ABORTED completion records have been written,
 so both job slots are free and CQ_TAIL has caught up with SQ_HEAD. An entry
 that another queue shares is not the queue's own, and the queue's waiters in
-it are dropped when it lands. The state then becomes ABORTED and IRQ_STATUS
+it are dropped when it lands. A bag lane that waits only for its waiters in
+other queues' entries to be dropped, and an update slot that has given its
+index its record and waits only for a row of the aborted job to pass, hold
+nothing of the queue and do not count, although neither is used again before
+that wait ends. The state then becomes ABORTED and IRQ_STATUS
 bit 19 is set. This takes at most 1,000 cycles from the write response of the
 Q_CMD write, with the other queues at full traffic and with the stream sink
 stalled. Aborts of several queues, up to all 16 written back to back, run
