@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/common/lg_fifo.v
+rtl/common/lg_drop_fifo.v
 rtl/common/lg_skid.v
 rtl/common/lg_rr_arb.v
 rtl/common/lg_lowest.v

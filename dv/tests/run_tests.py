@@ -20,6 +20,7 @@ TB_FILES = [
     "dv/checkers/lg_axil_chk.sv",
     "dv/checkers/lg_axis_chk.sv",
     "dv/checkers/lg_fifo_chk.sv",
+    "dv/checkers/lg_drop_fifo_chk.sv",
     "dv/checkers/lg_top_inv_chk.sv",
     "dv/checkers/lg_pool_chk.sv",
     "dv/checkers/lg_reduce_chk.sv",
