@@ -75,6 +75,10 @@ module lg_fetch (
     input  wire [      `LG_ROW_W-1:0] fq_row,
     input  wire [    `LG_CHUNK_W-1:0] fq_chunk,
     input  wire [    `LG_BEATS_W-1:0] fq_beats,
+    input  wire                       fq_drop_valid,
+    output wire                       fq_drop_ready,
+    input  wire [    `LG_ENTRY_W-1:0] fq_drop_entry,
+    input  wire [    `LG_BEATS_W-1:0] fq_drop_beats,
     input  wire [`LG_NUM_ENTRIES-1:0] entry_orphan,
     input  wire [`LG_NUM_ENTRIES-1:0] entry_nofill,
     output wire                       l0_valid,
@@ -519,7 +523,9 @@ module lg_fetch (
     // port's burst queue, and its beats are counted at landing as if they had
     // arrived. Stage drops and port drops take turns when both are waiting,
     // and port 0 goes ahead of port 1. A drop takes one cycle and a burst
-    // queue holds four bursts, so port 1 never waits long.
+    // queue holds four bursts, so port 1 never waits long. Requests dropped
+    // in the FIFOs ahead of A0 on fq_drop_* go last, since the stages and
+    // burst queues hold only a few orphans per abort.
     reg                    drop_valid_reg;
     reg  [`LG_ENTRY_W-1:0] drop_entry_reg;
     reg  [`LG_BEATS_W-1:0] drop_beats_reg;
@@ -533,13 +539,14 @@ module lg_fetch (
 
     assign port_drop_ready[0] = port_drop && port_drop_valid[0];
     assign port_drop_ready[1] = drop_pick_1;
+    assign fq_drop_ready      = rst_n && !stage_drop_any && !port_drop_any;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             drop_valid_reg <= 1'b0;
             drop_turn_reg  <= 1'b0;
         end else begin
-            drop_valid_reg <= stage_drop_any || port_drop_any;
+            drop_valid_reg <= stage_drop_any || port_drop_any || fq_drop_valid;
             if (stage_drop_any && port_drop_any) begin
                 drop_turn_reg <= !stage_drop;
             end
@@ -551,10 +558,14 @@ module lg_fetch (
             drop_entry_reg <= stage_drop_entry;
             drop_beats_reg <= stage_drop_beats;
             drop_total_reg <= stage_drop_total;
-        end else begin
+        end else if (port_drop_any) begin
             drop_entry_reg <= drop_pick_1 ? port_drop_entry[1] : port_drop_entry[0];
             drop_beats_reg <= drop_pick_1 ? port_drop_beats[1] : port_drop_beats[0];
             drop_total_reg <= drop_pick_1 ? port_drop_total[1] : port_drop_total[0];
+        end else begin
+            drop_entry_reg <= fq_drop_entry;
+            drop_beats_reg <= fq_drop_beats;
+            drop_total_reg <= fq_drop_beats;
         end
     end
 

@@ -234,7 +234,8 @@ bind lg_fetch_port lg_fetch_checker u_fetch_checker (
 // Orphan drops of lg_fetch, bound to the unit. An orphan request in the
 // address stages or the split register leaves them within StageDropBound
 // cycles of the first cycle its entry shows as an orphan there, and every
-// request's beats are issued or reported on drop_* exactly once.
+// request's beats are issued or reported on drop_* exactly once. A request
+// dropped ahead of A0 on fq_drop_* counts as taken with all its beats left.
 module lg_fetch_drop_checker #(
     parameter int StageDropBound = 16
 ) (
@@ -243,6 +244,9 @@ module lg_fetch_drop_checker #(
     input logic                       fq_take,
     input logic [    `LG_ENTRY_W-1:0] fq_entry,
     input logic [    `LG_BEATS_W-1:0] fq_beats,
+    input logic                       fq_drop_take,
+    input logic [    `LG_ENTRY_W-1:0] fq_drop_entry,
+    input logic [    `LG_BEATS_W-1:0] fq_drop_beats,
     input logic [`LG_NUM_ENTRIES-1:0] entry_orphan,
     input logic [                5:0] stage_valid,
     input logic [    `LG_ENTRY_W-1:0] stage_entry [6],
@@ -317,6 +321,11 @@ module lg_fetch_drop_checker #(
         rest[fq_entry] = int'(fq_beats);
         total[fq_entry] <= int'(fq_beats);
       end
+      if (fq_drop_take) begin
+        if (rest[fq_drop_entry] != 0) lost_now = 1'b1;
+        rest[fq_drop_entry] = int'(fq_drop_beats);
+        total[fq_drop_entry] <= int'(fq_drop_beats);
+      end
     end
     for (int e = 0; e < Entries; e++) left[e] <= rest[e];
     doubled <= double_now;
@@ -336,6 +345,10 @@ module lg_fetch_drop_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !lost)
   else $error("fetch: entry requested again with beats neither issued nor dropped");
 
+  a_fq_drop_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_drop_take |-> entry_orphan[fq_drop_entry])
+  else $error("fetch: request of a live entry dropped ahead of A0");
+
   a_drop_total :
   assert property (@(posedge clk) disable iff (!rst_n) !wrong_total)
   else $error("fetch: drop with a total other than the request's");
@@ -348,6 +361,9 @@ bind lg_fetch lg_fetch_drop_checker u_fetch_drop_checker (
     .fq_take     (fq_valid && fq_ready),
     .fq_entry    (fq_entry),
     .fq_beats    (fq_beats),
+    .fq_drop_take (fq_drop_valid && fq_drop_ready),
+    .fq_drop_entry(fq_drop_entry),
+    .fq_drop_beats(fq_drop_beats),
     .entry_orphan(entry_orphan),
     .stage_valid ({split_valid_reg, a4_valid_reg, a3_valid_reg, a2_valid_reg, a1_valid_reg, a0_valid_reg}),
     .stage_entry ('{a0_entry_reg, a1_entry_reg, a2_entry_reg, a3_entry_reg, a4_entry_reg, split_entry_reg}),
