@@ -34,6 +34,10 @@ module lg_cache (
     output wire [      `LG_ROW_W-1:0] fq_row,
     output wire [    `LG_CHUNK_W-1:0] fq_chunk,
     output wire [    `LG_BEATS_W-1:0] fq_beats,
+    output wire                       fq_drop_valid,
+    input  wire                       fq_drop_ready,
+    output wire [    `LG_ENTRY_W-1:0] fq_drop_entry,
+    output wire [    `LG_BEATS_W-1:0] fq_drop_beats,
     input  wire [`LG_NUM_ENTRIES-1:0] entry_orphan,
     input  wire [`LG_NUM_ENTRIES-1:0] entry_nofill,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -568,18 +572,34 @@ module lg_cache (
     wire [FQ_W-1:0] miss_data;
     wire bypass_valid;
     wire [FQ_W-1:0] bypass_data;
+    wire miss_drop_valid;
+    wire miss_drop_ready;
+    wire [`LG_ENTRY_W-1:0] miss_drop_entry;
+    wire [`LG_BEATS_W-1:0] miss_drop_beats;
+    wire bypass_drop_valid;
+    wire bypass_drop_ready;
+    wire [`LG_ENTRY_W-1:0] bypass_drop_entry;
+    wire [`LG_BEATS_W-1:0] bypass_drop_beats;
     reg fq_turn_reg;
     reg hold_valid_reg;
     reg hold_miss_reg;
 
-    wire            pick_miss = hold_valid_reg ? hold_miss_reg : (miss_valid && (!bypass_valid || fq_turn_reg));
+    // An offer is held until taken unless its request was dropped as an
+    // orphan, and then the other FIFO may be offered instead.
+    wire hold = hold_valid_reg && (hold_miss_reg ? miss_valid : bypass_valid);
+    wire pick_miss = hold ? hold_miss_reg : (miss_valid && (!bypass_valid || fq_turn_reg));
     wire miss_pop = fq_ready && pick_miss;
     wire bypass_pop = fq_ready && !pick_miss;
 
-    lg_fifo #(
-        .WIDTH (FQ_W),
-        .DEPTH (MISS_DEPTH),
-        .ADDR_W(3)
+    lg_drop_fifo #(
+        .WIDTH      (FQ_W),
+        .DEPTH      (MISS_DEPTH),
+        .ADDR_W     (3),
+        .NUM_ENTRIES(`LG_NUM_ENTRIES),
+        .ENTRY_W    (`LG_ENTRY_W),
+        .ENTRY_LSB  (FQ_W - `LG_ENTRY_W),
+        .BEATS_W    (`LG_BEATS_W),
+        .BEATS_LSB  (0)
     ) u_miss_fifo (
         .clk(clk),
         .rst_n(rst_n),
@@ -591,23 +611,38 @@ module lg_cache (
         .m_valid(miss_valid),
         .m_ready(miss_pop),
         .m_data(miss_data),
-        .count(miss_count)
+        .count(miss_count),
+        .entry_orphan(entry_orphan),
+        .drop_valid(miss_drop_valid),
+        .drop_ready(miss_drop_ready),
+        .drop_entry(miss_drop_entry),
+        .drop_beats(miss_drop_beats)
     );
 
-    lg_fifo #(
-        .WIDTH (FQ_W),
-        .DEPTH (2),
-        .ADDR_W(1)
+    lg_drop_fifo #(
+        .WIDTH      (FQ_W),
+        .DEPTH      (2),
+        .ADDR_W     (1),
+        .NUM_ENTRIES(`LG_NUM_ENTRIES),
+        .ENTRY_W    (`LG_ENTRY_W),
+        .ENTRY_LSB  (FQ_W - `LG_ENTRY_W),
+        .BEATS_W    (`LG_BEATS_W),
+        .BEATS_LSB  (0)
     ) u_bypass_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(rq_valid && !qualify),
-        .s_ready(bypass_ready),
-        .s_data ({rq_entry, rq_table, rq_gen_slot, rq_row, rq_chunk, rq_beats}),
-        .m_valid(bypass_valid),
-        .m_ready(bypass_pop),
-        .m_data (bypass_data),
-        .count  (bypass_count)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .s_valid     (rq_valid && !qualify),
+        .s_ready     (bypass_ready),
+        .s_data      ({rq_entry, rq_table, rq_gen_slot, rq_row, rq_chunk, rq_beats}),
+        .m_valid     (bypass_valid),
+        .m_ready     (bypass_pop),
+        .m_data      (bypass_data),
+        .count       (bypass_count),
+        .entry_orphan(entry_orphan),
+        .drop_valid  (bypass_drop_valid),
+        .drop_ready  (bypass_drop_ready),
+        .drop_entry  (bypass_drop_entry),
+        .drop_beats  (bypass_drop_beats)
     );
 
     always @(posedge clk) begin
@@ -623,6 +658,15 @@ module lg_cache (
             end
         end
     end
+
+    // Orphan drops of both FIFOs, the miss FIFO first. The two hold ten
+    // requests at most, so a fixed order is enough.
+    assign miss_drop_ready = fq_drop_ready;
+    assign bypass_drop_ready = fq_drop_ready && !miss_drop_valid;
+
+    assign fq_drop_valid = rst_n && (miss_drop_valid || bypass_drop_valid);
+    assign fq_drop_entry = miss_drop_valid ? miss_drop_entry : bypass_drop_entry;
+    assign fq_drop_beats = miss_drop_valid ? miss_drop_beats : bypass_drop_beats;
 
     assign rq_ready = rst_n && (qualify ? go_look : bypass_ready);
     assign fq_valid = rst_n && (miss_valid || bypass_valid);

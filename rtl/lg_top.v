@@ -253,6 +253,10 @@ module lg_top (
     wire [                     `LG_ROW_W-1:0] fq_row;
     wire [                   `LG_CHUNK_W-1:0] fq_chunk;
     wire [                   `LG_BEATS_W-1:0] fq_beats;
+    wire                                      fq_drop_valid;
+    wire                                      fq_drop_ready;
+    wire [                   `LG_ENTRY_W-1:0] fq_drop_entry;
+    wire [                   `LG_BEATS_W-1:0] fq_drop_beats;
     wire [               `LG_NUM_ENTRIES-1:0] entry_orphan;
     wire [               `LG_NUM_ENTRIES-1:0] entry_nofill;
     wire                                      l0_valid;
@@ -906,6 +910,10 @@ module lg_top (
         .fq_row           (fq_row),
         .fq_chunk         (fq_chunk),
         .fq_beats         (fq_beats),
+        .fq_drop_valid    (fq_drop_valid),
+        .fq_drop_ready    (fq_drop_ready),
+        .fq_drop_entry    (fq_drop_entry),
+        .fq_drop_beats    (fq_drop_beats),
         .entry_orphan     (entry_orphan),
         .entry_nofill     (entry_nofill),
         .l0_valid         (l0_valid),
@@ -1235,6 +1243,10 @@ module lg_top (
                 .fq_row        (fq_row),
                 .fq_chunk      (fq_chunk),
                 .fq_beats      (fq_beats),
+                .fq_drop_valid (fq_drop_valid),
+                .fq_drop_ready (fq_drop_ready),
+                .fq_drop_entry (fq_drop_entry),
+                .fq_drop_beats (fq_drop_beats),
                 .entry_orphan  (entry_orphan),
                 .entry_nofill  (entry_nofill),
                 .l0_valid      (l0_valid),
@@ -1270,24 +1282,27 @@ module lg_top (
 
         end else begin : g_no_cache
             // Lookups go straight to the fetch unit
-            assign fq_valid    = rq_valid;
-            assign rq_ready    = fq_ready;
-            assign fq_entry    = rq_entry;
-            assign fq_table    = rq_table;
-            assign fq_gen_slot = rq_gen_slot;
-            assign fq_row      = rq_row;
-            assign fq_chunk    = rq_chunk;
-            assign fq_beats    = rq_beats;
-            assign lc_valid    = 1'b0;
-            assign lc_entry    = {`LG_ENTRY_W{1'b0}};
-            assign lc_addr     = {`LG_LAND_ADDR_W{1'b0}};
-            assign lc_pair     = 1'b0;
-            assign lc_data     = {2 * `LG_DATA_W{1'b0}};
-            assign lc_resp     = 2'b00;
-            assign lc_beats    = {`LG_BEATS_W{1'b0}};
-            assign cinv_ready  = 1'b1;
-            assign cinv_done   = cinv_valid;
-            assign uinv_ready  = 1'b1;
+            assign fq_valid      = rq_valid;
+            assign rq_ready      = fq_ready;
+            assign fq_entry      = rq_entry;
+            assign fq_table      = rq_table;
+            assign fq_gen_slot   = rq_gen_slot;
+            assign fq_row        = rq_row;
+            assign fq_chunk      = rq_chunk;
+            assign fq_beats      = rq_beats;
+            assign fq_drop_valid = 1'b0;
+            assign fq_drop_entry = {`LG_ENTRY_W{1'b0}};
+            assign fq_drop_beats = {`LG_BEATS_W{1'b0}};
+            assign lc_valid      = 1'b0;
+            assign lc_entry      = {`LG_ENTRY_W{1'b0}};
+            assign lc_addr       = {`LG_LAND_ADDR_W{1'b0}};
+            assign lc_pair       = 1'b0;
+            assign lc_data       = {2 * `LG_DATA_W{1'b0}};
+            assign lc_resp       = 2'b00;
+            assign lc_beats      = {`LG_BEATS_W{1'b0}};
+            assign cinv_ready    = 1'b1;
+            assign cinv_done     = cinv_valid;
+            assign uinv_ready    = 1'b1;
         end
 
         if (`LG_HAS_UPDATE) begin : g_update

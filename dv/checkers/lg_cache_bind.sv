@@ -6,6 +6,7 @@ bind lg_cache lg_cache_chk u_cache_chk (
     .fq_valid    (fq_valid),
     .fq_ready    (fq_ready),
     .fq_payload  ({fq_entry, fq_table, fq_gen_slot, fq_row, fq_chunk, fq_beats}),
+    .entry_orphan(entry_orphan),
     .lc_valid    (lc_valid),
     .lc_ready    (lc_ready),
     .lc_payload  ({lc_entry, lc_addr, lc_beats, lc_pair, lc_data}),

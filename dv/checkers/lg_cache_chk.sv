@@ -10,6 +10,7 @@ module lg_cache_chk #(
     input logic            fq_valid,
     input logic            fq_ready,
     input logic [FQ_W-1:0] fq_payload,
+    input logic [   511:0] entry_orphan,
     input logic            lc_valid,
     input logic            lc_ready,
     input logic [  1050:0] lc_payload,
@@ -46,11 +47,14 @@ module lg_cache_chk #(
     a_reset_quiet :
     assert property (@(posedge clk) !rst_n |-> !fq_valid && !lc_valid && !rq_ready && !cinv_ready && !uinv_ready);
 
-    // Handshakes hold their payload until taken
+    // Handshakes hold their payload until taken. A request to lg_fetch may
+    // instead leave as an orphan drop.
     a_fq_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) fq_valid && !fq_ready |=> fq_valid && $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) fq_valid && !fq_ready |=> (fq_valid && $stable(
         fq_payload
-    ));
+    )) || entry_orphan[$past(
+        fq_payload[FQ_W-1-:`LG_ENTRY_W]
+    )]);
     a_lc_hold :
     assert property (@(posedge clk) disable iff (!rst_n) lc_valid && !lc_ready |=> lc_valid && $stable(
         lc_payload

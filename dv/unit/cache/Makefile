@@ -3,12 +3,12 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/cache/unit
 $(shell mkdir -p $(BUILD))
 RTL   := $(ROOT)/rtl
-SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_ram_sp.v $(RTL)/common/lg_ram_1r1w.v \
+SRC   := $(RTL)/common/lg_fifo.v $(RTL)/common/lg_drop_fifo.v $(RTL)/common/lg_ram_sp.v $(RTL)/common/lg_ram_1r1w.v \
          $(RTL)/lg_cache_fill.v $(RTL)/lg_cache_data.v $(RTL)/lg_cache.v
-TESTS := skew same_set span r24 inv_range inv_race define uinv fill_uinv slverr orphan pass backlog hot_rate refill
+TESTS := skew same_set span r24 inv_range inv_race define uinv fill_uinv slverr orphan orphan_queue pass backlog hot_rate refill
 SEEDS ?= 1 2
 
-CHK   := $(ROOT)/dv/checkers/lg_cache_chk.sv $(ROOT)/dv/checkers/lg_cache_bind.sv
+CHK   := $(ROOT)/dv/checkers/lg_cache_chk.sv $(ROOT)/dv/checkers/lg_cache_bind.sv $(ROOT)/dv/checkers/lg_drop_fifo_chk.sv
 # Coverage builds also count the cache cover points of the verification plan
 ifeq ($(COVERAGE),1)
 CHK   += $(ROOT)/dv/checkers/lg_cover_cache_chk.sv $(ROOT)/dv/checkers/lg_cover_cache_bind.sv

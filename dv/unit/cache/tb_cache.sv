@@ -11,6 +11,7 @@ module tb_cache;
     int     seed;
     int     fq_ready_pct = 90;
     int     lc_ready_pct = 90;
+    int     drop_ready_pct = 90;
     int     lat_min = 20;
     int     lat_max = 80;
     bit     merge_on = 1'b1;
@@ -49,6 +50,10 @@ module tb_cache;
     wire  [         `LG_ROW_W-1:0]     fq_row;
     wire  [       `LG_CHUNK_W-1:0]     fq_chunk;
     wire  [       `LG_BEATS_W-1:0]     fq_beats;
+    wire                               fq_drop_valid;
+    logic                              fq_drop_ready = 1'b0;
+    wire  [       `LG_ENTRY_W-1:0]     fq_drop_entry;
+    wire  [       `LG_BEATS_W-1:0]     fq_drop_beats;
     logic [   `LG_NUM_ENTRIES-1:0]     entry_orphan = '0;
     logic [   `LG_NUM_ENTRIES-1:0]     entry_nofill = '1;
     logic                              l_valid         [0:1];
@@ -113,6 +118,10 @@ module tb_cache;
         .fq_row        (fq_row),
         .fq_chunk      (fq_chunk),
         .fq_beats      (fq_beats),
+        .fq_drop_valid (fq_drop_valid),
+        .fq_drop_ready (fq_drop_ready),
+        .fq_drop_entry (fq_drop_entry),
+        .fq_drop_beats (fq_drop_beats),
         .entry_orphan  (entry_orphan),
         .entry_nofill  (entry_nofill),
         .l0_valid      (l_valid[0]),
@@ -248,7 +257,8 @@ module tb_cache;
 
     ent_t ents[`LG_NUM_ENTRIES];
 
-    // Results per issued lookup: 0 none, 1 fetched, 2 copied
+    // Results per issued lookup: 0 none, 1 fetched, 2 copied, 3 merged,
+    // 4 dropped as an orphan ahead of lg_fetch
     int     res_src[int];
     bit     res_done[int];
     int     res_entry[int];
@@ -321,6 +331,7 @@ module tb_cache;
     endfunction
 
     int merged_q = 0;
+    int dropped_q = 0;
 
     function automatic int open_entry(key_t key);
         for (int e = 0; e < `LG_NUM_ENTRIES; e++) begin
@@ -400,6 +411,26 @@ module tb_cache;
                         b.ready = b.ready + $urandom_range(0, 10);
                         bursts[1-p].push_back(b);
                     end
+                end
+            end
+
+            // Orphan request dropped ahead of lg_fetch: lg_assemble counts
+            // its beats as landed
+            if (fq_drop_valid && fq_drop_ready) begin
+                automatic int e = fq_drop_entry;
+                checks++;
+                if (ents[e].state != E_WAIT || ents[e].src != 0) begin
+                    error($sformatf("drop of entry %0d in state %0d source %0d", e, ents[e].state, ents[e].src));
+                end else if (!entry_orphan[e]) begin
+                    error($sformatf("drop of entry %0d that is no orphan", e));
+                end else if (fq_drop_beats != ents[e].beats) begin
+                    error($sformatf("drop of entry %0d with %0d beats, expected %0d", e, fq_drop_beats, ents[e].beats));
+                end else begin
+                    ents[e].src = 4;
+                    res_src[ents[e].id] = 4;
+                    dropped_q++;
+                    ents[e].got = ents[e].beats - 1;
+                    land_beat(e);
                 end
             end
 
@@ -535,6 +566,7 @@ module tb_cache;
 
             fq_ready <= ($urandom_range(0, 99) < fq_ready_pct);
             lc_ready <= ($urandom_range(0, 99) < lc_ready_pct);
+            fq_drop_ready <= ($urandom_range(0, 99) < drop_ready_pct);
 
             if (cycle > max_cycles) begin
                 error("watchdog: cycle limit reached");
@@ -1003,7 +1035,8 @@ module tb_cache;
         end
         foreach (ids[i]) begin
             checks++;
-            if (res_src[ids[i]] != 1 && res_src[ids[i]] != 2) error($sformatf("lookup %0d was never served", ids[i]));
+            if (res_src[ids[i]] != 1 && res_src[ids[i]] != 2 && !(i % 2 == 0 && res_src[ids[i]] == 4))
+                error($sformatf("lookup %0d was never served", ids[i]));
         end
     endtask
 
@@ -1135,6 +1168,61 @@ module tb_cache;
         fq_ready_pct = 90;
     endtask
 
+    // Orphans among requests that wait ahead of a stalled lg_fetch, in the
+    // miss FIFO (with a fill under way) and in the bypass FIFO, are dropped
+    // within a few cycles while the live requests ahead of them stay. The
+    // dropped fills leave their lines invalid.
+    task automatic t_orphan_queue();
+        int ids[$];
+        int again[$];
+        bit fills[$];
+        logic [`LG_NUM_ENTRIES-1:0] marks = '0;
+        longint mark;
+        fq_ready_pct = 0;
+        wait_cycles(4);
+        for (int i = 0; i < 10; i++) begin
+            bit fill = (i % 5) != 4;
+            fills.push_back(fill);
+            ids.push_back(fill ? issue(1, 1'b0, 100 + i) : issue(2, 1'b0, i, 1'b0));
+        end
+        for (int n = 0; n < 200 && (stim.size() != 0 || cur_e >= 0); n++) @(posedge clk);
+        wait_cycles(4);
+        foreach (ids[i]) begin
+            checks++;
+            if (ents[res_entry[ids[i]]].state != E_WAIT || res_src[ids[i]] != 0) begin
+                error($sformatf("request %0d is not waiting ahead of lg_fetch", ids[i]));
+            end
+        end
+        // One write of the whole vector, so that no marking is lost to
+        // another process's write of the same cycle
+        foreach (ids[i]) begin
+            if (i % 2 == 1) marks[res_entry[ids[i]]] = 1'b1;
+        end
+        entry_orphan <= entry_orphan | marks;
+        mark = cycle;
+        wait_cycles(24);
+        foreach (ids[i]) begin
+            checks++;
+            if (i % 2 == 1 && res_src[ids[i]] != 4) begin
+                error($sformatf("orphan request %0d still waits %0d cycles after the marking", ids[i], cycle - mark));
+            end else if (i % 2 == 0 && res_src[ids[i]] != 0) begin
+                error($sformatf("live request %0d left without lg_fetch taking it", ids[i]));
+            end
+        end
+        fq_ready_pct = 90;
+        drain();
+        foreach (ids[i]) begin
+            if (fills[i]) again.push_back(issue(1, 1'b0, 100 + i));
+            else again.push_back(-1);
+            if (again[i] >= 0) wait_id(again[i]);
+        end
+        foreach (ids[i]) begin
+            if (again[i] >= 0) begin
+                expect_src(again[i], (i % 2 == 1) ? 1 : 2, (i % 2 == 1) ? "row of a dropped fill" : "row of a live fill");
+            end
+        end
+    endtask
+
     task automatic finish_test();
         if (fill_beats > 0) $display("fill queue full %0d of %0d fill beats", fill_full, fill_beats);
         $display("checks %0d", checks);
@@ -1162,6 +1250,7 @@ module tb_cache;
             "fill_uinv": t_fill_uinv();
             "slverr":    t_slverr();
             "orphan":    t_orphan();
+            "orphan_queue": t_orphan_queue();
             "pass":      t_pass();
             "backlog":   t_backlog();
             "refill":    t_refill();
