@@ -94,6 +94,10 @@ module tb_fetch;
     wire  [                      1:0] l_resp   [0:1];
     wire  [          `LG_BEATS_W-1:0] l_beats  [0:1];
     logic                             l_hold   [0:1];
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Nothing is dropped ahead of A0 in this testbench
+    wire                              fq_drop_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire                              drop_valid;
     wire  [          `LG_ENTRY_W-1:0] drop_entry;
     wire  [          `LG_BEATS_W-1:0] drop_beats;
@@ -175,7 +179,7 @@ module tb_fetch;
         .fq_chunk         (fq_chunk),
         .fq_beats         (fq_beats),
         .fq_drop_valid    (1'b0),
-        .fq_drop_ready    (),
+        .fq_drop_ready    (fq_drop_ready),
         .fq_drop_entry    ('0),
         .fq_drop_beats    ('0),
         .entry_orphan     (entry_orphan),
