@@ -228,10 +228,10 @@ def run_row(row, folder, base, jobs, timeout):
 
     # A binary linked from reused objects can crash before the first test
     # (seen in the queue testbench), so a crash is built again from scratch
-    # and only that result counts. A second crash is still no kill.
-    for name in os.listdir(build):
-        if name.startswith('obj') and os.path.isdir(os.path.join(build, name)):
-            shutil.rmtree(os.path.join(build, name))
+    # and only that result counts. A second crash is still no kill. The linked
+    # binary goes as well, or make finds it up to date and links nothing.
+    shutil.rmtree(build)
+    os.makedirs(build)
     try:
         if make(folder, 'build', build, copy, log, jobs, timeout) != 0:
             return 'does not build'
