@@ -130,10 +130,10 @@ Design limits
 
 * An Adagrad slot looks up its row once its gradient and state word are in,
   before its step factor is known. When the row arrives first (a merge into
-  a landed entry or a cache copy), lg_update holds ``cv_ready_update`` low
-  until the step is sent, which stalls lg_convert. In the update unit test
-  such a wait lasted up to 195 cycles. The top-level quick set does not
-  measure this stall.
+  a landed entry or a cache copy), it waits in lg_assemble's update context
+  until ``uslot_ready``, and the update rows behind it wait with it (up to
+  330 cycles from walk to first chunk in the assemble unit test). Lane rows
+  are not held.
 * The ``lane_bank_idle`` bit of the bank a lane is not on also waits until
   the lane's window has nothing left to deliver or drop, because a frame
   empties the window. A draining lane therefore waits for up to 64 drops and
@@ -160,9 +160,12 @@ Design limits
 * The cache's fill side needs ``ld_*`` to come at least one cycle after the
   entry's last beat on ``l0_*`` or ``l1_*``. lg_assemble's landing FIFOs give
   two or more.
-* An orphan's row burst is dropped only once it reaches the head of its
-  port's burst queue in lg_fetch. An orphan still in the address stages,
-  behind a burst that waits for the port's 512-beat budget, waits with it.
+* The tracker's own request FIFO toward lg_cache or lg_fetch (``u_rq_fifo``,
+  four deep) does not drop orphan requests, so an orphan behind a live
+  request there waits until that request moves on, about 64 cycles a request
+  with the ports full of other queues' 4 KB rows. In the no-cache build this
+  FIFO feeds lg_fetch's address stages directly. A lookup of an aborting
+  queue that allocates in T3 also needs room in that FIFO.
 * The tracker picks its free, unhashed, woken and walked entries a cycle
   ahead, so an entry freed in one cycle can be allocated for an unhashed
   lookup two cycles later, not one.
@@ -263,13 +266,14 @@ Checks not run or not met
   first), more lanes and entries, pause and give-back, ``lane_stop``, window
   retirements and the block pool count.
 * The lg_index abort harness sets ``lane_bank_idle`` of an aborted lane's
-  bank within two cycles. At the top level that bit now also waits until
-  lg_convert holds no item of the lane (up to ten items, which wait for
-  ``cv_ready`` and so for lg_reduce and lg_update). No proof bounds that
-  wait. The top-level abort cases measure it within the 1,000-cycle bound
-  (at most 121 cycles in ``abort_lane_reuse``), and lg_convert's per-lane
-  counts are compared only in its unit test (``make -C dv/unit/fp test``),
-  with no bound assertion of their own.
+  bank within two cycles and lets the tracker take a lookup within a fixed
+  bound. A stopped lane now leaves ``index_q_busy`` without waiting for
+  either, but no proof task runs without those two assumptions, so that
+  independence is shown only by the index unit tests ``abort_lookup_stall``
+  and ``abort_bank_wait``. ``lg_index_abort_sva`` runs in the index unit
+  testbench only. lg_convert's per-lane counts are compared only in its
+  unit test (``make -C dv/unit/fp test``), with no bound assertion of their
+  own.
 * ``lg_lane_bag_chk`` labels each item with its bag as it leaves
   lg_assemble, so it does not see an item of an earlier bag that lg_assemble
   itself would send after a frame. The top-level cases would show such an
@@ -307,36 +311,40 @@ Checks not run or not met
   assertion states it, and a cover for the case in the harness did not
   finish 10 steps in 3 minutes.
 * The abort-progress check of lg_output (``lg_output_abort_full``, 4 jobs,
-  two lanes) is not closed. Its ``bmc`` task (48-cycle bound, depth 64)
-  stays in its first bound step under every engine tried, so it is not
-  known whether that bound holds. The smaller task (``bmc_small``: memory
-  and sink always ready, 32-cycle bound) is not decided on this lg_output:
-  it stayed in step 34, its first bound step, until the 40-minute limit,
-  and a run with the abort kept out of cycles 1 and 2 passed steps 0 to 35
-  and did not decide step 36. On the earlier lg_output, whose write port
-  let an update write and a result go before an ABORTED record, that run
-  found an abort still holding queue 0 33 cycles later. The ``bmc`` and
-  ``cover`` tasks were run on the earlier lg_output only (``bmc`` not
-  decided, ``cover`` passed). None of the three tasks is in ``make
-  formal``.
+  two lanes) is not closed. On this lg_output, with the sub-bursts and the
+  abort hold, only its ``cover`` task was run, and it passed in 7 minutes.
+  Its ``bmc`` task (48-cycle bound) and ``bmc_small`` were not run on it.
+  On the lg_output before, ``bmc`` never left its first bound step and
+  ``bmc_small`` was not decided in 40 minutes. None of the three tasks is in
+  ``make formal``.
   lg_output's abort progress rests on ``lg_output_abort_sva`` in the output
   unit test and on the top-level abort tests.
-* Two waits of an abort behind other queues' traffic have no bound but the
-  measured ones. We printed each unit's busy bit of queue 7 from a copy of
-  lg_top in ``abort_behind_page_results`` (seed 174, ``make test``), whose
-  second abort took 701 cycles. lg_output let the queue go within about 20
-  cycles of the Q_CMD write and lg_fetch and lg_track within about 170, but
-  lg_assemble held it for about 560 cycles: the end markers of its two bags,
-  dropped at the abort, stayed BUSY in their lanes (selected, not yet
-  through the delivery pipeline) while queue 12's 4 KB rows and queue 2's
-  update rows went through that pipeline to lg_convert. We did not trace
-  which stage held them. The completion records then waited about 85
-  cycles for an update burst that owned the write port: lg_output grants
-  records before the next burst, but a burst keeps the port to its last
-  beat, and lg_update gives its beats as it computes them (one every three
-  cycles in that burst of 32). No proof or assertion bounds either wait,
-  and a heavier load of the same kind could take an abort past 1,000
-  cycles.
+* Some waits of an abort still grow with other queues' traffic, found by a
+  reading of every unit's abort conditions (the rest are bounded as the
+  architecture's abort bound gives):
+
+  - A lookup of the aborted queue in T0 to T3 (``track_q_busy``) waits for
+    T3 to commit the lookup ahead of it, and a T3 allocation waits for
+    landing chunks. The landing ring frees its chunks in order, so a STRICT
+    lane of another queue whose earlier slot waits in a WAIT_WRITE entry
+    behind an update can hold the ring's tail for as long as that update
+    takes, 1,000 cycles or more. No top-level case builds this load.
+  - RREADY of a read port drops when two ports land in one landing bank in
+    the same cycle and when both ports' stream FIFOs fill. Each drop lasts a
+    few cycles, but in a pattern where every beat meets one, a port lands
+    one beat every two cycles, and the read drain would grow from about 590
+    to about 975 cycles. The abort cases did not come near this.
+  - lg_update takes an update chunk in two to four cycles, and longer while
+    gradient beats of several slots write the bank that the chunk's result
+    needs. Only the measured figure bounds this (five cycles in a row in the
+    update unit test).
+  - An item of an aborted lane that already sits in lg_assemble's output
+    register at the abort waits for ``dl_ready``. No test has hit this.
+  - A failed result write response waits while lg_output_resp's failed-write
+    FIFO (four deep) is full, which holds BREADY low, and the error records
+    that would drain that FIFO need their own responses. This is older than
+    the sub-bursts and no test has reached it.
+
 * The abort-progress proof of lg_update (``lg_update_abort_full``) is
   bounded and short. Its ``bmc`` task (28-cycle bound, depth 50) passes, so
   aborts in cycles 1 to 20 are checked, of which only cycles 19 and 20 meet

@@ -168,6 +168,37 @@ Unit tests
        finished bags held by a stalled sink, must give ABORTED records and
        be free within 300 cycles (scenario ``abort_together``).
 
+Each rule of the abort bound (architecture, The abort bound) has a unit
+test that failed on the RTL before the rule, except where noted:
+
+* lg_output: ``sub_bursts`` (sub-bursts of at most 16 beats, a failing
+  middle sub-burst merged into its burst's response, records between
+  sub-bursts) and ``abort_hold`` (the queue free within 120 cycles of its
+  abort, 85 measured), with ``lg_output_write_chk`` bound in the unit and
+  top-level testbenches.
+* lg_fetch: ``cap`` (256 row beats and 128 stream beats per port, counted at
+  the AR channel), ``abort_first`` (abort reads taken within 2 cycles at the
+  running queues' share, ahead of every other read) and ``orphan_stages``
+  (orphans in the address stages and split register dropped within 7
+  cycles behind 4 KB rows waiting for room).
+* lg_cache: ``orphan_queue`` (orphans in the miss and bypass FIFOs dropped
+  within 24 cycles while lg_fetch is stalled, and their lines left invalid).
+  It needs ports that the earlier RTL lacks, so it was shown to fail with
+  M52 instead.
+* lg_assemble: ``abort_young`` (a young aborted lane behind seven lanes of
+  4 KB rows and update rows, cleared within 22 cycles against 437 to 678
+  before).
+* lg_index: ``abort_lookup_stall`` and ``abort_bank_wait`` (a queue free
+  within 15 cycles while the tracker takes no lookup or the return bank is
+  held).
+* lg_queue: ``abort_records_first``, ``abort_reject_first`` and
+  ``abort_descriptor_read`` (at most 2 other records ahead of an aborting
+  queue's records against 30 before, and no descriptor read taken after a
+  queue stops).
+* lg_update: the update_ctl test checks that a slot reused after an abort
+  never takes the old row, and the update test that ``uslot_ready`` is set
+  only once a slot's chunks are taken at once.
+
 Reference model
 ---------------
 
@@ -794,7 +825,7 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        of its own, so a gather must match its row before the round or after
        one of its updates.
    * - ``abort_beside_update_writes``
-     - Two rounds with the memory of ``abort_behind_page_results``. In each,
+     - Design review T-6. Two rounds with the memory of ``abort_behind_page_results``. In each,
        two or three queues hold three UPDATE jobs each, all SGD or all
        row-wise Adagrad, of 8 to 16 rows of their own FP32 table of
        dimension 1,024 at a 4 KB stride, so the write port carries 4 KB
@@ -804,6 +835,16 @@ Invariants below), and most abort cases end by polling TBL_REFCNT to zero.
        cycles after its doorbells. This is done five times per round, each
        abort is checked against 1,000 cycles, and results, records and row
        updates are checked as in any other case.
+   * - ``abort_behind_row_reads``
+     - Design review T-7. Four rounds with the same memory. In each, three
+       queues gather two jobs each of 4 to 8 bags of 4 to 8 FP32 rows of
+       dimension 1,024 (4 KB reads, and 4 KB or 2 KB results, some of them
+       crossing 4 KB), two queues run two row-wise Adagrad jobs of 8 to 16
+       rows on their own tables, whose rows cross 4 KB, and queue 7 gathers
+       three jobs of 12 to 16 bags of 8 to 32 BF16 rows. Queue 7 is aborted
+       550 to 620 cycles after the last doorbell, when its index reads wait
+       behind the other reads, and each abort is checked against 1,000
+       cycles.
    * - ``lane_reuse_abort``
      - 40 rounds at a fixed 30-cycle latency. Queues 6 and 7 gather from
        FP32 tables whose every element is 1024.0 (dimensions 16 and 128),
@@ -3209,6 +3250,36 @@ which changes no fault.
        is back as M41 and M42 on the two lines that now do its job, the
        reset values of ``root_killed_reg`` and ``div_killed_reg``
 
+Rows of the abort bound
+~~~~~~~~~~~~~~~~~~~~~~~
+
+M45 to M52 are not drawn. Each removes one rule that keeps an abort from
+waiting behind other queues' traffic, and each is killed by the unit test
+of that rule:
+
+* M45 lets running queues' stream reads use 128 more beats than their share
+  (fetch unit, ``cap`` and ``abort_first``).
+* M46 lets a request dropped in lg_fetch's A3 move on into A4 (fetch unit).
+* M47 issues an update row whose slot is not ready (assemble unit,
+  ``update``).
+* M48 counts a lane that waits only for its return bank in
+  ``index_q_busy`` (index unit, ``abort_busy`` and ``abort_bank_wait``).
+* M49 withdraws a stopped lane's lookup only while ``lk_ready`` is high
+  (index unit, ``abort_lookup_stall``).
+* M50 gives record priority to every queue but the aborting ones (queue
+  unit, ``abort_records_first``).
+* M51 removes the aborted-first term of lg_assemble's delivery issue
+  (assemble unit, ``abort``).
+* M52 stops the orphan drops of lg_cache's miss FIFO (cache unit,
+  ``orphan_queue``).
+
+A unit mutant is built from the objects of the unchanged build that its
+fault leaves the same. A binary linked that way once crashed before its
+first test and once ran on without end in the queue testbench, where a
+build from scratch of the same copy failed its test at once. The runner
+therefore gives such a run 600 seconds, and builds a crashed or timed-out
+row again from an empty folder, where only the second result counts.
+
 Planted pool leaks
 ~~~~~~~~~~~~~~~~~~
 
@@ -3241,10 +3312,10 @@ Outcomes
      - Rows
      - Outcome
    * - ``assemble_unit``
-     - M04, M05, M08
+     - M04, M05, M08, M47, M51
      - all killed
    * - ``fetch_unit``
-     - M06, M07, M13
+     - M06, M07, M13, M45, M46
      - M13 waived, the rest killed
    * - ``fp_units``
      - M09 to M12, M14
@@ -3253,13 +3324,13 @@ Outcomes
      - M18 to M20
      - all killed
    * - ``index_unit``
-     - M21, M28, M29
+     - M21, M28, M29, M48, M49
      - all killed
    * - ``regs_unit``
      - M22 to M24, M26
      - all killed
    * - ``queue_unit``
-     - M25, M27, M30
+     - M25, M27, M30, M50
      - M30 proved equivalent, the rest killed
    * - ``track_unit``
      - M01 to M03
@@ -3274,7 +3345,7 @@ Outcomes
      - M33, M36
      - all killed
    * - ``cache_unit``
-     - M37 to M40
+     - M37 to M40, M52
      - M40 waived, the rest killed
    * - ``top:default:gather_fp32_basic``
      - M43, M44
