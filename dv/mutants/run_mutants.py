@@ -201,6 +201,12 @@ def copy_tree(row):
     return copy
 
 
+# Wall-clock limit of a unit test on reused objects, in seconds. A unit test
+# of an unchanged build ends in a few minutes, so a longer run is taken for a
+# bad link and built again.
+REUSED_TIMEOUT = 600
+
+
 def run_row(row, folder, base, jobs, timeout):
     copy = copy_tree(row)
     log = os.path.join(WORK, row['id'] + '.log')
@@ -222,13 +228,14 @@ def run_row(row, folder, base, jobs, timeout):
             return 'does not build'
     except subprocess.TimeoutExpired:
         return 'timed out'
-    status = run_test(folder, build, copy, log, jobs, timeout)
-    if status != 'crashed':
+    status = run_test(folder, build, copy, log, jobs, min(timeout, REUSED_TIMEOUT))
+    if status not in ('crashed', 'timed out'):
         return status
 
-    # A binary linked from reused objects can crash before the first test
-    # (seen in the queue testbench), so a crash is built again from scratch
-    # and only that result counts. A second crash is still no kill. The linked
+    # A binary linked from reused objects can crash before the first test or
+    # run on without end (both seen in the queue testbench), so either is
+    # built again from scratch and only that result counts. A second crash
+    # or time-out is still no kill. The linked
     # binary goes as well, or make finds it up to date and links nothing.
     shutil.rmtree(build)
     os.makedirs(build)
