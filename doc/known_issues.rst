@@ -59,9 +59,16 @@ Targets missed
   of twice. The default build's quick set on the coverage build and the
   tracker's ``narrow`` proof are the longest steps.
 
-* ``make pnr`` has laid out seventeen modules clean (listed in the README).
-  All seventeen were laid out again with the driving cell and output load
-  of ``syn/lg.sdc``, clean at both corners. lg_reconf and lg_output_pack leave their ports unbuffered
+* ``make pnr`` has laid out sixteen modules clean on the RTL of this
+  release (listed in the README), with the driving cell and output load of
+  ``syn/lg.sdc``, clean at both corners. lg_output_write, whose RTL this
+  release changed, has no layout: two attempts, at 40 % and at 25 %
+  utilization, ran out of memory in detailed routing (at 20.9 and 22.7 GB,
+  with 13,083 and 6,878 violations left in the first pass, and no overflow
+  in global routing). Its 16-beat buffer in flops is read through a 16:1
+  select of 577 bits, and no cause inside the router was traced. Holding
+  the buffer in a register-file macro, as the stream buffer is, is the next
+  step. lg_reconf and lg_output_pack leave their ports unbuffered
   (``syn/config.mk``), so the driving cell and the load fall directly on
   their inner cells. The output load of ``syn/lg.sdc`` is the pins of four
   flop inputs (2.1 fF) with no wire, because the nets between modules are

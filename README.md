@@ -185,29 +185,31 @@ mutant runner removes each copy's build once its row ends.
 
 Figures are measured by the make target named, with the memory model at a
 fixed 200-cycle read latency where a throughput is given. The `make
-test-long` figures come from one run of `make test-long JOBS=4` on the
-release before this one, which ran to the end in 55 minutes 36 seconds on
-four cores shared with other work: `fp_units_long` passed, and the full
-top-level set passed 111 of its 112 runs, with `measure_int8_cached` failing
-as listed. `make test-long` has not been run whole on this release. The three
-rows marked "run alone" come from runs of that case alone on this release's
-RTL (`dv/tests/run_tests.py full --only`).
+test-long` figures come from one run of `make test-long JOBS=4` on an
+earlier release, which ran to the end in 55 minutes 36 seconds on four cores
+shared with other work: `fp_units_long` passed, and the full top-level set
+passed 111 of its 112 runs, with `measure_int8_cached` failing as listed.
+`make test-long` has not been run whole on this release, whose read ports
+take fewer beats in flight and whose write port sends shorter bursts. Rows
+marked "run alone" come from runs of that case alone on this release's RTL
+(`dv/tests/run_tests.py full --only`). The other `make test-long` rows are
+from earlier releases.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.5 % (98,292 beats in 56,166 cycles) | `make test-long` (`measure_bf16_throughput`) |
-| The same load on a table with the cache on | at least 85 % | 87.35 % (98,252 beats in 56,238 cycles) | `make test-long` (`measure_bf16_cached`) |
+| BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.43 % (98,292 beats in 56,210 cycles) | `make test-long` (`measure_bf16_throughput`, run alone) |
+| The same load on a table with the cache on | at least 85 % | 87.51 % | `make test-long` (`measure_bf16_cached`, run alone) |
 | Queue stall added by a table activation under that load, with every queue admitting jobs on both sides of it: the largest delay of a queue's row read in the 4,000 cycles from the ACTIVATE against the same load without it | at most 64 cycles | 0 cycles (every row read came in the same cycle as without the ACTIVATE, on seed 33 and on seeds 1 to 6). The longest gap between one queue's row reads of both generations after the ACTIVATE, 688 to 900 cycles at job boundaries on seed 33, is the same as without it | `make test-long` (`measure_activation_stall`, run alone) |
 | INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.12 % | `make test-long` (`measure_int8_reduction`) |
 | The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 94.62 % cached, 95.09 % cache off (the comparison fails by 0.47 points, see the known issues) | `make test-long` (`measure_int8_cached`, run alone) |
 | A second hot-row INT8 load, the same two runs | at least 90 %, and the cached figure not below the other | 95.21 % cached, 95.04 % cache off | `make test-long` (`measure_int8_uncached`) |
-| Abort frees its queue's resources: all 16 queues aborted by back-to-back writes, one queue aborted six times under BF16 load, a queue waiting behind UPDATE writes, an aborted UPDATE with gathers waiting | within 1,000 cycles | at most 360, 422, 207 and 216 cycles | `make test-long` (`measure_abort_time`, run alone) |
+| Abort frees its queue's resources: all 16 queues aborted by back-to-back writes, one queue aborted six times under BF16 load, a queue waiting behind UPDATE writes, an aborted UPDATE with gathers waiting | within 1,000 cycles | at most 315, 321, 229 and 78 cycles | `make test-long` (`measure_abort_time`, run alone) |
 | Abort time in every abort test of the quick and reduced sets | within 1,000 cycles | at most 702 cycles (`abort_behind_page_results`, no-cache build) | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
 | Row cache, skewed indices on a cache-enabled table: lookups served by the cache | none set | 74.9 % on a cold cache, 87.6 % on a warm one; tracker merges alone save 52.0 % of row reads with the cache off | `make test` (`cache_skewed_hits`) |
-| UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 15.13 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.99 and 4.95 (11.97 and 4.97 before the Adagrad sum overlapped the step) | `make test-long` (`measure_update_throughput`) |
+| UPDATE rows per 1,000 cycles, FP32, random rows with repeats | none set | SGD 14.81 (dim 128) and 5.01 (dim 1,024), row-wise Adagrad 14.76 and 4.95 (15.13, 5.01, 14.99 and 4.95 before the write port's sub-bursts) | `make test-long` (`measure_update_throughput`, run alone) |
 | At least four update slots busy together | at least 4 | 8 index positions with reads outstanding at once | `make test` (`update_four_slots_busy`) |
-| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,915,337 cells, 508,287 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +467 ps (lg_index), lg_queue +482 ps, lg_assemble +508 ps; paths from `rst_n` +583 ps at worst | `ABC_AREA=1 make synth` |
+| Whole engine synthesized unit by unit and timed whole at 2.5 ns (slow corner, ideal wires) | no negative slack | 2,984,482 cells, 517,362 um^2 of cells and macros, 268 macros; no failing endpoint, worst unit slack +426 ps (lg_index), lg_queue +496 ps, lg_assemble +557 ps; paths from `rst_n` +591 ps at worst | `ABC_AREA=1 make synth` |
 
 The hot-row comparison of `measure_int8_cached` is listed by its failure
 message in `dv/tests/known_failures.txt`, so that miss alone does not fail
@@ -245,43 +247,41 @@ endpoints of all paths from `rst_n`, and the report lists the worst such
 path of each unit.
 
 The figures are from three `ABC_AREA=1 make synth` runs of the RTL of this
-release, made beside layouts, tests, proofs and a CI run. The first
-(`SYNTH_JOBS=3 NUM_CORES=2`, with `SYNTH_ONLY` naming every unit but
-lg_output, and lg_top) synthesized the units whose RTL this release leaves
-unchanged. A unit took from 29 seconds (lg_reconf) to 51 minutes
-(lg_track), lg_reduce's hierarchical run 14 minutes and lg_assemble's 12.
-The second (`SYNTH_ONLY=lg_output`) synthesized lg_output in 105 seconds.
-The thirteen netlists were then linked and timed whole with `SYNTH_ONLY=
-make synth`, which makes no unit again, in 18 minutes 6 seconds with a
-peak resident size of 14,086,552 kB (`/usr/bin/time -v`). An attempt at
-that step beside a CI run and a layout was stopped by the kernel at
-9,551,952 kB.
-Before timing, `buffer_ports` put a buffer on each of the 1,122 inputs of
-lg_top, and `repair_design -pre_placement` inserted 324,047 buffers in
-428,528 nets (7.9 % more area, not counted in the table). Without a
+release, with `NUM_CORES=1`, made beside helper simulations, layouts and
+tests. The first (`SYNTH_JOBS=3`, `SYNTH_ONLY` naming lg_cache, lg_update,
+lg_track, lg_reduce, lg_index, lg_queue, lg_convert, lg_reconf and lg_regs)
+gave the netlists of lg_track, lg_reduce, lg_convert, lg_reconf and lg_regs;
+a unit took from 85 seconds (lg_reconf) to 78 minutes (lg_track). The units
+this release changed were then synthesized again as their RTL was finished:
+lg_output and lg_update (`SYNTH_JOBS=2`, 737 and 1,092 seconds), lg_index
+and lg_queue (263 and 209 seconds), and last lg_cache, lg_fetch, lg_assemble and lg_top
+(`SYNTH_JOBS=4`, 524, 336 and 779 seconds). That last run linked the
+thirteen netlists and timed them whole in 18 minutes 57 seconds. Its peak
+memory was not measured; the run before needed 14 GB.
+Before timing, `buffer_ports` put a buffer on each of the 1,119 inputs of
+lg_top, and `repair_design -pre_placement` inserted 331,400 buffers in
+436,251 nets (not counted in the table). Without a
 placement only its gain-based buffering adds buffers, and one net of
 lg_reduce's own logic drives 448 pins of its lane modules. Timed with
 resizing alone, that net failed by 1,074 ps at 5,184 endpoints in an
 earlier run and every other unit met.
 
 No path from `rst_n` fails, so the reset needed no change to the RTL. The
-worst (+583 ps) runs from the port through the reset tree of lg_cache and
-its `lc_valid` gate into lg_assemble, where it ends at a landing-bank RAM
-tile. The worst reset path of every other unit has at least +793 ps
-(lg_cache's own, at its line-data FIFO), and the gated outputs of lg_top
-have at least +1,292 ps.
+worst (+591 ps) ends at a lane's `inflight_reg` in lg_index, and the worst
+reset path of every other unit has at least +713 ps (lg_assemble, at a
+window slot's state).
 
 | Unit | Cells | Flip-flops | Area (um^2) | Macros | Why the flip-flops are not in RAM macros |
 |---|---:|---:|---:|---:|---|
-| lg_cache | 144,040 | 18,442 | 109,833 | 46 | Line data and fill maps are macros, and the tags of all four ways now share one register-file RAM. The two ports' eight-deep bank write queues and the four-deep copy FIFO are read at their heads every cycle, and the valid, pending and LRU bits are cleared by set in a sweep. |
-| lg_update | 505,059 | 60,041 | 75,564 | 40 | Gradient buffers and the index ring are macros. The job contexts (32 slots of 506 bits, 16,192 flops) are read by the index front end and the data half in the same cycle, which one 1R1W macro cannot give. The rest is three 16-lane FP32 pipelines, 512-bit datapath registers and buffers of at most eight words. |
+| lg_cache | 156,348 | 18,444 | 110,993 | 46 | Line data and fill maps are macros, and the tags of all four ways now share one register-file RAM. The two ports' eight-deep bank write queues and the four-deep copy FIFO are read at their heads every cycle, and the valid, pending and LRU bits are cleared by set in a sweep. |
+| lg_update | 504,512 | 60,049 | 75,547 | 40 | Gradient buffers and the index ring are macros. The job contexts (32 slots of 506 bits, 16,192 flops) are read by the index front end and the data half in the same cycle, which one 1R1W macro cannot give. The rest is three 16-lane FP32 pipelines, 512-bit datapath registers and buffers of at most eight words. |
 | lg_track | 314,670 | 33,781 | 48,240 | 34 | Keys, tails, chunks and walk lists are macros. The queue masks, waiter counts, states, tables and hazard watermarks of the 512 entries are matched or updated at every entry in one cycle (an abort, an invalidation, a hazard release, the four entry searches). |
 | lg_reduce | 658,059 | 39,804 | 86,347 | 32 | The accumulators are macros. The rest is the 64 lanes' multiply and add stages, the forwarding registers around the accumulator RAM and the readout stages, all written every cycle. |
-| lg_assemble | 294,757 | 22,409 | 53,221 | 72 | Landing banks and window RAMs are macros. The two ports' eight-beat FIFOs are read at the head every cycle, and the 512 landing counters take up to four updates to different entries in one cycle. |
-| lg_fetch | 128,720 | 20,382 | 19,453 | 6 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
-| lg_output | 102,010 | 13,635 | 16,354 | 11 | The stream buffer is in macros. The job context (32 slots of 205 bits, 6,560 flops) is read at three slots per cycle. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
-| lg_index | 166,963 | 23,400 | 26,233 | 16 | Index and weight blocks are macros. The job contexts (32 slots of 359 bits, 11,488 flops) are read by framing and staging in the same cycle, and the 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
-| lg_queue | 105,353 | 12,295 | 15,587 | 8 | The 32 job records that once went to ten units on one bus (26,144 bits, most of the 36,647 flops before) are gone, and lg_queue keeps per slot only the fields it reads. Its upper descriptor half stays in flops (below). |
+| lg_assemble | 288,610 | 22,417 | 52,664 | 72 | Landing banks and window RAMs are macros. The two ports' eight-beat FIFOs are read at the head every cycle, and the 512 landing counters take up to four updates to different entries in one cycle. |
+| lg_fetch | 129,747 | 20,421 | 19,152 | 6 | Node pointers and per-ID tables are read at the arriving R beat's ID in that beat's cycle, and the stream-read FIFOs are four deep. |
+| lg_output | 161,696 | 23,486 | 24,789 | 11 | The stream buffer is in macros. The job context (32 slots of 205 bits, 6,560 flops) is read at three slots per cycle. The write port's 16-beat buffer (9,216 flops) is read at its head every cycle. The rest is skid buffers, FIFOs of at most 16 entries and the address pipeline. |
+| lg_index | 167,111 | 23,408 | 26,293 | 16 | Index and weight blocks are macros. The job contexts (32 slots of 359 bits, 11,488 flops) are read by framing and staging in the same cycle, and the 16-entry staging pool and the eight lane contexts are read at many entries per cycle. |
+| lg_queue | 108,023 | 12,300 | 15,880 | 8 | The 32 job records that once went to ten units on one bus (26,144 bits, most of the 36,647 flops before) are gone, and lg_queue keeps per slot only the fields it reads. Its upper descriptor half stays in flops (below). |
 | lg_convert | 445,247 | 30,629 | 49,981 | 0 | Every flip-flop is a stage of the 64 lanes' multiply and add pipelines, the stage-0 register or the two-entry output skid, written every cycle. |
 | lg_reconf | 7,737 | 791 | 967 | 0 | Command, abort and hazard-key registers, under 800 bits in all. |
 | lg_regs | 42,671 | 6,076 | 6,503 | 3 | Descriptors are a macro. Ring registers of the 16 queues go out whole on `q_cfg`, and the per-slot generations and counts are read at three slots per cycle. |
@@ -298,13 +298,13 @@ default build:
 | lg_queue | 3,624 | 27,440 | 3,624 | 2,120 |
 | lg_index | 26,818 | 308 | 1,039 | 308 |
 | lg_track | 26,686 | 1,199 | 549 | 1,194 |
-| lg_fetch | 28,582 | 1,837 | 2,512 | 1,837 |
-| lg_cache | 28,484 | 1,121 | 2,303 | 1,123 |
-| lg_assemble | 29,857 | 1,337 | 3,746 | 1,337 |
+| lg_fetch | 28,582 | 1,837 | 2,545 | 1,838 |
+| lg_cache | 28,484 | 1,121 | 2,304 | 1,140 |
+| lg_assemble | 29,857 | 1,337 | 3,754 | 1,337 |
 | lg_convert | 27,441 | 2,219 | 1,265 | 2,227 |
 | lg_reduce | 28,460 | 2,699 | 2,335 | 2,699 |
 | lg_output | 29,689 | 1,367 | 3,756 | 1,367 |
-| lg_update | 29,343 | 972 | 3,711 | 972 |
+| lg_update | 29,343 | 972 | 3,711 | 980 |
 | lg_top | 1,137 | 1,544 | 1,137 | 1,544 |
 
 `make synth` now prints the same two columns beside the cells and flops of
@@ -353,9 +353,9 @@ so they are laid out as the sub-units in `syn/pnr_units.txt` without their
 parent's glue logic, and lg_track_entries with 64 of its 512 entries.
 `syn/lg.sdc` drives every input through a BUFx2_ASAP7_75t_R and loads every
 output with 2.1 fF. The modules below were laid out with these port
-constraints, lg_output_write at commit af635a2 and the others at commit
-d3b7957 (their RTL is unchanged since), each with every net routed and no
-DRC violation (`syn/pnr_report.sh`, slacks in ps):
+constraints, lg_output_rec and lg_output_resp at commit 0ffe706 and the
+others at commit d3b7957 (their RTL is unchanged since), each with every net
+routed and no DRC violation (`syn/pnr_report.sh`, slacks in ps):
 
 | Module | Cells | Area (um^2) | Utilization | WC setup / hold | BC setup / hold | WC setup, ideal ports | Wall time |
 |---|---:|---:|---:|---|---|---:|---:|
@@ -365,10 +365,9 @@ DRC violation (`syn/pnr_report.sh`, slacks in ps):
 | lg_index_lane | 5,550 | 591 | 47 % | +628.6 / +44.3 | +1,081.8 / +20.6 | +658.7 | 662 s |
 | lg_output_addr | 7,806 | 1,050 | 43 % | +864.8 / +28.9 | +1,718.4 / +14.6 | +862.2 | 664 s |
 | lg_output_pack | 11,630 | 1,514 | 25 % | +397.3 / +45.6 | +1,061.1 / +20.1 | +499.2 | 2,083 s |
-| lg_output_resp | 12,965 | 1,825 | 44 % | +1,000.1 / +45.4 | +1,516.2 / +20.5 | +1,020.1 | 1,166 s |
+| lg_output_resp | 13,173 | 1,844 | 44 % | +949.3 / +39.9 | +1,489.3 / +19.8 | +1,020.1 | 1,343 s |
 | lg_output_stream | 2,985 | 438 | 41 % | +1,452.8 / +55.1 | +1,720.8 / +26.5 | +1,486.8 | 846 s |
-| lg_output_rec | 1,667 | 225 | 49 % | +1,132.7 / +38.7 | +1,299.6 / +19.6 | +1,163.5 | 275 s |
-| lg_output_write | 9,575 | 1,298 | 47 % | +1,071.5 / +50.1 | +1,278.6 / +21.7 | +1,110.2 | 1,147 s |
+| lg_output_rec | 1,683 | 227 | 48 % | +1,110.4 / +38.8 | +1,298.8 / +17.6 | +1,163.5 | 429 s |
 | lg_queue_admit | 876 | 107 | 4 % | +506.7 / +6.9 | +1,017.2 / +3.3 | +513.0 | 515 s |
 | lg_reconf | 9,322 | 1,133 | 11 % | +599.3 / +31.5 | +1,302.1 / +15.7 | +554.4 | 1,374 s |
 | lg_reduce_lane | 7,796 | 973 | 41 % | +447.9 / +64.7 | +1,256.6 / +29.6 | +463.5 | 734 s |
@@ -381,8 +380,8 @@ Each of these runs had two cores (`NUM_CORES=2`), with one to three layouts
 running at a time beside a whole-engine synthesis, its timing runs, a CI run
 and simulations, which set the wall times. lg_output_resp, lg_reconf,
 lg_output_pack and lg_index_blocks ran side by side, with nothing else, and
-lg_output_write beside a CI run and the whole-engine timing of `make
-synth`. The column "WC setup, ideal
+lg_output_rec and lg_output_resp side by side beside simulations and unit
+synthesis runs. The column "WC setup, ideal
 ports" gives the WC setup slack of the module's earlier layout, whose ports
 had an ideal driver and no load. In most modules the worst setup path starts
 at an input port, and the new WC setup slack is 6 to 39 ps lower.
@@ -394,8 +393,9 @@ begins at an input port. lg_output_pack lost 102 ps, the most, because its
 ports are unbuffered and the driving cell and the load fall on its inner
 cells. WC hold slack rose by 2 to 19 ps in fourteen modules,
 because the driving cell adds delay to every input path, and fell in
-lg_output_addr (by 20 ps), lg_output_rec (by 3 ps) and lg_output_write (by
-1 ps) with their new placement. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
+lg_output_addr (by 20 ps) with its new placement. lg_output_rec and
+lg_output_resp changed with this release, so their ideal-port column is of
+their earlier RTL. The earlier layouts of lg_fp_add_pipe, lg_fp_mul_pipe,
 lg_output_addr, lg_output_stream and lg_reduce_lane were placed without the
 cell padding that `syn/config.mk` sets, so their change includes the padding
 as well. lg_queue_admit repairs hold with no margin beyond the SDC's
@@ -406,10 +406,19 @@ buffer limit.
 Every layout is the output of the flow's own steps. None has an ECO, a metal
 fix or a hand edit of its database.
 
+lg_output_write, which now holds the write port's 16-beat buffer (69,295
+instances after placement), has no layout of this release's RTL. Both
+attempts stopped in detailed routing when the machine ran out of memory: at
+40 % utilization after 40 % of the first pass (13,083 violations, 20.9 GB),
+and at 25 % utilization and 0.40 placement density (`syn/config.mk`) after
+70 % of the first pass (6,878 violations, 22.7 GB). Global routing had no
+overflow in either. Its earlier layout, of the RTL before the sub-bursts,
+is not kept in the table.
+
 lg_index_blocks is laid out with no pins beside RAM tiles near a side edge
 and with 4 um macro halos at 30 % (`syn/config.mk`). lg_reconf and lg_output_pack are laid out with unbuffered
 ports and a sparser placement (`syn/config.mk`), so in their layouts above
-the driving cell and the load fall on their inner cells. The other 24 modules of the list are not laid out
+the driving cell and the load fall on their inner cells. lg_output_write and the other 24 modules of the list are not laid out
 yet (see `doc/known_issues.rst`).
 
 A module's die follows from its cells and, for most modules, from its pins.
