@@ -247,7 +247,7 @@ endpoints of all paths from `rst_n`, and the report lists the worst such
 path of each unit.
 
 The figures are from three `ABC_AREA=1 make synth` runs of the RTL of this
-release, with `NUM_CORES=1`, made beside helper simulations, layouts and
+release, with `NUM_CORES=1`, made beside simulations, layouts and
 tests. The first (`SYNTH_JOBS=3`, `SYNTH_ONLY` naming lg_cache, lg_update,
 lg_track, lg_reduce, lg_index, lg_queue, lg_convert, lg_reconf and lg_regs)
 gave the netlists of lg_track, lg_reduce, lg_convert, lg_reconf and lg_regs;
