@@ -35,12 +35,12 @@ Targets missed
 
 * On the hot-row INT8 load (INT8 row-wise rows of dimension 256, nine of ten
   indices on 256 hot rows) both figures meet the 90 % target, but the
-  cached run of ``measure_int8_cached`` (seed 80) reaches 94.62 % against
-  95.09 % for the same bags with the cache off, 0.47 points (345 cycles of
-  68,920) below it, in a run of that case alone on the RTL of this release.
-  ``measure_int8_uncached`` (seed 80) runs the other way, 95.21 % cached
-  against 95.04 % with the cache off (both from ``make test-long`` on the
-  release before this one). Two design changes brought the load from 87.7 % (cache on) and 89.4 % (cache off) to these
+  cached run of ``measure_int8_cached`` (seed 80) reaches 95.14 % against
+  95.25 % for the same bags with the cache off, 0.11 points below it, in a
+  run of that case on the RTL of this release beside three other
+  measurements (94.62 % against 95.09 % on the release before).
+  ``measure_int8_uncached`` (seed 80) runs the other way, 95.15 % cached
+  against 94.90 % with the cache off, in the same run. Two design changes brought the load from 87.7 % (cache on) and 89.4 % (cache off) to these
   figures: merges into landed entries, so a hot row still in the landing
   buffer serves new lookups with no fetch or copy, and cache copies at two
   beats per cycle. The copy-backlog rule (a row found while two hit copies

@@ -1483,8 +1483,9 @@ The other measurements of the run (``measure_int8_uncached``,
 ``measure_bf16_cached`` and ``measure_update_throughput``) passed with the
 figures in the README (Measured results). ``measure_int8_cached`` failed
 as listed in ``dv/tests/known_failures.txt``, with the same figures as in
-its earlier runs (94.70 % cached, 95.30 % with the cache off). Run alone
-on the RTL of this release it gives 94.62 % and 95.09 %.
+its earlier runs (94.70 % cached, 95.30 % with the cache off). Run on the
+RTL of this release beside three other measurements it gives 95.14 % and
+95.25 %.
 
 Measurements
 ------------

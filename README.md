@@ -192,17 +192,16 @@ passed 111 of its 112 runs, with `measure_int8_cached` failing as listed.
 `make test-long` has not been run whole on this release, whose read ports
 take fewer beats in flight and whose write port sends shorter bursts. Rows
 marked "run alone" come from runs of that case alone on this release's RTL
-(`dv/tests/run_tests.py full --only`). The other `make test-long` rows are
-from earlier releases.
+(`dv/tests/run_tests.py full --only`), two or three at a time.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | BF16 dim 128, 1M rows, 32 indices per bag, STRICT, cache off: row beats over the two ports' capacity | at least 85 % | 87.43 % (98,292 beats in 56,210 cycles) | `make test-long` (`measure_bf16_throughput`, run alone) |
 | The same load on a table with the cache on | at least 85 % | 87.51 % | `make test-long` (`measure_bf16_cached`, run alone) |
-| Queue stall added by a table activation under that load, with every queue admitting jobs on both sides of it: the largest delay of a queue's row read in the 4,000 cycles from the ACTIVATE against the same load without it | at most 64 cycles | 0 cycles (every row read came in the same cycle as without the ACTIVATE, on seed 33 and on seeds 1 to 6). The longest gap between one queue's row reads of both generations after the ACTIVATE, 688 to 900 cycles at job boundaries on seed 33, is the same as without it | `make test-long` (`measure_activation_stall`, run alone) |
-| INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.12 % | `make test-long` (`measure_int8_reduction`) |
-| The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 94.62 % cached, 95.09 % cache off (the comparison fails by 0.47 points, see the known issues) | `make test-long` (`measure_int8_cached`, run alone) |
-| A second hot-row INT8 load, the same two runs | at least 90 %, and the cached figure not below the other | 95.21 % cached, 95.04 % cache off | `make test-long` (`measure_int8_uncached`) |
+| Queue stall added by a table activation under that load, with every queue admitting jobs on both sides of it: the largest delay of a queue's row read in the 4,000 cycles from the ACTIVATE against the same load without it | at most 64 cycles | 0 cycles (every row read came in the same cycle as without the ACTIVATE, on seed 33). The longest gap between one queue's row reads of both generations after the ACTIVATE, 747 to 839 cycles at job boundaries, is the same as without it | `make test-long` (`measure_activation_stall`, run alone) |
+| INT8 row-wise dim 256, 1M rows, 32 indices per bag, uniform indices, cache off: elements looked up over the 64-lane reduction capacity | at least 90 % | 96.21 % | `make test-long` (`measure_int8_reduction`, run alone) |
+| The INT8 load with nine of ten indices on 256 hot rows, cache on and then the same bags with the cache off | at least 90 %, and the cached figure not below the other | 95.14 % cached, 95.25 % cache off (the comparison fails by 0.11 points, see the known issues) | `make test-long` (`measure_int8_cached`, run alone) |
+| A second hot-row INT8 load, the same two runs | at least 90 %, and the cached figure not below the other | 95.15 % cached, 94.90 % cache off | `make test-long` (`measure_int8_uncached`, run alone) |
 | Abort frees its queue's resources: all 16 queues aborted by back-to-back writes, one queue aborted six times under BF16 load, a queue waiting behind UPDATE writes, an aborted UPDATE with gathers waiting | within 1,000 cycles | at most 315, 321, 229 and 78 cycles | `make test-long` (`measure_abort_time`, run alone) |
 | Abort time in every abort test of the quick and reduced sets | within 1,000 cycles | at most 702 cycles (`abort_behind_page_results`, no-cache build) | `make test` |
 | RELAXED sums within (n-1) * 2^-24 * sum \|x_i\| of the exact sum | every element | met in every element of 36 bags of 2 to 48 rows | `make test` (`relaxed_error_bound`) |
