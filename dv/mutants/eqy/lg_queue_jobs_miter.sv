@@ -35,6 +35,7 @@ module lg_queue_jobs_miter (
     input wire [      `LG_UPD_COUNT_W-1:0] ujob_done_errors,
     input wire [`LG_NUM_QUEUES*`LG_QCFG_W-1:0] q_cfg,
     input wire [           `LG_NUM_QUEUES-1:0] q_cq_reset,
+    input wire [           `LG_NUM_QUEUES-1:0] q_aborting,
     input wire reserve_valid,
     input wire [              `LG_QUEUE_W-1:0] reserve_queue,
     input wire rej_valid,
@@ -209,6 +210,7 @@ module lg_queue_jobs_miter (
         .rst_n (rst_n),
         .q_cfg (q_cfg),
         .q_cq_reset (q_cq_reset),
+        .q_aborting (q_aborting),
         .reserve_valid (reserve_valid),
         .reserve_queue (reserve_queue),
         .cq_room (gold_cq_room),
@@ -259,6 +261,7 @@ module lg_queue_jobs_miter (
         .rst_n (rst_n),
         .q_cfg (q_cfg),
         .q_cq_reset (q_cq_reset),
+        .q_aborting (q_aborting),
         .reserve_valid (reserve_valid),
         .reserve_queue (reserve_queue),
         .cq_room (gate_cq_room),
@@ -372,7 +375,8 @@ module lg_queue_jobs_miter (
                      `LG_CMPL_SAME(stage_index_reg) && `LG_CMPL_SAME(out_reject_reg) &&
                      `LG_CMPL_SAME(out_job_reg) && `LG_CMPL_SAME(out_queue_reg) &&
                      `LG_CMPL_SAME(out_record_reg) && `LG_CMPL_SAME(out_addr_reg) &&
-                     `LG_CMPL_SAME(u_arb.ptr_reg) && `LG_CMPL_SAME(u_pending.store_reg) &&
+                     `LG_CMPL_SAME(u_arb.ptr_reg) && `LG_CMPL_SAME(u_urgent_arb.ptr_reg) &&
+                     `LG_CMPL_SAME(u_pending.store_reg) &&
                      `LG_CMPL_SAME(u_pending.wr_ptr_reg) && `LG_CMPL_SAME(u_pending.rd_ptr_reg) &&
                      `LG_CMPL_SAME(u_pending.count_reg) && `LG_CMPL_SAME(rel_valid) &&
                      `LG_CMPL_SAME(rel_table) && `LG_CMPL_SAME(rel_slot) && `LG_CMPL_SAME(comp_pulse) &&
@@ -386,9 +390,9 @@ module lg_queue_jobs_miter (
         end
     endgenerate
 
-    // The record arbiter only grants a requesting job, which holds while
-    // its pointer stays inside the 33 sources
-    wire pointer_inside = (gold_cmpl.u_arb.ptr_reg < NJ + 1);
+    // The record arbiters only grant a requesting source, which holds while
+    // their pointers stay inside the 33 sources
+    wire pointer_inside = (gold_cmpl.u_arb.ptr_reg < NJ + 1) && (gold_cmpl.u_urgent_arb.ptr_reg < NJ + 1);
 
 `undef LG_SAME
 `undef LG_CMPL_SAME
