@@ -1293,16 +1293,20 @@ module lg_top (
             assign fq_drop_valid = 1'b0;
             assign fq_drop_entry = {`LG_ENTRY_W{1'b0}};
             assign fq_drop_beats = {`LG_BEATS_W{1'b0}};
-            assign lc_valid      = 1'b0;
-            assign lc_entry      = {`LG_ENTRY_W{1'b0}};
-            assign lc_addr       = {`LG_LAND_ADDR_W{1'b0}};
-            assign lc_pair       = 1'b0;
-            assign lc_data       = {2 * `LG_DATA_W{1'b0}};
-            assign lc_resp       = 2'b00;
-            assign lc_beats      = {`LG_BEATS_W{1'b0}};
-            assign cinv_ready    = 1'b1;
-            assign cinv_done     = cinv_valid;
-            assign uinv_ready    = 1'b1;
+            /* verilator lint_off UNUSEDSIGNAL */
+            // Nothing waits ahead of lg_fetch to be dropped
+            wire unused_drop = fq_drop_ready;
+            /* verilator lint_on UNUSEDSIGNAL */
+            assign lc_valid   = 1'b0;
+            assign lc_entry   = {`LG_ENTRY_W{1'b0}};
+            assign lc_addr    = {`LG_LAND_ADDR_W{1'b0}};
+            assign lc_pair    = 1'b0;
+            assign lc_data    = {2 * `LG_DATA_W{1'b0}};
+            assign lc_resp    = 2'b00;
+            assign lc_beats   = {`LG_BEATS_W{1'b0}};
+            assign cinv_ready = 1'b1;
+            assign cinv_done  = cinv_valid;
+            assign uinv_ready = 1'b1;
         end
 
         if (`LG_HAS_UPDATE) begin : g_update
