@@ -430,8 +430,8 @@ Checks not run or not met
   the test first. Pending wakes and unstages were never seen active in the
   five tests that were traced. A pool lost before a reset in mid-test is not
   seen.
-* The mutant table has 44 rows, and ``make mutants-ci`` runs all of them:
-  37 are killed, M01, M12, M30, M41 and M42 are proved equivalent, and M13
+* The mutant table has 52 rows, and ``make mutants-ci`` runs all of them:
+  45 are killed, M01, M12, M30, M41 and M42 are proved equivalent, and M13
   and M40 are waived with their reasons. The M30 proof assumes that
   ``bag_done`` names only a valid job slot, which the output checker asserts
   in simulation (``a_bag_done_slot``) and no proof covers, and the M01
