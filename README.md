@@ -152,16 +152,14 @@ mutant runner need.
 Every unit testbench is built with Verilator `-Wall` and stops on a warning,
 with its waivers and their reasons in a `.vlt` file beside it where it needs any.
 
-With its six steps CI aims at half an hour. The last complete `.ci/run` on
-this release's RTL, from a clean clone with an empty `HOME` on eight cores
-(four jobs), took 46 minutes 35 seconds beside simulations: test, elab,
-coverage and formal (37 tasks in 2,063 seconds) passed, and it failed in
-two places that later commits mend. Verilator warned of the unused
-`fq_drop_ready` in the no-cache builds, and the M30 proof's miter lacked a
-new port of lg_queue_cmpl. Of the 52 mutant rows, 51 ended as recorded in
-that run, and M30 was proved again alone afterwards (`dv/mutants/run_eqy.py
---only M30`, 56 seconds). The run of the commit with both mends had not
-ended when this README was written.
+With its six steps CI aims at half an hour. The last measured `.ci/run` of
+this release (commit f0ccab8; later commits change documents only) passed
+from a clean clone with an empty `HOME` on eight cores (four jobs) in 43
+minutes 4 seconds. Line coverage was 99.95 % and branch coverage 99.66 %,
+every cover point was hit, `make formal` took 1,852 seconds for its 37
+tasks, and `make mutants-ci` ended with its 52 rows as recorded (45 killed,
+5 proved equivalent, 2 waived). This release has not been run on four
+cores.
 
 Step times come from runs of earlier releases. On eight cores with no other
 work on the machine, `.ci/run` took 25 minutes 19 seconds. On its coverage
